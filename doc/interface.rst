@@ -1,0 +1,455 @@
+Interface specification
+=======================
+
+This page specifies everything that can be seen at the ports and registers of
+``ndb_top``. A testbench built from this page and the decoding specification
+(see *Decoding and recovery specification*) can predict every transfer that
+the block makes.
+
+Every port runs on the single clock ``clk``. Inputs are sampled and outputs
+change on its rising edge. Handshakes follow the AMBA rules: a transfer takes
+place in a cycle in which both valid and ready are high, and a source never
+withdraws valid or changes its payload before the transfer.
+
+Builds
+------
+
+The two builds are two parameter sets of ``ndb_top``. Field widths are the
+same in both builds. Only the counts differ.
+
+=====================  ===========  ===========  ============================
+Parameter              Large build  Small build  Meaning
+=====================  ===========  ===========  ============================
+``NUM_CORES``          2            1            decoder cores
+``NUM_JOBS``           64           16           job slots
+``NUM_DIES``           16           8            dies, and largest stripe
+``NUM_READ_CTX``       16           8            read contexts
+``NUM_PLANE_BUFS``     16           8            plane buffers
+``NUM_ESC_ENTRIES``    16           8            escalation ring entries
+=====================  ===========  ===========  ============================
+
+The file lists ``rtl/ndb_large.f`` and ``rtl/ndb_small.f`` select the build.
+
+Ports
+-----
+
+==========================  =====  =====  ==========================================
+Port                        Dir    Width  Description
+==========================  =====  =====  ==========================================
+``clk``                     in     1      clock, 400 MHz
+``rst_n``                   in     1      synchronous reset, active low
+``job_valid``               in     1      job descriptor valid
+``job_ready``               out    1      a job slot is free
+``job_host_tag``            in     16     host tag, returned in the completion
+``job_die``                 in     4      die of the codeword, below ``NUM_DIES``
+``job_row``                 in     24     row (page) address on the die
+``job_cw_index``            in     2      codeword within the page, 0 to 3
+``job_page_type``           in     2      0 lower, 1 middle, 2 upper
+``job_lba``                 in     64     logical block address
+``job_app_tag``             in     16     expected application tag
+``job_app_mask``            in     16     application tag compare mask
+``job_data_addr``           in     64     host address of the 4,096 data bytes
+``job_meta_addr``           in     64     host address of the 124 metadata bytes
+``job_stripe_mask``         in     16     dies that are members of the stripe
+``job_parity_die``          in     4      parity member of the stripe
+``job_rebuild_en``          in     1      stripe rebuild allowed
+``rd_req_valid``            out    1      read request, one credit each
+``rd_req_tag``              out    8      read tag, generation (7:4) and context (3:0)
+``rd_req_die``              out    4      die
+``rd_req_row``              out    24     row address
+``rd_req_cw_index``         out    2      codeword within the page
+``rd_req_page_type``        out    2      page type
+``rd_req_offset``           out    8      read voltage offset, signed DAC steps
+``rd_req_sense_count``      out    2      planes to return, 1 to 3
+``rd_credit``               in     1      one request credit returned
+``rd_rsp_valid``            in     1      read response valid
+``rd_rsp_ready``            out    1      read response ready
+``rd_rsp_tag``              in     8      tag of the request
+``rd_rsp_status``           in     2      0 OK, 1 NAND error, 2 aborted, 3 reserved
+``sense_tvalid``            in     1      sense stream valid
+``sense_tready``            out    1      sense stream ready
+``sense_tdata``             in     128    sense data
+``sense_tlast``             in     1      last beat of a transfer
+``sense_tid``               in     8      read tag
+``sense_tuser``             in     2      sense level, 0 hard, 1 and 2 soft
+``m_axi_aw*``               out           write address channel, see below
+``m_axi_w*``                out           write data channel
+``m_axi_b*``                in            write response channel
+``psel`` ... ``pslverr``                  APB4 slave, 16-bit address, 32-bit data
+``irq``                     out    1      level interrupt
+==========================  =====  =====  ==========================================
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low. While it is low every valid and
+ready output (``job_ready``, ``rd_req_valid``, ``rd_rsp_ready``,
+``sense_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``pready``) is low and ``irq`` is low, so no port accepts or offers a
+transfer. Reset clears every job, read context, buffer owner, credit,
+counter, ring index and register to its reset value. A job in flight at reset
+produces neither a completion record nor an escalation report. The channel
+controller and the host are reset with the block, so no transfer of a read
+issued before reset arrives afterwards.
+
+In the first cycle after ``rst_n`` rises, ``job_ready``, ``rd_rsp_ready``
+and ``sense_tready`` are high and a job, a response or a beat offered in
+that cycle is accepted. The register bus accepts an access in that cycle as
+well. Accesses to the LLR tables are extended with wait states until the
+tables hold their reset defaults, which takes ``NUM_DIES`` × 9 cycles plus a
+few. Mapping passes wait for the same walk.
+
+Job port
+--------
+
+A job is accepted when ``job_valid`` and ``job_ready`` are both high.
+``job_ready`` is low only in reset and while all ``NUM_JOBS`` slots are
+taken. The job takes the lowest free slot. ``job_data_addr`` and
+``job_meta_addr`` must be 16-byte aligned, ``job_die`` and
+``job_parity_die`` must be below ``NUM_DIES`` and ``job_page_type`` must be
+0, 1 or 2. The block's behaviour for any other value is not defined.
+
+Every accepted job ends in exactly one completion record or one escalation
+report. A slot is freed only after that and after nothing of the job is in
+flight, so a slot can be reused for a new job in the cycle after it is
+freed.
+
+Read requests and credits
+-------------------------
+
+The block sends a read request by raising ``rd_req_valid`` for one cycle with
+the request fields. There is no ready signal. The block holds a credit
+counter that is zero after reset, adds one for every cycle in which
+``rd_credit`` is high, and takes one for every request. It sends a request
+only while the counter is above zero. The channel controller must never have
+more than 32 credits outstanding.
+
+``rd_req_tag`` names the read context (bits 3:0) and that context's
+generation (bits 7:4). The tag comes back on the response and on ``TID`` of
+every transfer of the round. ``rd_req_sense_count`` is 1 for a hard read, 2
+for a two-level soft read and 3 for a three-level soft read. It is also the
+number of transfers (planes) that the round returns, at sense levels 0 to
+count − 1.
+
+Read responses
+--------------
+
+Every request gets exactly one response, taken when ``rd_rsp_valid`` and
+``rd_rsp_ready`` are both high. ``rd_rsp_ready`` is high except in reset. A
+response may come before, between or after the round's transfers, and
+responses of different requests may come in any order. Status 0 (OK) means
+the read succeeded. Any other status fails the round. A response whose tag
+does not match an open context and its current generation is dropped and
+counted (``STALE_RSP`` counter).
+
+A round is complete when every plane and an OK response are in. It fails on
+a transfer error, a non-OK response, or when the time-out
+(``ROUND_TIMEOUT`` register) expires before every plane and the response are
+in. The time-out counts cycles from the cycle in which the request is sent.
+When a round ends, for any reason, its context is closed and its generation
+advances, so every later beat or response of that round is dropped.
+
+Sense data stream
+-----------------
+
+Each plane of a round arrives as one transfer of 291 beats on the AXI4-Stream
+port: 290 data beats and a CRC beat that carries ``TLAST``. Codeword bit *n*
+is bit *n* mod 128 of data beat *n* / 128, so byte *k* of the transfer is
+``TDATA[8(k mod 16)+7 : 8(k mod 16)]`` of beat *k* / 16. Bits 31:0 of the
+CRC beat hold the CRC-32C of the 4,640 data bytes (see *Decoding and
+recovery specification, CRC definitions*). The other bits of the CRC beat are
+ignored.
+
+``TID`` and ``TUSER`` are sampled on the first beat of a transfer and ignored
+on its other beats. Transfers are not interleaved beat by beat, but the
+transfers of different rounds may come in any order. ``sense_tready`` is high
+whenever the block is out of reset. The block never applies backpressure to
+this port.
+
+A sense level of 0 carries the hard bit, level 1 the first soft bit and level
+2 the second soft bit of every cell (see *Decoding and recovery
+specification, Soft bins*). The outcome of a transfer is decided as follows,
+in this order.
+
+============================================  =========================================
+Condition (first beat unless stated)          Outcome
+============================================  =========================================
+context number ≥ ``NUM_READ_CTX``, or         whole transfer dropped, every beat up to
+context not open, or generation differs       and including ``TLAST`` counted
+                                              (``STALE_BEATS`` counter)
+level ≥ the round's sense count               round fails, level error
+level already received or in progress         round fails, duplicate plane
+``TLAST`` before the 291st beat               round fails, framing error
+no ``TLAST`` on the 291st beat                round fails, framing error; beats are
+                                              dropped up to the next ``TLAST``
+CRC beat does not match                       round fails, CRC error
+otherwise                                     plane received
+============================================  =========================================
+
+A failed round is counted once (``XFER_ERRORS`` counter) and the rest of the
+failing transfer is dropped. A hard plane (level 0) with at most
+``ERASED_THRESHOLD`` zero bits among its 37,120 bits marks the page erased
+(``ERASED_PAGES`` counter). An erased page ends its job with an erased
+completion and no data write.
+
+Host write master
+-----------------
+
+The block is a write-only AXI4 master with a 128-bit data bus. It never
+drives a read channel. Every write uses ``AWID`` 0, ``AWSIZE`` 4,
+``AWBURST`` INCR, ``AWCACHE`` 4'b0011 and ``AWPROT`` 3'b000. Bursts are at
+most 16 beats long and never cross a 4 KiB boundary.
+
+For a job that passes its checks, the block writes:
+
+1. The 4,096 user data bytes to ``job_data_addr`` (256 beats).
+2. The 124 bytes of protection information and controller metadata
+   (payload bytes 4,096 to 4,219) to ``job_meta_addr`` (8 beats, the last
+   with ``WSTRB`` 16'h0FFF). The CRC-32C bytes are not written.
+3. One completion record (one beat) at ``CPL_BASE`` + 16 × tail, after every
+   write response of steps 1 and 2 has come back OKAY or EXOKAY.
+
+Write data never leaves the block unless the codeword had a zero syndrome and
+passed every check, and every stored word was checked against its CRC-32C
+just before it was put on the bus. If a write response is SLVERR or DECERR,
+no completion record is written for the job and it is escalated
+(reason 2). If a stored word fails its CRC-32C, the block sends nothing more
+of that job, waits for its outstanding responses and escalates it (reason 3).
+
+An erased page gets only a completion record, with status 1 and no data or
+metadata write.
+
+The completion ring holds ``CPL_SIZE`` records of 16 bytes at ``CPL_BASE``.
+The block writes at index ``CPL_TAIL`` and advances it, modulo ``CPL_SIZE``,
+when the record's write response is OKAY. Software consumes records and
+advances ``CPL_HEAD``. The block waits while the ring is full, that is while
+(tail + 1) mod ``CPL_SIZE`` equals ``CPL_HEAD``. Records appear in the order
+in which jobs reach the output stage, and the data of the next job can start
+while the previous job's responses are still outstanding.
+
+==========  ======  ==========================================================
+Bytes       Field   Content
+==========  ======  ==========================================================
+0 to 1      tag     host tag, little-endian
+2           status  0 data written and verified, 1 erased page
+3           rounds  read rounds used on the job's own die
+4           iter    iterations of the final decode (0 for an erased page)
+5           flags   bit 0 soft decode, bit 1 rebuilt, bit 7 phase
+6           slot    job slot
+7           zero    0
+8 to 15     lba     LBA, little-endian
+==========  ======  ==========================================================
+
+The phase bit is 1 during the first pass through the ring and toggles every
+time the tail wraps to 0, so software can find new records without reading
+``CPL_TAIL``.
+
+Register bus
+------------
+
+The register bus is an APB4 slave with a 16-bit byte address and 32-bit
+registers at word-aligned addresses. ``PSTRB`` and ``PPROT`` are ignored, so
+every write writes a whole register. Most accesses complete without wait
+states. Accesses to the LLR tables and to the escalation ring window hold
+``PREADY`` low for a few cycles.
+
+``PSLVERR`` is raised, and the access has no effect, on an address that is
+not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
+entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
+register. Reads of write-only fields return 0.
+
+Register map
+~~~~~~~~~~~~
+
+Access types: RO read-only, RW read-write, W1C write 1 to clear, WO
+write-only (reads return 0).
+
+=======  ===================  ======  ============  ===========================================================
+Offset   Name                 Access  Reset         Fields
+=======  ===================  ======  ============  ===========================================================
+0x000    ``ID``               RO      0x4E44_4201   block identifier
+0x004    ``BUILD``            RO      per build     [1:0] cores, [14:8] job slots, [20:16] dies,
+                                                    [28:24] escalation entries
+0x008    ``CTRL``             RW      0x0000_0006   [0] check-node mode (0 offset min-sum, 1 corrected),
+                                                    [1] soft steps enabled, [2] stripe rebuild enabled
+0x00C    ``ITER_CAP``         RW      0x0000_001F   [4:0] iteration cap minus 1 (cap 1 to 32)
+0x010    ``OFFSETS``          RW      0x0000_0001   [3:0] β for offset min-sum, [11:8] βc for the corrected mode
+0x014    ``ERASED_THRESHOLD`` RW      0x0000_0040   [15:0] largest zeros count of an erased page
+0x018    ``ROUND_TIMEOUT``    RW      0x0004_0000   [31:0] round time-out in cycles
+0x01C    ``RETRY_CTRL``       RW      0x0000_0009   [3:0] hard retries after entry 0, writes above 9 store 9,
+                                                    [31:16] ones-count margin
+0x020    ``CPL_BASE_LO``      RW      0             [31:4] completion ring base address bits 31:4
+0x024    ``CPL_BASE_HI``      RW      0             [31:0] completion ring base address bits 63:32
+0x028    ``CPL_SIZE``         RW      0x0000_0010   [15:0] completion ring entries, 2 to 65,535
+0x02C    ``CPL_TAIL``         RO      0             [15:0] next record index, [16] phase
+0x030    ``CPL_HEAD``         RW      0             [15:0] first record not yet consumed
+0x034    ``ESC_TAIL``         RO      0             [4:0] escalation reports written, modulo 2 × entries
+0x038    ``ESC_HEAD``         RW      0             [4:0] escalation reports freed, modulo 2 × entries
+0x03C    ``LLR_COMMIT``       WO      0             [7:0] table index to commit
+0x040    ``IRQ_STATUS``       W1C     0             see below
+0x044    ``IRQ_ENABLE``       RW      0             same bits as ``IRQ_STATUS``
+0x048    ``CNT_CLEAR``        WO      0             [0] write 1 to clear every counter
+0x100    ``JOBS_ACCEPTED``    RO      0             counter
+0x104    ``JOBS_COMPLETED``   RO      0             counter
+0x108    ``JOBS_ESCALATED``   RO      0             counter
+0x10C    ``MISCORRECTIONS``   RO      0             counter
+0x110    ``XFER_ERRORS``      RO      0             counter
+0x114    ``NAND_ERRORS``      RO      0             counter
+0x118    ``TIMEOUTS``         RO      0             counter
+0x11C    ``STALE_BEATS``      RO      0             counter
+0x120    ``STALE_RSP``        RO      0             counter
+0x124    ``DP_ERRORS``        RO      0             counter, every data-path error source
+0x128    ``ERASED_PAGES``     RO      0             counter
+0x12C    ``ROUNDS``           RO      0             counter of read requests sent
+0x140    ``DECODES0``         RO      0             decodes finished by core 0
+0x144    ``ITERATIONS0``      RO      0             iterations run by core 0
+0x148    ``DECODES1``         RO      0             core 1, large build only
+0x14C    ``ITERATIONS1``      RO      0             core 1, large build only
+0x400    ``RETRY_TABLE``      RW      see below     48 signed offsets, 12 registers
+0x800    ``LLR_TABLE``        RW      see below     shadow LLR tables, 2 registers each
+0x1000   ``ESC_RING``         RO      unknown       escalation report window
+=======  ===================  ======  ============  ===========================================================
+
+Counters are 32 bits wide and saturate at 0xFFFF_FFFF. When ``CNT_CLEAR`` is
+written in the same cycle as an event, the counter is cleared and the event
+is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
+
+Retry table
+~~~~~~~~~~~
+
+The retry table holds 16 signed 8-bit read offsets per page type. Entry *e*
+of page type *p* is byte *e* mod 4 of the register at 0x400 + 16 *p* +
+4 (*e* / 4). Entry 0 is the offset of the first read. The reset value of
+every entry *e* is (−1)\ :sup:`e` × 4 × ⌈*e* / 2⌉, that is 0, −4, 4, −8, 8
+and so on.
+
+LLR tables
+~~~~~~~~~~
+
+Each die, page type and sense count has a table of 8 signed 5-bit LLRs,
+indexed by the soft bin. Table *t* = (die × 3 + page type) × 3 + sense
+count − 1 occupies the registers at 0x800 + 8 *t* (entries 0 to 3) and
+0x804 + 8 *t* (entries 4 to 7). Entry *e* sits in bits 4:0 of byte *e* mod 4.
+The other bits read 0 and are ignored on write, and a written value of
+−16 is stored as −15.
+
+These registers are the shadow copy. Writing them changes nothing in use.
+Writing *t* to ``LLR_COMMIT`` copies shadow table *t* into the active set.
+A mapping pass reads its active table once, when it starts, so a commit
+takes effect from the next codeword on and a codeword is never mapped with
+two tables. If a commit from ``LLR_COMMIT`` and a refit of the same table
+land in the same cycle, the refit is applied first and the commit last.
+
+Both copies are loaded with defaults after reset. The sign is + for a hard
+bit of 0 and − for a hard bit of 1, and the magnitudes are:
+
+===========  =========================================================
+Sense count  Magnitude by soft bits {s2, s1}
+===========  =========================================================
+1            12 for every entry
+2            4 for s1 = 0, 14 for s1 = 1
+3            2 for 00, 7 for 01, 15 for 11 and 10
+===========  =========================================================
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
+A status bit is set by its event and cleared by writing 1 to it. If the
+event and the clear come in the same cycle, the bit stays set.
+
+===  ================  ========================================================
+Bit  Name              Set when
+===  ================  ========================================================
+0    ``CPL``           a completion record has been written
+1    ``ESC``           an escalation report has been written
+2    ``DP_ERROR``      a data-path error was detected anywhere
+3    ``XFER_ERROR``    a transfer error, NAND error or time-out ended a round
+4    ``MISCORRECT``    a converged codeword failed its checks
+5    ``STALE``         a stale beat or response was dropped
+===  ================  ========================================================
+
+Escalation ring
+~~~~~~~~~~~~~~~
+
+A job that runs out of recovery steps, or fails on the host bus, is reported
+in the on-chip escalation ring of ``NUM_ESC_ENTRIES`` entries. The block
+writes entry ``ESC_TAIL`` mod entries and advances ``ESC_TAIL``. Firmware
+reads the entry through the window and frees it by advancing ``ESC_HEAD``.
+The ring is full when ``ESC_TAIL`` − ``ESC_HEAD`` equals the number of
+entries (indexes count modulo twice the number of entries). A job whose
+report finds the ring full waits, holding only its job slot.
+
+Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 36 to 63 read 0.
+
+=========  ==============================================================
+Word       Content
+=========  ==============================================================
+0          [15:0] host tag, [21:16] job slot, [27:24] reason, [31:28] rounds
+1          [3:0] die, [5:4] page type, [7:6] codeword index,
+           [8] rebuild enable, [15:12] parity die, [31:16] stripe mask
+2          [23:0] row address
+3, 4       LBA bits 31:0, 63:32
+5          [15:0] application tag, [31:16] application tag mask
+6, 7       data address bits 31:0, 63:32
+8, 9       metadata address bits 31:0, 63:32
+10         [15:0] stripe members that passed, [31:16] members that failed
+11         [0] history error: a round record failed its CRC-32C
+12 to 35   round records 0 to 11, two words each (bits 31:0, then 63:32)
+=========  ==============================================================
+
+Round records that the job did not use read 0. A round record holds:
+
+=======  ==================================================================
+Bits     Field
+=======  ==================================================================
+7:0      read offset, signed
+9:8      sense count
+13:10    transfer status: 1 OK, 2 CRC error, 3 framing error, 4 level error,
+         5 duplicate plane, 6 NAND error, 7 time-out, 8 data-path error,
+         9 erased
+29:14    ones count of the hard plane
+35:30    iterations
+47:36    syndrome weight of the last iteration
+48       converged
+51:49    check result: 0 not checked, 1 pass, 2 data-path error, 3 CRC-32C,
+         4 guard, 5 reference tag, 6 application tag
+52       erased
+53       valid
+63:54    zero
+=======  ==================================================================
+
+The reasons are 1 recovery ladder used up, 2 host write error, 3 data-path
+error on output, 4 rebuild failed and 5 job descriptor corrupted. A report
+with reason 5 carries the slot number, and its descriptor words hold whatever
+was read.
+
+Contention and ordering
+-----------------------
+
+Where two requests meet on one resource, the outcome is as follows.
+
+=============================================  ===========================================================
+Meeting                                        Outcome
+=============================================  ===========================================================
+Several jobs waiting for a read context,       granted strictly oldest first; a waiting three-plane
+plane buffers and a credit                     request holds back younger one-plane requests
+Two jobs on the same die                       requests are sent in the order above; the order of their
+                                               responses and transfers is free
+Response and transfers of one round            any order
+Transfers of different rounds                  any order, never interleaved beat by beat
+Two codewords waiting for a decoder core       oldest request mapped first; each core starts its oldest
+                                               mapped codeword
+Jobs reaching the output stage                 completion records in that order
+Completion ring full                           the output stage waits; later jobs wait behind it
+Escalation ring full                           the job waits holding its slot; other jobs continue
+Register write of a decode or mapping setting  sampled when a decode or mapping pass starts; passes
+during traffic                                 already running are not affected
+Shadow table write during a pass               no effect until the table is committed
+Commit during a pass                           takes effect from the next pass
+Firmware commit and refit of one table         refit first, commit last
+in one cycle
+``CNT_CLEAR`` and a counter event              counter cleared, event lost
+``IRQ_STATUS`` clear and its event             bit stays set
+``CPL_HEAD`` write and a record write          free: the ring check uses the value before or after
+=============================================  ===========================================================

@@ -1,0 +1,14 @@
+// Refitted LLR table from the estimator
+interface ndb_refit_if;
+  import ndb_pkg::*;
+
+  logic                                 valid;
+  logic                                 ready;
+  logic         [            DIE_W-1:0] die;
+  page_type_e                           page_type;
+  sense_count_e                         sense;
+  llr_t         [LLR_TABLE_ENTRIES-1:0] entries;
+
+  modport estimator(output valid, die, page_type, sense, entries, input ready);
+  modport mapper(input valid, die, page_type, sense, entries, output ready);
+endinterface

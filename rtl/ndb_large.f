@@ -1,0 +1,1 @@
+-F ndb_files.f
