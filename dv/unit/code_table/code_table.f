@@ -1,0 +1,2 @@
+../../../rtl/pkg/ndb_code_pkg.sv
+tb_code_table.sv

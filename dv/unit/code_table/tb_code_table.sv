@@ -1,0 +1,280 @@
+// Code table test
+
+module tb_code_table;
+  import ndb_code_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 100;
+  localparam int unsigned ErrorPrintLimit = 20;
+  localparam int unsigned HeavyWeight = 43;
+  localparam int unsigned LightWeight = 42;
+  localparam int unsigned HeavyLayers = 9;
+  localparam int unsigned LightLayers = 4;
+  localparam int unsigned Weight3Column = CODE_INFO_COLUMNS;
+  localparam int unsigned MinInfoSpacing = 3;
+
+  logic clk;
+  int unsigned errors;
+  int unsigned cycles;
+
+  // Record one mismatch
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= ErrorPrintLimit) $display("ERROR: %s", message);
+  endfunction
+
+  function automatic int unsigned next_layer(input int unsigned layer);
+    return (layer + 1) % CODE_LAYERS;
+  endfunction
+
+  function automatic int unsigned prev_layer(input int unsigned layer);
+    return (layer + CODE_LAYERS - 1) % CODE_LAYERS;
+  endfunction
+
+  function automatic int unsigned lowest_layer(input int unsigned column);
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      if (BASE_PRESENT[l][column]) return l;
+    end
+    return CODE_LAYERS;
+  endfunction
+
+  function automatic int unsigned highest_layer(input int unsigned column);
+    for (int l = CODE_LAYERS - 1; l >= 0; l--) begin
+      if (BASE_PRESENT[l][column]) return unsigned'(l);
+    end
+    return CODE_LAYERS;
+  endfunction
+
+  // Walk back cyclically to the column's previous layer
+  function automatic int unsigned previous_layer_of(input int unsigned layer,
+                                                    input int unsigned column);
+    int unsigned l;
+    l = prev_layer(layer);
+    while (l != layer) begin
+      if (BASE_PRESENT[l][column]) return l;
+      l = prev_layer(l);
+    end
+    return layer;
+  endfunction
+
+  // Find the parity column a layer shares with another
+  function automatic int unsigned shared_parity(input int unsigned layer, input int unsigned other);
+    for (int unsigned c = CODE_INFO_COLUMNS; c < CODE_COLUMNS; c++) begin
+      if (BASE_PRESENT[layer][c] && BASE_PRESENT[other][c]) return c;
+    end
+    return CODE_COLUMNS;
+  endfunction
+
+  task automatic check_layer_weights();
+    int unsigned total;
+    int unsigned heavy;
+    int unsigned light;
+    int unsigned weight;
+    int unsigned widest;
+    total  = 0;
+    heavy  = 0;
+    light  = 0;
+    widest = 0;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      weight = 0;
+      for (int unsigned c = 0; c < CODE_COLUMNS; c++) weight += BASE_PRESENT[l][c];
+      if (weight != LAYER_WEIGHT[l])
+        fail($sformatf("layer %0d weight %0d, LAYER_WEIGHT %0d", l, weight, LAYER_WEIGHT[l]));
+      if (total != LAYER_START[l])
+        fail($sformatf("layer %0d starts at %0d, LAYER_START %0d", l, total, LAYER_START[l]));
+      if (weight == HeavyWeight) heavy++;
+      if (weight == LightWeight) light++;
+      if (weight > widest) widest = weight;
+      total += weight;
+    end
+    if (total != CODE_CIRCULANTS)
+      fail($sformatf("%0d circulants, not %0d", total, CODE_CIRCULANTS));
+    if (heavy != HeavyLayers || light != LightLayers) begin
+      fail($sformatf("%0d layers of 43 and %0d of 42", heavy, light));
+    end
+    if (widest != CODE_MAX_LAYER_WEIGHT)
+      fail($sformatf("widest layer %0d, CODE_MAX_LAYER_WEIGHT %0d", widest, CODE_MAX_LAYER_WEIGHT));
+    $display("layer weights: %0d circulants, %0d layers of 43, %0d of 42", total, heavy, light);
+  endtask
+
+  task automatic check_columns();
+    int unsigned weight;
+    int unsigned expected;
+    int unsigned distance;
+    for (int unsigned c = 0; c < CODE_COLUMNS; c++) begin
+      weight = 0;
+      for (int unsigned l = 0; l < CODE_LAYERS; l++) weight += BASE_PRESENT[l][c];
+      expected = (c < CODE_INFO_COLUMNS) ? 4 : (c == Weight3Column) ? 3 : 2;
+      if (weight != expected)
+        fail($sformatf("column %0d weight %0d, expected %0d", c, weight, expected));
+    end
+
+    // Check information column spacing
+    for (int unsigned c = 0; c < CODE_INFO_COLUMNS; c++) begin
+      for (int unsigned a = 0; a < CODE_LAYERS; a++) begin
+        for (int unsigned b = a + 1; b < CODE_LAYERS; b++) begin
+          if (BASE_PRESENT[a][c] && BASE_PRESENT[b][c]) begin
+            distance = b - a;
+            if (CODE_LAYERS - distance < distance) distance = CODE_LAYERS - distance;
+            if (distance < MinInfoSpacing)
+              fail($sformatf("column %0d layers %0d and %0d too close", c, a, b));
+          end
+        end
+      end
+    end
+
+    // Check the dual diagonal and the weight-3 column
+    for (int unsigned j = 1; j < CODE_LAYERS; j++) begin
+      if (!BASE_PRESENT[j-1][Weight3Column+j] || !BASE_PRESENT[j][Weight3Column+j] ||
+          BASE_SHIFT[j-1][Weight3Column+j] != 0 || BASE_SHIFT[j][Weight3Column+j] != 0) begin
+        fail($sformatf("dual-diagonal column %0d misplaced", Weight3Column + j));
+      end
+    end
+    if (!BASE_PRESENT[0][Weight3Column] || !BASE_PRESENT[6][Weight3Column] ||
+        !BASE_PRESENT[12][Weight3Column] || BASE_SHIFT[0][Weight3Column] == 0 ||
+        BASE_SHIFT[6][Weight3Column] != 0 ||
+        BASE_SHIFT[0][Weight3Column] != BASE_SHIFT[12][Weight3Column]) begin
+      fail("weight-3 column is not at layers 0, 6, 12 with shifts a, 0, a");
+    end
+    $display("column weights and parity structure checked");
+  endtask
+
+  task automatic check_four_cycles();
+    logic [7:0] sum;
+    int unsigned pairs;
+    pairs = 0;
+    for (int unsigned c1 = 0; c1 < CODE_COLUMNS; c1++) begin
+      for (int unsigned c2 = c1 + 1; c2 < CODE_COLUMNS; c2++) begin
+        for (int unsigned a = 0; a < CODE_LAYERS; a++) begin
+          if (!(BASE_PRESENT[a][c1] && BASE_PRESENT[a][c2])) continue;
+          for (int unsigned b = a + 1; b < CODE_LAYERS; b++) begin
+            if (!(BASE_PRESENT[b][c1] && BASE_PRESENT[b][c2])) continue;
+            pairs++;
+            sum = BASE_SHIFT[a][c1] - BASE_SHIFT[a][c2] + BASE_SHIFT[b][c2] - BASE_SHIFT[b][c1];
+            if (sum == 0)
+              fail($sformatf("4-cycle: columns %0d, %0d at layers %0d, %0d", c1, c2, a, b));
+          end
+        end
+      end
+    end
+    $display("4-cycles: %0d column pairs on shared layer pairs checked", pairs);
+  endtask
+
+  task automatic check_schedule();
+    logic seen[CODE_COLUMNS];
+    sched_entry_t entry;
+    int unsigned index;
+    int unsigned column;
+    int unsigned previous;
+    int unsigned last;
+    logic [7:0] expected_rel;
+    logic [7:0] expected_check;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      foreach (seen[c]) seen[c] = 1'b0;
+      for (int unsigned i = 0; i < LAYER_WEIGHT[l]; i++) begin
+        index  = LAYER_START[l] + i;
+        entry  = SCHEDULE[index];
+        column = int'(entry.column);
+        if (column >= CODE_COLUMNS || !BASE_PRESENT[l][column]) begin
+          fail($sformatf("entry %0d: column %0d not in layer %0d", index, column, l));
+          continue;
+        end
+        if (seen[column])
+          fail($sformatf("entry %0d: column %0d repeated in layer %0d", index, column, l));
+        seen[column] = 1'b1;
+
+        // Recompute shifts and flags from the base matrix
+        previous = previous_layer_of(l, column);
+        last = highest_layer(column);
+        expected_rel = BASE_SHIFT[l][column] - BASE_SHIFT[previous][column];
+        expected_check = BASE_SHIFT[l][column] - BASE_SHIFT[last][column];
+        if (entry.shift != BASE_SHIFT[l][column])
+          fail($sformatf("entry %0d: shift %0d, base %0d", index, entry.shift, BASE_SHIFT[l][column]
+               ));
+        if (entry.shift_rel != expected_rel)
+          fail($sformatf(
+               "entry %0d: shift_rel %0d, expected %0d", index, entry.shift_rel, expected_rel));
+        if (entry.shift_check != expected_check)
+          fail($sformatf(
+               "entry %0d: shift_check %0d, expected %0d", index, entry.shift_check, expected_check
+               ));
+        if (entry.first_in_iter != (l == lowest_layer(column)))
+          fail($sformatf("entry %0d: first_in_iter %0b", index, entry.first_in_iter));
+        if (entry.last_in_iter != (l == last))
+          fail($sformatf("entry %0d: last_in_iter %0b", index, entry.last_in_iter));
+        if (entry.layer_last != (i == LAYER_WEIGHT[l] - 1))
+          fail($sformatf("entry %0d: layer_last %0b", index, entry.layer_last));
+
+        // Check the order inside the layer
+        if (i == 0) begin
+          if (column != shared_parity(l, next_layer(l)))
+            fail($sformatf("layer %0d starts with column %0d", l, column));
+        end else if (i == LAYER_WEIGHT[l] - 1) begin
+          if (column != shared_parity(l, prev_layer(l)))
+            fail($sformatf("layer %0d ends with column %0d", l, column));
+        end else if (i > 1 && column <= SCHEDULE[index-1].column) begin
+          fail($sformatf("layer %0d entry %0d: column %0d not ascending", l, i, column));
+        end
+      end
+    end
+    $display("schedule: %0d entries checked",
+             LAYER_START[CODE_LAYERS-1] + LAYER_WEIGHT[CODE_LAYERS-1]);
+  endtask
+
+  // Sum every layer over GF(2): parity columns must cancel except the weight-3 one
+  task automatic check_encodable();
+    int unsigned count[CODE_Z];
+    int unsigned odd;
+    for (int unsigned c = CODE_INFO_COLUMNS; c < CODE_COLUMNS; c++) begin
+      foreach (count[s]) count[s] = 0;
+      for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+        if (BASE_PRESENT[l][c]) count[BASE_SHIFT[l][c]]++;
+      end
+      odd = 0;
+      foreach (count[s]) odd += count[s] % 2;
+      if (c == Weight3Column && odd % 2 == 0) fail("weight-3 column sums to a singular circulant");
+      if (c != Weight3Column && odd != 0)
+        fail($sformatf("column %0d left over in the layer sum", c));
+    end
+    $display("parity part encodable");
+  endtask
+
+  // Generate clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stop a hung run
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles >= WatchdogCycles) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycles);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  initial begin
+    errors = 0;
+    $display("tb_code_table: checking ndb_code_pkg");
+    @(posedge clk);
+    check_layer_weights();
+    @(posedge clk);
+    check_columns();
+    @(posedge clk);
+    check_four_cycles();
+    @(posedge clk);
+    check_schedule();
+    @(posedge clk);
+    check_encodable();
+    @(posedge clk);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d mismatches in the code table", errors);
+      $fatal(1, "code table mismatches");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
