@@ -242,7 +242,8 @@ Bytes       Field   Content
 
 The phase bit is 1 during the first pass through the ring and toggles every
 time the tail wraps to 0, so software can find new records without reading
-``CPL_TAIL``.
+``CPL_TAIL``. ``CPL_TAIL`` bit 16 toggles at the same wraps and starts at 0,
+so the next record's phase bit is its inverse.
 
 Register bus
 ------------
@@ -256,7 +257,9 @@ states. Accesses to the LLR tables and to the escalation ring window hold
 ``PSLVERR`` is raised, and the access has no effect, on an address that is
 not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
 entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
-register. Reads of write-only fields return 0.
+register. An address that is not a multiple of 4 is not mapped. Reads of
+write-only fields return 0. A write of ``LLR_COMMIT`` with a table index at or
+above ``NUM_DIES`` × 9 is ignored.
 
 Register map
 ~~~~~~~~~~~~
@@ -281,7 +284,7 @@ Offset   Name                 Access  Reset         Fields
 0x020    ``CPL_BASE_LO``      RW      0             [31:4] completion ring base address bits 31:4
 0x024    ``CPL_BASE_HI``      RW      0             [31:0] completion ring base address bits 63:32
 0x028    ``CPL_SIZE``         RW      0x0000_0010   [15:0] completion ring entries, 2 to 65,535
-0x02C    ``CPL_TAIL``         RO      0             [15:0] next record index, [16] phase
+0x02C    ``CPL_TAIL``         RO      0             [15:0] next record index, [16] wrap parity
 0x030    ``CPL_HEAD``         RW      0             [15:0] first record not yet consumed
 0x034    ``ESC_TAIL``         RO      0             [4:0] escalation reports written, modulo 2 × entries
 0x038    ``ESC_HEAD``         RW      0             [4:0] escalation reports freed, modulo 2 × entries
@@ -307,7 +310,7 @@ Offset   Name                 Access  Reset         Fields
 0x14C    ``ITERATIONS1``      RO      0             core 1, large build only
 0x400    ``RETRY_TABLE``      RW      see below     48 signed offsets, 12 registers
 0x800    ``LLR_TABLE``        RW      see below     shadow LLR tables, 2 registers each
-0x1000   ``ESC_RING``         RO      unknown       escalation report window
+0x1000   ``ESC_RING``         RO      0             escalation report window
 =======  ===================  ======  ============  ===========================================================
 
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. When ``CNT_CLEAR`` is
@@ -380,7 +383,8 @@ The ring is full when ``ESC_TAIL`` − ``ESC_HEAD`` equals the number of
 entries (indexes count modulo twice the number of entries). A job whose
 report finds the ring full waits, holding only its job slot.
 
-Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 36 to 63 read 0.
+Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 36 to 63 read 0, and
+so does every word of an entry that has not been written since reset.
 
 =========  ==============================================================
 Word       Content
@@ -422,7 +426,10 @@ Bits     Field
 The reasons are 1 recovery ladder used up, 2 host write error, 3 data-path
 error on output, 4 rebuild failed and 5 job descriptor corrupted. A report
 with reason 5 carries the slot number, and its descriptor words hold whatever
-was read.
+was read. Every stored word of the ring carries a CRC-32C. A read that
+finds a mismatch ends with ``PSLVERR`` and counts a data-path error. A round
+record that fails its own CRC-32C in the job history sets word 11 bit 0 and
+counts a data-path error as well.
 
 Contention and ordering
 -----------------------
