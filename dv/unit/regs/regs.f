@@ -1,0 +1,6 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/if/ndb_tbl_if.sv
+../../../rtl/if/ndb_esc_rd_if.sv
+-F ../../../rtl/regs/regs.f
+-F ../../../rtl/regs/regs_sva.f
+tb_regs.sv

@@ -1,0 +1,842 @@
+// Register block unit test
+
+module tb_regs;
+  import ndb_pkg::*;
+
+  parameter int NUM_CORES = 2;
+  parameter int NUM_JOBS = 64;
+  parameter int NUM_DIES = 16;
+  parameter int NUM_ESC_ENTRIES = 16;
+  localparam int NUM_TABLES = NUM_DIES * 9;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  // Access types of the register map
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C,
+    ACC_WO
+  } access_e;
+
+  typedef struct {
+    string           name;
+    logic [15:0]     addr;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
+  } reg_spec_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  cfg_t cfg;
+  retry_table_t retry_table;
+  logic [RING_INDEX_W-1:0] cpl_tail = '0;
+  logic [ESC_ID_W:0] esc_tail = '0;
+  events_t events = '0;
+
+  ndb_tbl_if tbl ();
+  ndb_esc_rd_if esc_rd ();
+
+  int seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+  time last_bus_time = -1;
+
+  ndb_regs #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_DIES(NUM_DIES),
+      .NUM_READ_CTX(16),
+      .NUM_PLANE_BUFS(16),
+      .NUM_ESC_ENTRIES(NUM_ESC_ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(4'hF),
+      .pprot(3'b000),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .retry_table(retry_table),
+      .tbl(tbl.regs),
+      .esc_rd(esc_rd.regs),
+      .cpl_tail(cpl_tail),
+      .esc_tail(esc_tail),
+      .events(events)
+  );
+
+  // Narrow copy of the counter
+  localparam int NARROW_W = 8;
+  localparam longint NARROW_MAX = (64'd1 << NARROW_W) - 1;
+  logic narrow_clear = 1'b0;
+  logic [ITER_W-1:0] narrow_amount = '0;
+  logic [NARROW_W-1:0] narrow_value;
+
+  ndb_regs_counter #(
+      .WIDTH(NARROW_W),
+      .AMOUNT_W(ITER_W)
+  ) u_narrow_counter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(narrow_clear),
+      .amount(narrow_amount),
+      .value(narrow_value)
+  );
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // End a hung test
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  // Model: the register map as the specification gives it
+  function automatic logic [7:0] retry_reset_entry(int entry);
+    int magnitude = 4 * ((entry + 1) / 2);
+    return 8'((entry % 2 == 1) ? -magnitude : magnitude);
+  endfunction
+
+  function automatic logic [31:0] retry_reset_word(int word);
+    logic [31:0] value;
+    for (int b = 0; b < 4; b++) value[8*b+:8] = retry_reset_entry(4 * (word % 4) + b);
+    return value;
+  endfunction
+
+  reg_spec_t regs_model[$];
+
+  function automatic void build_model();
+    regs_model.push_back('{"ID", 16'h000, ACC_RO, 32'h4E44_4201, 32'h0});
+    regs_model.push_back('{"BUILD", 16'h004, ACC_RO,
+                         32'(
+                         NUM_CORES
+                         ) | (
+                         32'(NUM_JOBS) << 8
+                         ) | (
+                         32'(NUM_DIES) << 16
+                         ) | (
+                         32'(NUM_ESC_ENTRIES) << 24
+                         ),
+                         32'h0});
+    regs_model.push_back('{"CTRL", 16'h008, ACC_RW, 32'h6, 32'h7});
+    regs_model.push_back('{"ITER_CAP", 16'h00C, ACC_RW, 32'h1F, 32'h1F});
+    regs_model.push_back('{"OFFSETS", 16'h010, ACC_RW, 32'h1, 32'h0F0F});
+    regs_model.push_back('{"ERASED_THRESHOLD", 16'h014, ACC_RW, 32'h40, 32'hFFFF});
+    regs_model.push_back('{"ROUND_TIMEOUT", 16'h018, ACC_RW, 32'h4_0000, 32'hFFFF_FFFF});
+    regs_model.push_back('{"RETRY_CTRL", 16'h01C, ACC_RW, 32'h9, 32'hFFFF_000F});
+    regs_model.push_back('{"CPL_BASE_LO", 16'h020, ACC_RW, 32'h0, 32'hFFFF_FFF0});
+    regs_model.push_back('{"CPL_BASE_HI", 16'h024, ACC_RW, 32'h0, 32'hFFFF_FFFF});
+    regs_model.push_back('{"CPL_SIZE", 16'h028, ACC_RW, 32'h10, 32'hFFFF});
+    regs_model.push_back('{"CPL_TAIL", 16'h02C, ACC_RO, 32'h0, 32'h0});
+    regs_model.push_back('{"CPL_HEAD", 16'h030, ACC_RW, 32'h0, 32'hFFFF});
+    regs_model.push_back('{"ESC_TAIL", 16'h034, ACC_RO, 32'h0, 32'h0});
+    regs_model.push_back('{"ESC_HEAD", 16'h038, ACC_RW, 32'h0, 32'(2 * NUM_ESC_ENTRIES - 1)});
+    regs_model.push_back('{"LLR_COMMIT", 16'h03C, ACC_WO, 32'h0, 32'h0});
+    regs_model.push_back('{"IRQ_STATUS", 16'h040, ACC_W1C, 32'h0, 32'h3F});
+    regs_model.push_back('{"IRQ_ENABLE", 16'h044, ACC_RW, 32'h0, 32'h3F});
+    regs_model.push_back('{"CNT_CLEAR", 16'h048, ACC_WO, 32'h0, 32'h0});
+    for (int c = 0; c < 12; c++) begin
+      regs_model.push_back('{$sformatf("COUNTER%0d", c), 16'(16'h100 + 4 * c), ACC_RO, 0, 0});
+    end
+    for (int c = 0; c < 2 * NUM_CORES; c++) begin
+      regs_model.push_back('{$sformatf("CORE_COUNTER%0d", c), 16'(16'h140 + 4 * c), ACC_RO, 0, 0});
+    end
+    for (int w = 0; w < 12; w++) begin
+      regs_model.push_back('{$sformatf("RETRY_TABLE%0d", w), 16'(16'h400 + 4 * w), ACC_RW,
+                           retry_reset_word(w), 32'hFFFF_FFFF});
+    end
+  endfunction
+
+  // Expected read-back after a write of value to a RW register
+  function automatic logic [31:0] rw_expect(reg_spec_t spec, logic [31:0] value);
+    logic [31:0] result = value & spec.mask;
+    if (spec.addr == 16'h01C && result[3:0] > 4'd9) result[3:0] = 4'd9;
+    return result;
+  endfunction
+
+  // APB master: consecutive calls run back to back with no idle cycle
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit error, output int waits);
+    if ($time != last_bus_time) begin
+      @(posedge clk);
+      #1;
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    waits   = 0;
+    @(negedge clk);
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    last_bus_time = $time;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, output bit error);
+    int waits;
+    apb(1'b0, addr, '0, data, error, waits);
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data, output bit error);
+    int waits;
+    logic [31:0] unused;
+    apb(1'b1, addr, data, unused, error, waits);
+  endtask
+
+  task automatic expect_read(logic [15:0] addr, logic [31:0] value, string what);
+    logic [31:0] data;
+    bit error;
+    reg_read(addr, data, error);
+    if (error) fail($sformatf("%s: read of 0x%03h got PSLVERR", what, addr));
+    else if (data !== value) begin
+      fail($sformatf("%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, value));
+    end
+  endtask
+
+  task automatic expect_write_ok(logic [15:0] addr, logic [31:0] value, string what);
+    bit error;
+    reg_write(addr, value, error);
+    if (error) fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
+  endtask
+
+  // Table window stand-in for the mapper: shadow words, wait states, late responses
+  logic [31:0] table_mem[NUM_TABLES*2];
+  int table_requests = 0;
+  int table_commits = 0;
+  int last_commit = -1;
+  int table_walk_cycles = NUM_TABLES + 3;
+  int walk_left = 0;
+
+  // Hold the window off while the stand-in walks its defaults after reset
+  always @(posedge clk) begin
+    if (!rst_n) walk_left <= table_walk_cycles;
+    else if (walk_left > 0) walk_left <= walk_left - 1;
+  end
+
+  initial begin
+    tbl.req_ready = 1'b0;
+    tbl.rsp_valid = 1'b0;
+    tbl.rsp_rdata = '0;
+    for (int i = 0; i < NUM_TABLES * 2; i++) table_mem[i] = 32'hA500_0000 | 32'(i);
+    forever begin
+      @(negedge clk);
+      if (tbl.req_valid && walk_left == 0) begin
+        int index;
+        logic [31:0] rdata;
+        bit write;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        tbl.req_ready = 1'b1;
+        index = 2 * int'(tbl.req_table) + int'(tbl.req_word);
+        write = tbl.req_write;
+        if (index >= NUM_TABLES * 2) fail($sformatf("table request for index %0d", index));
+        if (write) table_mem[index] = tbl.req_wdata;
+        rdata = write ? 32'hDEAD_BEEF : table_mem[index];
+        table_requests++;
+        @(negedge clk);
+        tbl.req_ready = 1'b0;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        tbl.rsp_valid = 1'b1;
+        tbl.rsp_rdata = rdata;
+        @(negedge clk);
+        tbl.rsp_valid = 1'b0;
+        tbl.rsp_rdata = '0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tbl.commit_valid) begin
+      table_commits <= table_commits + 1;
+      last_commit   <= int'(tbl.commit_table);
+    end
+  end
+
+  // Ring window stand-in: data from entry and word, an error on one word
+  int ring_requests = 0;
+
+  function automatic logic [31:0] ring_word(int entry, int word);
+    return 32'h5A00_0000 | (32'(entry) << 8) | 32'(word);
+  endfunction
+
+  initial begin
+    esc_rd.rsp_valid = 1'b0;
+    esc_rd.rsp_rdata = '0;
+    esc_rd.rsp_error = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (esc_rd.req_valid) begin
+        int entry;
+        int word;
+        entry = int'(esc_rd.req_entry);
+        word  = int'(esc_rd.req_word);
+        ring_requests++;
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+        esc_rd.rsp_valid = 1'b1;
+        esc_rd.rsp_error = (entry == 3 && word == 7);
+        esc_rd.rsp_rdata = ring_word(entry, word);
+        @(negedge clk);
+        esc_rd.rsp_valid = 1'b0;
+        esc_rd.rsp_error = 1'b0;
+      end
+    end
+  end
+
+  // Check reset behaviour of the outputs
+  always @(negedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      if (pready !== 1'b0 || irq !== 1'b0 || tbl.req_valid !== 1'b0 || esc_rd.req_valid !== 1'b0)
+        fail("an output is not low in reset");
+    end
+  end
+
+  // Test: an access in the first cycle after reset, then every reset value
+  task automatic test_reset_values();
+    $display("[reset] first access and reset values");
+    foreach (regs_model[i]) begin
+      expect_read(regs_model[i].addr, regs_model[i].reset, regs_model[i].name);
+    end
+    if (cfg.dec.iter_cap !== 6'd32) fail($sformatf("cfg iter cap %0d", cfg.dec.iter_cap));
+    if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.dec.beta !== 4'd1 || cfg.dec.beta_c !== 4'd0)
+      fail("cfg decoder reset values");
+    if (cfg.soft_en !== 1'b1 || cfg.rebuild_en !== 1'b1) fail("cfg ctrl reset values");
+    if (cfg.retry_count !== 4'd9 || cfg.round_timeout !== 32'h4_0000) fail("cfg retry/timeout");
+    if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40) fail("cfg cpl size/erased");
+    for (int p = 0; p < PAGE_TYPES; p++) begin
+      for (int e = 0; e < RETRY_ENTRIES; e++) begin
+        if (retry_table[p][e] !== retry_reset_entry(e)) begin
+          fail($sformatf("retry table output [%0d][%0d] = %0d", p, e, $signed(retry_table[p][e])));
+        end
+      end
+    end
+  endtask
+
+  // Test: access type of every register
+  task automatic test_access_types();
+    logic [31:0] data;
+    bit error;
+    $display("[access] write patterns to every register");
+    foreach (regs_model[i]) begin
+      reg_spec_t spec = regs_model[i];
+      logic [31:0] pattern = $urandom();
+      case (spec.access)
+        ACC_RO: begin
+          reg_write(spec.addr, pattern, error);
+          if (!error) fail($sformatf("%s: write to read-only register without PSLVERR", spec.name));
+          expect_read(spec.addr, spec.reset, {spec.name, " after refused write"});
+        end
+        ACC_RW: begin
+          expect_write_ok(spec.addr, pattern, spec.name);
+          expect_read(spec.addr, rw_expect(spec, pattern), spec.name);
+          expect_write_ok(spec.addr, 32'hFFFF_FFFF, spec.name);
+          expect_read(spec.addr, rw_expect(spec, 32'hFFFF_FFFF), spec.name);
+          expect_write_ok(spec.addr, spec.reset, spec.name);
+          expect_read(spec.addr, spec.reset, spec.name);
+        end
+        ACC_WO: begin
+          if (spec.addr == 16'h03C) pattern = 32'hFF;
+          expect_write_ok(spec.addr, spec.addr == 16'h048 ? 32'h0 : pattern, spec.name);
+          expect_read(spec.addr, 32'h0, spec.name);
+        end
+        ACC_W1C: begin
+          expect_write_ok(spec.addr, 32'hFFFF_FFFF, spec.name);
+          expect_read(spec.addr, 32'h0, spec.name);
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Test: settings reach the units as the specification defines them
+  task automatic test_cfg_outputs();
+    $display("[cfg] settings outputs");
+    for (int cap = 0; cap < 32; cap += 7) begin
+      expect_write_ok(16'h00C, 32'(cap), "ITER_CAP");
+      if (int'(cfg.dec.iter_cap) != cap + 1) fail($sformatf("iter cap %0d", cfg.dec.iter_cap));
+    end
+    expect_write_ok(16'h00C, 32'd31, "ITER_CAP");
+    expect_write_ok(16'h008, 32'h1, "CTRL");
+    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en) fail("cfg ctrl");
+    expect_write_ok(16'h008, 32'h6, "CTRL");
+    expect_write_ok(16'h010, 32'h0000_0A05, "OFFSETS");
+    if (cfg.dec.beta !== 4'd5 || cfg.dec.beta_c !== 4'hA) fail("cfg offsets");
+    expect_write_ok(16'h020, 32'h1234_5678, "CPL_BASE_LO");
+    expect_write_ok(16'h024, 32'h9ABC_DEF0, "CPL_BASE_HI");
+    if (cfg.cpl_base !== 64'h9ABC_DEF0_1234_5670) fail($sformatf("cfg cpl base %h", cfg.cpl_base));
+    expect_write_ok(16'h030, 32'h0001_0007, "CPL_HEAD");
+    if (cfg.cpl_head !== 16'd7) fail("cfg cpl head");
+    expect_write_ok(16'h038, 32'h0000_0035, "ESC_HEAD");
+    if (int'(cfg.esc_head) != (32'h35 % (2 * NUM_ESC_ENTRIES))) fail("cfg esc head");
+    expect_write_ok(16'h01C, 32'h0123_0004, "RETRY_CTRL");
+    if (cfg.ones_margin !== 16'h0123 || cfg.retry_count !== 4'd4) fail("cfg retry ctrl");
+    expect_write_ok(16'h400 + 16 * 2 + 4, 32'h80FF_017F, "RETRY_TABLE");
+    if (retry_table[2][4] !== 8'h7F || retry_table[2][5] !== 8'h01 || retry_table[2][6] !== 8'hFF
+        || retry_table[2][7] !== 8'h80)
+      fail("retry table output after write");
+  endtask
+
+  // Test: writes of 10 to 15 store 9
+  task automatic test_retry_clamp();
+    $display("[clamp] retry count");
+    for (int value = 0; value < 16; value++) begin
+      int expected = value > 9 ? 9 : value;
+      expect_write_ok(16'h01C, 32'hABCD_0000 | 32'(value), "RETRY_CTRL");
+      expect_read(16'h01C, 32'hABCD_0000 | 32'(expected), "RETRY_CTRL clamp");
+      if (int'(cfg.retry_count) != expected)
+        fail($sformatf("cfg retry count %0d", cfg.retry_count));
+    end
+  endtask
+
+  // Test: unmapped addresses give PSLVERR and change nothing
+  task automatic test_unmapped();
+    logic [15:0] holes[$] = '{
+        16'h04C,
+        16'h0FC,
+        16'h130,
+        16'h13C,
+        16'h150,
+        16'h3FC,
+        16'h430,
+        16'h43C,
+        16'h7FC,
+        16'(16'h800 + 8 * NUM_TABLES),
+        16'h0FFC,
+        16'(16'h1000 + 256 * NUM_ESC_ENTRIES),
+        16'hFFFC,
+        16'h0001,
+        16'h0402,
+        16'h0803,
+        16'h1001
+    };
+    logic [31:0] data;
+    bit error;
+    int table_before;
+    int ring_before;
+    if (NUM_CORES == 1) begin
+      holes.push_back(16'h148);
+      holes.push_back(16'h14C);
+    end
+    $display("[unmapped] PSLVERR on %0d holes", holes.size());
+    table_before = table_requests;
+    ring_before  = ring_requests;
+    foreach (holes[i]) begin
+      reg_read(holes[i], data, error);
+      if (!error) fail($sformatf("read of unmapped 0x%04h without PSLVERR", holes[i]));
+      reg_write(holes[i], 32'hFFFF_FFFF, error);
+      if (!error) fail($sformatf("write of unmapped 0x%04h without PSLVERR", holes[i]));
+    end
+    if (table_requests != table_before || ring_requests != ring_before) begin
+      fail("an unmapped access reached a window");
+    end
+    expect_read(16'h008, 32'h6, "CTRL after unmapped writes");
+  endtask
+
+  // Test: table window with wait states, and commits
+  task automatic test_table_window();
+    logic [31:0] expected[int];
+    logic [31:0] data;
+    bit error;
+    int waits;
+    $display("[table] table window with wait states");
+    for (int i = 0; i < 40; i++) begin
+      int t = $urandom_range(0, NUM_TABLES - 1);
+      int w = $urandom_range(0, 1);
+      logic [31:0] value = $urandom();
+      apb(1'b1, 16'(32'h800 + 8 * t + 4 * w), value, data, error, waits);
+      if (error) fail("table write PSLVERR");
+      if (waits < 2) fail($sformatf("table write with only %0d wait states", waits));
+      expected[2*t+w] = value;
+    end
+    foreach (expected[index]) begin
+      apb(1'b0, 16'(16'h800 + 4 * index), '0, data, error, waits);
+      if (error || data !== expected[index]) begin
+        fail($sformatf("table word %0d read 0x%08h, expected 0x%08h", index, data, expected[index]
+             ));
+      end
+      if (waits < 2) fail("table read without wait states");
+    end
+    expect_write_ok(16'h03C, 32'(NUM_TABLES - 1), "LLR_COMMIT");
+    repeat (2) @(posedge clk);
+    if (table_commits != 1 || last_commit != NUM_TABLES - 1) fail("commit not sent");
+    expect_write_ok(16'h03C, 32'(NUM_TABLES), "LLR_COMMIT out of range");
+    repeat (2) @(posedge clk);
+    if (table_commits != 1) fail("commit of a table out of range was sent");
+  endtask
+
+  // Test: ring window with wait states, errors and read-only writes
+  task automatic test_ring_window();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int request_count;
+    $display("[ring] ring window with wait states");
+    for (int i = 0; i < 30; i++) begin
+      int entry = $urandom_range(0, NUM_ESC_ENTRIES - 1);
+      int word = (i == 0) ? 7 : $urandom_range(0, 63);
+      if (i == 0) entry = 3;
+      apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * word), '0, data, error, waits);
+      if (entry == 3 && word == 7) begin
+        if (!error) fail("ring error not passed on as PSLVERR");
+      end else if (error || data !== ring_word(entry, word)) begin
+        fail($sformatf("ring %0d word %0d read 0x%08h", entry, word, data));
+      end
+      if (waits < 1) fail("ring read without wait states");
+    end
+    request_count = ring_requests;
+    reg_write(16'h1000, 32'h1, error);
+    if (!error) fail("ring write without PSLVERR");
+    if (ring_requests != request_count) fail("ring write reached the ring");
+  endtask
+
+  // Test: back-to-back accesses of every kind
+  task automatic test_back_to_back();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    $display("[back-to-back] mixed accesses with no idle cycle");
+    for (int i = 0; i < 60; i++) begin
+      int kind = $urandom_range(0, 4);
+      logic [31:0] value = $urandom();
+      case (kind)
+        0: begin
+          apb(1'b1, 16'h014, value, data, error, waits);
+          apb(1'b0, 16'h014, '0, data, error, waits);
+          if (error || data !== (value & 32'hFFFF)) fail("back-to-back ERASED_THRESHOLD");
+        end
+        1: begin
+          apb(1'b0, 16'h000, '0, data, error, waits);
+          if (error || data !== 32'h4E44_4201 || waits != 0) fail("back-to-back ID");
+        end
+        2: begin
+          apb(1'b1, 16'h0FC, value, data, error, waits);
+          if (!error) fail("back-to-back unmapped");
+        end
+        3: begin
+          apb(1'b0, 16'(16'h1000 + 4 * (i % 36)), '0, data, error, waits);
+          if (error || data !== ring_word(0, i % 36)) fail("back-to-back ring");
+        end
+        default: begin
+          apb(1'b1, 16'h00C, 32'(i % 32), data, error, waits);
+          apb(1'b0, 16'h00C, '0, data, error, waits);
+          if (error || data !== 32'(i % 32)) fail("back-to-back ITER_CAP");
+        end
+      endcase
+    end
+  endtask
+
+  // Expected counters
+  longint expected_count[12 + 2 * NUM_CORES];
+  logic [5:0] expected_status;
+
+  function automatic int popcount(logic [DP_SRCS-1:0] value);
+    int count = 0;
+    for (int i = 0; i < DP_SRCS; i++) count += int'(value[i]);
+    return count;
+  endfunction
+
+  function automatic void model_event(events_t e);
+    expected_count[0] += e.job_accepted;
+    expected_count[1] += e.job_completed;
+    expected_count[2] += e.job_escalated;
+    expected_count[3] += e.miscorrection;
+    expected_count[4] += e.xfer_error;
+    expected_count[5] += e.nand_error;
+    expected_count[6] += e.timeout;
+    expected_count[7] += e.stale_beat;
+    expected_count[8] += e.stale_response;
+    expected_count[9] += longint'(popcount(e.dp_error));
+    expected_count[10] += e.erased_page;
+    expected_count[11] += e.round_issued;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (e.decode_done[c]) begin
+        expected_count[12+2*c] += 1;
+        expected_count[13+2*c] += longint'(e.decode_iterations[c]);
+      end
+    end
+    for (int i = 0; i < 12 + 2 * NUM_CORES; i++) begin
+      if (expected_count[i] > 64'hFFFF_FFFF) expected_count[i] = 64'hFFFF_FFFF;
+    end
+    if (e.job_completed) expected_status[0] = 1'b1;
+    if (e.job_escalated) expected_status[1] = 1'b1;
+    if (|e.dp_error) expected_status[2] = 1'b1;
+    if (e.xfer_error || e.nand_error || e.timeout) expected_status[3] = 1'b1;
+    if (e.miscorrection) expected_status[4] = 1'b1;
+    if (e.stale_beat || e.stale_response) expected_status[5] = 1'b1;
+  endfunction
+
+  function automatic events_t random_events();
+    events_t e = '0;
+    e.job_accepted   = ($urandom_range(0, 3) == 0);
+    e.job_completed  = ($urandom_range(0, 3) == 0);
+    e.job_escalated  = ($urandom_range(0, 7) == 0);
+    e.miscorrection  = ($urandom_range(0, 7) == 0);
+    e.xfer_error     = ($urandom_range(0, 7) == 0);
+    e.nand_error     = ($urandom_range(0, 7) == 0);
+    e.stale_beat     = ($urandom_range(0, 3) == 0);
+    e.stale_response = ($urandom_range(0, 7) == 0);
+    e.timeout        = ($urandom_range(0, 7) == 0);
+    e.erased_page    = ($urandom_range(0, 7) == 0);
+    e.round_issued   = ($urandom_range(0, 2) == 0);
+    e.dp_error       = ($urandom_range(0, 3) == 0) ? DP_SRCS'($urandom()) : '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      e.decode_done[c] = ($urandom_range(0, 2) == 0);
+      e.decode_iterations[c] = 6'($urandom_range(1, 32));
+    end
+    return e;
+  endfunction
+
+  // Drive one event word for exactly one cycle, from just after a rising edge
+  task automatic pulse_events(events_t e);
+    @(posedge clk);
+    #1;
+    events = e;
+    model_event(e);
+    @(posedge clk);
+    #1;
+    events = '0;
+    last_bus_time = $time;
+  endtask
+
+  task automatic check_counters(string what);
+    for (int i = 0; i < 12 + 2 * NUM_CORES; i++) begin
+      logic [15:0] addr = (i < 12) ? 16'(16'h100 + 4 * i) : 16'(16'h140 + 4 * (i - 12));
+      expect_read(addr, 32'(expected_count[i]), $sformatf("%s counter %0d", what, i));
+    end
+  endtask
+
+  // Test: counters and status bits from random events
+  task automatic test_counters();
+    bit error;
+    $display("[counters] random events");
+    expect_write_ok(16'h048, 32'h1, "CNT_CLEAR");
+    expect_write_ok(16'h040, 32'h3F, "IRQ_STATUS");
+    foreach (expected_count[i]) expected_count[i] = 0;
+    expected_status = '0;
+    for (int i = 0; i < 300; i++) pulse_events(random_events());
+    check_counters("random");
+    expect_read(16'h040, 32'(expected_status), "IRQ_STATUS after events");
+    reg_write(16'h048, 32'h0, error);
+    check_counters("clear with 0 written");
+  endtask
+
+  // Test: saturation on a narrow copy of the counter, which reaches its top in a
+  // few cycles. The 32-bit counters in the block use the same module.
+  task automatic test_saturation();
+    longint model = 0;
+    int saturated_cycles = 0;
+    int clear_hits = 0;
+    $display("[saturation] narrow counter, random amounts and clears");
+    @(posedge clk);
+    #1;
+    narrow_clear  = 1'b1;
+    narrow_amount = '0;
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < 2000; i++) begin
+      narrow_clear  = ($urandom_range(0, 60) == 0) || (i % 97 == 96);
+      narrow_amount = 6'($urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : 0);
+      if (i % 97 == 96) narrow_amount = 6'($urandom_range(1, 63));
+      if (narrow_clear && narrow_amount != 0) clear_hits++;
+      model = narrow_clear ? 0 : model + longint'(narrow_amount);
+      if (model > NARROW_MAX) model = NARROW_MAX;
+      @(negedge clk);
+      @(posedge clk);
+      #1;
+      if (narrow_value !== NARROW_W'(model)) begin
+        fail($sformatf("narrow counter %0d, expected %0d", narrow_value, model));
+      end
+      if (model == NARROW_MAX) saturated_cycles++;
+    end
+    narrow_clear  = 1'b0;
+    narrow_amount = '0;
+    if (saturated_cycles < 10 || clear_hits < 3) begin
+      fail($sformatf(
+           "narrow counter test saturated %0d cycles, %0d clears met an event",
+           saturated_cycles,
+           clear_hits
+           ));
+    end
+    last_bus_time = -1;
+  endtask
+
+  // Run a write access and put an event word on the cycle that completes it
+  task automatic write_meeting_event(logic [15:0] addr, logic [31:0] value, events_t e,
+                                     output bit error);
+    int waits;
+    logic [31:0] unused;
+    fork
+      apb(1'b1, addr, value, unused, error, waits);
+      begin
+        @(negedge clk iff (psel && penable && pready));
+        events = e;
+        @(posedge clk);
+        #1;
+        events = '0;
+      end
+    join
+  endtask
+
+  // Test: a clear meeting an event loses the event
+  task automatic test_clear_meets_event();
+    events_t e = '0;
+    bit error;
+    $display("[clear] CNT_CLEAR meeting events");
+    for (int i = 0; i < 5; i++) pulse_events(random_events());
+    e.stale_beat = 1'b1;
+    e.round_issued = 1'b1;
+    e.dp_error = 8'h81;
+    write_meeting_event(16'h048, 32'h1, e, error);
+    if (error) fail("CNT_CLEAR PSLVERR");
+    foreach (expected_count[i]) expected_count[i] = 0;
+    check_counters("clear meeting an event");
+    pulse_events(e);
+    check_counters("event after the clear");
+  endtask
+
+  // Test: a W1C meeting its event keeps the bit; irq follows status and enable
+  task automatic test_irq();
+    events_t e = '0;
+    bit error;
+    $display("[irq] W1C meeting its event, irq level");
+    expect_write_ok(16'h040, 32'h3F, "IRQ_STATUS");
+    expect_write_ok(16'h044, 32'h0, "IRQ_ENABLE");
+    expected_status = '0;
+    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+      e = '0;
+      case (bit_index)
+        0: e.job_completed = 1'b1;
+        1: e.job_escalated = 1'b1;
+        2: e.dp_error[DP_SRC_TABLES] = 1'b1;
+        3: e.timeout = 1'b1;
+        4: e.miscorrection = 1'b1;
+        default: e.stale_response = 1'b1;
+      endcase
+      pulse_events(e);
+      expect_read(16'h040, 32'(1 << bit_index), "IRQ_STATUS set");
+      @(negedge clk);
+      if (irq !== 1'b0) fail("irq high with no bit enabled");
+      expect_write_ok(16'h044, 32'(1 << bit_index), "IRQ_ENABLE");
+      @(negedge clk);
+      if (irq !== 1'b1) fail($sformatf("irq low with bit %0d set and enabled", bit_index));
+      write_meeting_event(16'h040, 32'(1 << bit_index), e, error);
+      model_event(e);
+      expect_read(16'h040, 32'(1 << bit_index), "IRQ_STATUS clear meeting its event");
+      expect_write_ok(16'h040, 32'(1 << bit_index), "IRQ_STATUS");
+      expect_read(16'h040, 32'h0, "IRQ_STATUS cleared");
+      @(negedge clk);
+      if (irq !== 1'b0) fail("irq high after clear");
+      expect_write_ok(16'h044, 32'h0, "IRQ_ENABLE");
+    end
+  endtask
+
+  // Test: completion tail and its pass bit
+  task automatic test_cpl_tail();
+    int tail = 0;
+    int pass = 0;
+    $display("[cpl tail] tail and pass bit over three wraps");
+    expect_write_ok(16'h028, 32'd5, "CPL_SIZE");
+    for (int i = 0; i < 16; i++) begin
+      @(posedge clk);
+      #1;
+      tail = (tail + 1) % 5;
+      if (tail == 0) pass ^= 1;
+      cpl_tail = 16'(tail);
+      esc_tail = 5'(i % (2 * NUM_ESC_ENTRIES));
+      last_bus_time = -1;
+      expect_read(16'h02C, (32'(pass) << 16) | 32'(tail), "CPL_TAIL");
+      expect_read(16'h034, 32'(i % (2 * NUM_ESC_ENTRIES)), "ESC_TAIL");
+    end
+  endtask
+
+  // Test: table accesses wait for the reset walk
+  task automatic test_table_after_reset();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    $display("[table walk] table read right after reset");
+    apb(1'b0, 16'h800, '0, data, error, waits);
+    if (error) fail("table read after reset PSLVERR");
+    if (waits < table_walk_cycles) fail($sformatf("table read waited %0d cycles only", waits));
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    build_model();
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    last_bus_time = $time;
+    test_reset_values();
+    test_access_types();
+    test_cfg_outputs();
+    test_retry_clamp();
+    test_unmapped();
+    test_table_window();
+    test_ring_window();
+    test_back_to_back();
+    test_counters();
+    test_saturation();
+    test_clear_meets_event();
+    test_irq();
+    test_cpl_tail();
+
+    // Reset again and try the table window at once
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    last_bus_time = $time;
+    test_table_after_reset();
+    expect_read(16'h008, 32'h6, "CTRL after second reset");
+    expect_read(16'h100, 32'h0, "counter after second reset");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,550 @@
+// APB4 register block
+
+module ndb_regs
+  import ndb_pkg::*;
+#(
+    parameter int NUM_CORES = 2,
+    parameter int NUM_JOBS = 64,
+    parameter int NUM_DIES = 16,
+    /* verilator lint_off UNUSEDPARAM */
+    // Kept so that every unit takes the same build parameters
+    parameter int NUM_READ_CTX = 16,
+    parameter int NUM_PLANE_BUFS = 16,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int NUM_ESC_ENTRIES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register bus
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every write writes a whole register and protection is not checked
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    output logic                  irq,
+
+    // Settings and tables for the units
+    output cfg_t         cfg,
+    output retry_table_t retry_table,
+
+    // Table and ring windows
+    ndb_tbl_if.regs    tbl,
+    ndb_esc_rd_if.regs esc_rd,
+
+    // Ring indexes and events
+    input logic    [RING_INDEX_W-1:0] cpl_tail,
+    input logic    [      ESC_ID_W:0] esc_tail,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Fields of cores past NUM_CORES are never driven
+    input events_t                    events
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] AddrId = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] AddrBuild = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] AddrCtrl = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] AddrIterCap = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] AddrOffsets = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] AddrErasedThreshold = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] AddrRoundTimeout = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] AddrRetryCtrl = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] AddrCplBaseLo = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] AddrCplBaseHi = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] AddrCplSize = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] AddrCplTail = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] AddrCplHead = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] AddrEscTail = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] AddrEscHead = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] AddrLlrCommit = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] AddrIrqStatus = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] AddrIrqEnable = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] AddrCntClear = 16'h0048;
+
+  // Window bases, as the address bits above each window
+  localparam logic [9:0] CounterPage = 10'h004;
+  localparam logic [11:0] CorePage = 12'h014;
+  localparam logic [9:0] RetryPage = 10'h010;
+  localparam logic [4:0] TablePage = 5'h01;
+  localparam logic [3:0] RingPage = 4'h1;
+
+  // Reset values
+  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
+  localparam logic [2:0] CtrlReset = 3'b110;
+  localparam logic [4:0] IterCapReset = 5'd31;
+  localparam logic [BETA_W-1:0] BetaReset = 4'd1;
+  localparam logic [BETA_W-1:0] BetaCReset = 4'd0;
+  localparam logic [ONES_W-1:0] ErasedThresholdReset = 16'h0040;
+  localparam logic [TIMEOUT_W-1:0] RoundTimeoutReset = 32'h0004_0000;
+  localparam logic [RING_INDEX_W-1:0] CplSizeReset = 16'h0010;
+
+  // Build identification
+  localparam logic [APB_DATA_W-1:0] BuildValue = {
+    3'd0, 5'(NUM_ESC_ENTRIES), 3'd0, 5'(NUM_DIES), 1'b0, 7'(NUM_JOBS), 6'd0, 2'(NUM_CORES)
+  };
+
+  // Counters, in register order
+  localparam int NumEventCounters = 12;
+  localparam int NumCounters = NumEventCounters + 2 * NUM_CORES;
+  localparam int CounterW = 32;
+  localparam int AmountW = ITER_W;
+  localparam int NumTables = NUM_DIES * PAGE_TYPES * MAX_LEVELS;
+  localparam int IrqBits = 6;
+  localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
+
+  typedef enum logic [1:0] {
+    TARGET_NONE,
+    TARGET_REG,
+    TARGET_TABLE,
+    TARGET_RING
+  } target_e;
+
+  typedef enum logic [2:0] {
+    BUS_IDLE,
+    BUS_TABLE_REQ,
+    BUS_TABLE_RSP,
+    BUS_RING_RSP,
+    BUS_DONE
+  } bus_state_e;
+
+  // Reset offsets of the retry table: 0, -4, 4, -8, 8 and so on
+  function automatic retry_table_t retry_reset();
+    retry_table_t table_value;
+    for (int page = 0; page < PAGE_TYPES; page++) begin
+      for (int entry = 0; entry < RETRY_ENTRIES; entry++) begin
+        int magnitude = 4 * ((entry + 1) / 2);
+        table_value[page][entry] = OFFSET_W'((entry % 2 == 1) ? -magnitude : magnitude);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam retry_table_t RetryReset = retry_reset();
+
+  bus_state_e                             bus_state_q;
+  target_e                                target;
+  target_e                                target_q;
+  logic                                   read_only;
+  logic         [         APB_DATA_W-1:0] read_value;
+  logic                                   pready_q;
+  logic                                   pslverr_q;
+  logic         [         APB_DATA_W-1:0] prdata_q;
+  logic                                   write_q;
+  logic                                   reg_write;
+
+  logic                                   word_aligned;
+  logic                                   counter_hit;
+  logic                                   core_hit;
+  logic                                   retry_hit;
+  logic                                   table_hit;
+  logic                                   ring_hit;
+  logic         [                    4:0] counter_index;
+  logic         [           CounterW-1:0] counter_read;
+  logic         [                    1:0] retry_page;
+  logic         [         APB_DATA_W-1:0] retry_value;
+  logic         [                    1:0] retry_word;
+
+  logic         [                    2:0] ctrl_q;
+  logic         [                    4:0] iter_cap_q;
+  logic         [             BETA_W-1:0] beta_q;
+  logic         [             BETA_W-1:0] beta_c_q;
+  logic         [             ONES_W-1:0] erased_threshold_q;
+  logic         [          TIMEOUT_W-1:0] round_timeout_q;
+  logic         [      RETRY_INDEX_W-1:0] retry_count_q;
+  logic         [             ONES_W-1:0] ones_margin_q;
+  logic         [                   31:4] cpl_base_lo_q;
+  logic         [                   31:0] cpl_base_hi_q;
+  logic         [       RING_INDEX_W-1:0] cpl_size_q;
+  logic         [       RING_INDEX_W-1:0] cpl_head_q;
+  logic         [             ESC_ID_W:0] esc_head_q;
+  retry_table_t                           retry_table_q;
+
+  logic         [       RING_INDEX_W-1:0] cpl_tail_prev_q;
+  logic                                   cpl_phase_q;
+  logic                                   cpl_phase;
+
+  logic         [            IrqBits-1:0] irq_event;
+  logic         [            IrqBits-1:0] irq_status_q;
+  logic         [            IrqBits-1:0] irq_status_next;
+  logic         [            IrqBits-1:0] irq_enable_q;
+  logic         [            IrqBits-1:0] irq_enable_next;
+  logic                                   irq_q;
+
+  logic                                   counter_clear;
+  logic         [            AmountW-1:0] counter_amount     [NumCounters];
+  logic         [           CounterW-1:0] counter_value      [NumCounters];
+  logic         [  $clog2(DP_SRCS+1)-1:0] dp_error_count;
+
+  logic                                   tbl_req_valid_q;
+  logic         [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
+  logic                                   tbl_word_q;
+  logic         [         APB_DATA_W-1:0] tbl_wdata_q;
+  logic                                   commit_valid_q;
+  logic         [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
+
+  logic                                   esc_req_valid_q;
+  logic         [           ESC_ID_W-1:0] esc_entry_q;
+  logic         [esc_rd.WORD_INDEX_W-1:0] esc_word_q;
+
+  // Locate the address in the map
+  assign word_aligned  = (paddr[1:0] == 2'b00);
+  assign counter_index = counter_hit ? 5'(paddr[5:2]) : 5'(NumEventCounters + int'(paddr[3:2]));
+
+  // Select the counter without indexing past the last one
+  always_comb begin
+    counter_read = '0;
+    for (int index = 0; index < NumCounters; index++) begin
+      if (int'(counter_index) == index) counter_read = counter_value[index];
+    end
+  end
+  assign counter_hit = (paddr[15:6] == CounterPage) && (int'(paddr[5:2]) < NumEventCounters);
+  assign core_hit    = (paddr[15:4] == CorePage) && (int'(paddr[3]) < NUM_CORES);
+  assign retry_page  = paddr[5:4];
+  assign retry_word  = paddr[3:2];
+  assign retry_hit   = (paddr[15:6] == RetryPage) && (int'(retry_page) < PAGE_TYPES);
+
+  // Select the retry register without indexing past the three page types
+  always_comb begin
+    retry_value = '0;
+    for (int page = 0; page < PAGE_TYPES; page++) begin
+      if (int'(retry_page) == page) retry_value = retry_table_q[page][4*retry_word+:4];
+    end
+  end
+  assign table_hit = (paddr[15:11] == TablePage) && (int'(paddr[10:3]) < NumTables);
+  assign ring_hit  = (paddr[15:12] == RingPage) && (int'(paddr[11:8]) < NUM_ESC_ENTRIES);
+
+  // Decode the access and gather read data
+  always_comb begin
+    target     = TARGET_NONE;
+    read_only  = 1'b0;
+    read_value = '0;
+    if (word_aligned) begin
+      target = TARGET_REG;
+      case (paddr)
+        AddrId: begin
+          read_only  = 1'b1;
+          read_value = IdValue;
+        end
+        AddrBuild: begin
+          read_only  = 1'b1;
+          read_value = BuildValue;
+        end
+        AddrCtrl: read_value = 32'(ctrl_q);
+        AddrIterCap: read_value = 32'(iter_cap_q);
+        AddrOffsets: read_value = {20'd0, beta_c_q, 4'd0, beta_q};
+        AddrErasedThreshold: read_value = 32'(erased_threshold_q);
+        AddrRoundTimeout: read_value = round_timeout_q;
+        AddrRetryCtrl: read_value = {ones_margin_q, 12'd0, retry_count_q};
+        AddrCplBaseLo: read_value = {cpl_base_lo_q, 4'd0};
+        AddrCplBaseHi: read_value = cpl_base_hi_q;
+        AddrCplSize: read_value = 32'(cpl_size_q);
+        AddrCplTail: begin
+          read_only  = 1'b1;
+          read_value = {15'd0, cpl_phase, cpl_tail};
+        end
+        AddrCplHead: read_value = 32'(cpl_head_q);
+        AddrEscTail: begin
+          read_only  = 1'b1;
+          read_value = 32'(esc_tail);
+        end
+        AddrEscHead: read_value = 32'(esc_head_q);
+        AddrLlrCommit: read_value = '0;
+        AddrIrqStatus: read_value = 32'(irq_status_q);
+        AddrIrqEnable: read_value = 32'(irq_enable_q);
+        AddrCntClear: read_value = '0;
+        default: begin
+          if (counter_hit) begin
+            read_only  = 1'b1;
+            read_value = counter_read;
+          end else if (core_hit) begin
+            read_only  = 1'b1;
+            read_value = counter_read;
+          end else if (retry_hit) begin
+            read_value = retry_value;
+          end else if (table_hit) begin
+            target = TARGET_TABLE;
+          end else if (ring_hit) begin
+            target    = TARGET_RING;
+            read_only = 1'b1;
+          end else begin
+            target = TARGET_NONE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Run the bus: decode in the setup phase, complete with a registered PREADY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_state_q     <= BUS_IDLE;
+      target_q        <= TARGET_NONE;
+      write_q         <= 1'b0;
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      prdata_q        <= '0;
+      tbl_req_valid_q <= 1'b0;
+      esc_req_valid_q <= 1'b0;
+    end else begin
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      esc_req_valid_q <= 1'b0;
+      case (bus_state_q)
+        BUS_IDLE: begin
+          if (psel && !penable) begin
+            target_q <= target;
+            write_q  <= pwrite;
+            if (target == TARGET_TABLE) begin
+              bus_state_q     <= BUS_TABLE_REQ;
+              tbl_req_valid_q <= 1'b1;
+            end else if (target == TARGET_RING && !pwrite) begin
+              bus_state_q     <= BUS_RING_RSP;
+              esc_req_valid_q <= 1'b1;
+            end else begin
+              bus_state_q <= BUS_DONE;
+              pready_q    <= 1'b1;
+              pslverr_q   <= (target == TARGET_NONE) || (pwrite && read_only);
+              prdata_q    <= (pwrite || target == TARGET_NONE) ? '0 : read_value;
+            end
+          end
+        end
+        BUS_TABLE_REQ: begin
+          if (tbl.req_ready) begin
+            bus_state_q     <= BUS_TABLE_RSP;
+            tbl_req_valid_q <= 1'b0;
+          end
+        end
+        BUS_TABLE_RSP: begin
+          if (tbl.rsp_valid) begin
+            bus_state_q <= BUS_DONE;
+            pready_q    <= 1'b1;
+            prdata_q    <= write_q ? '0 : tbl.rsp_rdata;
+          end
+        end
+        BUS_RING_RSP: begin
+          if (esc_rd.rsp_valid) begin
+            bus_state_q <= BUS_DONE;
+            pready_q    <= 1'b1;
+            pslverr_q   <= esc_rd.rsp_error;
+            prdata_q    <= esc_rd.rsp_error ? '0 : esc_rd.rsp_rdata;
+          end
+        end
+        default: bus_state_q <= BUS_IDLE;
+      endcase
+    end
+  end
+
+  // Latch the window request fields in the setup phase
+  always_ff @(posedge clk) begin
+    if (bus_state_q == BUS_IDLE && psel && !penable) begin
+      tbl_table_q <= paddr[10:3];
+      tbl_word_q  <= paddr[2];
+      tbl_wdata_q <= pwdata;
+      esc_entry_q <= paddr[8+:ESC_ID_W];
+      esc_word_q  <= paddr[7:2];
+    end
+  end
+
+  assign prdata = prdata_q;
+  assign pready = pready_q;
+  assign pslverr = pslverr_q;
+
+  // Register writes land in the cycle that completes the access
+  assign reg_write = (bus_state_q == BUS_DONE) && psel && penable && write_q && !pslverr_q
+                   && (target_q == TARGET_REG);
+
+  // Update the settings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_q             <= CtrlReset;
+      iter_cap_q         <= IterCapReset;
+      beta_q             <= BetaReset;
+      beta_c_q           <= BetaCReset;
+      erased_threshold_q <= ErasedThresholdReset;
+      round_timeout_q    <= RoundTimeoutReset;
+      retry_count_q      <= RETRY_INDEX_W'(MAX_HARD_RETRIES);
+      ones_margin_q      <= '0;
+      cpl_base_lo_q      <= '0;
+      cpl_base_hi_q      <= '0;
+      cpl_size_q         <= CplSizeReset;
+      cpl_head_q         <= '0;
+      esc_head_q         <= '0;
+      irq_enable_q       <= '0;
+    end else if (reg_write) begin
+      case (paddr)
+        AddrCtrl: ctrl_q <= pwdata[2:0];
+        AddrIterCap: iter_cap_q <= pwdata[4:0];
+        AddrOffsets: begin
+          beta_q   <= pwdata[3:0];
+          beta_c_q <= pwdata[11:8];
+        end
+        AddrErasedThreshold: erased_threshold_q <= pwdata[15:0];
+        AddrRoundTimeout: round_timeout_q <= pwdata;
+        AddrRetryCtrl: begin
+          retry_count_q <= (int'(pwdata[3:0]) > MAX_HARD_RETRIES) ?
+              RETRY_INDEX_W'(MAX_HARD_RETRIES) : pwdata[3:0];
+          ones_margin_q <= pwdata[31:16];
+        end
+        AddrCplBaseLo: cpl_base_lo_q <= pwdata[31:4];
+        AddrCplBaseHi: cpl_base_hi_q <= pwdata;
+        AddrCplSize: cpl_size_q <= pwdata[15:0];
+        AddrCplHead: cpl_head_q <= pwdata[15:0];
+        AddrEscHead: esc_head_q <= (ESC_ID_W + 1)'(pwdata[EscIndexW-1:0]);
+        AddrIrqEnable: irq_enable_q <= pwdata[IrqBits-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Update the retry table
+  always_ff @(posedge clk) begin
+    if (!rst_n) retry_table_q <= RetryReset;
+    else if (reg_write && retry_hit) begin
+      for (int page = 0; page < PAGE_TYPES; page++) begin
+        if (int'(retry_page) == page) retry_table_q[page][4*retry_word+:4] <= pwdata;
+      end
+    end
+  end
+
+  // Send a commit of a table in range
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+      commit_table_q <= '0;
+    end else begin
+      commit_valid_q <= reg_write && (paddr == AddrLlrCommit) && (int'(pwdata[7:0]) < NumTables);
+      commit_table_q <= pwdata[7:0];
+    end
+  end
+
+  // Drive the table window
+  assign tbl.req_valid    = tbl_req_valid_q;
+  assign tbl.req_write    = write_q;
+  assign tbl.req_table    = tbl_table_q;
+  assign tbl.req_word     = tbl_word_q;
+  assign tbl.req_wdata    = tbl_wdata_q;
+  assign tbl.commit_valid = commit_valid_q;
+  assign tbl.commit_table = commit_table_q;
+
+  // Drive the ring window
+  assign esc_rd.req_valid = esc_req_valid_q;
+  assign esc_rd.req_entry = esc_entry_q;
+  assign esc_rd.req_word  = esc_word_q;
+
+  // Track the ring pass, which flips as the tail wraps to 0. The register
+  // resets to 0, so it reads as the inverse of the record phase bit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_tail_prev_q <= '0;
+      cpl_phase_q     <= 1'b0;
+    end else begin
+      cpl_tail_prev_q <= cpl_tail;
+      cpl_phase_q     <= cpl_phase;
+    end
+  end
+
+  assign cpl_phase = cpl_phase_q ^ ((cpl_tail == '0) && (cpl_tail_prev_q != '0));
+
+  // Set status bits from events, clear them by writing 1
+  assign irq_event = {
+    events.stale_beat || events.stale_response,
+    events.miscorrection,
+    events.xfer_error || events.nand_error || events.timeout,
+    |events.dp_error,
+    events.job_escalated,
+    events.job_completed
+  };
+
+  always_comb begin
+    irq_status_next = irq_status_q;
+    irq_enable_next = irq_enable_q;
+    if (reg_write && paddr == AddrIrqStatus) begin
+      irq_status_next = irq_status_q & ~pwdata[IrqBits-1:0];
+    end
+    if (reg_write && paddr == AddrIrqEnable) irq_enable_next = pwdata[IrqBits-1:0];
+    irq_status_next = irq_status_next | irq_event;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_next;
+      irq_q        <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Count the data-path error sources
+  always_comb begin
+    dp_error_count = '0;
+    for (int source = 0; source < DP_SRCS; source++) begin
+      dp_error_count = dp_error_count + $bits(dp_error_count)'(events.dp_error[source]);
+    end
+  end
+
+  // Feed the counters
+  assign counter_clear = reg_write && (paddr == AddrCntClear) && pwdata[0];
+
+  assign counter_amount[0] = AmountW'(events.job_accepted);
+  assign counter_amount[1] = AmountW'(events.job_completed);
+  assign counter_amount[2] = AmountW'(events.job_escalated);
+  assign counter_amount[3] = AmountW'(events.miscorrection);
+  assign counter_amount[4] = AmountW'(events.xfer_error);
+  assign counter_amount[5] = AmountW'(events.nand_error);
+  assign counter_amount[6] = AmountW'(events.timeout);
+  assign counter_amount[7] = AmountW'(events.stale_beat);
+  assign counter_amount[8] = AmountW'(events.stale_response);
+  assign counter_amount[9] = AmountW'(dp_error_count);
+  assign counter_amount[10] = AmountW'(events.erased_page);
+  assign counter_amount[11] = AmountW'(events.round_issued);
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_amount
+    assign counter_amount[NumEventCounters+2*core] = AmountW'(events.decode_done[core]);
+    assign counter_amount[NumEventCounters+2*core+1] =
+        events.decode_done[core] ? events.decode_iterations[core] : '0;
+  end
+
+  for (genvar index = 0; index < NumCounters; index++) begin : g_counter
+    ndb_regs_counter #(
+        .WIDTH   (CounterW),
+        .AMOUNT_W(AmountW)
+    ) u_counter (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (counter_clear),
+        .amount(counter_amount[index]),
+        .value (counter_value[index])
+    );
+  end
+
+  // Present the settings
+  assign cfg.dec.iter_cap = ITER_W'(iter_cap_q) + 1'b1;
+  assign cfg.dec.cn_mode = cn_mode_e'(ctrl_q[0]);
+  assign cfg.dec.beta = beta_q;
+  assign cfg.dec.beta_c = beta_c_q;
+  assign cfg.soft_en = ctrl_q[1];
+  assign cfg.rebuild_en = ctrl_q[2];
+  assign cfg.erased_threshold = erased_threshold_q;
+  assign cfg.round_timeout = round_timeout_q;
+  assign cfg.retry_count = retry_count_q;
+  assign cfg.ones_margin = ones_margin_q;
+  assign cfg.cpl_base = {cpl_base_hi_q, cpl_base_lo_q, 4'd0};
+  assign cfg.cpl_size = cpl_size_q;
+  assign cfg.cpl_head = cpl_head_q;
+  assign cfg.esc_head = esc_head_q;
+
+  assign retry_table = retry_table_q;
+
+endmodule

@@ -1,0 +1,21 @@
+// Checker binds for the register block
+
+bind ndb_regs ndb_regs_checker u_regs_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq),
+    .irq_status   (irq_status_q),
+    .irq_enable   (irq_enable_q),
+    .retry_count  (retry_count_q),
+    .tbl_req_valid(tbl.req_valid),
+    .tbl_req_ready(tbl.req_ready),
+    .tbl_req_write(tbl.req_write),
+    .tbl_req_table(tbl.req_table),
+    .tbl_req_word (tbl.req_word),
+    .tbl_req_wdata(tbl.req_wdata),
+    .esc_req_valid(esc_rd.req_valid)
+);

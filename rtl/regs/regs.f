@@ -1,0 +1,2 @@
+ndb_regs_counter.sv
+ndb_regs.sv

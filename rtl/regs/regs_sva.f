@@ -1,0 +1,2 @@
+ndb_regs_checker.sv
+ndb_regs_bind.sv
