@@ -1,0 +1,532 @@
+// Escalation queue unit test
+
+module tb_escalation;
+  import ndb_pkg::*;
+
+  parameter int NUM_JOBS = 64;
+  parameter int NUM_ESC_ENTRIES = 16;
+  parameter int NUM_DIES = 16;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int SUMMARY_ROUND = 12;
+
+  // One report as the sequencer asks for it, with the history it reads
+  typedef struct {
+    job_id_t     job;
+    esc_reason_e reason;
+    int          rounds;
+    job_desc_t   desc;
+    logic [63:0] records[13];
+    bit          record_error[13];
+  } report_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  cfg_t cfg;
+  retry_table_t retry_table;
+  logic [ESC_ID_W:0] esc_tail;
+  events_t esc_events;
+
+  ndb_tbl_if tbl ();
+  ndb_esc_rd_if esc_rd ();
+  ndb_esc_if esc ();
+  ndb_hist_if hist ();
+
+  int seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+  time last_bus_time = -1;
+
+  ndb_escalation #(
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_ESC_ENTRIES(NUM_ESC_ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .esc(esc.esc),
+      .hist(hist.reader),
+      .esc_rd(esc_rd.esc),
+      .cfg(cfg),
+      .esc_tail(esc_tail),
+      .events(esc_events)
+  );
+
+  ndb_regs #(
+      .NUM_CORES(2),
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_DIES(NUM_DIES),
+      .NUM_READ_CTX(16),
+      .NUM_PLANE_BUFS(16),
+      .NUM_ESC_ENTRIES(NUM_ESC_ENTRIES)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(4'hF),
+      .pprot(3'b000),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .retry_table(retry_table),
+      .tbl(tbl.regs),
+      .esc_rd(esc_rd.regs),
+      .cpl_tail('0),
+      .esc_tail(esc_tail),
+      .events(esc_events)
+  );
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // End a hung test
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  // The table window is not used here: answer at once
+  assign tbl.req_ready = 1'b1;
+  always @(posedge clk) begin
+    tbl.rsp_valid <= tbl.req_valid;
+    tbl.rsp_rdata <= '0;
+  end
+
+  // Model: the report layout of the specification
+  function automatic logic [31:0] report_word(report_t r, int word);
+    bit history_error = 1'b0;
+    for (int i = 0; i < r.rounds; i++) history_error |= r.record_error[i];
+    history_error |= r.record_error[SUMMARY_ROUND];
+    case (word)
+      0: return {4'(r.rounds), 4'(r.reason), 2'b00, 6'(r.job), r.desc.host_tag};
+      1:
+      return {
+        r.desc.stripe_mask,
+        r.desc.parity_die,
+        3'b000,
+        r.desc.rebuild_en,
+        r.desc.cw_index,
+        2'(r.desc.page_type),
+        r.desc.die
+      };
+      2: return {8'h00, r.desc.row};
+      3: return r.desc.lba[31:0];
+      4: return r.desc.lba[63:32];
+      5: return {r.desc.app_mask, r.desc.app_tag};
+      6: return r.desc.data_addr[31:0];
+      7: return r.desc.data_addr[63:32];
+      8: return r.desc.meta_addr[31:0];
+      9: return r.desc.meta_addr[63:32];
+      10: begin
+        rebuild_sum_t summary = rebuild_sum_t'(r.records[SUMMARY_ROUND][31:0]);
+        return {summary.members_failed, summary.members_passed};
+      end
+      11: return 32'(history_error);
+      default: begin
+        if (word >= 12 && word < 36 && (word - 12) / 2 < r.rounds) begin
+          return ((word % 2) == 0) ? r.records[(word-12)/2][31:0] : r.records[(word-12)/2][63:32];
+        end
+        return 32'h0;
+      end
+    endcase
+  endfunction
+
+  function automatic report_t random_report(int rounds, int error_round);
+    report_t r;
+    r.job = job_id_t'($urandom_range(0, NUM_JOBS - 1));
+    r.reason = esc_reason_e'($urandom_range(1, 5));
+    r.rounds = rounds;
+    r.desc.host_tag = 16'($urandom());
+    r.desc.die = 4'($urandom());
+    r.desc.row = 24'($urandom());
+    r.desc.cw_index = 2'($urandom());
+    r.desc.page_type = page_type_e'($urandom_range(0, 2));
+    r.desc.lba = {32'($urandom()), 32'($urandom())};
+    r.desc.app_tag = 16'($urandom());
+    r.desc.app_mask = 16'($urandom());
+    r.desc.data_addr = {32'($urandom()), 32'($urandom())};
+    r.desc.meta_addr = {32'($urandom()), 32'($urandom())};
+    r.desc.stripe_mask = 16'($urandom());
+    r.desc.parity_die = 4'($urandom());
+    r.desc.rebuild_en = 1'($urandom());
+    for (int i = 0; i < 13; i++) begin
+      r.records[i] = {32'($urandom()), 32'($urandom())};
+      r.record_error[i] = (i == error_round);
+    end
+    r.records[SUMMARY_ROUND][63:32] = '0;
+    return r;
+  endfunction
+
+  // APB master: consecutive calls run back to back with no idle cycle
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit error);
+    if ($time != last_bus_time) begin
+      @(posedge clk);
+      #1;
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    while (!pready) @(negedge clk);
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    last_bus_time = $time;
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    apb(1'b0, addr, '0, data, error);
+    if (error) fail($sformatf("read of 0x%04h got PSLVERR", addr));
+  endtask
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    bit error;
+    logic [31:0] unused;
+    apb(1'b1, addr, data, unused, error);
+    if (error) fail($sformatf("write of 0x%04h got PSLVERR", addr));
+  endtask
+
+  // History store stand-in: answers in order with a random latency
+  report_t current;
+  bit current_valid = 1'b0;
+  int expected_round = 0;
+  int history_reads = 0;
+  typedef struct {
+    int round;
+    logic [63:0] data;
+    bit error;
+    longint ready_cycle;
+  } hist_answer_t;
+  hist_answer_t hist_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n && hist.rd_valid) begin
+      hist_answer_t answer;
+      int round;
+      round = int'(hist.rd_round);
+      history_reads <= history_reads + 1;
+      if (!current_valid) fail("history read with no report under way");
+      else begin
+        if (hist.rd_job !== current.job) fail($sformatf("history read of job %0d", hist.rd_job));
+        if (round != expected_round) begin
+          fail($sformatf("history read of round %0d, expected %0d", round, expected_round));
+        end
+        expected_round = (expected_round + 1 >= current.rounds) ? SUMMARY_ROUND
+                                                                : expected_round + 1;
+        answer.round = round;
+        answer.data = current.records[round];
+        answer.error = current.record_error[round];
+        answer.ready_cycle = cycle + longint'($urandom_range(1, 6));
+        hist_queue.push_back(answer);
+      end
+    end
+  end
+
+  initial begin
+    hist.rsp_valid = 1'b0;
+    hist.rsp_data  = '0;
+    hist.rsp_error = 1'b0;
+    forever begin
+      @(negedge clk);
+      hist.rsp_valid = 1'b0;
+      hist.rsp_error = 1'b0;
+      if (!rst_n) hist_queue.delete();
+      else if (hist_queue.size() > 0 && hist_queue[0].ready_cycle <= cycle) begin
+        hist_answer_t answer;
+        answer = hist_queue.pop_front();
+        hist.rsp_valid = 1'b1;
+        hist.rsp_data = answer.data;
+        hist.rsp_error = answer.error;
+      end
+    end
+  end
+
+  // Sequencer stand-in
+  report_t ring_model[$];
+  int done_count = 0;
+  int accepted_count = 0;
+
+  task automatic request(report_t r);
+    @(posedge clk);
+    #1;
+    esc.req_valid  = 1'b1;
+    esc.req_job    = r.job;
+    esc.req_reason = r.reason;
+    esc.req_rounds = round_t'(r.rounds);
+    esc.req_desc   = r.desc;
+    @(negedge clk);
+    while (!esc.req_ready) @(negedge clk);
+    @(posedge clk);
+    current = r;
+    current_valid = 1'b1;
+    expected_round = (r.rounds == 0) ? SUMMARY_ROUND : 0;
+    ring_model.push_back(r);
+    accepted_count++;
+    #1;
+    esc.req_valid = 1'b0;
+    esc.req_desc  = '0;
+    @(negedge clk);
+    while (!esc.done_valid) @(negedge clk);
+    if (esc.done_job !== r.job)
+      fail($sformatf("done for job %0d, expected %0d", esc.done_job, r.job));
+    if (!esc_events.job_escalated) fail("job_escalated does not pulse with done");
+    done_count++;
+    @(posedge clk);
+    current_valid = 1'b0;
+  endtask
+
+  initial begin
+    esc.req_valid  = 1'b0;
+    esc.req_job    = '0;
+    esc.req_reason = ESC_LADDER_DONE;
+    esc.req_rounds = '0;
+    esc.req_desc   = '0;
+  end
+
+  // Firmware stand-in: read the oldest report and free it
+  int freed = 0;
+
+  task automatic check_entry(int entry, report_t r, bit all_words);
+    logic [31:0] data;
+    for (int word = 0; word < (all_words ? 64 : 36); word++) begin
+      reg_read(16'(32'h1000 + 256 * entry + 4 * word), data);
+      if (data !== report_word(r, word)) begin
+        fail($sformatf(
+             "entry %0d word %0d = 0x%08h, expected 0x%08h", entry, word, data, report_word(r, word)
+             ));
+      end
+    end
+  endtask
+
+  task automatic consume_one(bit all_words);
+    report_t r = ring_model.pop_front();
+    check_entry(freed % NUM_ESC_ENTRIES, r, all_words);
+    freed++;
+    reg_write(16'h038, 32'(freed % (2 * NUM_ESC_ENTRIES)));
+  endtask
+
+  task automatic expect_reg(logic [15:0] addr, logic [31:0] value, string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== value) fail($sformatf("%s = 0x%08h, expected 0x%08h", what, data, value));
+  endtask
+
+  // Test: report contents for every round count
+  task automatic test_contents();
+    $display("[contents] reports of 0 to 12 rounds");
+    for (int rounds = 0; rounds <= 12; rounds++) begin
+      request(random_report(rounds, -1));
+      expect_reg(16'h034, 32'(done_count % (2 * NUM_ESC_ENTRIES)), "ESC_TAIL");
+      consume_one(1'b1);
+    end
+    expect_reg(16'h108, 32'(done_count), "JOBS_ESCALATED");
+    expect_reg(16'h040, 32'h2, "IRQ_STATUS");
+    reg_write(16'h040, 32'h2);
+  endtask
+
+  // Test: a full ring holds the next request until firmware frees an entry
+  task automatic test_full();
+    report_t waiting;
+    logic [31:0] data;
+    $display("[full] request waits on a full ring");
+    for (int i = 0; i < NUM_ESC_ENTRIES; i++) request(random_report($urandom_range(0, 12), -1));
+    waiting = random_report($urandom_range(1, 12), -1);
+    fork
+      request(waiting);
+      begin
+        repeat (300) @(posedge clk);
+        if (done_count != accepted_count) fail("a request was taken while the ring was full");
+        if (esc.req_ready) fail("ready high while the ring is full");
+        reg_read(16'h034, data);
+        if (int'(data) != done_count % (2 * NUM_ESC_ENTRIES)) fail("tail moved while full");
+        consume_one(1'b0);
+      end
+    join
+    while (ring_model.size() > 0) consume_one(1'b0);
+  endtask
+
+  // Test: producer and firmware run at once over several wraps
+  task automatic test_wrap();
+    int total = 3 * NUM_ESC_ENTRIES + 5;
+    $display("[wrap] %0d reports while firmware drains", total);
+    fork
+      begin
+        for (int i = 0; i < total; i++) request(random_report($urandom_range(0, 12), -1));
+      end
+      begin
+        int consumed = 0;
+        while (consumed < total) begin
+          logic [31:0] data;
+          reg_read(16'h034, data);
+          if (int'(data) != (freed % (2 * NUM_ESC_ENTRIES))) begin
+            consume_one(1'b0);
+            consumed++;
+          end
+          repeat ($urandom_range(0, 40)) @(posedge clk);
+          last_bus_time = -1;
+        end
+      end
+    join
+  endtask
+
+  // Test: history read errors set word 11 and count as data-path errors
+  task automatic test_history_error();
+    int dp_before;
+    logic [31:0] data;
+    $display("[history error] CRC mismatch on a round record and on the summary");
+    reg_read(16'h124, data);
+    dp_before = int'(data);
+    reg_write(16'h040, 32'h3F);
+    request(random_report(5, 2));
+    request(random_report(3, SUMMARY_ROUND));
+    request(random_report(4, 7));
+    consume_one(1'b1);
+    consume_one(1'b1);
+    consume_one(1'b1);
+    expect_reg(16'h124, 32'(dp_before + 2), "DP_ERRORS after history errors");
+    expect_reg(16'h040, 32'h6, "IRQ_STATUS after history errors");
+    reg_write(16'h040, 32'h3F);
+  endtask
+
+  // Test: a flipped stored bit makes the window answer PSLVERR
+  task automatic test_ring_crc();
+    report_t r;
+    logic [31:0] data;
+    bit error;
+    int entry;
+    int dp_before;
+    $display("[ring crc] corrupted pair in the ring");
+    r = random_report(6, -1);
+    request(r);
+    entry = (done_count - 1) % NUM_ESC_ENTRIES;
+    reg_read(16'h124, data);
+    dp_before = int'(data);
+
+    // Flip a bit of pair 3 (words 6 and 7) in the RAM behind the wrapper
+    @(negedge clk);
+    dut.u_ring.u_ram.g_flop.mem[entry*18+3][45] = ~dut.u_ring.u_ram.g_flop.mem[entry*18+3][45];
+    last_bus_time = -1;
+    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 6), '0, data, error);
+    if (!error) fail("corrupted word 6 read without PSLVERR");
+    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 7), '0, data, error);
+    if (!error) fail("corrupted word 7 read without PSLVERR");
+    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 8), '0, data, error);
+    if (error || data !== report_word(r, 8)) fail("word 8 beside a corrupted pair");
+    expect_reg(16'h124, 32'(dp_before + 2), "DP_ERRORS after ring errors");
+    apb(1'b1, 16'(32'h1000 + 256 * entry), 32'h0, data, error);
+    if (!error) fail("ring write without PSLVERR");
+    void'(ring_model.pop_front());
+    freed++;
+    reg_write(16'h038, 32'(freed % (2 * NUM_ESC_ENTRIES)));
+  endtask
+
+  // Test: reset in the middle of a report leaves no report and an empty ring
+  task automatic test_reset_mid_report();
+    report_t r = random_report(12, -1);
+    $display("[reset] reset while a report is written");
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        esc.req_valid  = 1'b1;
+        esc.req_job    = r.job;
+        esc.req_reason = r.reason;
+        esc.req_rounds = 4'd12;
+        esc.req_desc   = r.desc;
+        current = r;
+        current_valid = 1'b1;
+        expected_round = 0;
+        @(negedge clk iff esc.req_ready);
+        @(posedge clk);
+        #1;
+        esc.req_valid = 1'b0;
+      end
+      begin
+        repeat (12) @(posedge clk);
+        #1;
+        rst_n = 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    current_valid = 1'b0;
+    ring_model.delete();
+    freed = 0;
+    done_count = 0;
+    accepted_count = 0;
+    last_bus_time = $time;
+    expect_reg(16'h034, 32'h0, "ESC_TAIL after reset");
+    expect_reg(16'h108, 32'h0, "JOBS_ESCALATED after reset");
+    repeat (100) @(posedge clk);
+    if (esc.done_valid) fail("done after reset");
+    request(random_report(2, -1));
+    consume_one(1'b1);
+  endtask
+
+  // Count every done pulse, to catch one that no request asked for
+  int done_pulses = 0;
+  always @(negedge clk) begin
+    if (!rst_n) done_pulses = 0;
+    else if (esc.done_valid) done_pulses++;
+  end
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    last_bus_time = $time;
+    expect_reg(16'h034, 32'h0, "ESC_TAIL at reset");
+    test_contents();
+    test_full();
+    test_wrap();
+    test_history_error();
+    test_ring_crc();
+    test_reset_mid_report();
+    expect_reg(16'h108, 32'(done_count), "JOBS_ESCALATED at the end");
+    if (done_pulses != done_count)
+      fail($sformatf("%0d done pulses for %0d reports", done_pulses, done_count));
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ndb_esc_ring.sv
+ndb_escalation.sv

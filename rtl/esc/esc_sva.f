@@ -1,0 +1,2 @@
+ndb_escalation_checker.sv
+ndb_escalation_bind.sv
