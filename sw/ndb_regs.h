@@ -1,0 +1,280 @@
+/* Nouadhibou-LDPC register map */
+
+#ifndef NDB_REGS_H
+#define NDB_REGS_H
+
+#include <stdint.h>
+
+/* Byte offsets of the 32-bit registers on the register bus */
+#define NDB_ID                    0x000u
+#define NDB_BUILD                 0x004u
+#define NDB_CTRL                  0x008u
+#define NDB_ITER_CAP              0x00Cu
+#define NDB_OFFSETS               0x010u
+#define NDB_ERASED_THRESHOLD      0x014u
+#define NDB_ROUND_TIMEOUT         0x018u
+#define NDB_RETRY_CTRL            0x01Cu
+#define NDB_CPL_BASE_LO           0x020u
+#define NDB_CPL_BASE_HI           0x024u
+#define NDB_CPL_SIZE              0x028u
+#define NDB_CPL_TAIL              0x02Cu
+#define NDB_CPL_HEAD              0x030u
+#define NDB_ESC_TAIL              0x034u
+#define NDB_ESC_HEAD              0x038u
+#define NDB_LLR_COMMIT            0x03Cu
+#define NDB_IRQ_STATUS            0x040u
+#define NDB_IRQ_ENABLE            0x044u
+#define NDB_CNT_CLEAR             0x048u
+
+/* Counters, 32 bits, saturating, read-only */
+#define NDB_JOBS_ACCEPTED         0x100u
+#define NDB_JOBS_COMPLETED        0x104u
+#define NDB_JOBS_ESCALATED        0x108u
+#define NDB_MISCORRECTIONS        0x10Cu
+#define NDB_XFER_ERRORS           0x110u
+#define NDB_NAND_ERRORS           0x114u
+#define NDB_TIMEOUTS              0x118u
+#define NDB_STALE_BEATS           0x11Cu
+#define NDB_STALE_RSP             0x120u
+#define NDB_DP_ERRORS             0x124u
+#define NDB_ERASED_PAGES          0x128u
+#define NDB_ROUNDS                0x12Cu
+#define NDB_DECODES(core)         (0x140u + 8u * (uint32_t)(core))
+#define NDB_ITERATIONS(core)      (0x144u + 8u * (uint32_t)(core))
+
+/* Windows */
+#define NDB_RETRY_TABLE_BASE      0x400u
+#define NDB_LLR_TABLE_BASE        0x800u
+#define NDB_ESC_RING_BASE         0x1000u
+
+/* Reset values */
+#define NDB_ID_VALUE              0x4E444201u
+#define NDB_CTRL_RESET            0x00000006u
+#define NDB_ITER_CAP_RESET        0x0000001Fu
+#define NDB_OFFSETS_RESET         0x00000001u
+#define NDB_ERASED_THRESHOLD_RESET 0x00000040u
+#define NDB_ROUND_TIMEOUT_RESET   0x00040000u
+#define NDB_RETRY_CTRL_RESET      0x00000009u
+#define NDB_CPL_BASE_LO_RESET     0x00000000u
+#define NDB_CPL_BASE_HI_RESET     0x00000000u
+#define NDB_CPL_SIZE_RESET        0x00000010u
+#define NDB_CPL_TAIL_RESET        0x00000000u
+#define NDB_CPL_HEAD_RESET        0x00000000u
+#define NDB_ESC_TAIL_RESET        0x00000000u
+#define NDB_ESC_HEAD_RESET        0x00000000u
+#define NDB_IRQ_STATUS_RESET      0x00000000u
+#define NDB_IRQ_ENABLE_RESET      0x00000000u
+
+/* BUILD */
+#define NDB_BUILD_CORES_SHIFT     0
+#define NDB_BUILD_CORES_MASK      0x00000003u
+#define NDB_BUILD_JOBS_SHIFT      8
+#define NDB_BUILD_JOBS_MASK       0x00007F00u
+#define NDB_BUILD_DIES_SHIFT      16
+#define NDB_BUILD_DIES_MASK       0x001F0000u
+#define NDB_BUILD_ESC_SHIFT       24
+#define NDB_BUILD_ESC_MASK        0x1F000000u
+
+/* CTRL */
+#define NDB_CTRL_CN_MODE_SHIFT    0
+#define NDB_CTRL_CN_MODE_MASK     0x00000001u
+#define NDB_CTRL_SOFT_EN_SHIFT    1
+#define NDB_CTRL_SOFT_EN_MASK     0x00000002u
+#define NDB_CTRL_REBUILD_EN_SHIFT 2
+#define NDB_CTRL_REBUILD_EN_MASK  0x00000004u
+#define NDB_CN_OFFSET_MIN_SUM     0u
+#define NDB_CN_CORRECTED          1u
+
+/* ITER_CAP holds the cap minus 1 */
+#define NDB_ITER_CAP_SHIFT        0
+#define NDB_ITER_CAP_MASK         0x0000001Fu
+
+/* OFFSETS */
+#define NDB_OFFSETS_BETA_SHIFT    0
+#define NDB_OFFSETS_BETA_MASK     0x0000000Fu
+#define NDB_OFFSETS_BETA_C_SHIFT  8
+#define NDB_OFFSETS_BETA_C_MASK   0x00000F00u
+
+/* ERASED_THRESHOLD */
+#define NDB_ERASED_THRESHOLD_SHIFT 0
+#define NDB_ERASED_THRESHOLD_MASK 0x0000FFFFu
+
+/* RETRY_CTRL: a retry count above 9 is stored as 9 */
+#define NDB_RETRY_COUNT_SHIFT     0
+#define NDB_RETRY_COUNT_MASK      0x0000000Fu
+#define NDB_RETRY_COUNT_MAX       9u
+#define NDB_ONES_MARGIN_SHIFT     16
+#define NDB_ONES_MARGIN_MASK      0xFFFF0000u
+
+/* Completion ring */
+#define NDB_CPL_BASE_LO_SHIFT     4
+#define NDB_CPL_BASE_LO_MASK      0xFFFFFFF0u
+#define NDB_CPL_SIZE_SHIFT        0
+#define NDB_CPL_SIZE_MASK         0x0000FFFFu
+#define NDB_CPL_TAIL_INDEX_SHIFT  0
+#define NDB_CPL_TAIL_INDEX_MASK   0x0000FFFFu
+#define NDB_CPL_TAIL_PHASE_SHIFT  16
+#define NDB_CPL_TAIL_PHASE_MASK   0x00010000u
+#define NDB_CPL_HEAD_SHIFT        0
+#define NDB_CPL_HEAD_MASK         0x0000FFFFu
+#define NDB_CPL_RECORD_BYTES      16u
+
+/* Completion record bytes */
+#define NDB_CPL_REC_TAG           0u
+#define NDB_CPL_REC_STATUS        2u
+#define NDB_CPL_REC_ROUNDS        3u
+#define NDB_CPL_REC_ITER          4u
+#define NDB_CPL_REC_FLAGS         5u
+#define NDB_CPL_REC_SLOT          6u
+#define NDB_CPL_REC_LBA           8u
+#define NDB_CPL_STATUS_OK         0u
+#define NDB_CPL_STATUS_ERASED     1u
+#define NDB_CPL_FLAG_SOFT         0x01u
+#define NDB_CPL_FLAG_REBUILT      0x02u
+#define NDB_CPL_FLAG_PHASE        0x80u
+
+/* Escalation ring indexes count modulo twice the number of entries */
+#define NDB_ESC_INDEX_SHIFT       0
+#define NDB_ESC_INDEX_MASK        0x0000001Fu
+
+/* LLR_COMMIT */
+#define NDB_LLR_COMMIT_SHIFT      0
+#define NDB_LLR_COMMIT_MASK       0x000000FFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define NDB_IRQ_CPL               0x00000001u
+#define NDB_IRQ_ESC               0x00000002u
+#define NDB_IRQ_DP_ERROR          0x00000004u
+#define NDB_IRQ_XFER_ERROR        0x00000008u
+#define NDB_IRQ_MISCORRECT        0x00000010u
+#define NDB_IRQ_STALE             0x00000020u
+#define NDB_IRQ_ALL               0x0000003Fu
+
+/* CNT_CLEAR */
+#define NDB_CNT_CLEAR_ALL         0x00000001u
+
+/* Retry table: 16 signed offsets per page type, four to a register */
+#define NDB_PAGE_LOWER            0u
+#define NDB_PAGE_MIDDLE           1u
+#define NDB_PAGE_UPPER            2u
+#define NDB_RETRY_ENTRIES         16u
+#define NDB_RETRY_REG(page, entry) \
+  (NDB_RETRY_TABLE_BASE + 16u * (uint32_t)(page) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_RETRY_SHIFT(entry)    (8u * ((uint32_t)(entry) % 4u))
+#define NDB_RETRY_RESET(entry) \
+  ((int8_t)(((entry) % 2u) ? -(int)(4u * (((entry) + 1u) / 2u)) : (int)(4u * ((entry) / 2u))))
+
+/* LLR tables: 8 signed 5-bit entries, indexed by the soft bin */
+#define NDB_LLR_ENTRIES           8u
+#define NDB_LLR_TABLE(die, page, sense) \
+  (((uint32_t)(die) * 3u + (uint32_t)(page)) * 3u + (uint32_t)(sense) - 1u)
+#define NDB_LLR_REG(table, entry) \
+  (NDB_LLR_TABLE_BASE + 8u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_LLR_SHIFT(entry)      (8u * ((uint32_t)(entry) % 4u))
+#define NDB_LLR_MASK              0x1Fu
+
+/* Escalation ring: 64 words an entry, words 36 to 63 read 0 */
+#define NDB_ESC_ENTRY_BYTES       256u
+#define NDB_ESC_WORDS             36u
+#define NDB_ESC_WORD(entry, word) \
+  (NDB_ESC_RING_BASE + NDB_ESC_ENTRY_BYTES * (uint32_t)(entry) + 4u * (uint32_t)(word))
+
+/* Escalation report word 0 */
+#define NDB_ESC_W0_TAG_SHIFT      0
+#define NDB_ESC_W0_TAG_MASK       0x0000FFFFu
+#define NDB_ESC_W0_SLOT_SHIFT     16
+#define NDB_ESC_W0_SLOT_MASK      0x003F0000u
+#define NDB_ESC_W0_REASON_SHIFT   24
+#define NDB_ESC_W0_REASON_MASK    0x0F000000u
+#define NDB_ESC_W0_ROUNDS_SHIFT   28
+#define NDB_ESC_W0_ROUNDS_MASK    0xF0000000u
+
+/* Escalation report word 1 */
+#define NDB_ESC_W1_DIE_SHIFT      0
+#define NDB_ESC_W1_DIE_MASK       0x0000000Fu
+#define NDB_ESC_W1_PAGE_SHIFT     4
+#define NDB_ESC_W1_PAGE_MASK      0x00000030u
+#define NDB_ESC_W1_CW_SHIFT       6
+#define NDB_ESC_W1_CW_MASK        0x000000C0u
+#define NDB_ESC_W1_REBUILD_SHIFT  8
+#define NDB_ESC_W1_REBUILD_MASK   0x00000100u
+#define NDB_ESC_W1_PARITY_SHIFT   12
+#define NDB_ESC_W1_PARITY_MASK    0x0000F000u
+#define NDB_ESC_W1_STRIPE_SHIFT   16
+#define NDB_ESC_W1_STRIPE_MASK    0xFFFF0000u
+
+/* Escalation report words 2 to 11 */
+#define NDB_ESC_W2_ROW_MASK       0x00FFFFFFu
+#define NDB_ESC_WORD_LBA_LO       3u
+#define NDB_ESC_WORD_LBA_HI       4u
+#define NDB_ESC_WORD_APP          5u
+#define NDB_ESC_W5_APP_TAG_SHIFT  0
+#define NDB_ESC_W5_APP_TAG_MASK   0x0000FFFFu
+#define NDB_ESC_W5_APP_MASK_SHIFT 16
+#define NDB_ESC_W5_APP_MASK_MASK  0xFFFF0000u
+#define NDB_ESC_WORD_DATA_LO      6u
+#define NDB_ESC_WORD_DATA_HI      7u
+#define NDB_ESC_WORD_META_LO      8u
+#define NDB_ESC_WORD_META_HI      9u
+#define NDB_ESC_WORD_REBUILD      10u
+#define NDB_ESC_W10_PASSED_SHIFT  0
+#define NDB_ESC_W10_PASSED_MASK   0x0000FFFFu
+#define NDB_ESC_W10_FAILED_SHIFT  16
+#define NDB_ESC_W10_FAILED_MASK   0xFFFF0000u
+#define NDB_ESC_WORD_FLAGS        11u
+#define NDB_ESC_W11_HIST_ERROR    0x00000001u
+
+/* Round record r occupies words 12 + 2r (bits 31:0) and 13 + 2r (bits 63:32) */
+#define NDB_ESC_ROUNDS            12u
+#define NDB_ESC_WORD_ROUND(round) (12u + 2u * (uint32_t)(round))
+
+/* Escalation reasons */
+#define NDB_ESC_LADDER_DONE       1u
+#define NDB_ESC_HOST_WRITE_ERR    2u
+#define NDB_ESC_OUT_DP_ERR        3u
+#define NDB_ESC_REBUILD_FAILED    4u
+#define NDB_ESC_DESC_ERR          5u
+
+/* Round record fields, as shifts and masks of the 64-bit record */
+#define NDB_REC_OFFSET_SHIFT      0
+#define NDB_REC_OFFSET_MASK       0x00000000000000FFull
+#define NDB_REC_SENSE_SHIFT       8
+#define NDB_REC_SENSE_MASK        0x0000000000000300ull
+#define NDB_REC_XFER_SHIFT        10
+#define NDB_REC_XFER_MASK         0x0000000000003C00ull
+#define NDB_REC_ONES_SHIFT        14
+#define NDB_REC_ONES_MASK         0x000000003FFFC000ull
+#define NDB_REC_ITER_SHIFT        30
+#define NDB_REC_ITER_MASK         0x0000000FC0000000ull
+#define NDB_REC_SYND_SHIFT        36
+#define NDB_REC_SYND_MASK         0x0000FFF000000000ull
+#define NDB_REC_CONVERGED_SHIFT   48
+#define NDB_REC_CONVERGED_MASK    0x0001000000000000ull
+#define NDB_REC_CHECK_SHIFT       49
+#define NDB_REC_CHECK_MASK        0x000E000000000000ull
+#define NDB_REC_ERASED_SHIFT      52
+#define NDB_REC_ERASED_MASK       0x0010000000000000ull
+#define NDB_REC_VALID_SHIFT       53
+#define NDB_REC_VALID_MASK        0x0020000000000000ull
+
+/* Transfer status of a round record */
+#define NDB_XFER_OK               1u
+#define NDB_XFER_CRC_ERR          2u
+#define NDB_XFER_FRAME_ERR        3u
+#define NDB_XFER_LEVEL_ERR        4u
+#define NDB_XFER_DUP_PLANE        5u
+#define NDB_XFER_NAND_ERR         6u
+#define NDB_XFER_TIMEOUT          7u
+#define NDB_XFER_DP_ERR           8u
+#define NDB_XFER_ERASED           9u
+
+/* Check result of a round record */
+#define NDB_CHK_NONE              0u
+#define NDB_CHK_PASS              1u
+#define NDB_CHK_DP_ERR            2u
+#define NDB_CHK_CRC_FAIL          3u
+#define NDB_CHK_GUARD_FAIL        4u
+#define NDB_CHK_REF_TAG_FAIL      5u
+#define NDB_CHK_APP_TAG_FAIL      6u
+
+#endif /* NDB_REGS_H */
