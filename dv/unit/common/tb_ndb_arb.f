@@ -1,0 +1,5 @@
+../../../rtl/common/ndb_arb_rr.sv
+../../../rtl/common/ndb_arb_age.sv
+../../../rtl/common/ndb_arb_rr_checker.sv
+../../../rtl/common/ndb_arb_age_checker.sv
+tb_ndb_arb.sv

@@ -1,0 +1,6 @@
+../../../rtl/common/ndb_ram_1r1w.sv
+../../../rtl/common/ndb_fifo.sv
+../../../rtl/common/ndb_fifo_checker.sv
+../../../rtl/common/ndb_ram_1r1w_checker.sv
+tb_fifo_lane.sv
+tb_ndb_fifo.sv

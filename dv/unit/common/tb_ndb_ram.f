@@ -1,0 +1,7 @@
+../../../rtl/common/ndb_ram_sp.sv
+../../../rtl/common/ndb_ram_1r1w.sv
+../../../rtl/common/ndb_ram_sp_checker.sv
+../../../rtl/common/ndb_ram_1r1w_checker.sv
+tb_ram_sp_lane.sv
+tb_ram_1r1w_lane.sv
+tb_ndb_ram.sv

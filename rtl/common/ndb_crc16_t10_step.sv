@@ -1,0 +1,42 @@
+// Running T10-DIF guard CRC-16
+
+module ndb_crc16_t10_step #(
+    parameter  int DATA_W = 256,
+    parameter  int STAGES = 1,
+    localparam int CountW = $clog2(DATA_W / 8 + 1)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    input  logic              in_start,
+    input  logic              in_last,
+    input  logic [DATA_W-1:0] in_data,
+    input  logic [CountW-1:0] in_bytes,
+    output logic              out_valid,
+    output logic              out_last,
+    output logic [      15:0] out_crc
+);
+
+  // Polynomial 0x8BB7, each byte MSB first, zero start, no final inversion
+  ndb_crc_step #(
+      .CRC_W  (16),
+      .POLY   (16'h8BB7),
+      .REFLECT(1'b0),
+      .INIT   (16'h0000),
+      .XOR_OUT(16'h0000),
+      .DATA_W (DATA_W),
+      .STAGES (STAGES)
+  ) u_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_start (in_start),
+      .in_last  (in_last),
+      .in_data  (in_data),
+      .in_bytes (in_bytes),
+      .out_valid(out_valid),
+      .out_last (out_last),
+      .out_crc  (out_crc)
+  );
+
+endmodule

@@ -1,0 +1,32 @@
+// Two-port RAM wrapper checker
+
+module ndb_ram_1r1w_checker #(
+    parameter  int DEPTH = 256,
+    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic             clk,
+    input logic             re,
+    input logic [AddrW-1:0] raddr,
+    input logic             we,
+    input logic [AddrW-1:0] waddr
+);
+
+  // Keep every access known and inside the array
+  assert property (@(posedge clk) re |-> !$isunknown(raddr) && (int'(raddr) < DEPTH))
+  else $error("ndb_ram_1r1w: read of address %0d of %0d", raddr, DEPTH);
+
+  assert property (@(posedge clk) we |-> !$isunknown(waddr) && (int'(waddr) < DEPTH))
+  else $error("ndb_ram_1r1w: write to address %0d of %0d", waddr, DEPTH);
+
+endmodule
+
+// Attach to every instance
+bind ndb_ram_1r1w ndb_ram_1r1w_checker #(
+    .DEPTH(DEPTH)
+) u_ram_1r1w_checker (
+    .clk  (clk),
+    .re   (re),
+    .raddr(raddr),
+    .we   (we),
+    .waddr(waddr)
+);
