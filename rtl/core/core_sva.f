@@ -1,0 +1,2 @@
+ndb_dec_core_checker.sv
+ndb_dec_core_bind.sv

@@ -1,0 +1,82 @@
+// Check-node units, 256 lanes
+
+module ndb_dec_cnu
+  import ndb_pkg::*;
+  import ndb_dec_core_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               in_valid,
+    input  logic                               in_first,
+    input  edge_t                              in_edge,
+    input  logic       [ LANES-1:0][MAG_W-1:0] in_mag,
+    input  logic       [ LANES-1:0]            in_sign,
+    input  logic                               fin_valid,
+    input  logic                               fin_set,
+    input  cn_mode_e                           cfg_mode,
+    input  logic       [BETA_W-1:0]            cfg_beta,
+    input  logic       [BETA_W-1:0]            cfg_beta_c,
+    output cn_stored_t [ LANES-1:0]            fin_stored,
+    input  logic                               held_set,
+    output cn_state_t  [ LANES-1:0]            held_state
+);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    mag_t      mag;
+    mag_t      min1;
+    mag_t      min2;
+    edge_t     min_idx;
+    logic      parity;
+    cn_state_t fin_state;
+    cn_state_t held_q    [2];
+
+    assign mag = in_mag[lane];
+
+    // Track the two smallest magnitudes, the first edge at the minimum and the sign parity
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        if (in_first) begin
+          min1    <= mag;
+          min2    <= mag_t'(MSG_MAX);
+          min_idx <= in_edge;
+          parity  <= in_sign[lane];
+        end else begin
+          if (mag < min1) begin
+            min1    <= mag;
+            min2    <= min1;
+            min_idx <= in_edge;
+          end else if (mag < min2) begin
+            min2 <= mag;
+          end
+          parity <= parity ^ in_sign[lane];
+        end
+      end
+    end
+
+    // Finalize the output magnitudes of the layer
+    always_comb begin
+      fin_state.idx    = min_idx;
+      fin_state.parity = parity;
+      if (cfg_mode == CN_CORRECTED) begin
+        fin_state.mag_idx   = sub_floor(min2, cfg_beta_c);
+        fin_state.mag_other = corrected_other(min1, min2, cfg_beta_c);
+      end else begin
+        fin_state.mag_idx   = sub_floor(min2, cfg_beta);
+        fin_state.mag_other = sub_floor(min1, cfg_beta);
+      end
+    end
+
+    assign fin_stored[lane] = '{
+            mag_idx: fin_state.mag_idx,
+            mag_other: fin_state.mag_other,
+            idx: fin_state.idx
+        };
+
+    // Hold two finalized layers, one for the write phase and one waiting
+    always_ff @(posedge clk) begin
+      if (fin_valid) held_q[fin_set] <= fin_state;
+    end
+
+    assign held_state[lane] = held_q[held_set];
+  end
+
+endmodule
