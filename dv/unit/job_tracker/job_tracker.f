@@ -1,0 +1,5 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/seq/ndb_job_tracker.sv
+../../../rtl/seq/ndb_job_tracker_checker.sv
+../../../rtl/seq/ndb_job_tracker_bind.sv
+tb_job_tracker.sv

@@ -1,0 +1,850 @@
+// Recovery sequencer test
+module tb_seq;
+  import ndb_pkg::*;
+
+  localparam int unsigned NumJobs = 8;
+  localparam int unsigned NumDies = 8;
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned NumBufs = 4;
+  localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
+  localparam int unsigned MaxInst = 256;
+  localparam int unsigned RowBase = 24'h10_0000;
+  localparam int unsigned Timeout = 600;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  // Per-round behaviour of the outside units
+  typedef enum int {
+    X_OK,
+    X_CRC,
+    X_NAND,
+    X_LOST_PLANE,
+    X_LOST_RSP,
+    X_ERASED
+  } xfer_kind_e;
+
+  typedef struct {
+    xfer_kind_e    xfer;
+    bit            map_dp;
+    bit            dec_dp;
+    bit            converge;
+    check_result_e check;
+    int unsigned   iters;
+    int unsigned   synd;
+    int unsigned   ones;
+  } scen_t;
+
+  typedef enum int {
+    END_NONE,
+    END_COMPLETE,
+    END_ERASED,
+    END_ESCALATE
+  } end_kind_e;
+
+  // Queued deliveries of the models
+  typedef struct {
+    longint       due;
+    int           inst;
+    int           ctx;
+    int           gen;
+    int           level;
+    xfer_status_e status;
+    int unsigned  ones;
+    bit           erased;
+    bit           filter;
+  } plane_t;
+
+  typedef struct {
+    longint      due;
+    int          tag;
+    rsp_status_e status;
+  } rsp_t;
+
+  typedef struct {
+    longint due;
+    int     slot;
+    int     inst;
+    int     extra;
+  } item_t;
+
+  logic                           clk;
+  logic                           rst_n;
+
+  // DUT ports
+  logic                           job_valid;
+  logic                           job_ready;
+  job_desc_t                      job_desc;
+  logic                           rd_req_valid;
+  logic         [      TAG_W-1:0] rd_req_tag;
+  logic         [      DIE_W-1:0] rd_req_die;
+  logic         [      ROW_W-1:0] rd_req_row;
+  logic         [ CW_INDEX_W-1:0] rd_req_cw_index;
+  logic         [PAGE_TYPE_W-1:0] rd_req_page_type;
+  logic         [   OFFSET_W-1:0] rd_req_offset;
+  logic         [    SENSE_W-1:0] rd_req_sense_count;
+  logic                           rd_credit;
+  logic                           rd_rsp_valid;
+  logic                           rd_rsp_ready;
+  logic         [      TAG_W-1:0] rd_rsp_tag;
+  logic         [            1:0] rd_rsp_status;
+  cfg_t                           cfg;
+  retry_table_t                   retry_table;
+  events_t                        events;
+
+  ndb_rd_ctx_if ctx_if ();
+  ndb_dec_req_if dec_if ();
+  ndb_chk_if chk_if ();
+  ndb_out_if out_if ();
+  ndb_esc_if esc_if ();
+  ndb_hist_if hist_if ();
+
+  ndb_sequencer #(
+      .NUM_JOBS      (NumJobs),
+      .NUM_DIES      (NumDies),
+      .NUM_READ_CTX  (NumCtx),
+      .NUM_PLANE_BUFS(NumBufs)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_desc          (job_desc),
+      .rd_req_valid      (rd_req_valid),
+      .rd_req_tag        (rd_req_tag),
+      .rd_req_die        (rd_req_die),
+      .rd_req_row        (rd_req_row),
+      .rd_req_cw_index   (rd_req_cw_index),
+      .rd_req_page_type  (rd_req_page_type),
+      .rd_req_offset     (rd_req_offset),
+      .rd_req_sense_count(rd_req_sense_count),
+      .rd_credit         (rd_credit),
+      .rd_rsp_valid      (rd_rsp_valid),
+      .rd_rsp_ready      (rd_rsp_ready),
+      .rd_rsp_tag        (rd_rsp_tag),
+      .rd_rsp_status     (rd_rsp_status),
+      .ctx               (ctx_if.seq),
+      .dec               (dec_if.seq),
+      .chk               (chk_if.seq),
+      .out               (out_if.seq),
+      .esc               (esc_if.seq),
+      .hist              (hist_if.seq),
+      .cfg               (cfg),
+      .retry_table       (retry_table),
+      .events            (events)
+  );
+
+  // Test settings
+  string       test_name;
+  int unsigned seed;
+  int unsigned delay_max;
+  int unsigned ready_pct;
+  int unsigned credit_limit;
+  bit          credits_on;
+  bit          unfiltered;
+  bit          map_hold          [ MaxInst];
+
+  // Job instances and their expected ends
+  job_desc_t   inst_desc         [ MaxInst];
+  scen_t       inst_scen         [ MaxInst] [MAX_ROUNDS];
+  out_status_e inst_out          [ MaxInst];
+  int          inst_slot         [ MaxInst];
+  int          inst_reqs         [ MaxInst];
+  int          inst_records      [ MaxInst];
+  end_kind_e   inst_end          [ MaxInst];
+  bit          inst_dead         [ MaxInst];
+  bit          inst_accepted     [ MaxInst];
+  bit          inst_desc_err     [ MaxInst];
+  int          inst_forced_sense [ MaxInst];
+  end_kind_e   exp_end           [ MaxInst];
+  esc_reason_e exp_reason        [ MaxInst];
+  int          exp_rounds        [ MaxInst];
+  int          exp_offset        [ MaxInst] [MAX_ROUNDS];
+  int          num_inst;
+  int          submit_queue      [       $];
+  int          slot_inst         [ NumJobs];
+
+  // Model state
+  plane_t      planes            [       $];
+  rsp_t        rsps              [       $];
+  item_t       maps              [       $];
+  item_t       decs              [       $];
+  item_t       checks            [       $];
+  item_t       outs              [       $];
+  item_t       escs              [       $];
+  int          bank_owner        [NumBanks];
+  bit          ctx_open          [  NumCtx];
+  int          ctx_gen           [  NumCtx];
+  int          ctx_inst          [  NumCtx];
+  int          credit_balance;
+  int          reads_in_channel;
+  longint      cycle;
+  int unsigned errors;
+  int unsigned stale_seen;
+  int unsigned stale_after_close;
+  int unsigned stale_after_fail;
+  int unsigned timeouts_seen;
+  int unsigned timeouts_expected;
+  int unsigned nand_seen;
+  int unsigned nand_expected;
+  int unsigned forward_hits;
+  int unsigned ready_low_full;
+  int unsigned issue_order       [       $];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 30) $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int rand_delay();
+    return (delay_max == 0) ? 0 : $urandom_range(delay_max);
+  endfunction
+
+  function automatic bit rand_ready();
+    return ($urandom_range(99) < ready_pct);
+  endfunction
+
+  // Reference ladder, written from the recovery rules
+  function automatic void compute_expected(int i);
+    int rounds;
+    int retry;
+    int page;
+    page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
+    rounds = 0;
+    retry = 0;
+    exp_end[i] = END_NONE;
+    while (exp_end[i] == END_NONE) begin
+      scen_t s;
+      exp_offset[i][rounds] = int'($signed(retry_table[page][retry]));
+      s = inst_scen[i][rounds];
+      rounds++;
+      if (s.xfer != X_OK && s.xfer != X_ERASED || s.xfer == X_OK && (s.map_dp || s.dec_dp)) begin
+        // Channel or data-path failure, same offset again
+        if (rounds >= MAX_ROUNDS) begin
+          exp_end[i] = END_ESCALATE;
+          exp_reason[i] = ESC_LADDER_DONE;
+        end
+      end else if (s.xfer == X_ERASED || s.converge && s.check == CHK_PASS) begin
+        // The writer's outcome ends the job, erased or not
+        if (inst_out[i] == OUT_OK) begin
+          exp_end[i] = (s.xfer == X_ERASED) ? END_ERASED : END_COMPLETE;
+        end else begin
+          exp_end[i] = END_ESCALATE;
+          exp_reason[i] = (inst_out[i] == OUT_BUS_ERR) ? ESC_HOST_WRITE_ERR : ESC_OUT_DP_ERR;
+        end
+      end else if (retry < int'(cfg.retry_count) && rounds <= MAX_ROUNDS - 3) begin
+        retry++;
+      end else begin
+        exp_end[i] = END_ESCALATE;
+        exp_reason[i] = ESC_LADDER_DONE;
+      end
+    end
+    exp_rounds[i] = rounds;
+  endfunction
+
+  function automatic xfer_status_e expected_xfer(scen_t s);
+    case (s.xfer)
+      X_OK:     return (s.map_dp || s.dec_dp) ? XFER_DP_ERR : XFER_OK;
+      X_ERASED: return XFER_OK;
+      X_CRC:    return XFER_CRC_ERR;
+      X_NAND:   return XFER_NAND_ERR;
+      default:  return XFER_TIMEOUT;
+    endcase
+  endfunction
+
+  // Expected history record of round k
+  function automatic round_rec_t expected_record(int i, int k);
+    round_rec_t r;
+    scen_t s;
+    s = inst_scen[i][k];
+    r = '0;
+    r.valid = 1'b1;
+    r.offset = read_offset_t'(exp_offset[i][k]);
+    r.sense = SENSE_HARD;
+    r.xfer = expected_xfer(s);
+    if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) r.ones = ONES_W'(s.ones);
+    r.erased = (s.xfer == X_ERASED);
+    if (s.xfer == X_OK && !s.map_dp) begin
+      r.iterations  = ITER_W'(s.iters);
+      r.synd_weight = SYND_W'(s.synd);
+      r.converged   = s.converge && !s.dec_dp;
+      if (s.converge && !s.dec_dp) r.check = s.check;
+    end
+    return r;
+  endfunction
+
+  // Build a job with its scripted rounds
+  function automatic int new_job(bit mixed);
+    int i;
+    i = num_inst++;
+    inst_desc[i] = '0;
+    inst_desc[i].host_tag = HOST_TAG_W'($urandom());
+    inst_desc[i].die = DIE_W'($urandom_range(NumDies - 1));
+    inst_desc[i].row = ROW_W'(RowBase + i);
+    inst_desc[i].cw_index = CW_INDEX_W'($urandom_range(3));
+    inst_desc[i].page_type = page_type_e'($urandom_range(PAGE_TYPES - 1));
+    inst_desc[i].lba = {$urandom(), $urandom()};
+    inst_desc[i].app_tag = APP_TAG_W'($urandom());
+    inst_desc[i].app_mask = APP_TAG_W'($urandom());
+    inst_desc[i].data_addr = {$urandom(), $urandom()} & ~64'hF;
+    inst_desc[i].meta_addr = {$urandom(), $urandom()} & ~64'hF;
+    inst_desc[i].stripe_mask = STRIPE_W'($urandom());
+    inst_desc[i].parity_die = DIE_W'($urandom());
+    inst_out[i] = OUT_OK;
+    inst_slot[i] = -1;
+    inst_reqs[i] = 0;
+    inst_records[i] = 0;
+    inst_end[i] = END_NONE;
+    inst_dead[i] = 1'b0;
+    inst_accepted[i] = 1'b0;
+    inst_desc_err[i] = 1'b0;
+    inst_forced_sense[i] = 0;
+    map_hold[i] = 1'b0;
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      scen_t s;
+      int pick;
+      s.xfer = X_OK;
+      s.map_dp = 1'b0;
+      s.dec_dp = 1'b0;
+      s.converge = 1'b1;
+      s.check = CHK_PASS;
+      s.iters = $urandom_range(1, 32);
+      s.synd = $urandom_range(0, 3000);
+      s.ones = $urandom_range(0, 65535);
+      if (mixed) begin
+        pick = $urandom_range(99);
+        if (pick < 8) s.xfer = X_CRC;
+        else if (pick < 12) s.xfer = X_NAND;
+        else if (pick < 15) s.xfer = X_LOST_PLANE;
+        else if (pick < 18) s.xfer = X_LOST_RSP;
+        else if (pick < 20) s.xfer = X_ERASED;
+        else if (pick < 23) s.map_dp = 1'b1;
+        else if (pick < 26) s.dec_dp = 1'b1;
+        pick = $urandom_range(99);
+        if (pick < 45) s.converge = 1'b0;
+        else if (pick < 55) s.check = check_result_e'($urandom_range(CHK_DP_ERR, CHK_APP_TAG_FAIL));
+      end
+      inst_scen[i][k] = s;
+    end
+    if (mixed && $urandom_range(99) < 5) inst_out[i] = OUT_BUS_ERR;
+    else if (mixed && $urandom_range(99) < 5) inst_out[i] = OUT_DP_ERR;
+    return i;
+  endfunction
+
+  function automatic void finish_job(int i);
+    compute_expected(i);
+    submit_queue.push_back(i);
+  endfunction
+
+  function automatic int inst_of_slot(int slot, string where);
+    if (slot < 0 || slot >= int'(NumJobs) || slot_inst[slot] < 0) begin
+      fail($sformatf("%s for slot %0d with no live job", where, slot));
+      return -1;
+    end
+    return slot_inst[slot];
+  endfunction
+
+  function automatic void end_job(int i, end_kind_e kind);
+    if (inst_end[i] != END_NONE) fail($sformatf("job %0d ended twice", i));
+    inst_end[i] = kind;
+    if (inst_slot[i] >= 0) slot_inst[inst_slot[i]] = -1;
+  endfunction
+
+  // Forget everything in flight at reset
+  function automatic void model_reset();
+    planes.delete();
+    rsps.delete();
+    maps.delete();
+    decs.delete();
+    checks.delete();
+    outs.delete();
+    escs.delete();
+    for (int b = 0; b < NumBanks; b++) bank_owner[b] = -1;
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_open[c] = 1'b0;
+      ctx_gen[c]  = 0;
+    end
+    for (int s = 0; s < NumJobs; s++) slot_inst[s] = -1;
+    for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE) inst_dead[i] = 1'b1;
+    credit_balance   = 0;
+    reads_in_channel = 0;
+  endfunction
+
+  // Schedule the planes and response of a request
+  function automatic void channel_request(int i, int k, int tag, int sense);
+    scen_t  s;
+    plane_t p;
+    rsp_t   r;
+    int     base;
+    s = inst_scen[i][k];
+    base = rand_delay() + 2;
+    for (int l = 0; l < sense; l++) begin
+      p.due = cycle + base + l * (rand_delay() + 1);
+      p.inst = i;
+      p.ctx = tag % (1 << CTX_ID_W);
+      p.gen = tag >> CTX_ID_W;
+      p.level = l;
+      p.status = XFER_OK;
+      p.ones = (l == 0) ? s.ones : $urandom_range(65535);
+      p.erased = (s.xfer == X_ERASED) && (l == 0);
+      p.filter = !unfiltered;
+      if (s.xfer == X_CRC && l == 0) p.status = XFER_CRC_ERR;
+      if (s.xfer == X_CRC && l > 0) p.due = cycle + base + 80 + rand_delay();
+      if (s.xfer != X_LOST_PLANE && s.xfer != X_NAND) planes.push_back(p);
+
+      // A failed round's plane comes again late, with other contents
+      if (s.xfer == X_CRC && l == 0) begin
+        p.due = cycle + base + 90 + rand_delay();
+        p.status = XFER_OK;
+        p.ones = $urandom_range(65535);
+        planes.push_back(p);
+      end
+    end
+    r.due = cycle + base + sense + rand_delay();
+    r.tag = tag;
+    r.status = (s.xfer == X_NAND || s.xfer == X_CRC) ? RSP_NAND_ERR : RSP_OK;
+    if (s.xfer == X_CRC) r.due = cycle + base + 100 + $urandom_range(200);
+    if (s.xfer == X_LOST_PLANE || s.xfer == X_LOST_RSP) timeouts_expected++;
+    if (s.xfer == X_NAND) nand_expected++;
+    if (s.xfer != X_LOST_RSP) rsps.push_back(r);
+    reads_in_channel++;
+  endfunction
+
+  function automatic int due_index_plane();
+    for (int n = 0; n < planes.size(); n++) if (planes[n].due <= cycle) return n;
+    return -1;
+  endfunction
+
+  function automatic int due_index_rsp();
+    for (int n = 0; n < rsps.size(); n++) if (rsps[n].due <= cycle) return n;
+    return -1;
+  endfunction
+
+  // Sample the DUT at each edge and answer as the outside units
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid || dec_if.req_valid
+          || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid) begin
+        fail("port active during reset");
+      end
+      job_valid <= 1'b0;
+      rd_credit <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+      ctx_if.evt_valid <= 1'b0;
+      dec_if.map_valid <= 1'b0;
+      dec_if.dec_valid <= 1'b0;
+      chk_if.res_valid <= 1'b0;
+      out_if.done_valid <= 1'b0;
+      esc_if.done_valid <= 1'b0;
+      dec_if.req_ready <= 1'b0;
+      chk_if.cmd_ready <= 1'b0;
+      out_if.cmd_ready <= 1'b0;
+      esc_if.req_ready <= 1'b0;
+    end else begin
+      model_cycle();
+    end
+  end
+
+  task automatic model_cycle();
+    int n;
+
+    // Job port
+    if (live_jobs() >= int'(NumJobs) && job_ready) fail("job_ready high with every slot taken");
+    if (!job_ready && job_valid && live_jobs() >= int'(NumJobs)) ready_low_full++;
+    if (job_valid && job_ready) begin
+      inst_accepted[submit_queue.pop_front()] = 1'b1;
+      job_valid <= 1'b0;
+    end else if (!job_valid && submit_queue.size() > 0 && $urandom_range(99) < 50) begin
+      job_valid <= 1'b1;
+      job_desc  <= inst_desc[submit_queue[0]];
+    end
+
+    // Credits and requests
+    if (rd_credit) credit_balance++;
+    rd_credit <= 1'b0;
+    if (credits_on && (credit_balance + reads_in_channel + 1 <= int'(credit_limit))
+        && $urandom_range(
+            99
+        ) < 40) begin
+      rd_credit <= 1'b1;
+    end
+    if (ctx_if.open_valid != rd_req_valid) fail("context open and request disagree");
+    if (rd_req_valid) begin
+      int i;
+      int slot;
+      int k;
+      credit_balance--;
+      if (credit_balance < 0) fail("request sent without a credit");
+      i = int'(rd_req_row) - int'(RowBase);
+      slot = int'(ctx_if.open_job);
+      if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
+        fail($sformatf("request for unknown row %h", rd_req_row));
+      end else begin
+        if (inst_slot[i] < 0) begin
+          if (slot_inst[slot] >= 0) fail($sformatf("slot %0d given to two live jobs", slot));
+          inst_slot[i] = slot;
+          slot_inst[slot] = i;
+        end else if (inst_slot[i] != slot) begin
+          fail($sformatf("job %0d moved from slot %0d to %0d", i, inst_slot[i], slot));
+        end
+        k = inst_reqs[i]++;
+        issue_order.push_back(i);
+        if (k >= int'(MAX_ROUNDS)) fail($sformatf("job %0d sends a 13th round", i));
+        else if (!inst_desc_err[i] && k >= exp_rounds[i])
+          fail($sformatf("job %0d sends round %0d of %0d", i, k + 1, exp_rounds[i]));
+        else if (int'($signed(rd_req_offset)) != exp_offset[i][k]) begin
+          fail($sformatf(
+               "job %0d round %0d offset %0d, expected %0d",
+               i,
+               k,
+               $signed(
+                   rd_req_offset
+               ),
+               exp_offset[i][k]
+               ));
+        end
+        if (rd_req_die != inst_desc[i].die || rd_req_cw_index != inst_desc[i].cw_index
+            || rd_req_page_type != inst_desc[i].page_type) begin
+          fail($sformatf("job %0d request address fields", i));
+        end
+        if (int'(rd_req_sense_count) != ((inst_forced_sense[i] != 0) ? inst_forced_sense[i] : 1)) begin
+          fail($sformatf("job %0d sense %0d", i, rd_req_sense_count));
+        end
+        if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
+          fail("request tag and context differ");
+        if (ctx_open[ctx_if.open_ctx]) fail("context opened twice");
+        ctx_open[ctx_if.open_ctx] = 1'b1;
+        ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
+        ctx_inst[ctx_if.open_ctx] = i;
+        if (k < int'(MAX_ROUNDS)) channel_request(i, k, int'(rd_req_tag), int'(rd_req_sense_count));
+      end
+    end
+    if (ctx_if.close_valid) begin
+      if (!ctx_open[ctx_if.close_ctx]) fail("close of a context that is not open");
+      ctx_open[ctx_if.close_ctx] = 1'b0;
+      reads_in_channel--;
+    end
+
+    // Plane events, as the ingress reports them
+    ctx_if.evt_valid <= 1'b0;
+    n = due_index_plane();
+    if (n >= 0) begin
+      plane_t p;
+      p = planes[n];
+      planes.delete(n);
+      if (!p.filter || (ctx_open[p.ctx] && ctx_gen[p.ctx] == p.gen)) begin
+        ctx_if.evt_valid  <= 1'b1;
+        ctx_if.evt_ctx    <= CTX_ID_W'(p.ctx);
+        ctx_if.evt_gen    <= GEN_W'(p.gen);
+        ctx_if.evt_level  <= LEVEL_W'(p.level);
+        ctx_if.evt_status <= p.status;
+        ctx_if.evt_ones   <= ONES_W'(p.ones);
+        ctx_if.evt_zeros  <= ONES_W'(p.erased ? 3 : 20000);
+        ctx_if.evt_erased <= p.erased;
+      end
+    end
+
+    // Responses
+    if (rd_rsp_valid && !rd_rsp_ready) fail("response not taken");
+    rd_rsp_valid <= 1'b0;
+    n = due_index_rsp();
+    if (n >= 0) begin
+      rsp_t r;
+      int   c;
+      r = rsps[n];
+      rsps.delete(n);
+      c = r.tag % (1 << CTX_ID_W);
+      if (!(ctx_open[c] && ctx_gen[c] == (r.tag >> CTX_ID_W))) stale_after_close++;
+      else if (inst_scen[ctx_inst[c]][inst_reqs[ctx_inst[c]]-1].xfer == X_CRC) stale_after_fail++;
+      rd_rsp_valid  <= 1'b1;
+      rd_rsp_tag    <= TAG_W'(r.tag);
+      rd_rsp_status <= r.status;
+    end
+    if (events.stale_response) stale_seen++;
+    if (events.timeout) timeouts_seen++;
+    if (events.nand_error) nand_seen++;
+
+    scheduler_model();
+    port_models();
+    history_model();
+  endtask
+
+  // Jobs accepted and not yet ended hold a slot each
+  function automatic int live_jobs();
+    int count;
+    count = 0;
+    for (int i = 0; i < num_inst; i++) begin
+      if (inst_accepted[i] && inst_end[i] == END_NONE && !inst_dead[i]) count++;
+    end
+    return count;
+  endfunction
+
+  // Decode scheduler: map pass, decode, bank ownership
+  task automatic scheduler_model();
+    item_t it;
+    dec_if.req_ready <= 1'b1;
+    if (dec_if.req_valid && dec_if.req_ready) begin
+      int i;
+      i = inst_of_slot(int'(dec_if.req_job), "decode request");
+      if (i >= 0) begin
+        if (int'(dec_if.req_round) != inst_reqs[i] - 1)
+          fail($sformatf("job %0d decode round %0d", i, dec_if.req_round));
+        if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type) begin
+          fail("decode request address");
+        end
+        it.due   = cycle + rand_delay() + 1;
+        it.slot  = int'(dec_if.req_job);
+        it.inst  = i;
+        it.extra = 0;
+        maps.push_back(it);
+      end
+    end
+    if (dec_if.map_valid && dec_if.map_ready) begin
+      it = maps.pop_front();
+      dec_if.map_valid <= 1'b0;
+      if (!inst_scen[it.inst][inst_reqs[it.inst]-1].map_dp) begin
+        it.due = cycle + rand_delay();
+        decs.push_back(it);
+      end
+    end else if (!dec_if.map_valid && maps.size() > 0 && maps[0].due <= cycle && !map_hold[maps[0].inst]) begin
+      dec_if.map_valid    <= 1'b1;
+      dec_if.map_job      <= JOB_ID_W'(maps[0].slot);
+      dec_if.map_dp_error <= inst_scen[maps[0].inst][inst_reqs[maps[0].inst]-1].map_dp;
+    end
+    if (dec_if.dec_valid && dec_if.dec_ready) begin
+      it = decs.pop_front();
+      dec_if.dec_valid <= 1'b0;
+      bank_owner[{dec_if.dec_core, dec_if.dec_bank}] = it.slot;
+    end else if (!dec_if.dec_valid && decs.size() > 0 && decs[0].due <= cycle) begin
+      int free_bank;
+      free_bank = -1;
+      for (int b = NumBanks - 1; b >= 0; b--) if (bank_owner[b] < 0) free_bank = b;
+      if (free_bank >= 0) begin
+        scen_t s;
+        s = inst_scen[decs[0].inst][inst_reqs[decs[0].inst]-1];
+        bank_owner[free_bank] = -2;
+        dec_if.dec_valid <= 1'b1;
+        dec_if.dec_job <= JOB_ID_W'(decs[0].slot);
+        {dec_if.dec_core, dec_if.dec_bank} <= free_bank[1:0];
+        dec_if.dec_result <= '0;
+        dec_if.dec_result.converged <= s.converge && !s.dec_dp;
+        dec_if.dec_result.dp_error <= s.dec_dp;
+        dec_if.dec_result.iterations <= ITER_W'(s.iters);
+        dec_if.dec_result.synd_weight <= SYND_W'(s.synd);
+      end
+    end
+    if (dec_if.rel_valid) begin
+      int b;
+      b = {dec_if.rel_core, dec_if.rel_bank};
+      if (bank_owner[b] < 0) fail($sformatf("release of bank %0d that no job owns", b));
+      bank_owner[b] = -1;
+    end
+  endtask
+
+  // Checker, output writer and escalation queue
+  task automatic port_models();
+    item_t it;
+    chk_if.cmd_ready <= rand_ready();
+    if (chk_if.cmd_valid && chk_if.cmd_ready) begin
+      int i;
+      i = inst_of_slot(int'(chk_if.cmd_job), "check command");
+      if (i >= 0) begin
+        scen_t s;
+        s = inst_scen[i][inst_reqs[i]-1];
+        if (chk_if.cmd_ref_tag != inst_desc[i].lba[31:0] || chk_if.cmd_app_tag != inst_desc[i].app_tag
+            || chk_if.cmd_app_mask != inst_desc[i].app_mask || chk_if.cmd_kind != CHECK_FULL) begin
+          fail($sformatf("job %0d check command fields", i));
+        end
+        if (bank_owner[{chk_if.cmd_core, chk_if.cmd_bank}] != int'(chk_if.cmd_job))
+          fail("check of a bank the job does not own");
+        if (!s.converge || s.dec_dp) fail($sformatf("job %0d checked after a failed decode", i));
+        it.due   = cycle + rand_delay();
+        it.slot  = int'(chk_if.cmd_job);
+        it.inst  = i;
+        it.extra = int'(s.check);
+        checks.push_back(it);
+      end
+    end
+    if (chk_if.res_valid && chk_if.res_ready) begin
+      void'(checks.pop_front());
+      chk_if.res_valid <= 1'b0;
+    end else if (!chk_if.res_valid && checks.size() > 0 && checks[0].due <= cycle) begin
+      chk_if.res_valid  <= 1'b1;
+      chk_if.res_job    <= JOB_ID_W'(checks[0].slot);
+      chk_if.res_result <= check_result_e'(checks[0].extra);
+    end
+
+    out_if.cmd_ready <= rand_ready();
+    if (out_if.cmd_valid && out_if.cmd_ready) begin
+      int i;
+      i = inst_of_slot(int'(out_if.cmd_job), "output command");
+      if (i >= 0) begin
+        bit erased;
+        erased = (inst_scen[i][inst_reqs[i]-1].xfer == X_ERASED);
+        if (inst_desc_err[i]) fail($sformatf("job %0d with a bad descriptor reached the host", i));
+        if (exp_end[i] == END_ESCALATE && exp_reason[i] == ESC_LADDER_DONE)
+          fail($sformatf("job %0d written out, expected escalation", i));
+        if (out_if.cmd_host_tag != inst_desc[i].host_tag || out_if.cmd_data_addr != inst_desc[i].data_addr
+            || out_if.cmd_meta_addr != inst_desc[i].meta_addr || out_if.cmd_lba != inst_desc[i].lba) begin
+          fail($sformatf("job %0d output command fields", i));
+        end
+        if (out_if.cmd_erased != erased)
+          fail($sformatf("job %0d erased flag %0b", i, out_if.cmd_erased));
+        if (int'(out_if.cmd_rounds) != inst_reqs[i])
+          fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]));
+        if (!erased && bank_owner[{out_if.cmd_core, out_if.cmd_bank}] != int'(out_if.cmd_job))
+          fail("output of a bank the job does not own");
+        it.due   = cycle + rand_delay();
+        it.slot  = int'(out_if.cmd_job);
+        it.inst  = i;
+        it.extra = int'(inst_out[i]);
+        outs.push_back(it);
+      end
+    end
+    if (out_if.done_valid && out_if.done_ready) begin
+      it = outs.pop_front();
+      out_if.done_valid <= 1'b0;
+      if (it.extra == int'(OUT_OK)) begin
+        end_job(it.inst,
+                (inst_scen[it.inst][inst_reqs[it.inst] - 1].xfer == X_ERASED) ? END_ERASED : END_COMPLETE);
+      end
+    end else if (!out_if.done_valid && outs.size() > 0 && outs[0].due <= cycle) begin
+      out_if.done_valid  <= 1'b1;
+      out_if.done_job    <= JOB_ID_W'(outs[0].slot);
+      out_if.done_status <= out_status_e'(outs[0].extra);
+    end
+
+    esc_if.req_ready <= rand_ready();
+    if (esc_if.req_valid && esc_if.req_ready) begin
+      int i;
+      i = inst_of_slot(int'(esc_if.req_job), "escalation");
+      if (i >= 0) begin
+        if (inst_desc_err[i]) begin
+          if (esc_if.req_reason != ESC_DESC_ERR)
+            fail($sformatf("job %0d reason %0d, expected descriptor error", i, esc_if.req_reason));
+        end else begin
+          if (exp_end[i] != END_ESCALATE)
+            fail($sformatf("job %0d escalated, expected end %0d", i, exp_end[i]));
+          if (esc_if.req_reason != exp_reason[i])
+            fail($sformatf("job %0d reason %0d, expected %0d", i, esc_if.req_reason, exp_reason[i]
+                 ));
+          if (esc_if.req_desc != inst_desc[i]) fail($sformatf("job %0d escalation descriptor", i));
+        end
+        if (int'(esc_if.req_rounds) != inst_reqs[i])
+          fail($sformatf(
+               "job %0d escalation rounds %0d, sent %0d", i, esc_if.req_rounds, inst_reqs[i]));
+        for (int b = 0; b < NumBanks; b++)
+        if (bank_owner[b] == int'(esc_if.req_job)) fail("escalated job still owns a bank");
+        it.due  = cycle + rand_delay();
+        it.slot = int'(esc_if.req_job);
+        it.inst = i;
+        escs.push_back(it);
+      end
+    end
+    esc_if.done_valid <= 1'b0;
+    if (escs.size() > 0 && escs[0].due <= cycle) begin
+      it = escs.pop_front();
+      esc_if.done_valid <= 1'b1;
+      esc_if.done_job   <= JOB_ID_W'(it.slot);
+      end_job(it.inst, END_ESCALATE);
+    end
+  endtask
+
+  // Round records against the reference
+  task automatic history_model();
+    if (hist_if.wr_valid) begin
+      int i;
+      i = inst_of_slot(int'(hist_if.wr_job), "history record");
+      if (i >= 0 && !inst_desc_err[i]) begin
+        round_rec_t want;
+        if (int'(hist_if.wr_round) != inst_records[i])
+          fail($sformatf("job %0d record %0d out of order", i, hist_if.wr_round));
+        want = expected_record(i, int'(hist_if.wr_round));
+        if (inst_forced_sense[i] != 0) want.sense = hist_if.wr_rec.sense;
+        if (hist_if.wr_rec != want) begin
+          fail($sformatf(
+               "job %0d record %0d: got %h expected %h", i, hist_if.wr_round, hist_if.wr_rec, want
+               ));
+        end
+      end
+      if (i >= 0) inst_records[i]++;
+    end
+    if (hist_if.sum_valid) begin
+      int i;
+      i = inst_of_slot(int'(hist_if.sum_job), "rebuild summary");
+      if (i >= 0 && !inst_desc_err[i] && exp_end[i] != END_ESCALATE)
+        fail($sformatf("job %0d summary without escalation", i));
+      if (hist_if.sum_data != '0) fail("rebuild summary not zero");
+    end
+  endtask
+
+  // Count back-to-back events of one job that took the forwarded word
+  always @(posedge clk) begin
+    if (rst_n && dut.u_table.p3_valid_q) begin
+      bit hit;
+      hit = dut.u_table.p4_valid && (dut.u_table.p4_job == dut.u_table.p3_event_q.job);
+      for (int h = 0; h < 3; h++) begin
+        if (dut.u_table.hist_valid[h] && (dut.u_table.hist_job[h] == dut.u_table.p3_event_q.job))
+          hit = 1'b1;
+      end
+      if (hit) forward_hits++;
+    end
+  end
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_all_done(int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      bit busy;
+      busy = (submit_queue.size() > 0);
+      for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE && !inst_dead[i]) busy = 1'b1;
+      if (!busy) break;
+      @(negedge clk);
+      waited++;
+    end
+    repeat (50) @(negedge clk);
+  endtask
+
+  // Compare every job's end with the reference
+  task automatic check_ends(int first);
+    for (int i = first; i < num_inst; i++) begin
+      if (inst_dead[i]) continue;
+      if (inst_desc_err[i]) begin
+        if (inst_end[i] != END_ESCALATE)
+          fail($sformatf("job %0d with a bad descriptor ended %0d", i, inst_end[i]));
+        continue;
+      end
+      if (inst_end[i] != exp_end[i])
+        fail($sformatf("job %0d ended %0d, expected %0d", i, inst_end[i], exp_end[i]));
+      if (inst_reqs[i] != exp_rounds[i])
+        fail($sformatf("job %0d sent %0d rounds, expected %0d", i, inst_reqs[i], exp_rounds[i]));
+      if (inst_records[i] != exp_rounds[i])
+        fail($sformatf("job %0d wrote %0d records, expected %0d", i, inst_records[i], exp_rounds[i]
+             ));
+    end
+  endtask
+
+  task automatic report_summary();
+    int ends[4];
+    for (int e = 0; e < 4; e++) ends[e] = 0;
+    for (int i = 0; i < num_inst; i++) ends[inst_end[i]]++;
+    $display("tb_seq: %0d jobs (%0d completed, %0d erased, %0d escalated), %0d reads, %0d cycles",
+             num_inst, ends[END_COMPLETE], ends[END_ERASED], ends[END_ESCALATE],
+             issue_order.size(), cycle);
+  endtask
+
+  `include "tb_seq_tests.svh"
+
+endmodule

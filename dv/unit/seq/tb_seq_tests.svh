@@ -1,0 +1,316 @@
+// Recovery sequencer test cases, included by tb_seq
+
+// Scripted rounds for the directed cases
+function automatic void set_round(int i, int k, xfer_kind_e xfer, bit converge,
+                                  check_result_e check);
+  inst_scen[i][k].xfer = xfer;
+  inst_scen[i][k].converge = converge;
+  inst_scen[i][k].check = check;
+  inst_scen[i][k].map_dp = 1'b0;
+  inst_scen[i][k].dec_dp = 1'b0;
+endfunction
+
+task automatic submit_mixed(int count);
+  for (int n = 0; n < count; n++) finish_job(new_job(1'b1));
+endtask
+
+task automatic submit_clean(int count);
+  for (int n = 0; n < count; n++) finish_job(new_job(1'b0));
+endtask
+
+// Fill every slot and hold ready low
+task automatic test_full();
+  credits_on = 1'b0;
+  submit_clean(NumJobs + 3);
+  repeat (2000) @(negedge clk);
+  $display("tb_seq: %0d jobs live, job_ready low for %0d cycles with a job offered", live_jobs(),
+           ready_low_full);
+  if (live_jobs() != int'(NumJobs))
+    fail($sformatf("%0d jobs live, expected %0d", live_jobs(), NumJobs));
+  if (ready_low_full < 1000) fail("job_ready was not held low on a full table");
+  credits_on = 1'b1;
+  wait_all_done(200_000);
+endtask
+
+// Answer with no delay so events of one job meet in the pipeline
+task automatic test_b2b();
+  delay_max = 0;
+  ready_pct = 100;
+  submit_clean(24);
+  submit_mixed(16);
+  wait_all_done(200_000);
+  $display("tb_seq: %0d events took a forwarded control word", forward_hits);
+  if (forward_hits == 0) fail("no back-to-back events of one job");
+endtask
+
+// One credit at a time
+task automatic test_credits();
+  credit_limit = 1;
+  submit_mixed(24);
+  wait_all_done(300_000);
+endtask
+
+// Lost plane after an OK response, lost response, NAND error
+task automatic test_timeout();
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_job(1'b0);
+    case (n % 4)
+      0: set_round(i, 0, X_LOST_PLANE, 1'b1, CHK_PASS);
+      1: set_round(i, 0, X_LOST_RSP, 1'b1, CHK_PASS);
+      2: set_round(i, 0, X_NAND, 1'b1, CHK_PASS);
+      default: begin
+        set_round(i, 0, X_LOST_PLANE, 1'b1, CHK_PASS);
+        set_round(i, 1, X_LOST_RSP, 1'b1, CHK_PASS);
+      end
+    endcase
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+  $display("tb_seq: %0d time-outs (%0d expected), %0d NAND errors (%0d expected)", timeouts_seen,
+           timeouts_expected, nand_seen, nand_expected);
+  if (timeouts_seen != timeouts_expected) fail("time-out count");
+  if (nand_seen != nand_expected) fail("NAND error count");
+endtask
+
+// Early failure with late planes and response while the context is reused
+task automatic test_r6();
+  unfiltered = 1'b1;
+  for (int n = 0; n < 24; n++) begin
+    int i;
+    i = new_job(1'b0);
+    if (n % 3 == 0) set_round(i, 0, X_CRC, 1'b1, CHK_PASS);
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+  $display("tb_seq: %0d stale responses counted, %0d arrived after close, %0d after a failure",
+           stale_seen, stale_after_close, stale_after_fail);
+  if (stale_after_close == 0) fail("no late response arrived after its context was reused");
+  if (stale_seen < stale_after_close || stale_seen > stale_after_close + stale_after_fail) begin
+    fail("stale response count");
+  end
+endtask
+
+// A three-plane request waits in age order behind held buffers
+task automatic test_r4();
+  int holders[NumBufs];
+  int wide;
+  int younger[3];
+  int wide_pos;
+  for (int b = 0; b < NumBufs; b++) begin
+    holders[b] = new_job(1'b0);
+    map_hold[holders[b]] = 1'b1;
+    finish_job(holders[b]);
+  end
+  wait (issue_order.size() == NumBufs);
+  repeat (100) @(negedge clk);
+
+  // The sense count is forced while only this job queues its request
+  wide = new_job(1'b0);
+  inst_forced_sense[wide] = 3;
+  force dut.u_grant.push_sense = SENSE_SOFT3;
+  finish_job(wide);
+  wait (inst_accepted[wide]);
+  repeat (30) @(negedge clk);
+  release dut.u_grant.push_sense;
+  for (int n = 0; n < 3; n++) begin
+    younger[n] = new_job(1'b0);
+    finish_job(younger[n]);
+    wait (inst_accepted[younger[n]]);
+    repeat (30) @(negedge clk);
+  end
+
+  // Free buffers one at a time
+  for (int b = 0; b < 3; b++) begin
+    map_hold[holders[b]] = 1'b0;
+    repeat (200) @(negedge clk);
+    if (b < 2 && issue_order.size() != NumBufs)
+      fail("a younger one-plane read passed the three-plane read");
+  end
+  map_hold[holders[3]] = 1'b0;
+  wait_all_done(200_000);
+  wide_pos = -1;
+  foreach (issue_order[n]) if (issue_order[n] == wide && wide_pos < 0) wide_pos = n;
+  $display("tb_seq: three-plane read issued at position %0d", wide_pos);
+  if (wide_pos != int'(NumBufs)) fail("three-plane read not granted first");
+endtask
+
+// Twelve rounds at the limit
+task automatic test_bound12();
+  int i;
+  cfg.retry_count = 9;
+  i = new_job(1'b0);
+  set_round(i, 0, X_CRC, 1'b1, CHK_PASS);
+  set_round(i, 1, X_NAND, 1'b1, CHK_PASS);
+  for (int k = 2; k < MAX_ROUNDS; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 9; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  for (int k = 9; k < MAX_ROUNDS; k++) set_round(i, k, X_LOST_PLANE, 1'b1, CHK_PASS);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 9; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 9, X_CRC, 1'b1, CHK_PASS);
+  inst_scen[i][10].map_dp = 1'b1;
+  set_round(i, 11, X_OK, 1'b1, CHK_PASS);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < MAX_ROUNDS; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  finish_job(i);
+  for (int n = 0; n < num_inst; n++)
+    $display("tb_seq: job %0d expects %0d rounds", n, exp_rounds[n]);
+  submit_mixed(12);
+  wait_all_done(300_000);
+endtask
+
+task automatic test_erased();
+  for (int n = 0; n < 10; n++) begin
+    int i;
+    i = new_job(1'b0);
+    if (n % 2 == 1) set_round(i, 0, X_NAND, 1'b1, CHK_PASS);
+    set_round(i, n % 2, X_ERASED, 1'b1, CHK_PASS);
+    finish_job(i);
+  end
+  wait_all_done(200_000);
+endtask
+
+// Run out of hard steps, by failed decodes and by miscorrections
+task automatic test_ladder();
+  for (int n = 0; n < 16; n++) begin
+    int i;
+    cfg.retry_count = RETRY_INDEX_W'(n % 10);
+    i = new_job(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      set_round(i, k, X_OK, (n % 2 == 1), (n % 2 == 1) ? CHK_REF_TAG_FAIL : CHK_NONE);
+    end
+    finish_job(i);
+  end
+  cfg.retry_count = 4;
+  for (int n = 0; n < num_inst; n++) compute_expected(n);
+  wait_all_done(300_000);
+endtask
+
+// Flip one descriptor bit in the job table after the first request
+task automatic test_desc_err();
+  int victims[$];
+  delay_max = 40;
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_job(1'b0);
+    for (int k = 0; k < 3; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+    finish_job(i);
+    if (n % 3 == 0) victims.push_back(i);
+  end
+  foreach (victims[v]) begin
+    int i;
+    int bit_index;
+    i = victims[v];
+    wait (inst_reqs[i] > 0);
+    @(negedge clk);
+    bit_index = $urandom_range($bits(job_desc_t) - 1);
+    $display("tb_seq: flipping descriptor bit %0d of slot %0d", bit_index, inst_slot[i]);
+    dut.u_table.u_desc_ram.g_flop.mem[inst_slot[i]][bit_index] =
+          ~dut.u_table.u_desc_ram.g_flop.mem[inst_slot[i]][bit_index];
+    inst_desc_err[i] = 1'b1;
+  end
+  wait_all_done(300_000);
+endtask
+
+// Reset with every slot full, then a job in the first cycle after it
+task automatic test_reset();
+  int i;
+  int first_new;
+  // Half the jobs hold every plane buffer, the others wait for one
+  for (int n = 0; n < NumJobs; n++) begin
+    i = new_job(1'b0);
+    map_hold[i] = 1'b1;
+    finish_job(i);
+  end
+  while (live_jobs() != int'(NumJobs)) @(negedge clk);
+  repeat (300) @(negedge clk);
+  $display("tb_seq: reset with %0d jobs live", live_jobs());
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  submit_queue.delete();
+  model_reset();
+  first_new = num_inst;
+  i = new_job(1'b0);
+  compute_expected(i);
+  submit_queue.push_back(i);
+  job_valid = 1'b1;
+  job_desc = inst_desc[i];
+  rst_n = 1'b1;
+  @(negedge clk);
+  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+  submit_mixed(16);
+  wait_all_done(300_000);
+  check_ends(first_new);
+endtask
+
+task automatic test_random();
+  delay_max = 30;
+  ready_pct = 60;
+  credit_limit = 4;
+  submit_mixed(60);
+  wait_all_done(400_000);
+endtask
+
+initial begin
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+  void'($urandom(seed));
+  $display("tb_seq: test %s, seed %0d", test_name, seed);
+  cycle             = 0;
+  errors            = 0;
+  num_inst          = 0;
+  delay_max         = 12;
+  ready_pct         = 75;
+  credit_limit      = 32;
+  credits_on        = 1'b1;
+  unfiltered        = 1'b0;
+  cfg               = '0;
+  cfg.round_timeout = Timeout;
+  cfg.retry_count   = 4;
+  for (int p = 0; p < PAGE_TYPES; p++) begin
+    for (int e = 0; e < RETRY_ENTRIES; e++) retry_table[p][e] = OFFSET_W'($urandom());
+  end
+  job_valid = 1'b0;
+  job_desc = '0;
+  rst_n = 1'b0;
+  model_reset();
+  repeat (5) @(negedge clk);
+  rst_n = 1'b1;
+
+  case (test_name)
+    "full":     test_full();
+    "b2b":      test_b2b();
+    "credits":  test_credits();
+    "timeout":  test_timeout();
+    "r6":       test_r6();
+    "r4":       test_r4();
+    "bound12":  test_bound12();
+    "erased":   test_erased();
+    "ladder":   test_ladder();
+    "desc_err": test_desc_err();
+    "reset":    test_reset();
+    "random":   test_random();
+    default:    fail($sformatf("unknown test %s", test_name));
+  endcase
+
+  if (test_name != "reset") check_ends(0);
+  report_summary();
+  if (errors == 0) begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $display("TEST FAILED: %0d mismatches", errors);
+    $fatal(1);
+  end
+end
+
+initial begin
+  repeat (WatchdogCycles) @(posedge clk);
+  $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+  $fatal(1);
+end

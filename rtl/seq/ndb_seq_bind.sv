@@ -1,0 +1,49 @@
+// Checker binds for the recovery sequencer
+
+bind ndb_seq_read_grant ndb_seq_grant_checker #(
+    .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+) u_grant_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .take     (take),
+    .head_job (head_job),
+    .busy_q   (busy_q),
+    .owner_q  (owner_q),
+    .take_mask(take_mask),
+    .free_mask(free_mask),
+    .credits_q(credits_q)
+);
+
+bind ndb_seq_read_ctx ndb_seq_ctx_checker #(
+    .NUM_READ_CTX(NUM_READ_CTX)
+) u_ctx_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .free         (free),
+    .reserve_valid(reserve_valid),
+    .reserve_ctx  (reserve_ctx),
+    .open_valid   (open_valid),
+    .open_ctx     (open_ctx),
+    .cancel_valid (cancel_valid),
+    .cancel_ctx   (cancel_ctx),
+    .close_valid  (close_valid),
+    .close_ctx    (close_ctx),
+    .report_valid (report_valid),
+    .report_ready (report_ready)
+);
+
+bind ndb_sequencer ndb_sequencer_checker u_sequencer_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .job_ready   (job_ready),
+    .rd_req_valid(rd_req_valid),
+    .rd_rsp_ready(rd_rsp_ready),
+    .src_valid   (src_valid),
+    .src_ready   (src_ready),
+    .fire        (fire),
+    .p3_event    (p3_event),
+    .p3_ctrl_ok  (p3_ctrl_ok),
+    .p3_ctrl     (p3_ctrl),
+    .act         (act),
+    .bank_owned  (bank_owned)
+);

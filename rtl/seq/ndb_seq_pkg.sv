@@ -1,0 +1,156 @@
+// Recovery sequencer definitions
+package ndb_seq_pkg;
+  import ndb_pkg::*;
+
+  // Job phase, one activity in flight at a time
+  typedef enum logic [3:0] {
+    PH_NONE     = 4'd0,
+    PH_REQ_WAIT = 4'd1,
+    PH_READ     = 4'd2,
+    PH_MAP      = 4'd3,
+    PH_DEC      = 4'd4,
+    PH_CHK_WAIT = 4'd5,
+    PH_CHK      = 4'd6,
+    PH_OUT_WAIT = 4'd7,
+    PH_OUT      = 4'd8,
+    PH_ESC_WAIT = 4'd9,
+    PH_ESC      = 4'd10
+  } phase_e;
+
+  // Ladder step of the job
+  typedef enum logic [1:0] {
+    STEP_HARD    = 2'd0,
+    STEP_SOFT2   = 2'd1,
+    STEP_SOFT3   = 2'd2,
+    STEP_REBUILD = 2'd3
+  } step_e;
+
+  // Control word kept per job slot in the job table
+  typedef struct packed {
+    phase_e                   phase;
+    step_e                    step;
+    logic                     table_err;
+    logic                     erased;
+    round_t                   rounds;
+    logic [RETRY_INDEX_W-1:0] retry;
+    read_offset_t             offset;
+    sense_count_e             sense;
+    esc_reason_e              reason;
+    xfer_status_e             xfer;
+    logic [ONES_W-1:0]        ones;
+    logic [ITER_W-1:0]        iterations;
+    logic [SYND_W-1:0]        synd_weight;
+    logic                     converged;
+    check_result_e            check;
+  } job_ctrl_t;
+
+  localparam int unsigned CTRL_W = $bits(job_ctrl_t);
+  localparam int unsigned DESC_W = $bits(job_desc_t);
+  localparam int unsigned DESC_WORD_W = 64;
+  localparam int unsigned DESC_WORDS = (DESC_W + DESC_WORD_W - 1) / DESC_WORD_W;
+  localparam int unsigned DESC_PAD_W = DESC_WORDS * DESC_WORD_W;
+
+  // Event kinds, in event source order
+  typedef enum logic [3:0] {
+    EV_ACCEPT   = 4'd0,
+    EV_ROUND    = 4'd1,
+    EV_MAP      = 4'd2,
+    EV_DEC      = 4'd3,
+    EV_CHECK    = 4'd4,
+    EV_OUT      = 4'd5,
+    EV_ESC_DONE = 4'd6,
+    EV_REQ_SEND = 4'd7,
+    EV_CHK_SEND = 4'd8,
+    EV_OUT_SEND = 4'd9,
+    EV_ESC_SEND = 4'd10
+  } event_kind_e;
+
+  localparam int unsigned EVENT_SOURCES = 11;
+
+  // One event with the fields that any kind carries
+  typedef struct packed {
+    event_kind_e               kind;
+    job_id_t                   job;
+    xfer_status_e              xfer;
+    logic [ONES_W-1:0]         ones;
+    logic                      erased;
+    sense_count_e              sense;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    ctx_id_t                   ctx;
+    gen_t                      gen;
+    logic                      dp_error;
+    core_id_t                  core;
+    bank_id_t                  bank;
+    dec_result_t               result;
+    check_result_e             check;
+    out_status_e               out_status;
+  } seq_event_t;
+
+  // Effects of one event, registered at the end of the ladder stage
+  typedef struct packed {
+    logic       ctrl_we;
+    logic       req_push;
+    logic       req_send;
+    logic       req_cancel;
+    logic       dec_push;
+    logic       chk_push;
+    logic       chk_load;
+    logic       chk_cancel;
+    logic       out_push;
+    logic       out_load;
+    logic       out_cancel;
+    logic       esc_push;
+    logic       esc_load;
+    logic       hist_wr;
+    round_t     hist_round;
+    round_rec_t hist_rec;
+    logic       sum_wr;
+    logic       pbuf_release;
+    logic       bank_take;
+    logic       bank_release;
+    logic       slot_release;
+    logic       completed;
+    logic       miscorrection;
+  } seq_action_t;
+
+  // Commands held for the ports with ready
+  typedef struct packed {
+    job_id_t              job;
+    core_id_t             core;
+    bank_id_t             bank;
+    logic [REF_TAG_W-1:0] ref_tag;
+    logic [APP_TAG_W-1:0] app_tag;
+    logic [APP_TAG_W-1:0] app_mask;
+  } chk_cmd_t;
+
+  typedef struct packed {
+    job_id_t                job;
+    logic [HOST_TAG_W-1:0]  host_tag;
+    logic [HOST_ADDR_W-1:0] data_addr;
+    logic [HOST_ADDR_W-1:0] meta_addr;
+    logic [LBA_W-1:0]       lba;
+    core_id_t               core;
+    bank_id_t               bank;
+    logic                   erased;
+    round_t                 rounds;
+    logic [ITER_W-1:0]      iterations;
+  } out_cmd_t;
+
+  typedef struct packed {
+    job_id_t     job;
+    esc_reason_e reason;
+    round_t      rounds;
+    job_desc_t   desc;
+  } esc_cmd_t;
+
+  // Decode request as queued for the scheduler
+  typedef struct packed {
+    job_id_t                   job;
+    round_t                    round;
+    sense_count_e              sense;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic [DIE_W-1:0]          die;
+    page_type_e                page_type;
+  } dec_cmd_t;
+
+endpackage

@@ -1,0 +1,177 @@
+// Read request queue and resource grant
+module ndb_seq_read_grant
+  import ndb_pkg::*;
+  import ndb_seq_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS       = 64,
+    parameter int unsigned NUM_READ_CTX   = 16,
+    parameter int unsigned NUM_PLANE_BUFS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests waiting, in age order
+    input logic         push_valid,
+    input job_id_t      push_job,
+    input sense_count_e push_sense,
+
+    // Context reservation
+    input  logic    [NUM_READ_CTX-1:0] ctx_free,
+    input  gen_t    [NUM_READ_CTX-1:0] ctx_gen,
+    output logic                       reserve_valid,
+    output ctx_id_t                    reserve_ctx,
+
+    // Oldest request with every resource, offered as a send event
+    output logic       offer_valid,
+    output seq_event_t offer_event,
+    input  logic       offer_ready,
+
+    // Credits and buffer returns
+    input logic                              rd_credit,
+    input logic                              cancel_valid,
+    input sense_count_e                      cancel_sense,
+    input pbuf_id_t     [    MAX_LEVELS-1:0] cancel_pbuf,
+    input logic                              release_valid,
+    input job_id_t                           release_job,
+    input logic         [NUM_PLANE_BUFS-1:0] release_mask
+);
+
+  localparam int unsigned EntryW = JOB_ID_W + SENSE_W;
+
+  logic                              fifo_empty;
+  logic         [        EntryW-1:0] head;
+  job_id_t                           head_job;
+  sense_count_e                      head_sense;
+  logic                              take;
+
+  logic         [NUM_PLANE_BUFS-1:0] busy_q;
+  job_id_t                           owner_q         [NUM_PLANE_BUFS];
+  logic         [NUM_PLANE_BUFS-1:0] free_bufs;
+  logic         [NUM_PLANE_BUFS-1:0] pick_buf        [    MAX_LEVELS];
+  pbuf_id_t     [    MAX_LEVELS-1:0] pick_id;
+  logic         [    MAX_LEVELS-1:0] pick_found;
+  logic         [  NUM_READ_CTX-1:0] pick_ctx_onehot;
+  ctx_id_t                           pick_ctx;
+  logic                              enough;
+  logic         [NUM_PLANE_BUFS-1:0] take_mask;
+  logic         [NUM_PLANE_BUFS-1:0] free_mask;
+  logic         [      CREDIT_W-1:0] credits_q;
+
+  // Hold waiting requests, oldest first. A job has at most one waiting.
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Unused flags and side outputs are left open
+  ndb_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(NUM_JOBS)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push_valid),
+      .push_data  ({push_job, push_sense}),
+      .full       (),
+      .almost_full(),
+      .pop        (take),
+      .pop_data   (head),
+      .empty      (fifo_empty),
+      .count      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign head_job = head[EntryW-1:SENSE_W];
+  assign head_sense = sense_count_e'(head[SENSE_W-1:0]);
+
+  // Find the lowest free context and up to three free buffers
+  assign pick_ctx_onehot = ctx_free & (~ctx_free + 1'b1);
+
+  always_comb begin
+    pick_ctx = '0;
+    for (int c = 0; c < NUM_READ_CTX; c++) begin
+      if (pick_ctx_onehot[c]) pick_ctx = CTX_ID_W'(c);
+    end
+  end
+
+  assign free_bufs = ~busy_q;
+
+  always_comb begin
+    logic [NUM_PLANE_BUFS-1:0] remaining;
+    remaining = free_bufs;
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      pick_buf[l]   = remaining & (~remaining + 1'b1);
+      pick_found[l] = (remaining != '0);
+      remaining     = remaining & ~pick_buf[l];
+      pick_id[l]    = '0;
+      for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+        if (pick_buf[l][b]) pick_id[l] = PBUF_ID_W'(b);
+      end
+    end
+  end
+
+  // Grant only the oldest request, once all it needs is free
+  always_comb begin
+    case (head_sense)
+      SENSE_SOFT2: enough = pick_found[1];
+      SENSE_SOFT3: enough = pick_found[2];
+      default:     enough = pick_found[0];
+    endcase
+  end
+
+  assign offer_valid = !fifo_empty && (ctx_free != '0) && enough && (credits_q != '0);
+  assign take = offer_valid && offer_ready;
+  assign reserve_valid = take;
+  assign reserve_ctx = pick_ctx;
+
+  always_comb begin
+    offer_event       = '0;
+    offer_event.kind  = EV_REQ_SEND;
+    offer_event.job   = head_job;
+    offer_event.sense = head_sense;
+    offer_event.ctx   = pick_ctx;
+    for (int c = 0; c < NUM_READ_CTX; c++) begin
+      if (pick_ctx_onehot[c]) offer_event.gen = ctx_gen[c];
+    end
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      if (l < int'(head_sense)) offer_event.pbuf[l] = pick_id[l];
+    end
+  end
+
+  // Reserve and return plane buffers
+  always_comb begin
+    take_mask = '0;
+    free_mask = release_mask;
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      if (take && (l < int'(head_sense))) take_mask = take_mask | pick_buf[l];
+      for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+        if (cancel_valid && (l < int'(cancel_sense)) && (cancel_pbuf[l] == PBUF_ID_W'(b))) begin
+          free_mask[b] = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+      if (release_valid && busy_q[b] && (owner_q[b] == release_job)) free_mask[b] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= (busy_q & ~free_mask) | take_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+      if (take_mask[b]) owner_q[b] <= head_job;
+    end
+  end
+
+  // Count credits, a cancelled send gives its credit back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_q <= '0;
+    end else begin
+      credits_q <= credits_q + CREDIT_W'(rd_credit) + CREDIT_W'(cancel_valid) - CREDIT_W'(take);
+    end
+  end
+
+endmodule
