@@ -1,0 +1,14 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/if/ndb_chk_if.sv
+../../../rtl/if/ndb_hd_rd_if.sv
+../../../rtl/common/ndb_fifo.sv
+../../../rtl/common/ndb_crc_xor_tree.sv
+../../../rtl/common/ndb_crc32c_word.sv
+../../../rtl/common/ndb_crc_step.sv
+../../../rtl/common/ndb_crc32c_step.sv
+../../../rtl/common/ndb_crc16_t10_step.sv
+-F ../../../rtl/checker/checker.f
+../../../rtl/common/ndb_fifo_checker.sv
+-F ../../../rtl/checker/checker_sva.f
+tb_payload_pkg.sv
+tb_checker.sv

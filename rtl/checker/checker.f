@@ -1,0 +1,2 @@
+ndb_chk_payload.sv
+ndb_checker.sv

@@ -1,0 +1,2 @@
+ndb_checker_sva.sv
+ndb_checker_bind.sv

@@ -1,0 +1,227 @@
+// Post-decode checker
+module ndb_checker
+  import ndb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    ndb_chk_if.chk      chk,
+    ndb_hd_rd_if.reader hd_rd,
+
+    output events_t events
+);
+
+  localparam int unsigned OpenMax = 4;
+  localparam int unsigned OpenW = $clog2(OpenMax + 1);
+  localparam word_addr_t LastWord = word_addr_t'(HD_WORDS - 1);
+
+  // Command fields that the verdict needs
+  typedef struct packed {
+    job_id_t              job;
+    check_kind_e          kind;
+    logic [REF_TAG_W-1:0] ref_tag;
+    logic [APP_TAG_W-1:0] app_tag;
+    logic [APP_TAG_W-1:0] app_mask;
+  } chk_ctx_t;
+
+  typedef struct packed {
+    job_id_t       job;
+    check_result_e result;
+  } chk_res_t;
+
+  logic                          cmd_fire;
+  logic                          res_fire;
+  logic          [    OpenW-1:0] open_count;
+  logic                          pending_valid;
+  core_id_t                      pending_core;
+  bank_id_t                      pending_bank;
+  logic                          reading;
+  logic                          req_fire;
+  logic                          read_done;
+  logic                          load;
+  word_addr_t                    flight_addr    [HD_RD_LATENCY];
+  chk_ctx_t                      new_ctx;
+  chk_ctx_t                      ctx;
+  logic                          ctx_empty;
+  logic                          sums_valid;
+  logic                          word_error;
+  logic                          crc_mismatch;
+  logic                          guard_mismatch;
+  logic          [REF_TAG_W-1:0] ref_tag;
+  logic          [APP_TAG_W-1:0] app_tag;
+  logic                          fail_valid;
+  logic                          fail_dp;
+  logic                          fail_crc;
+  logic                          fail_guard;
+  logic                          fail_ref;
+  logic                          fail_app;
+  check_result_e                 verdict;
+  chk_res_t                      new_res;
+  chk_res_t                      res_head;
+  logic                          res_empty;
+
+  // Accept a command while the next-command slot is free and the result
+  // queue has room for every open command
+  assign chk.cmd_ready = rst_n && !pending_valid && (open_count < OpenW'(OpenMax));
+  assign cmd_fire = chk.cmd_valid && chk.cmd_ready;
+  assign res_fire = chk.res_valid && chk.res_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + OpenW'(cmd_fire) - OpenW'(res_fire);
+    end
+  end
+
+  // Hold the next command until the reads of the current one are issued
+  assign req_fire = hd_rd.req_valid && hd_rd.req_ready;
+  assign read_done = req_fire && (hd_rd.req_addr == LastWord);
+  assign load = pending_valid && (!reading || read_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      pending_core  <= '0;
+      pending_bank  <= '0;
+    end else if (cmd_fire) begin
+      pending_valid <= 1'b1;
+      pending_core  <= chk.cmd_core;
+      pending_bank  <= chk.cmd_bank;
+    end else if (load) begin
+      pending_valid <= 1'b0;
+    end
+  end
+
+  // Read words 0 to 131 in order, one a cycle while the banks accept
+  assign hd_rd.req_valid = rst_n && reading;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading        <= 1'b0;
+      hd_rd.req_addr <= '0;
+      hd_rd.req_core <= '0;
+      hd_rd.req_bank <= '0;
+    end else if (load) begin
+      reading        <= 1'b1;
+      hd_rd.req_addr <= '0;
+      hd_rd.req_core <= pending_core;
+      hd_rd.req_bank <= pending_bank;
+    end else if (req_fire) begin
+      hd_rd.req_addr <= hd_rd.req_addr + 1'b1;
+      if (read_done) reading <= 1'b0;
+    end
+  end
+
+  // Carry each read's address through the fixed bank latency
+  always_ff @(posedge clk) begin
+    flight_addr[0] <= hd_rd.req_addr;
+    for (int s = 1; s < HD_RD_LATENCY; s++) flight_addr[s] <= flight_addr[s-1];
+  end
+
+  // Queue the command fields for the verdict
+  assign new_ctx = '{
+          job: chk.cmd_job,
+          kind: chk.cmd_kind,
+          ref_tag: chk.cmd_ref_tag,
+          app_tag: chk.cmd_app_tag,
+          app_mask: chk.cmd_app_mask
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Status outputs that a queue's users do not need are left open
+  ndb_fifo #(
+      .WIDTH($bits(chk_ctx_t)),
+      .DEPTH(OpenMax)
+  ) u_ctx_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (cmd_fire),
+      .push_data  (new_ctx),
+      .full       (),
+      .almost_full(),
+      .pop        (fail_valid),
+      .pop_data   (ctx),
+      .empty      (ctx_empty),
+      .count      ()
+  );
+
+  // Sum and compare the payload
+  ndb_chk_payload u_payload (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsp_valid     (hd_rd.rsp_valid),
+      .rsp_data      (hd_rd.rsp_data),
+      .rsp_crc       (hd_rd.rsp_crc),
+      .rsp_addr      (flight_addr[HD_RD_LATENCY-1]),
+      .sums_valid    (sums_valid),
+      .word_error    (word_error),
+      .crc_mismatch  (crc_mismatch),
+      .guard_mismatch(guard_mismatch),
+      .ref_tag       (ref_tag),
+      .app_tag       (app_tag)
+  );
+
+  // Register the comparisons that the command's kind asks for
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid <= 1'b0;
+    end else begin
+      fail_valid <= sums_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sums_valid) begin
+      fail_dp    <= word_error;
+      fail_crc   <= (ctx.kind != CHECK_PARITY) && crc_mismatch;
+      fail_guard <= (ctx.kind != CHECK_PARITY) && guard_mismatch;
+      fail_ref   <= (ctx.kind == CHECK_FULL) && (ref_tag != ctx.ref_tag);
+      fail_app   <= (ctx.kind == CHECK_FULL) && (((app_tag ^ ctx.app_tag) & ctx.app_mask) != '0);
+    end
+  end
+
+  // Report the first failure in priority order
+  always_comb begin
+    if (fail_dp) verdict = CHK_DP_ERR;
+    else if (fail_crc) verdict = CHK_CRC_FAIL;
+    else if (fail_guard) verdict = CHK_GUARD_FAIL;
+    else if (fail_ref) verdict = CHK_REF_TAG_FAIL;
+    else if (fail_app) verdict = CHK_APP_TAG_FAIL;
+    else verdict = CHK_PASS;
+  end
+
+  assign new_res = '{job: ctx.job, result: verdict};
+
+  ndb_fifo #(
+      .WIDTH($bits(chk_res_t)),
+      .DEPTH(OpenMax)
+  ) u_res_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (fail_valid),
+      .push_data  (new_res),
+      .full       (),
+      .almost_full(),
+      .pop        (res_fire),
+      .pop_data   (res_head),
+      .empty      (res_empty),
+      .count      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign chk.res_valid = !res_empty;
+  assign chk.res_job = res_head.job;
+  assign chk.res_result = res_head.result;
+
+  // The source is checked by the assertions
+  logic unused_inputs;
+  assign unused_inputs = ^{chk.cmd_source, ctx_empty};
+
+  // Count a payload with a word CRC error once
+  always_comb begin
+    events = '0;
+    events.dp_error[DP_SRC_CHECKER] = fail_valid && fail_dp;
+  end
+
+endmodule
