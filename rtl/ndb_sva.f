@@ -1,0 +1,8 @@
+-F common/common_sva.f
+-F ingress/ingress_sva.f
+-F core/core_sva.f
+-F seq/seq_sva.f
+-F checker/checker_sva.f
+-F writer/writer_sva.f
+-F regs/regs_sva.f
+-F esc/esc_sva.f
