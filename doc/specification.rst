@@ -1,0 +1,278 @@
+Decoding and recovery specification
+===================================
+
+This page fixes the arithmetic and the rules that the block follows between
+its ports: the code, the payload layout, the CRCs, the quantization of soft
+reads, the decoder's messages at every iteration, the recovery ladder and the
+estimator. The ports and registers are specified in *Interface
+specification*.
+
+The code
+--------
+
+The block decodes one quasi-cyclic LDPC code with lifting size Z = 256 and a
+base matrix of 13 rows (layers) by 145 columns. Columns 0 to 131 carry
+information and have weight 4. Column 132 has weight 3, at layers 0, 6 and 12
+with shifts *a*, 0 and *a*. Columns 133 to 144 form the dual diagonal, column
+132 + *j* sitting at layers *j* − 1 and *j* with shift 0. The four layers of
+an information column are *r*, *r* + 3, *r* + 6 and *r* + 9 modulo 13 for
+some *r*, so they are at least three layers apart cyclically. There are 555
+circulants, nine layers hold 43 and four hold 42, and the Tanner graph has no
+4-cycle. The shifts are listed in *Code table*, which a seeded script
+generates and checks.
+
+A circulant of shift *s* connects check lane *r* of its layer to bit
+(*r* + *s*) mod 256 of its column. Codeword bit *n* sits in column *n* / 256,
+lane *n* mod 256. A column is in the alignment of shift *s* when lane *r*
+holds bit (*r* + *s*) mod 256. Rotating a vector by *d* moves lane
+(*r* + *d*) mod 256 to lane *r*, so a column moves from the alignment of
+*s1* to that of *s2* by a rotation of (*s2* − *s1*) mod 256.
+
+The code is systematic. Bits 0 to 33,791 (columns 0 to 131) are the payload
+and bits 33,792 to 37,119 the parity. The parity follows from the sum of all
+13 layers, which leaves column 132 alone, and then from the dual diagonal,
+one column after another.
+
+Payload layout
+--------------
+
+The payload is 4,224 bytes. Byte *k* is made of bits 8 *k* to 8 *k* + 7, bit
+8 *k* being the least significant. A 256-bit hard-decision word *w* holds
+bytes 32 *w* to 32 *w* + 31, byte *k* in bits 8 (*k* mod 32) + 7 to
+8 (*k* mod 32).
+
+============  =======================================================
+Bytes         Content
+============  =======================================================
+0 to 4095     user data
+4096, 4097    guard, most significant byte first
+4098, 4099    application tag, most significant byte first
+4100 to 4103  reference tag, most significant byte first
+4104 to 4219  controller metadata
+4220 to 4223  CRC-32C of bytes 0 to 4219, least significant byte first
+============  =======================================================
+
+CRC definitions
+---------------
+
+CRC-32C is the Castagnoli CRC with polynomial 0x1EDC6F41, processed least
+significant bit first (reflected polynomial 0x82F63B78), initial value
+0xFFFFFFFF and final XOR 0xFFFFFFFF. Its check value over the ASCII string
+``123456789`` is 0xE3069283. It is used for the payload CRC, the channel's
+transfer CRC and every stored word inside the block. A stored word of *W*
+bits is treated as *W* / 8 bytes, byte *k* being bits 8 *k* + 7 to 8 *k*.
+
+The guard is CRC-16/T10-DIF of bytes 0 to 4095: polynomial 0x8BB7, most
+significant bit first, initial value 0 and no final XOR. Its check value over
+``123456789`` is 0xD0DB.
+
+The checker compares the reference tag with bits 31:0 of the job's LBA, and
+the application tag with the job's expected tag under its mask (bits that are
+0 in the mask are not compared).
+
+Soft bins
+---------
+
+A read of sense count *c* returns *c* planes. Plane 0 is the hard bit of each
+cell, 1 meaning that the cell was read as a 1. Plane 1 is the first soft bit,
+plane 2 the second. A soft bit is 1 when the cell lies outside the read
+window of its level, δ1 around each read threshold for level 1 and δ2 > δ1
+for level 2, so a soft bit of 1 marks a reliable cell. The NAND model of the
+testbench implements exactly this, with a sense count of 3 using five sense
+levels per threshold.
+
+The bin of a cell is the 3-bit value {s2, s1, h}, with 0 for the planes that
+the round does not have. The mapper turns bin *b* into the LLR of entry *b*
+of the table of the job's die, page type and sense count.
+
+LLR convention and quantization
+-------------------------------
+
+An LLR is a signed value whose sign is the hard decision: zero and above
+means bit 0, below zero means bit 1. One unit of an LLR, message or posterior
+is 0.25 in natural-log units. Channel LLRs and check-to-variable messages are
+5-bit (−15 to +15), posteriors are 8-bit (−127 to +127). Every addition
+saturates to its range, and −16 and −128 are never produced.
+
+Layered decoding
+----------------
+
+The decoder processes layers 0 to 12 in order, and each layer reads all of
+its columns before it writes them. The order of the circulants inside a
+layer changes no value. For each lane *r* of layer *l* and each edge *e* of
+the layer:
+
+1. The old check-to-variable message c(e) comes from the layer's stored
+   state. In the first iteration of a decode every old message is 0.
+2. The variable-to-check message is v(e) = P(e) − c(e), where P(e) is the
+   posterior of the edge's column in the layer's alignment. In the first
+   iteration, a column's first layer reads the channel LLR as its posterior.
+   |v(e)| never exceeds 60.
+3. The magnitude is m(e) = min(|v(e)|, 15) and the sign bit s(e) is 1 when
+   v(e) < 0. The parity is the XOR of s(e) over the layer.
+4. min1 is the smallest magnitude and *idx* the first edge, in schedule
+   order, that holds it. min2 is the smallest magnitude of the other edges
+   and can equal min1.
+5. The new magnitude is, in offset min-sum mode, max(min2 − β, 0) for
+   *idx* and max(min1 − β, 0) for every other edge. In the corrected mode it
+   is max(min2 − βc, 0) for *idx* and max(min1 + J(min1 + min2) −
+   J(min2 − min1) − βc, 0) for every other edge.
+6. The new message c'(e) has that magnitude and is negative when the parity
+   XOR s(e) is 1.
+7. The new posterior is P'(e) = v(e) + c'(e), and its hard decision is 1
+   when P'(e) < 0.
+
+J(*x*) is the Jacobian correction ln(1 + exp(−*x*)) in message units,
+rounded to the nearest integer with halves rounded up:
+J(*x*) = round(4 ln(1 + exp(−*x* / 4))). That gives 3, 2, 2, 2, 1, 1, 1, 1, 1
+for *x* = 0 to 8 and 0 from 9 on. β and βc come from the ``OFFSETS``
+register and the mode from ``CTRL``, sampled when the decode starts.
+
+The layer syndrome is the XOR, lane by lane, of the new hard decisions of the
+layer's columns, and its weight is the number of lanes that are 1. A layer
+flips a bit when a new hard decision differs from the sign of the posterior
+that the layer read.
+
+Stop rule and the check pass
+----------------------------
+
+Decoding stops right after a layer whose syndrome weight is zero and which
+flipped no bit, when the 12 layers processed before it in the same decode
+did the same. The 13 layers can span two iterations. The result is then
+converged, with the iteration count of the stopping layer's iteration
+(counting from 1) and a syndrome weight of 0.
+
+When the iteration cap *N* (1 to 32) ends without a stop, one check pass
+follows. It reads every circulant's stored posterior without writing
+anything, rotates each column from the alignment of its last layer, and
+computes the 13 layer syndromes from the stored hard decisions. The decode is
+converged when all 13 are zero. The iteration count is *N* and the syndrome
+weight is the sum of the check pass's 13 layer syndrome weights.
+
+The hard decisions of columns 0 to 131 are written, in natural bit order,
+into the core's hard-decision bank at every layer's write phase. Nothing is
+written after the stopping layer or in the check pass, so the bank holds
+exactly the codeword that satisfied every check.
+
+Iteration time
+--------------
+
+One iteration processes one circulant a cycle and must take at most 640
+cycles on this code, including the boundary cycles between layers and the
+stalls of columns shared by adjacent layers. The schedule puts a parity
+column shared with the next layer first in its layer and one shared with the
+previous layer last, so a layer's last read and the first write of that
+column are far apart.
+
+Accuracy reference
+------------------
+
+The accuracy targets are measured at one raw bit error rate, fixed here once:
+0.0055. At that rate a floating-point layered sum-product decoder, at 32
+iterations with syndrome stop, corrects all 500 codewords of random payload
+drawn from seed 1 on a binary symmetric channel, and at 0.0056 it no longer
+does. The yardstick is ``dv/models/ldpc_numpy.py`` and ``make
+ber-reference`` repeats the search on a grid of 0.0001.
+
+Recovery ladder
+---------------
+
+Every job on its own die follows the same ladder:
+
+1. A hard read at retry-table entry 0 with hard decode, then hard retries at
+   the next offsets, up to ``RETRY_CTRL`` retries.
+2. A two-level soft read, then a three-level soft read, both at the best
+   offset so far, with soft decode.
+3. Stripe rebuild, when the job and ``CTRL`` enable it.
+4. Escalation.
+
+A round that failed on the channel or the data path (a transfer error, a
+NAND error status, a time-out, or a data-path error in mapping or decoding)
+is retried at the same step and offset. A decode that does not converge and
+a converged codeword that fails a check (a miscorrection) move the job to its
+next step. Every request on the job's own die counts as a round, and a job
+never issues a 13th. Two rounds are kept for step 2 until it has run: a new
+hard retry offset is started only while at most 9 rounds have been used, but
+a retry of a failed transfer may use rounds 11 and 12. Member reads of a
+stripe rebuild are not rounds of the job's own die.
+
+The hard retry offsets are the retry table entries of the job's page type in
+order. The estimator's choice of the next offset (below) replaces table order
+once the estimator is present.
+
+An erased hard plane ends the job at once with an erased completion record.
+
+Estimator
+---------
+
+The estimator keeps the ones count of every plane and the syndrome weight of
+every decode. The next hard-retry offset is the next untried retry table
+entry of the page type on the side that the last ones count points to (above
+half the cells means that the read threshold is too high, so a lower offset
+is tried), or the next untried entry in table order when the count is within
+the margin (``RETRY_CTRL``) of half. The best offset is that of the round
+whose decode had the lowest syndrome weight, the earlier round on a tie.
+
+After a soft decode that converged and passed its checks, the estimator
+refits the LLR table of the job's die, page type and sense count. Over the
+information columns it counts, for every bin *b*, the cells that decoded to 0
+(n0(*b*)) and to 1 (n1(*b*)), and the totals N0 and N1 of decoded zeros and
+ones. The new entry is
+
+    LLR(*b*) = clamp(round(*k* (log2(n0(*b*) + 1) − log2(n1(*b*) + 1)
+    − log2(N0 + 1) + log2(N1 + 1))), −15, 15)
+
+with a fixed-point log2 unit (leading one and a small table) and no divider.
+Subtracting the totals removes the share of zeros and ones in the data, so a
+block of zeros does not turn weak ones into zeros. The refit is skipped when
+N0 or N1 is below 1,024, because the ratio is then too noisy.
+
+Buffer and bank ownership
+-------------------------
+
+Every plane buffer, LLR bank, hard-decision bank and the rebuild buffer is
+owned by one round or job at a time.
+
+- A plane buffer is reserved before its read is sent. A hard round releases
+  it when its mapping pass ends. A soft round keeps it until its refit ends,
+  or until its decode or check fails, because the refit counts bins against
+  the decoded bits. A failed round releases it when the round ends.
+- An LLR bank is filled by one mapping pass and released when its decode has
+  read every column.
+- A hard-decision bank belongs to a job from the end of its decode until the
+  last reader (checker, estimator, rebuild engine or output writer) is done.
+
+Stripe rebuild
+--------------
+
+A rebuild first takes ownership of the rebuild buffer. Only then are the
+other members of the stripe read, each with a hard read and, if that fails,
+one three-level soft read. A member's channel, data-path or decode failure
+uses up that attempt, so a member gets two reads at most. A data member
+passes when its CRC-32C and guard match and a parity member when its
+syndrome is zero. Members may finish in any order. Each member that passes
+is XORed into the buffer once, tracked in a member mask, and the first is
+written rather than XORed, so stale contents never enter the result.
+
+If a member's XOR stops on a data-path error in its hard-decision bank, the
+index of the failing word is kept and the member's second read resumes the
+XOR from that word, so words already combined are not combined twice. If the
+first member's plain write fails, its retry writes from word 0.
+
+A member that fails both reads, or a data-path error in the rebuild buffer,
+ends the rebuild and the job escalates. A rebuild that ends early keeps the
+buffer until every member read that it issued has returned or timed out,
+and results that arrive after the end are discarded. A job waiting for the
+buffer holds no other buffer.
+
+Data-path protection
+--------------------
+
+Every word of a plane buffer, LLR bank, hard-decision bank, the rebuild
+buffer, the job table, the job history, the LLR tables and the escalation
+ring is stored beside a CRC-32C made by its writer and checked by every
+reader before the word is used. The core's working memories are covered end
+to end by the payload CRC-32C, which the checker recomputes. A mismatch
+fails the round with a data-path error, is counted in ``DP_ERRORS`` and sets
+``IRQ_STATUS.DP_ERROR``. A corrupted job descriptor ends its job in an
+escalation with reason 5 and starts no host write.
