@@ -1,0 +1,144 @@
+# Nouadhibou-LDPC make targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD_DIR ?= build
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(NPROC)
+
+# Builds and their file lists
+# PARAMS_<build> adds top-level parameters on the command line (-GNAME=VALUE)
+# for a tool that does not take them from the list.
+BUILDS = large small
+TOP = ndb_top
+LIST_large ?= rtl/ndb_large.f
+LIST_small ?= rtl/ndb_small.f
+PARAMS_large ?=
+PARAMS_small ?=
+SVA_LIST ?= rtl/ndb_sva.f
+WAIVERS = rtl/lint_waivers.vlt
+CODE_TABLE_GEN = rtl/pkg/gen_code_table.py
+
+# Tests
+TEST_LIST ?= dv/tests.list
+TESTS ?=
+TEST_TIMEOUT ?= 300
+
+# Synthesis of one module
+UNIT ?= $(TOP)
+FILES ?= $(LIST_large)
+SYNTH_PARAMS ?= $(if $(filter $(FILES),$(LIST_large)),$(PARAMS_large),$(if $(filter $(FILES),$(LIST_small)),$(PARAMS_small)))
+SDC = syn/ndb.sdc
+
+include syn/asap7.mk
+include tools/tools.mk
+
+# Verilator test build and run, filled in by the test runner
+# Warnings are not fatal here because testbench code may raise them. Any
+# warning on a design file still fails the run, and the lint target holds the
+# design to -Wall. MULTIDRIVEN is let pass because a testbench force on a
+# design register is reported at the register.
+# The C++ is compiled by a make of its own, which takes its jobs from the
+# runner's job server, at -O1 and its slow paths at -O0, because that built the
+# unit tests in about two thirds of the time of the default -Os and ran them no
+# slower.
+VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
+	--x-assign unique --x-initial unique $(abspath $(WAIVERS)) -F {list} --top-module {top} \
+	--Mdir {build_dir}/obj && \
+	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
+	+verilator+rand+reset+2 {plusargs}
+VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
+
+# Share compiled Verilator objects between tests through ccache, where present
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+
+.PHONY: help lint test elab synth check-pdk
+
+help:
+	@echo "Targets:"
+	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
+	@echo "  test    every test of $(TEST_LIST) in the simulator and in Verilator"
+	@echo "          TESTS=\"a b\" runs a subset, JOBS=n runs n at a time, TEST_TIMEOUT=s"
+	@echo "          limits each build and run (default $(TEST_TIMEOUT) s). After the seed in the"
+	@echo "          list: only=sim or only=verilator, timeout=s, known_issue, and plusargs"
+	@echo "  elab    synthesis lint of each build: no latch, loop, undriven or multiply"
+	@echo "          driven net"
+	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
+	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
+	@echo "  help    this list"
+	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
+
+# Lint
+LINT_TARGETS = $(addprefix lint-,$(BUILDS))
+.PHONY: $(LINT_TARGETS) lint-sva lint-code-table
+
+lint: $(LINT_TARGETS) lint-sva lint-code-table
+	@echo "lint: passed"
+
+$(LINT_TARGETS): lint-%:
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@echo "lint: Verilator on the $* build"
+	verilator --lint-only -Wall --Mdir $(BUILD_DIR)/lint/$* $(WAIVERS) -F $(LIST_$*) \
+		$(PARAMS_$*) --top-module $(TOP)
+	@echo "lint: slang on the $* build"
+	slang --quiet -Werror --top $(TOP) -F $(LIST_$*) $(PARAMS_$*)
+
+# Parse the assertion checkers with the large build
+lint-sva:
+	@if [ -f $(SVA_LIST) ]; then \
+		echo "lint: slang on the large build with $(SVA_LIST)"; \
+		slang --quiet -Werror --top $(TOP) -F $(LIST_large) $(PARAMS_large) -F $(SVA_LIST); \
+	else \
+		echo "lint: $(SVA_LIST) not present, assertion checkers not parsed"; \
+	fi
+
+lint-code-table:
+	@if [ -f $(CODE_TABLE_GEN) ]; then \
+		echo "lint: code table against its generator"; \
+		python3 $(CODE_TABLE_GEN) --check; \
+	fi
+
+# Tests
+test:
+	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
+	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
+		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" \
+		--sim sim --build '$(SIM_BUILD_CMD)' --run '$(SIM_RUN_CMD)' --reject '$(SIM_REJECT)' \
+		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
+		--reject '$(VERILATOR_REJECT)'
+
+# Synthesis lint
+ELAB_TARGETS = $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: passed"
+
+$(ELAB_TARGETS): elab-%: $(ELAB_MACROS)
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	@echo "elab: $* build, log in $(BUILD_DIR)/elab/$*/elab.log"
+	@$(call elab_cmd,$(LIST_$*),$(PARAMS_$*),$(BUILD_DIR)/elab/$*)
+
+# Synthesis
+SYNTH_DIR = $(BUILD_DIR)/synth/$(UNIT)
+
+synth: | check-pdk
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(UNIT) from $(FILES), log in $(SYNTH_DIR)/synth.log"
+	@$(call synth_cmd,$(UNIT),$(FILES),$(SYNTH_PARAMS),$(SYNTH_DIR)) || \
+		{ tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@echo "synth: timing the netlist"
+	@$(call synth_report_cmd,$(UNIT),$(SYNTH_DIR)) || \
+		{ tail -20 $(SYNTH_DIR)/report.log; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
+
+check-pdk:
+	@[ -d "$(ASAP7_LIB_DIR)" ] || \
+		{ echo "ERROR: ASAP7 libraries not found in '$(ASAP7_LIB_DIR)' (set FLOW_HOME or ASAP7_DIR)"; exit 1; }
+	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
