@@ -25,8 +25,11 @@ module ndb_fifo_checker #(
   else $error("ndb_fifo: pop while empty");
 
   // Occupancy and flags
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH))
-  else $error("ndb_fifo: count %0d past depth", count);
+  // Skip the range check where the count width cannot exceed the depth
+  if ((2 ** CountW) - 1 > DEPTH) begin : g_count_range
+    assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH))
+    else $error("ndb_fifo: count %0d past depth", count);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) full == (count == CountW'(DEPTH)))
   else $error("ndb_fifo: full flag does not match count");

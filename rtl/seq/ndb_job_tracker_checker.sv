@@ -23,8 +23,14 @@ module ndb_job_tracker_checker
   logic                alloc_not_lowest;
   logic                full;
 
+  // Widen to every slot number so any job id indexes safely
+  localparam int unsigned JobSlots = 2 ** JOB_ID_W;
+  logic [JobSlots-1:0] shadow_all;
+
+  assign shadow_all = JobSlots'(shadow_q);
+
   assign accept = job_valid && job_ready;
-  assign full   = (shadow_q == '1);
+  assign full = (shadow_q == '1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,8 +49,8 @@ module ndb_job_tracker_checker
     for (int i = 0; i < NUM_JOBS; i++) below_alloc[i] = (JOB_ID_W'(i) < alloc_job);
   end
 
-  assign alloc_taken      = accept && shadow_q[alloc_job];
-  assign release_free     = release_valid && !shadow_q[release_job];
+  assign alloc_taken      = accept && shadow_all[alloc_job];
+  assign release_free     = release_valid && !shadow_all[release_job];
   assign alloc_not_lowest = accept && ((~shadow_q & below_alloc) != '0);
 
   // Proof forms, one clocked expression each
@@ -60,10 +66,10 @@ module ndb_job_tracker_checker
   end
 
   // Concurrent forms for simulation, on the sampled reset
-  assert property (@(posedge clk) rst_n && accept |-> !shadow_q[alloc_job])
+  assert property (@(posedge clk) rst_n && accept |-> !shadow_all[alloc_job])
   else $error("ndb_job_tracker: slot %0d allocated twice", alloc_job);
 
-  assert property (@(posedge clk) rst_n && release_valid |-> shadow_q[release_job])
+  assert property (@(posedge clk) rst_n && release_valid |-> shadow_all[release_job])
   else $error("ndb_job_tracker: slot %0d released while free", release_job);
 
   assert property (@(posedge clk) rst_n |-> allocated == shadow_q)

@@ -23,6 +23,16 @@ module ndb_seq_ctx_checker
   logic [NUM_READ_CTX-1:0] reserved_q;
   logic [NUM_READ_CTX-1:0] opened_q;
 
+  // Widen to every tag value so any context number indexes safely
+  localparam int unsigned CtxSlots = 2 ** CTX_ID_W;
+  logic [CtxSlots-1:0] free_all;
+  logic [CtxSlots-1:0] reserved_all;
+  logic [CtxSlots-1:0] opened_all;
+
+  assign free_all     = CtxSlots'(free);
+  assign reserved_all = CtxSlots'(reserved_q);
+  assign opened_all   = CtxSlots'(opened_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved_q <= '0;
@@ -40,23 +50,23 @@ module ndb_seq_ctx_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> free[reserve_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> free_all[reserve_ctx])
   else $error("ndb_seq_read_ctx: context %0d reserved while in use", reserve_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> reserved_q[open_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> reserved_all[open_ctx])
   else $error("ndb_seq_read_ctx: context %0d opened without a reservation", open_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> reserved_q[cancel_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> reserved_all[cancel_ctx])
   else $error("ndb_seq_read_ctx: context %0d cancelled without a reservation", cancel_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> opened_q[close_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> opened_all[close_ctx])
   else $error("ndb_seq_read_ctx: context %0d closed while not open", close_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n) (free & reserved_q) == '0)
   else $error("ndb_seq_read_ctx: context free while reserved");
 
   // The close of a round reaches the ingress before its context opens again
-  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> !opened_q[open_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> !opened_all[open_ctx])
   else $error("ndb_seq_read_ctx: context %0d opened before its close", open_ctx);
 
   // A settled round holds its report until taken
