@@ -205,8 +205,12 @@ module ndb_seq_ladder
           end else if (ev.check == CHK_PASS) begin
             new_ctrl.phase = PH_OUT_WAIT;
             act.out_push   = 1'b1;
+          end else if (ev.check == CHK_DP_ERR) begin
+            // A data-path error is no verdict on the data, so retry the step
+            act.bank_release = bank_owned;
+            do_retry = 1'b1;
           end else begin
-            act.miscorrection = (ev.check != CHK_DP_ERR);
+            act.miscorrection = 1'b1;
             act.bank_release = bank_owned;
             do_next = 1'b1;
           end

@@ -51,6 +51,8 @@ module ndb_sequencer
     output events_t      events
 );
 
+  logic rd_req_valid_q;
+
   localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
   localparam int unsigned BankIdxW = CORE_ID_W + BANK_ID_W;
 
@@ -419,13 +421,16 @@ module ndb_sequencer
   // Send the request and open its context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_req_valid   <= 1'b0;
+      rd_req_valid_q <= 1'b0;
       ctx.open_valid <= 1'b0;
     end else begin
-      rd_req_valid   <= fire && act.req_send;
+      rd_req_valid_q <= fire && act.req_send;
       ctx.open_valid <= fire && act.req_send;
     end
   end
+
+  // Gate with reset so the port is quiet from the first reset cycle on
+  assign rd_req_valid = rd_req_valid_q && rst_n;
 
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin

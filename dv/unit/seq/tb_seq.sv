@@ -221,7 +221,8 @@ module tb_seq;
       exp_offset[i][rounds] = int'($signed(retry_table[page][retry]));
       s = inst_scen[i][rounds];
       rounds++;
-      if (s.xfer != X_OK && s.xfer != X_ERASED || s.xfer == X_OK && (s.map_dp || s.dec_dp)) begin
+      if (s.xfer != X_OK && s.xfer != X_ERASED || s.xfer == X_OK && (s.map_dp || s.dec_dp)
+          || s.xfer == X_OK && s.converge && s.check == CHK_DP_ERR) begin
         // Channel or data-path failure, same offset again
         if (rounds >= MAX_ROUNDS) begin
           exp_end[i] = END_ESCALATE;
@@ -423,12 +424,16 @@ module tb_seq;
     return -1;
   endfunction
 
+  int reset_edges = 0;
+
   // Sample the DUT at each edge and answer as the outside units
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n) reset_edges <= reset_edges + 1;
     if (!rst_n) begin
-      if (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid || dec_if.req_valid
-          || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid) begin
+      // Registers hold their power-up values until the first reset edge
+      if (reset_edges > 0 && (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid
+          || dec_if.req_valid || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid)) begin
         fail("port active during reset");
       end
       job_valid <= 1'b0;
