@@ -4,23 +4,26 @@ module ndb_dec_cnu
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               in_valid,
-    input  logic                               in_first,
-    input  edge_t                              in_edge,
-    input  logic       [ LANES-1:0][MAG_W-1:0] in_mag,
-    input  logic       [ LANES-1:0]            in_sign,
-    input  logic                               fin_valid,
-    input  logic                               fin_set,
-    input  cn_mode_e                           cfg_mode,
-    input  logic       [BETA_W-1:0]            cfg_beta,
-    input  logic       [BETA_W-1:0]            cfg_beta_c,
-    output cn_stored_t [ LANES-1:0]            fin_stored,
-    input  logic                               held_set,
-    output cn_state_t  [ LANES-1:0]            held_state
+    input  logic                                     clk,
+    input  logic                                     in_valid,
+    input  logic                                     in_first,
+    input  edge_t                                    in_edge,
+    input  logic       [       LANES-1:0][MAG_W-1:0] in_mag,
+    input  logic       [       LANES-1:0]            in_sign,
+    // Finalize strobe and held set, one copy for each lane group
+    input  logic       [STATE_GROUPS-1:0]            fin_valid,
+    input  logic       [STATE_GROUPS-1:0]            fin_set,
+    input  cn_mode_e                                 cfg_mode,
+    input  logic       [      BETA_W-1:0]            cfg_beta,
+    input  logic       [      BETA_W-1:0]            cfg_beta_c,
+    output cn_stored_t [       LANES-1:0]            fin_stored,
+    input  logic                                     held_set,
+    output cn_state_t  [       LANES-1:0]            held_state
 );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int Group = lane / STATE_GROUP_LANES;
+
     mag_t      mag;
     mag_t      min1;
     mag_t      min2;
@@ -73,7 +76,7 @@ module ndb_dec_cnu
 
     // Hold two finalized layers, one for the write phase and one waiting
     always_ff @(posedge clk) begin
-      if (fin_valid) held_q[fin_set] <= fin_state;
+      if (fin_valid[Group]) held_q[fin_set[Group]] <= fin_state;
     end
 
     assign held_state[lane] = held_q[held_set];

@@ -77,8 +77,8 @@ module ndb_dec_core
 
   // Check-node state
   logic                                      fin_valid;
-  logic                                      fin_set;
-  logic        [     LAYER_W-1:0]            fin_layer;
+  logic        [STATE_GROUPS-1:0]            group_fin_valid;
+  logic        [STATE_GROUPS-1:0]            group_fin_set;
   cn_stored_t  [       LANES-1:0]            fin_stored;
   cn_state_t   [       LANES-1:0]            held_state;
 
@@ -101,6 +101,7 @@ module ndb_dec_core
   logic        [       LANES-1:0]            w1_c2v_sign;
   logic        [       LANES-1:0]            w1_hd;
   logic        [       LANES-1:0]            w1_flip;
+  msg_t        [       LANES-1:0]            w0_c2v;
   logic        [DRAIN_CYCLES-1:0]            wr_history;
   logic                                      hd_busy;
   logic                                      hd_valid;
@@ -253,18 +254,47 @@ module ndb_dec_core
   assign llr_rd.req_addr[CORE_INDEX]  = llr_req_addr;
 
   // Posteriors, read two cycles after issue to meet the LLR response
-  ndb_ram_1r1w #(
-      .WIDTH(POST_WORD_W),
-      .DEPTH(CODE_COLUMNS)
-  ) u_post_ram (
-      .clk  (clk),
-      .re   (p2_valid && !p2_ctl.from_llr),
-      .raddr(p2_ctl.column),
-      .rdata(post_rdata),
-      .we   (w1_valid),
-      .waddr(w1_ctl.column),
-      .wdata(w1_post)
-  );
+  // Each lane group registers its own copy of the read and write controls,
+  // because one register cannot drive the pins of every tile in time. The copies
+  // carry keep so that synthesis does not merge them back.
+  for (genvar g = 0; g < POST_GROUPS; g++) begin : g_post
+    localparam int First = g * POST_GROUP_LANES * POST_W;
+    localparam int Width = POST_GROUP_LANES * POST_W;
+
+    (* keep *)logic             read_copy;
+    (* keep *)logic [COL_W-1:0] read_column_copy;
+    (* keep *)logic             write_copy;
+    (* keep *)logic [COL_W-1:0] write_column_copy;
+
+    // Copy p2 and w1 controls
+    always_ff @(posedge clk) begin
+      if (!rst_n || start) begin
+        read_copy  <= 1'b0;
+        write_copy <= 1'b0;
+      end else begin
+        read_copy  <= p1_valid && !p1_ctl.from_llr;
+        write_copy <= w0_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_column_copy  <= p1_ctl.column;
+      write_column_copy <= w0_ctl.column;
+    end
+
+    ndb_ram_1r1w #(
+        .WIDTH(Width),
+        .DEPTH(CODE_COLUMNS)
+    ) u_post_ram (
+        .clk  (clk),
+        .re   (read_copy),
+        .raddr(read_column_copy),
+        .rdata(post_rdata[First+:Width]),
+        .we   (write_copy),
+        .waddr(write_column_copy),
+        .wdata(w1_post[First+:Width])
+    );
+  end
 
   // Message signs, one word a circulant
   ndb_ram_1r1w #(
@@ -281,18 +311,53 @@ module ndb_dec_core
   );
 
   // Compressed check-node state, one word a layer
-  ndb_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(CODE_LAYERS)
-  ) u_state_ram (
-      .clk  (clk),
-      .re   (p2_valid && p2_ctl.layer_first && !p2_ctl.check && !p2_ctl.iter0),
-      .raddr(p2_ctl.layer),
-      .rdata(state_rdata),
-      .we   (fin_valid),
-      .waddr(fin_layer),
-      .wdata(fin_stored)
-  );
+  // As for the posteriors, each lane group registers its own read and write
+  // controls. The finalize strobe and the held set are copied too, as they also
+  // enable the held state of every lane.
+  for (genvar g = 0; g < STATE_GROUPS; g++) begin : g_state
+    localparam int First = g * STATE_GROUP_LANES;
+    localparam int Count = (LANES - First < STATE_GROUP_LANES) ? LANES - First : STATE_GROUP_LANES;
+
+    (* keep *)logic               read_copy;
+    (* keep *)logic [LAYER_W-1:0] read_layer_copy;
+    (* keep *)logic               fin_valid_copy;
+    (* keep *)logic               fin_set_copy;
+    (* keep *)logic [LAYER_W-1:0] fin_layer_copy;
+
+    // Copy the p2 read and the finalize
+    always_ff @(posedge clk) begin
+      if (!rst_n || start) begin
+        read_copy      <= 1'b0;
+        fin_valid_copy <= 1'b0;
+        fin_set_copy   <= 1'b0;
+      end else begin
+        read_copy      <= p1_valid && p1_ctl.layer_first && !p1_ctl.check && !p1_ctl.iter0;
+        fin_valid_copy <= v2c_valid && v2c_ctl.layer_last;
+        if (fin_valid_copy) fin_set_copy <= !fin_set_copy;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_layer_copy <= p1_ctl.layer;
+      if (v2c_valid && v2c_ctl.layer_last) fin_layer_copy <= v2c_ctl.layer;
+    end
+
+    assign group_fin_valid[g] = fin_valid_copy;
+    assign group_fin_set[g]   = fin_set_copy;
+
+    ndb_ram_1r1w #(
+        .WIDTH(Count * STATE_LANE_W),
+        .DEPTH(CODE_LAYERS)
+    ) u_state_ram (
+        .clk  (clk),
+        .re   (read_copy),
+        .raddr(read_layer_copy),
+        .rdata(state_rdata[First+:Count]),
+        .we   (fin_valid_copy),
+        .waddr(fin_layer_copy),
+        .wdata(fin_stored[First+:Count])
+    );
+  end
 
   // Check the LLR words
   assign llr_expected = p3_valid && p3_ctl.from_llr;
@@ -337,17 +402,8 @@ module ndb_dec_core
 
   // Finalize a layer the cycle after its last v2c message
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      fin_valid <= 1'b0;
-      fin_set   <= 1'b0;
-    end else begin
-      fin_valid <= v2c_valid && v2c_ctl.layer_last;
-      if (fin_valid) fin_set <= !fin_set;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (v2c_valid && v2c_ctl.layer_last) fin_layer <= v2c_ctl.layer;
+    if (!rst_n || start) fin_valid <= 1'b0;
+    else fin_valid <= v2c_valid && v2c_ctl.layer_last;
   end
 
   ndb_dec_cnu u_cnu (
@@ -357,8 +413,8 @@ module ndb_dec_core
       .in_edge   (v2c_ctl.edge_index),
       .in_mag    (v2c_mag),
       .in_sign   (v2c_sign),
-      .fin_valid (fin_valid),
-      .fin_set   (fin_set),
+      .fin_valid (group_fin_valid),
+      .fin_set   (group_fin_set),
       .cfg_mode  (cfg.cn_mode),
       .cfg_beta  (cfg.beta),
       .cfg_beta_c(cfg.beta_c),
@@ -427,6 +483,7 @@ module ndb_dec_core
       .out_c2v_sign  (w1_c2v_sign),
       .out_hd        (w1_hd),
       .out_flip      (w1_flip),
+      .c2v_message   (w0_c2v),
       .post_overrange(post_overrange)
   );
 
@@ -514,6 +571,29 @@ module ndb_dec_core
   assign hd_wr.addr[CORE_INDEX]  = hd_addr;
   assign hd_wr.data[CORE_INDEX]  = hd_data;
   assign hd_wr.crc[CORE_INDEX]   = hd_crc;
+
+`ifndef SYNTHESIS
+  // Messages, posteriors and syndromes for the bit-exact testbench
+  ndb_dec_core_trace u_trace (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .iter_cap        (cfg.iter_cap),
+      .msg_in_valid    (w0_valid),
+      .msg_in_ctl      (w0_ctl),
+      .msg_in_value    (w0_c2v),
+      .post_in_valid   (w1_valid),
+      .post_in_ctl     (w1_ctl),
+      .post_in_word    (w1_post),
+      .layer_synd_valid(layer_synd_valid),
+      .layer_synd      (layer_synd),
+      .layer_valid     (layer_valid),
+      .layer_flip      (layer_flip),
+      .layer_tag       (layer_tag),
+      .check_valid     (check_weight_valid),
+      .check_weight    (check_weight)
+  );
+`endif
 
   // Start and result
   assign dec.start_ready[CORE_INDEX] = start_ready && rst_n;

@@ -12,12 +12,19 @@ package ndb_dec_core_pkg;
   localparam int unsigned SEQ_W = 10;
   localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned STATE_LANE_W = 2 * MAG_W + EDGE_W;
-  localparam int unsigned STATE_W = LANES * STATE_LANE_W;
   localparam int unsigned POST_WORD_W = LANES * POST_W;
   localparam int unsigned FIFO_LANE_W = V2C_W + 1;
   localparam int unsigned FIFO_WORD_W = LANES * FIFO_LANE_W;
   localparam int unsigned FIFO_DEPTH = 64;
   localparam int unsigned FIFO_PTR_W = 6;
+
+  // Lane groups of the state and posterior memories, each with its own control registers
+  // A group of 46 lanes of state fills 14 register-file tiles of 46 bits exactly, so the split
+  // adds no tile. A posterior group of 64 lanes fills 8 tiles of 64 bits.
+  localparam int unsigned STATE_GROUP_LANES = 46;
+  localparam int unsigned STATE_GROUPS = (LANES + STATE_GROUP_LANES - 1) / STATE_GROUP_LANES;
+  localparam int unsigned POST_GROUP_LANES = 64;
+  localparam int unsigned POST_GROUPS = LANES / POST_GROUP_LANES;
 
   // Largest v2c magnitude the code allows, four messages on a channel LLR
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;

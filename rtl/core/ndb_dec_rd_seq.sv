@@ -32,12 +32,10 @@ module ndb_dec_rd_seq
   logic                            active;
   logic                            check;
   logic         [     SCHED_W-1:0] index;
-  logic         [     SCHED_W-1:0] index_next;
   edge_t                           edge_index;
   logic         [     LAYER_W-1:0] layer;
   logic         [      ITER_W-1:0] iter;
   logic         [CODE_COLUMNS-1:0] pending;
-  sched_entry_t                    entry_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // The read side has no use for the last_in_iter flag
   sched_entry_t                    entry;
@@ -46,15 +44,15 @@ module ndb_dec_rd_seq
   logic                            column_pending;
   logic                            go;
 
-  // Fetch the schedule entry of the next index
-  ndb_dec_sched_rom u_rom (
-      .index(index_next),
-      .entry(entry_next)
+  // Walk the schedule entries
+  ndb_dec_sched_walk u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (start),
+      .advance(go),
+      .index  (index),
+      .entry  (entry)
   );
-
-  always_ff @(posedge clk) begin
-    entry <= entry_next;
-  end
 
   // Hold back a column whose write is pending, and keep room in the FIFO and the held sets
   assign from_llr = (iter == '0) && entry.first_in_iter && !check;
@@ -63,32 +61,23 @@ module ndb_dec_rd_seq
   assign go = active && !halt && !hazard_stall
       && (check || (fifo_room && (held_room || !entry.layer_last)));
 
-  always_comb begin
-    index_next = index;
-    if (start) index_next = '0;
-    else if (go) index_next = (index == SCHED_W'(LastIndex)) ? '0 : index + 1'b1;
-  end
-
   // Walk the schedule, then the check pass after the last iteration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active     <= 1'b0;
       check      <= 1'b0;
-      index      <= '0;
       edge_index <= '0;
       layer      <= '0;
       iter       <= '0;
     end else if (start) begin
       active     <= 1'b1;
       check      <= 1'b0;
-      index      <= '0;
       edge_index <= '0;
       layer      <= '0;
       iter       <= '0;
     end else begin
       if (halt) active <= 1'b0;
       if (go) begin
-        index <= index_next;
         if (entry.layer_last) begin
           edge_index <= '0;
           layer      <= (layer == LAYER_W'(LastLayer)) ? '0 : layer + 1'b1;

@@ -18,46 +18,36 @@ module ndb_dec_wr_seq
 
   import ndb_code_pkg::*;
 
-  localparam int unsigned LastIndex = CODE_CIRCULANTS - 1;
   localparam int unsigned LastLayer = CODE_LAYERS - 1;
 
   logic         [SCHED_W-1:0] index;
-  logic         [SCHED_W-1:0] index_next;
   edge_t                      edge_index;
   logic         [LAYER_W-1:0] layer;
   logic         [ ITER_W-1:0] iter;
   logic         [  SEQ_W-1:0] seq;
   logic                       set;
   logic                       active;
-  sched_entry_t               entry_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // The write side needs only the column, the shift and the layer end
   sched_entry_t               entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       go;
 
-  ndb_dec_sched_rom u_rom (
-      .index(index_next),
-      .entry(entry_next)
+  ndb_dec_sched_walk u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (start),
+      .advance(go),
+      .index  (index),
+      .entry  (entry)
   );
-
-  always_ff @(posedge clk) begin
-    entry <= entry_next;
-  end
 
   // Run a write phase once its layer is finalized, one phase after the other
   assign go = !halt && (active || (layers_ready != '0));
   assign phase_start = go && !active;
 
-  always_comb begin
-    index_next = index;
-    if (start) index_next = '0;
-    else if (go) index_next = (index == SCHED_W'(LastIndex)) ? '0 : index + 1'b1;
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      index        <= '0;
       edge_index   <= '0;
       layer        <= '0;
       iter         <= '0;
@@ -67,7 +57,6 @@ module ndb_dec_wr_seq
       layers_ready <= '0;
     end else begin
       if (go) begin
-        index <= index_next;
         if (entry.layer_last) begin
           active     <= 1'b0;
           edge_index <= '0;

@@ -17,6 +17,8 @@ module ndb_dec_write_path
     output logic      [      LANES-1:0] out_c2v_sign,
     output logic      [      LANES-1:0] out_hd,
     output logic      [      LANES-1:0] out_flip,
+    // New messages of the edge at the input, for the simulation trace
+    output msg_t      [      LANES-1:0] c2v_message,
     // Saturation that the code never needs
     output logic                        post_overrange
 );
@@ -42,6 +44,7 @@ module ndb_dec_write_path
           (sum < -$signed((POST_W + 1)'(POST_MAX)));
       post_next[lane*POST_W+:POST_W] = sat_post(sum);
       c2v_sign_next[lane] = sign;
+      c2v_message[lane] = sign ? -msg_t'({1'b0, magnitude}) : msg_t'({1'b0, magnitude});
     end
   end
 

@@ -103,6 +103,141 @@ module tb_dec_core_smoke;
 
   column_t codeword[CW_COLUMNS];
 
+  // Trace records of the running decode, indexed by layer number iteration * 13 + layer
+  localparam int TraceLayers = (MAX_ITER + 1) * CODE_LAYERS;
+
+  bit                       decoding;
+  int                       trace_cap;
+  int                       stray_trace;
+  int                       trace_errors;
+  int                       post_count       [TraceLayers];
+  int                       msg_count        [TraceLayers];
+  int                       synd_count       [TraceLayers];
+  int                       synd_weight_seen [TraceLayers];
+  bit                       synd_flip_seen   [TraceLayers];
+  column_t                  synd_from_post   [TraceLayers];
+  bit                       flip_from_post   [TraceLayers];
+  int                       check_count      [CODE_LAYERS];
+  int                       check_weight_seen[CODE_LAYERS];
+  int                       check_iter_seen  [CODE_LAYERS];
+  logic signed [POST_W-1:0] post_last        [ CW_COLUMNS] [         Z];
+  logic signed [ MSG_W-1:0] msg_last         [CODE_LAYERS] [CW_COLUMNS] [Z];
+
+  task automatic trace_error(input string text);
+    if (trace_errors < 8) $display("  FAIL trace: %s", text);
+    trace_errors++;
+  endtask
+
+  // Clear the records and take the channel LLRs as the first posteriors
+  task automatic trace_begin(input int llr_bank, input int cap);
+    trace_cap    = cap;
+    stray_trace  = 0;
+    trace_errors = 0;
+    for (int n = 0; n < TraceLayers; n++) begin
+      post_count[n]       = 0;
+      msg_count[n]        = 0;
+      synd_count[n]       = 0;
+      synd_weight_seen[n] = 0;
+      synd_flip_seen[n]   = 1'b0;
+      synd_from_post[n]   = '0;
+      flip_from_post[n]   = 1'b0;
+    end
+    for (int l = 0; l < CODE_LAYERS; l++) begin
+      check_count[l] = 0;
+      check_weight_seen[l] = 0;
+      check_iter_seen[l] = 0;
+      for (int c = 0; c < CW_COLUMNS; c++) for (int r = 0; r < Z; r++) msg_last[l][c][r] = '0;
+    end
+    for (int c = 0; c < CW_COLUMNS; c++) begin
+      for (int i = 0; i < Z; i++) begin
+        post_last[c][i] = POST_W'($signed(llr_mem[llr_bank][c][i*LLR_W+:LLR_W]));
+      end
+    end
+  endtask
+
+  // Collect the trace, and check each edge against the layered update:
+  // P'(e) - c'(e) must equal the previous posterior minus the previous message
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec_if.start_valid[0] && dec_if.start_ready[0]) decoding = 1'b1;
+      if (!decoding && (u_dut.u_trace.post_valid || u_dut.u_trace.msg_valid
+          || u_dut.u_trace.synd_valid)) begin
+        stray_trace++;
+      end
+      if (u_dut.u_trace.post_valid != u_dut.u_trace.msg_valid
+          || (u_dut.u_trace.post_valid && (u_dut.u_trace.post_iter != u_dut.u_trace.msg_iter
+          || u_dut.u_trace.post_layer != u_dut.u_trace.msg_layer
+          || u_dut.u_trace.post_column != u_dut.u_trace.msg_column))) begin
+        trace_error($sformatf("posterior and message records apart at cycle %0d", cycle));
+      end
+      if (decoding && u_dut.u_trace.post_valid && u_dut.u_trace.msg_valid) begin
+        automatic int iter = int'(u_dut.u_trace.post_iter);
+        automatic int layer = int'(u_dut.u_trace.post_layer);
+        automatic int column = int'(u_dut.u_trace.post_column);
+        automatic int n = iter * CODE_LAYERS + layer;
+        if (layer >= CODE_LAYERS || column >= CW_COLUMNS || n >= TraceLayers
+            || !BASE_PRESENT[layer][column]) begin
+          trace_error(
+              $sformatf(
+              "record of iteration %0d layer %0d column %0d has no circulant", iter, layer, column
+              ));
+        end else begin
+          automatic int shift = int'(BASE_SHIFT[layer][column]);
+          post_count[n]++;
+          msg_count[n]++;
+          for (int r = 0; r < Z; r++) begin
+            automatic int bit_index = (r + shift) % Z;
+            automatic int post_new = int'(u_dut.u_trace.post_value[bit_index]);
+            automatic int msg_new = int'(u_dut.u_trace.msg_value[r]);
+            automatic int post_old = int'(post_last[column][bit_index]);
+            automatic int msg_old = int'(msg_last[layer][column][r]);
+            if (post_new - msg_new != post_old - msg_old) begin
+              trace_error($sformatf(
+                          "iteration %0d layer %0d column %0d lane %0d: P' %0d c' %0d, P %0d c %0d",
+                          iter,
+                          layer,
+                          column,
+                          r,
+                          post_new,
+                          msg_new,
+                          post_old,
+                          msg_old
+                          ));
+            end
+            if (msg_new > int'(MSG_MAX) || msg_new < -int'(MSG_MAX)) begin
+              trace_error($sformatf("message %0d out of range", msg_new));
+            end
+            synd_from_post[n][r] ^= (post_new < 0);
+            if ((post_new < 0) != (post_old < 0)) flip_from_post[n] = 1'b1;
+          end
+          for (int r = 0; r < Z; r++) begin
+            post_last[column][(r+shift)%Z] = u_dut.u_trace.post_value[(r+shift)%Z];
+            msg_last[layer][column][r] = u_dut.u_trace.msg_value[r];
+          end
+        end
+      end
+      if (decoding && u_dut.u_trace.synd_valid) begin
+        automatic int iter = int'(u_dut.u_trace.synd_iter);
+        automatic int layer = int'(u_dut.u_trace.synd_layer);
+        automatic int n = iter * CODE_LAYERS + layer;
+        if (layer >= CODE_LAYERS || n >= TraceLayers) begin
+          trace_error($sformatf("syndrome record of iteration %0d layer %0d", iter, layer));
+        end else if (iter == int'(trace_cap)) begin
+          check_count[layer]++;
+          check_weight_seen[layer] = int'(u_dut.u_trace.synd_weight);
+          if (u_dut.u_trace.synd_flip) trace_error("check pass record with a flip");
+        end else begin
+          synd_count[n]++;
+          synd_weight_seen[n] = int'(u_dut.u_trace.synd_weight);
+          synd_flip_seen[n]   = u_dut.u_trace.synd_flip;
+        end
+      end
+      if (dec_if.done_valid[0]) decoding = 1'b0;
+    end else begin
+      decoding = 1'b0;
+    end
+  end
+
   // Encode random information through the dual-diagonal parity part
   task automatic encode(input bit zero);
     column_t lambda[CODE_LAYERS];
@@ -168,6 +303,7 @@ module tb_dec_core_smoke;
     hd_writes[hd_bank] = 0;
     llr_done_seen = 1'b0;
     stall_cycles = 0;
+    trace_begin(llr_bank, int'(cfg.iter_cap));
     while (!dec_if.start_ready[0]) @(posedge clk);
     dec_if.start_valid[0]    <= 1'b1;
     dec_if.start_llr_bank[0] <= bank_id_t'(llr_bank);
@@ -192,6 +328,144 @@ module tb_dec_core_smoke;
         "  decode of job %0d: converged %0d dp_error %0d iterations %0d synd_weight %0d max_iter_cycles %0d, %0d cycles, %0d stalls, %0d words written",
         job, result.converged, result.dp_error, result.iterations, result.synd_weight,
         result.max_iter_cycles, cycle - started, stall_cycles, hd_writes[hd_bank]);
+    if (!result.dp_error) trace_check(result);
+    else if (stray_trace != 0) begin
+      $display("  FAIL trace: %0d records outside a decode", stray_trace);
+      failures++;
+    end
+  endtask
+
+  // Check the trace of a finished decode: every layer up to the stop or the cap is traced once,
+  // with its full column count, and its syndrome weight and flip follow from its posteriors
+  task automatic trace_check(input dec_result_t result);
+    int clean = 0;
+    int stop_n = -1;
+    int last_n;
+    int posts = 0;
+    int msgs = 0;
+    int synds = 0;
+    int checks = 0;
+    int full_iterations = 0;
+    for (int n = 0; n < trace_cap * CODE_LAYERS; n++) begin
+      if (synd_count[n] != 1) begin
+        trace_error($sformatf("layer number %0d has %0d syndrome records", n, synd_count[n]));
+        break;
+      end
+      clean = (synd_weight_seen[n] == 0 && !synd_flip_seen[n]) ? clean + 1 : 0;
+      if (clean == CODE_LAYERS) begin
+        stop_n = n;
+        break;
+      end
+    end
+    last_n = (stop_n >= 0) ? stop_n : trace_cap * CODE_LAYERS - 1;
+
+    // Layers up to the stop
+    for (int n = 0; n <= last_n; n++) begin
+      int layer = n % CODE_LAYERS;
+      if (post_count[n] != LAYER_WEIGHT[layer] || msg_count[n] != LAYER_WEIGHT[layer]) begin
+        trace_error($sformatf(
+                    "iteration %0d layer %0d: %0d posterior and %0d message records, %0d expected",
+                    n / CODE_LAYERS,
+                    layer,
+                    post_count[n],
+                    msg_count[n],
+                    LAYER_WEIGHT[layer]
+                    ));
+      end
+      if (synd_weight_seen[n] != $countones(
+              synd_from_post[n]
+          ) || synd_flip_seen[n] != flip_from_post[n]) begin
+        trace_error($sformatf(
+                    "iteration %0d layer %0d: syndrome weight %0d flip %0d, posteriors give %0d %0d",
+                    n / CODE_LAYERS,
+                    layer,
+                    synd_weight_seen[n],
+                    synd_flip_seen[n],
+                    $countones(
+                        synd_from_post[n]
+                    ),
+                    flip_from_post[n]
+                    ));
+      end
+    end
+
+    // Whole iterations
+    for (int iter = 0; (iter + 1) * CODE_LAYERS <= last_n + 1; iter++) begin
+      int iter_posts = 0;
+      int iter_msgs = 0;
+      int iter_synds = 0;
+      for (int layer = 0; layer < CODE_LAYERS; layer++) begin
+        iter_posts += post_count[iter*CODE_LAYERS+layer];
+        iter_msgs += msg_count[iter*CODE_LAYERS+layer];
+        iter_synds += synd_count[iter*CODE_LAYERS+layer];
+      end
+      if (iter_posts != CODE_CIRCULANTS || iter_msgs != CODE_CIRCULANTS
+          || iter_synds != CODE_LAYERS) begin
+        trace_error($sformatf(
+                    "iteration %0d: %0d posterior, %0d message, %0d syndrome records",
+                    iter,
+                    iter_posts,
+                    iter_msgs,
+                    iter_synds
+                    ));
+      end
+      full_iterations++;
+    end
+
+    for (int n = 0; n < TraceLayers; n++) begin
+      posts += post_count[n];
+      msgs += msg_count[n];
+      synds += synd_count[n];
+    end
+    for (int layer = 0; layer < CODE_LAYERS; layer++) checks += check_count[layer];
+
+    // Stop or check pass
+    if (stop_n >= 0) begin
+      if (!result.converged || int'(result.iterations) != stop_n / CODE_LAYERS + 1
+          || result.synd_weight != 0) begin
+        trace_error($sformatf(
+                    "trace stops at iteration %0d layer %0d, result disagrees",
+                    stop_n / CODE_LAYERS,
+                    stop_n % CODE_LAYERS
+                    ));
+      end
+    end else begin
+      int total = 0;
+      for (int layer = 0; layer < CODE_LAYERS; layer++) begin
+        column_t check = '0;
+        for (int column = 0; column < CW_COLUMNS; column++) begin
+          if (BASE_PRESENT[layer][column]) begin
+            column_t hard;
+            for (int i = 0; i < Z; i++) hard[i] = post_last[column][i] < 0;
+            check ^= rotate(hard, int'(BASE_SHIFT[layer][column]));
+          end
+        end
+        if (check_count[layer] != 1 || check_weight_seen[layer] != $countones(check)) begin
+          trace_error($sformatf(
+                      "check pass layer %0d: %0d records, weight %0d, posteriors give %0d",
+                      layer,
+                      check_count[layer],
+                      check_weight_seen[layer],
+                      $countones(
+                          check
+                      )
+                      ));
+        end
+        total += check_weight_seen[layer];
+      end
+      if (int'(result.iterations) != trace_cap || int'(result.synd_weight) != total
+          || result.converged != (total == 0)) begin
+        trace_error($sformatf("check pass weights add up to %0d, result disagrees", total));
+      end
+    end
+
+    if (stray_trace != 0) trace_error($sformatf("%0d records outside a decode", stray_trace));
+    $display(
+        "  trace: %0d posterior, %0d message, %0d layer and %0d check pass syndrome records, %0d whole iterations, %s",
+        posts, msgs, synds, checks, full_iterations, (stop_n >= 0) ? $sformatf
+        ("stop at iteration %0d layer %0d", stop_n / CODE_LAYERS, stop_n % CODE_LAYERS)
+        : "check pass");
+    if (trace_errors != 0) failures++;
   endtask
 
   // Compare the bank with the codeword

@@ -1,0 +1,47 @@
+// Schedule walker
+
+module ndb_dec_sched_walk
+  import ndb_dec_core_pkg::*;
+(
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     start,
+    input  logic                                     advance,
+    output logic                       [SCHED_W-1:0] index,
+    output ndb_code_pkg::sched_entry_t               entry
+);
+
+  import ndb_code_pkg::*;
+
+  localparam int unsigned LastIndex = CODE_CIRCULANTS - 1;
+
+  sched_entry_t               entry_following;
+  sched_entry_t               entry_after;
+  logic         [SCHED_W-1:0] index_after;
+
+  function automatic logic [SCHED_W-1:0] step(logic [SCHED_W-1:0] value);
+    return (value == SCHED_W'(LastIndex)) ? '0 : value + 1'b1;
+  endfunction
+
+  // Look two circulants ahead, so that the advance only selects between registers
+  // and never reaches the table.
+  assign index_after = step(step(index));
+
+  ndb_dec_sched_rom u_rom (
+      .index(index_after),
+      .entry(entry_after)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      index           <= '0;
+      entry           <= SCHEDULE[0];
+      entry_following <= SCHEDULE[1];
+    end else if (advance) begin
+      index           <= step(index);
+      entry           <= entry_following;
+      entry_following <= entry_after;
+    end
+  end
+
+endmodule
