@@ -1,0 +1,595 @@
+// Decoder core testbench
+
+module tb_dec_core;
+  import ndb_pkg::*;
+  import ndb_code_pkg::*;
+  import ndb_encoder_pkg::*;
+  import ndb_dec_model_pkg::*;
+  import tb_dec_stim_pkg::*;
+  import tb_dec_check_pkg::*;
+
+  localparam int DecodeMargin = 2000;
+
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   failures = 0;
+  int   seed = 1;
+  bit   notrace = 0;
+  bit   long_run = 0;
+
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  ndb_dec_if #(.NUM_CORES(1)) dec_if ();
+  ndb_llr_rd_if #(.NUM_CORES(1)) llr_rd_if ();
+  ndb_hd_wr_if #(.NUM_CORES(1)) hd_wr_if ();
+
+  ndb_dec_core #(
+      .CORE_INDEX(0),
+      .NUM_CORES (1)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .dec   (dec_if.core),
+      .llr_rd(llr_rd_if.core),
+      .hd_wr (hd_wr_if.core)
+  );
+
+  // CRC-32C of a stored word, bit by bit, bytes least significant bit first
+  function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
+    logic [31:0] state = 32'hFFFF_FFFF;
+    for (int i = 0; i < bits; i++) begin
+      logic feedback = state[0] ^ data[i];
+      state = state >> 1;
+      if (feedback) state = state ^ 32'h82F6_3B78;
+    end
+    return state ^ 32'hFFFF_FFFF;
+  endfunction
+
+  // LLR banks
+  logic [LLR_WORD_W-1:0] llr_mem[BANKS_PER_CORE][CW_COLUMNS];
+  crc_t llr_crc[BANKS_PER_CORE][CW_COLUMNS];
+  logic rsp_valid_1, rsp_valid_2;
+  logic [LLR_WORD_W-1:0] rsp_data_1, rsp_data_2;
+  crc_t rsp_crc_1, rsp_crc_2;
+
+  // Answer every request exactly two cycles later
+  always @(posedge clk) begin
+    rsp_valid_1 <= rst_n && llr_rd_if.req_valid[0];
+    if (llr_rd_if.req_valid[0] && int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) begin
+      rsp_data_1 <= llr_mem[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
+      rsp_crc_1  <= llr_crc[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
+    end else begin
+      rsp_data_1 <= 'x;
+      rsp_crc_1  <= 'x;
+    end
+    rsp_valid_2 <= rsp_valid_1;
+    rsp_data_2  <= rsp_data_1;
+    rsp_crc_2   <= rsp_crc_1;
+  end
+
+  assign llr_rd_if.rsp_valid[0] = rsp_valid_2;
+  assign llr_rd_if.rsp_data[0]  = rsp_data_2;
+  assign llr_rd_if.rsp_crc[0]   = rsp_crc_2;
+
+  // Model comparison, with the trace where the core has it
+`ifdef NDB_CORE_TRACE
+  dec_checker comparator = new(1);
+`else
+  dec_checker comparator = new(0);
+`endif
+
+  // Hard-decision banks
+  logic [HD_WORD_W-1:0] hd_mem[BANKS_PER_CORE][HD_WORDS];
+
+  // Collect every port and trace event, by decode in start order
+  capture active[$];
+  capture finished[$];
+  int accepted_starts = 0;
+  int stray_events = 0;
+
+  // Oldest running decode that reads a given LLR bank
+  function automatic capture reader_of(int bank);
+    foreach (active[k])
+    if (active[k].llr_bank == bank && active[k].llr_done_count == 0) return active[k];
+    foreach (active[k]) if (active[k].llr_bank == bank) return active[k];
+    return null;
+  endfunction
+
+  int aborted_decodes = 0;
+
+  always @(posedge clk) begin
+    // Outputs stay quiet in reset, and a decode cut by reset never reports
+    if (!rst_n) begin
+      if (dec_if.start_ready[0] || dec_if.done_valid[0] || dec_if.llr_done[0] || llr_rd_if.req_valid[0]
+          || hd_wr_if.valid[0]) begin
+        $display("  FAIL: ready or valid output high in reset at cycle %0d", cycle);
+        stray_events++;
+      end
+      aborted_decodes += active.size();
+      active.delete();
+    end
+
+    if (rst_n) begin
+      automatic capture oldest = active.size() != 0 ? active[0] : null;
+
+      if (dec_if.start_valid[0] && dec_if.start_ready[0]) begin
+        automatic capture started = new();
+        accepted_starts++;
+        started.start_cycle = cycle;
+        started.job = dec_if.start_job[0];
+        started.llr_bank = int'(dec_if.start_llr_bank[0]);
+        started.hd_bank = int'(dec_if.start_hd_bank[0]);
+        active.push_back(started);
+      end
+
+      if (llr_rd_if.req_valid[0]) begin
+        automatic capture reader = reader_of(int'(llr_rd_if.req_bank[0]));
+        if (reader == null) begin
+          $display("  FAIL: LLR read of bank %0d column %0d at cycle %0d with no decode on it",
+                   llr_rd_if.req_bank[0], llr_rd_if.req_addr[0], cycle);
+          stray_events++;
+        end else begin
+          if (reader.first_read_cycle < 0) reader.first_read_cycle = cycle;
+          if (int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) reader.reads[llr_rd_if.req_addr[0]]++;
+          else reader.stray_reads++;
+        end
+      end
+
+      if (dec_if.llr_done[0]) begin
+        automatic capture releaser = null;
+        foreach (active[k])
+        if (releaser == null && active[k].llr_done_count == 0) releaser = active[k];
+        if (releaser == null) releaser = oldest;
+        if (releaser == null) begin
+          $display("  FAIL: llr_done at cycle %0d with no decode running", cycle);
+          stray_events++;
+        end else begin
+          releaser.llr_done_count++;
+          releaser.llr_done_cycle = cycle;
+        end
+      end
+
+      if (hd_wr_if.valid[0]) begin
+        automatic hd_event write = new();
+        write.cycle  = cycle;
+        write.bank   = int'(hd_wr_if.bank[0]);
+        write.column = int'(hd_wr_if.addr[0]);
+        write.data   = hd_wr_if.data[0];
+        write.crc_ok = crc32c(LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W) == hd_wr_if.crc[0];
+        if (int'(hd_wr_if.addr[0]) < HD_WORDS)
+          hd_mem[hd_wr_if.bank[0]][hd_wr_if.addr[0]] <= hd_wr_if.data[0];
+        if (oldest == null) begin
+          $display("  FAIL: hard-decision write of column %0d at cycle %0d with no decode running",
+                   write.column, cycle);
+          stray_events++;
+        end else oldest.writes.push_back(write);
+      end
+
+`ifdef NDB_CORE_TRACE
+      if (oldest == null && (dut.u_trace.post_valid || dut.u_trace.msg_valid || dut.u_trace.synd_valid)) begin
+        $display("  FAIL: trace record at cycle %0d with no decode running", cycle);
+        stray_events++;
+      end
+      if (oldest != null && dut.u_trace.post_valid) begin
+        automatic trace_event post_record = new();
+        post_record.cycle = cycle;
+        post_record.iteration = int'(dut.u_trace.post_iter);
+        post_record.layer = int'(dut.u_trace.post_layer);
+        post_record.column = int'(dut.u_trace.post_column);
+        for (int i = 0; i < CODE_Z; i++) post_record.value[i] = int'(dut.u_trace.post_value[i]);
+        oldest.posts.push_back(post_record);
+      end
+      if (oldest != null && dut.u_trace.msg_valid) begin
+        automatic trace_event msg_record = new();
+        msg_record.cycle = cycle;
+        msg_record.iteration = int'(dut.u_trace.msg_iter);
+        msg_record.layer = int'(dut.u_trace.msg_layer);
+        msg_record.column = int'(dut.u_trace.msg_column);
+        for (int i = 0; i < CODE_Z; i++) msg_record.value[i] = int'(dut.u_trace.msg_value[i]);
+        oldest.msgs.push_back(msg_record);
+      end
+      if (oldest != null && dut.u_trace.synd_valid) begin
+        automatic synd_event synd_record = new();
+        synd_record.cycle = cycle;
+        synd_record.iteration = int'(dut.u_trace.synd_iter);
+        synd_record.layer = int'(dut.u_trace.synd_layer);
+        synd_record.weight = int'(dut.u_trace.synd_weight);
+        synd_record.flip = dut.u_trace.synd_flip;
+        oldest.synds.push_back(synd_record);
+      end
+`endif
+
+      // Close the oldest record at its result
+      if (dec_if.done_valid[0]) begin
+        if (oldest == null) begin
+          $display("  FAIL: result at cycle %0d with no decode running", cycle);
+          stray_events++;
+        end else begin
+          oldest.done_cycle = cycle;
+          oldest.result = dec_if.done_result[0];
+          if (dec_if.done_job[0] != oldest.job) begin
+            $display("  FAIL: result for job %0d, oldest started job %0d", dec_if.done_job[0],
+                     oldest.job);
+            stray_events++;
+          end
+          finished.push_back(active.pop_front());
+        end
+      end
+    end
+  end
+
+  // Fill an LLR bank from a word, optionally flipping one data bit after the CRC
+  task automatic fill_bank(input int bank, tb_word word, input int corrupt_column = -1);
+    for (int c = 0; c < CW_COLUMNS; c++) begin
+      logic [LLR_WORD_W-1:0] data;
+      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
+      llr_mem[bank][c] = data;
+      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
+      if (c == corrupt_column) llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
+    end
+  endtask
+
+  // Same, one column every few cycles, as the mapper would
+  task automatic fill_bank_slowly(input int bank, tb_word word);
+    for (int c = 0; c < CW_COLUMNS; c++) begin
+      logic [LLR_WORD_W-1:0] data;
+      repeat (3) @(negedge clk);
+      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
+      llr_mem[bank][c] = data;
+      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
+    end
+  endtask
+
+  function automatic void load_model(ndb_dec_model model, tb_word word);
+    for (int c = 0; c < CW_COLUMNS; c++)
+    for (int i = 0; i < CODE_Z; i++) model.set_llr(c, i, int'(word.llr[c][i]));
+  endfunction
+
+  function automatic dec_cfg_t make_cfg(int cap, bit mode, int beta, int beta_c);
+    dec_cfg_t cfg;
+    cfg.iter_cap = ITER_W'(cap);
+    cfg.cn_mode  = mode ? CN_CORRECTED : CN_OFFSET_MIN_SUM;
+    cfg.beta     = BETA_W'(beta);
+    cfg.beta_c   = BETA_W'(beta_c);
+    return cfg;
+  endfunction
+
+  // Offer a start and wait for its handshake
+  task automatic start_decode(input int llr_bank, input int hd_bank, input dec_cfg_t cfg,
+                              input job_id_t job);
+    int accepted_before = accepted_starts;
+    int waited = 0;
+    @(negedge clk);
+    dec_if.start_valid[0]    = 1'b1;
+    dec_if.start_llr_bank[0] = bank_id_t'(llr_bank);
+    dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
+    dec_if.start_cfg[0]      = cfg;
+    dec_if.start_job[0]      = job;
+    while (accepted_starts == accepted_before) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 40 * IterationBudget) begin
+        $display("TEST FAILED: watchdog, start of job %0d not accepted after %0d cycles", job,
+                 waited);
+        $fatal(1);
+      end
+    end
+    dec_if.start_valid[0] = 1'b0;
+  endtask
+
+  // Wait for the next result, with a cycle watchdog
+  task automatic wait_result(input int cap, output capture record);
+    int limit = (cap + 2) * IterationBudget + DecodeMargin;
+    int waited = 0;
+    while (finished.size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        $display("TEST FAILED: watchdog, no result after %0d cycles", waited);
+        $fatal(1);
+      end
+    end
+    record = finished.pop_front();
+  endtask
+
+
+  // Run the model, then the core, on one word
+  task automatic run_case(input string name, tb_word word, input int cap, input bit mode,
+                          input int beta, input int beta_c, input int bank,
+                          output ndb_dec_model model, input int corrupt = -1);
+    capture record;
+    int errors;
+    string suffix;
+    static int job = 0;
+    model = new();
+    load_model(model, word);
+    model.decode(cap, mode, beta, beta_c);
+    fill_bank(bank, word, corrupt);
+    for (int c = 0; c < HD_WORDS; c++) hd_mem[bank][c] = 'x;
+    suffix = "";
+    if (model.check_pass_ran) suffix = ", check pass";
+    $display(
+        "%s: %0d channel errors, cap %0d, mode %0d, beta %0d, beta_c %0d; model: converged %0d, %0d iterations, synd_weight %0d%s",
+        name, word.errors, cap, mode, beta, beta_c, model.converged, model.iterations,
+        model.synd_weight, suffix);
+    job++;
+    start_decode(bank, bank, make_cfg(cap, mode, beta, beta_c), job_id_t'(job));
+    wait_result(cap, record);
+    errors = comparator.check_decode(name, model, record, bank, corrupt >= 0, corrupt);
+    if (corrupt < 0) errors += check_bank(name, model, bank, word);
+    report(name, errors);
+  endtask
+
+  // The bank must hold the model's last word of every column, and the sent word after a stop
+  function automatic int check_bank(string name, ndb_dec_model model, int bank, tb_word word);
+    int wrong = 0;
+    int wrong_sent = 0;
+    for (int c = 0; c < HD_WORDS; c++) begin
+      if (model.hd_final_written[c] && hd_mem[bank][c] !== model.hd_final[c]) wrong++;
+      if (model.converged && hd_mem[bank][c] !== word.sent[c]) wrong_sent++;
+    end
+    if (wrong != 0)
+      $display("  FAIL %s: %0d bank words differ from the model's last writes", name, wrong);
+    if (wrong_sent != 0)
+      $display("  %s: converged to a word other than the one sent (%0d columns)", name, wrong_sent);
+    return wrong;
+  endfunction
+
+  task automatic report(input string name, input int errors);
+    if (errors == 0) $display("  %s: matches the model", name);
+    else $display("  %s: %0d mismatches", name, errors);
+    failures += errors;
+  endtask
+
+  // Require a searched case to still have its property
+  task automatic require(input bit condition, input string what);
+    if (!condition) begin
+      $display("  FAIL: case property lost: %s", what);
+      failures++;
+    end
+  endtask
+
+  // Index of the first layer ending 13 zero syndromes, flips ignored
+  function automatic int zero_syndrome_stop(ndb_dec_model model);
+    int run = 0;
+    for (int n = 0; n < model.layers_run; n++) begin
+      if (model.synd(n / CODE_LAYERS, n % CODE_LAYERS) == 0) run++;
+      else run = 0;
+      if (run >= 13) return n;
+    end
+    return -1;
+  endfunction
+
+  // Two decodes back to back, the second bank filled while the first decodes
+  task automatic back_to_back(input longint unsigned first_seed);
+    tb_word words[2];
+    ndb_dec_model models[2];
+    capture record;
+    int errors;
+    for (int k = 0; k < 2; k++) begin
+      words[k] = new();
+      words[k].build(first_seed + longint'(k), CHANNEL_BSC, 30, 0.0, 0.0);
+      models[k] = new();
+      load_model(models[k], words[k]);
+      models[k].decode(16, 1'(k), 1, 1);
+    end
+    $display("back to back: two words of 30 errors, banks 0 then 1, modes 0 then 1");
+    fill_bank(0, words[0]);
+    for (int c = 0; c < HD_WORDS; c++) begin
+      hd_mem[0][c] = 'x;
+      hd_mem[1][c] = 'x;
+    end
+    for (int c = 0; c < CW_COLUMNS; c++) begin
+      llr_mem[1][c] = 'x;
+      llr_crc[1][c] = 'x;
+    end
+    start_decode(0, 0, make_cfg(16, 0, 1, 1), job_id_t'(40));
+    fill_bank_slowly(1, words[1]);
+    start_decode(1, 1, make_cfg(16, 1, 1, 1), job_id_t'(41));
+    wait_result(16, record);
+    $display("  first result at cycle %0d, second start accepted at cycle %0d", record.done_cycle,
+             active.size() != 0 ? active[0].start_cycle : -1);
+    errors = comparator.check_decode("back to back 1", models[0], record, 0, 0, -1);
+    errors += check_bank("back to back 1", models[0], 0, words[0]);
+    report("back to back 1", errors);
+    wait_result(16, record);
+    errors = comparator.check_decode("back to back 2", models[1], record, 1, 0, -1);
+    errors += check_bank("back to back 2", models[1], 1, words[1]);
+    report("back to back 2", errors);
+  endtask
+
+  // Reset in the middle of a decode, then a start offered in the first cycle after reset
+  task automatic reset_mid_decode(input longint unsigned first_seed);
+    tb_word word = new();
+    ndb_dec_model model = new();
+    capture record;
+    int release_cycle;
+    int accepted_before;
+    int errors;
+    int waited = 0;
+    $display("reset: a decode cut after 700 cycles, then a start in the first cycle after reset");
+    word.build(first_seed, CHANNEL_BSC, 40, 0.0, 0.0);
+    fill_bank(0, word);
+    start_decode(0, 0, make_cfg(16, 0, 1, 1), job_id_t'(50));
+    repeat (700) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+
+    word.build(first_seed + 1, CHANNEL_BSC, 40, 0.0, 0.0);
+    load_model(model, word);
+    model.decode(16, 1, 1, 1);
+    fill_bank(1, word);
+    for (int c = 0; c < HD_WORDS; c++) hd_mem[1][c] = 'x;
+    accepted_before          = accepted_starts;
+    dec_if.start_valid[0]    = 1'b1;
+    dec_if.start_llr_bank[0] = 1'b1;
+    dec_if.start_hd_bank[0]  = 1'b1;
+    dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
+    dec_if.start_job[0]      = job_id_t'(51);
+    rst_n                    = 1'b1;
+    release_cycle            = cycle;
+    while (accepted_starts == accepted_before) begin
+      @(negedge clk);
+      if (++waited > 100) begin
+        $display("TEST FAILED: watchdog, no start accepted within 100 cycles of reset");
+        $fatal(1);
+      end
+    end
+    dec_if.start_valid[0] = 1'b0;
+    errors = 0;
+    if (aborted_decodes != 1) begin
+      $display("  FAIL reset: %0d decodes cut by reset, expected 1", aborted_decodes);
+      errors++;
+    end
+    if (active[0].start_cycle != release_cycle + 1) begin
+      $display(
+          "  FAIL reset: start accepted %0d cycles after reset ended, expected in the first cycle",
+          active[0].start_cycle - release_cycle);
+      errors++;
+    end
+    wait_result(16, record);
+    errors += comparator.check_decode("after reset", model, record, 1, 0, -1);
+    errors += check_bank("after reset", model, 1, word);
+    report("after reset", errors);
+  endtask
+
+  initial begin
+    ndb_dec_model model;
+    automatic tb_word word = new();
+    int zero_stop;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    notrace  = $test$plusargs("notrace");
+    long_run = $test$plusargs("long");
+    $display("tb_dec_core: seed %0d", seed);
+    if (notrace) $display("tb_dec_core: run without the core trace");
+    if (long_run) $display("tb_dec_core: long run");
+
+    dec_if.start_valid[0] = 1'b0;
+    dec_if.start_llr_bank[0] = '0;
+    dec_if.start_hd_bank[0] = '0;
+    dec_if.start_cfg[0] = '0;
+    dec_if.start_job[0] = '0;
+
+    // Check the model before trusting it
+    model = new();
+    if (model.self_check() != 0) begin
+      $display("TEST FAILED: the model's tables disagree with the code table");
+      $fatal(1);
+    end
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Clean and correctable words in both modes
+    word.build(longint'(seed) * 1000 + 1, CHANNEL_BSC, 0, 0.0, 0.0);
+    run_case("clean word", word, 16, 0, 1, 1, 0, model);
+    word.build(longint'(seed) * 1000 + 2, CHANNEL_BSC, 40, 0.0, 0.0);
+    run_case("hard 40 errors offset", word, 16, 0, 1, 0, 1, model);
+    word.build(longint'(seed) * 1000 + 3, CHANNEL_BSC, 40, 0.0, 0.0);
+    run_case("hard 40 errors corrected", word, 16, 1, 0, 1, 0, model);
+    word.build(longint'(seed) * 1000 + 4, CHANNEL_BSC, 40, 0.0, 0.0);
+    run_case("hard 40 errors offset beta 2", word, 16, 0, 2, 0, 1, model);
+    word.build(longint'(seed) * 1000 + 5, CHANNEL_SOFT, 0, 6.0, 2.4);
+    run_case("soft offset", word, 32, 0, 1, 0, 0, model);
+    word.build(longint'(seed) * 1000 + 6, CHANNEL_SOFT, 0, 6.0, 2.3);
+    run_case("soft corrected", word, 32, 1, 0, 1, 1, model);
+
+    // Design review R10: a word corrected in one iteration, at cap 1
+    word.build(64'd1, CHANNEL_BSC, 8, 0.0, 0.0);
+    run_case("one-iteration word at cap 1", word, 1, 1, 1, 1, 1, model);
+    require(model.check_pass_ran && model.converged,
+            "one-iteration word converges at cap 1 by the check pass");
+
+    // Design review S3: convergence only through the check pass
+    word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
+    run_case("check pass at cap 2 corrected", word, 2, 1, 1, 1, 0, model);
+    require(model.check_pass_ran && model.converged,
+            "seed 13 converges at cap 2 by the check pass");
+    word.build(64'd18, CHANNEL_BSC, 8, 0.0, 0.0);
+    run_case("check pass at cap 2 offset", word, 2, 0, 1, 1, 1, model);
+    require(model.check_pass_ran && model.converged,
+            "seed 18 converges at cap 2 by the check pass");
+
+    // Design review R2: flips under zero syndromes delay the stop
+    word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
+    run_case("flip under zero syndrome", word, 16, 1, 1, 1, 0, model);
+    zero_stop = zero_syndrome_stop(model);
+    require(
+        model.converged && !model.check_pass_ran && zero_stop >= 0 && zero_stop < model.layers_run - 1,
+        "seed 13 stops later than its zero syndromes");
+    $display(
+        "  flip under zero syndrome: 13 zero syndromes end at layer %0d, the stop comes at layer %0d",
+        zero_stop, model.layers_run - 1);
+
+    // Uncorrectable words at caps 1, 2 and 32
+    word.build(longint'(seed) * 1000 + 7, CHANNEL_BSC, 2500, 0.0, 0.0);
+    run_case("hopeless at cap 1", word, 1, 0, 1, 1, 1, model);
+    word.build(longint'(seed) * 1000 + 8, CHANNEL_BSC, 1200, 0.0, 0.0);
+    run_case("hopeless at cap 2", word, 2, 1, 1, 1, 0, model);
+    word.build(longint'(seed) * 1000 + 9, CHANNEL_SOFT, 0, 6.0, 4.0);
+    run_case("hopeless soft at cap 32", word, 32, 1, 1, 1, 1, model);
+    require(model.check_pass_ran && !model.converged, "soft word too noisy for 32 iterations");
+
+    back_to_back(longint'(seed) * 1000 + 10);
+
+    // Corrupted LLR words, first read in layers 2 and 11, then a normal decode
+    word.build(longint'(seed) * 1000 + 12, CHANNEL_BSC, 20, 0.0, 0.0);
+    run_case("corrupted LLR word of column 4", word, 16, 0, 1, 1, 0, model, 4);
+    word.build(longint'(seed) * 1000 + 14, CHANNEL_BSC, 20, 0.0, 0.0);
+    run_case("corrupted LLR word of column 144", word, 16, 1, 1, 1, 1, model, 144);
+    word.build(longint'(seed) * 1000 + 13, CHANNEL_BSC, 20, 0.0, 0.0);
+    run_case("decode after the error", word, 16, 1, 1, 2, 0, model);
+
+    reset_mid_decode(longint'(seed) * 1000 + 20);
+
+    // Longer random runs on request
+    if (long_run) begin
+      for (int k = 0; k < 20; k++) begin
+        automatic tb_rng rng = new(longint'(seed) * 1000 + 500 + longint'(k));
+        automatic int cap = 1 + int'(rng.below(32));
+        automatic bit mode = 1'(rng.below(2));
+        word.build(longint'(seed) * 1000 + 600 + longint'(k), CHANNEL_SOFT, 0, 6.0,
+                   2.2 + 0.1 * real'(rng.below(12)));
+        run_case($sformatf("long %0d", k), word, cap, mode, int'(rng.below(3)), int'(rng.below(3)),
+                 k % 2, model);
+      end
+    end
+
+`ifdef NDB_CORE_TRACE
+    failures += comparator.missing_pairs();
+    $display("%0d full iterations checked bit-exactly, longest iteration %0d cycles",
+             comparator.full_iterations_checked, comparator.worst_period);
+`else
+    if (!notrace) begin
+      $display(
+          "TEST FAILED: the core trace (u_trace) is absent, so messages and posteriors were not checked");
+      $fatal(1);
+    end
+    $display("messages and posteriors not checked: built without the core trace");
+    $display("longest iteration between first layer-0 writes: %0d cycles", comparator.worst_period);
+`endif
+
+    repeat (20) @(posedge clk);
+    if (stray_events != 0 || active.size() != 0 || finished.size() != 0) begin
+      $display(
+          "  FAIL: %0d events outside a decode, %0d decodes without a result, %0d results unchecked",
+          stray_events, active.size(), finished.size());
+      failures++;
+    end
+
+    if (failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d mismatches with the model", failures);
+      $fatal(1);
+    end
+  end
+
+endmodule
