@@ -57,7 +57,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth check-pdk
+.PHONY: help lint test elab synth mutants ber-reference check-pdk
 
 help:
 	@echo "Targets:"
@@ -70,6 +70,9 @@ help:
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
+	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
+	@echo "  ber-reference  the raw error rate at which the floating-point decoder corrects"
+	@echo "          all 500 codewords (several minutes)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -142,3 +145,12 @@ check-pdk:
 	@[ -d "$(ASAP7_LIB_DIR)" ] || \
 		{ echo "ERROR: ASAP7 libraries not found in '$(ASAP7_LIB_DIR)' (set FLOW_HOME or ASAP7_DIR)"; exit 1; }
 	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
+
+# Mutants
+mutants:
+	@echo "mutants: rows in CI from dv/mutants.csv, work in $(BUILD_DIR)/mutants"
+	@python3 scripts/mutants/run.py --ci --build-dir $(BUILD_DIR) --jobs $(JOBS)
+
+# Floating-point yardstick for the accuracy targets
+ber-reference:
+	@python3 dv/models/ldpc_numpy.py --find-ber
