@@ -1,5 +1,7 @@
 -F common/common_sva.f
 -F ingress/ingress_sva.f
+-F mapper/mapper_sva.f
+-F sched/sched_sva.f
 -F core/core_sva.f
 -F seq/seq_sva.f
 -F checker/checker_sva.f

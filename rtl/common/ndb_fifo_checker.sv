@@ -24,21 +24,21 @@ module ndb_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("ndb_fifo: pop while empty");
 
-  // Occupancy and flags
+  // Occupancy and flags, on the sampled reset because the flags are gated by
+  // the live one and would disagree with the count at the edge that ends reset
   // Skip the range check where the count width cannot exceed the depth
   if ((2 ** CountW) - 1 > DEPTH) begin : g_count_range
     assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH))
     else $error("ndb_fifo: count %0d past depth", count);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == CountW'(DEPTH)))
+  assert property (@(posedge clk) rst_n |-> full == (count == CountW'(DEPTH)))
   else $error("ndb_fifo: full flag does not match count");
 
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0))
+  assert property (@(posedge clk) rst_n |-> empty == (count == '0))
   else $error("ndb_fifo: empty flag does not match count");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      almost_full == (count >= CountW'(ALMOST_FULL)))
+  assert property (@(posedge clk) rst_n |-> almost_full == (count >= CountW'(ALMOST_FULL)))
   else $error("ndb_fifo: almost-full flag does not match count");
 
   // Count moves by the accepted push and pop
