@@ -127,7 +127,7 @@ module ndb_fifo #(
 
     // Read ahead while the buffer has room for the word in flight. The pop
     // feeds this enable in the same cycle, to keep one word a cycle.
-    assign ram_read = (ram_count != '0) && ((held_after_pop + {1'b0, read_pending}) < 2'd2);
+    assign ram_read = rst_n && (ram_count != '0) && ((held_after_pop + {1'b0, read_pending}) < 2'd2);
 
     ndb_ram_1r1w #(
         .WIDTH(WIDTH),
