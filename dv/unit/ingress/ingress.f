@@ -1,0 +1,8 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/if/ndb_rd_ctx_if.sv
+../../../rtl/if/ndb_pbuf_rd_if.sv
+-F ../../../rtl/common/common.f
+-F ../../../rtl/common/common_sva.f
+-F ../../../rtl/ingress/ingress.f
+-F ../../../rtl/ingress/ingress_sva.f
+tb_ingress.sv

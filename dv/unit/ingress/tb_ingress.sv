@@ -1,0 +1,682 @@
+// Ingress unit test
+
+module tb_ingress;
+  import ndb_pkg::*;
+
+  localparam int unsigned NumCtx = 12;
+  localparam int unsigned NumBufs = 16;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned DataBeats = XFER_DATA_BEATS;
+  localparam int unsigned EntryW = PLANE_WORD_W + CRC_W;
+  localparam int unsigned ErasedThreshold = 37;
+
+  typedef logic [AXIS_DATA_W-1:0] beat_t;
+  typedef beat_t plane_t[DataBeats];
+
+  // One expected or observed plane event
+  typedef struct packed {
+    ctx_id_t            ctx;
+    gen_t               gen;
+    logic [LEVEL_W-1:0] level;
+    xfer_status_e       status;
+    logic [ONES_W-1:0]  ones;
+    logic [ONES_W-1:0]  zeros;
+    logic               erased;
+  } plane_evt_t;
+
+  logic clk;
+  logic rst_n;
+  logic sense_tvalid;
+  logic sense_tready;
+  beat_t sense_tdata;
+  logic sense_tlast;
+  logic [TAG_W-1:0] sense_tid;
+  logic [AXIS_USER_W-1:0] sense_tuser;
+  cfg_t cfg;
+  events_t events;
+
+  ndb_rd_ctx_if ctx_if ();
+  ndb_pbuf_rd_if map_rd ();
+  ndb_pbuf_rd_if est_rd ();
+
+  ndb_ingress #(
+      .NUM_READ_CTX  (NumCtx),
+      .NUM_PLANE_BUFS(NumBufs)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sense_tvalid(sense_tvalid),
+      .sense_tready(sense_tready),
+      .sense_tdata (sense_tdata),
+      .sense_tlast (sense_tlast),
+      .sense_tid   (sense_tid),
+      .sense_tuser (sense_tuser),
+      .ctx         (ctx_if.ingress),
+      .map_rd      (map_rd.store),
+      .est_rd      (est_rd.store),
+      .cfg         (cfg),
+      .events      (events)
+  );
+
+  // Model state
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned gap_percent;
+  logic m_open[16];
+  gen_t m_gen[16];
+  sense_count_e m_sense[16];
+  pbuf_id_t [MAX_LEVELS-1:0] m_pbuf[16];
+  logic [MAX_LEVELS-1:0] m_seen[16];
+  logic m_failed[16];
+  plane_evt_t expected[$];
+  plane_evt_t observed[$];
+  int unsigned exp_stale;
+  int unsigned exp_xfer_errors;
+  int unsigned exp_erased;
+  int unsigned seen_stale;
+  int unsigned seen_xfer_errors;
+  int unsigned seen_erased;
+
+  // Buffer contents the model trusts
+  logic buf_known[NumBufs];
+  plane_t buf_data[NumBufs];
+
+  // Poke port into the RAM models
+  logic poke_valid;
+  int unsigned poke_buf;
+  int unsigned poke_addr;
+  int unsigned poke_bit;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
+  endfunction
+
+  // Bitwise CRC-32C of a byte string, bytes taken LSB first
+  function automatic crc_t crc32c_bytes(input byte unsigned bytes[]);
+    crc_t state;
+    state = '1;
+    foreach (bytes[i]) begin
+      state = state ^ crc_t'(bytes[i]);
+      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
+    end
+    return ~state;
+  endfunction
+
+  function automatic crc_t plane_crc(input plane_t plane);
+    byte unsigned bytes[];
+    bytes = new[XFER_BYTES];
+    for (int k = 0; k < XFER_BYTES; k++) bytes[k] = plane[k/16][8*(k%16)+:8];
+    return crc32c_bytes(bytes);
+  endfunction
+
+  function automatic crc_t word_crc(input logic [PLANE_WORD_W-1:0] word);
+    byte unsigned bytes[];
+    bytes = new[PLANE_WORD_W / 8];
+    for (int k = 0; k < PLANE_WORD_W / 8; k++) bytes[k] = word[8*k+:8];
+    return crc32c_bytes(bytes);
+  endfunction
+
+  function automatic int unsigned plane_ones(input plane_t plane);
+    int unsigned ones;
+    ones = 0;
+    foreach (plane[i]) ones += $countones(plane[i]);
+    return ones;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int k = 0; k < AXIS_DATA_W / 32; k++) value[32*k+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Random plane, or an erased one with the given count of zeros
+  function automatic void make_plane(output plane_t plane, input int zeros);
+    if (zeros < 0) begin
+      foreach (plane[i]) plane[i] = random_beat();
+    end else begin
+      foreach (plane[i]) plane[i] = '1;
+      for (int z = 0; z < zeros; z++) begin
+        int unsigned position;
+        do
+        position = $urandom_range(CW_BITS - 1);
+        while (plane[position/128][position%128] == 1'b0);
+        plane[position/128][position%128] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Clock, watchdog and random RAM contents
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  for (genvar b = 0; b < NumBufs; b++) begin : g_ram_access
+    initial begin
+      for (int w = 0; w < PLANE_WORDS; w++) begin
+        logic [EntryW-1:0] value;
+        for (int k = 0; k < EntryW; k += 32) value[k+:32] = $urandom();
+        dut.u_pbuf.g_buf[b].u_ram.g_flop.mem[w] = value;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (poke_valid && (poke_buf == b)) begin
+        dut.u_pbuf.g_buf[b].u_ram.g_flop.mem[poke_addr][poke_bit] <=
+            !dut.u_pbuf.g_buf[b].u_ram.g_flop.mem[poke_addr][poke_bit];
+      end
+    end
+  end
+
+  // Collect events at the falling edge, where every output is settled
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ctx_if.evt_valid) begin
+        observed.push_back('{ctx_if.evt_ctx, ctx_if.evt_gen, ctx_if.evt_level, ctx_if.evt_status,
+                           ctx_if.evt_ones, ctx_if.evt_zeros, ctx_if.evt_erased});
+      end
+      seen_stale += events.stale_beat;
+      seen_xfer_errors += events.xfer_error;
+      seen_erased += events.erased_page;
+      if (sense_tvalid && !sense_tready) fail("TREADY low with TVALID high");
+    end
+  end
+
+  // Drive the context port
+  task automatic open_ctx(input int unsigned c, input gen_t gen, input sense_count_e sense,
+                          input pbuf_id_t [MAX_LEVELS-1:0] pbufs);
+    step();
+    ctx_if.open_valid = 1'b1;
+    ctx_if.open_ctx   = ctx_id_t'(c);
+    ctx_if.open_gen   = gen;
+    ctx_if.open_sense = sense;
+    ctx_if.open_pbuf  = pbufs;
+    ctx_if.open_job   = job_id_t'($urandom());
+    step();
+    ctx_if.open_valid = 1'b0;
+    m_open[c]   = 1'b1;
+    m_gen[c]    = gen;
+    m_sense[c]  = sense;
+    m_pbuf[c]   = pbufs;
+    m_seen[c]   = '0;
+    m_failed[c] = 1'b0;
+  endtask
+
+  // Advance one cycle and drive just after the edge
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic settle();
+    repeat (12) step();
+  endtask
+
+  task automatic close_ctx(input int unsigned c);
+    settle();
+    ctx_if.close_valid = 1'b1;
+    ctx_if.close_ctx   = ctx_id_t'(c);
+    step();
+    ctx_if.close_valid = 1'b0;
+    m_open[c] = 1'b0;
+  endtask
+
+  // Present one beat, with a random gap ahead of it
+  task automatic drive_beat(input beat_t data, input logic last, input read_tag_t tag,
+                            input logic [LEVEL_W-1:0] level);
+    while ($urandom_range(
+        99
+    ) < gap_percent) begin
+      sense_tvalid = 1'b0;
+      sense_tdata  = random_beat();
+      sense_tlast  = 1'($urandom());
+      step();
+    end
+    sense_tvalid = 1'b1;
+    sense_tdata  = data;
+    sense_tlast  = last;
+    sense_tid    = tag;
+    sense_tuser  = level;
+    step();
+  endtask
+
+  // Drop TVALID after a transfer
+  task automatic idle_stream();
+    sense_tvalid = 1'b0;
+    sense_tdata  = random_beat();
+    sense_tlast  = 1'($urandom());
+    sense_tid    = TAG_W'($urandom());
+    sense_tuser  = AXIS_USER_W'($urandom());
+  endtask
+
+  // Send one transfer and predict its outcome. early_last ends it at that
+  // data beat, missing_extra sends that many beats past the CRC beat before
+  // TLAST, close_at closes its context in a gap before that data beat.
+  task automatic send_plane(input int unsigned c, input gen_t gen, input int unsigned level,
+                            input plane_t plane, input logic bad_crc, input int early_last,
+                            input int missing_extra, input int close_at);
+    read_tag_t tag;
+    crc_t crc;
+    logic known;
+    logic accepted;
+    int sent;
+    tag.ctx = ctx_id_t'(c);
+    tag.gen = gen;
+    crc = plane_crc(plane);
+    if (bad_crc) crc = crc ^ (32'h1 << $urandom_range(31));
+
+    // Predict the first beat
+    known = (c < NumCtx) && m_open[c];
+    accepted = 1'b0;
+    if (!known || (m_gen[c] != gen)) begin
+      sent = 0;
+    end else if (level >= int'(m_sense[c])) begin
+      report_error(c, gen, level, XFER_LEVEL_ERR);
+    end else if (m_seen[c][level]) begin
+      report_error(c, gen, level, XFER_DUP_PLANE);
+    end else begin
+      accepted = 1'b1;
+      m_seen[c][level] = 1'b1;
+      buf_known[m_pbuf[c][level]] = 1'b0;
+    end
+
+    for (int i = 0; i < DataBeats; i++) begin
+      logic last;
+      if (close_at == i) begin
+        sense_tvalid = 1'b0;
+        repeat (3) step();
+        ctx_if.close_valid = 1'b1;
+        ctx_if.close_ctx   = ctx_id_t'(c);
+        step();
+        ctx_if.close_valid = 1'b0;
+        repeat (2) step();
+        m_open[c] = 1'b0;
+        if (accepted) accepted = 1'b0;
+        known = 1'b0;
+      end
+      last = (early_last == i);
+      drive_beat(plane[i], last, tag, LEVEL_W'(level));
+      if (!known || (m_gen[c] != gen)) exp_stale++;
+      if (last) begin
+        idle_stream();
+        if (accepted) report_error(c, gen, level, XFER_FRAME_ERR);
+        return;
+      end
+    end
+
+    // CRC beat, then any beats that a missing TLAST lets through
+    drive_beat({random_beat() & ~beat_t'(32'hFFFF_FFFF), crc}, missing_extra == 0, tag,
+               LEVEL_W'(level));
+    if (!known || (m_gen[c] != gen)) exp_stale++;
+    for (int i = 0; i < missing_extra; i++) begin
+      drive_beat(random_beat(), i == missing_extra - 1, tag, LEVEL_W'(level));
+      if (!known || (m_gen[c] != gen)) exp_stale++;
+    end
+    idle_stream();
+    if (!accepted) return;
+    if (missing_extra != 0) begin
+      report_error(c, gen, level, XFER_FRAME_ERR);
+    end else if (bad_crc) begin
+      report_error(c, gen, level, XFER_CRC_ERR);
+    end else begin
+      int unsigned ones;
+      int unsigned zeros;
+      logic erased;
+      ones   = plane_ones(plane);
+      zeros  = CW_BITS - ones;
+      erased = (level == 0) && (zeros <= ErasedThreshold);
+      expected.push_back('{tag.ctx, gen, LEVEL_W'(level), XFER_OK, ONES_W'(ones),
+                         (level == 0) ? ONES_W'(zeros) : '0, erased});
+      if (erased) exp_erased++;
+      buf_known[m_pbuf[c][level]] = 1'b1;
+      buf_data[m_pbuf[c][level]]  = plane;
+    end
+  endtask
+
+  function automatic void report_error(input int unsigned c, input gen_t gen,
+                                       input int unsigned level, input xfer_status_e status);
+    exp_xfer_errors++;
+    if (!m_failed[c])
+      expected.push_back('{ctx_id_t'(c), gen, LEVEL_W'(level), status, '0, '0, 1'b0});
+    m_failed[c] = 1'b1;
+  endfunction
+
+  task automatic send_random(input int unsigned c, input int unsigned level);
+    plane_t plane;
+    make_plane(plane, -1);
+    send_plane(c, m_gen[c], level, plane, 1'b0, -1, 0, -1);
+  endtask
+
+  // Read words back through both ports and check data and CRC
+  task automatic read_back(input int unsigned pass);
+    int unsigned checked;
+    checked = 0;
+    for (int w = 0; w < PLANE_WORDS; w++) begin
+      for (int port = 0; port < 2; port++) begin
+        logic [MAX_LEVELS-1:0] enables;
+        pbuf_id_t [MAX_LEVELS-1:0] pbufs;
+        logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] data;
+        crc_t [MAX_LEVELS-1:0] crcs;
+        for (int l = 0; l < MAX_LEVELS; l++) begin
+          pbufs[l]   = pbuf_id_t'($urandom_range(NumBufs - 1));
+          enables[l] = buf_known[pbufs[l]] && ($urandom_range(3) != 0);
+        end
+        if (port == 0) begin
+          map_rd.req_valid    = 1'b1;
+          map_rd.req_level_en = enables;
+          map_rd.req_pbuf     = pbufs;
+          map_rd.req_addr     = word_addr_t'(w);
+          step();
+          map_rd.req_valid = 1'b0;
+          step();
+          @(negedge clk);
+          if (!map_rd.rsp_valid) fail("mapper response missing");
+          data = map_rd.rsp_data;
+          crcs = map_rd.rsp_crc;
+        end else begin
+          est_rd.req_valid    = 1'b1;
+          est_rd.req_level_en = enables;
+          est_rd.req_pbuf     = pbufs;
+          est_rd.req_addr     = word_addr_t'(w);
+          step();
+          est_rd.req_valid = 1'b0;
+          step();
+          @(negedge clk);
+          if (!est_rd.rsp_valid) fail("estimator response missing");
+          data = est_rd.rsp_data;
+          crcs = est_rd.rsp_crc;
+        end
+        for (int l = 0; l < MAX_LEVELS; l++) begin
+          if (enables[l]) begin
+            logic [PLANE_WORD_W-1:0] want;
+            want = {buf_data[pbufs[l]][2*w+1], buf_data[pbufs[l]][2*w]};
+            if (data[l] !== want)
+              fail($sformatf(
+                   "buffer %0d word %0d data differs got %h want %h", pbufs[l], w, data[l], want));
+            if (crcs[l] !== word_crc(want))
+              fail($sformatf("buffer %0d word %0d CRC differs", pbufs[l], w));
+            checked++;
+          end
+        end
+      end
+    end
+    $display("[%0d] read-back %0d: %0d words checked", cycle, pass, checked);
+  endtask
+
+  // Flip one stored bit and check that the word's CRC no longer matches
+  task automatic flip_and_check();
+    int unsigned b;
+    int unsigned w;
+    logic [PLANE_WORD_W-1:0] data;
+    crc_t crc;
+    b = 0;
+    while (!buf_known[b]) b++;
+    w = $urandom_range(PLANE_WORDS - 1);
+    step();
+    poke_valid = 1'b1;
+    poke_buf   = b;
+    poke_addr  = w;
+    poke_bit   = $urandom_range(EntryW - 1);
+    step();
+    poke_valid = 1'b0;
+    step();
+    map_rd.req_valid    = 1'b1;
+    map_rd.req_level_en = 3'b001;
+    map_rd.req_pbuf     = {pbuf_id_t'(0), pbuf_id_t'(0), pbuf_id_t'(b)};
+    map_rd.req_addr     = word_addr_t'(w);
+    step();
+    map_rd.req_valid = 1'b0;
+    step();
+    @(negedge clk);
+    data = map_rd.rsp_data[0];
+    crc  = map_rd.rsp_crc[0];
+    if (word_crc(data) === crc) fail("flipped plane bit not caught by the word CRC");
+    else $display("[%0d] flipped bit in buffer %0d word %0d caught by the word CRC", cycle, b, w);
+    buf_known[b] = 1'b0;
+  endtask
+
+  initial begin
+    plane_t plane;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ingress: seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    gap_percent = 0;
+    poke_valid = 1'b0;
+    exp_stale = 0;
+    exp_xfer_errors = 0;
+    exp_erased = 0;
+    seen_stale = 0;
+    seen_xfer_errors = 0;
+    seen_erased = 0;
+    for (int c = 0; c < 16; c++) begin
+      m_open[c] = 1'b0;
+      m_failed[c] = 1'b0;
+      m_seen[c] = '0;
+      m_gen[c] = '0;
+      m_sense[c] = SENSE_NONE;
+    end
+    for (int b = 0; b < NumBufs; b++) buf_known[b] = 1'b0;
+    cfg = '0;
+    cfg.erased_threshold = ErasedThreshold;
+    rst_n = 1'b0;
+    sense_tvalid = 1'b0;
+    sense_tdata = '0;
+    sense_tlast = 1'b0;
+    sense_tid = '0;
+    sense_tuser = '0;
+    ctx_if.open_valid = 1'b0;
+    ctx_if.open_ctx = '0;
+    ctx_if.open_gen = '0;
+    ctx_if.open_sense = SENSE_NONE;
+    ctx_if.open_pbuf = '0;
+    ctx_if.open_job = '0;
+    ctx_if.close_valid = 1'b0;
+    ctx_if.close_ctx = '0;
+    map_rd.req_valid = 1'b0;
+    map_rd.req_level_en = '0;
+    map_rd.req_pbuf = '0;
+    map_rd.req_addr = '0;
+    est_rd.req_valid = 1'b0;
+    est_rd.req_level_en = '0;
+    est_rd.req_pbuf = '0;
+    est_rd.req_addr = '0;
+    repeat (5) step();
+    rst_n = 1'b1;
+    step();
+
+    // Hard read, back to back with no gaps
+    $display("[%0d] hard planes back to back", cycle);
+    open_ctx(0, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd0});
+    open_ctx(1, 4'd7, SENSE_HARD, {4'd0, 4'd0, 4'd1});
+    send_random(0, 0);
+    send_random(1, 0);
+
+    // Soft reads of two rounds interleaved by transfer, with gaps
+    $display("[%0d] soft rounds interleaved", cycle);
+    gap_percent = 10;
+    open_ctx(2, 4'd1, SENSE_SOFT3, {4'd4, 4'd3, 4'd2});
+    open_ctx(3, 4'd9, SENSE_SOFT2, {4'd0, 4'd6, 4'd5});
+    send_random(2, 1);
+    send_random(3, 0);
+    send_random(2, 0);
+    send_random(3, 1);
+    send_random(2, 2);
+    settle();
+    read_back(0);
+
+    // Transfer errors
+    $display("[%0d] transfer errors", cycle);
+    gap_percent = 5;
+    open_ctx(4, 4'd2, SENSE_SOFT3, {4'd9, 4'd8, 4'd7});
+    make_plane(plane, -1);
+    send_plane(4, 4'd2, 0, plane, 1'b1, -1, 0, -1);
+    send_random(4, 1);
+    open_ctx(5, 4'd5, SENSE_HARD, {4'd0, 4'd0, 4'd10});
+    make_plane(plane, -1);
+    send_plane(5, 4'd5, 0, plane, 1'b0, $urandom_range(DataBeats - 1), 0, -1);
+    open_ctx(6, 4'd6, SENSE_HARD, {4'd0, 4'd0, 4'd11});
+    make_plane(plane, -1);
+    send_plane(6, 4'd6, 0, plane, 1'b0, -1, $urandom_range(1, 4), -1);
+    open_ctx(7, 4'd7, SENSE_SOFT2, {4'd0, 4'd13, 4'd12});
+    send_random(7, 2);
+    open_ctx(8, 4'd8, SENSE_HARD, {4'd0, 4'd0, 4'd14});
+    send_random(8, 3);
+    open_ctx(9, 4'd4, SENSE_SOFT2, {4'd0, 4'd1, 4'd15});
+    send_random(9, 1);
+    send_random(9, 1);
+    send_random(9, 0);
+    open_ctx(10, 4'd0, SENSE_HARD, {4'd0, 4'd0, 4'd0});
+    make_plane(plane, -1);
+    send_plane(10, 4'd0, 0, plane, 1'b0, 0, 0, -1);
+
+    // Unknown tags: closed context, context past the table
+    $display("[%0d] unknown and stale tags", cycle);
+    send_random(11, 0);
+    make_plane(plane, -1);
+    send_plane(13, 4'd0, 0, plane, 1'b0, -1, 0, -1);
+    close_ctx(0);
+    make_plane(plane, -1);
+    send_plane(0, 4'd3, 0, plane, 1'b0, -1, 0, -1);
+
+    // A round closed early while its late planes still arrive
+    $display("[%0d] round closed early, context reopened", cycle);
+    open_ctx(5, 4'd1, SENSE_SOFT3, {4'd12, 4'd11, 4'd10});
+    make_plane(plane, -1);
+    send_plane(5, 4'd1, 0, plane, 1'b1, -1, 0, -1);
+    close_ctx(5);
+    open_ctx(5, 4'd2, SENSE_HARD, {4'd0, 4'd0, 4'd13});
+    make_plane(plane, -1);
+    send_plane(5, 4'd1, 1, plane, 1'b0, -1, 0, -1);
+    send_random(5, 0);
+    make_plane(plane, -1);
+    send_plane(5, 4'd1, 2, plane, 1'b0, -1, 0, -1);
+
+    // Context closed under a transfer
+    $display("[%0d] context closed mid-transfer", cycle);
+    open_ctx(6, 4'd11, SENSE_HARD, {4'd0, 4'd0, 4'd14});
+    make_plane(plane, -1);
+    send_plane(6, 4'd11, 0, plane, 1'b0, -1, 0, $urandom_range(1, DataBeats - 1));
+
+    // Erased pages at 0, threshold and threshold + 1 zeros
+    $display("[%0d] erased pages", cycle);
+    gap_percent = 0;
+    open_ctx(7, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd7});
+    make_plane(plane, 0);
+    send_plane(7, 4'd3, 0, plane, 1'b0, -1, 0, -1);
+    close_ctx(7);
+    open_ctx(7, 4'd4, SENSE_HARD, {4'd0, 4'd0, 4'd8});
+    open_ctx(8, 4'd9, SENSE_SOFT2, {4'd0, 4'd3, 4'd9});
+    make_plane(plane, ErasedThreshold);
+    send_plane(7, 4'd4, 0, plane, 1'b0, -1, 0, -1);
+    make_plane(plane, ErasedThreshold + 1);
+    send_plane(8, 4'd9, 0, plane, 1'b0, -1, 0, -1);
+    make_plane(plane, 0);
+    send_plane(8, 4'd9, 1, plane, 1'b0, -1, 0, -1);
+
+    // Open and close of different contexts in one cycle
+    $display("[%0d] open and close in one cycle", cycle);
+    settle();
+    ctx_if.open_valid  = 1'b1;
+    ctx_if.open_ctx    = ctx_id_t'(9);
+    ctx_if.open_gen    = 4'd5;
+    ctx_if.open_sense  = SENSE_HARD;
+    ctx_if.open_pbuf   = {4'd0, 4'd0, 4'd6};
+    ctx_if.close_valid = 1'b1;
+    ctx_if.close_ctx   = ctx_id_t'(8);
+    step();
+    ctx_if.open_valid  = 1'b0;
+    ctx_if.close_valid = 1'b0;
+    m_open[8]   = 1'b0;
+    m_open[9]   = 1'b1;
+    m_gen[9]    = 4'd5;
+    m_sense[9]  = SENSE_HARD;
+    m_pbuf[9]   = {4'd0, 4'd0, 4'd6};
+    m_seen[9]   = '0;
+    m_failed[9] = 1'b0;
+    send_random(9, 0);
+    send_random(8, 0);
+
+    // Random traffic
+    $display("[%0d] random traffic", cycle);
+    gap_percent = 20;
+    for (int n = 0; n < 24; n++) begin
+      int unsigned c;
+      int unsigned kind;
+      c = $urandom_range(NumCtx - 1);
+      kind = $urandom_range(9);
+      if (!m_open[c] || (kind == 0)) begin
+        sense_count_e sense;
+        pbuf_id_t [MAX_LEVELS-1:0] pbufs;
+        if (m_open[c]) close_ctx(c);
+        sense = sense_count_e'($urandom_range(1, 3));
+        for (int l = 0; l < MAX_LEVELS; l++) pbufs[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
+        open_ctx(c, m_gen[c] + 1'b1, sense, pbufs);
+      end
+      make_plane(plane, -1);
+      send_plane(c, ($urandom_range(7) == 0) ? m_gen[c] - 1'b1 : m_gen[c], $urandom_range(3), plane,
+                 $urandom_range(9) == 0, ($urandom_range(9) == 0) ? int'($urandom_range(
+                 DataBeats - 1)) : -1, 0, -1);
+    end
+    settle();
+    read_back(1);
+    flip_and_check();
+
+    // Compare
+    settle();
+    if (observed.size() != expected.size()) begin
+      fail($sformatf("%0d plane events, expected %0d", observed.size(), expected.size()));
+    end
+    for (int i = 0; i < expected.size() && i < observed.size(); i++) begin
+      if (observed[i] !== expected[i]) begin
+        fail($sformatf(
+             "event %0d: got ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d, expected ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d",
+             i,
+             observed[i].ctx,
+             observed[i].gen,
+             observed[i].level,
+             observed[i].status,
+             observed[i].ones,
+             observed[i].zeros,
+             observed[i].erased,
+             expected[i].ctx,
+             expected[i].gen,
+             expected[i].level,
+             expected[i].status,
+             expected[i].ones,
+             expected[i].zeros,
+             expected[i].erased
+             ));
+      end
+    end
+    if (seen_stale != exp_stale)
+      fail($sformatf("%0d stale beats counted, expected %0d", seen_stale, exp_stale));
+    if (seen_xfer_errors != exp_xfer_errors) begin
+      fail($sformatf("%0d transfer errors counted, expected %0d", seen_xfer_errors, exp_xfer_errors
+           ));
+    end
+    if (seen_erased != exp_erased)
+      fail($sformatf("%0d erased pages, expected %0d", seen_erased, exp_erased));
+    $display("[%0d] %0d events, %0d stale beats, %0d transfer errors, %0d erased", cycle,
+             observed.size(), seen_stale, seen_xfer_errors, seen_erased);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1, "mismatches");
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ndb_ingress_pbuf.sv
+ndb_ingress.sv

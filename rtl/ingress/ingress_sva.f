@@ -1,0 +1,2 @@
+ndb_ingress_checker.sv
+ndb_ingress_bind.sv

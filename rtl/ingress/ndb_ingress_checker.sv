@@ -1,0 +1,187 @@
+// Ingress checker
+
+module ndb_ingress_checker
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_READ_CTX   = MAX_READ_CTX,
+    parameter int unsigned NUM_PLANE_BUFS = MAX_PLANE_BUFS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic sense_tvalid,
+    input logic sense_tready,
+
+    input logic                          open_valid,
+    input ctx_id_t                       open_ctx,
+    input sense_count_e                  open_sense,
+    input pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf,
+    input logic                          close_valid,
+    input ctx_id_t                       close_ctx,
+    input logic                          evt_valid,
+    input ctx_id_t                       evt_ctx,
+    input logic         [   LEVEL_W-1:0] evt_level,
+    input xfer_status_e                  evt_status,
+    input logic         [    ONES_W-1:0] evt_ones,
+    input logic                          evt_erased,
+
+    input logic                      map_req_valid,
+    input logic     [MAX_LEVELS-1:0] map_req_level_en,
+    input pbuf_id_t [MAX_LEVELS-1:0] map_req_pbuf,
+    input logic                      map_rsp_valid,
+    input logic                      est_req_valid,
+    input logic     [MAX_LEVELS-1:0] est_req_level_en,
+    input pbuf_id_t [MAX_LEVELS-1:0] est_req_pbuf,
+    input logic                      est_rsp_valid,
+
+    input logic                            wr_valid,
+    input pbuf_id_t                        wr_pbuf,
+    input word_addr_t                      wr_addr,
+    input logic       [NUM_PLANE_BUFS-1:0] pbuf_writing_q
+);
+
+  // Shadow of the events each open round has produced
+  logic                  error_sent[NUM_READ_CTX];
+  logic [MAX_LEVELS-1:0] ok_sent   [NUM_READ_CTX];
+
+  function automatic logic touches(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
+                                   input pbuf_id_t [MAX_LEVELS-1:0] pbufs, input pbuf_id_t pbuf);
+    logic hit;
+    hit = 1'b0;
+    for (int l = 0; l < MAX_LEVELS; l++) hit = hit | (valid && level_en[l] && (pbufs[l] == pbuf));
+    return hit;
+  endfunction
+
+  function automatic logic reads_busy(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
+                                      input pbuf_id_t [MAX_LEVELS-1:0] pbufs,
+                                      input logic [NUM_PLANE_BUFS-1:0] busy);
+    logic hit;
+    hit = 1'b0;
+    for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+      hit = hit | (busy[b] && touches(valid, level_en, pbufs, pbuf_id_t'(b)));
+    end
+    return hit;
+  endfunction
+
+  function automatic logic two_readers(input logic map_valid, input logic [MAX_LEVELS-1:0] map_en,
+                                       input pbuf_id_t [MAX_LEVELS-1:0] map_pbufs,
+                                       input logic est_valid, input logic [MAX_LEVELS-1:0] est_en,
+                                       input pbuf_id_t [MAX_LEVELS-1:0] est_pbufs);
+    logic hit;
+    hit = 1'b0;
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      hit = hit | (map_valid && map_en[l] && touches(est_valid, est_en, est_pbufs, map_pbufs[l]));
+    end
+    return hit;
+  endfunction
+
+  // Keep every ready and valid output low in reset
+  assert property (@(posedge clk) !rst_n |-> !sense_tready && !evt_valid && !map_rsp_valid && !est_rsp_valid)
+  else $error("ndb_ingress: ready or valid output high in reset");
+
+  // Never apply backpressure once out of reset
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> sense_tready)
+  else $error("ndb_ingress: TREADY low outside reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sense_tvalid |-> !$isunknown(sense_tready))
+  else $error("ndb_ingress: TREADY unknown");
+
+  // Answer every read after the fixed latency
+  assert property (@(posedge clk) disable iff (!rst_n) map_req_valid |-> ##(PBUF_RD_LATENCY) map_rsp_valid)
+  else $error("ndb_ingress: mapper read not answered in time");
+
+  assert property (@(posedge clk) disable iff (!rst_n) est_req_valid |-> ##(PBUF_RD_LATENCY) est_rsp_valid)
+  else $error("ndb_ingress: estimator read not answered in time");
+
+  assert property (@(posedge clk) disable iff (!rst_n) map_rsp_valid |-> $past(
+      map_req_valid, PBUF_RD_LATENCY
+  ))
+  else $error("ndb_ingress: mapper response without request");
+
+  // Never read a buffer that is being written
+  assert property (@(posedge clk) disable iff (!rst_n) !reads_busy(
+      map_req_valid, map_req_level_en, map_req_pbuf, pbuf_writing_q
+  ) && !(wr_valid && touches(
+      map_req_valid, map_req_level_en, map_req_pbuf, wr_pbuf
+  )))
+  else $error("ndb_ingress: mapper reads a plane buffer under write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !reads_busy(
+      est_req_valid, est_req_level_en, est_req_pbuf, pbuf_writing_q
+  ) && !(wr_valid && touches(
+      est_req_valid, est_req_level_en, est_req_pbuf, wr_pbuf
+  )))
+  else $error("ndb_ingress: estimator reads a plane buffer under write");
+
+  // Share no buffer between the two readers in one cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !two_readers(
+      map_req_valid, map_req_level_en, map_req_pbuf, est_req_valid, est_req_level_en, est_req_pbuf
+  ))
+  else $error("ndb_ingress: both readers on one plane buffer");
+
+  // Write inside the buffer and its array
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> (int'(wr_addr) < PLANE_WORDS) && (int'(wr_pbuf) < NUM_PLANE_BUFS))
+  else $error("ndb_ingress: plane write out of range");
+
+  // Open only known contexts with known buffers
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid |-> (int'(open_ctx) < NUM_READ_CTX) && (open_sense != SENSE_NONE))
+  else $error("ndb_ingress: open of an unknown context");
+
+  for (genvar l = 0; l < MAX_LEVELS; l++) begin : g_open_level
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_valid && (l < int'(open_sense)) |-> int'(open_pbuf[l]) < NUM_PLANE_BUFS)
+    else $error("ndb_ingress: open names an unknown plane buffer");
+  end
+
+  // Plane events carry a transfer outcome
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid |-> evt_status inside {XFER_OK, XFER_CRC_ERR, XFER_FRAME_ERR, XFER_LEVEL_ERR, XFER_DUP_PLANE})
+  else $error("ndb_ingress: plane event with status %0d", evt_status);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt_erased |-> (evt_status == XFER_OK) && (evt_level == '0))
+  else $error("ndb_ingress: erased flag on a failed or soft plane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_status == XFER_OK) |-> (int'(evt_ones) <= CW_BITS))
+  else $error("ndb_ingress: ones count past the plane size");
+
+  // One error event and one OK event a plane for each opened round
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_READ_CTX; c++) begin
+        error_sent[c] <= 1'b0;
+        ok_sent[c]    <= '0;
+      end
+    end else begin
+      if (evt_valid && (int'(evt_ctx) < NUM_READ_CTX)) begin
+        if (evt_status != XFER_OK) error_sent[evt_ctx] <= 1'b1;
+        else if (int'(evt_level) < MAX_LEVELS) ok_sent[evt_ctx][evt_level] <= 1'b1;
+      end
+      if (open_valid && (int'(open_ctx) < NUM_READ_CTX)) begin
+        error_sent[open_ctx] <= 1'b0;
+        ok_sent[open_ctx]    <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_status != XFER_OK) |-> !error_sent[evt_ctx])
+  else $error("ndb_ingress: second error event for context %0d", evt_ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_status == XFER_OK) |-> !ok_sent[evt_ctx][evt_level])
+  else $error("ndb_ingress: second OK event for context %0d level %0d", evt_ctx, evt_level);
+
+  // Send no event for a context closed before it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |=> !(evt_valid && (evt_ctx == $past(
+      close_ctx
+  )) && !$past(
+      open_valid && (open_ctx == close_ctx)
+  )))
+  else $error("ndb_ingress: event after close");
+
+endmodule
