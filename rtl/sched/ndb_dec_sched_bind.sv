@@ -1,0 +1,51 @@
+// Decode scheduler checker bind
+
+bind ndb_dec_sched ndb_dec_sched_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_dec_sched_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .llr_state(llr_state_q),
+    .hd_state(hd_state_q),
+    .map_cmd_valid(map.cmd_valid),
+    .map_cmd_ready(map.cmd_ready),
+    .map_cmd_payload(64'({
+      map.cmd_job,
+      map.cmd_sense,
+      map.cmd_pbuf,
+      map.cmd_die,
+      map.cmd_page_type,
+      map.cmd_core,
+      map.cmd_bank
+    })),
+    .map_done_valid(map.done_valid),
+    .map_done_core(map.done_core),
+    .map_done_bank(map.done_bank),
+    .llr_wr_valid(llr_wr.valid),
+    .llr_wr_core(llr_wr.core),
+    .llr_wr_bank(llr_wr.bank),
+    .llr_rd_valid(llr_rd.req_valid),
+    .llr_rd_bank(llr_rd.req_bank),
+    .hd_wr_valid(hd_wr.valid),
+    .hd_wr_bank(hd_wr.bank),
+    .start_valid(dec.start_valid),
+    .start_ready(dec.start_ready),
+    .start_llr_bank(dec.start_llr_bank),
+    .start_hd_bank(dec.start_hd_bank),
+    .start_job(dec.start_job),
+    .llr_done(dec.llr_done),
+    .done_valid(dec.done_valid),
+    .rd_valid(u_hd_banks.req_valid),
+    .rd_ready(u_hd_banks.req_ready),
+    .rd_core(u_hd_banks.req_core),
+    .rd_bank(u_hd_banks.req_bank),
+    .rd_rsp_valid(u_hd_banks.rsp_valid_q),
+    .rel_valid(req.rel_valid),
+    .rel_core(req.rel_core),
+    .rel_bank(req.rel_bank),
+    .req_ready(req.req_ready),
+    .map_evt_valid(req.map_valid),
+    .dec_evt_valid(req.dec_valid),
+    .hist_rsp_valid(hist.rsp_valid),
+    .hist_queue_count(u_history.count_q)
+);
