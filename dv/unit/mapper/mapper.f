@@ -1,0 +1,11 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/if/ndb_map_if.sv
+../../../rtl/if/ndb_pbuf_rd_if.sv
+../../../rtl/if/ndb_llr_wr_if.sv
+../../../rtl/if/ndb_tbl_if.sv
+../../../rtl/if/ndb_refit_if.sv
+-F ../../../rtl/common/common.f
+-F ../../../rtl/common/common_sva.f
+-F ../../../rtl/mapper/mapper.f
+-F ../../../rtl/mapper/mapper_sva.f
+tb_llr_mapper.sv

@@ -1,0 +1,603 @@
+// LLR mapper unit test
+
+module tb_llr_mapper;
+  import ndb_pkg::*;
+
+  localparam int unsigned NumDies = 16;
+  localparam int unsigned Tables = NumDies * 9;
+  localparam int unsigned NumBufs = 16;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned MaxVersions = 64;
+
+  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+
+  // One active table version and the cycles it was in force
+  typedef struct {
+    table_t      entries;
+    int unsigned start_cycle;
+    int unsigned end_cycle;
+  } version_t;
+
+  // One accepted command and what came of it
+  typedef struct {
+    job_id_t                   job;
+    sense_count_e              sense;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    int unsigned               table_index;
+    core_id_t                  core;
+    bank_id_t                  bank;
+    int unsigned               accepted;
+    int                        bad_column;
+  } pass_t;
+
+  logic clk;
+  logic rst_n;
+  events_t events;
+
+  ndb_map_if map_if ();
+  ndb_pbuf_rd_if pbuf ();
+  ndb_llr_wr_if llr_wr ();
+  ndb_tbl_if tbl ();
+  ndb_refit_if refit ();
+
+  ndb_llr_mapper #(
+      .NUM_DIES(NumDies)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .map   (map_if.mapper),
+      .pbuf  (pbuf.reader),
+      .llr_wr(llr_wr.writer),
+      .tbl   (tbl.mapper),
+      .refit (refit.mapper),
+      .events(events)
+  );
+
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned cycle;
+
+  // Plane buffer model
+  logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
+  logic bad_word[NumBufs][PLANE_WORDS];
+
+  // Table model
+  table_t shadow[Tables];
+  version_t versions[Tables][$];
+  logic active_bad[Tables];
+
+  // Pass bookkeeping
+  pass_t passes[$];
+  pass_t open_pass;
+  logic pass_open;
+  logic [LLR_WORD_W-1:0] written[LLR_WORDS];
+  int unsigned written_count;
+  int unsigned first_write;
+  int unsigned passes_done;
+  int unsigned dp_passes;
+  int unsigned seen_mapper_errors;
+  int unsigned seen_table_errors;
+  int unsigned exp_mapper_errors;
+  int unsigned exp_table_errors;
+  int unsigned last_write_cycle;
+  int unsigned longest_gap;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
+  endfunction
+
+  function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] word, input int unsigned bytes);
+    crc_t state;
+    state = '1;
+    for (int i = 0; i < bytes; i++) begin
+      state = state ^ crc_t'(word[8*i+:8]);
+      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
+    end
+    return ~state;
+  endfunction
+
+  // Defaults as the rules give them
+  function automatic table_t default_table(input int unsigned sense);
+    table_t entries;
+    for (int e = 0; e < 8; e++) begin
+      int magnitude;
+      int s1;
+      int s2;
+      s1 = (e >> 1) & 1;
+      s2 = (e >> 2) & 1;
+      if (sense == 1) magnitude = 12;
+      else if (sense == 2) magnitude = s1 ? 14 : 4;
+      else if (s2 == 0 && s1 == 0) magnitude = 2;
+      else if (s2 == 0 && s1 == 1) magnitude = 7;
+      else magnitude = 15;
+      entries[e] = (e % 2 == 1) ? llr_t'(-magnitude) : llr_t'(magnitude);
+    end
+    return entries;
+  endfunction
+
+  function automatic llr_t clamp(input llr_t value);
+    return (value == llr_t'(-16)) ? llr_t'(-15) : value;
+  endfunction
+
+  function automatic int unsigned table_of(input int unsigned die, input int unsigned page,
+                                           input int unsigned sense);
+    return (die * 3 + page) * 3 + sense - 1;
+  endfunction
+
+  // Apply a new active version from this cycle on
+  function automatic void activate(input int unsigned t, input table_t entries);
+    active_bad[t] = 1'b0;
+    versions[t][$].end_cycle = cycle;
+    versions[t].push_back('{entries, cycle, 32'hFFFF_FFFF});
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Random start state of the table RAMs
+  initial begin
+    for (int t = 0; t < Tables; t++) begin
+      dut.u_tables.u_shadow.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_active.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
+    end
+  end
+
+  // Plane buffer port with the fixed latency
+  logic [1:0] rd_valid_q;
+  logic [MAX_LEVELS-1:0] rd_en_q[2];
+  pbuf_id_t [MAX_LEVELS-1:0] rd_pbuf_q[2];
+  word_addr_t rd_addr_q[2];
+
+  always @(posedge clk) begin
+    rd_valid_q   <= {rd_valid_q[0], rst_n && pbuf.req_valid};
+    rd_en_q[0]   <= pbuf.req_level_en;
+    rd_pbuf_q[0] <= pbuf.req_pbuf;
+    rd_addr_q[0] <= pbuf.req_addr;
+    rd_en_q[1]   <= rd_en_q[0];
+    rd_pbuf_q[1] <= rd_pbuf_q[0];
+    rd_addr_q[1] <= rd_addr_q[0];
+  end
+
+  always_comb begin
+    pbuf.rsp_valid = rd_valid_q[1];
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      logic [PLANE_WORD_W-1:0] word;
+      word = planes[rd_pbuf_q[1][l]][rd_addr_q[1]];
+      pbuf.rsp_data[l] = rd_en_q[1][l] ? word : '0;
+      pbuf.rsp_crc[l] = crc32c(LLR_WORD_W'(word), PLANE_WORD_W / 8) ^
+          (bad_word[rd_pbuf_q[1][l]][rd_addr_q[1]] ? 32'h0000_0100 : 32'h0);
+    end
+  end
+
+  // Expected LLR word of a column under a table
+  function automatic logic [LLR_WORD_W-1:0] expected_word(input pass_t pass, input table_t entries,
+                                                          input int unsigned column);
+    logic [LLR_WORD_W-1:0] word;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned bin;
+      bin = planes[pass.pbuf[0]][column][lane];
+      if (pass.sense >= SENSE_SOFT2) bin += 2 * planes[pass.pbuf[1]][column][lane];
+      if (pass.sense == SENSE_SOFT3) bin += 4 * planes[pass.pbuf[2]][column][lane];
+      word[LLR_W*lane+:LLR_W] = entries[bin];
+    end
+    return word;
+  endfunction
+
+  // Check a finished pass against every table version of its window
+  function automatic void check_pass(input pass_t pass, input logic dp_error,
+                                     input int unsigned done_cycle);
+    int match_count;
+    int limit;
+    limit = (pass.bad_column >= 0) ? pass.bad_column : LLR_WORDS;
+    if ((pass.bad_column >= 0) != dp_error) begin
+      fail($sformatf(
+           "job %0d done with data-path error %0d, expected %0d",
+           pass.job,
+           dp_error,
+           pass.bad_column >= 0
+           ));
+    end
+    if (pass.bad_column >= 0) begin
+      if (written_count > limit)
+        fail($sformatf(
+             "job %0d wrote %0d words past its bad column %0d", pass.job, written_count, limit));
+    end else if (written_count != LLR_WORDS) begin
+      fail($sformatf("job %0d wrote %0d words", pass.job, written_count));
+    end
+    match_count = 0;
+    foreach (versions[pass.table_index][v]) begin
+      version_t version;
+      logic same;
+      version = versions[pass.table_index][v];
+      if (version.start_cycle > ((written_count > 0) ? first_write : done_cycle) || version.end_cycle < pass.accepted)
+        continue;
+      same = 1'b1;
+      for (int c = 0; c < written_count && same; c++) begin
+        if (written[c] !== expected_word(pass, version.entries, c)) same = 1'b0;
+      end
+      if (same) match_count++;
+    end
+    if (written_count > 0 && match_count == 0) begin
+      fail($sformatf(
+           "job %0d table %0d: LLR words match no single table of the pass window",
+           pass.job,
+           pass.table_index
+           ));
+    end
+  endfunction
+
+  // Collect LLR writes and completions at the falling edge
+  task automatic monitor();
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        // A pass can end in the cycle the next one writes its first word
+        if (map_if.done_valid) begin
+          pass_t pass;
+          pass = passes.pop_front();
+          if (!pass_open) written_count = 0;
+          if (map_if.done_job !== pass.job || map_if.done_core !== pass.core || map_if.done_bank !== pass.bank) begin
+            fail($sformatf("done for job %0d, expected %0d", map_if.done_job, pass.job));
+          end
+          check_pass(pass, map_if.done_dp_error, cycle);
+          if (map_if.done_dp_error) dp_passes++;
+          passes_done++;
+          pass_open = 1'b0;
+        end
+        if (llr_wr.valid) begin
+          if (!pass_open) begin
+            if (passes.size() == 0) begin
+              fail("LLR write with no pass");
+            end else begin
+              open_pass = passes[0];
+              pass_open = 1'b1;
+              written_count = 0;
+              first_write = cycle;
+            end
+          end
+          if (llr_wr.core !== open_pass.core || llr_wr.bank !== open_pass.bank)
+            fail("LLR write to the wrong bank");
+          if (int'(llr_wr.addr) != written_count)
+            fail($sformatf("LLR word %0d out of order", llr_wr.addr));
+          if (llr_wr.crc !== crc32c(llr_wr.data, LLR_WORD_W / 8)) fail("LLR word CRC differs");
+          if (written_count < LLR_WORDS) written[written_count] = llr_wr.data;
+          written_count++;
+          if (cycle - last_write_cycle > longest_gap && written_count > 1)
+            longest_gap = cycle - last_write_cycle;
+          last_write_cycle = cycle;
+        end
+        seen_mapper_errors += events.dp_error[DP_SRC_MAPPER];
+        seen_table_errors += events.dp_error[DP_SRC_TABLES];
+      end
+    end
+  endtask
+
+  // Send one mapping command
+  task automatic send_pass(input int unsigned die, input int unsigned page,
+                           input int unsigned sense, input int bad_column);
+    pass_t pass;
+    pass.job   = job_id_t'($urandom());
+    pass.sense = sense_count_e'(sense);
+    for (int l = 0; l < MAX_LEVELS; l++) pass.pbuf[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
+    pass.table_index     = table_of(die, page, sense);
+    pass.core            = core_id_t'($urandom());
+    pass.bank            = bank_id_t'($urandom());
+    pass.bad_column      = bad_column;
+    map_if.cmd_valid     = 1'b1;
+    map_if.cmd_job       = pass.job;
+    map_if.cmd_sense     = pass.sense;
+    map_if.cmd_pbuf      = pass.pbuf;
+    map_if.cmd_die       = DIE_W'(die);
+    map_if.cmd_page_type = page_type_e'(page);
+    map_if.cmd_core      = pass.core;
+    map_if.cmd_bank      = pass.bank;
+    #4;
+    while (!map_if.cmd_ready) begin
+      step();
+      #4;
+    end
+    pass.accepted = cycle;
+    if (bad_column >= 0) begin
+      int unsigned level;
+      level = $urandom_range(sense - 1);
+      bad_word[pass.pbuf[level]][bad_column] = 1'b1;
+    end
+
+    // The pass ends at its first bad plane word, or at once on a bad table
+    pass.bad_column = -1;
+    if (active_bad[pass.table_index]) begin
+      pass.bad_column = 0;
+      exp_table_errors++;
+    end else begin
+      for (int c = LLR_WORDS - 1; c >= 0; c--) begin
+        for (int l = 0; l < sense; l++) if (bad_word[pass.pbuf[l]][c]) pass.bad_column = c;
+      end
+      if (pass.bad_column >= 0) exp_mapper_errors++;
+    end
+    passes.push_back(pass);
+    step();
+    map_if.cmd_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    while (passes.size() != 0) step();
+    repeat (4) step();
+  endtask
+
+  // Register access, one at a time
+  task automatic tbl_access(input logic write, input int unsigned t, input logic word,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    tbl.req_valid = 1'b1;
+    tbl.req_write = write;
+    tbl.req_table = 8'(t);
+    tbl.req_word  = word;
+    tbl.req_wdata = wdata;
+    #4;
+    while (!tbl.req_ready) begin
+      step();
+      #4;
+    end
+    step();
+    tbl.req_valid = 1'b0;
+    if (write) begin
+      for (int e = 0; e < 4; e++) shadow[t][4*word+e] = clamp(llr_t'(wdata[8*e+:5]));
+    end
+    while (!tbl.rsp_valid) step();
+    rdata = tbl.rsp_rdata;
+  endtask
+
+  task automatic commit(input int unsigned t);
+    tbl.commit_valid = 1'b1;
+    tbl.commit_table = 8'(t);
+    step();
+    tbl.commit_valid = 1'b0;
+    activate(t, shadow[t]);
+  endtask
+
+  function automatic logic [31:0] random_word();
+    logic [31:0] value;
+    value = $urandom();
+    // Put -16 in now and then to check the clamp
+    if ($urandom_range(3) == 0) value[4:0] = 5'b10000;
+    return value;
+  endfunction
+
+  task automatic write_table(input int unsigned t);
+    logic [31:0] rdata;
+    tbl_access(1'b1, t, 1'b0, random_word(), rdata);
+    tbl_access(1'b1, t, 1'b1, random_word(), rdata);
+  endtask
+
+  task automatic check_shadow(input int unsigned t);
+    for (int w = 0; w < 2; w++) begin
+      logic [31:0] rdata;
+      logic [31:0] want;
+      tbl_access(1'b0, t, w[0], '0, rdata);
+      want = '0;
+      for (int e = 0; e < 4; e++) want[8*e+:5] = shadow[t][4*w+e];
+      if (rdata !== want)
+        fail($sformatf("table %0d word %0d reads %h, expected %h", t, w, rdata, want));
+    end
+  endtask
+
+  task automatic send_refit(input int unsigned t, input table_t entries);
+    refit.valid     = 1'b1;
+    refit.die       = DIE_W'(t / 9);
+    refit.page_type = page_type_e'((t / 3) % 3);
+    refit.sense     = sense_count_e'(t % 3 + 1);
+    refit.entries   = entries;
+    #4;
+    while (!refit.ready) begin
+      step();
+      #4;
+    end
+    for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
+    activate(t, entries);
+    step();
+    refit.valid = 1'b0;
+  endtask
+
+  function automatic table_t random_table();
+    table_t entries;
+    for (int e = 0; e < 8; e++) entries[e] = llr_t'($urandom());
+    return entries;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_llr_mapper: seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    pass_open = 1'b0;
+    passes_done = 0;
+    dp_passes = 0;
+    seen_mapper_errors = 0;
+    seen_table_errors = 0;
+    exp_mapper_errors = 0;
+    exp_table_errors = 0;
+    last_write_cycle = 0;
+    longest_gap = 0;
+    for (int b = 0; b < NumBufs; b++) begin
+      for (int w = 0; w < PLANE_WORDS; w++) begin
+        for (int k = 0; k < PLANE_WORD_W; k += 32) planes[b][w][k+:32] = $urandom();
+        bad_word[b][w] = 1'b0;
+      end
+    end
+    for (int t = 0; t < Tables; t++) begin
+      shadow[t] = default_table(t % 3 + 1);
+      active_bad[t] = 1'b0;
+      versions[t].push_back('{shadow[t], 0, 32'hFFFF_FFFF});
+    end
+    map_if.cmd_valid = 1'b0;
+    tbl.req_valid = 1'b0;
+    tbl.commit_valid = 1'b0;
+    refit.valid = 1'b0;
+    rst_n = 1'b0;
+    fork
+      monitor();
+    join_none
+    repeat (5) step();
+    rst_n = 1'b1;
+
+    // Defaults after reset, every table
+    $display("[%0d] default tables", cycle);
+    for (int t = 0; t < Tables; t++) check_shadow(t);
+    for (int p = 0; p < 6; p++)
+    send_pass($urandom_range(NumDies - 1), $urandom_range(2), p % 3 + 1, -1);
+    wait_idle();
+
+    // Firmware writes, read-back and commit of every table
+    $display("[%0d] write, read and commit every table", cycle);
+    for (int t = 0; t < Tables; t++) begin
+      write_table(t);
+      check_shadow(t);
+      commit(t);
+    end
+
+    // A pass on every table, back to back
+    $display("[%0d] back-to-back passes on every table", cycle);
+    begin
+      int unsigned start;
+      start = cycle;
+      for (int t = 0; t < Tables; t++) send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+      $display("[%0d] %0d passes in %0d cycles, longest gap between writes %0d", cycle, Tables,
+               cycle - start, longest_gap);
+      if (cycle - start > Tables * LLR_WORDS + 40) fail("back-to-back passes left idle cycles");
+    end
+
+    // Commits landing before, during and after passes of one table
+    $display("[%0d] commits around passes", cycle);
+    for (int n = 0; n < 30; n++) begin
+      int unsigned t;
+      int unsigned delay;
+      t = $urandom_range(3);
+      write_table(t);
+      delay = $urandom_range(0, 320);
+      fork
+        begin
+          repeat (delay) step();
+          commit(t);
+        end
+        begin
+          send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+          send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+        end
+      join
+      if ($urandom_range(1) == 0) wait_idle();
+    end
+    wait_idle();
+
+    // Refits, and a refit meeting a firmware commit of the same table
+    $display("[%0d] refits", cycle);
+    for (int n = 0; n < 12; n++) begin
+      int unsigned t;
+      t = $urandom_range(Tables - 1);
+      if (n % 2 == 0) begin
+        send_refit(t, random_table());
+      end else begin
+        write_table(t);
+        refit.valid      = 1'b1;
+        refit.die        = DIE_W'(t / 9);
+        refit.page_type  = page_type_e'((t / 3) % 3);
+        refit.sense      = sense_count_e'(t % 3 + 1);
+        refit.entries    = random_table();
+        tbl.commit_valid = 1'b1;
+        tbl.commit_table = 8'(t);
+        #4;
+        if (!refit.ready) fail("refit not taken beside a commit");
+        begin
+          table_t entries;
+          entries = refit.entries;
+          for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
+          activate(t, entries);
+        end
+        step();
+        refit.valid = 1'b0;
+        tbl.commit_valid = 1'b0;
+        activate(t, shadow[t]);
+        versions[t][$-1].end_cycle = versions[t][$-1].start_cycle;
+      end
+      repeat (4) step();
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+    end
+    wait_idle();
+
+    // Plane words that fail their CRC
+    $display("[%0d] plane word errors", cycle);
+    for (int n = 0; n < 6; n++) begin
+      int unsigned t;
+      t = $urandom_range(Tables - 1);
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, $urandom_range(LLR_WORDS - 1));
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+      for (int b = 0; b < NumBufs; b++) for (int w = 0; w < PLANE_WORDS; w++) bad_word[b][w] = 1'b0;
+    end
+
+    // A flipped bit in an active table word
+    $display("[%0d] table word error", cycle);
+    begin
+      int unsigned t;
+      int unsigned flip;
+      t = $urandom_range(Tables - 1);
+      flip = $urandom_range(71);
+      dut.u_tables.u_active.g_flop.mem[t][flip] = !dut.u_tables.u_active.g_flop.mem[t][flip];
+      active_bad[t] = 1'b1;
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+    end
+
+    // Random mix
+    $display("[%0d] random mix", cycle);
+    for (int n = 0; n < 60; n++) begin
+      int unsigned t;
+      int unsigned kind;
+      t = $urandom_range(Tables - 1);
+      kind = $urandom_range(5);
+      case (kind)
+        0: write_table(t);
+        1: commit(t);
+        2: send_refit(t, random_table());
+        default: send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      endcase
+      repeat ($urandom_range(0, 20)) step();
+    end
+    wait_idle();
+
+    if (seen_mapper_errors != exp_mapper_errors) begin
+      fail(
+          $sformatf(
+          "%0d mapper data-path errors counted, expected %0d", seen_mapper_errors, exp_mapper_errors
+          ));
+    end
+    if (seen_table_errors != exp_table_errors)
+      fail($sformatf("%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors
+           ));
+    $display("[%0d] %0d passes, %0d with data-path errors", cycle, passes_done, dp_passes);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1, "mismatches");
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ndb_llr_tables.sv
+ndb_llr_mapper.sv

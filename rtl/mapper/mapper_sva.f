@@ -1,0 +1,2 @@
+ndb_llr_mapper_checker.sv
+ndb_llr_mapper_bind.sv

@@ -1,0 +1,27 @@
+// LLR mapper checker bind
+
+bind ndb_llr_mapper ndb_llr_mapper_checker #(
+    .NUM_DIES(NUM_DIES)
+) u_llr_mapper_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_done        (init_done),
+    .cmd_valid        (map.cmd_valid),
+    .cmd_ready        (map.cmd_ready),
+    .cmd_sense        (map.cmd_sense),
+    .cmd_die          (map.cmd_die),
+    .cmd_page_type    (map.cmd_page_type),
+    .done_valid       (map.done_valid),
+    .pbuf_req_valid   (pbuf.req_valid),
+    .pbuf_req_level_en(pbuf.req_level_en),
+    .llr_wr_valid     (llr_wr.valid),
+    .llr_wr_addr      (llr_wr.addr),
+    .tbl_req_valid    (tbl.req_valid),
+    .tbl_req_ready    (tbl.req_ready),
+    .tbl_rsp_valid    (tbl.rsp_valid),
+    .refit_valid      (refit.valid),
+    .refit_ready      (refit.ready),
+    .refit_die        (refit.die),
+    .refit_page_type  (refit.page_type),
+    .refit_sense      (refit.sense)
+);

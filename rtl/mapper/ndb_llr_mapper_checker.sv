@@ -1,0 +1,99 @@
+// LLR mapper checker
+
+module ndb_llr_mapper_checker
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_DIES = MAX_DIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     init_done,
+    input logic                     cmd_valid,
+    input logic                     cmd_ready,
+    input sense_count_e             cmd_sense,
+    input logic         [DIE_W-1:0] cmd_die,
+    input page_type_e               cmd_page_type,
+    input logic                     done_valid,
+
+    input logic                        pbuf_req_valid,
+    input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
+    input logic                        llr_wr_valid,
+    input word_addr_t                  llr_wr_addr,
+
+    input logic tbl_req_valid,
+    input logic tbl_req_ready,
+    input logic tbl_rsp_valid,
+
+    input logic                     refit_valid,
+    input logic                     refit_ready,
+    input logic         [DIE_W-1:0] refit_die,
+    input page_type_e               refit_page_type,
+    input sense_count_e             refit_sense
+);
+
+  logic       [1:0] passes_open;
+  logic       [1:0] tbl_open;
+  logic             writing_q;
+  word_addr_t       next_addr_q;
+
+  // Keep ready and valid outputs low in reset, and until the defaults are in
+  assert property (@(posedge clk) !rst_n |-> !cmd_ready && !done_valid && !llr_wr_valid && !tbl_req_ready
+                                             && !tbl_rsp_valid && !refit_ready)
+  else $error("ndb_llr_mapper: ready or valid output high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cmd_ready && !tbl_req_ready && !refit_ready)
+  else $error("ndb_llr_mapper: port ready before the default tables are written");
+
+  // Commands name a real table
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> (cmd_sense != SENSE_NONE) && (cmd_page_type != 2'd3) && (int'(cmd_die) < NUM_DIES))
+  else $error("ndb_llr_mapper: command names no table");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_valid |-> (refit_sense != SENSE_NONE) && (refit_page_type != 2'd3) && (int'(refit_die) < NUM_DIES))
+  else $error("ndb_llr_mapper: refit names no table");
+
+  // Every read asks for at least the hard plane
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_req_valid |-> pbuf_req_level_en[0])
+  else $error("ndb_llr_mapper: plane read without the hard plane");
+
+  // Count passes and register accesses in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passes_open <= '0;
+      tbl_open    <= '0;
+      writing_q   <= 1'b0;
+      next_addr_q <= '0;
+    end else begin
+      passes_open <= passes_open + 2'(cmd_valid && cmd_ready) - 2'(done_valid);
+      tbl_open    <= tbl_open + 2'(tbl_req_valid && tbl_req_ready) - 2'(tbl_rsp_valid);
+      // A pass can end in the cycle the next one writes its first word
+      if (llr_wr_valid) begin
+        writing_q   <= (llr_wr_addr != word_addr_t'(LLR_WORDS - 1));
+        next_addr_q <= (llr_wr_addr == word_addr_t'(LLR_WORDS - 1)) ? '0 : llr_wr_addr + 1'b1;
+      end else if (done_valid) begin
+        writing_q   <= 1'b0;
+        next_addr_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> passes_open != '0)
+  else $error("ndb_llr_mapper: done without a pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n) passes_open <= 2'd2)
+  else $error("ndb_llr_mapper: more than two passes accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> tbl_open != '0)
+  else $error("ndb_llr_mapper: table response without request");
+
+  // Write LLR words of a pass in column order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_wr_valid |-> (llr_wr_addr == next_addr_q) || ((!writing_q || done_valid) && (llr_wr_addr == '0)))
+  else $error("ndb_llr_mapper: LLR word %0d out of order", llr_wr_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) llr_wr_valid |-> int'(llr_wr_addr) < LLR_WORDS)
+  else $error("ndb_llr_mapper: LLR write past the bank");
+
+endmodule
