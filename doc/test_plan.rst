@@ -1,0 +1,156 @@
+Test plan
+=========
+
+The top-level tests drive ``ndb_top`` through its ports only, with
+behavioral models of the devices around it, and compare everything that
+leaves the block with a transaction-level reference model written from
+*Interface specification* and *Decoding and recovery specification*. The
+unit testbenches under ``dv/unit`` cover the arithmetic and the protocols of
+single units. This page covers the top level and lists, for every rule that
+can be seen at the ports, the test that checks it.
+
+Testbench
+---------
+
+The testbench top ``tb_top`` takes the build parameters, so one source serves
+both builds. ``dv/top/top_large.f`` and ``dv/top/top_small.f`` select the
+build, and ``+test=NAME`` selects the test. Every test runs from a fixed seed
+(``+seed=N``), prints its progress and ends with ``TEST PASSED`` or
+``TEST FAILED`` and a reason. A cycle watchdog ends a hung test as a failure.
+Each test has one line per build in ``dv/tests.list``, named with the suffix
+``_large`` or ``_small``.
+
+The models sit in ``dv/models``:
+
+=====================  ======================================================================
+Model                  What it does
+=====================  ======================================================================
+die array              TLC cells with Gaussian threshold voltages per state, retention shift
+                       per die and read disturb per block. Each codeword position holds three
+                       pages of random payload (user data, guard, application tag, reference
+                       tag, metadata, CRC-32C) through the systematic encoder. It reads at any
+                       offset and sense count and returns the hard plane and the soft planes
+                       of the windows δ1 and δ2. Positions can be left erased with a chosen
+                       number of cells that read as 0.
+channel controller     Grants credits (never more than 32 outstanding), reads the die array
+                       for each request, and returns the planes as 291-beat transfers and one
+                       response in random order. On command or at random it stalls, truncates,
+                       drops ``TLAST``, corrupts a beat or the CRC, sends a wrong level or a
+                       duplicate plane, drops or delays a plane or the response, or returns a
+                       NAND error or abort. It keeps late items of a failed round at least
+                       128 cycles behind the failure, so the stale counts are exact.
+host memory            AXI4 write-only slave with random AW, W and B backpressure and error
+                       responses on chosen addresses. It checks every burst against the
+                       write rules and records every byte.
+firmware               APB4 master that configures the block, services interrupts, consumes
+                       completion records, drains the escalation ring and reads counters.
+reference model        Predicts each job's read rounds in order, decodes every settled round
+                       with the bit-exact decoder model on the LLRs of the active table, runs
+                       the checks and predicts the completion record or the escalation
+                       report with every round record.
+scoreboard             Matches requests, transfers, host writes, records and reports to jobs
+                       and checks the invariants below.
+=====================  ======================================================================
+
+Where the order between jobs is free, the scoreboard compares each job on its
+own. A table commit that lands while a job's round is settling leaves two
+possible outcomes for that round, and the block's next action on the job
+decides which table was used.
+
+Invariants checked in every test:
+
+- Host data leaves only for a job whose decode converged and passed its
+  checks, and every byte equals the stored payload of that job.
+- Every accepted job ends in exactly one completion record or one escalation
+  report, and nothing arrives for a job that has ended.
+- No job issues a thirteenth round, and every request has a credit.
+- The counters equal the events that the models saw.
+- While reset is asserted every valid and ready output is low, and
+  ``rd_rsp_ready`` and ``sense_tready`` are high out of reset.
+
+Running the tests
+-----------------
+
+The tests are listed in ``dv/tests.list`` and run with ``make test``. You run
+one test by hand from a build folder, for example::
+
+    verilator --binary --timing --assert -Wno-fatal -F dv/top/top_large.f --top-module tb_top
+    obj_dir/Vtb_top +test=hard_one +seed=1
+
+Features and tests
+------------------
+
+Status *built* means that the test exists and targets a feature that the RTL
+has. Status *planned* means that the feature is not built yet, and the test
+will be written with it.
+
+==============================================  ===========================  =======
+Feature or rule                                 Test                         Status
+==============================================  ===========================  =======
+Models: CRCs, encoder, noiseless reads at       ``top_models``               built
+several offsets, transfer CRC, reference
+model on clean, miscorrected and erased pages
+Register reset values, read-back, PSLVERR on    ``top_regs``                 built
+unmapped addresses and read-only writes
+One hard job end to end                         ``top_hard_one``             built
+Random hard jobs on every die and page type,    ``top_hard_random``          built
+many in flight, both cores busy (large build)
+Hard retries at the retry-table offsets in      ``top_hard_random``,         built
+order, retry count                              ``top_miscorrect``
+End-to-end data compare (review R5)             every test with completions  built
+Credits, request fields, sense count 1          every test                   built
+Backpressure on the host bus, stream stalls,    ``top_stress``               built
+response stalls, slow credits, random initial
+state
+Truncated transfer, missing ``TLAST``, bad      ``top_stress``               built
+beat, bad CRC, wrong level, duplicate plane
+NAND error and abort responses                  ``top_stress``,              built
+                                                ``top_ladder_end``
+Lost plane, lost response and late plane end    ``top_lost_plane``           built
+the round by time-out (review R7)
+Late response and late plane of a failed round  ``top_late_items``           built
+are dropped and counted (review R6)
+Failed transfers retried at the same offset,    ``top_ladder_end``           built
+up to round 12, then escalation
+Escalation after the hard steps, report words   ``top_ladder_end``,          built
+and every round record                          ``top_miscorrect``
+Miscorrection caught by the reference tag, and  ``top_miscorrect``           built
+by the application tag under its mask
+Erased page at and past the threshold, with     ``top_erased``               built
+the default and a written threshold
+Shadow write without commit changes nothing,    ``top_table_commit``         built
+commit during traffic takes effect between
+passes
+Reset with every slot full, job, response,      ``top_reset_full``           built
+beat, credit and register access in the first
+cycle after reset
+Host write errors on data, metadata and the     ``top_host_errors``          built
+completion record
+Completion ring full, phase bit, ``CPL_HEAD``   ``top_stress`` (ring of 8)   built
+Escalation ring read through the window,        every test with escalations  built
+``ESC_HEAD`` advance
+Interrupt status, enable and ``irq``            every test                   built
+Counter saturation and ``CNT_CLEAR`` against    ``top_counters``             planned
+an event
+Escalation ring full, job waits holding its     ``top_esc_full``             planned
+slot
+Decode settings written during traffic          ``top_cfg_traffic``          planned
+Data-path error injection (job table, history,  none at the top level: the   planned
+ring, buffers)                                  ports cannot reach the RAMs
+Two-level and three-level soft reads, soft      ``top_soft_ladder``          planned
+bins from the die array's δ1 and δ2 windows
+Soft decode with the corrected check-node mode  ``top_soft_ladder``          planned
+Estimator: next retry offset from the ones      ``top_estimator``            planned
+count, best offset by syndrome weight
+LLR refit after a soft success, refit and       ``top_refit``                planned
+commit of one table in one cycle
+Three-plane read whose first plane fails while  ``top_late_items``           planned
+the context is reused (review R6, soft form)
+Age-ordered grants with a soft job among hard   ``top_soft_starvation``      planned
+jobs (review R4)
+Stripe rebuild with members finishing in any    ``top_rebuild``              planned
+order, two rebuilds in a row (review R3)
+Two failures in one stripe with members in      ``top_rebuild_fail``         planned
+flight, then another rebuild (review R8)
+Dead member die (review R9)                     ``top_rebuild_dead``         planned
+==============================================  ===========================  =======

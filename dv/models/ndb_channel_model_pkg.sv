@@ -1,0 +1,575 @@
+// Flash channel controller model
+
+package ndb_channel_model_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+
+  typedef enum int {
+    F_NONE,
+    F_CORRUPT_BEAT,
+    F_CORRUPT_CRC,
+    F_TRUNCATE,
+    F_NO_TLAST,
+    F_WRONG_LEVEL,
+    F_DUP_PLANE,
+    F_NAND_ERR,
+    F_ABORT,
+    F_DROP_PLANE,
+    F_DROP_RSP,
+    F_LATE_PLANE,
+    F_LATE_RSP,
+    F_DELAY_RSP,
+    F_KINDS
+  } fault_e;
+
+  // A fault that the test asks for on the next matching request
+  class ndb_fault_cmd;
+    fault_e        kind;
+    bit            any_page;
+    bit     [ 3:0] die;
+    bit     [23:0] row;
+    bit     [ 1:0] cw_index;
+    bit     [ 1:0] page_type;
+    int            count;
+    longint        late_delay;  // extra cycles before a late response of a failed round
+  endclass
+
+  // One transfer or the response of a round
+  // Ready time of an item that waits for its round to fail
+  localparam longint AFTER_FAILURE = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+  class ndb_chan_item;
+    bit     is_response;
+    int     level;
+    int     tuser;
+    fault_e fault;
+    int     status;
+    longint ready_time;
+    bit     failing;  // the block must fail the round on this item
+    bit     sent;
+    bit     dropped;
+  endclass
+
+  class ndb_chan_round;
+    int unsigned  id;
+    ndb_read_req  req;
+    ndb_round_log log;
+    fault_e       fault;
+    ndb_chan_item items                                                 [$];
+    bit           complete;  // every plane and an OK response delivered
+    bit           failed;
+    longint       fail_time;
+    longint       timeout_time;
+    bit           settled;
+    int unsigned  planes_in;
+    bit           response_ok_in;
+    longint       late_delay;
+    ndb_chan_item fail_item;
+  endclass
+
+  class ndb_channel_model;
+    virtual ndb_tb_chan_if vif;
+    ndb_nand_model flash;
+    ndb_rng rng;
+
+    // Knobs
+    int unsigned budget;  // unused credits plus rounds in service, 32 at most
+    int unsigned credit_per_mille;
+    int unsigned stall_per_mille;
+    int unsigned rsp_stall_per_mille;
+    int unsigned fault_per_mille[F_KINDS];
+    int unsigned latency_min;
+    int unsigned latency_max;
+    longint round_timeout;
+    longint settle_gap;
+    longint timeout_margin;
+    int unsigned hold_credits;  // cycles without credits
+    bit first_cycle_credit;
+    ndb_fault_cmd commands[$];
+
+    // State
+    int unsigned unused_credits;
+    ndb_chan_round rounds[$];
+    ndb_chan_round streaming;
+    ndb_chan_item stream_item;
+    int stream_beat;
+    int stream_length;
+    int corrupt_beat;
+    int corrupt_bit;
+    bit [127:0] crc_beat;
+    bit [127:0] junk_beat;
+    ndb_chan_round responding;
+    ndb_chan_item rsp_item;
+    int unsigned next_id;
+
+    // First-cycle accesses after reset
+    bit first_cycle_response;
+    bit first_cycle_beat;
+    int first_stale_beats;
+
+    // Results for the scoreboard
+    ndb_read_req requests[$];
+    ndb_round_log settled[$];
+    string errors[$];
+    int unsigned stale_beats_sent;
+    int unsigned stale_responses_sent;
+    int unsigned requests_seen;
+    int unsigned faults_applied[F_KINDS];
+
+    function new(virtual ndb_tb_chan_if chan_vif, ndb_nand_model nand_model, int unsigned seed);
+      vif = chan_vif;
+      flash = nand_model;
+      rng = new(seed ^ 32'h4348_414E);
+      budget = 32;
+      credit_per_mille = 700;
+      stall_per_mille = 0;
+      rsp_stall_per_mille = 0;
+      foreach (fault_per_mille[k]) fault_per_mille[k] = 0;
+      foreach (faults_applied[k]) faults_applied[k] = 0;
+      latency_min = 20;
+      latency_max = 200;
+      round_timeout = 32'h0004_0000;
+      settle_gap = 128;
+      timeout_margin = 400;
+      hold_credits = 0;
+      first_cycle_credit = 0;
+      first_cycle_response = 0;
+      first_cycle_beat = 0;
+      next_id = 0;
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      unused_credits = 0;
+      rounds.delete();
+      streaming = null;
+      stream_item = null;
+      responding = null;
+      rsp_item = null;
+      requests.delete();
+      settled.delete();
+      stale_beats_sent = 0;
+      stale_responses_sent = 0;
+      requests_seen = 0;
+      first_stale_beats = 0;
+    endfunction
+
+    function void error(string text);
+      errors.push_back(text);
+    endfunction
+
+    function void add_fault(fault_e kind, bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                            bit [1:0] page_type, int count = 1, longint late_delay = 0);
+      ndb_fault_cmd cmd = new();
+      cmd.kind = kind;
+      cmd.any_page = 0;
+      cmd.die = die;
+      cmd.row = row;
+      cmd.cw_index = cw_index;
+      cmd.page_type = page_type;
+      cmd.count = count;
+      cmd.late_delay = late_delay;
+      commands.push_back(cmd);
+    endfunction
+
+    function bit idle();
+      return rounds.size() == 0 && streaming == null && responding == null;
+    endfunction
+
+    // Pick the fault of a new request
+    function fault_e choose_fault(ndb_read_req req, output longint late_delay);
+      late_delay = 0;
+      foreach (commands[i]) begin
+        ndb_fault_cmd cmd = commands[i];
+        if (cmd.any_page || (cmd.die == req.die && cmd.row == req.row && cmd.cw_index == req.cw_index &&
+                             cmd.page_type == req.page_type)) begin
+          fault_e kind = cmd.kind;
+          late_delay = cmd.late_delay;
+          cmd.count--;
+          if (cmd.count <= 0) commands.delete(i);
+          return kind;
+        end
+      end
+      for (int k = 1; k < F_KINDS; k++) begin
+        if (fault_per_mille[k] != 0 && rng.chance(fault_per_mille[k])) return fault_e'(k);
+      end
+      return F_NONE;
+    endfunction
+
+    function ndb_chan_item new_item(bit is_response, int level, longint ready_time);
+      ndb_chan_item item = new();
+      item.is_response = is_response;
+      item.level = level;
+      item.tuser = level;
+      item.fault = F_NONE;
+      item.status = 0;
+      item.ready_time = ready_time;
+      item.failing = 0;
+      item.sent = 0;
+      item.dropped = 0;
+      return item;
+    endfunction
+
+    // Build the items of a new round from a NAND read
+    function void start_round(ndb_read_req req, longint now);
+      ndb_chan_round round = new();
+      longint ready = now + rng.range(latency_min, latency_max);
+      longint late_delay;
+      ndb_chan_item response;
+      round.id = next_id++;
+      round.req = req;
+      round.log = new();
+      round.log.req = req;
+      round.log.planes_ok = 0;
+      round.log.stale_beats = 0;
+      round.log.stale_responses = 0;
+      round.complete = 0;
+      round.failed = 0;
+      round.settled = 0;
+      round.planes_in = 0;
+      round.response_ok_in = 0;
+      round.timeout_time = req.time_sent + round_timeout;
+      if (!flash.read(
+              req.die,
+              req.row,
+              req.cw_index,
+              req.page_type,
+              req.offset,
+              req.sense_count,
+              round.log.planes
+          )) begin
+        error($sformatf(
+              "request for die %0d row %06h cw %0d, which holds nothing",
+              req.die,
+              req.row,
+              req.cw_index
+              ));
+      end
+      round.fault = choose_fault(req, late_delay);
+      round.late_delay = late_delay;
+      faults_applied[round.fault]++;
+      round.log.fault = round.fault.name();
+      for (int level = 0; level < req.sense_count; level++) begin
+        round.items.push_back(new_item(0, level, ready + rng.range(0, 300)));
+      end
+      response = new_item(1, 0, ready + rng.range(0, 600));
+      round.items.push_back(response);
+
+      // Apply the fault to the first plane or to the response
+      case (round.fault)
+        F_CORRUPT_BEAT, F_CORRUPT_CRC, F_TRUNCATE, F_NO_TLAST, F_WRONG_LEVEL: begin
+          round.items[0].fault   = round.fault;
+          round.items[0].failing = 1;
+          if (round.fault == F_WRONG_LEVEL) round.items[0].tuser = rng.range(req.sense_count, 3);
+          if (late_delay > 0) response.ready_time = AFTER_FAILURE;
+        end
+        F_DUP_PLANE: begin
+          ndb_chan_item copy = new_item(0, 0, round.items[0].ready_time + 1);
+          copy.failing = 1;
+          round.items.insert(1, copy);
+          response.ready_time = AFTER_FAILURE;
+        end
+        F_NAND_ERR, F_ABORT: begin
+          response.status  = (round.fault == F_NAND_ERR) ? 1 : 2;
+          response.failing = 1;
+          if (rng.chance(300)) round.items[0].dropped = 1;
+          if (late_delay > 0) begin
+            round.items[0].dropped = 0;
+            round.items[0].ready_time = AFTER_FAILURE;
+          end
+        end
+        F_DROP_PLANE: begin
+          round.items[0].dropped = 1;
+          response.ready_time = ready;
+        end
+        F_DROP_RSP: response.dropped = 1;
+        F_LATE_PLANE: round.items[0].ready_time = round.timeout_time + settle_gap + late_delay;
+        F_LATE_RSP: response.ready_time = round.timeout_time + settle_gap + late_delay;
+        F_DELAY_RSP: response.ready_time = ready + rng.range(1000, 4000);
+        default: ;
+      endcase
+      rounds.push_back(round);
+    endfunction
+
+    // Mark a round failed and hold back its remaining items
+    function void fail_round(ndb_chan_round round, int unsigned status, longint when);
+      if (round.failed || round.complete) return;
+      round.failed = 1;
+      round.fail_time = when;
+      round.log.status = status;
+      round.log.time_settled = when;
+      foreach (round.items[i]) begin
+        ndb_chan_item item = round.items[i];
+        if (item.sent || item.dropped) continue;
+        if (item.ready_time == AFTER_FAILURE)
+          item.ready_time = when + settle_gap + round.late_delay;
+        else if (item.ready_time < when + settle_gap) item.ready_time = when + settle_gap;
+      end
+    endfunction
+
+    // Round status that a failing item causes
+    function int unsigned failure_status(ndb_chan_item item);
+      case (item.fault)
+        F_CORRUPT_BEAT, F_CORRUPT_CRC: return ST_CRC;
+        F_TRUNCATE, F_NO_TLAST: return ST_FRAME;
+        F_WRONG_LEVEL: return ST_LEVEL;
+        default: return item.is_response ? ST_NAND : ST_DUP;
+      endcase
+    endfunction
+
+    // An item is delivered at time now
+    function void delivered(ndb_chan_round round, ndb_chan_item item, longint now, int beats);
+      item.sent = 1;
+      // The rest of a transfer that already failed the round is dropped, not stale
+      if (round.failed && round.fail_item == item) return;
+      if (round.failed || round.complete) begin
+        // The round has ended, so the block must drop this item as stale
+        if (now < round.fail_time + settle_gap && round.failed)
+          error($sformatf("round %0d item delivered inside the settle gap", round.id));
+        if (item.is_response) round.log.stale_responses++;
+        else round.log.stale_beats += beats;
+        return;
+      end
+      if (item.failing) begin
+        fail_round(round, failure_status(item), now);
+        return;
+      end
+      if (item.is_response) round.response_ok_in = 1;
+      else begin
+        round.planes_in++;
+        round.log.planes_ok++;
+      end
+      if (round.response_ok_in && round.planes_in == round.req.sense_count) begin
+        round.complete = 1;
+        round.log.status = ST_OK;
+        round.log.time_settled = now;
+        if (now > round.timeout_time - timeout_margin)
+          error($sformatf(
+                "round %0d finished %0d cycles after its request, too close to the time-out",
+                round.id,
+                now - round.req.time_sent
+                ));
+      end
+    endfunction
+
+    // Items ready to go, oldest round first most of the time
+    function ndb_chan_item pick(bit want_response, longint now, output ndb_chan_round owner);
+      ndb_chan_item found[$];
+      ndb_chan_round found_round[$];
+      int choice;
+      owner = null;
+      foreach (rounds[r]) begin
+        ndb_chan_round round = rounds[r];
+        foreach (round.items[i]) begin
+          ndb_chan_item item = round.items[i];
+          if (item.is_response != want_response || item.sent || item.dropped || item.ready_time > now)
+            continue;
+          // A failing response never lands while a plane of its round is on the stream
+          if (want_response && item.failing && streaming == round) continue;
+          // Nothing of a round lands while its failing transfer is on the stream
+          if (want_response && streaming == round && stream_item.failing) continue;
+          // A transfer never starts while its round's failing response is offered
+          if (!want_response && responding == round && rsp_item != null && rsp_item.failing)
+            continue;
+          found.push_back(item);
+          found_round.push_back(round);
+          break;
+        end
+      end
+      if (found.size() == 0) return null;
+      choice = rng.chance(700) ? 0 : rng.range(0, found.size() - 1);
+      owner  = found_round[choice];
+      return found[choice];
+    endfunction
+
+    // Settle rounds whose time-out has passed and retire finished rounds
+    function void housekeeping(longint now);
+      for (int r = 0; r < rounds.size(); r++) begin
+        ndb_chan_round round = rounds[r];
+        bit pending = 0;
+        // Settle a few cycles early, since nothing of the round lands near its time-out
+        if (!round.complete && !round.failed && now >= round.timeout_time - 4) begin
+          fail_round(round, ST_TIMEOUT, now);
+        end
+        if ((round.complete || round.failed) && !round.settled) begin
+          round.settled = 1;
+          settled.push_back(round.log);
+        end
+        foreach (round.items[i]) if (!round.items[i].sent && !round.items[i].dropped) pending = 1;
+        if (streaming == round || responding == round) pending = 1;
+        if (round.settled && !pending) begin
+          stale_beats_sent += round.log.stale_beats;
+          stale_responses_sent += round.log.stale_responses;
+          rounds.delete(r);
+          r--;
+        end
+      end
+    endfunction
+
+    // Beat k of the transfer on the stream
+    function void beat_of(output bit [127:0] data, output bit last);
+      int k = stream_beat;
+      if (k < XFER_DATA_BEATS) begin
+        data = streaming.log.planes[stream_item.level][k/2][128*(k%2)+:128];
+        if (stream_item.fault == F_CORRUPT_BEAT && k == corrupt_beat)
+          data[corrupt_bit] = !data[corrupt_bit];
+      end else if (k == XFER_DATA_BEATS) begin
+        data = crc_beat;
+      end else begin
+        data = junk_beat;
+      end
+      last = (k == stream_length - 1);
+      if (stream_item.fault == F_NO_TLAST && k == XFER_DATA_BEATS) last = 0;
+    endfunction
+
+    // One clock edge: sample the port, then drive the next cycle
+    task step(longint now);
+      if (!vif.rst_n) begin
+        reset_state();
+        vif.credit <= 0;
+        vif.rsp_valid <= 0;
+        vif.tvalid <= 0;
+        return;
+      end
+
+      // Requests
+      if (vif.req_valid) begin
+        ndb_read_req req = new();
+        req.tag = vif.req_tag;
+        req.die = vif.req_die;
+        req.row = vif.req_row;
+        req.cw_index = vif.req_cw_index;
+        req.page_type = vif.req_page_type;
+        req.offset = byte'(vif.req_offset);
+        req.sense_count = int'(vif.req_sense_count);
+        req.time_sent = now - 1;
+        req.uid = requests_seen;
+        requests_seen++;
+        if (unused_credits == 0) error("read request sent without a credit");
+        else unused_credits--;
+        if (req.sense_count < 1 || req.sense_count > 3)
+          error($sformatf("sense count %0d", req.sense_count));
+        else start_round(req, now);
+        requests.push_back(req);
+      end
+      if (vif.credit) unused_credits++;
+
+      // Response handshake
+      if (vif.rsp_valid && vif.rsp_ready) begin
+        if (responding != null) delivered(responding, rsp_item, now, 0);
+        else if (first_cycle_response) stale_responses_sent++;
+        responding = null;
+        rsp_item = null;
+        first_cycle_response = 0;
+      end
+
+      // Stream handshake
+      if (vif.tvalid && vif.tready) begin
+        if (streaming != null) begin
+          stream_beat++;
+
+          // A wrong level or a duplicate fails on the first beat, a missing TLAST on the 291st
+          if (stream_item.failing && !streaming.failed && !streaming.complete &&
+              (((stream_item.fault == F_WRONG_LEVEL || stream_item.fault == F_NONE) && stream_beat == 1) ||
+               (stream_item.fault == F_NO_TLAST && stream_beat == XFER_BEATS))) begin
+            fail_round(streaming, failure_status(stream_item), now);
+            streaming.fail_item = stream_item;
+          end
+          if (stream_beat == stream_length) begin
+            delivered(streaming, stream_item, now, stream_length);
+            streaming   = null;
+            stream_item = null;
+          end
+        end else begin
+          first_stale_beats++;
+          stale_beats_sent++;
+          if (vif.tlast) first_cycle_beat = 0;
+        end
+      end
+
+      housekeeping(now);
+
+      // Drive the next credit
+      begin
+        int unsigned in_service = rounds.size();
+        bit give = 0;
+        if (first_cycle_credit) begin
+          give = 1;
+          first_cycle_credit = 0;
+        end else if (hold_credits > 0) begin
+          hold_credits--;
+        end else if (unused_credits + in_service < budget && budget <= 32 && rng.chance(
+                credit_per_mille
+            )) begin
+          give = 1;
+        end
+        vif.credit <= give;
+      end
+
+      // Drive the response channel, holding an offered response until taken
+      if (vif.rsp_valid && !vif.rsp_ready) begin
+      end else if (first_cycle_response) begin
+        vif.rsp_valid <= 1;
+        vif.rsp_tag <= 8'hA5;
+        vif.rsp_status <= 0;
+      end else begin
+        ndb_chan_round owner;
+        ndb_chan_item  item = pick(1, now, owner);
+        if (item != null && !rng.chance(rsp_stall_per_mille)) begin
+          responding = owner;
+          rsp_item   = item;
+          vif.rsp_valid <= 1;
+          vif.rsp_tag <= owner.req.tag;
+          vif.rsp_status <= 2'(item.status);
+        end else begin
+          vif.rsp_valid <= 0;
+        end
+      end
+
+      // Drive the stream, holding an offered beat until taken
+      if (vif.tvalid && !vif.tready) begin
+      end else if (first_cycle_beat) begin
+        vif.tvalid <= 1;
+        vif.tdata <= {rng.u32(), rng.u32(), rng.u32(), rng.u32()};
+        vif.tid <= 8'h5A;
+        vif.tuser <= 0;
+        vif.tlast <= (first_stale_beats == XFER_BEATS - 1);
+      end else begin
+        if (streaming == null) begin
+          ndb_chan_round owner;
+          ndb_chan_item  item = pick(0, now, owner);
+          if (item != null) begin
+            bit [31:0] crc;
+            streaming = owner;
+            stream_item = item;
+            stream_beat = 0;
+            stream_length = XFER_BEATS;
+            corrupt_beat = rng.range(0, XFER_DATA_BEATS - 1);
+            corrupt_bit = rng.range(0, 127);
+            if (item.fault == F_TRUNCATE) stream_length = rng.range(1, XFER_BEATS - 1);
+            if (item.fault == F_NO_TLAST) stream_length = XFER_BEATS + rng.range(1, 4);
+            crc = crc32c_plane(owner.log.planes[item.level]);
+            if (item.fault == F_CORRUPT_CRC) crc ^= 32'(1) << rng.range(0, 31);
+            crc_beat  = {rng.u32(), rng.u32(), rng.u32(), crc};
+            junk_beat = {rng.u32(), rng.u32(), rng.u32(), rng.u32()};
+          end
+        end
+        if (streaming != null && !rng.chance(stall_per_mille)) begin
+          bit [127:0] data;
+          bit last;
+          beat_of(data, last);
+          vif.tvalid <= 1;
+          vif.tdata <= data;
+          vif.tlast <= last;
+          // TID and TUSER count only on the first beat
+          vif.tid <= (stream_beat == 0) ? streaming.req.tag : 8'(rng.u32());
+          vif.tuser <= (stream_beat == 0) ? 2'(stream_item.tuser) : 2'(rng.u32());
+        end else begin
+          vif.tvalid <= 0;
+        end
+      end
+    endtask
+
+  endclass
+
+endpackage

@@ -1,0 +1,208 @@
+// TLC die array model
+
+package ndb_nand_model_pkg;
+  import ndb_tb_common_pkg::*;
+
+  // Threshold voltages are held in eighths of a DAC step
+  localparam int VT_SCALE = 8;
+  localparam int STATES = 8;
+
+  // Noise and drift of one die
+  class ndb_die_profile;
+    real sigma;  // programmed states, DAC steps
+    real erased_sigma;
+    real retention;  // downward shift of the top state, DAC steps
+    real disturb;  // upward shift of erased cells per read of the block, DAC steps
+
+    function new(real sigma_value = 6.0, real retention_value = 0.0, real disturb_value = 0.0);
+      sigma = sigma_value;
+      erased_sigma = 4.0;
+      retention = retention_value;
+      disturb = disturb_value;
+    endfunction
+  endclass
+
+  // The cells behind one codeword of a wordline, holding all three pages
+  class ndb_wordline;
+    bit       [ 3:0] die;
+    bit       [23:0] row;
+    bit       [ 1:0] cw_index;
+    bit              erased;
+    payload_t        payload  [ 3];
+    plane_t          codeword [ 3];
+    byte             state    [];
+    int              vt       [];
+
+    function new();
+      state = new[CW_BITS];
+      vt = new[CW_BITS];
+    endfunction
+  endclass
+
+  class ndb_nand_model;
+    ndb_rng               rng;
+    ndb_die_profile       profile        [    16];
+    ndb_wordline          lines[bit                [29:0]];
+    int unsigned          block_reads[bit          [19:0]];
+    int                   mean           [STATES];
+    int                   threshold      [   1:7];
+    int                   delta1;
+    int                   delta2;
+    int unsigned          reads;
+
+    // Gray code: state by {lower, middle, upper} bits
+    int                   state_of_bits  [     8]           = '{5, 4, 6, 7, 2, 3, 1, 0};
+    bit             [2:0] bits_of_state  [STATES];
+
+    function new(int unsigned seed);
+      rng = new(seed ^ 32'h4E41_4E44);
+      for (int d = 0; d < 16; d++) profile[d] = new();
+      mean[0] = -60;
+      for (int s = 1; s < STATES; s++) mean[s] = 80 * s - 40;
+      for (int k = 1; k <= 7; k++) threshold[k] = 80 * k - 80;
+      delta1 = 8;
+      delta2 = 16;
+      reads  = 0;
+      for (int b = 0; b < 8; b++) bits_of_state[state_of_bits[b]] = 3'(b);
+    endfunction
+
+    function bit [29:0] key(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
+      return {die, row, cw_index};
+    endfunction
+
+    function bit has_line(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
+      return lines.exists(key(die, row, cw_index));
+    endfunction
+
+    function ndb_wordline line(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
+      if (!lines.exists(key(die, row, cw_index))) return null;
+      return lines[key(die, row, cw_index)];
+    endfunction
+
+    // Bit of a page type for each state: lower is bit 2, middle 1, upper 0
+    function bit page_bit(int s, int page);
+      return bits_of_state[s][2-page];
+    endfunction
+
+    // Program three pages of payload into one codeword's cells
+    function void write_page(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                             const ref payload_t lower, const ref payload_t middle,
+                             const ref payload_t upper);
+      ndb_wordline wl = new();
+      ndb_die_profile p = profile[die];
+      wl.die = die;
+      wl.row = row;
+      wl.cw_index = cw_index;
+      wl.erased = 0;
+      wl.payload[0] = lower;
+      wl.payload[1] = middle;
+      wl.payload[2] = upper;
+      for (int t = 0; t < 3; t++) payload_encode(wl.payload[t], wl.codeword[t]);
+      for (int n = 0; n < CW_BITS; n++) begin
+        bit [2:0] bits;
+        int s;
+        real sigma;
+        bits[2] = wl.codeword[0][n/Z][n%Z];
+        bits[1] = wl.codeword[1][n/Z][n%Z];
+        bits[0] = wl.codeword[2][n/Z][n%Z];
+        s = state_of_bits[bits];
+        sigma = (s == 0) ? p.erased_sigma : p.sigma;
+        wl.state[n] = byte'(s);
+        wl.vt[n] = $rtoi((real'(mean[s]) + sigma * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+      end
+      lines[key(die, row, cw_index)] = wl;
+    endfunction
+
+    // Leave a codeword's cells erased, with some cells that read as 0 on one page type
+    function void erase(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
+                        int stray_zeros);
+      ndb_wordline wl = new();
+      int stray_state = (page == 0) ? 4 : (page == 1) ? 2 : 1;
+      int placed = 0;
+      wl.die = die;
+      wl.row = row;
+      wl.cw_index = cw_index;
+      wl.erased = 1;
+      for (int t = 0; t < 3; t++) begin
+        for (int k = 0; k < PAYLOAD_BYTES; k++) wl.payload[t][k] = 8'hFF;
+        for (int w = 0; w < COLUMNS; w++) wl.codeword[t][w] = '1;
+      end
+      for (int n = 0; n < CW_BITS; n++) begin
+        wl.state[n] = 0;
+        wl.vt[n] = $rtoi((real'(mean[0]) + 4.0 * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+      end
+      while (placed < stray_zeros) begin
+        int n = rng.range(0, CW_BITS - 1);
+        if (wl.state[n] != 0) continue;
+        wl.state[n] = byte'(stray_state);
+        wl.vt[n] = mean[stray_state] * VT_SCALE;
+        placed++;
+      end
+      lines[key(die, row, cw_index)] = wl;
+    endfunction
+
+    // Drift of one state on a die and block, in eighths of a step
+    function int drift(int s, bit [3:0] die, bit [19:0] block_key);
+      ndb_die_profile p = profile[die];
+      real shift = -p.retention * real'(s) / 7.0;
+      if (s == 0 && block_reads.exists(block_key))
+        shift += p.disturb * real'(block_reads[block_key]);
+      return $rtoi(shift * VT_SCALE + 1000000.5) - 1000000;
+    endfunction
+
+    // Sense one page at an offset, returning sense_count planes
+    function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page, int offset,
+                      int sense_count, ref plane_t planes[3]);
+      ndb_wordline wl;
+      int levels[$];
+      int shift[STATES];
+      bit [19:0] block_key = {die, row[23:8]};
+      if (!has_line(die, row, cw_index)) return 0;
+      wl = lines[key(die, row, cw_index)];
+      for (int s = 0; s < STATES; s++) shift[s] = drift(s, die, block_key);
+      if (page == 0) levels = '{4};
+      else if (page == 1) levels = '{2, 6};
+      else levels = '{1, 3, 5, 7};
+      for (int w = 0; w < COLUMNS; w++) begin
+        col_t hard, soft1, soft2;
+        for (int i = 0; i < Z; i++) begin
+          int n = w * Z + i;
+          int v = wl.vt[n] + shift[wl.state[n]];
+          bit h = 1;
+          bit s1 = 1;
+          bit s2 = 1;
+          foreach (levels[k]) begin
+            int edge_vt = (threshold[levels[k]] + offset) * VT_SCALE;
+            int distance = v - edge_vt;
+            if (distance >= 0) h = !h;
+            if (distance < 0) distance = -distance;
+            if (distance <= delta1 * VT_SCALE) s1 = 0;
+            if (distance <= delta2 * VT_SCALE) s2 = 0;
+          end
+          hard[i]  = h;
+          soft1[i] = s1;
+          soft2[i] = s2;
+        end
+        planes[0][w] = hard;
+        planes[1][w] = (sense_count >= 2) ? soft1 : '0;
+        planes[2][w] = (sense_count >= 3) ? soft2 : '0;
+      end
+      if (block_reads.exists(block_key)) block_reads[block_key]++;
+      else block_reads[block_key] = 1;
+      reads++;
+      return 1;
+    endfunction
+
+    // Raw bit errors of a hard read against the programmed codeword
+    function int unsigned hard_errors(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
+                                      const ref plane_t hard);
+      ndb_wordline wl = line(die, row, cw_index);
+      int unsigned errors = 0;
+      if (wl == null) return 0;
+      for (int w = 0; w < COLUMNS; w++) errors += $countones(hard[w] ^ wl.codeword[page][w]);
+      return errors;
+    endfunction
+
+  endclass
+
+endpackage

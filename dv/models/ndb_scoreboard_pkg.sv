@@ -1,0 +1,614 @@
+// Top-level scoreboard
+
+package ndb_scoreboard_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+  import ndb_axi_mem_pkg::*;
+  import ndb_ref_model_pkg::*;
+
+  class ndb_scoreboard;
+    ndb_ref_model          ref_model;
+    ndb_reg_mirror         regs;
+    ndb_nand_model         flash;
+    int unsigned           num_jobs;
+
+    ndb_job_pred           jobs                       [        $];
+    ndb_job_pred           req_owner[int unsigned];
+    longint                expected                   [CNT_COUNT];
+    longint                decodes;
+    longint                iterations;
+    int unsigned           jobs_completed_ok;
+    int unsigned           jobs_erased;
+    int unsigned           host_errors;
+    int unsigned           miscorrections_seen;
+    int unsigned           outcome_kinds              [        4];
+    int unsigned           ambiguous_resolved;
+
+    // Completion ring as the block must write it
+    int unsigned           cpl_tail;
+    bit                    cpl_phase;
+    bit            [127:0] ring_written[int unsigned];
+
+    // Slot bookkeeping
+    longint                last_end;
+
+    int unsigned           error_count;
+    string                 first_error;
+    bit                    verbose;
+
+    function new(ndb_ref_model model, ndb_nand_model nand_model, int unsigned jobs_per_build);
+      ref_model = model;
+      regs = model.regs;
+      flash = nand_model;
+      num_jobs = jobs_per_build;
+      error_count = 0;
+      first_error = "";
+      verbose = 0;
+      reset();
+    endfunction
+
+    // Forget everything in flight, as the block does at reset
+    function void reset();
+      foreach (jobs[i]) if (jobs[i].state != J_DONE) jobs[i].state = J_DONE;
+      foreach (expected[k]) expected[k] = 0;
+      req_owner.delete();
+      decodes = 0;
+      iterations = 0;
+      cpl_tail = 0;
+      cpl_phase = 1;
+      ring_written.delete();
+      last_end = -1000000;
+    endfunction
+
+    function void error(string text);
+      error_count++;
+      if (first_error == "") first_error = text;
+      $display("[%0t] ERROR scoreboard: %s", $time, text);
+    endfunction
+
+    function void note(string text);
+      if (verbose) $display("[%0t] scoreboard: %s", $time, text);
+    endfunction
+
+    function int unsigned live_jobs();
+      int unsigned count = 0;
+      foreach (jobs[i]) if (jobs[i].state != J_DONE) count++;
+      return count;
+    endfunction
+
+    // Job port
+    function ndb_job_pred job_accepted(ndb_job job, longint now);
+      ndb_job_pred p = new();
+      ndb_wordline wl = flash.line(job.die, job.row, job.cw_index);
+      p.job = job;
+      p.state = J_ROUND;
+      p.rounds_used = 0;
+      p.retry_index = 0;
+      p.reason = 0;
+      p.host_error = 0;
+      p.slot = (live_jobs() == 0 && now - last_end > 500) ? 0 : -1;
+      p.last_activity = now;
+      p.data_bursts_pending = 0;
+      p.last_data_b = 0;
+      foreach (p.rec[r]) begin
+        p.rec[r] = 0;
+        p.rec_mask[r] = '1;
+      end
+      if (wl == null) begin
+        error($sformatf("%s: no page programmed for it", job.describe()));
+        p.has_page = 0;
+      end else begin
+        p.has_page = 1;
+        p.stored_payload = wl.payload[job.page_type];
+        p.stored_erased = wl.erased;
+      end
+      if (live_jobs() >= num_jobs)
+        error($sformatf("%s accepted while %0d jobs are live", job.describe(), live_jobs()));
+      foreach (jobs[i]) begin
+        if (jobs[i].state != J_DONE && jobs[i].job.same_page(
+                job.die, job.row, job.cw_index, job.page_type
+            ))
+          error($sformatf("testbench offered two live jobs on one page: %s", job.describe()));
+      end
+      jobs.push_back(p);
+      expected[CNT_ACCEPTED]++;
+      note($sformatf("accepted %s", job.describe()));
+      return p;
+    endfunction
+
+    // Count and record an outcome that the block has shown
+    function void take(ndb_job_pred p, ndb_outcome o);
+      if (o.decoded) begin
+        decodes++;
+        iterations += o.iterations;
+      end
+      if (o.miscorrection) begin
+        expected[CNT_MISCORRECTIONS]++;
+        miscorrections_seen++;
+      end
+      if (o.erased) expected[CNT_ERASED_PAGES]++;
+      outcome_kinds[o.kind]++;
+      if (o.kind == O_OUTPUT) begin
+        for (int k = 0; k < CRC_OFFSET; k++) begin
+          if (o.decoded_payload[k] != p.stored_payload[k]) begin
+            error($sformatf(
+                  "%s: decode passed its checks with a payload other than the stored one (byte %0d)",
+                  p.job.describe(),
+                  k
+                  ));
+            break;
+          end
+        end
+      end
+      ref_model.apply(p, o);
+      if (verbose)
+        $display(
+            "[%0t] scoreboard: %s round %0d -> %s (iter %0d synd %0d check %0d, table %s)",
+            $time,
+            p.job.describe(),
+            p.rounds_used,
+            o.kind.name(),
+            o.iterations,
+            o.synd_weight,
+            o.check,
+            o.table_name
+        );
+    endfunction
+
+    function string describe_candidates(ndb_job_pred p);
+      string text = "";
+      foreach (p.candidates[i]) begin
+        text = {
+          text,
+          $sformatf(
+              " [%s: %s iter %0d synd %0d check %0d next %0d]",
+              p.candidates[i].table_name,
+              p.candidates[i].kind.name(),
+              p.candidates[i].iterations,
+              p.candidates[i].synd_weight,
+              p.candidates[i].check,
+              p.candidates[i].next_index
+          )
+        };
+      end
+      return text;
+    endfunction
+
+    // Pick the candidate outcome that a request of the block shows
+    function bit resolve_request(ndb_job_pred p, ndb_read_req req);
+      foreach (p.candidates[i]) begin
+        ndb_outcome o = p.candidates[i];
+        if (o.kind == O_NEXT && ref_model.offset_of(p, o.next_index) == int'(req.offset)) begin
+          if (p.candidates.size() > 1) ambiguous_resolved++;
+          take(p, o);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit resolve_kind(ndb_job_pred p, outcome_e kind, int iterations_seen);
+      foreach (p.candidates[i]) begin
+        ndb_outcome o = p.candidates[i];
+        if (o.kind == kind && (iterations_seen < 0 || o.iterations == iterations_seen)) begin
+          if (p.candidates.size() > 1) ambiguous_resolved++;
+          take(p, o);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Read request port
+    function void on_request(ndb_read_req req, longint now);
+      ndb_job_pred p = null;
+      int expected_offset;
+      foreach (jobs[i]) begin
+        if ((jobs[i].state == J_ROUND || jobs[i].state == J_DECIDE) && jobs[i].job.same_page(
+                req.die, req.row, req.cw_index, req.page_type
+            )) begin
+          p = jobs[i];
+        end
+      end
+      expected[CNT_ROUNDS]++;
+      if (p == null) begin
+        error($sformatf(
+              "read request die %0d row %06h cw %0d page %0d offset %0d matches no job waiting for a round",
+              req.die,
+              req.row,
+              req.cw_index,
+              req.page_type,
+              req.offset
+              ));
+        return;
+      end
+      p.last_activity = now;
+      if (p.state == J_DECIDE && !resolve_request(p, req)) begin
+        error($sformatf(
+              "%s: request at offset %0d, expected%s",
+              p.job.describe(),
+              req.offset,
+              describe_candidates(
+                  p
+              )
+              ));
+        p.candidates.delete();
+        p.state = J_ROUND;
+      end
+      expected_offset = ref_model.offset_of(p, p.retry_index);
+      if (int'(req.offset) != expected_offset || req.sense_count != 1) begin
+        error($sformatf(
+              "%s: round %0d at offset %0d sense %0d, expected offset %0d (retry entry %0d) sense 1",
+              p.job.describe(),
+              p.rounds_used + 1,
+              req.offset,
+              req.sense_count,
+              expected_offset,
+              p.retry_index
+              ));
+      end
+      if (p.rounds_used >= MAX_ROUNDS) error($sformatf("%s: a 13th round", p.job.describe()));
+      p.rounds_used++;
+      p.state = J_WAIT;
+      req_owner[req.uid] = p;
+    endfunction
+
+    // A round settled on the channel side
+    function void on_settle(ndb_round_log log, longint now);
+      ndb_job_pred p;
+      if (!req_owner.exists(log.req.uid)) return;
+      p = req_owner[log.req.uid];
+      req_owner.delete(log.req.uid);
+      if (p.state != J_WAIT) return;
+      p.last_activity = now;
+      case (log.status)
+        ST_CRC, ST_FRAME, ST_LEVEL, ST_DUP: expected[CNT_XFER_ERRORS]++;
+        ST_NAND: expected[CNT_NAND_ERRORS]++;
+        ST_TIMEOUT: expected[CNT_TIMEOUTS]++;
+        default: ;
+      endcase
+      ref_model.settle(p, log, now);
+      note($sformatf(
+           "%s round %0d settled %0d (%s)%s",
+           p.job.describe(),
+           p.rounds_used,
+           log.status,
+           log.fault,
+           describe_candidates(
+               p
+           )
+           ));
+    endfunction
+
+    // A table commit landed
+    function void on_commit(int unsigned table_index);
+      foreach (jobs[i]) begin
+        ndb_job_pred p = jobs[i];
+        if (p.state == J_DECIDE && p.last_log != null && regs.table_index(
+                p.job.die, p.job.page_type, p.last_log.req.sense_count
+            ) == table_index)
+          ref_model.table_committed(p);
+      end
+    endfunction
+
+    function void finish_job(ndb_job_pred p, longint now, int slot);
+      p.state = J_DONE;
+      p.end_time = now;
+      last_end = now;
+      if (slot >= int'(num_jobs))
+        error($sformatf("%s: slot %0d out of range", p.job.describe(), slot));
+      if (p.slot >= 0 && slot != p.slot)
+        error($sformatf(
+              "%s: slot %0d, expected the lowest free slot %0d", p.job.describe(), slot, p.slot));
+      p.slot = slot;
+      // Two jobs never hold one slot at the same time
+      foreach (jobs[i]) begin
+        ndb_job_pred q = jobs[i];
+        if (q != p && q.state == J_DONE && q.slot == slot && q.job.accept_time < p.job.accept_time &&
+            q.last_activity > p.job.accept_time)
+          error($sformatf("%s and %s both held slot %0d", q.job.describe(), p.job.describe(), slot
+                ));
+      end
+    endfunction
+
+    function ndb_job_pred job_of_address(bit [63:0] addr, output bit is_meta,
+                                         output int unsigned offset);
+      foreach (jobs[i]) begin
+        ndb_job j = jobs[i].job;
+        if (addr >= j.data_addr && addr < j.data_addr + USER_BYTES) begin
+          is_meta = 0;
+          offset  = int'(addr - j.data_addr);
+          return jobs[i];
+        end
+        if (addr >= j.meta_addr && addr < j.meta_addr + 128) begin
+          is_meta = 1;
+          offset  = int'(addr - j.meta_addr);
+          return jobs[i];
+        end
+      end
+      return null;
+    endfunction
+
+    // A write burst with its response
+    function void on_burst(ndb_axi_burst burst, longint now);
+      bit [63:0] base = regs.cpl_base();
+      bit [63:0] ring_end = base + 64'(16 * regs.cpl_size[15:0]);
+      ndb_job_pred p;
+      bit is_meta;
+      int unsigned offset;
+      if (burst.addr >= base && burst.addr < ring_end) begin
+        on_record(burst, now);
+        return;
+      end
+      p = job_of_address(burst.addr, is_meta, offset);
+      if (p == null) begin
+        error($sformatf("write burst at %h belongs to no job or ring", burst.addr));
+        return;
+      end
+      p.last_activity = now;
+
+      // Host data shows that the round passed; the iteration count waits for the record
+      if (p.state == J_DECIDE) begin
+        for (int i = p.candidates.size() - 1; i >= 0; i--)
+        if (p.candidates[i].kind != O_OUTPUT) p.candidates.delete(i);
+        if (p.candidates.size() == 0) begin
+          error($sformatf(
+                "%s: host write at %h, but the round did not pass its checks",
+                p.job.describe(),
+                burst.addr
+                ));
+          p.state = J_ESCALATE;
+          return;
+        end
+        if (p.candidates.size() == 1) take(p, p.candidates[0]);
+      end
+      if (!(p.state == J_OUTPUT || p.state == J_DECIDE || (p.state == J_ESCALATE && p.host_error))) begin
+        error($sformatf(
+              "%s: host write at %h in state %s, no verified data may leave",
+              p.job.describe(),
+              burst.addr,
+              p.state.name()
+              ));
+        return;
+      end
+
+      // Compare every strobed byte with the stored payload
+      foreach (burst.data[k]) begin
+        int unsigned beat_offset = offset + 16 * k;
+        int unsigned region = is_meta ? HOST_META_BYTES : USER_BYTES;
+        bit [15:0] want_strb;
+        for (int b = 0; b < 16; b++) want_strb[b] = (beat_offset + b) < region;
+        if (burst.strb[k] != want_strb)
+          error($sformatf(
+                "%s: WSTRB %h at %h, expected %h",
+                p.job.describe(),
+                burst.strb[k],
+                burst.addr + 64'(16 * k),
+                want_strb
+                ));
+        for (int b = 0; b < 16; b++) begin
+          int unsigned at = beat_offset + b;
+          int unsigned payload_index = is_meta ? USER_BYTES + at : at;
+          if (!burst.strb[k][b] || at >= region) continue;
+          if (burst.data[k][8*b+:8] != p.stored_payload[payload_index]) begin
+            error($sformatf(
+                  "%s: host byte %0d is %h, expected %h",
+                  p.job.describe(),
+                  payload_index,
+                  burst.data[k][8*b+:8],
+                  p.stored_payload[payload_index]
+                  ));
+            return;
+          end
+          if (burst.resp <= RESP_EXOKAY) p.data_written[64'(payload_index)] = 1;
+        end
+      end
+      if (burst.time_b > p.last_data_b) p.last_data_b = burst.time_b;
+      if (burst.resp > RESP_EXOKAY && (p.state == J_OUTPUT || p.state == J_DECIDE)) begin
+        if (p.state == J_DECIDE) take(p, p.candidates[0]);
+        p.host_error = 1;
+        p.state = J_ESCALATE;
+        p.reason = ESC_HOST_WRITE;
+        host_errors++;
+      end
+    endfunction
+
+    // A completion record written into the ring
+    function void on_record(ndb_axi_burst burst, longint now);
+      bit [127:0] rec = burst.data[0];
+      bit [63:0] base = regs.cpl_base();
+      int unsigned index = int'((burst.addr - base) >> 4);
+      bit [15:0] tag = rec[15:0];
+      int unsigned status = rec[23:16];
+      int unsigned rounds = rec[31:24];
+      int unsigned iter = rec[39:32];
+      bit [7:0] flags = rec[47:40];
+      int unsigned slot = rec[55:48];
+      ndb_job_pred p = null;
+      if (burst.len != 0 || burst.strb[0] != 16'hFFFF)
+        error($sformatf(
+              "completion record at %h written as %0d beats, strobe %h",
+              burst.addr,
+              burst.len + 1,
+              burst.strb[0]
+              ));
+      if (index != cpl_tail)
+        error($sformatf("completion record at index %0d, expected tail %0d", index, cpl_tail));
+      if ((cpl_tail + 1) % regs.cpl_size[15:0] == regs.cpl_head[15:0])
+        error($sformatf(
+              "completion record written at %0d while the ring is full (head %0d)",
+              index,
+              regs.cpl_head[15:0]
+              ));
+      foreach (jobs[i]) begin
+        if (jobs[i].job.host_tag == tag && jobs[i].state != J_DONE) p = jobs[i];
+      end
+      if (p == null) begin
+        error($sformatf("completion record for tag %04h, which has no live job", tag));
+        return;
+      end
+      p.last_activity = now;
+      if (p.state == J_DECIDE) begin
+        if (!(status == 1 ? resolve_kind(
+                p, O_ERASED, -1
+            ) : resolve_kind(
+                p, O_OUTPUT, int'(iter)
+            ))) begin
+          error($sformatf(
+                "%s: completion status %0d iter %0d, expected%s",
+                p.job.describe(),
+                status,
+                iter,
+                describe_candidates(
+                    p
+                )
+                ));
+          p.candidates.delete();
+          p.state = (status == 1) ? J_ERASED : J_OUTPUT;
+        end
+      end
+      if (p.state == J_OUTPUT) begin
+        if (status != 0)
+          error($sformatf("%s: completion status %0d, expected 0", p.job.describe(), status));
+        if (iter != p.final_outcome.iterations)
+          error($sformatf(
+                "%s: completion iterations %0d, expected %0d",
+                p.job.describe(),
+                iter,
+                p.final_outcome.iterations
+                ));
+        if (p.data_written.num() != CRC_OFFSET)
+          error($sformatf(
+                "%s: completion after %0d of %0d host bytes",
+                p.job.describe(),
+                p.data_written.num(),
+                CRC_OFFSET
+                ));
+        if (burst.time_aw <= p.last_data_b)
+          error($sformatf(
+                "%s: completion record issued before the last data response", p.job.describe()));
+      end else if (p.state == J_ERASED) begin
+        if (status != 1 || iter != 0)
+          error($sformatf(
+                "%s: erased completion with status %0d iter %0d", p.job.describe(), status, iter));
+        if (p.data_written.num() != 0)
+          error($sformatf("%s: erased page with host data", p.job.describe()));
+      end else begin
+        error($sformatf("%s: completion record in state %s", p.job.describe(), p.state.name()));
+        return;
+      end
+      if (rounds != p.rounds_used)
+        error($sformatf(
+              "%s: completion rounds %0d, expected %0d", p.job.describe(), rounds, p.rounds_used));
+      if (flags != {cpl_phase, 7'h00})
+        error($sformatf(
+              "%s: completion flags %h, expected %h", p.job.describe(), flags, {cpl_phase, 7'h00}));
+      if (rec[63:56] != 0)
+        error($sformatf("%s: completion byte 7 is %h", p.job.describe(), rec[63:56]));
+      if (rec[127:64] != p.job.lba)
+        error($sformatf("%s: completion LBA %h", p.job.describe(), rec[127:64]));
+      if (burst.resp > RESP_EXOKAY) begin
+        p.host_error = 1;
+        p.state = J_ESCALATE;
+        p.reason = ESC_HOST_WRITE;
+        host_errors++;
+        return;
+      end
+      ring_written[index] = rec;
+      cpl_tail = (cpl_tail + 1) % regs.cpl_size[15:0];
+      if (cpl_tail == 0) cpl_phase = !cpl_phase;
+      expected[CNT_COMPLETED]++;
+      if (p.state == J_ERASED) jobs_erased++;
+      else jobs_completed_ok++;
+      finish_job(p, now, int'(slot));
+    endfunction
+
+    // Firmware consumed a record: it must be the one the block wrote there
+    function void on_record_consumed(int unsigned index, bit [127:0] rec);
+      if (!ring_written.exists(index)) begin
+        error($sformatf("firmware found a record at index %0d that was never written", index));
+        return;
+      end
+      if (ring_written[index] != rec)
+        error($sformatf("ring entry %0d changed after it was written", index));
+      ring_written.delete(index);
+    endfunction
+
+    // An escalation report read by firmware
+    function void on_escalation(bit [31:0] words[36], longint now);
+      bit [15:0] tag = words[0][15:0];
+      int slot = words[0][21:16];
+      int reason = words[0][27:24];
+      ndb_job_pred p = null;
+      bit [31:0] want[36];
+      bit [31:0] mask[36];
+      foreach (jobs[i]) begin
+        if (jobs[i].job.host_tag == tag && jobs[i].state != J_DONE) p = jobs[i];
+      end
+      if (p == null) begin
+        error($sformatf("escalation report for tag %04h, which has no live job", tag));
+        return;
+      end
+      if (p.state == J_DECIDE) begin
+        bit found = 0;
+        foreach (p.candidates[i]) begin
+          ndb_outcome o = p.candidates[i];
+          bit [63:0] seen = {words[13+2*(p.rounds_used-1)], words[12+2*(p.rounds_used-1)]};
+          if (o.kind == O_ESCALATE && ((seen ^ o.rec) & o.rec_mask) == 0) begin
+            if (p.candidates.size() > 1) ambiguous_resolved++;
+            take(p, o);
+            found = 1;
+            break;
+          end
+        end
+        if (!found) begin
+          error($sformatf(
+                "%s: escalation report, expected%s", p.job.describe(), describe_candidates(p)));
+          p.candidates.delete();
+          p.state  = J_ESCALATE;
+          p.reason = reason;
+        end
+      end
+      if (p.state != J_ESCALATE) begin
+        error($sformatf(
+              "%s: escalation report (reason %0d) in state %s",
+              p.job.describe(),
+              reason,
+              p.state.name()
+              ));
+        finish_job(p, now, slot);
+        expected[CNT_ESCALATED]++;
+        return;
+      end
+      ref_model.report_words(p, slot, want, mask);
+      for (int w = 0; w < 36; w++) begin
+        if (((words[w] ^ want[w]) & mask[w]) != 0)
+          error($sformatf(
+                "%s: escalation word %0d is %h, expected %h (mask %h)",
+                p.job.describe(),
+                w,
+                words[w],
+                want[w],
+                mask[w]
+                ));
+      end
+      expected[CNT_ESCALATED]++;
+      finish_job(p, now, slot);
+    endfunction
+
+    // Jobs that have not ended, for the end-of-test report
+    function void report_open_jobs();
+      foreach (jobs[i]) begin
+        if (jobs[i].state != J_DONE)
+          error($sformatf(
+                "%s never ended (state %s, %0d rounds)",
+                jobs[i].job.describe(),
+                jobs[i].state.name(),
+                jobs[i].rounds_used
+                ));
+      end
+    endfunction
+
+  endclass
+
+endpackage

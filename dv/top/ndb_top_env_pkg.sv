@@ -1,0 +1,352 @@
+// Top-level test environment
+
+package ndb_top_env_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+  import ndb_channel_model_pkg::*;
+  import ndb_axi_mem_pkg::*;
+  import ndb_ref_model_pkg::*;
+  import ndb_scoreboard_pkg::*;
+  import ndb_apb_fw_pkg::*;
+
+  class ndb_top_env;
+    virtual ndb_tb_ctrl_if        ctrl;
+    virtual ndb_tb_job_if         job_vif;
+    int unsigned                  num_cores;
+    int unsigned                  num_jobs;
+    int unsigned                  num_dies;
+    int unsigned                  num_ctx;
+    int unsigned                  num_esc;
+    int unsigned                  seed;
+
+    ndb_clock                     clock;
+    ndb_rng                       rng;
+    ndb_nand_model                flash;
+    ndb_channel_model             chan;
+    ndb_axi_mem                   axi;
+    ndb_reg_mirror                regs;
+    ndb_ref_model                 ref_model;
+    ndb_scoreboard                sb;
+    ndb_apb_fw                    fw;
+
+    // Job driver
+    ndb_job                       pending           [ $];
+    ndb_job                       offering;
+    int unsigned                  job_per_mille;
+    bit                           first_cycle_job;
+    longint                       first_cycle_at;
+    int unsigned                  jobs_offered;
+    int unsigned                  next_uid;
+    bit                    [15:0] next_tag;
+    bit                    [63:0] next_addr;
+    bit                    [23:0] next_row          [16];
+    longint                       ready_low_since;
+    longint                       reset_release;
+
+    // Progress and end
+    longint                       watchdog;
+    bit                           expect_both_cores;
+    string                        test_name;
+
+    function new(virtual ndb_tb_ctrl_if ctrl_vif, virtual ndb_tb_job_if job_if_vif,
+                 virtual ndb_tb_chan_if chan_vif, virtual ndb_tb_axi_if axi_vif,
+                 virtual ndb_tb_apb_if apb_vif, int unsigned cores, int unsigned jobs,
+                 int unsigned dies, int unsigned contexts, int unsigned esc_entries,
+                 int unsigned seed_value);
+      ctrl = ctrl_vif;
+      job_vif = job_if_vif;
+      num_cores = cores;
+      num_jobs = jobs;
+      num_dies = dies;
+      num_ctx = contexts;
+      num_esc = esc_entries;
+      seed = seed_value;
+      clock = new();
+      rng = new(seed);
+      flash = new(seed);
+      chan = new(chan_vif, flash, seed);
+      axi = new(axi_vif, seed);
+      regs = new(cores, jobs, dies, esc_entries);
+      ref_model = new(regs);
+      sb = new(ref_model, flash, jobs);
+      fw = new(apb_vif, regs, sb, axi, clock, seed);
+      job_per_mille = 500;
+      first_cycle_job = 0;
+      jobs_offered = 0;
+      next_uid = 0;
+      next_tag = 16'(rng.u32());
+      next_addr = {16'h0000, 16'(rng.u32()), 20'h00000, 12'h000} | 64'h0000_0001_0000_0000;
+      foreach (next_row[d]) next_row[d] = 24'(rng.range(0, 32'hFFFF) << 4);
+      ready_low_since = -1;
+      reset_release = 0;
+      watchdog = 5_000_000;
+      expect_both_cores = 0;
+    endfunction
+
+    // Host addresses, 16-byte aligned, never reused in a test
+    function bit [63:0] alloc(int unsigned bytes);
+      bit [63:0] addr = next_addr + 64'(16 * rng.range(0, 300));
+      next_addr = addr + 64'(bytes + 16 * rng.range(1, 8));
+      next_addr[3:0] = 0;
+      return addr;
+    endfunction
+
+    function bit [23:0] new_row(int die);
+      next_row[die] += 24'(rng.range(1, 600));
+      return next_row[die];
+    endfunction
+
+    // Program one codeword position with three random payloads, one per page type
+    function void program_cell(int die, bit [23:0] row, int cw_index, bit [63:0] lba[3],
+                               bit [15:0] app_tag[3]);
+      payload_t pages[3];
+      bit [31:0] words[PAYLOAD_BYTES/4];
+      for (int t = 0; t < 3; t++) begin
+        rng.fill_words(words);
+        payload_fill(words, pages[t], lba[t], app_tag[t]);
+      end
+      flash.write_page(4'(die), row, 2'(cw_index), pages[0], pages[1], pages[2]);
+    endfunction
+
+    function ndb_job make_job(int die, bit [23:0] row, int cw_index, int page_type, bit [63:0] lba,
+                              bit [15:0] app_tag, bit [15:0] app_mask);
+      ndb_job j = new();
+      j.uid = next_uid++;
+      j.host_tag = next_tag++;
+      j.die = 4'(die);
+      j.row = row;
+      j.cw_index = 2'(cw_index);
+      j.page_type = 2'(page_type);
+      j.lba = lba;
+      j.app_tag = app_tag;
+      j.app_mask = app_mask;
+      j.data_addr = alloc(USER_BYTES);
+      j.meta_addr = alloc(128);
+      j.stripe_mask = 16'(rng.u32());
+      j.parity_die = 4'(rng.range(0, num_dies - 1));
+      j.rebuild_en = rng.chance(500);
+      return j;
+    endfunction
+
+    // Program a codeword position and make jobs for the chosen page types
+    function void add_page_jobs(int die, int page_mask, output ndb_job jobs[$]);
+      bit [23:0] row = new_row(die);
+      int cw_index = rng.range(0, 3);
+      bit [63:0] lba[3];
+      bit [15:0] app_tag[3];
+      jobs.delete();
+      for (int t = 0; t < 3; t++) begin
+        lba[t] = {rng.u32(), rng.u32()};
+        app_tag[t] = 16'(rng.u32());
+      end
+      program_cell(die, row, cw_index, lba, app_tag);
+      for (int t = 0; t < 3; t++) begin
+        if (page_mask[t]) begin
+          bit [15:0] mask = rng.chance(500) ? 16'hFFFF : 16'(rng.u32());
+          bit [15:0] tag = rng.chance(
+              700
+          ) ? app_tag[t] : ((app_tag[t] & mask) | (16'(rng.u32()) & ~mask));
+          jobs.push_back(make_job(die, row, cw_index, t, lba[t], tag, mask));
+        end
+      end
+    endfunction
+
+    function void submit(ndb_job j);
+      pending.push_back(j);
+    endfunction
+
+    // Gather what the models saw this cycle into the scoreboard
+    function void collect();
+      while (chan.requests.size() != 0) sb.on_request(chan.requests.pop_front(), clock.now);
+      while (chan.settled.size() != 0) sb.on_settle(chan.settled.pop_front(), clock.now);
+      while (axi.done.size() != 0) sb.on_burst(axi.done.pop_front(), clock.now);
+      while (chan.errors.size() != 0) sb.error({"channel: ", chan.errors.pop_front()});
+      while (axi.errors.size() != 0) sb.error({"host bus: ", axi.errors.pop_front()});
+    endfunction
+
+    // Job port, one clock edge
+    task step_jobs();
+      if (!ctrl.rst_n) begin
+        job_vif.valid <= 0;
+        ready_low_since = -1;
+        return;
+      end
+      if (offering != null && job_vif.valid && job_vif.ready) begin
+        offering.accept_time = clock.now;
+        void'(sb.job_accepted(offering, clock.now));
+        if (first_cycle_job && clock.now != first_cycle_at + 1)
+          sb.error("the job offered in the first cycle after reset was not taken in that cycle");
+        first_cycle_job = 0;
+        offering = null;
+      end else if (offering != null && job_vif.valid && !job_vif.ready) begin
+        if (first_cycle_job) begin
+          sb.error("job_ready low in the first cycle after reset");
+          first_cycle_job = 0;
+        end
+        // Ready may be low only while every slot is taken
+        if (sb.live_jobs() < num_jobs && clock.now - sb.last_end > 200 && clock.now - reset_release > 2) begin
+          if (ready_low_since < 0) ready_low_since = clock.now;
+          if (clock.now - ready_low_since > 8) begin
+            sb.error($sformatf(
+                     "job_ready low for %0d cycles with %0d of %0d slots in use",
+                     clock.now - ready_low_since,
+                     sb.live_jobs(),
+                     num_jobs
+                     ));
+            ready_low_since = clock.now + 1000000;
+          end
+        end
+      end else begin
+        ready_low_since = -1;
+      end
+      if (offering == null && pending.size() != 0 && (first_cycle_job || rng.chance(
+              job_per_mille
+          ))) begin
+        offering = pending.pop_front();
+        jobs_offered++;
+        if (first_cycle_job) first_cycle_at = clock.now;
+        job_vif.valid <= 1;
+        job_vif.host_tag <= offering.host_tag;
+        job_vif.die <= offering.die;
+        job_vif.row <= offering.row;
+        job_vif.cw_index <= offering.cw_index;
+        job_vif.page_type <= offering.page_type;
+        job_vif.lba <= offering.lba;
+        job_vif.app_tag <= offering.app_tag;
+        job_vif.app_mask <= offering.app_mask;
+        job_vif.data_addr <= offering.data_addr;
+        job_vif.meta_addr <= offering.meta_addr;
+        job_vif.stripe_mask <= offering.stripe_mask;
+        job_vif.parity_die <= offering.parity_die;
+        job_vif.rebuild_en <= offering.rebuild_en;
+      end else if (offering == null) begin
+        job_vif.valid <= 0;
+      end
+    endtask
+
+    // Clock loop of the cycle models
+    task run();
+      forever begin
+        @(posedge ctrl.clk);
+        clock.now++;
+        step_jobs();
+        chan.step(clock.now);
+        axi.step(clock.now);
+        collect();
+        if (clock.now > watchdog) begin
+          $display("[%0t] watchdog: %0d cycles", $time, clock.now);
+          sb.error($sformatf("watchdog expired after %0d cycles", clock.now));
+          finish();
+        end
+      end
+    endtask
+
+    task wait_cycles(int unsigned count);
+      repeat (count) @(posedge ctrl.clk);
+    endtask
+
+    // Hold reset for some cycles; every model forgets its state
+    task apply_reset(int unsigned cycles);
+      @(posedge ctrl.clk);
+      ctrl.rst_n <= 0;
+      repeat (cycles) @(posedge ctrl.clk);
+      pending.delete();
+      offering = null;
+      sb.reset();
+      regs.reset();
+      fw.reset_state();
+      ctrl.rst_n <= 1;
+      reset_release = clock.now + 1;
+    endtask
+
+    // Wait until every job has ended and the ports are quiet
+    task wait_done(longint limit, string what);
+      longint start = clock.now;
+      longint last_print = clock.now;
+      while (pending.size() != 0 || offering != null || sb.live_jobs() != 0 || !chan.idle() || !axi.idle()) begin
+        @(posedge ctrl.clk);
+        if (clock.now - last_print >= 20000) begin
+          last_print = clock.now;
+          $display("[%0t] %s: cycle %0d, %0d jobs waiting, %0d live, %0d completed, %0d escalated",
+                   $time, what, clock.now, pending.size(), sb.live_jobs(),
+                   sb.expected[CNT_COMPLETED], sb.expected[CNT_ESCALATED]);
+        end
+        if (clock.now - start > limit) begin
+          sb.error($sformatf("%s: not finished after %0d cycles", what, limit));
+          sb.report_open_jobs();
+          finish();
+        end
+        if (sb.error_count > 20) finish();
+      end
+      // Let the firmware read the last records
+      wait_cycles(fw.poll_max + 200);
+    endtask
+
+    // Compare every counter with the events seen
+    task check_counters();
+      longint seen[CNT_COUNT];
+      longint decodes;
+      longint iterations;
+      longint per_core[2];
+      longint want[CNT_COUNT];
+      fw.read_counters(seen, decodes, iterations, per_core);
+      foreach (want[k]) want[k] = sb.expected[k];
+      want[CNT_STALE_BEATS] = chan.stale_beats_sent;
+      want[CNT_STALE_RSP] = chan.stale_responses_sent;
+      want[CNT_ROUNDS] = chan.requests_seen;
+      for (int k = 0; k < CNT_COUNT; k++) begin
+        if (seen[k] != want[k])
+          sb.error($sformatf("counter %s reads %0d, expected %0d", counter_e'(k), seen[k], want[k]
+                   ));
+      end
+      if (decodes != sb.decodes)
+        sb.error($sformatf("decode counters sum to %0d, expected %0d", decodes, sb.decodes));
+      if (expect_both_cores && (per_core[0] == 0 || per_core[1] == 0))
+        sb.error(
+            $sformatf(
+            "core decodes %0d and %0d: both cores should have been busy", per_core[0], per_core[1]
+            ));
+      if (iterations != sb.iterations)
+        sb.error($sformatf("iteration counters sum to %0d, expected %0d", iterations, sb.iterations
+                 ));
+      $display(
+          "[%0t] counters: accepted %0d completed %0d escalated %0d miscorrections %0d xfer %0d flash %0d timeouts %0d",
+          $time, seen[CNT_ACCEPTED], seen[CNT_COMPLETED], seen[CNT_ESCALATED],
+          seen[CNT_MISCORRECTIONS], seen[CNT_XFER_ERRORS], seen[CNT_NAND_ERRORS],
+          seen[CNT_TIMEOUTS]);
+      $display(
+          "[%0t] counters: stale beats %0d stale responses %0d erased %0d rounds %0d decodes %0d (%0d, %0d) iterations %0d",
+          $time, seen[CNT_STALE_BEATS], seen[CNT_STALE_RSP], seen[CNT_ERASED_PAGES],
+          seen[CNT_ROUNDS], decodes, per_core[0], per_core[1], iterations);
+    endtask
+
+    task check_irq();
+      bit [31:0] status;
+      bit [31:0] enable;
+      fw.read(R_IRQ_STATUS, status);
+      fw.read(R_IRQ_ENABLE, enable);
+      @(posedge ctrl.clk);
+      if (fw.vif.irq != |(status & enable))
+        sb.error($sformatf("irq %0d with status %h and enable %h", fw.vif.irq, status, enable));
+    endtask
+
+    // End the test with its verdict
+    task finish();
+      sb.report_open_jobs();
+      if (sb.error_count == 0) begin
+        $display("[%0t] %s: %0d jobs, %0d completed, %0d erased, %0d escalated, %0d cycles", $time,
+                 test_name, sb.jobs.size(), sb.jobs_completed_ok, sb.jobs_erased,
+                 sb.expected[CNT_ESCALATED], clock.now);
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $display("TEST FAILED: %s (%0d errors)", sb.first_error, sb.error_count);
+        $fatal(1, "%s failed", test_name);
+      end
+      // Stop this process until the simulator ends
+      forever @(posedge ctrl.clk);
+    endtask
+
+  endclass
+
+endpackage

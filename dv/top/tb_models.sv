@@ -1,0 +1,228 @@
+// Self-test of the top-level testbench models
+
+module tb_models;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+  import ndb_ref_model_pkg::*;
+
+  int unsigned   seed;
+  int            errors;
+  ndb_rng        rng;
+  ndb_nand_model flash;
+  ndb_reg_mirror regs;
+  ndb_ref_model  model;
+
+  task automatic fail(string text);
+    errors++;
+    $display("ERROR: %s", text);
+  endtask
+
+  // A prediction for one job on a programmed page
+  function automatic ndb_job_pred pred_for(int die, bit [23:0] row, int cw_index, int page,
+                                           bit [63:0] lba, bit [15:0] app_tag, bit [15:0] app_mask);
+    ndb_job_pred p = new();
+    ndb_job j = new();
+    j.die = 4'(die);
+    j.row = row;
+    j.cw_index = 2'(cw_index);
+    j.page_type = 2'(page);
+    j.lba = lba;
+    j.app_tag = app_tag;
+    j.app_mask = app_mask;
+    p.job = j;
+    p.rounds_used = 1;
+    p.retry_index = 0;
+    return p;
+  endfunction
+
+  function automatic ndb_round_log read_log(int die, bit [23:0] row, int cw_index, int page,
+                                            int offset);
+    ndb_round_log log = new();
+    log.req = new();
+    log.req.die = 4'(die);
+    log.req.row = row;
+    log.req.cw_index = 2'(cw_index);
+    log.req.page_type = 2'(page);
+    log.req.offset = byte'(offset);
+    log.req.sense_count = 1;
+    log.status = ST_OK;
+    void'(flash.read(4'(die), row, 2'(cw_index), page, offset, 1, log.planes));
+    return log;
+  endfunction
+
+  task automatic run_all();
+    payload_t pages[3];
+    bit [63:0] lba[3];
+    plane_t planes[3];
+    bit [31:0] words[PAYLOAD_BYTES/4];
+    errors = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("tb_models: seed %0d", seed);
+    rng   = new(seed);
+    flash = new(seed);
+    regs  = new(2, 64, 16, 16);
+    model = new(regs);
+
+    // CRC check values and the decoder model's tables
+    $display("checking CRCs and the decoder model tables");
+    if (crc_self_check() != 0) fail("CRC check values");
+    if (model.self_check() != 0) fail("decoder model self-check");
+
+    // Encoded payloads are codewords
+    $display("checking the encoder and payload fields");
+    for (int t = 0; t < 3; t++) begin
+      lba[t] = {rng.u32(), rng.u32()};
+      rng.fill_words(words);
+      payload_fill(words, pages[t], lba[t], 16'(rng.u32()));
+      if (payload_check(pages[t], lba[t], payload_app_tag(pages[t]), 16'hFFFF) != CHK_PASS)
+        fail("payload check");
+    end
+    begin
+      plane_t cw;
+      payload_encode(pages[0], cw);
+      if (codeword_syndrome(cw) != 0) fail("encoded payload is not a codeword");
+      cw[7][3] = !cw[7][3];
+      if (codeword_syndrome(cw) == 0) fail("a flipped bit left the syndrome at zero");
+    end
+
+    // A noiseless die reads back every page exactly at offset 0 and within the margins
+    $display("checking noiseless reads at several offsets");
+    flash.profile[0] = new(0.0, 0.0, 0.0);
+    flash.profile[0].erased_sigma = 0.0;
+    flash.write_page(0, 24'h000100, 1, pages[0], pages[1], pages[2]);
+    for (int page = 0; page < 3; page++) begin
+      int offsets[3] = '{0, -24, 24};
+      for (int k = 0; k < 3; k++) begin
+        plane_t expect_cw;
+        void'(flash.read(0, 24'h000100, 1, page, offsets[k], 3, planes));
+        payload_encode(pages[page], expect_cw);
+        for (int w = 0; w < COLUMNS; w++) begin
+          if (planes[0][w] != expect_cw[w]) begin
+            fail($sformatf("page %0d offset %0d column %0d differs", page, offsets[k], w));
+            break;
+          end
+        end
+        if (offsets[k] == 0 && plane_ones(planes[2]) != CW_BITS)
+          fail("a noiseless cell fell inside the delta2 window");
+      end
+    end
+
+    // The transfer CRC over the plane bytes matches a plain byte CRC
+    $display("checking the transfer CRC");
+    begin
+      byte unsigned bytes[] = new[XFER_BYTES];
+      for (int k = 0; k < XFER_BYTES; k++) bytes[k] = planes[0][k/32][8*(k%32)+:8];
+      if (crc32c_bytes(bytes, XFER_BYTES) != crc32c_plane(planes[0])) fail("transfer CRC");
+    end
+
+    // Reference model: a clean page passes in one iteration with the default llr_table
+    $display("checking the reference model on a clean page");
+    begin
+      ndb_job_pred p = pred_for(0, 24'h000100, 1, 1, lba[1], payload_app_tag(pages[1]), 16'hFFFF);
+      ndb_round_log log = read_log(0, 24'h000100, 1, 1, 0);
+      ndb_outcome o;
+      int llr_table[8];
+      llr_table = regs.llr_active[regs.table_index(0, 1, 1)];
+      o = model.decode_round(p, log, llr_table, "active");
+      $display("  clean page: %s, iterations %0d, check %0d", o.kind.name(), o.iterations, o.check);
+      if (o.kind != O_OUTPUT || o.iterations != 1 || o.check != CHK_PASS)
+        fail("clean page prediction");
+    end
+
+    // A valid codeword with another reference tag is a miscorrection
+    $display("checking the reference-tag miscorrection");
+    begin
+      payload_t other = pages[2];
+      bit [31:0] crc;
+      bit [63:0] wrong = lba[2] ^ 64'h0000_0000_0001_0000;
+      ndb_job_pred p;
+      ndb_round_log log;
+      ndb_outcome o;
+      int llr_table[8];
+      for (int k = 0; k < 4; k++) other[REF_TAG_OFFSET+k] = wrong[8*(3-k)+:8];
+      crc = crc32c_payload(other, CRC_OFFSET);
+      for (int k = 0; k < 4; k++) other[CRC_OFFSET+k] = crc[8*k+:8];
+      flash.write_page(0, 24'h000200, 2, pages[0], pages[1], other);
+      p = pred_for(0, 24'h000200, 2, 2, lba[2], payload_app_tag(other), 16'hFFFF);
+      log = read_log(0, 24'h000200, 2, 2, 0);
+      llr_table = regs.llr_active[regs.table_index(0, 2, 1)];
+      o = model.decode_round(p, log, llr_table, "active");
+      $display("  wrong tag: %s, converged %0d, check %0d", o.kind.name(), o.converged, o.check);
+      if (o.kind != O_NEXT || !o.converged || o.check != CHK_REF || !o.miscorrection)
+        fail("miscorrection prediction");
+    end
+
+    // Erased page at and past the threshold
+    $display("checking erased pages");
+    for (int stray = 63; stray <= 65; stray++) begin
+      ndb_job_pred p;
+      ndb_round_log log;
+      ndb_outcome o;
+      int llr_table[8];
+      flash.erase(3, 24'(stray), 0, 1, stray);
+      p = pred_for(3, 24'(stray), 0, 1, 0, 0, 0);
+      log = read_log(3, 24'(stray), 0, 1, rng.range(-24, 24));
+      llr_table = regs.llr_active[regs.table_index(3, 1, 1)];
+      if (CW_BITS - plane_ones(log.planes[0]) != stray)
+        fail($sformatf("erased page with %0d strays", stray));
+      regs.iter_cap = 1;
+      o = model.decode_round(p, log, llr_table, "active");
+      regs.iter_cap = 31;
+      if ((o.kind == O_ERASED) != (stray <= 64))
+        fail($sformatf("erased verdict with %0d zeros", stray));
+    end
+
+    // Raw error rate and hard decode against the noise of a die
+    if ($test$plusargs("calibrate")) begin
+      real sigmas[6] = '{8.0, 9.0, 10.0, 11.0, 12.0, 13.0};
+      real retention[3] = '{0.0, 16.0, 28.0};
+      foreach (retention[r]) begin
+        foreach (sigmas[s]) begin
+          flash.profile[5] = new(sigmas[s], retention[r], 0.0);
+          for (int page = 0; page < 3; page++) begin
+            int offsets[4] = '{0, -4, -8, -12};
+            string line = $sformatf(
+                "sigma %4.1f retention %4.1f page %0d:", sigmas[s], retention[r], page
+            );
+            bit [23:0] row = 24'(1000 + 10 * s + 100 * r);
+            flash.write_page(5, row, 0, pages[0], pages[1], pages[2]);
+            foreach (offsets[k]) begin
+              ndb_job_pred p = pred_for(
+                  5, row, 0, page, lba[page], payload_app_tag(pages[page]), 16'hFFFF
+              );
+              ndb_round_log log = read_log(5, row, 0, page, offsets[k]);
+              ndb_outcome o;
+              int llr_table[8];
+              llr_table = regs.llr_active[regs.table_index(5, page, 1)];
+              o = model.decode_round(p, log, llr_table, "active");
+              line = {
+                line,
+                $sformatf(
+                    "  off %0d: %0d err %s it %0d",
+                    offsets[k],
+                    flash.hard_errors(
+                        5, row, 0, page, log.planes[0]
+                    ),
+                    o.kind == O_OUTPUT ? "ok" : "fail",
+                    o.iterations
+                )
+              };
+            end
+            $display("%s", line);
+          end
+        end
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d model errors", errors);
+      $fatal(1, "model self-test failed");
+    end
+  endtask
+
+  initial run_all();
+
+endmodule

@@ -1,0 +1,6 @@
+-F ../../rtl/ndb_large.f
+-F ../../rtl/ndb_sva.f
+-F ../models/ndb_tb_models.f
+ndb_top_env_pkg.sv
+ndb_top_tests_pkg.sv
+tb_top.sv
