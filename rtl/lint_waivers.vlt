@@ -5,3 +5,10 @@
 // The packages hold constants for every unit, the testbench and the register
 // header, so one build need not read all of them
 lint_off -rule UNUSEDPARAM -file "*pkg/ndb_*pkg.sv"
+
+// The round number and the hard plane's zeros count are carried for the
+// estimator's statistics, and the refit handshake serves the estimator, which
+// this release does not contain yet
+lint_off -rule UNUSEDSIGNAL -file "*if/ndb_dec_req_if.sv" -match "*'req_round'*"
+lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'evt_zeros'*"
+lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'ready'*"
