@@ -10,8 +10,14 @@ module ndb_ram_sp_checker #(
     input logic [AddrW-1:0] addr
 );
 
+  // The enables come from registers that only the first reset edge clears, so
+  // the check starts from the second edge
+  bit armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   // Keep every access known and inside the array
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}) && (int'(addr) < DEPTH))
+  assert property (@(posedge clk) armed && en |-> !$isunknown({we, addr}) && (int'(addr) < DEPTH))
   else $error("ndb_ram_sp: access to address %0d of %0d", addr, DEPTH);
 
 endmodule

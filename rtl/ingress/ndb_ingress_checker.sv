@@ -41,8 +41,9 @@ module ndb_ingress_checker
 );
 
   // Shadow of the events each open round has produced
-  logic                  error_sent[NUM_READ_CTX];
-  logic [MAX_LEVELS-1:0] ok_sent   [NUM_READ_CTX];
+  // Sized for every tag value so a context number indexes them exactly
+  logic                  error_sent[2**CTX_ID_W];
+  logic [MAX_LEVELS-1:0] ok_sent   [2**CTX_ID_W];
 
   function automatic logic touches(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
                                    input pbuf_id_t [MAX_LEVELS-1:0] pbufs, input pbuf_id_t pbuf);
@@ -151,7 +152,7 @@ module ndb_ingress_checker
   // One error event and one OK event a plane for each opened round
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_READ_CTX; c++) begin
+      for (int c = 0; c < 2 ** CTX_ID_W; c++) begin
         error_sent[c] <= 1'b0;
         ok_sent[c]    <= '0;
       end
