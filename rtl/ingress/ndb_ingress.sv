@@ -206,7 +206,7 @@ module ndb_ingress
     end
   end
 
-  assign cur_live = ctx_live(cur_ctx_q, cur_gen_q);
+  always_comb cur_live = ctx_live(cur_ctx_q, cur_gen_q);
 
   // Classify the beat
   always_comb begin
@@ -446,7 +446,7 @@ module ndb_ingress
   end
 
   // Write only while the round still owns the buffer
-  assign wr_valid = word_crc_valid && ctx_live(word_ctx_q[1], word_gen_q[1]);
+  always_comb wr_valid = word_crc_valid && ctx_live(word_ctx_q[1], word_gen_q[1]);
 
   ndb_ingress_pbuf #(
       .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
@@ -482,7 +482,7 @@ module ndb_ingress
     if (rec3_q.check_crc && (xfer_crc != rec3_q.payload[CRC_W-1:0])) evt_status = XFER_CRC_ERR;
   end
 
-  assign evt_live = ctx_live(rec3_q.ctx, rec3_q.gen);
+  always_comb evt_live = ctx_live(rec3_q.ctx, rec3_q.gen);
   assign evt_is_error = (evt_status != XFER_OK);
   assign evt_zeros = PlaneBits - ones_acc_q;
 
