@@ -153,4 +153,11 @@ order, two rebuilds in a row (review R3)
 Two failures in one stripe with members in      ``top_rebuild_fail``         planned
 flight, then another rebuild (review R8)
 Dead member die (review R9)                     ``top_rebuild_dead``         planned
+Refit after a soft read of a block of zeros     ``top_refit_zeros``          planned
+keeps the weak-bin signs (review S1)
+Soft round keeps its plane buffers until its    ``top_refit_buffers``        planned
+refit ends while other jobs wait for buffers
+(review S5)
+Data-path error halfway through a member's      ``top_rebuild_resume``       planned
+XOR, retry resumes at that word (review S6)
 ==============================================  ===========================  =======
