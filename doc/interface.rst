@@ -313,9 +313,9 @@ Offset   Name                 Access  Reset         Fields
 0x1000   ``ESC_RING``         RO      0             escalation report window
 =======  ===================  ======  ============  ===========================================================
 
-Counters are 32 bits wide and saturate at 0xFFFF_FFFF. When ``CNT_CLEAR`` is
-written in the same cycle as an event, the counter is cleared and the event
-is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
+Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
+from the second cycle after it on. When ``CNT_CLEAR`` is written in the same
+cycle as an event, the counter is cleared and the event is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
 
 Retry table
 ~~~~~~~~~~~

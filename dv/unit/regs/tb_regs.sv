@@ -631,6 +631,9 @@ module tb_regs;
     @(posedge clk);
     #1;
     events = '0;
+    // Counters take the registered amount one edge later
+    @(posedge clk);
+    #1;
     last_bus_time = $time;
   endtask
 
@@ -660,6 +663,7 @@ module tb_regs;
   // few cycles. The 32-bit counters in the block use the same module.
   task automatic test_saturation();
     longint model = 0;
+    longint pending = 0;
     int saturated_cycles = 0;
     int clear_hits = 0;
     $display("[saturation] narrow counter, random amounts and clears");
@@ -674,7 +678,14 @@ module tb_regs;
       narrow_amount = 6'($urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : 0);
       if (i % 97 == 96) narrow_amount = 6'($urandom_range(1, 63));
       if (narrow_clear && narrow_amount != 0) clear_hits++;
-      model = narrow_clear ? 0 : model + longint'(narrow_amount);
+      // The amount is registered first, and a clear drops the registered one
+      if (narrow_clear) begin
+        model   = 0;
+        pending = 0;
+      end else begin
+        model   = model + pending;
+        pending = longint'(narrow_amount);
+      end
       if (model > NARROW_MAX) model = NARROW_MAX;
       @(negedge clk);
       @(posedge clk);
