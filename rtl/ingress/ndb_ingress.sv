@@ -61,95 +61,89 @@ module ndb_ingress
   } beat_rec_t;
 
   // Input register
-  logic                              tready_q;
-  logic                              in_valid_q;
-  logic         [   AXIS_DATA_W-1:0] in_data_q;
-  logic                              in_last_q;
-  read_tag_t                         in_tag_q;
-  logic         [       LEVEL_W-1:0] in_level_q;
+  logic                            in_take;
+  logic                            in_valid_q;
+  logic         [ AXIS_DATA_W-1:0] in_data_q;
+  logic                            in_last_q;
+  read_tag_t                       in_tag_q;
+  logic         [     LEVEL_W-1:0] in_level_q;
 
   // Context table
-  logic                              ctx_open_q     [NUM_READ_CTX];
-  gen_t                              ctx_gen_q      [NUM_READ_CTX];
-  sense_count_e                      ctx_sense_q    [NUM_READ_CTX];
-  pbuf_id_t     [    MAX_LEVELS-1:0] ctx_pbuf_q     [NUM_READ_CTX];
-  logic         [    MAX_LEVELS-1:0] ctx_seen_q     [NUM_READ_CTX];
-  logic                              ctx_failed_q   [NUM_READ_CTX];
+  logic                            ctx_open_q     [NUM_READ_CTX];
+  gen_t                            ctx_gen_q      [NUM_READ_CTX];
+  sense_count_e                    ctx_sense_q    [NUM_READ_CTX];
+  pbuf_id_t     [  MAX_LEVELS-1:0] ctx_pbuf_q     [NUM_READ_CTX];
+  logic         [  MAX_LEVELS-1:0] ctx_seen_q     [NUM_READ_CTX];
+  logic                            ctx_failed_q   [NUM_READ_CTX];
 
   // Transfer state
-  mode_e                             mode_q;
-  mode_e                             mode_next;
-  logic         [         BeatW-1:0] beat_q;
-  logic         [         BeatW-1:0] beat_next;
-  ctx_id_t                           cur_ctx_q;
-  gen_t                              cur_gen_q;
-  logic         [       LEVEL_W-1:0] cur_level_q;
-  pbuf_id_t                          cur_pbuf_q;
+  mode_e                           mode_q;
+  mode_e                           mode_next;
+  logic         [       BeatW-1:0] beat_q;
+  logic         [       BeatW-1:0] beat_next;
+  ctx_id_t                         cur_ctx_q;
+  gen_t                            cur_gen_q;
+  logic         [     LEVEL_W-1:0] cur_level_q;
+  pbuf_id_t                        cur_pbuf_q;
 
   // Classification results
-  beat_rec_t                         rec1;
-  logic                              accept_first;
-  logic                              stale_beat;
-  logic                              first_known;
-  logic                              first_stale;
-  logic                              level_bad;
-  logic                              plane_dup;
-  pbuf_id_t                          first_pbuf;
-  logic                              cur_live;
+  beat_rec_t                       rec1;
+  logic                            accept_first;
+  logic                            stale_beat;
+  logic                            first_known;
+  logic                            first_stale;
+  logic                            level_bad;
+  logic                            plane_dup;
+  pbuf_id_t                        first_pbuf;
+  logic                            cur_live;
 
   // Pipeline records
-  beat_rec_t                         rec2_q;
+  beat_rec_t                       rec2_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The beat position is not needed past the assembly stage
-  beat_rec_t                         rec3_q;
+  beat_rec_t                       rec3_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              rec4_last_q;
-  pbuf_id_t                          rec4_pbuf_q;
-  logic                              rec2_valid_q;
-  logic                              rec3_valid_q;
-  logic                              rec4_valid_q;
-  logic                              rec1_valid;
+  logic                            rec4_last_q;
+  pbuf_id_t                        rec4_pbuf_q;
+  logic                            rec2_valid_q;
+  logic                            rec3_valid_q;
+  logic                            rec4_valid_q;
+  logic                            rec1_valid;
 
   // Ones count and transfer CRC
-  logic         [   ChunkCountW-1:0] chunk_count_q  [      Chunks];
-  logic         [    BeatCountW-1:0] beat_ones;
-  logic         [        ONES_W-1:0] ones_acc_q;
-  crc_t                              xfer_crc;
+  logic         [ ChunkCountW-1:0] chunk_count_q  [      Chunks];
+  logic         [  BeatCountW-1:0] beat_ones;
+  logic         [      ONES_W-1:0] ones_acc_q;
+  crc_t                            xfer_crc;
   /* verilator lint_off UNUSEDSIGNAL */
   // The event record marks the end of the data, so these flags are not needed
-  logic                              xfer_crc_valid;
-  logic                              xfer_crc_last;
+  logic                            xfer_crc_valid;
+  logic                            xfer_crc_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Word assembly
-  logic         [   AXIS_DATA_W-1:0] low_half_q;
-  logic                              word_valid;
-  logic         [  PLANE_WORD_W-1:0] word_data;
-  logic         [  PLANE_WORD_W-1:0] word_data_q    [           2];
-  word_addr_t                        word_addr_q    [           2];
-  ctx_id_t                           word_ctx_q     [           2];
-  gen_t                              word_gen_q     [           2];
-  pbuf_id_t                          word_pbuf_q    [           2];
-  logic                              word_crc_valid;
-  crc_t                              word_crc;
-  logic                              wr_valid;
-
-  // Buffers with a plane transfer under way
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker
-  logic         [NUM_PLANE_BUFS-1:0] pbuf_writing_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ AXIS_DATA_W-1:0] low_half_q;
+  logic                            word_valid;
+  logic         [PLANE_WORD_W-1:0] word_data;
+  logic         [PLANE_WORD_W-1:0] word_data_q    [           2];
+  word_addr_t                      word_addr_q    [           2];
+  ctx_id_t                         word_ctx_q     [           2];
+  gen_t                            word_gen_q     [           2];
+  pbuf_id_t                        word_pbuf_q    [           2];
+  logic                            word_crc_valid;
+  crc_t                            word_crc;
+  logic                            wr_valid;
 
   // Event stage
-  logic                              evt_live;
-  logic                              evt_is_error;
-  logic                              evt_report;
-  xfer_status_e                      evt_status;
-  logic         [        ONES_W-1:0] evt_zeros;
-  logic                              evt_valid_q;
-  logic                              stale_q;
-  logic                              xfer_error_q;
-  logic                              erased_q;
+  logic                            evt_live;
+  logic                            evt_is_error;
+  logic                            evt_report;
+  xfer_status_e                    evt_status;
+  logic         [      ONES_W-1:0] evt_zeros;
+  logic                            evt_valid_q;
+  logic                            stale_q;
+  logic                            xfer_error_q;
+  logic                            erased_q;
 
   // Look up a context, including a close in this cycle
   function automatic logic ctx_live(input ctx_id_t id, input gen_t gen);
@@ -165,24 +159,24 @@ module ndb_ingress
   // Register the stream inputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tready_q   <= 1'b0;
       in_valid_q <= 1'b0;
     end else begin
-      tready_q   <= 1'b1;
-      in_valid_q <= sense_tvalid && tready_q;
+      in_valid_q <= in_take;
     end
   end
 
+  assign in_take = sense_tvalid && sense_tready;
+
   always_ff @(posedge clk) begin
-    if (sense_tvalid && tready_q) begin
+    if (in_take) begin
       in_data_q  <= sense_tdata;
       in_last_q  <= sense_tlast;
       in_tag_q   <= read_tag_t'(sense_tid);
       in_level_q <= sense_tuser;
     end
   end
-
-  assign sense_tready = tready_q && rst_n;
+  // Ready is the reset itself, so a beat in the first cycle after reset is taken
+  assign sense_tready = rst_n;
 
   // Check the tag of a first beat
   always_comb begin
@@ -461,20 +455,6 @@ module ndb_ingress
       .map_rd  (map_rd),
       .est_rd  (est_rd)
   );
-
-  // Mark buffers from the first accepted beat to the end of the transfer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pbuf_writing_q <= '0;
-    end else begin
-      for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-        if (accept_first && (rec1.pbuf == pbuf_id_t'(b))) pbuf_writing_q[b] <= 1'b1;
-        else if (rec4_valid_q && rec4_last_q && (rec4_pbuf_q == pbuf_id_t'(b))) begin
-          pbuf_writing_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // Settle the event of a transfer
   always_comb begin

@@ -31,5 +31,8 @@ bind ndb_ingress ndb_ingress_checker #(
     .wr_valid        (wr_valid),
     .wr_pbuf         (word_pbuf_q[1]),
     .wr_addr         (word_addr_q[1]),
-    .pbuf_writing_q  (pbuf_writing_q)
+    .first_valid     (accept_first),
+    .first_pbuf      (rec1.pbuf),
+    .end_valid       (rec4_valid_q && rec4_last_q),
+    .end_pbuf        (rec4_pbuf_q)
 );

@@ -34,11 +34,28 @@ module ndb_ingress_checker
     input pbuf_id_t [MAX_LEVELS-1:0] est_req_pbuf,
     input logic                      est_rsp_valid,
 
-    input logic                            wr_valid,
-    input pbuf_id_t                        wr_pbuf,
-    input word_addr_t                      wr_addr,
-    input logic       [NUM_PLANE_BUFS-1:0] pbuf_writing_q
+    input logic       wr_valid,
+    input pbuf_id_t   wr_pbuf,
+    input word_addr_t wr_addr,
+    input logic       first_valid,
+    input pbuf_id_t   first_pbuf,
+    input logic       end_valid,
+    input pbuf_id_t   end_pbuf
 );
+
+  // Mark buffers from the first accepted beat to the end of the transfer
+  logic [NUM_PLANE_BUFS-1:0] pbuf_writing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pbuf_writing_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
+        if (first_valid && (first_pbuf == pbuf_id_t'(b))) pbuf_writing_q[b] <= 1'b1;
+        else if (end_valid && (end_pbuf == pbuf_id_t'(b))) pbuf_writing_q[b] <= 1'b0;
+      end
+    end
+  end
 
   // Shadow of the events each open round has produced
   // Sized for every tag value so a context number indexes them exactly
