@@ -6,6 +6,8 @@ package tb_dec_check_pkg;
   import ndb_dec_model_pkg::*;
 
   localparam int IterationBudget = 640;
+  // Cycles between the trace and the core's own iteration clock
+  localparam int SpanSlack = 4;
   localparam int MinIterationCycles = CODE_CIRCULANTS;
   localparam int ReportLimit = 8;
 
@@ -484,6 +486,25 @@ package tb_dec_check_pkg;
         if (spent > rounds * IterationBudget + 100) begin
           $display("  FAIL %s: %0d cycles exceed %0d for %0d passes", name, spent,
                    rounds * IterationBudget + 100, rounds);
+          errors++;
+        end
+      end
+
+      // A single iteration ended by the cap runs from the first LLR read to the end
+      // of layer 12's write phase, so max_iter_cycles is that span
+      if (!expect_dp_error && model.check_pass_ran && processed == CODE_LAYERS
+          && record.first_read_cycle >= 0) begin
+        int last_write = -1;
+        int span;
+        foreach (record.posts[k]) begin
+          if (record.posts[k].iteration == 0 && record.posts[k].layer == CODE_LAYERS - 1)
+            last_write = record.posts[k].cycle;
+        end
+        span = last_write - record.first_read_cycle;
+        if (last_write < 0 || int'(record.result.max_iter_cycles) < span - SpanSlack
+            || int'(record.result.max_iter_cycles) > span + SpanSlack) begin
+          $display("  FAIL %s: max_iter_cycles %0d, single iteration measured as %0d", name,
+                   record.result.max_iter_cycles, span);
           errors++;
         end
       end
