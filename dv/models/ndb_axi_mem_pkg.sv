@@ -114,14 +114,36 @@ package ndb_axi_mem_pkg;
       end
     endfunction
 
-    task step(longint now);
-      if (!vif.rst_n) begin
-        reset_state();
+    // One clock edge: sample what the block did, then drive the next cycle,
+    // whose reset level next_rst_n gives
+    task step(longint now, bit next_rst_n);
+      if (!vif.rst_n) reset_state();
+      else observe(now);
+      if (!next_rst_n) begin
         vif.awready <= 0;
         vif.wready  <= 0;
         vif.bvalid  <= 0;
         return;
       end
+
+      // Offer the next write response
+      if (offered == null) begin
+        if (b_queue.size() != 0 && b_ready_time[0] <= now && !rng.chance(b_stall_per_mille)) begin
+          offered = b_queue.pop_front();
+          void'(b_ready_time.pop_front());
+          vif.bvalid <= 1;
+          vif.bid <= 0;
+          vif.bresp <= 2'(offered.resp);
+        end else begin
+          vif.bvalid <= 0;
+        end
+      end
+
+      vif.awready <= !rng.chance(aw_stall_per_mille);
+      vif.wready  <= !rng.chance(w_stall_per_mille);
+    endtask
+
+    task observe(longint now);
 
       // Address channel
       if (vif.awvalid && vif.awready) begin
@@ -157,20 +179,6 @@ package ndb_axi_mem_pkg;
         done.push_back(offered);
         offered = null;
       end
-      if (offered == null) begin
-        if (b_queue.size() != 0 && b_ready_time[0] <= now && !rng.chance(b_stall_per_mille)) begin
-          offered = b_queue.pop_front();
-          void'(b_ready_time.pop_front());
-          vif.bvalid <= 1;
-          vif.bid <= 0;
-          vif.bresp <= 2'(offered.resp);
-        end else begin
-          vif.bvalid <= 0;
-        end
-      end
-
-      vif.awready <= !rng.chance(aw_stall_per_mille);
-      vif.wready  <= !rng.chance(w_stall_per_mille);
     endtask
 
   endclass

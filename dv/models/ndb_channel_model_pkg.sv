@@ -106,6 +106,7 @@ package ndb_channel_model_pkg;
     bit first_cycle_response;
     bit first_cycle_beat;
     int first_stale_beats;
+    longint first_offer_time;
 
     // Results for the scoreboard
     ndb_read_req requests[$];
@@ -152,6 +153,7 @@ package ndb_channel_model_pkg;
       stale_responses_sent = 0;
       requests_seen = 0;
       first_stale_beats = 0;
+      first_offer_time = -1;
     endfunction
 
     function void error(string text);
@@ -422,16 +424,21 @@ package ndb_channel_model_pkg;
       if (stream_item.fault == F_NO_TLAST && k == XFER_DATA_BEATS) last = 0;
     endfunction
 
-    // One clock edge: sample the port, then drive the next cycle
-    task step(longint now);
-      if (!vif.rst_n) begin
-        reset_state();
+    // One clock edge: sample the port, then drive the next cycle, whose reset
+    // level next_rst_n gives
+    task step(longint now, bit next_rst_n);
+      if (!vif.rst_n) reset_state();
+      else observe(now);
+      if (!next_rst_n) begin
         vif.credit <= 0;
         vif.rsp_valid <= 0;
         vif.tvalid <= 0;
         return;
       end
+      drive(now);
+    endtask
 
+    task observe(longint now);
       // Requests
       if (vif.req_valid) begin
         ndb_read_req req = new();
@@ -457,7 +464,14 @@ package ndb_channel_model_pkg;
       // Response handshake
       if (vif.rsp_valid && vif.rsp_ready) begin
         if (responding != null) delivered(responding, rsp_item, now, 0);
-        else if (first_cycle_response) stale_responses_sent++;
+        else if (first_cycle_response) begin
+          stale_responses_sent++;
+          if (now != first_offer_time + 1)
+            error($sformatf(
+                  "the response offered in the first cycle after reset was taken %0d cycles late",
+                  now - first_offer_time - 1
+                  ));
+        end
         responding = null;
         rsp_item = null;
         first_cycle_response = 0;
@@ -481,6 +495,11 @@ package ndb_channel_model_pkg;
             stream_item = null;
           end
         end else begin
+          if (first_cycle_beat && first_stale_beats == 0 && now != first_offer_time + 1)
+            error($sformatf(
+                  "the beat offered in the first cycle after reset was taken %0d cycles late",
+                  now - first_offer_time - 1
+                  ));
           first_stale_beats++;
           stale_beats_sent++;
           if (vif.tlast) first_cycle_beat = 0;
@@ -488,6 +507,11 @@ package ndb_channel_model_pkg;
       end
 
       housekeeping(now);
+    endtask
+
+    task drive(longint now);
+      if ((first_cycle_response || first_cycle_beat) && first_offer_time < 0)
+        first_offer_time = now;
 
       // Drive the next credit
       begin

@@ -43,6 +43,10 @@ package ndb_top_env_pkg;
     longint                       ready_low_since;
     longint                       reset_release;
 
+    // Reset level for the next cycle, driven by the clock loop
+    bit                           rst_n_next;
+    event                         reset_released;
+
     // Progress and end
     longint                       watchdog;
     bit                           expect_both_cores;
@@ -79,6 +83,7 @@ package ndb_top_env_pkg;
       foreach (next_row[d]) next_row[d] = 24'(rng.range(0, 32'hFFFF) << 4);
       ready_low_since = -1;
       reset_release = 0;
+      rst_n_next = 0;
       watchdog = 5_000_000;
       expect_both_cores = 0;
     endfunction
@@ -164,14 +169,11 @@ package ndb_top_env_pkg;
       while (axi.errors.size() != 0) sb.error({"host bus: ", axi.errors.pop_front()});
     endfunction
 
-    // Job port, one clock edge
-    task step_jobs();
+    // Job port, one clock edge: sample what the block took, then drive the next cycle
+    task step_jobs(bit next_rst_n);
       if (!ctrl.rst_n) begin
-        job_vif.valid <= 0;
         ready_low_since = -1;
-        return;
-      end
-      if (offering != null && job_vif.valid && job_vif.ready) begin
+      end else if (offering != null && job_vif.valid && job_vif.ready) begin
         offering.accept_time = clock.now;
         void'(sb.job_accepted(offering, clock.now));
         if (first_cycle_job && clock.now != first_cycle_at + 1)
@@ -199,6 +201,12 @@ package ndb_top_env_pkg;
       end else begin
         ready_low_since = -1;
       end
+
+      // Offer nothing in a cycle that the block spends in reset
+      if (!next_rst_n) begin
+        job_vif.valid <= 0;
+        return;
+      end
       if (offering == null && pending.size() != 0 && (first_cycle_job || rng.chance(
               job_per_mille
           ))) begin
@@ -222,6 +230,10 @@ package ndb_top_env_pkg;
       end else if (offering == null) begin
         job_vif.valid <= 0;
       end
+      if (first_cycle_job && offering == null) begin
+        sb.error("no job to offer in the first cycle after reset");
+        first_cycle_job = 0;
+      end
     endtask
 
     // Clock loop of the cycle models
@@ -229,10 +241,18 @@ package ndb_top_env_pkg;
       forever begin
         @(posedge ctrl.clk);
         clock.now++;
-        step_jobs();
-        chan.step(clock.now);
-        axi.step(clock.now);
+
+        // Apply the reset level chosen for the next cycle, so that the models
+        // drive the first cycle after reset knowing that the block samples it
+        if (rst_n_next && !ctrl.rst_n) reset_release = clock.now + 1;
+        ctrl.rst_n <= rst_n_next;
+        step_jobs(rst_n_next);
+        chan.step(clock.now, rst_n_next);
+        axi.step(clock.now, rst_n_next);
         collect();
+        if (rst_n_next && !ctrl.rst_n) begin
+          ->reset_released;
+        end
         if (clock.now > watchdog) begin
           $display("[%0t] watchdog: %0d cycles", $time, clock.now);
           sb.error($sformatf("watchdog expired after %0d cycles", clock.now));
@@ -245,18 +265,28 @@ package ndb_top_env_pkg;
       repeat (count) @(posedge ctrl.clk);
     endtask
 
-    // Hold reset for some cycles; every model forgets its state
-    task apply_reset(int unsigned cycles);
-      @(posedge ctrl.clk);
-      ctrl.rst_n <= 0;
-      repeat (cycles) @(posedge ctrl.clk);
+    // Assert reset from the next edge and return once the block has sampled it
+    task assert_reset(int unsigned cycles);
+      rst_n_next = 0;
+      do @(posedge ctrl.clk); while (ctrl.rst_n);
+      repeat (cycles - 1) @(posedge ctrl.clk);
       pending.delete();
       offering = null;
       sb.reset();
       regs.reset();
       fw.reset_state();
-      ctrl.rst_n <= 1;
-      reset_release = clock.now + 1;
+    endtask
+
+    // Release reset and return at the edge that starts the first cycle after it
+    task release_reset();
+      rst_n_next = 1;
+      @(reset_released);
+    endtask
+
+    // Hold reset for some cycles; every model forgets its state
+    task apply_reset(int unsigned cycles);
+      assert_reset(cycles);
+      release_reset();
     endtask
 
     // Wait until every job has ended and the ports are quiet

@@ -21,6 +21,9 @@ package ndb_top_tests_pkg;
   // CTRL with the hard path only: soft steps and rebuild off
   localparam bit [31:0] CTRL_HARD = 32'h0;
 
+  // Cycles allowed from the end of reset to the first read request
+  localparam int unsigned FIRST_REQUEST_LIMIT = 2000;
+
   class ndb_top_tests;
     ndb_top_env env;
     bit [63:0] ring_base;
@@ -321,29 +324,22 @@ package ndb_top_tests_pkg;
 
       // Reset in mid-traffic
       env.fw.stop_service();
+      env.assert_reset(5);
+
+      // Arm a job, a stale response, a stale transfer and a credit for the first cycle
       env.chan.credit_per_mille = 700;
       env.chan.latency_min = 20;
       env.chan.latency_max = 200;
       env.chan.first_cycle_credit = 1;
-      env.chan.hold_credits = 100;
+      env.chan.hold_credits = FIRST_REQUEST_LIMIT + 100;
       env.chan.first_cycle_response = 1;
       env.chan.first_cycle_beat = 1;
-      env.first_cycle_job = 1;
-      @(posedge env.ctrl.clk);
-      env.ctrl.rst_n <= 0;
-      env.wait_cycles(5);
-      env.pending.delete();
-      env.offering = null;
-      env.sb.reset();
-      env.regs.reset();
-      env.fw.reset_state();
       env.flash.profile[0] = new(CLEAN_SIGMA, 0.0, 0.0);
       submit_page(0, 3'b001);
-      env.ctrl.rst_n <= 1;
-      env.reset_release = env.clock.now + 1;
+      env.first_cycle_job = 1;
+      env.release_reset();
 
-      // First cycle out of reset: job, response, beat and credit from the models, register read here
-      @(posedge env.ctrl.clk);
+      // Start a register read in the first cycle out of reset as well
       begin
         bit [31:0] id;
         bit slverr;
@@ -354,10 +350,18 @@ package ndb_top_tests_pkg;
           env.sb.error($sformatf("first-cycle ID read gave %h, error %0d", id, slverr));
       end
 
-      // The only credit so far came in the first cycle, so a request proves that it counted
-      env.wait_cycles(90);
+      // Credits are held back until the first request, so that request proves the
+      // first-cycle credit counted
+      for (int c = 0; c < FIRST_REQUEST_LIMIT && env.chan.requests_seen == 0; c++)
+        env.wait_cycles(1);
       if (env.chan.requests_seen == 0)
-        env.sb.error("no read request on the credit given in the first cycle after reset");
+        env.sb.error($sformatf(
+                     "no read request within %0d cycles on the credit given in the first cycle after reset",
+                     FIRST_REQUEST_LIMIT
+                     ));
+      $display("[%0t] reset_full: first request %0d cycles after reset", $time,
+               env.clock.now - env.reset_release);
+      env.chan.hold_credits = 0;
       env.fw.configure(CTRL_HARD, 16, 9, 32'h0004_0000, ring_base, 16);
       fork
         env.fw.service();

@@ -122,8 +122,11 @@ module tb_top #(
   );
 
   // Port rules that hold in every test
-  logic rst_q;
-  always_ff @(posedge clk) rst_q <= ctrl.rst_n;
+  // The reset checks skip the first edge of every reset, the power-up one
+  // included, because outputs follow a synchronous reset one edge late. The
+  // delayed copy starts high so that random initial state cannot arm them early.
+  logic rst_q = 1'b1;
+  always @(posedge clk) rst_q <= ctrl.rst_n;
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !ctrl.rst_n && !rst_q |->
@@ -131,9 +134,15 @@ module tb_top #(
         axi.bready || apb.pready || apb.irq))
   else $error("a valid, ready or irq output is high in reset");
 
+  // The first cycle after reset is checked by the reset test, which offers a
+  // response and a beat in it
   a_ready_out_of_reset :
   assert property (@(posedge clk) ctrl.rst_n && rst_q |-> chan.rsp_ready && chan.tready)
   else $error("rd_rsp_ready or sense_tready low out of reset");
+
+  a_job_ready_first_cycle :
+  assert property (@(posedge clk) ctrl.rst_n && !rst_q |-> job.ready)
+  else $error("job_ready low in the first cycle after reset");
 
   a_aw_held :
   assert property (@(posedge clk) disable iff (!ctrl.rst_n) axi.awvalid && !axi.awready |=>
