@@ -12,3 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*pkg/ndb_*pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_dec_req_if.sv" -match "*'req_round'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'evt_zeros'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'ready'*"
+
+// The ingress keeps the end-of-transfer record one stage longer for its bound
+// checker, which tracks the plane buffers under write from it
+lint_off -rule UNUSEDSIGNAL -file "*ingress/ndb_ingress.sv" -match "*'rec4_*'*"
