@@ -39,3 +39,13 @@ synth_cmd = gatesyn --run-record $(4)/record.json --top $(1) \
 synth_report_cmd = gatesyn tools/synth_report.tcl $(1) $(2) $(SDC) $(SLOW_LIBS) $(MACRO_LIBS) \
 	> $(2)/report.log 2>&1 && \
 	sed -n 's/^Note: \[FLOW-040\] /estimate           /p' $(2)/synth.log >> $(2)/summary.txt
+
+# Team tools that come with the machine and cannot be installed by the CI script
+TEAM_TOOLS = poppy gatesyn
+
+.PHONY: check-tools
+check-tools:
+	@for tool in $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+	@echo "check-tools: $(TEAM_TOOLS) found"
