@@ -25,7 +25,8 @@ CODE_TABLE_GEN = rtl/pkg/gen_code_table.py
 # Tests
 TEST_LIST ?= dv/tests.list
 TESTS ?=
-TEST_TIMEOUT ?= 300
+# The whole-top Verilator build takes four minutes or more on a loaded machine
+TEST_TIMEOUT ?= 900
 
 # Synthesis of one module
 UNIT ?= $(TOP)
