@@ -80,6 +80,75 @@ package tb_dec_check_pkg;
       return $sformatf("lane %0d seen %0d expected %0d", lane, seen, expected);
     endfunction
 
+    // Compare posterior or message trace records with the model and mark each
+    // edge seen; records past the stopping layer are only counted
+    function int check_trace(string name, string what, bit is_message, ndb_dec_model model,
+                             trace_event records[$], int processed, ref bit seen[],
+                             ref int reported, ref int extra_trace);
+      int errors = 0;
+      foreach (records[k]) begin
+        trace_event ev = records[k];
+        int n = ev.iteration * CODE_LAYERS + ev.layer;
+        int e;
+        int slot;
+        if (ev.layer >= CODE_LAYERS || ev.column >= CW_COLUMNS || n >= processed) begin
+          extra_trace++;
+          continue;
+        end
+        e = model.edge_of[ev.layer][ev.column];
+        if (e < 0) begin
+          if (reported++ < ReportLimit)
+            $display(
+                "  FAIL %s: %s trace of layer %0d column %0d, which has no circulant",
+                name,
+                what,
+                ev.layer,
+                ev.column
+            );
+          errors++;
+          continue;
+        end
+        slot = n * MAX_WEIGHT + e - model.layer_start[ev.layer];
+        if (seen[slot]) begin
+          if (reported++ < ReportLimit)
+            $display(
+                "  FAIL %s: %s of iteration %0d layer %0d column %0d traced twice",
+                name,
+                what,
+                ev.iteration,
+                ev.layer,
+                ev.column
+            );
+          errors++;
+        end
+        seen[slot] = 1;
+        for (int i = 0; i < CODE_Z; i++) begin
+          int want = is_message ? model.msg(
+              ev.iteration, ev.layer, ev.column, i
+          ) : model.post(
+              ev.iteration, ev.layer, ev.column, i
+          );
+          if (ev.value[i] != want) begin
+            if (reported++ < ReportLimit)
+              $display(
+                  "  FAIL %s: %s of iteration %0d layer %0d column %0d differs first at %s",
+                  name,
+                  what,
+                  ev.iteration,
+                  ev.layer,
+                  ev.column,
+                  lane_text(
+                      i, ev.value[i], want
+                  )
+              );
+            errors++;
+            break;
+          end
+        end
+      end
+      return errors;
+    endfunction
+
     // Compare one decode with the model; return the number of mismatches
     function int check_decode(string name, ndb_dec_model model, capture record, int hd_bank,
                               bit expect_dp_error, int corrupt_column);
@@ -259,111 +328,21 @@ package tb_dec_check_pkg;
         synd_seen = new[processed];
         for (int l = 0; l < CODE_LAYERS; l++) check_seen[l] = 0;
 
-        // Posteriors, natural order
-        foreach (record.posts[k]) begin
-          trace_event ev = record.posts[k];
-          int n = ev.iteration * CODE_LAYERS + ev.layer;
-          int e;
-          if (ev.layer >= CODE_LAYERS || ev.column >= CW_COLUMNS || n >= processed) begin
-            extra_trace++;
-            continue;
-          end
-          e = model.edge_of[ev.layer][ev.column];
-          if (e < 0) begin
-            if (reported++ < ReportLimit)
-              $display(
-                  "  FAIL %s: posterior trace of layer %0d column %0d, which has no circulant",
-                  name,
-                  ev.layer,
-                  ev.column
-              );
-            errors++;
-            continue;
-          end
-          if (post_seen[n*MAX_WEIGHT+e-model.layer_start[ev.layer]]) begin
-            if (reported++ < ReportLimit)
-              $display(
-                  "  FAIL %s: posterior of iteration %0d layer %0d column %0d traced twice",
-                  name,
-                  ev.iteration,
-                  ev.layer,
-                  ev.column
-              );
-            errors++;
-          end
-          post_seen[n*MAX_WEIGHT+e-model.layer_start[ev.layer]] = 1;
-          for (int i = 0; i < CODE_Z; i++) begin
-            int want = model.post(ev.iteration, ev.layer, ev.column, i);
-            if (ev.value[i] != want) begin
-              if (reported++ < ReportLimit)
-                $display(
-                    "  FAIL %s: posterior of iteration %0d layer %0d column %0d differs first at %s",
-                    name,
-                    ev.iteration,
-                    ev.layer,
-                    ev.column,
-                    lane_text(
-                        i, ev.value[i], want
-                    )
-                );
-              errors++;
-              break;
-            end
-          end
-        end
-
-        // Messages, layer alignment
-        foreach (record.msgs[k]) begin
-          trace_event ev = record.msgs[k];
-          int n = ev.iteration * CODE_LAYERS + ev.layer;
-          int e;
-          if (ev.layer >= CODE_LAYERS || ev.column >= CW_COLUMNS || n >= processed) begin
-            extra_trace++;
-            continue;
-          end
-          e = model.edge_of[ev.layer][ev.column];
-          if (e < 0) begin
-            if (reported++ < ReportLimit)
-              $display(
-                  "  FAIL %s: message trace of layer %0d column %0d, which has no circulant",
-                  name,
-                  ev.layer,
-                  ev.column
-              );
-            errors++;
-            continue;
-          end
-          if (msg_seen[n*MAX_WEIGHT+e-model.layer_start[ev.layer]]) begin
-            if (reported++ < ReportLimit)
-              $display(
-                  "  FAIL %s: message of iteration %0d layer %0d column %0d traced twice",
-                  name,
-                  ev.iteration,
-                  ev.layer,
-                  ev.column
-              );
-            errors++;
-          end
-          msg_seen[n*MAX_WEIGHT+e-model.layer_start[ev.layer]] = 1;
-          for (int r = 0; r < CODE_Z; r++) begin
-            int want = model.msg(ev.iteration, ev.layer, ev.column, r);
-            if (ev.value[r] != want) begin
-              if (reported++ < ReportLimit)
-                $display(
-                    "  FAIL %s: message of iteration %0d layer %0d column %0d differs first at %s",
-                    name,
-                    ev.iteration,
-                    ev.layer,
-                    ev.column,
-                    lane_text(
-                        r, ev.value[r], want
-                    )
-                );
-              errors++;
-              break;
-            end
-          end
-        end
+        // Posteriors in natural order, messages in layer alignment
+        errors += check_trace(
+            name,
+            "posterior",
+            1'b0,
+            model,
+            record.posts,
+            processed,
+            post_seen,
+            reported,
+            extra_trace
+        );
+        errors += check_trace(
+            name, "message", 1'b1, model, record.msgs, processed, msg_seen, reported, extra_trace
+        );
 
         // Layer syndromes, and the check pass tagged with the cap as its iteration
         foreach (record.synds[k]) begin
