@@ -304,6 +304,10 @@ Offset   Name                 Access  Reset         Fields
 0x124    ``DP_ERRORS``        RO      0             counter, every data-path error source
 0x128    ``ERASED_PAGES``     RO      0             counter
 0x12C    ``ROUNDS``           RO      0             counter of read requests sent
+0x130    ``REBUILDS``         RO      0             counter of rebuilds that combined every member
+0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended early
+0x138    ``REFITS``           RO      0             counter of refitted tables applied
+0x13C    ``REFIT_SKIPS``      RO      0             counter of refits skipped for too few cells
 0x140    ``DECODES0``         RO      0             decodes finished by core 0
 0x144    ``ITERATIONS0``      RO      0             iterations run by core 0
 0x148    ``DECODES1``         RO      0             core 1, large build only
@@ -370,6 +374,7 @@ Bit  Name              Set when
 3    ``XFER_ERROR``    a transfer error, NAND error or time-out ended a round
 4    ``MISCORRECT``    a converged codeword failed its checks
 5    ``STALE``         a stale beat or response was dropped
+6    ``REBUILD_FAIL``  a stripe rebuild ended early
 ===  ================  ========================================================
 
 Escalation ring
@@ -398,7 +403,8 @@ Word       Content
 6, 7       data address bits 31:0, 63:32
 8, 9       metadata address bits 31:0, 63:32
 10         [15:0] stripe members that passed, [31:16] members that failed
-11         [0] history error: a round record failed its CRC-32C
+11         [0] history error: a round record failed its CRC-32C,
+           [3:1] how the rebuild ended, [31:16] members read a second time
 12 to 35   round records 0 to 11, two words each (bits 31:0, then 63:32)
 =========  ==============================================================
 
@@ -422,6 +428,13 @@ Bits     Field
 53       valid
 63:54    zero
 =======  ==================================================================
+
+A member passed when its last read was decoded, checked and combined
+into the rebuild buffer, and failed when its last read failed or was still
+in flight when the rebuild ended. The rebuild end is 0 when no rebuild ran,
+1 when every member was combined, 2 when a member failed both reads, 3 on a
+data-path error in the rebuild buffer, 4 when the rebuilt codeword failed
+its checks and 5 when the stripe has no other member.
 
 The reasons are 1 recovery ladder used up, 2 host write error, 3 data-path
 error on output, 4 rebuild failed and 5 job descriptor corrupted. A report

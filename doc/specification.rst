@@ -180,11 +180,14 @@ Recovery ladder
 Every job on its own die follows the same ladder:
 
 1. A hard read at retry-table entry 0 with hard decode, then hard retries at
-   the next offsets, up to ``RETRY_CTRL`` retries.
-2. A two-level soft read, then a three-level soft read, both at the best
-   offset so far, with soft decode.
-3. Stripe rebuild, when the job and ``CTRL`` enable it.
-4. Escalation.
+   offsets chosen by the estimator, up to ``RETRY_CTRL`` retries.
+2. When ``CTRL`` bit 1 is set, a two-level soft read, then a three-level
+   soft read, both at the best offset so far, with soft decode.
+3. Stripe rebuild, when the job and ``CTRL`` bit 2 enable it.
+4. Escalation with reason 1 (ladder used up) or 4 (rebuild failed).
+
+``CTRL`` bits 1 and 2 are sampled when a job leaves step 1 and step 2. A
+step that is disabled is passed over.
 
 A round that failed on the channel or the data path (a transfer error, a
 NAND error status, a time-out, or a data-path error in mapping or decoding)
@@ -193,39 +196,76 @@ a converged codeword that fails a check (a miscorrection) move the job to its
 next step. Every request on the job's own die counts as a round, and a job
 never issues a 13th. Two rounds are kept for step 2 until it has run: a new
 hard retry offset is started only while at most 9 rounds have been used, but
-a retry of a failed transfer may use rounds 11 and 12. Member reads of a
-stripe rebuild are not rounds of the job's own die.
-
-The hard retry offsets are the retry table entries of the job's page type in
-order. The estimator's choice of the next offset (below) replaces table order
-once the estimator is present.
+a retry of a failed transfer may use rounds 11 and 12. When step 2 has too
+few rounds left for its next read, the job goes on to step 3. Member reads of
+a stripe rebuild are not rounds of the job's own die.
 
 An erased hard plane ends the job at once with an erased completion record.
+
+A soft decode that converged and passed its checks is refitted (see
+*Estimator*) before the job's data is written to the host. The completion
+record's flags carry bit 0 for a job that ended on a soft decode.
 
 Estimator
 ---------
 
-The estimator keeps the ones count of every plane and the syndrome weight of
-every decode. The next hard-retry offset is the next untried retry table
-entry of the page type on the side that the last ones count points to (above
-half the cells means that the read threshold is too high, so a lower offset
-is tried), or the next untried entry in table order when the count is within
-the margin (``RETRY_CTRL``) of half. The best offset is that of the round
-whose decode had the lowest syndrome weight, the earlier round on a tie.
+The estimator keeps, per job, the retry-table entries already tried, the
+ones count and offset of the last hard plane that arrived intact, and the
+offset and syndrome weight of the best decode so far. Entry 0 counts as
+tried from the start.
+
+The next hard-retry offset is chosen from the untried entries 1 to 15 of
+the job's page type. Let *o* be the last ones count, *h* = 18,560 half the
+cells of a plane and *m* the ones-count margin of ``RETRY_CTRL``. If
+*o* > *h* + *m* the read threshold is too high, and the first untried entry
+in table order whose offset is below the last offset is taken. If
+*o* < *h* − *m* the first untried entry whose offset is above the last
+offset is taken. Otherwise, or when no untried entry lies on that side, the
+first untried entry in table order is taken. When every entry has been
+tried, the hard step ends.
+
+The best offset is the offset of the round whose decode had the lowest
+syndrome weight, the earlier round on a tie. A decode that converged has
+weight 0 for this purpose. When no round has been decoded, the best offset
+is that of entry 0. Soft reads are sent at the best offset when step 2
+starts, and the three-level read reuses the offset of the two-level read.
+
+Refit
+~~~~~
 
 After a soft decode that converged and passed its checks, the estimator
 refits the LLR table of the job's die, page type and sense count. Over the
-information columns it counts, for every bin *b*, the cells that decoded to 0
-(n0(*b*)) and to 1 (n1(*b*)), and the totals N0 and N1 of decoded zeros and
-ones. The new entry is
+information columns (bits 0 to 33,791) it counts, for every bin *b*, the
+cells that decoded to 0 (n0(*b*)) and to 1 (n1(*b*)), and the totals N0 and
+N1 of decoded zeros and ones. The refit is skipped, and the table left as it
+is, when N0 or N1 is below 1,024, because the ratio is then too noisy.
 
-    LLR(*b*) = clamp(round(*k* (log2(n0(*b*) + 1) − log2(n1(*b*) + 1)
-    − log2(N0 + 1) + log2(N1 + 1))), −15, 15)
+The logarithms are fixed point. For an integer *x* from 1 to 65,535, let *e*
+be the position of its leading one and *f* the six bits below it (shifted
+up with zeros when *e* < 6). Then
 
-with a fixed-point log2 unit (leading one and a small table) and no divider.
-Subtracting the totals removes the share of zeros and ones in the data, so a
-block of zeros does not turn weak ones into zeros. The refit is skipped when
-N0 or N1 is below 1,024, because the ratio is then too noisy.
+    L(*x*) = 256 *e* + T(*f*),   T(*f*) = round(256 log2(1 + *f* / 64))
+
+so L(*x*) is log2 *x* in units of 1/256, with T(0) = 0 and T(63) = 253.
+For every bin,
+
+    D(*b*) = L(n0(*b*) + 1) − L(n1(*b*) + 1) − L(N0 + 1) + L(N1 + 1)
+
+    LLR(*b*) = clamp(⌊(710 D(*b*) + 32,768) / 65,536⌋, −15, 15)
+
+where 710 is 4 ln 2 in units of 1/256, because one LLR unit is 0.25 in
+natural-log units. Subtracting the totals removes the share of zeros and
+ones in the data, so a block of zeros does not turn weak ones into zeros.
+Every one of the eight entries is written, including bins that the sense
+count cannot produce.
+
+The refitted table is written into the active copy, at a point between two
+mapping passes, so the next codeword of that die, page type and sense count
+is mapped with it. The shadow copy keeps what firmware wrote, so a later
+firmware commit replaces the refit. If a firmware commit of the same
+table lands in the same cycle, the refit is applied first and the commit
+last. Refits applied and skipped are counted in ``REFITS`` and
+``REFIT_SKIPS``.
 
 Buffer and bank ownership
 -------------------------
@@ -245,25 +285,39 @@ owned by one round or job at a time.
 Stripe rebuild
 --------------
 
-A rebuild first takes ownership of the rebuild buffer. Only then are the
-other members of the stripe read, each with a hard read and, if that fails,
-one three-level soft read. A member's channel, data-path or decode failure
+A stripe is the set of dies in the job's stripe mask. The job's own die is
+the missing member. Every other die of the mask is a member, and the one
+named as parity die is the parity member. Member reads use the job's row,
+codeword index and page type, and the offset of retry-table entry 0.
+
+A rebuild first takes ownership of the rebuild buffer. Jobs that want the
+buffer are granted it in the order in which they asked, and a waiting job
+holds no plane buffer, LLR bank or hard-decision bank. Only then are the
+members read, each with a hard read and, if that fails, one three-level soft
+read. A member's channel, data-path or decode failure, or a failed check,
 uses up that attempt, so a member gets two reads at most. A data member
 passes when its CRC-32C and guard match and a parity member when its
-syndrome is zero. Members may finish in any order. Each member that passes
-is XORed into the buffer once, tracked in a member mask, and the first is
-written rather than XORed, so stale contents never enter the result.
+syndrome is zero. Member reads share the read contexts, plane buffers and
+credits with every other round, granted by age, and may finish in any order.
 
-If a member's XOR stops on a data-path error in its hard-decision bank, the
-index of the failing word is kept and the member's second read resumes the
-XOR from that word, so words already combined are not combined twice. If the
-first member's plain write fails, its retry writes from word 0.
+Each member that passes is combined into the buffer once, tracked in a
+member mask, and the first is written rather than XORed, so stale contents
+never enter the result. If a member's XOR stops on a data-path error in its
+hard-decision bank, the index of the failing word is kept and the member's
+second read resumes the XOR from that word, so words already combined are
+not combined twice. If the first member's plain write fails, its retry
+writes from word 0.
 
-A member that fails both reads, or a data-path error in the rebuild buffer,
-ends the rebuild and the job escalates. A rebuild that ends early keeps the
-buffer until every member read that it issued has returned or timed out,
-and results that arrive after the end are discarded. A job waiting for the
-buffer holds no other buffer.
+When every member has been combined, the buffer holds the missing member's
+payload. It is checked in full (CRC-32C, guard, reference tag and
+application tag) and, if it passes, written to the host with the rebuilt
+flag in its completion record. A stripe with no other member, a member that
+fails both reads, a data-path error in the rebuild buffer or a rebuilt
+codeword that fails its checks ends the rebuild, and the job escalates with
+reason 4. A rebuild that ends early keeps the buffer until every member read
+that it issued has returned or timed out, and results that arrive after the
+end are discarded. The escalation report carries the members that passed,
+failed and were read twice, and how the rebuild ended.
 
 Data-path protection
 --------------------

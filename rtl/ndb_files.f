@@ -16,6 +16,8 @@ if/ndb_hist_if.sv
 if/ndb_tbl_if.sv
 if/ndb_refit_if.sv
 if/ndb_esc_rd_if.sv
+if/ndb_est_if.sv
+if/ndb_rb_if.sv
 -F common/common.f
 -F ingress/ingress.f
 -F mapper/mapper.f

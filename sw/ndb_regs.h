@@ -39,6 +39,10 @@
 #define NDB_DP_ERRORS             0x124u
 #define NDB_ERASED_PAGES          0x128u
 #define NDB_ROUNDS                0x12Cu
+#define NDB_REBUILDS              0x130u
+#define NDB_REBUILD_FAILURES      0x134u
+#define NDB_REFITS                0x138u
+#define NDB_REFIT_SKIPS           0x13Cu
 #define NDB_DECODES(core)         (0x140u + 8u * (uint32_t)(core))
 #define NDB_ITERATIONS(core)      (0x144u + 8u * (uint32_t)(core))
 
@@ -148,7 +152,8 @@
 #define NDB_IRQ_XFER_ERROR        0x00000008u
 #define NDB_IRQ_MISCORRECT        0x00000010u
 #define NDB_IRQ_STALE             0x00000020u
-#define NDB_IRQ_ALL               0x0000003Fu
+#define NDB_IRQ_REBUILD_FAIL      0x00000040u
+#define NDB_IRQ_ALL               0x0000007Fu
 
 /* CNT_CLEAR */
 #define NDB_CNT_CLEAR_ALL         0x00000001u
@@ -223,6 +228,18 @@
 #define NDB_ESC_W10_FAILED_MASK   0xFFFF0000u
 #define NDB_ESC_WORD_FLAGS        11u
 #define NDB_ESC_W11_HIST_ERROR    0x00000001u
+#define NDB_ESC_W11_RB_END_SHIFT  1
+#define NDB_ESC_W11_RB_END_MASK   0x0000000Eu
+#define NDB_ESC_W11_RETRIED_SHIFT 16
+#define NDB_ESC_W11_RETRIED_MASK  0xFFFF0000u
+
+/* Rebuild end, escalation word 11 bits 3:1 */
+#define NDB_RB_END_NONE           0u
+#define NDB_RB_END_REBUILT        1u
+#define NDB_RB_END_MEMBER_FAILED  2u
+#define NDB_RB_END_BUFFER_ERROR   3u
+#define NDB_RB_END_CHECK_FAILED   4u
+#define NDB_RB_END_NO_MEMBERS     5u
 
 /* Round record r occupies words 12 + 2r (bits 31:0) and 13 + 2r (bits 63:32) */
 #define NDB_ESC_ROUNDS            12u

@@ -195,7 +195,14 @@ module ndb_escalation
     pair_ready = 1'b1;
     if (int'(step_q) == LastStep) begin
       pair       = PairIndexW'(SummaryPair);
-      pair_data  = {31'd0, hist_error_q, summary_q.members_failed, summary_q.members_passed};
+      pair_data  = {
+        summary_q.members_retried,
+        12'd0,
+        summary_q.end_reason,
+        hist_error_q,
+        summary_q.members_failed,
+        summary_q.members_passed
+      };
       pair_ready = summary_done_q;
     end else if (int'(step_q) >= HeaderSteps) begin
       pair = PairIndexW'(FirstRecordPair) + record_round;

@@ -115,6 +115,13 @@ package ndb_pkg;
   localparam int unsigned SYND_W = 12;
   localparam int unsigned CYCLE_W = 12;
 
+  // Refit arithmetic
+  localparam int unsigned REFIT_MIN_COUNT = 1024;
+  localparam int unsigned LOG2_FRAC_W = 8;
+  localparam int unsigned LOG2_TABLE_BITS = 6;
+  localparam int unsigned REFIT_K = 710;
+  localparam int unsigned REFIT_K_FRAC_W = 8;
+
   // Completion ring
   localparam int unsigned RING_INDEX_W = 16;
 
@@ -277,11 +284,44 @@ package ndb_pkg;
     read_offset_t      offset;
   } round_rec_t;
 
-  // Rebuild summary kept beside the round records
+  // How a stripe rebuild ended
+  typedef enum logic [2:0] {
+    RB_END_NONE          = 3'd0,
+    RB_END_REBUILT       = 3'd1,
+    RB_END_MEMBER_FAILED = 3'd2,
+    RB_END_BUFFER_ERROR  = 3'd3,
+    RB_END_CHECK_FAILED  = 3'd4,
+    RB_END_NO_MEMBERS    = 3'd5
+  } rebuild_end_e;
+
+  // Rebuild account kept beside the round records
   typedef struct packed {
+    rebuild_end_e        end_reason;
+    logic [STRIPE_W-1:0] members_retried;
     logic [STRIPE_W-1:0] members_passed;
     logic [STRIPE_W-1:0] members_failed;
   } rebuild_sum_t;
+
+  // Stripe member that a read, decode or check belongs to
+  typedef struct packed {
+    logic             valid;
+    logic [DIE_W-1:0] die;
+  } member_t;
+
+  // Statistics that the sequencer reports to the estimator
+  typedef enum logic [1:0] {
+    EST_UPD_START = 2'd0,
+    EST_UPD_ONES  = 2'd1,
+    EST_UPD_SYND  = 2'd2,
+    EST_UPD_TRIED = 2'd3
+  } est_upd_e;
+
+  // Outcome of a refit
+  typedef enum logic [1:0] {
+    REFIT_APPLIED  = 2'd0,
+    REFIT_SKIPPED  = 2'd1,
+    REFIT_DP_ERROR = 2'd2
+  } refit_status_e;
 
   // Register fields that the units use
   typedef struct packed {
@@ -317,6 +357,10 @@ package ndb_pkg;
     logic [DP_SRCS-1:0]               dp_error;
     logic [MAX_CORES-1:0]             decode_done;
     logic [MAX_CORES-1:0][ITER_W-1:0] decode_iterations;
+    logic                             rebuild_done;
+    logic                             rebuild_failed;
+    logic                             refit_applied;
+    logic                             refit_skipped;
   } events_t;
 
 endpackage

@@ -93,12 +93,12 @@ module ndb_regs
   };
 
   // Counters, in register order
-  localparam int NumEventCounters = 12;
+  localparam int NumEventCounters = 16;
   localparam int NumCounters = NumEventCounters + 2 * NUM_CORES;
   localparam int CounterW = 32;
   localparam int AmountW = ITER_W;
   localparam int NumTables = NUM_DIES * PAGE_TYPES * MAX_LEVELS;
-  localparam int IrqBits = 6;
+  localparam int IrqBits = 7;
   localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
 
   typedef enum logic [1:0] {
@@ -456,6 +456,7 @@ module ndb_regs
 
   // Set status bits from events, clear them by writing 1
   assign irq_event = {
+    events.rebuild_failed,
     events.stale_beat || events.stale_response,
     events.miscorrection,
     events.xfer_error || events.nand_error || events.timeout,
@@ -509,6 +510,10 @@ module ndb_regs
   assign counter_amount[9] = AmountW'(dp_error_count);
   assign counter_amount[10] = AmountW'(events.erased_page);
   assign counter_amount[11] = AmountW'(events.round_issued);
+  assign counter_amount[12] = AmountW'(events.rebuild_done);
+  assign counter_amount[13] = AmountW'(events.rebuild_failed);
+  assign counter_amount[14] = AmountW'(events.refit_applied);
+  assign counter_amount[15] = AmountW'(events.refit_skipped);
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_amount
     assign counter_amount[NumEventCounters+2*core] = AmountW'(events.decode_done[core]);
