@@ -135,7 +135,8 @@ package ndb_pkg;
   localparam int unsigned DP_SRC_REBUILD = 6;
   localparam int unsigned DP_SRC_TABLES = 7;
   localparam int unsigned DP_SRC_HISTORY = 8;
-  localparam int unsigned DP_SRCS = 9;
+  localparam int unsigned DP_SRC_ESTIMATOR = 9;
+  localparam int unsigned DP_SRCS = 10;
 
   typedef logic [JOB_ID_W-1:0] job_id_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
