@@ -221,8 +221,11 @@ cells of a plane and *m* the ones-count margin of ``RETRY_CTRL``. If
 in table order whose offset is below the last offset is taken. If
 *o* < *h* − *m* the first untried entry whose offset is above the last
 offset is taken. Otherwise, or when no untried entry lies on that side, the
-first untried entry in table order is taken. When every entry has been
-tried, the hard step ends.
+first untried entry in table order is taken. Until a hard plane of the job
+has arrived intact, the first untried entry in table order is taken. When
+every entry has been tried, the hard step ends. A write to ``RETRY_TABLE``
+applies to the choices that follow it, and a choice already made is not
+changed.
 
 The best offset is the offset of the round whose decode had the lowest
 syndrome weight, the earlier round on a tie. A decode that converged has
@@ -328,5 +331,7 @@ ring is stored beside a CRC-32C made by its writer and checked by every
 reader before the word is used. The core's working memories are covered end
 to end by the payload CRC-32C, which the checker recomputes. A mismatch
 fails the round with a data-path error, is counted in ``DP_ERRORS`` and sets
-``IRQ_STATUS.DP_ERROR``. A corrupted job descriptor ends its job in an
+``IRQ_STATUS.DP_ERROR``. A mismatch in a word that the refit reads ends the
+refit without a table write, and the job's checked data is still written to
+the host. A corrupted job descriptor ends its job in an
 escalation with reason 5 and starts no host write.
