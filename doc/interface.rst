@@ -431,7 +431,9 @@ Bits     Field
 
 A member passed when its last read was decoded, checked and combined
 into the rebuild buffer, and failed when its last read failed or was still
-in flight when the rebuild ended. The rebuild end is 0 when no rebuild ran,
+in flight when the rebuild ended. A member that was never read, or whose
+read passed but was not yet combined when the rebuild ended, is reported
+neither as passed nor as failed. The rebuild end is 0 when no rebuild ran,
 1 when every member was combined, 2 when a member failed both reads, 3 on a
 data-path error in the rebuild buffer, 4 when the rebuilt codeword failed
 its checks and 5 when the stripe has no other member.

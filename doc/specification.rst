@@ -290,7 +290,8 @@ Stripe rebuild
 
 A stripe is the set of dies in the job's stripe mask. The job's own die is
 the missing member. Every other die of the mask is a member, and the one
-named as parity die is the parity member. Member reads use the job's row,
+named as parity die is the parity member. Stripe mask bits of dies that
+the build does not have are ignored. Member reads use the job's row,
 codeword index and page type, and the offset of retry-table entry 0.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
