@@ -22,11 +22,13 @@ module ndb_checker
     logic [REF_TAG_W-1:0] ref_tag;
     logic [APP_TAG_W-1:0] app_tag;
     logic [APP_TAG_W-1:0] app_mask;
+    member_t              member;
   } chk_ctx_t;
 
   typedef struct packed {
     job_id_t       job;
     check_result_e result;
+    member_t       member;
   } chk_res_t;
 
   logic                          cmd_fire;
@@ -35,6 +37,7 @@ module ndb_checker
   logic                          pending_valid;
   core_id_t                      pending_core;
   bank_id_t                      pending_bank;
+  data_source_e                  pending_source;
   logic                          reading;
   logic                          req_fire;
   logic                          read_done;
@@ -81,13 +84,15 @@ module ndb_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_valid <= 1'b0;
-      pending_core  <= '0;
-      pending_bank  <= '0;
+      pending_valid  <= 1'b0;
+      pending_core   <= '0;
+      pending_bank   <= '0;
+      pending_source <= SRC_HD_BANK;
     end else if (cmd_fire) begin
-      pending_valid <= 1'b1;
-      pending_core  <= chk.cmd_core;
-      pending_bank  <= chk.cmd_bank;
+      pending_valid  <= 1'b1;
+      pending_core   <= chk.cmd_core;
+      pending_bank   <= chk.cmd_bank;
+      pending_source <= chk.cmd_source;
     end else if (load) begin
       pending_valid <= 1'b0;
     end
@@ -98,15 +103,17 @@ module ndb_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading        <= 1'b0;
-      hd_rd.req_addr <= '0;
-      hd_rd.req_core <= '0;
-      hd_rd.req_bank <= '0;
+      reading          <= 1'b0;
+      hd_rd.req_addr   <= '0;
+      hd_rd.req_core   <= '0;
+      hd_rd.req_bank   <= '0;
+      hd_rd.req_source <= SRC_HD_BANK;
     end else if (load) begin
-      reading        <= 1'b1;
-      hd_rd.req_addr <= '0;
-      hd_rd.req_core <= pending_core;
-      hd_rd.req_bank <= pending_bank;
+      reading          <= 1'b1;
+      hd_rd.req_addr   <= '0;
+      hd_rd.req_core   <= pending_core;
+      hd_rd.req_bank   <= pending_bank;
+      hd_rd.req_source <= pending_source;
     end else if (req_fire) begin
       hd_rd.req_addr <= hd_rd.req_addr + 1'b1;
       if (read_done) reading <= 1'b0;
@@ -125,7 +132,8 @@ module ndb_checker
           kind: chk.cmd_kind,
           ref_tag: chk.cmd_ref_tag,
           app_tag: chk.cmd_app_tag,
-          app_mask: chk.cmd_app_mask
+          app_mask: chk.cmd_app_mask,
+          member: chk.cmd_member
       };
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -191,7 +199,7 @@ module ndb_checker
     else verdict = CHK_PASS;
   end
 
-  assign new_res = '{job: ctx.job, result: verdict};
+  assign new_res = '{job: ctx.job, result: verdict, member: ctx.member};
 
   ndb_fifo #(
       .WIDTH($bits(chk_res_t)),
@@ -213,10 +221,11 @@ module ndb_checker
   assign chk.res_valid = !res_empty;
   assign chk.res_job = res_head.job;
   assign chk.res_result = res_head.result;
+  assign chk.res_member = res_head.member;
 
-  // The source is checked by the assertions
+  // The queue state is checked by the assertions
   logic unused_inputs;
-  assign unused_inputs = ^{chk.cmd_source, ctx_empty};
+  assign unused_inputs = ctx_empty;
 
   // Count a payload with a word CRC error once
   always_comb begin

@@ -59,9 +59,9 @@ module ndb_checker_sva
   ))
   else $error("checker: command changed before it was taken");
 
-  // Only the hard-decision banks are read until the rebuild buffer exists
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_source == SRC_HD_BANK)
-  else $error("checker: command from an unsupported source");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> cmd_source inside {SRC_HD_BANK, SRC_REBUILD})
+  else $error("checker: command from an unknown source");
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_kind != 2'd3)
   else $error("checker: unknown check kind");

@@ -53,11 +53,13 @@ module ndb_dec_sched
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
+    member_t                   member;
   } wait_req_t;
 
   typedef struct packed {
     job_id_t job;
     logic    dp_error;
+    member_t member;
   } map_evt_t;
 
   typedef struct packed {
@@ -65,6 +67,7 @@ module ndb_dec_sched
     core_id_t    core;
     bank_id_t    bank;
     dec_result_t result;
+    member_t     member;
   } dec_evt_t;
 
   // Queue flags that the bank counts make redundant
@@ -81,6 +84,7 @@ module ndb_dec_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Request queue
+  wait_req_t                                       new_req;
   wait_req_t                                       queue_head;
   logic                                            queue_empty;
   logic                                            queue_full;
@@ -89,6 +93,8 @@ module ndb_dec_sched
   // Bank ownership
   llr_state_e [         NUM_CORES-1:0][ Banks-1:0] llr_state_q;
   job_id_t                                         llr_job_q           [NUM_CORES] [Banks];
+  member_t                                         llr_member_q        [NUM_CORES] [Banks];
+  member_t                                         hd_member_q         [NUM_CORES] [Banks];
   bank_id_t                                        filled_first_q      [NUM_CORES];
   bank_id_t                                        decode_first_q      [NUM_CORES];
   hd_state_e  [         NUM_CORES-1:0][ Banks-1:0] hd_state_q;
@@ -119,6 +125,7 @@ module ndb_dec_sched
   logic                                            dec_evt_empty       [NUM_CORES];
   logic                                            dec_evt_pop         [NUM_CORES];
   dec_evt_t                                        dec_evt_data        [NUM_CORES];
+  dec_evt_t                                        new_dec_evt         [NUM_CORES];
   logic                                            dec_evt_any;
   logic                                            dec_evt_first       [NUM_CORES];
   dec_evt_t                                        dec_evt_head;
@@ -127,6 +134,15 @@ module ndb_dec_sched
   logic       [         NUM_CORES-1:0][ITER_W-1:0] iterations_q;
 
   // Queue requests in arrival order
+  assign new_req = '{
+          job: req.req_job,
+          sense: req.req_sense,
+          pbuf: req.req_pbuf,
+          die: req.req_die,
+          page_type: req.req_page_type,
+          member: req.req_member
+      };
+
   ndb_fifo #(
       .WIDTH($bits(wait_req_t)),
       .DEPTH(NUM_JOBS)
@@ -134,7 +150,7 @@ module ndb_dec_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (req.req_valid && req.req_ready),
-      .push_data  ({req.req_job, req.req_sense, req.req_pbuf, req.req_die, req.req_page_type}),
+      .push_data  (new_req),
       .full       (queue_full),
       .almost_full(queue_almost_full),
       .pop        (queue_pop),
@@ -305,6 +321,23 @@ module ndb_dec_sched
     end
   end
 
+  // Carry the stripe member of each pass beside its banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int b = 0; b < Banks; b++) begin
+          llr_member_q[c][b] <= '0;
+          hd_member_q[c][b]  <= '0;
+        end
+      end
+    end else begin
+      if (map_load) llr_member_q[pick_core][pick_bank] <= queue_head.member;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (start_raise[c]) hd_member_q[c][start_hd[c]] <= llr_member_q[c][start_llr[c]];
+      end
+    end
+  end
+
   // Report mapping passes
   ndb_fifo #(
       .WIDTH($bits(map_evt_t)),
@@ -313,7 +346,7 @@ module ndb_dec_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (map.done_valid),
-      .push_data  ({map.done_job, map.done_dp_error}),
+      .push_data  ({map.done_job, map.done_dp_error, llr_member_q[map.done_core][map.done_bank]}),
       .full       (map_evt_full),
       .almost_full(map_evt_almost_full),
       .pop        (req.map_valid && req.map_ready),
@@ -325,10 +358,19 @@ module ndb_dec_sched
   assign req.map_valid    = !map_evt_empty && rst_n;
   assign req.map_job      = map_evt_head.job;
   assign req.map_dp_error = map_evt_head.dp_error;
+  assign req.map_member   = map_evt_head.member;
 
   // Queue decode results per core, then offer the lowest core first. A core
   // finishes at most one decode in hundreds of cycles, so neither starves.
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_dec_events
+    assign new_dec_evt[c] = '{
+            job: dec.done_job[c],
+            core: core_id_t'(c),
+            bank: hd_first_q[c],
+            result: dec.done_result[c],
+            member: hd_member_q[c][hd_first_q[c]]
+        };
+
     ndb_fifo #(
         .WIDTH($bits(dec_evt_t)),
         .DEPTH(Banks)
@@ -336,7 +378,7 @@ module ndb_dec_sched
         .clk        (clk),
         .rst_n      (rst_n),
         .push       (dec.done_valid[c]),
-        .push_data  ({dec.done_job[c], core_id_t'(c), hd_first_q[c], dec.done_result[c]}),
+        .push_data  (new_dec_evt[c]),
         .full       (dec_evt_full[c]),
         .almost_full(dec_evt_almost_full[c]),
         .pop        (dec_evt_pop[c]),
@@ -371,6 +413,7 @@ module ndb_dec_sched
   assign req.dec_core   = dec_evt_head.core;
   assign req.dec_bank   = dec_evt_head.bank;
   assign req.dec_result = dec_evt_head.result;
+  assign req.dec_member = dec_evt_head.member;
 
   // Bank storage
   ndb_sched_llr_banks #(
@@ -393,6 +436,12 @@ module ndb_dec_sched
       .est_rd(est_rd),
       .rb_rd (rb_rd)
   );
+
+  // Every read that reaches the banks is a bank read
+  logic unused_sources;
+  assign unused_sources = ^{
+    chk_rd.req_source, out_rd.req_source, est_rd.req_source, rb_rd.req_source
+  };
 
   ndb_job_history #(
       .NUM_JOBS(NUM_JOBS)

@@ -478,6 +478,7 @@ module ndb_sequencer
   assign dec.req_pbuf      = dec_cmd.pbuf;
   assign dec.req_die       = dec_cmd.die;
   assign dec.req_page_type = dec_cmd.page_type;
+  assign dec.req_member    = '0;
 
   // Check, output and escalation ports
   ndb_seq_port_queue #(
@@ -508,6 +509,11 @@ module ndb_sequencer
   assign chk.cmd_ref_tag  = chk_cmd.ref_tag;
   assign chk.cmd_app_tag  = chk_cmd.app_tag;
   assign chk.cmd_app_mask = chk_cmd.app_mask;
+  assign chk.cmd_member   = '0;
+
+  // Stripe members are not read back yet
+  logic unused_members;
+  assign unused_members = ^{dec.map_member, dec.dec_member, chk.res_member};
 
   ndb_seq_port_queue #(
       .NUM_JOBS(NUM_JOBS),

@@ -9,20 +9,22 @@ module ndb_out_fetch
     input logic rst_n,
 
     // Start reading a job's words
-    input  logic     start,
-    input  core_id_t start_core,
-    input  bank_id_t start_bank,
-    output logic     idle,
+    input  logic         start,
+    input  core_id_t     start_core,
+    input  bank_id_t     start_bank,
+    input  data_source_e start_source,
+    output logic         idle,
 
     // Hard-decision bank read port
-    output logic                       req_valid,
-    input  logic                       req_ready,
-    output core_id_t                   req_core,
-    output bank_id_t                   req_bank,
-    output word_addr_t                 req_addr,
-    input  logic                       rsp_valid,
-    input  logic       [HD_WORD_W-1:0] rsp_data,
-    input  crc_t                       rsp_crc,
+    output logic                         req_valid,
+    input  logic                         req_ready,
+    output core_id_t                     req_core,
+    output bank_id_t                     req_bank,
+    output word_addr_t                   req_addr,
+    output data_source_e                 req_source,
+    input  logic                         rsp_valid,
+    input  logic         [HD_WORD_W-1:0] rsp_data,
+    input  crc_t                         rsp_crc,
 
     // Checked words into the word buffer
     output logic                 word_push,
@@ -78,15 +80,17 @@ module ndb_out_fetch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading  <= 1'b0;
-      req_addr <= '0;
-      req_core <= '0;
-      req_bank <= '0;
+      reading    <= 1'b0;
+      req_addr   <= '0;
+      req_core   <= '0;
+      req_bank   <= '0;
+      req_source <= SRC_HD_BANK;
     end else if (start) begin
-      reading  <= 1'b1;
-      req_addr <= '0;
-      req_core <= start_core;
-      req_bank <= start_bank;
+      reading    <= 1'b1;
+      req_addr   <= '0;
+      req_core   <= start_core;
+      req_bank   <= start_bank;
+      req_source <= start_source;
     end else if (req_fire) begin
       req_addr <= req_addr + 1'b1;
       if (req_addr == LastWord) reading <= 1'b0;

@@ -160,12 +160,14 @@ module ndb_out_writer
       .start         (cmd_fire && !out.cmd_erased),
       .start_core    (out.cmd_core),
       .start_bank    (out.cmd_bank),
+      .start_source  (out.cmd_source),
       .idle          (fetch_idle),
       .req_valid     (hd_rd.req_valid),
       .req_ready     (hd_rd.req_ready),
       .req_core      (hd_rd.req_core),
       .req_bank      (hd_rd.req_bank),
       .req_addr      (hd_rd.req_addr),
+      .req_source    (hd_rd.req_source),
       .rsp_valid     (hd_rd.rsp_valid),
       .rsp_data      (hd_rd.rsp_data),
       .rsp_crc       (hd_rd.rsp_crc),
@@ -363,10 +365,9 @@ module ndb_out_writer
       .done_status (out.done_status)
   );
 
-  // The source is checked by the assertions, and the ring registers are the
-  // only settings used
+  // The ring registers are the only settings used
   logic unused_inputs;
-  assign unused_inputs = ^{out.cmd_source, cfg};
+  assign unused_inputs = ^cfg;
 
   // Count a word CRC error once per job
   always_comb begin

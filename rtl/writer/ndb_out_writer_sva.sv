@@ -200,10 +200,9 @@ module ndb_out_writer_sva
   ))
   else $error("out_writer: done dropped or changed before it was taken");
 
-  // Only the hard-decision banks are read until the rebuild buffer exists
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd_erased |-> cmd_source == SRC_HD_BANK)
-  else $error("out_writer: output command from an unsupported source");
+      cmd_valid && !cmd_erased |-> cmd_source inside {SRC_HD_BANK, SRC_REBUILD})
+  else $error("out_writer: output command from an unknown source");
 
   // Host addresses are 16-byte aligned
   assert property (@(posedge clk) disable iff (!rst_n)
