@@ -10,3 +10,4 @@ ndb_ram_1r1w.sv
 ndb_fifo.sv
 ndb_arb_rr.sv
 ndb_arb_age.sv
+ndb_hd_rd_select.sv

@@ -1,0 +1,3 @@
+ndb_rebuild_owner_checker.sv
+ndb_rebuild_checker.sv
+ndb_rebuild_bind.sv
