@@ -101,6 +101,11 @@ module ndb_top
   ndb_hd_rd_if out_hd_if ();
   ndb_hd_rd_if est_hd_if ();
   ndb_hd_rd_if rb_hd_if ();
+  ndb_hd_rd_if chk_bank_if ();
+  ndb_hd_rd_if out_bank_if ();
+  ndb_hd_rd_if chk_buf_if ();
+  ndb_hd_rd_if out_buf_if ();
+  ndb_rb_if rb_if ();
   ndb_dec_if #(.NUM_CORES(NUM_CORES)) dec_if ();
   ndb_dec_req_if dec_req_if ();
   ndb_chk_if chk_if ();
@@ -124,6 +129,7 @@ module ndb_top
   events_t                         checker_events;
   events_t                         writer_events;
   events_t                         esc_events;
+  events_t                         rebuild_events;
   events_t                         all_events;
 
   // Gather the job descriptor
@@ -145,7 +151,7 @@ module ndb_top
 
   // Merge single-source event words
   assign all_events = seq_events | ingress_events | mapper_events | sched_events | checker_events
-                    | writer_events | esc_events;
+                    | writer_events | esc_events | rebuild_events;
 
   ndb_sequencer #(
       .NUM_JOBS(NUM_JOBS),
@@ -226,8 +232,8 @@ module ndb_top
       .llr_rd(llr_rd_if.banks),
       .dec(dec_if.sched),
       .hd_wr(hd_wr_if.banks),
-      .chk_rd(chk_hd_if.banks),
-      .out_rd(out_hd_if.banks),
+      .chk_rd(chk_bank_if.banks),
+      .out_rd(out_bank_if.banks),
       .est_rd(est_hd_if.banks),
       .rb_rd(rb_hd_if.banks),
       .hist(hist_if.store),
@@ -284,6 +290,70 @@ module ndb_top
       .events(writer_events)
   );
 
+  // Checker and writer read a bank or the rebuild buffer
+  ndb_hd_rd_select u_chk_select (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reader(chk_hd_if.banks),
+      .bank  (chk_bank_if.reader),
+      .buffer(chk_buf_if.reader)
+  );
+
+  ndb_hd_rd_select u_out_select (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reader(out_hd_if.banks),
+      .bank  (out_bank_if.reader),
+      .buffer(out_buf_if.reader)
+  );
+
+  ndb_rebuild #(
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_DIES(NUM_DIES)
+  ) u_rebuild (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rb    (rb_if.rebuild),
+      .hd    (rb_hd_if.reader),
+      .chk_rd(chk_buf_if.banks),
+      .out_rd(out_buf_if.banks),
+      .events(rebuild_events)
+  );
+
+  // Sequencer side of the rebuild, idle until the sequencer drives it
+  assign rb_if.start_valid = 1'b0;
+  assign rb_if.start_job = '0;
+  assign rb_if.start_die = '0;
+  assign rb_if.start_stripe_mask = '0;
+  assign rb_if.start_parity_die = '0;
+  assign rb_if.mrd_ready = 1'b0;
+  assign rb_if.mres_valid = 1'b0;
+  assign rb_if.mres_job = '0;
+  assign rb_if.mres_die = '0;
+  assign rb_if.mres_pass = 1'b0;
+  assign rb_if.mres_core = '0;
+  assign rb_if.mres_bank = '0;
+  assign rb_if.rel_ready = 1'b1;
+  assign rb_if.done_ready = 1'b1;
+  assign rb_if.free_valid = 1'b0;
+  assign rb_if.free_job = '0;
+
+  logic unused_rebuild;
+  assign unused_rebuild = ^{
+    rb_if.start_ready,
+    rb_if.mrd_valid,
+    rb_if.mrd_job,
+    rb_if.mrd_die,
+    rb_if.mrd_sense,
+    rb_if.rel_valid,
+    rb_if.rel_core,
+    rb_if.rel_bank,
+    rb_if.done_valid,
+    rb_if.done_job,
+    rb_if.done_ok,
+    rb_if.done_sum
+  };
+
   ndb_escalation #(
       .NUM_JOBS(NUM_JOBS),
       .NUM_ESC_ENTRIES(NUM_ESC_ENTRIES)
@@ -328,7 +398,7 @@ module ndb_top
       .events(all_events)
   );
 
-  // Estimator and rebuild engine ports, idle until those units are present
+  // Estimator ports, idle until that unit is present
   assign est_pbuf_if.req_valid = 1'b0;
   assign est_pbuf_if.req_level_en = '0;
   assign est_pbuf_if.req_pbuf = '0;
@@ -337,10 +407,7 @@ module ndb_top
   assign est_hd_if.req_core = '0;
   assign est_hd_if.req_bank = '0;
   assign est_hd_if.req_addr = '0;
-  assign rb_hd_if.req_valid = 1'b0;
-  assign rb_hd_if.req_core = '0;
-  assign rb_hd_if.req_bank = '0;
-  assign rb_hd_if.req_addr = '0;
+  assign est_hd_if.req_source = SRC_HD_BANK;
   assign refit_if.valid = 1'b0;
   assign refit_if.die = '0;
   assign refit_if.page_type = PAGE_LOWER;
