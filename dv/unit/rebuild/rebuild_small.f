@@ -1,0 +1,3 @@
+-F rebuild.f
+-GNUM_JOBS=16
+-GNUM_DIES=8
