@@ -9,6 +9,8 @@ module tb_regs;
   parameter int NUM_ESC_ENTRIES = 16;
   localparam int NUM_TABLES = NUM_DIES * 9;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int JobCounters = 16;
+  localparam int IrqBits = 7;
 
   // Access types of the register map
   typedef enum int {
@@ -158,10 +160,10 @@ module tb_regs;
     regs_model.push_back('{"ESC_TAIL", 16'h034, ACC_RO, 32'h0, 32'h0});
     regs_model.push_back('{"ESC_HEAD", 16'h038, ACC_RW, 32'h0, 32'(2 * NUM_ESC_ENTRIES - 1)});
     regs_model.push_back('{"LLR_COMMIT", 16'h03C, ACC_WO, 32'h0, 32'h0});
-    regs_model.push_back('{"IRQ_STATUS", 16'h040, ACC_W1C, 32'h0, 32'h3F});
-    regs_model.push_back('{"IRQ_ENABLE", 16'h044, ACC_RW, 32'h0, 32'h3F});
+    regs_model.push_back('{"IRQ_STATUS", 16'h040, ACC_W1C, 32'h0, 32'h7F});
+    regs_model.push_back('{"IRQ_ENABLE", 16'h044, ACC_RW, 32'h0, 32'h7F});
     regs_model.push_back('{"CNT_CLEAR", 16'h048, ACC_WO, 32'h0, 32'h0});
-    for (int c = 0; c < 12; c++) begin
+    for (int c = 0; c < JobCounters; c++) begin
       regs_model.push_back('{$sformatf("COUNTER%0d", c), 16'(16'h100 + 4 * c), ACC_RO, 0, 0});
     end
     for (int c = 0; c < 2 * NUM_CORES; c++) begin
@@ -429,8 +431,6 @@ module tb_regs;
     logic [15:0] holes[$] = '{
         16'h04C,
         16'h0FC,
-        16'h130,
-        16'h13C,
         16'h150,
         16'h3FC,
         16'h430,
@@ -562,8 +562,8 @@ module tb_regs;
   endtask
 
   // Expected counters
-  longint expected_count[12 + 2 * NUM_CORES];
-  logic [5:0] expected_status;
+  longint expected_count[JobCounters + 2 * NUM_CORES];
+  logic [IrqBits-1:0] expected_status;
 
   function automatic int popcount(logic [DP_SRCS-1:0] value);
     int count = 0;
@@ -584,13 +584,17 @@ module tb_regs;
     expected_count[9] += longint'(popcount(e.dp_error));
     expected_count[10] += e.erased_page;
     expected_count[11] += e.round_issued;
+    expected_count[12] += e.rebuild_done;
+    expected_count[13] += e.rebuild_failed;
+    expected_count[14] += e.refit_applied;
+    expected_count[15] += e.refit_skipped;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (e.decode_done[c]) begin
-        expected_count[12+2*c] += 1;
-        expected_count[13+2*c] += longint'(e.decode_iterations[c]);
+        expected_count[JobCounters+2*c] += 1;
+        expected_count[JobCounters+1+2*c] += longint'(e.decode_iterations[c]);
       end
     end
-    for (int i = 0; i < 12 + 2 * NUM_CORES; i++) begin
+    for (int i = 0; i < JobCounters + 2 * NUM_CORES; i++) begin
       if (expected_count[i] > 64'hFFFF_FFFF) expected_count[i] = 64'hFFFF_FFFF;
     end
     if (e.job_completed) expected_status[0] = 1'b1;
@@ -599,6 +603,7 @@ module tb_regs;
     if (e.xfer_error || e.nand_error || e.timeout) expected_status[3] = 1'b1;
     if (e.miscorrection) expected_status[4] = 1'b1;
     if (e.stale_beat || e.stale_response) expected_status[5] = 1'b1;
+    if (e.rebuild_failed) expected_status[6] = 1'b1;
   endfunction
 
   function automatic events_t random_events();
@@ -614,6 +619,10 @@ module tb_regs;
     e.timeout        = ($urandom_range(0, 7) == 0);
     e.erased_page    = ($urandom_range(0, 7) == 0);
     e.round_issued   = ($urandom_range(0, 2) == 0);
+    e.rebuild_done   = ($urandom_range(0, 5) == 0);
+    e.rebuild_failed = ($urandom_range(0, 7) == 0);
+    e.refit_applied  = ($urandom_range(0, 5) == 0);
+    e.refit_skipped  = ($urandom_range(0, 7) == 0);
     e.dp_error       = ($urandom_range(0, 3) == 0) ? DP_SRCS'($urandom()) : '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       e.decode_done[c] = ($urandom_range(0, 2) == 0);
@@ -638,8 +647,9 @@ module tb_regs;
   endtask
 
   task automatic check_counters(string what);
-    for (int i = 0; i < 12 + 2 * NUM_CORES; i++) begin
-      logic [15:0] addr = (i < 12) ? 16'(16'h100 + 4 * i) : 16'(16'h140 + 4 * (i - 12));
+    for (int i = 0; i < JobCounters + 2 * NUM_CORES; i++) begin
+      logic [15:0] addr = (i < JobCounters) ? 16'(16'h100 + 4 * i)
+                                             : 16'(16'h140 + 4 * (i - JobCounters));
       expect_read(addr, 32'(expected_count[i]), $sformatf("%s counter %0d", what, i));
     end
   endtask
@@ -649,7 +659,7 @@ module tb_regs;
     bit error;
     $display("[counters] random events");
     expect_write_ok(16'h048, 32'h1, "CNT_CLEAR");
-    expect_write_ok(16'h040, 32'h3F, "IRQ_STATUS");
+    expect_write_ok(16'h040, 32'h7F, "IRQ_STATUS");
     foreach (expected_count[i]) expected_count[i] = 0;
     expected_status = '0;
     for (int i = 0; i < 300; i++) pulse_events(random_events());
@@ -746,10 +756,10 @@ module tb_regs;
     events_t e = '0;
     bit error;
     $display("[irq] W1C meeting its event, irq level");
-    expect_write_ok(16'h040, 32'h3F, "IRQ_STATUS");
+    expect_write_ok(16'h040, 32'h7F, "IRQ_STATUS");
     expect_write_ok(16'h044, 32'h0, "IRQ_ENABLE");
     expected_status = '0;
-    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+    for (int bit_index = 0; bit_index < IrqBits; bit_index++) begin
       e = '0;
       case (bit_index)
         0: e.job_completed = 1'b1;
@@ -757,7 +767,8 @@ module tb_regs;
         2: e.dp_error[DP_SRC_TABLES] = 1'b1;
         3: e.timeout = 1'b1;
         4: e.miscorrection = 1'b1;
-        default: e.stale_response = 1'b1;
+        5: e.stale_response = 1'b1;
+        default: e.rebuild_failed = 1'b1;
       endcase
       pulse_events(e);
       expect_read(16'h040, 32'(1 << bit_index), "IRQ_STATUS set");
