@@ -116,6 +116,7 @@ module tb_escalation;
 
   // Model: the report layout of the specification
   function automatic logic [31:0] report_word(report_t r, int word);
+    rebuild_sum_t summary = rebuild_sum_t'(r.records[SUMMARY_ROUND][$bits(rebuild_sum_t)-1:0]);
     bit history_error = 1'b0;
     for (int i = 0; i < r.rounds; i++) history_error |= r.record_error[i];
     history_error |= r.record_error[SUMMARY_ROUND];
@@ -139,11 +140,8 @@ module tb_escalation;
       7: return r.desc.data_addr[63:32];
       8: return r.desc.meta_addr[31:0];
       9: return r.desc.meta_addr[63:32];
-      10: begin
-        rebuild_sum_t summary = rebuild_sum_t'(r.records[SUMMARY_ROUND][31:0]);
-        return {summary.members_failed, summary.members_passed};
-      end
-      11: return 32'(history_error);
+      10: return {summary.members_failed, summary.members_passed};
+      11: return {summary.members_retried, 12'h000, summary.end_reason, history_error};
       default: begin
         if (word >= 12 && word < 36 && (word - 12) / 2 < r.rounds) begin
           return ((word % 2) == 0) ? r.records[(word-12)/2][31:0] : r.records[(word-12)/2][63:32];
@@ -175,7 +173,10 @@ module tb_escalation;
       r.records[i] = {32'($urandom()), 32'($urandom())};
       r.record_error[i] = (i == error_round);
     end
-    r.records[SUMMARY_ROUND][63:32] = '0;
+    // The rebuild account: end reason, members read twice, passed, failed
+    r.records[SUMMARY_ROUND] = 64'({
+      3'($urandom_range(0, 5)), 16'($urandom()), 16'($urandom()), 16'($urandom())
+    });
     return r;
   endfunction
 
