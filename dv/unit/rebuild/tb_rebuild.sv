@@ -140,7 +140,7 @@ module tb_rebuild;
   // Sequencer: take member reads
   always @(posedge clk) begin
     if (rst_n && rb_if.mrd_valid && rb_if.mrd_ready) begin
-      automatic logic [DIE_W-1:0] d = rb_if.mrd_die;
+      automatic int d = int'(rb_if.mrd_die);
       automatic pending_t p;
       mrd_count++;
       if (!any_mrd || rb_if.mrd_job != last_mrd_job) grant_order.push_back(rb_if.mrd_job);
