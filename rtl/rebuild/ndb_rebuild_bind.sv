@@ -1,23 +1,4 @@
-// Rebuild checker binds
-
-bind ndb_rebuild_owner ndb_rebuild_owner_checker #(
-    .NUM_DIES(NUM_DIES)
-) u_owner_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .state        (state_q),
-    .grant        (grant),
-    .owner_job    (owner_job_q),
-    .done_fire    (done_fire),
-    .free_valid   (free_valid),
-    .free_job     (free_job),
-    .mrd_fire     (mrd_fire),
-    .mres_valid   (mres_valid),
-    .in_flight    (flight_q),
-    .combine_valid(combine_valid),
-    .combine_die  (combine_die),
-    .combined     (combined_q)
-);
+// Rebuild engine checker bind
 
 bind ndb_rebuild ndb_rebuild_checker #(
     .NUM_DIES(NUM_DIES)

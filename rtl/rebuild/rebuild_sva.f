@@ -1,3 +1,4 @@
 ndb_rebuild_owner_checker.sv
 ndb_rebuild_checker.sv
+ndb_rebuild_owner_bind.sv
 ndb_rebuild_bind.sv

@@ -63,7 +63,13 @@ module ndb_job_tracker_checker
       p_ready_when_free : assert (job_ready == !full);
       p_slot_in_range : assert (!accept || (int'(alloc_job) < NUM_JOBS));
     end
+    if (!rst_n) begin
+      p_idle_in_reset : assert (!job_ready);
+    end
   end
+
+  // The proof front end takes only the forms above
+`ifndef FORMAL
 
   // Concurrent forms for simulation, on the sampled reset
   assert property (@(posedge clk) rst_n && accept |-> !shadow_all[alloc_job])
@@ -83,5 +89,6 @@ module ndb_job_tracker_checker
 
   assert property (@(posedge clk) !rst_n |-> !job_ready)
   else $error("ndb_job_tracker: ready during reset");
+`endif
 
 endmodule
