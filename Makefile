@@ -28,6 +28,10 @@ TESTS ?=
 # The whole-top Verilator build takes four minutes or more on a loaded machine
 TEST_TIMEOUT ?= 900
 
+# Formal proofs, each limited to FORMAL_TIMEOUT seconds
+PROOFS ?=
+FORMAL_TIMEOUT ?= 1800
+
 # Synthesis of one module
 UNIT ?= $(TOP)
 FILES ?= $(LIST_large)
@@ -58,7 +62,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants ber-reference check-pdk
+.PHONY: help lint test elab synth mutants formal ber-reference check-pdk
 
 help:
 	@echo "Targets:"
@@ -72,6 +76,8 @@ help:
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
+	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
+	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
 	@echo "  ber-reference  the raw error rate at which the floating-point decoder corrects"
 	@echo "          all 500 codewords (several minutes)"
 	@echo "  help    this list"
@@ -151,6 +157,11 @@ check-pdk:
 mutants:
 	@echo "mutants: rows in CI from dv/mutants.csv, work in $(BUILD_DIR)/mutants"
 	@python3 scripts/mutants/run.py --ci --build-dir $(BUILD_DIR) --jobs $(JOBS)
+
+# Formal proofs
+formal:
+	@echo "formal: proofs of formal/, work in $(BUILD_DIR)/formal"
+	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) $(PROOFS)
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
