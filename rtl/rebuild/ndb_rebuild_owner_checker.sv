@@ -32,13 +32,16 @@ module ndb_rebuild_owner_checker
   localparam logic [1:0] Active = 2'd1;
   localparam logic [1:0] Held = 2'd2;
 
-  // Tickets tell the order of the waiting jobs apart, and at most NUM_JOBS wait
+  // Number the waiting jobs modulo a power of two above NUM_JOBS, the most
+  // that can wait. Keep a row for every job number, because a unit bench can
+  // use numbers past the build's slots.
   localparam int unsigned TicketW = $clog2(NUM_JOBS + 1);
+  localparam int unsigned JobSlots = 2 ** JOB_ID_W;
 
   logic                owner_free;
   logic                start_fire;
-  logic [NUM_JOBS-1:0] waiting_q;
-  logic [ TicketW-1:0] ticket_q        [NUM_JOBS];
+  logic [JobSlots-1:0] waiting_q;
+  logic [ TicketW-1:0] ticket_q        [JobSlots];
   logic [ TicketW-1:0] issue_q;
   logic [ TicketW-1:0] serve_q;
   logic                granted_waiting;
@@ -58,7 +61,7 @@ module ndb_rebuild_owner_checker
     end else begin
       if (start_fire) issue_q <= issue_q + 1'b1;
       if (grant) serve_q <= serve_q + 1'b1;
-      for (int i = 0; i < NUM_JOBS; i++) begin
+      for (int i = 0; i < JobSlots; i++) begin
         if (grant && (grant_job == JOB_ID_W'(i))) waiting_q[i] <= 1'b0;
         if (start_fire && (start_job == JOB_ID_W'(i))) waiting_q[i] <= 1'b1;
       end
@@ -66,7 +69,7 @@ module ndb_rebuild_owner_checker
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_JOBS; i++) begin
+    for (int i = 0; i < JobSlots; i++) begin
       if (start_fire && (start_job == JOB_ID_W'(i))) ticket_q[i] <= issue_q;
     end
   end
@@ -75,7 +78,7 @@ module ndb_rebuild_owner_checker
   always_comb begin
     granted_waiting = 1'b0;
     granted_ticket  = '0;
-    for (int i = 0; i < NUM_JOBS; i++) begin
+    for (int i = 0; i < JobSlots; i++) begin
       if (grant_job == JOB_ID_W'(i)) begin
         granted_waiting = waiting_q[i];
         granted_ticket  = ticket_q[i];
