@@ -5,6 +5,7 @@ import argparse
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -71,13 +72,17 @@ def run_proof(path, out, timeout):
     reason = ""
     with open(log_path, "w", encoding="utf-8") as log:
         try:
-            result = subprocess.run(["sby", "-f", "-d", work, os.path.basename(path)], cwd=HERE,
-                                    stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
-                                    check=False)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-            reason = f"no answer within {timeout} s"
+            # Give the run a session of its own, so a time-out also ends the solvers
+            process = subprocess.Popen(["sby", "-f", "-d", work, os.path.basename(path)],
+                                       cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+                reason = f"no answer within {timeout} s"
         except FileNotFoundError:
             code = None
             reason = "sby is not on PATH"
