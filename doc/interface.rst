@@ -233,8 +233,10 @@ Bytes       Field   Content
 0 to 1      tag     host tag, little-endian
 2           status  0 data written and verified, 1 erased page
 3           rounds  read rounds used on the job's own die
-4           iter    iterations of the final decode (0 for an erased page)
-5           flags   bit 0 soft decode, bit 1 rebuilt, bit 7 phase
+4           iter    iterations of the final decode of the job's own die (0 for an
+                    erased page or a rebuilt codeword)
+5           flags   bit 0 data from a soft decode of the job's own die, bit 1 rebuilt,
+                    bit 7 phase
 6           slot    job slot
 7           zero    0
 8 to 15     lba     LBA, little-endian
@@ -305,7 +307,7 @@ Offset   Name                 Access  Reset         Fields
 0x128    ``ERASED_PAGES``     RO      0             counter
 0x12C    ``ROUNDS``           RO      0             counter of read requests sent
 0x130    ``REBUILDS``         RO      0             counter of rebuilds that combined every member
-0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended early
+0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended early (ends 2, 3, 5)
 0x138    ``REFITS``           RO      0             counter of refitted tables applied
 0x13C    ``REFIT_SKIPS``      RO      0             counter of refits skipped for too few cells
 0x140    ``DECODES0``         RO      0             decodes finished by core 0
@@ -374,7 +376,7 @@ Bit  Name              Set when
 3    ``XFER_ERROR``    a transfer error, NAND error or time-out ended a round
 4    ``MISCORRECT``    a converged codeword failed its checks
 5    ``STALE``         a stale beat or response was dropped
-6    ``REBUILD_FAIL``  a stripe rebuild ended early
+6    ``REBUILD_FAIL``  a stripe rebuild ended early (ends 2, 3 and 5)
 ===  ================  ========================================================
 
 Escalation ring

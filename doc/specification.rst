@@ -197,7 +197,8 @@ next step. Every request on the job's own die counts as a round, and a job
 never issues a 13th. Two rounds are kept for step 2 until it has run: a new
 hard retry offset is started only while at most 9 rounds have been used, but
 a retry of a failed transfer may use rounds 11 and 12. When step 2 has too
-few rounds left for its next read, the job goes on to step 3. Member reads of
+few rounds left for its next read, or a failed transfer finds every round
+used, the job goes on to the next step that is enabled. Member reads of
 a stripe rebuild are not rounds of the job's own die.
 
 An erased hard plane ends the job at once with an erased completion record.
@@ -303,6 +304,10 @@ uses up that attempt, so a member gets two reads at most. A data member
 passes when its CRC-32C and guard match and a parity member when its
 syndrome is zero. Member reads share the read contexts, plane buffers and
 credits with every other round, granted by age, and may finish in any order.
+They count in the decode, iteration, error and miscorrection counters like
+any round, and are never refitted. A member read that is still in flight
+when a rebuild ends runs to its end, decode and check included, and its
+result is discarded.
 
 Each member that passes is combined into the buffer once, tracked in a
 member mask, and the first is written rather than XORed, so stale contents
