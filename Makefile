@@ -37,6 +37,10 @@ SDC = syn/ndb.sdc
 include syn/asap7.mk
 include tools/tools.mk
 
+# A simulator without a build command can still share one compile between the
+# runs of a file list and top, if its tool include sets this to yes
+SIM_FIRST_RUN_BUILDS ?= no
+
 # Verilator test build and run, filled in by the test runner
 # Warnings are not fatal here because testbench code may raise them. Any
 # warning on a design file still fails the run, and the lint target holds the
@@ -113,8 +117,9 @@ test:
 	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
 		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" \
 		--sim sim --build '$(SIM_BUILD_CMD)' --run '$(SIM_RUN_CMD)' --reject '$(SIM_REJECT)' \
+		--first-run-builds $(SIM_FIRST_RUN_BUILDS) \
 		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
-		--reject '$(VERILATOR_REJECT)'
+		--reject '$(VERILATOR_REJECT)' --first-run-builds no
 
 # Synthesis lint
 ELAB_TARGETS = $(addprefix elab-,$(BUILDS))

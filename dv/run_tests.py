@@ -37,11 +37,15 @@ class Entry:
 
 
 class Simulator:
-    def __init__(self, name, build, run, reject):
+    def __init__(self, name, build, run, reject, first_run_builds):
         self.name = name
         self.build = build
         self.run = run
         self.reject = re.compile(reject, re.MULTILINE) if reject else None
+        self.first_run_builds = first_run_builds
+
+    def shares_builds(self):
+        return bool(self.build) or self.first_run_builds
 
 
 class Result:
@@ -172,7 +176,9 @@ def main():
         description="Run the tests of a test list in each simulator, in parallel. Tests with the "
         "same file list and top module share one build. Commands are templates in which "
         "{list}, {top}, {seed}, {plusargs}, {dir} (the run's folder), {build_dir} and {jobs} "
-        "are filled in.")
+        "are filled in. A simulator that compiles as it runs can still share one build folder "
+        "per file list and top: its shortest run goes first and fills the folder, and the "
+        "others start when it ends.")
     parser.add_argument("--list", required=True, help="test list")
     parser.add_argument("--out", required=True, help="folder for build folders and logs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -185,12 +191,26 @@ def main():
     parser.add_argument("--run", action="append", default=[], help="run command")
     parser.add_argument("--reject", action="append", default=[],
                         help="regular expression; a build log line that matches fails the build")
+    parser.add_argument("--first-run-builds", action="append", default=[], choices=["yes", "no"],
+                        help="yes or no for the simulator before it; with yes, a simulator "
+                        "without a build command shares {build_dir} among the runs of one file "
+                        "list and top, and the shortest of them fills it first")
     args = parser.parse_args()
 
     if not (len(args.sim) == len(args.build) == len(args.run) == len(args.reject)) or not args.sim:
         parser.error("give --sim, --build, --run and --reject once for each simulator")
-    sims = [Simulator(*fields) for fields in zip(args.sim, args.build, args.run, args.reject)]
+    if args.first_run_builds and len(args.first_run_builds) != len(args.sim):
+        parser.error("give --first-run-builds once for each simulator or not at all")
+    first_run = [word == "yes" for word in args.first_run_builds] or [False] * len(args.sim)
+    for name, command, flag in zip(args.sim, args.build, first_run):
+        if flag and command:
+            parser.error(f"simulator {name} has a build command, so its first run cannot build")
+    sims = [Simulator(*fields)
+            for fields in zip(args.sim, args.build, args.run, args.reject, first_run)]
     root = os.getcwd()
+
+    def sim_of(key):
+        return next(sim for sim in sims if sim.name == key[0])
 
     if not os.path.isfile(args.list):
         print(f"ERROR: test list {args.list} not found")
@@ -236,15 +256,16 @@ def main():
         for sim in sims:
             if entry.only not in (None, sim.name):
                 continue
-            if sim.build:
+            if sim.shares_builds():
                 list_path = os.path.abspath(os.path.join(root, entry.flist))
                 runs_of_build.setdefault((sim.name, list_path, entry.top), []).append((entry, sim))
             else:
                 plain_runs.append((entry, sim))
     run_count = len(plain_runs) + sum(len(runs) for runs in runs_of_build.values())
+    build_count = sum(1 for key in runs_of_build if sim_of(key).build)
 
     lock = threading.Lock()
-    outstanding = [len(runs_of_build) + run_count]
+    outstanding = [build_count + run_count]
     workers = max(1, min(args.jobs, outstanding[0]))
 
     # Share the cores among the tasks still to finish
@@ -258,7 +279,8 @@ def main():
     environment["MAKEFLAGS"] = f"-j{args.jobs} --jobserver-auth=fifo:{jobserver}"
 
     print(f"running {run_count} runs of {len(entries)} tests with {len(runs_of_build)} builds, "
-          f"{workers} at a time", flush=True)
+          f"{len(runs_of_build) - build_count} of them by their first run, {workers} at a time",
+          flush=True)
     summary = open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8")
     passed, failed, known_failed, known_passed = 0, [], [], []
 
@@ -303,32 +325,64 @@ def main():
                              entry.timeout or args.timeout, environment)
         return future, ("run", entry, sim)
 
+    def build_folder_of(key):
+        sim_name, list_path, top = key
+        digest = hashlib.sha1(list_path.encode()).hexdigest()[:8]
+        return fresh_folder(os.path.join(args.out, "builds", sim_name, f"{top}-{digest}"))
+
     def start_build(pool, key):
         sim_name, list_path, top = key
-        sim = next(sim for sim in sims if sim.name == sim_name)
+        sim = sim_of(key)
         runs = runs_of_build[key]
-        digest = hashlib.sha1(list_path.encode()).hexdigest()[:8]
-        folder = fresh_folder(os.path.join(args.out, "builds", sim_name, f"{top}-{digest}"))
+        folder = build_folder_of(key)
         values = values_for(runs[0][0], folder, folder)
         limit = max(entry.timeout or args.timeout for entry, _ in runs)
         future = pool.submit(build, sim, list_path, runs[0][0].flist, top, folder, values, limit,
                              environment)
         return future, ("build", key, folder)
 
-    # Start the builds and plain runs, the longest first by the last run's times
-    def last_time(name):
-        return -last_times.get(name, 1e9)
+    # Order by the last run's times, a time not yet known counting as long
+    def known_time(name):
+        return last_times.get(name, 1e9)
+
+    def run_name(entry, sim):
+        return f"{entry.name} {sim.name}"
 
     def build_name(key):
         return f"build {key[0]} {key[2]} {os.path.relpath(key[1], root)}"
 
+    def longest_first(runs):
+        return sorted(runs, key=lambda pair: -known_time(run_name(*pair)))
+
+    # A build and its longest run end no sooner than this
+    def chain_time(key):
+        build_part = known_time(build_name(key)) if sim_of(key).build else 0.0
+        return build_part + max(known_time(run_name(*pair)) for pair in runs_of_build[key])
+
+    # Let the shortest run of a group fill the build folder for the others
+    def start_first_run(pool, key):
+        runs = runs_of_build[key]
+        first = min(range(len(runs)), key=lambda index: known_time(run_name(*runs[index])))
+        entry, sim = runs.pop(first)
+        folder = build_folder_of(key)
+        future, _ = start_run(pool, entry, sim, folder)
+        return future, ("first run", key, folder, entry, sim)
+
+    def start_group_runs(pool, pending, key, folder):
+        for entry, sim in longest_first(runs_of_build[key]):
+            run_future, run_task = start_run(pool, entry, sim, folder)
+            pending[run_future] = run_task
+
+    # Start the builds and plain runs, the longest first
     with ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {}
-        for key in sorted(runs_of_build, key=lambda key: last_time(build_name(key))):
-            future, task = start_build(pool, key)
+        for key in sorted(runs_of_build, key=lambda key: -chain_time(key)):
+            if sim_of(key).build:
+                future, task = start_build(pool, key)
+            else:
+                future, task = start_first_run(pool, key)
             pending[future] = task
-        for entry, sim in sorted(plain_runs,
-                                 key=lambda pair: last_time(f"{pair[0].name} {pair[1].name}")):
+        for entry, sim in longest_first(plain_runs):
             future, task = start_run(pool, entry, sim, None)
             pending[future] = task
 
@@ -348,17 +402,24 @@ def main():
                     state = "built" if result.ok else "build failed"
                     print(f"{state}: {key[2]} from {os.path.relpath(key[1], root)} [{key[0]}] "
                           f"{result.seconds:.1f} s", flush=True)
-                    for entry, sim in runs_of_build[key]:
-                        if result.ok:
-                            run_future, run_task = start_run(pool, entry, sim, folder)
-                            pending[run_future] = run_task
-                        else:
+                    if result.ok:
+                        start_group_runs(pool, pending, key, folder)
+                    else:
+                        for entry, sim in runs_of_build[key]:
                             with lock:
                                 outstanding[0] -= 1
                             report(entry, sim.name, result)
+                elif task[0] == "first run":
+                    # The others compile for themselves if this run left nothing to share
+                    key, folder, entry, sim = task[1], task[2], task[3], task[4]
+                    new_times[run_name(entry, sim)] = round(result.seconds, 1)
+                    report(entry, sim.name, result)
+                    print(f"first run done: {key[2]} from {os.path.relpath(key[1], root)} "
+                          f"[{key[0]}], {len(runs_of_build[key])} runs follow", flush=True)
+                    start_group_runs(pool, pending, key, folder)
                 else:
                     entry, sim = task[1], task[2]
-                    new_times[f"{entry.name} {sim.name}"] = round(result.seconds, 1)
+                    new_times[run_name(entry, sim)] = round(result.seconds, 1)
                     report(entry, sim.name, result)
 
     summary.close()
