@@ -91,6 +91,28 @@ def parse_list(path, sim_names):
     return entries
 
 
+def list_bytes(path, seen=None):
+    """Size of the sources a file list names, through its -F and -f lists."""
+    seen = set() if seen is None else seen
+    path = os.path.abspath(path)
+    if path in seen or not os.path.isfile(path):
+        return 0
+    seen.add(path)
+    total = 0
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        words = handle.read().split()
+    for index, word in enumerate(words):
+        if word in ("-F", "-f") and index + 1 < len(words):
+            base = os.path.dirname(path) if word == "-F" else os.getcwd()
+            total += list_bytes(os.path.join(base, words[index + 1]), seen)
+        elif not word.startswith(("-", "+")):
+            source = os.path.abspath(os.path.join(os.path.dirname(path), word))
+            if source not in seen and os.path.isfile(source):
+                seen.add(source)
+                total += os.path.getsize(source)
+    return total
+
+
 def fill(template, values):
     return re.sub(r"\{(\w+)\}", lambda m: values.get(m.group(1), m.group(0)), template)
 
@@ -354,10 +376,13 @@ def main():
     def longest_first(runs):
         return sorted(runs, key=lambda pair: -known_time(run_name(*pair)))
 
-    # A build and its longest run end no sooner than this
+    # A build and its longest run end no sooner than this. Without times, as in
+    # a fresh build folder, the build with the most source goes first.
     def chain_time(key):
         build_part = known_time(build_name(key)) if sim_of(key).build else 0.0
         return build_part + max(known_time(run_name(*pair)) for pair in runs_of_build[key])
+
+    source_bytes = {key: list_bytes(key[1]) for key in runs_of_build}
 
     # Let the shortest run of a group fill the build folder for the others
     def start_first_run(pool, key):
@@ -376,7 +401,7 @@ def main():
     # Start the builds and plain runs, the longest first
     with ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {}
-        for key in sorted(runs_of_build, key=lambda key: -chain_time(key)):
+        for key in sorted(runs_of_build, key=lambda key: (-chain_time(key), -source_bytes[key])):
             if sim_of(key).build:
                 future, task = start_build(pool, key)
             else:
