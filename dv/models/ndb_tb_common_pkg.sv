@@ -112,23 +112,10 @@ package ndb_tb_common_pkg;
     endfunction
   endclass
 
-  // CRC-32C, reflected, one byte a step
-  function automatic bit [31:0] crc32c_step(bit [31:0] crc, byte unsigned value);
-    bit [31:0] c = crc ^ {24'h0, value};
-    for (int b = 0; b < 8; b++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
-    return c;
-  endfunction
-
-  function automatic bit [31:0] crc32c_bytes(const ref byte unsigned data[],
-                                             input int unsigned count);
-    bit [31:0] c = 32'hFFFF_FFFF;
-    for (int unsigned i = 0; i < count; i++) c = crc32c_step(c, data[i]);
-    return ~c;
-  endfunction
-
+  // CRC-32C over the first bytes of a payload
   function automatic bit [31:0] crc32c_payload(const ref payload_t data, input int unsigned count);
     bit [31:0] c = 32'hFFFF_FFFF;
-    for (int unsigned i = 0; i < count; i++) c = crc32c_step(c, data[i]);
+    for (int unsigned i = 0; i < count; i++) c = ndb_tb_crc_pkg::crc32c_step(c, data[i]);
     return ~c;
   endfunction
 
@@ -136,34 +123,16 @@ package ndb_tb_common_pkg;
   function automatic bit [31:0] crc32c_plane(const ref plane_t plane);
     bit [31:0] c = 32'hFFFF_FFFF;
     for (int w = 0; w < COLUMNS; w++) begin
-      for (int k = 0; k < 32; k++) c = crc32c_step(c, plane[w][8*k+:8]);
+      for (int k = 0; k < 32; k++) c = ndb_tb_crc_pkg::crc32c_step(c, plane[w][8*k+:8]);
     end
     return ~c;
   endfunction
 
-  // CRC-16/T10-DIF, MSB first
-  function automatic bit [15:0] crc16_t10_step(bit [15:0] crc, byte unsigned value);
-    bit [15:0] c = crc ^ {value, 8'h00};
-    for (int b = 0; b < 8; b++) c = c[15] ? ((c << 1) ^ 16'h8BB7) : (c << 1);
-    return c;
-  endfunction
-
+  // Guard over the user data of a payload
   function automatic bit [15:0] guard_of(const ref payload_t data);
     bit [15:0] c = '0;
-    for (int unsigned i = 0; i < USER_BYTES; i++) c = crc16_t10_step(c, data[i]);
+    for (int unsigned i = 0; i < USER_BYTES; i++) c = ndb_tb_crc_pkg::crc16_t10_step(c, data[i]);
     return c;
-  endfunction
-
-  // Check values of both CRCs over "123456789"
-  function automatic int crc_self_check();
-    byte unsigned text[] = new[9];
-    bit [15:0] g = '0;
-    int errors = 0;
-    for (int i = 0; i < 9; i++) text[i] = byte'(8'h31 + i);
-    if (crc32c_bytes(text, 9) != 32'hE306_9283) errors++;
-    for (int i = 0; i < 9; i++) g = crc16_t10_step(g, text[i]);
-    if (g != 16'hD0DB) errors++;
-    return errors;
   endfunction
 
   // Payload fields

@@ -1,6 +1,7 @@
 ndb_encoder_pkg.sv
 ndb_dec_model_pkg.sv
 ndb_tb_ifs.sv
+ndb_tb_crc_pkg.sv
 ndb_tb_common_pkg.sv
 ndb_nand_model_pkg.sv
 ndb_channel_model_pkg.sv

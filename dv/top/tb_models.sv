@@ -63,9 +63,8 @@ module tb_models;
     regs  = new(2, 64, 16, 16);
     model = new(regs);
 
-    // CRC check values and the decoder model's tables
-    $display("checking CRCs and the decoder model tables");
-    if (crc_self_check() != 0) fail("CRC check values");
+    // Decoder model tables
+    $display("checking the decoder model tables");
     if (model.self_check() != 0) fail("decoder model self-check");
 
     // Encoded payloads are codewords
@@ -112,7 +111,7 @@ module tb_models;
     begin
       byte unsigned bytes[] = new[XFER_BYTES];
       for (int k = 0; k < XFER_BYTES; k++) bytes[k] = planes[0][k/32][8*(k%32)+:8];
-      if (crc32c_bytes(bytes, XFER_BYTES) != crc32c_plane(planes[0])) fail("transfer CRC");
+      if (ndb_tb_crc_pkg::crc32c_bytes(bytes) != crc32c_plane(planes[0])) fail("transfer CRC");
     end
 
     // Reference model: a clean page passes in one iteration with the default llr_table

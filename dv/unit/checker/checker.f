@@ -10,5 +10,6 @@
 -F ../../../rtl/checker/checker.f
 ../../../rtl/common/ndb_fifo_checker.sv
 -F ../../../rtl/checker/checker_sva.f
+../../models/ndb_tb_crc_pkg.sv
 tb_payload_pkg.sv
 tb_checker.sv

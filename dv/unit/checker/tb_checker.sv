@@ -330,11 +330,6 @@ module tb_checker;
     seq_state  = 32'h2545_F491 ^ (seed * 31);
     $display("tb_checker: seed %0d", seed);
 
-    if (!crc_self_test()) begin
-      $display("TEST FAILED: reference CRC check values wrong");
-      $fatal(1, "crc model");
-    end
-
     cycle = 0;
     errors = 0;
     issued = 0;

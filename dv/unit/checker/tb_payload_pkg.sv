@@ -13,51 +13,21 @@ package tb_payload_pkg;
 
   typedef byte unsigned payload_t[PayloadBytes];
 
-  // Reference CRC-32C, one bit at a time
-  function automatic logic [31:0] crc32c_update(input logic [31:0] crc, input byte unsigned value);
-    logic [31:0] c;
-    c = crc ^ {24'h0, value};
-    for (int b = 0; b < 8; b++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
-    return c;
-  endfunction
-
-  // Reference CRC-16/T10-DIF, one bit at a time
-  function automatic logic [15:0] crc16_update(input logic [15:0] crc, input byte unsigned value);
-    logic [15:0] c;
-    c = crc ^ {value, 8'h00};
-    for (int b = 0; b < 8; b++) c = c[15] ? ((c << 1) ^ 16'h8BB7) : (c << 1);
-    return c;
-  endfunction
-
   function automatic logic [31:0] payload_crc32c(input payload_t p, input int unsigned count);
     logic [31:0] c = 32'hFFFF_FFFF;
-    for (int unsigned i = 0; i < count; i++) c = crc32c_update(c, p[i]);
+    for (int unsigned i = 0; i < count; i++) c = ndb_tb_crc_pkg::crc32c_step(c, p[i]);
     return ~c;
   endfunction
 
   function automatic logic [15:0] payload_guard(input payload_t p);
     logic [15:0] c = '0;
-    for (int unsigned i = 0; i < UserBytes; i++) c = crc16_update(c, p[i]);
+    for (int unsigned i = 0; i < UserBytes; i++) c = ndb_tb_crc_pkg::crc16_t10_step(c, p[i]);
     return c;
   endfunction
 
   // CRC-32C of a stored 256-bit word, byte k in bits 8k+7:8k
   function automatic logic [31:0] word_crc32c(input logic [255:0] w);
-    logic [31:0] c = 32'hFFFF_FFFF;
-    for (int k = 0; k < WordBytes; k++) c = crc32c_update(c, w[8*k+:8]);
-    return ~c;
-  endfunction
-
-  // Check the reference CRCs against their published check values
-  function automatic bit crc_self_test();
-    string text = "123456789";
-    logic [31:0] c32 = 32'hFFFF_FFFF;
-    logic [15:0] c16 = '0;
-    for (int i = 0; i < text.len(); i++) begin
-      c32 = crc32c_update(c32, text[i]);
-      c16 = crc16_update(c16, text[i]);
-    end
-    return (~c32 == 32'hE306_9283) && (c16 == 16'hD0DB);
+    return ndb_tb_crc_pkg::crc32c_word(ndb_tb_crc_pkg::crc_word_t'(w), WordBytes);
   endfunction
 
   // Fill in guard, tags and CRC of a payload whose data and metadata are set

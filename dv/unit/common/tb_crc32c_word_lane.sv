@@ -12,7 +12,7 @@ module tb_crc32c_word_lane #(
     output int   errors
 );
 
-  import tb_crc_ref_pkg::*;
+  import ndb_tb_crc_pkg::*;
 
   localparam int Bytes = DATA_W / 8;
 
@@ -36,9 +36,7 @@ module tb_crc32c_word_lane #(
   );
 
   function automatic logic [31:0] word_crc(logic [DATA_W-1:0] word);
-    bytes_t data = new[Bytes];
-    foreach (data[k]) data[k] = word[8*k+:8];
-    return crc32c(data);
+    return crc32c_word(crc_word_t'(word), Bytes);
   endfunction
 
   // Drive random words with random gaps, on the falling edge

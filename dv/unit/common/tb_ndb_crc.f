@@ -3,6 +3,6 @@
 ../../../rtl/common/ndb_crc32c_word.sv
 ../../../rtl/common/ndb_crc32c_step.sv
 ../../../rtl/common/ndb_crc16_t10_step.sv
-tb_crc_ref_pkg.sv
+../../models/ndb_tb_crc_pkg.sv
 tb_crc32c_word_lane.sv
 tb_ndb_crc.sv

@@ -10,6 +10,7 @@
 ../../../rtl/common/ndb_crc32c_word.sv
 -F ../../../rtl/core/core.f
 -F ../../../rtl/core/core_sva.f
+../../models/ndb_tb_crc_pkg.sv
 ../../models/ndb_encoder_pkg.sv
 ../../models/ndb_dec_model_pkg.sv
 tb_dec_stim_pkg.sv

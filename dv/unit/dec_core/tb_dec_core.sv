@@ -2,6 +2,7 @@
 
 module tb_dec_core;
   import ndb_pkg::*;
+  import ndb_tb_crc_pkg::*;
   import ndb_code_pkg::*;
   import ndb_encoder_pkg::*;
   import ndb_dec_model_pkg::*;
@@ -37,15 +38,9 @@ module tb_dec_core;
       .hd_wr (hd_wr_if.core)
   );
 
-  // CRC-32C of a stored word, bit by bit, bytes least significant bit first
+  // CRC-32C of a stored word of the given width
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
-    logic [31:0] state = 32'hFFFF_FFFF;
-    for (int i = 0; i < bits; i++) begin
-      logic feedback = state[0] ^ data[i];
-      state = state >> 1;
-      if (feedback) state = state ^ 32'h82F6_3B78;
-    end
-    return state ^ 32'hFFFF_FFFF;
+    return crc32c_word(crc_word_t'(data), bits / 8);
   endfunction
 
   // LLR banks

@@ -8,5 +8,6 @@
 ../../../rtl/common/ndb_crc_xor_tree.sv
 ../../../rtl/common/ndb_crc32c_word.sv
 -F ../../../rtl/core/core.f
+../../models/ndb_tb_crc_pkg.sv
 tb_dec_core_smoke.sv
 -F ../../../rtl/core/core_sva.f

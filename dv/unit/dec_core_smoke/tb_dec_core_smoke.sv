@@ -2,6 +2,7 @@
 
 module tb_dec_core_smoke;
   import ndb_pkg::*;
+  import ndb_tb_crc_pkg::*;
   import ndb_code_pkg::*;
 
   localparam int Z = 256;
@@ -55,15 +56,9 @@ module tb_dec_core_smoke;
   int stall_cycles;
   always @(posedge clk) if (rst_n && u_dut.hazard_stall) stall_cycles <= stall_cycles + 1;
 
-  // Reference CRC-32C, bitwise, bytes LSB first
+  // CRC-32C of a stored word of the given width
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
-    logic [31:0] state = 32'hFFFF_FFFF;
-    for (int i = 0; i < bits; i++) begin
-      logic feedback = state[0] ^ data[i];
-      state = state >> 1;
-      if (feedback) state = state ^ 32'h82F6_3B78;
-    end
-    return state ^ 32'hFFFF_FFFF;
+    return crc32c_word(crc_word_t'(data), bits / 8);
   endfunction
 
   // LLR bank with the fixed two-cycle latency

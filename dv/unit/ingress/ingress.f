@@ -5,4 +5,5 @@
 -F ../../../rtl/common/common_sva.f
 -F ../../../rtl/ingress/ingress.f
 -F ../../../rtl/ingress/ingress_sva.f
+../../models/ndb_tb_crc_pkg.sv
 tb_ingress.sv

@@ -2,6 +2,7 @@
 
 module tb_ingress;
   import ndb_pkg::*;
+  import ndb_tb_crc_pkg::*;
 
   localparam int unsigned NumCtx = 12;
   localparam int unsigned NumBufs = 16;
@@ -93,17 +94,6 @@ module tb_ingress;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
   endfunction
 
-  // Bitwise CRC-32C of a byte string, bytes taken LSB first
-  function automatic crc_t crc32c_bytes(input byte unsigned bytes[]);
-    crc_t state;
-    state = '1;
-    foreach (bytes[i]) begin
-      state = state ^ crc_t'(bytes[i]);
-      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
-    end
-    return ~state;
-  endfunction
-
   function automatic crc_t plane_crc(input plane_t plane);
     byte unsigned bytes[];
     bytes = new[XFER_BYTES];
@@ -112,10 +102,7 @@ module tb_ingress;
   endfunction
 
   function automatic crc_t word_crc(input logic [PLANE_WORD_W-1:0] word);
-    byte unsigned bytes[];
-    bytes = new[PLANE_WORD_W / 8];
-    for (int k = 0; k < PLANE_WORD_W / 8; k++) bytes[k] = word[8*k+:8];
-    return crc32c_bytes(bytes);
+    return crc32c_word(crc_word_t'(word), PLANE_WORD_W / 8);
   endfunction
 
   function automatic int unsigned plane_ones(input plane_t plane);

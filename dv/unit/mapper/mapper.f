@@ -8,4 +8,5 @@
 -F ../../../rtl/common/common_sva.f
 -F ../../../rtl/mapper/mapper.f
 -F ../../../rtl/mapper/mapper_sva.f
+../../models/ndb_tb_crc_pkg.sv
 tb_llr_mapper.sv

@@ -2,6 +2,7 @@
 
 module tb_llr_mapper;
   import ndb_pkg::*;
+  import ndb_tb_crc_pkg::*;
 
   localparam int unsigned NumDies = 16;
   localparam int unsigned Tables = NumDies * 9;
@@ -88,13 +89,7 @@ module tb_llr_mapper;
   endfunction
 
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] word, input int unsigned bytes);
-    crc_t state;
-    state = '1;
-    for (int i = 0; i < bytes; i++) begin
-      state = state ^ crc_t'(word[8*i+:8]);
-      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
-    end
-    return ~state;
+    return crc32c_word(crc_word_t'(word), bytes);
   endfunction
 
   // Defaults as the rules give them

@@ -10,6 +10,7 @@
 -F ../../../rtl/writer/writer.f
 ../../../rtl/common/ndb_fifo_checker.sv
 -F ../../../rtl/writer/writer_sva.f
+../../models/ndb_tb_crc_pkg.sv
 ../checker/tb_payload_pkg.sv
 +incdir+.
 tb_out_writer.sv

@@ -11,4 +11,5 @@
 -F ../../../rtl/common/common_sva.f
 -F ../../../rtl/sched/sched.f
 -F ../../../rtl/sched/sched_sva.f
+../../models/ndb_tb_crc_pkg.sv
 tb_dec_sched.sv

@@ -2,6 +2,7 @@
 
 module tb_dec_sched;
   import ndb_pkg::*;
+  import ndb_tb_crc_pkg::*;
 
   localparam int unsigned NumCores = 2;
   localparam int unsigned NumJobs = 64;
@@ -169,15 +170,9 @@ module tb_dec_sched;
     return word;
   endfunction
 
-  // Bitwise CRC-32C over the bytes of a word
+  // CRC-32C over the low bytes of a word
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] word, input int unsigned bytes);
-    crc_t state;
-    state = '1;
-    for (int i = 0; i < bytes; i++) begin
-      state = state ^ crc_t'(word[8*i+:8]);
-      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
-    end
-    return ~state;
+    return crc32c_word(crc_word_t'(word), bytes);
   endfunction
 
   initial begin

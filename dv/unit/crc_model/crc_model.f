@@ -1,0 +1,2 @@
+../../models/ndb_tb_crc_pkg.sv
+tb_crc_model.sv
