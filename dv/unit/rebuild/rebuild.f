@@ -12,4 +12,5 @@
 ../../../rtl/common/ndb_ram_sp_checker.sv
 -F ../../../rtl/rebuild/rebuild.f
 -F ../../../rtl/rebuild/rebuild_sva.f
+../../models/ndb_tb_crc_pkg.sv
 tb_rebuild.sv

@@ -60,12 +60,7 @@ module tb_rebuild;
 
   // Reference CRC-32C of a stored word, byte k in bits 8k+7:8k
   function automatic crc_t word_crc(input word_t w);
-    logic [31:0] c = 32'hFFFF_FFFF;
-    for (int k = 0; k < HD_WORD_W / 8; k++) begin
-      c = c ^ {24'h0, w[8*k+:8]};
-      for (int b = 0; b < 8; b++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
-    end
-    return ~c;
+    return ndb_tb_crc_pkg::crc32c_word(ndb_tb_crc_pkg::crc_word_t'(w), HD_WORD_W / 8);
   endfunction
 
   function automatic void fail(input string message);
