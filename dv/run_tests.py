@@ -13,6 +13,7 @@ import subprocess
 import sys
 import threading
 import time
+from collections import deque
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 PASS_LINE = "TEST PASSED"
@@ -393,25 +394,32 @@ def main():
         future, _ = start_run(pool, entry, sim, folder)
         return future, ("first run", key, folder, entry, sim)
 
-    def start_group_runs(pool, pending, key, folder):
-        for entry, sim in longest_first(runs_of_build[key]):
-            run_future, run_task = start_run(pool, entry, sim, folder)
-            pending[run_future] = run_task
+    # Tasks wait here until a worker is free. The runs that a build or first run
+    # frees go to the front, so a long build's runs do not wait behind every
+    # build queued after it.
+    waiting = deque()
+
+    def queue_group_runs(pool, key, folder):
+        runs = longest_first(runs_of_build[key])
+        waiting.extendleft(reversed([
+            lambda entry=entry, sim=sim: start_run(pool, entry, sim, folder)
+            for entry, sim in runs]))
 
     # Start the builds and plain runs, the longest first
     with ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {}
         for key in sorted(runs_of_build, key=lambda key: (-chain_time(key), -source_bytes[key])):
             if sim_of(key).build:
-                future, task = start_build(pool, key)
+                waiting.append(lambda key=key: start_build(pool, key))
             else:
-                future, task = start_first_run(pool, key)
-            pending[future] = task
+                waiting.append(lambda key=key: start_first_run(pool, key))
         for entry, sim in longest_first(plain_runs):
-            future, task = start_run(pool, entry, sim, None)
-            pending[future] = task
+            waiting.append(lambda entry=entry, sim=sim: start_run(pool, entry, sim, None))
 
-        while pending:
+        while waiting or pending:
+            while waiting and len(pending) < workers:
+                future, task = waiting.popleft()()
+                pending[future] = task
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
                 task = pending.pop(future)
@@ -428,7 +436,7 @@ def main():
                     print(f"{state}: {key[2]} from {os.path.relpath(key[1], root)} [{key[0]}] "
                           f"{result.seconds:.1f} s", flush=True)
                     if result.ok:
-                        start_group_runs(pool, pending, key, folder)
+                        queue_group_runs(pool, key, folder)
                     else:
                         for entry, sim in runs_of_build[key]:
                             with lock:
@@ -441,7 +449,7 @@ def main():
                     report(entry, sim.name, result)
                     print(f"first run done: {key[2]} from {os.path.relpath(key[1], root)} "
                           f"[{key[0]}], {len(runs_of_build[key])} runs follow", flush=True)
-                    start_group_runs(pool, pending, key, folder)
+                    queue_group_runs(pool, key, folder)
                 else:
                     entry, sim = task[1], task[2]
                     new_times[run_name(entry, sim)] = round(result.seconds, 1)
