@@ -192,16 +192,19 @@ step that is disabled is passed over.
 A round that failed on the channel or the data path (a transfer error, a
 NAND error status, a time-out, or a data-path error in mapping or decoding)
 is retried at the same step and offset. A decode that does not converge and
-a converged codeword that fails a check (a miscorrection) move the job to its
-next step. Every request on the job's own die counts as a round, and a job
-never issues a 13th. Two rounds are kept for step 2 until it has run: a new
+a converged codeword that fails a check (a miscorrection) move the job on to
+its next read: the next hard retry, the three-level read after the two-level
+one, or the next step. Every request on the job's own die counts as a round, and a job
+never issues a 13th. Two rounds are kept for step 2 until it has run, even
+when step 2 is disabled: a new
 hard retry offset is started only while at most 9 rounds have been used, but
 a retry of a failed transfer may use rounds 11 and 12. When step 2 has too
 few rounds left for its next read, or a failed transfer finds every round
 used, the job goes on to the next step that is enabled. Member reads of
 a stripe rebuild are not rounds of the job's own die.
 
-An erased hard plane ends the job at once with an erased completion record.
+An erased hard plane, in any round of the job's own die, ends the job at
+once with an erased completion record.
 
 A soft decode that converged and passed its checks is refitted (see
 *Estimator*) before the job's data is written to the host. The completion
@@ -222,7 +225,8 @@ cells of a plane and *m* the ones-count margin of ``RETRY_CTRL``. If
 in table order whose offset is below the last offset is taken. If
 *o* < *h* − *m* the first untried entry whose offset is above the last
 offset is taken. Otherwise, or when no untried entry lies on that side, the
-first untried entry in table order is taken. Until a hard plane of the job
+first untried entry in table order is taken. The rule is the same for every
+page type, whatever its bit mapping or data. Until a hard plane of the job
 has arrived intact, the first untried entry in table order is taken. When
 every entry has been tried, the hard step ends. A write to ``RETRY_TABLE``
 applies to the choices that follow it, and a choice already made is not
