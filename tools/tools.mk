@@ -15,13 +15,19 @@ $(ELAB_MACROS): $(MACRO_LIBS) | check-pdk
 	yosys -q -p 'read_liberty -lib $(MACRO_LIBS); write_verilog -blackboxes $@.tmp'
 	mv $@.tmp $@
 
+# A read that can pass the end of an array (SV-276) leaves the netlist free to
+# return any value, so the log is scanned for it and the step fails on it.
+ELAB_REFUSED = SV-276
+
 # $(call elab_cmd,list,parameters,folder)
-# Print the warnings and errors, and keep the exit status.
+# Print the warnings and errors, keep the exit status, then scan the log.
 elab_cmd = status=0; \
+	rm -f $(3)/elab.log; \
 	gatesyn --run-record $(3)/record.json lint --top $(TOP) --rules chip --no-latches \
 	--ours $(ELAB_MACROS) -F $(1) $(2) > $(3)/elab.log 2>&1 || status=$$?; \
 	grep -v -e '^generated-by' -e '^Note:' $(3)/elab.log | head -60 || true; \
-	exit $$status
+	[ $$status -eq 0 ] || exit $$status; \
+	python3 tools/elab_log_check.py $(3)/elab.log $(foreach code,$(ELAB_REFUSED),--refuse $(code))
 
 # Synthesis of one module at the slow corner
 # A constraint that cannot be applied is only a warning to the tool, so it is
