@@ -1,3 +1,4 @@
+ndb_ram_macro_pkg.sv
 ndb_crc_xor_tree.sv
 ndb_crc_step.sv
 ndb_crc32c_word.sv

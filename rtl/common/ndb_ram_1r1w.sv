@@ -1,6 +1,8 @@
 // Two-port RAM wrapper
 
-module ndb_ram_1r1w #(
+module ndb_ram_1r1w
+  import ndb_ram_macro_pkg::*;
+#(
     parameter  int WIDTH = 32,
     parameter  int DEPTH = 256,
     localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -31,72 +33,26 @@ module ndb_ram_1r1w #(
   // A read of the address written in the same cycle returns the old word.
   // Nothing else is promised for that case.
 
-  // Macro table, in the order of ndb_ram_1r1w_macro
-  localparam int NumKinds = 3;
-
-  function automatic int macro_depth(int kind);
-    case (kind)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int kind);
-    case (kind)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprint in square microns, with the 2 um placement halo on every side
-  function automatic int macro_cost(int kind);
-    case (kind)
-      0: return 465;
-      1: return 396;
-      default: return 210;
-    endcase
-  endfunction
-
-  // Pick the kind of least total footprint, then of fewest instances
-  function automatic int pick_macro();
-    int best_kind = 0;
-    int best_cost = 0;
-    int best_count = 0;
-    for (int kind = 0; kind < NumKinds; kind++) begin
-      int columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-      int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-      int count = columns * rows;
-      int cost = count * macro_cost(kind);
-      if (kind == 0 || cost < best_cost || (cost == best_cost && count < best_count)) begin
-        best_kind  = kind;
-        best_cost  = cost;
-        best_count = count;
-      end
-    end
-    return best_kind;
-  endfunction
-
   if (UseMacros) begin : g_macro
-    localparam int Kind = pick_macro();
-    localparam int TileW = macro_width(Kind);
-    localparam int TileDepth = macro_depth(Kind);
+    localparam int Kind = pick_macro(R1W_MACROS, R1W_MACRO_KINDS, WIDTH, DEPTH);
+    localparam int TileW = R1W_MACROS[Kind].width;
+    localparam int TileDepth = R1W_MACROS[Kind].depth;
     localparam int TileAddrW = $clog2(TileDepth);
     localparam int Columns = (WIDTH + TileW - 1) / TileW;
     localparam int Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int PadW = Columns * TileW;
+    localparam int RowSlots = 2 ** RowW;
 
     logic [TileAddrW+RowW-1:0] raddr_full;
     logic [TileAddrW+RowW-1:0] waddr_full;
     logic [RowW-1:0] read_row;
     logic [RowW-1:0] write_row;
-    logic [RowW-1:0] read_row_q;
     logic [PadW-1:0] wdata_pad;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Bits past WIDTH in the last column are never read
-    logic [PadW-1:0] row_rdata[Rows];
+    // Bits past WIDTH in the last column and the padding rows are never read
+    logic [PadW-1:0] row_rdata[RowSlots];
+    logic [PadW-1:0] rdata_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Split both addresses into row and macro address
@@ -129,12 +85,30 @@ module ndb_ram_1r1w #(
       end
     end
 
-    // Hold the row of the last read for the output mux
-    always_ff @(posedge clk) begin
-      if (re) read_row_q <= read_row;
+    // Fill the row slots past the last row, so no row select leaves the array
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_row_pad
+      assign row_rdata[r] = '0;
     end
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    // Select the row of the last read
+    // Every column holds its own copy of the row, because one register cannot
+    // drive the output mux of every column in time. The copies carry keep so
+    // that synthesis does not merge them back.
+    if (Rows == 1) begin : g_one_row
+      assign rdata_pad = row_rdata[0];
+    end else begin : g_rows
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        (* keep *) logic [RowW-1:0] read_row_q;
+
+        always_ff @(posedge clk) begin
+          if (re) read_row_q <= read_row;
+        end
+
+        assign rdata_pad[c*TileW+:TileW] = row_rdata[read_row_q][c*TileW+:TileW];
+      end
+    end
+
+    assign rdata = rdata_pad[WIDTH-1:0];
   end else begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_q;

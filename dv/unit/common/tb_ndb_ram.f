@@ -1,3 +1,4 @@
+../../../rtl/common/ndb_ram_macro_pkg.sv
 ../../../rtl/common/ndb_ram_sp.sv
 ../../../rtl/common/ndb_ram_1r1w.sv
 ../../../rtl/common/ndb_ram_sp_checker.sv

@@ -9,6 +9,7 @@
 ../../../rtl/common/ndb_arb_rr.sv
 ../../../rtl/common/ndb_crc_xor_tree.sv
 ../../../rtl/common/ndb_crc32c_word.sv
+../../../rtl/common/ndb_ram_macro_pkg.sv
 ../../../rtl/common/ndb_ram_1r1w.sv
 ../../../rtl/common/ndb_ram_1r1w_macro.sv
 -F ../../../rtl/seq/seq.f
