@@ -36,6 +36,7 @@ module ndb_dec_rd_seq
   logic         [     LAYER_W-1:0] layer;
   logic         [      ITER_W-1:0] iter;
   logic         [CODE_COLUMNS-1:0] pending;
+  logic         [  (1<<COL_W)-1:0] pending_padded;
   /* verilator lint_off UNUSEDSIGNAL */
   // The read side has no use for the last_in_iter flag
   sched_entry_t                    entry;
@@ -46,17 +47,20 @@ module ndb_dec_rd_seq
 
   // Walk the schedule entries
   ndb_dec_sched_walk u_walk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (start),
-      .advance(go),
-      .index  (index),
-      .entry  (entry)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .advance      (go),
+      .advance_ahead(go),
+      .index        (index),
+      .entry        (entry)
   );
 
   // Hold back a column whose write is pending, and keep room in the FIFO and the held sets
+  // The pending bits are padded to every column number, so no select leaves them.
   assign from_llr = (iter == '0) && entry.first_in_iter && !check;
-  assign column_pending = pending[entry.column];
+  assign pending_padded = (1 << COL_W)'(pending);
+  assign column_pending = pending_padded[entry.column];
   assign hazard_stall = active && !halt && !from_llr && column_pending;
   assign go = active && !halt && !hazard_stall
       && (check || (fifo_room && (held_room || !entry.layer_last)));

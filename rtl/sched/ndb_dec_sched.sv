@@ -67,6 +67,10 @@ module ndb_dec_sched
     dec_result_t result;
   } dec_evt_t;
 
+  // LLR states padded to every core number, so no select by a reported core
+  // leaves the array
+  typedef llr_state_e [(1<<$bits(core_id_t))-1:0][Banks-1:0] llr_cores_t;
+
   // Queue flags that the bank counts make redundant
   /* verilator lint_off UNUSEDSIGNAL */
   // Every job has at most one request, and the event queues are sized for
@@ -92,6 +96,7 @@ module ndb_dec_sched
   bank_id_t                                        filled_first_q      [NUM_CORES];
   bank_id_t                                        decode_first_q      [NUM_CORES];
   hd_state_e  [         NUM_CORES-1:0][ Banks-1:0] hd_state_q;
+  llr_cores_t                                      llr_state_padded;
   bank_id_t                                        hd_first_q          [NUM_CORES];
 
   // Mapping dispatch
@@ -247,6 +252,8 @@ module ndb_dec_sched
     assign dec.start_cfg[c]   = cfg.dec;
   end
 
+  assign llr_state_padded = llr_cores_t'(llr_state_q);
+
   // Move bank ownership on every event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -271,7 +278,7 @@ module ndb_dec_sched
           llr_state_q[map.done_core][map.done_bank] <= LLR_FREE;
         end else begin
           llr_state_q[map.done_core][map.done_bank] <= LLR_FILLED;
-          if (llr_state_q[map.done_core][!map.done_bank] != LLR_FILLED) begin
+          if (llr_state_padded[map.done_core][!map.done_bank] != LLR_FILLED) begin
             filled_first_q[map.done_core] <= map.done_bank;
           end
         end

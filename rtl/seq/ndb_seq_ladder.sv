@@ -20,6 +20,9 @@ module ndb_seq_ladder
     output seq_action_t act
 );
 
+  // Retry table padded to every page code, so no select leaves it
+  typedef logic [(1<<PAGE_TYPE_W)-1:0][RETRY_ENTRIES-1:0][OFFSET_W-1:0] page_table_t;
+
   phase_e                          expected;
   logic                            out_of_phase;
   logic                            table_bad;
@@ -31,6 +34,7 @@ module ndb_seq_ladder
   logic                            do_record;
   logic                            do_escalate;
   esc_reason_e                     reason;
+  page_table_t                     page_table;
 
   // Phase that each event completes
   always_comb begin
@@ -56,6 +60,7 @@ module ndb_seq_ladder
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_count;
   assign page = (page_type == PAGE_LOWER || page_type == PAGE_MIDDLE || page_type == PAGE_UPPER) ?
       page_type : PAGE_LOWER;
+  assign page_table = page_table_t'(retry_table);
 
   always_comb begin
     new_ctrl    = ctrl;
@@ -73,7 +78,7 @@ module ndb_seq_ladder
         EV_ACCEPT: begin
           new_ctrl        = '0;
           new_ctrl.step   = STEP_HARD;
-          new_ctrl.offset = read_offset_t'(retry_table[page][0]);
+          new_ctrl.offset = read_offset_t'(page_table[page][0]);
           new_ctrl.sense  = SENSE_HARD;
           if (!desc_ok) begin
             new_ctrl.table_err = 1'b1;
@@ -299,7 +304,7 @@ module ndb_seq_ladder
       if ((ctrl.step == STEP_HARD) && (ctrl.retry < retry_limit)
           && (new_ctrl.rounds <= round_t'(MAX_ROUNDS - 3))) begin
         new_ctrl.retry = ctrl.retry + 1'b1;
-        new_ctrl.offset = read_offset_t'(retry_table[page][ctrl.retry+1'b1]);
+        new_ctrl.offset = read_offset_t'(page_table[page][ctrl.retry+1'b1]);
         do_start = 1'b1;
       end else begin
         do_escalate = 1'b1;
