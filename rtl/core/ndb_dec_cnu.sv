@@ -5,9 +5,10 @@ module ndb_dec_cnu
   import ndb_dec_core_pkg::*;
 (
     input  logic                                     clk,
-    input  logic                                     in_valid,
-    input  logic                                     in_first,
-    input  edge_t                                    in_edge,
+    // Valid, first flag and edge, one copy for each lane group
+    input  logic       [STATE_GROUPS-1:0]            in_valid,
+    input  logic       [STATE_GROUPS-1:0]            in_first,
+    input  edge_t      [STATE_GROUPS-1:0]            in_edge,
     input  logic       [       LANES-1:0][MAG_W-1:0] in_mag,
     input  logic       [       LANES-1:0]            in_sign,
     // Finalize strobe and held set, one copy for each lane group
@@ -17,7 +18,7 @@ module ndb_dec_cnu
     input  logic       [      BETA_W-1:0]            cfg_beta,
     input  logic       [      BETA_W-1:0]            cfg_beta_c,
     output cn_stored_t [       LANES-1:0]            fin_stored,
-    input  logic                                     held_set,
+    input  logic       [STATE_GROUPS-1:0]            held_set,
     output cn_state_t  [       LANES-1:0]            held_state
 );
 
@@ -36,17 +37,17 @@ module ndb_dec_cnu
 
     // Track the two smallest magnitudes, the first edge at the minimum and the sign parity
     always_ff @(posedge clk) begin
-      if (in_valid) begin
-        if (in_first) begin
+      if (in_valid[Group]) begin
+        if (in_first[Group]) begin
           min1    <= mag;
           min2    <= mag_t'(MSG_MAX);
-          min_idx <= in_edge;
+          min_idx <= in_edge[Group];
           parity  <= in_sign[lane];
         end else begin
           if (mag < min1) begin
             min1    <= mag;
             min2    <= min1;
-            min_idx <= in_edge;
+            min_idx <= in_edge[Group];
           end else if (mag < min2) begin
             min2 <= mag;
           end
@@ -79,7 +80,7 @@ module ndb_dec_cnu
       if (fin_valid[Group]) held_q[fin_set[Group]] <= fin_state;
     end
 
-    assign held_state[lane] = held_q[held_set];
+    assign held_state[lane] = held_q[held_set[Group]];
   end
 
 endmodule

@@ -34,6 +34,7 @@ module ndb_dec_core
   dec_result_t                               done_result;
   logic                                      llr_done;
   logic                                      halt;
+  logic        [WR_GO_COPIES-1:0]            wr_halt;
   logic                                      stop_valid;
   logic        [       SEQ_W-1:0]            stop_seq;
   logic                                      abort;
@@ -73,6 +74,10 @@ module ndb_dec_core
   logic        [ FIFO_WORD_W-1:0]            v2c_word;
   logic        [       LANES-1:0][MAG_W-1:0] v2c_mag;
   logic        [       LANES-1:0]            v2c_sign;
+  logic        [ FIFO_GROUPS-1:0]            v2c_push;
+  logic        [STATE_GROUPS-1:0]            v2c_group_valid;
+  logic        [STATE_GROUPS-1:0]            v2c_group_first;
+  edge_t       [STATE_GROUPS-1:0]            v2c_group_edge;
   logic        [DRAIN_CYCLES-1:0]            rd_history;
 
   // Check-node state
@@ -81,14 +86,15 @@ module ndb_dec_core
   logic        [STATE_GROUPS-1:0]            group_fin_set;
   cn_stored_t  [       LANES-1:0]            fin_stored;
   cn_state_t   [       LANES-1:0]            held_state;
+  logic        [STATE_GROUPS-1:0]            group_held_set;
+  edge_t       [STATE_GROUPS-1:0]            group_write_edge;
 
   // Write side
-  logic                                      wr_issue;
+  logic                                      wr_count_issue;
+  logic        [ FIFO_GROUPS-1:0]            wr_fifo_issue;
   wr_ctl_t                                   wr_ctl;
   logic                                      wr_phase_active;
   logic        [             1:0]            layers_ready;
-  logic                                      fifo_push;
-  logic                                      fifo_pop;
   logic        [ FIFO_WORD_W-1:0]            fifo_rdata;
   logic                                      w0_valid;
   wr_ctl_t                                   w0_ctl;
@@ -121,6 +127,9 @@ module ndb_dec_core
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker
+  logic                                      fifo_pop;
+  logic                                      fifo_push;
+  logic                                      wr_issue;
   logic                                      post_overrange;
   logic                                      fifo_empty;
   logic                                      fifo_full;
@@ -173,6 +182,7 @@ module ndb_dec_core
       .read_busy     (|rd_history),
       .write_busy    ((|wr_history) || hd_busy),
       .halt          (halt),
+      .wr_halt       (wr_halt),
       .stop_valid    (stop_valid),
       .stop_seq      (stop_seq),
       .abort         (abort)
@@ -208,7 +218,7 @@ module ndb_dec_core
       fin_inflight   <= '0;
     end else begin
       case ({
-        rd_issue && !rd_ctl.check, fifo_pop
+        rd_issue && !rd_ctl.check, wr_count_issue
       })
         2'b10:   fifo_committed <= fifo_committed + 1'b1;
         2'b01:   fifo_committed <= fifo_committed - 1'b1;
@@ -253,34 +263,59 @@ module ndb_dec_core
   assign llr_rd.req_bank[CORE_INDEX]  = llr_bank;
   assign llr_rd.req_addr[CORE_INDEX]  = llr_req_addr;
 
-  // Posteriors, read two cycles after issue to meet the LLR response
+  // Posteriors, read two cycles after issue to meet the LLR response, and
+  // message signs, one word a circulant
   // Each lane group registers its own copy of the read and write controls,
   // because one register cannot drive the pins of every tile in time. The copies
   // carry keep so that synthesis does not merge them back.
   for (genvar g = 0; g < POST_GROUPS; g++) begin : g_post
     localparam int First = g * POST_GROUP_LANES * POST_W;
     localparam int Width = POST_GROUP_LANES * POST_W;
+    localparam int FirstLane = g * POST_GROUP_LANES;
 
-    (* keep *)logic             read_copy;
-    (* keep *)logic [COL_W-1:0] read_column_copy;
-    (* keep *)logic             write_copy;
-    (* keep *)logic [COL_W-1:0] write_column_copy;
+    (* keep *)logic               read_copy;
+    (* keep *)logic [  COL_W-1:0] read_column_copy;
+    (* keep *)logic               write_copy;
+    (* keep *)logic [  COL_W-1:0] write_column_copy;
+    (* keep *)logic               sign_read_copy;
+    (* keep *)logic [SCHED_W-1:0] sign_read_copy_index;
+    (* keep *)logic               sign_write_copy;
+    (* keep *)logic [SCHED_W-1:0] sign_write_copy_index;
 
     // Copy p2 and w1 controls
     always_ff @(posedge clk) begin
       if (!rst_n || start) begin
-        read_copy  <= 1'b0;
-        write_copy <= 1'b0;
+        read_copy       <= 1'b0;
+        write_copy      <= 1'b0;
+        sign_read_copy  <= 1'b0;
+        sign_write_copy <= 1'b0;
       end else begin
-        read_copy  <= p1_valid && !p1_ctl.from_llr;
-        write_copy <= w0_valid;
+        read_copy       <= p1_valid && !p1_ctl.from_llr;
+        write_copy      <= w0_valid;
+        sign_read_copy  <= p1_valid && !p1_ctl.check && !p1_ctl.iter0;
+        sign_write_copy <= w0_valid;
       end
     end
 
     always_ff @(posedge clk) begin
-      read_column_copy  <= p1_ctl.column;
-      write_column_copy <= w0_ctl.column;
+      read_column_copy      <= p1_ctl.column;
+      write_column_copy     <= w0_ctl.column;
+      sign_read_copy_index  <= p1_ctl.sched;
+      sign_write_copy_index <= w0_ctl.sched;
     end
+
+    ndb_ram_1r1w #(
+        .WIDTH(POST_GROUP_LANES),
+        .DEPTH(CODE_CIRCULANTS)
+    ) u_sign_ram (
+        .clk  (clk),
+        .re   (sign_read_copy),
+        .raddr(sign_read_copy_index),
+        .rdata(sign_rdata[FirstLane+:POST_GROUP_LANES]),
+        .we   (sign_write_copy),
+        .waddr(sign_write_copy_index),
+        .wdata(w1_c2v_sign[FirstLane+:POST_GROUP_LANES])
+    );
 
     ndb_ram_1r1w #(
         .WIDTH(Width),
@@ -296,20 +331,6 @@ module ndb_dec_core
     );
   end
 
-  // Message signs, one word a circulant
-  ndb_ram_1r1w #(
-      .WIDTH(LANES),
-      .DEPTH(CODE_CIRCULANTS)
-  ) u_sign_ram (
-      .clk  (clk),
-      .re   (p2_valid && !p2_ctl.check && !p2_ctl.iter0),
-      .raddr(p2_ctl.sched),
-      .rdata(sign_rdata),
-      .we   (w1_valid),
-      .waddr(w1_ctl.sched),
-      .wdata(w1_c2v_sign)
-  );
-
   // Compressed check-node state, one word a layer
   // As for the posteriors, each lane group registers its own read and write
   // controls. The finalize strobe and the held set are copied too, as they also
@@ -318,11 +339,13 @@ module ndb_dec_core
     localparam int First = g * STATE_GROUP_LANES;
     localparam int Count = (LANES - First < STATE_GROUP_LANES) ? LANES - First : STATE_GROUP_LANES;
 
-    (* keep *)logic               read_copy;
-    (* keep *)logic [LAYER_W-1:0] read_layer_copy;
-    (* keep *)logic               fin_valid_copy;
-    (* keep *)logic               fin_set_copy;
-    (* keep *)logic [LAYER_W-1:0] fin_layer_copy;
+    (* keep *)logic                read_copy;
+    (* keep *)logic  [LAYER_W-1:0] read_layer_copy;
+    (* keep *)logic                fin_valid_copy;
+    (* keep *)logic                fin_set_copy;
+    (* keep *)logic  [LAYER_W-1:0] fin_layer_copy;
+    (* keep *)logic                held_set_copy;
+    (* keep *)edge_t               write_edge_copy;
 
     // Copy the p2 read and the finalize
     always_ff @(posedge clk) begin
@@ -342,8 +365,16 @@ module ndb_dec_core
       if (v2c_valid && v2c_ctl.layer_last) fin_layer_copy <= v2c_ctl.layer;
     end
 
-    assign group_fin_valid[g] = fin_valid_copy;
-    assign group_fin_set[g]   = fin_set_copy;
+    // Copy the held set and the edge of the write phase
+    always_ff @(posedge clk) begin
+      held_set_copy   <= wr_ctl.set;
+      write_edge_copy <= wr_ctl.edge_index;
+    end
+
+    assign group_fin_valid[g]  = fin_valid_copy;
+    assign group_fin_set[g]    = fin_set_copy;
+    assign group_held_set[g]   = held_set_copy;
+    assign group_write_edge[g] = write_edge_copy;
 
     ndb_ram_1r1w #(
         .WIDTH(Count * STATE_LANE_W),
@@ -379,25 +410,29 @@ module ndb_dec_core
   ndb_dec_read_path #(
       .SHIFT_STAGES(SHIFT_STAGES)
   ) u_read_path (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (start),
-      .in_valid     (p3_valid),
-      .in_ctl       (p3_ctl),
-      .llr_data     (llr_rd.rsp_data[CORE_INDEX]),
-      .post_data    (post_rdata),
-      .sign_data    (sign_rdata),
-      .state_data   (state_rdata),
-      .check_valid  (check_valid),
-      .check_first  (check_first),
-      .check_last   (check_last),
-      .check_hd     (check_hd),
-      .out_valid    (v2c_valid),
-      .out_ctl      (v2c_ctl),
-      .out_fifo_word(v2c_word),
-      .out_mag      (v2c_mag),
-      .out_sign     (v2c_sign),
-      .v2c_overrange(v2c_overrange)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (start),
+      .in_valid       (p3_valid),
+      .in_ctl         (p3_ctl),
+      .llr_data       (llr_rd.rsp_data[CORE_INDEX]),
+      .post_data      (post_rdata),
+      .sign_data      (sign_rdata),
+      .state_data     (state_rdata),
+      .check_valid    (check_valid),
+      .check_first    (check_first),
+      .check_last     (check_last),
+      .check_hd       (check_hd),
+      .out_valid      (v2c_valid),
+      .out_ctl        (v2c_ctl),
+      .out_fifo_word  (v2c_word),
+      .out_mag        (v2c_mag),
+      .out_sign       (v2c_sign),
+      .out_push       (v2c_push),
+      .out_group_valid(v2c_group_valid),
+      .out_group_first(v2c_group_first),
+      .out_group_edge (v2c_group_edge),
+      .v2c_overrange  (v2c_overrange)
   );
 
   // Finalize a layer the cycle after its last v2c message
@@ -408,9 +443,9 @@ module ndb_dec_core
 
   ndb_dec_cnu u_cnu (
       .clk       (clk),
-      .in_valid  (v2c_valid),
-      .in_first  (v2c_ctl.layer_first),
-      .in_edge   (v2c_ctl.edge_index),
+      .in_valid  (v2c_group_valid),
+      .in_first  (v2c_group_first),
+      .in_edge   (v2c_group_edge),
       .in_mag    (v2c_mag),
       .in_sign   (v2c_sign),
       .fin_valid (group_fin_valid),
@@ -419,21 +454,21 @@ module ndb_dec_core
       .cfg_beta  (cfg.beta),
       .cfg_beta_c(cfg.beta_c),
       .fin_stored(fin_stored),
-      .held_set  (w0_ctl.set),
+      .held_set  (group_held_set),
       .held_state(held_state)
   );
 
   // v2c FIFO between the phases
-  assign fifo_push = v2c_valid;
-  assign fifo_pop  = wr_issue;
+  assign fifo_push = v2c_push[0];
+  assign fifo_pop  = wr_fifo_issue[0];
 
   ndb_dec_v2c_fifo u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (start),
-      .push     (fifo_push),
+      .push     (v2c_push),
       .push_data(v2c_word),
-      .pop      (fifo_pop),
+      .pop      (wr_fifo_issue),
       .pop_data (fifo_rdata),
       .count    (fifo_count),
       .full     (fifo_full),
@@ -445,10 +480,12 @@ module ndb_dec_core
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (start),
-      .halt        (halt),
+      .halt        (wr_halt),
       .finalized   (fin_valid),
       .issue_valid (wr_issue),
       .issue_ctl   (wr_ctl),
+      .issue_count (wr_count_issue),
+      .issue_fifo  (wr_fifo_issue),
       .phase_start (wr_phase_start),
       .phase_active(wr_phase_active),
       .layers_ready(layers_ready)
@@ -459,8 +496,8 @@ module ndb_dec_core
       w0_valid   <= 1'b0;
       wr_history <= '0;
     end else begin
-      w0_valid   <= wr_issue;
-      wr_history <= {wr_history[DRAIN_CYCLES-2:0], wr_issue};
+      w0_valid   <= wr_count_issue;
+      wr_history <= {wr_history[DRAIN_CYCLES-2:0], wr_count_issue};
     end
   end
 
@@ -475,6 +512,7 @@ module ndb_dec_core
       .flush         (start),
       .in_valid      (w0_valid),
       .in_ctl        (w0_ctl),
+      .in_group_edge (group_write_edge),
       .fifo_word     (fifo_rdata),
       .held_state    (held_state),
       .out_valid     (w1_valid),

@@ -26,6 +26,20 @@ package ndb_dec_core_pkg;
   localparam int unsigned POST_GROUP_LANES = 64;
   localparam int unsigned POST_GROUPS = LANES / POST_GROUP_LANES;
 
+  // Lane groups of the v2c FIFO, 8 register-file tiles of 64 bits each
+  localparam int unsigned FIFO_GROUP_LANES = 64;
+  localparam int unsigned FIFO_GROUPS = LANES / FIFO_GROUP_LANES;
+  localparam int unsigned FIFO_GROUP_W = FIFO_GROUP_LANES * FIFO_LANE_W;
+
+  // Copies of the write sequencer's advance: the schedule entry, the look-ahead
+  // entry, the sequencer state, the core's counters, then one for each FIFO group
+  localparam int unsigned WR_GO_ENTRY = 0;
+  localparam int unsigned WR_GO_AHEAD = 1;
+  localparam int unsigned WR_GO_STATE = 2;
+  localparam int unsigned WR_GO_COUNT = 3;
+  localparam int unsigned WR_GO_FIFO = 4;
+  localparam int unsigned WR_GO_COPIES = WR_GO_FIFO + FIFO_GROUPS;
+
   // Largest v2c magnitude the code allows, four messages on a channel LLR
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;
   localparam int unsigned V2C_SAT = (1 << (V2C_W - 1)) - 1;

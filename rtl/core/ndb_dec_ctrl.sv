@@ -4,42 +4,43 @@ module ndb_dec_ctrl
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Start and result
-    input  logic                       start_valid,
-    input  bank_id_t                   start_llr_bank,
-    input  bank_id_t                   start_hd_bank,
-    input  dec_cfg_t                   start_cfg,
-    input  job_id_t                    start_job,
-    output logic                       start_ready,
-    output logic                       start,
-    output dec_cfg_t                   cfg,
-    output bank_id_t                   llr_bank,
-    output bank_id_t                   hd_bank,
-    output logic                       done_valid,
-    output job_id_t                    done_job,
-    output dec_result_t                done_result,
-    output logic                       llr_done,
+    input  logic                           start_valid,
+    input  bank_id_t                       start_llr_bank,
+    input  bank_id_t                       start_hd_bank,
+    input  dec_cfg_t                       start_cfg,
+    input  job_id_t                        start_job,
+    output logic                           start_ready,
+    output logic                           start,
+    output dec_cfg_t                       cfg,
+    output bank_id_t                       llr_bank,
+    output bank_id_t                       hd_bank,
+    output logic                           done_valid,
+    output job_id_t                        done_job,
+    output dec_result_t                    done_result,
+    output logic                           llr_done,
     // Events of the datapath
-    input  logic                       iter_start,
-    input  logic        [  ITER_W-1:0] read_iter,
-    input  logic                       llr_consumed,
-    input  logic                       llr_error,
-    input  logic                       layer_written,
-    input  logic                       layer_valid,
-    input  logic                       layer_zero,
-    input  logic                       layer_flip,
-    input  layer_tag_t                 layer_tag,
-    input  logic                       check_valid,
-    input  logic        [WEIGHT_W-1:0] check_weight,
-    input  logic                       read_busy,
-    input  logic                       write_busy,
+    input  logic                           iter_start,
+    input  logic        [      ITER_W-1:0] read_iter,
+    input  logic                           llr_consumed,
+    input  logic                           llr_error,
+    input  logic                           layer_written,
+    input  logic                           layer_valid,
+    input  logic                           layer_zero,
+    input  logic                           layer_flip,
+    input  layer_tag_t                     layer_tag,
+    input  logic                           check_valid,
+    input  logic        [    WEIGHT_W-1:0] check_weight,
+    input  logic                           read_busy,
+    input  logic                           write_busy,
     // Decode end
-    output logic                       halt,
-    output logic                       stop_valid,
-    output logic        [   SEQ_W-1:0] stop_seq,
-    output logic                       abort
+    output logic                           halt,
+    output logic        [WR_GO_COPIES-1:0] wr_halt,
+    output logic                           stop_valid,
+    output logic        [       SEQ_W-1:0] stop_seq,
+    output logic                           abort
 );
 
   import ndb_code_pkg::*;
@@ -217,6 +218,18 @@ module ndb_dec_ctrl
         end
       end
     end
+  end
+
+  // Copy the halt for each enable group of the write sequencer
+  for (genvar copy = 0; copy < WR_GO_COPIES; copy++) begin : g_wr_halt
+    (* keep *) logic halt_copy;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start) halt_copy <= 1'b0;
+      else if (finish) halt_copy <= 1'b1;
+    end
+
+    assign wr_halt[copy] = halt_copy;
   end
 
   // Release the LLR bank after its last column, or at the end of a decode that stopped early

@@ -6,29 +6,35 @@ module ndb_dec_read_path
 #(
     parameter int SHIFT_STAGES = 3
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    flush,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     flush,
     // Circulant arriving with its memory data
-    input  logic                                    in_valid,
-    input  rd_ctl_t                                 in_ctl,
-    input  logic       [ LLR_WORD_W-1:0]            llr_data,
-    input  logic       [POST_WORD_W-1:0]            post_data,
-    input  logic       [      LANES-1:0]            sign_data,
-    input  cn_stored_t [      LANES-1:0]            state_data,
+    input  logic                                     in_valid,
+    input  rd_ctl_t                                  in_ctl,
+    input  logic       [  LLR_WORD_W-1:0]            llr_data,
+    input  logic       [ POST_WORD_W-1:0]            post_data,
+    input  logic       [       LANES-1:0]            sign_data,
+    input  cn_stored_t [       LANES-1:0]            state_data,
     // Check pass hard decisions in layer alignment
-    output logic                                    check_valid,
-    output logic                                    check_first,
-    output logic                                    check_last,
-    output logic       [      LANES-1:0]            check_hd,
+    output logic                                     check_valid,
+    output logic                                     check_first,
+    output logic                                     check_last,
+    output logic       [       LANES-1:0]            check_hd,
     // v2c messages towards the FIFO and the check-node units
-    output logic                                    out_valid,
-    output rd_ctl_t                                 out_ctl,
-    output logic       [FIFO_WORD_W-1:0]            out_fifo_word,
-    output logic       [      LANES-1:0][MAG_W-1:0] out_mag,
-    output logic       [      LANES-1:0]            out_sign,
+    output logic                                     out_valid,
+    output rd_ctl_t                                  out_ctl,
+    output logic       [ FIFO_WORD_W-1:0]            out_fifo_word,
+    output logic       [       LANES-1:0][MAG_W-1:0] out_mag,
+    output logic       [       LANES-1:0]            out_sign,
+    // Copies of the valid for each FIFO group, and of the valid, first flag
+    // and edge for each check-node lane group
+    output logic       [ FIFO_GROUPS-1:0]            out_push,
+    output logic       [STATE_GROUPS-1:0]            out_group_valid,
+    output logic       [STATE_GROUPS-1:0]            out_group_first,
+    output edge_t      [STATE_GROUPS-1:0]            out_group_edge,
     // Saturation that the code never needs
-    output logic                                    v2c_overrange
+    output logic                                     v2c_overrange
 );
 
   typedef logic [POST_WORD_W-1:0] post_word_t;
@@ -141,6 +147,41 @@ module ndb_dec_read_path
         v2c_mag_q[lane] <= (v2c > v2c_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(v2c);
       end
     end
+  end
+
+  // Copy the valid and the check-node controls for each lane group
+  // One register cannot drive the FIFO tiles or the check-node registers of
+  // every lane in time. The copies carry keep so that synthesis does not merge
+  // them back.
+  for (genvar g = 0; g < FIFO_GROUPS; g++) begin : g_push
+    (* keep *) logic push_copy;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) push_copy <= 1'b0;
+      else push_copy <= rotated_valid && !ctl_q[SHIFT_STAGES-1].check;
+    end
+
+    assign out_push[g] = push_copy;
+  end
+
+  for (genvar g = 0; g < STATE_GROUPS; g++) begin : g_group
+    (* keep *)logic  valid_copy;
+    (* keep *)logic  first_copy;
+    (* keep *)edge_t edge_copy;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) valid_copy <= 1'b0;
+      else valid_copy <= rotated_valid && !ctl_q[SHIFT_STAGES-1].check;
+    end
+
+    always_ff @(posedge clk) begin
+      first_copy <= ctl_q[SHIFT_STAGES-1].layer_first;
+      edge_copy  <= ctl_q[SHIFT_STAGES-1].edge_index;
+    end
+
+    assign out_group_valid[g] = valid_copy;
+    assign out_group_first[g] = first_copy;
+    assign out_group_edge[g]  = edge_copy;
   end
 
   assign v2c_overrange = rotated_valid && !ctl_q[SHIFT_STAGES-1].check && (|lane_overrange);

@@ -7,6 +7,8 @@ module ndb_dec_sched_walk
     input  logic                                     rst_n,
     input  logic                                     start,
     input  logic                                     advance,
+    // Copy of advance for the look-ahead register
+    input  logic                                     advance_ahead,
     output logic                       [SCHED_W-1:0] index,
     output ndb_code_pkg::sched_entry_t               entry
 );
@@ -34,14 +36,17 @@ module ndb_dec_sched_walk
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      index           <= '0;
-      entry           <= SCHEDULE[0];
-      entry_following <= SCHEDULE[1];
+      index <= '0;
+      entry <= SCHEDULE[0];
     end else if (advance) begin
-      index           <= step(index);
-      entry           <= entry_following;
-      entry_following <= entry_after;
+      index <= step(index);
+      entry <= entry_following;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) entry_following <= SCHEDULE[1];
+    else if (advance_ahead) entry_following <= entry_after;
   end
 
 endmodule

@@ -4,23 +4,25 @@ module ndb_dec_write_path
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        flush,
-    input  logic                        in_valid,
-    input  wr_ctl_t                     in_ctl,
-    input  logic      [FIFO_WORD_W-1:0] fifo_word,
-    input  cn_state_t [      LANES-1:0] held_state,
-    output logic                        out_valid,
-    output wr_ctl_t                     out_ctl,
-    output logic      [POST_WORD_W-1:0] out_post,
-    output logic      [      LANES-1:0] out_c2v_sign,
-    output logic      [      LANES-1:0] out_hd,
-    output logic      [      LANES-1:0] out_flip,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         in_valid,
+    input  wr_ctl_t                      in_ctl,
+    // Copies of the edge index, one for each check-node lane group
+    input  edge_t     [STATE_GROUPS-1:0] in_group_edge,
+    input  logic      [ FIFO_WORD_W-1:0] fifo_word,
+    input  cn_state_t [       LANES-1:0] held_state,
+    output logic                         out_valid,
+    output wr_ctl_t                      out_ctl,
+    output logic      [ POST_WORD_W-1:0] out_post,
+    output logic      [       LANES-1:0] out_c2v_sign,
+    output logic      [       LANES-1:0] out_hd,
+    output logic      [       LANES-1:0] out_flip,
     // New messages of the edge at the input, for the simulation trace
-    output msg_t      [      LANES-1:0] c2v_message,
+    output msg_t      [       LANES-1:0] c2v_message,
     // Saturation that the code never needs
-    output logic                        post_overrange
+    output logic                         post_overrange
 );
 
   logic [LANES-1:0] lane_overrange;
@@ -36,7 +38,8 @@ module ndb_dec_write_path
       logic signed [POST_W:0] sum;
       v2c = v2c_t'(fifo_word[lane*FIFO_LANE_W+:V2C_W]);
       sign = held_state[lane].parity ^ v2c[V2C_W-1];
-      magnitude = (in_ctl.edge_index == held_state[lane].idx) ? held_state[lane].mag_idx :
+      magnitude = (in_group_edge[lane/STATE_GROUP_LANES] == held_state[lane].idx) ?
+          held_state[lane].mag_idx :
           held_state[lane].mag_other;
       sum = (POST_W + 1)'(v2c) +
           (sign ? -$signed({5'b00000, magnitude}) : $signed({5'b00000, magnitude}));
