@@ -11,8 +11,6 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # clock-to-output delay plus routing across the die). The minimum input delay
 # is a fast clock-to-output time alone, and the minimum output delay of -20 ps
 # stands for a receiving register's hold time with no wire delay credited.
-# The synchronous reset is timed like any other input because it is sampled by
-# the clock.
 set input_max [expr {0.2 * $clock_period}]
 set input_min 50
 set output_max [expr {0.2 * $clock_period}]
@@ -27,3 +25,12 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # Drive inputs from a small buffer and load outputs like a few gate inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# Time data pins only before placement
+# The synchronous reset reaches every register through its data logic, and its
+# net has no buffers until placement builds the reset tree. Timed as it stands,
+# that one net of tens of thousands of loads would hide every real path, so the
+# paths from the reset port are false in synthesis. Layout must remove this
+# exception once the reset tree is buffered (unset_path_exceptions -from
+# [get_ports rst_n]) and time the reset like any other input.
+set_false_path -from [get_ports rst_n]
