@@ -3,29 +3,33 @@
 module ndb_dec_core_checker
   import ndb_dec_core_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                start_valid,
-    input logic                start_ready,
-    input logic                start,
-    input logic                done_valid,
-    input logic                fifo_push,
-    input logic                fifo_pop,
-    input logic                fifo_full,
-    input logic                fifo_empty,
-    input logic [FIFO_PTR_W:0] fifo_count,
-    input logic                wr_issue,
-    input logic                wr_phase_start,
-    input logic                wr_phase_active,
-    input logic                fin_valid,
-    input logic [         1:0] layers_ready,
-    input logic                rd_layer_end,
-    input logic                pending_hit,
-    input logic                v2c_overrange,
-    input logic                post_overrange,
-    input logic                llr_expected,
-    input logic                llr_rsp_valid,
-    input logic                hd_valid
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start_valid,
+    input logic                    start_ready,
+    input logic                    start,
+    input logic                    done_valid,
+    input logic                    fifo_push,
+    input logic                    fifo_pop,
+    input logic [ FIFO_GROUPS-1:0] fifo_push_copies,
+    input logic [ FIFO_GROUPS-1:0] fifo_pop_copies,
+    input logic [WR_GO_COPIES-1:0] wr_halt_copies,
+    input logic                    wr_issue_count,
+    input logic                    fifo_full,
+    input logic                    fifo_empty,
+    input logic [    FIFO_PTR_W:0] fifo_count,
+    input logic                    wr_issue,
+    input logic                    wr_phase_start,
+    input logic                    wr_phase_active,
+    input logic                    fin_valid,
+    input logic [             1:0] layers_ready,
+    input logic                    rd_layer_end,
+    input logic                    pending_hit,
+    input logic                    v2c_overrange,
+    input logic                    post_overrange,
+    input logic                    llr_expected,
+    input logic                    llr_rsp_valid,
+    input logic                    hd_valid
 );
 
   // Longest span from a layer's last read to its first write
@@ -43,6 +47,19 @@ module ndb_dec_core_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= (FIFO_PTR_W + 1)'(FIFO_DEPTH))
   else $error("ndb_dec_core: v2c FIFO count %0d past its depth", fifo_count);
+
+  // Register copies of one control agree
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fifo_push_copies == '0) || (fifo_push_copies == '1))
+  else $error("ndb_dec_core: v2c FIFO push copies disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fifo_pop_copies == {FIFO_GROUPS{wr_issue}}) && (wr_issue_count == wr_issue))
+  else $error("ndb_dec_core: write sequencer advance copies disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_halt_copies == '0) || (wr_halt_copies == '1))
+  else $error("ndb_dec_core: halt copies disagree");
 
   // Write phases, one at a time, and the held check-node state
   assert property (@(posedge clk) disable iff (!rst_n) wr_phase_start |-> !wr_phase_active)
