@@ -197,7 +197,8 @@ next step. Every request on the job's own die counts as a round, and a job
 never issues a 13th. Two rounds are kept for step 2 until it has run: a new
 hard retry offset is started only while at most 9 rounds have been used, but
 a retry of a failed transfer may use rounds 11 and 12. When step 2 has too
-few rounds left for its next read, the job goes on to step 3. Member reads of
+few rounds left for its next read, or a failed transfer finds every round
+used, the job goes on to the next step that is enabled. Member reads of
 a stripe rebuild are not rounds of the job's own die.
 
 An erased hard plane ends the job at once with an erased completion record.
@@ -221,8 +222,11 @@ cells of a plane and *m* the ones-count margin of ``RETRY_CTRL``. If
 in table order whose offset is below the last offset is taken. If
 *o* < *h* − *m* the first untried entry whose offset is above the last
 offset is taken. Otherwise, or when no untried entry lies on that side, the
-first untried entry in table order is taken. When every entry has been
-tried, the hard step ends.
+first untried entry in table order is taken. Until a hard plane of the job
+has arrived intact, the first untried entry in table order is taken. When
+every entry has been tried, the hard step ends. A write to ``RETRY_TABLE``
+applies to the choices that follow it, and a choice already made is not
+changed.
 
 The best offset is the offset of the round whose decode had the lowest
 syndrome weight, the earlier round on a tie. A decode that converged has
@@ -287,7 +291,8 @@ Stripe rebuild
 
 A stripe is the set of dies in the job's stripe mask. The job's own die is
 the missing member. Every other die of the mask is a member, and the one
-named as parity die is the parity member. Member reads use the job's row,
+named as parity die is the parity member. Stripe mask bits of dies that
+the build does not have are ignored. Member reads use the job's row,
 codeword index and page type, and the offset of retry-table entry 0.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
@@ -299,6 +304,10 @@ uses up that attempt, so a member gets two reads at most. A data member
 passes when its CRC-32C and guard match and a parity member when its
 syndrome is zero. Member reads share the read contexts, plane buffers and
 credits with every other round, granted by age, and may finish in any order.
+They count in the decode, iteration, error and miscorrection counters like
+any round, and are never refitted. A member read that is still in flight
+when a rebuild ends runs to its end, decode and check included, and its
+result is discarded.
 
 Each member that passes is combined into the buffer once, tracked in a
 member mask, and the first is written rather than XORed, so stale contents
@@ -328,5 +337,7 @@ ring is stored beside a CRC-32C made by its writer and checked by every
 reader before the word is used. The core's working memories are covered end
 to end by the payload CRC-32C, which the checker recomputes. A mismatch
 fails the round with a data-path error, is counted in ``DP_ERRORS`` and sets
-``IRQ_STATUS.DP_ERROR``. A corrupted job descriptor ends its job in an
+``IRQ_STATUS.DP_ERROR``. A mismatch in a word that the refit reads ends the
+refit without a table write, and the job's checked data is still written to
+the host. A corrupted job descriptor ends its job in an
 escalation with reason 5 and starts no host write.
