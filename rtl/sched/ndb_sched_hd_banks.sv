@@ -20,25 +20,26 @@ module ndb_sched_hd_banks
   localparam int unsigned BankIndexW = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned EntryW = HD_WORD_W + CRC_W;
   localparam int unsigned RamAddrW = $clog2(HD_WORDS);
+  localparam int unsigned Slices = 4;
+  localparam int unsigned SliceW = HD_WORD_W / Slices;
 
   typedef logic [EntryW-1:0] entry_t;
 
   // Readers gathered into arrays
-  logic                        req_valid   [Readers];
-  core_id_t                    req_core    [Readers];
-  bank_id_t                    req_bank    [Readers];
-  word_addr_t                  req_addr    [Readers];
-  logic                        req_ready   [Readers];
-  logic                        rsp_valid_q [Readers];
-  entry_t                      rsp_q       [Readers];
+  logic                     req_valid  [Readers];
+  core_id_t                 req_core   [Readers];
+  bank_id_t                 req_bank   [Readers];
+  word_addr_t               req_addr   [Readers];
+  logic                     req_ready  [Readers];
+  logic                     rsp_valid_q[Readers];
+  entry_t                   rsp_q      [Readers];
 
-  logic       [   Readers-1:0] bank_req    [  Banks];
-  logic       [   Readers-1:0] bank_grant  [  Banks];
-  logic                        bank_write  [  Banks];
-  entry_t                      rdata       [  Banks];
-  logic                        taken       [Readers];
-  logic                        taken_q     [Readers];
-  logic       [BankIndexW-1:0] taken_bank_q[Readers];
+  logic       [Readers-1:0] bank_req   [  Banks];
+  logic       [Readers-1:0] bank_grant [  Banks];
+  logic                     bank_write [  Banks];
+  entry_t                   rdata      [  Banks];
+  logic                     taken      [Readers];
+  logic                     taken_q    [Readers];
 
   assign req_valid[0] = chk_rd.req_valid;
   assign req_valid[1] = out_rd.req_valid;
@@ -137,10 +138,21 @@ module ndb_sched_hd_banks
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < Readers; r++) begin
-      taken_bank_q[r] <= BankIndexW'({req_core[r], req_bank[r]});
-      rsp_q[r]        <= rdata[taken_bank_q[r]];
+  // Select the bank of each lane slice by its own copy of the bank number
+  // One register cannot drive the select of every bit of the word in time.
+  // The copies carry keep so that synthesis does not merge them back, and the
+  // last slice takes the CRC too.
+  for (genvar r = 0; r < Readers; r++) begin : g_reader
+    for (genvar s = 0; s < Slices; s++) begin : g_slice
+      localparam int unsigned First = s * SliceW;
+      localparam int unsigned Width = (s == Slices - 1) ? EntryW - First : SliceW;
+
+      (* keep *) logic [BankIndexW-1:0] bank_copy;
+
+      always_ff @(posedge clk) begin
+        bank_copy <= BankIndexW'({req_core[r], req_bank[r]});
+        rsp_q[r][First+:Width] <= rdata[bank_copy][First+:Width];
+      end
     end
   end
 

@@ -14,6 +14,8 @@ module ndb_sched_llr_banks
 
   localparam int unsigned EntryW = LLR_WORD_W + CRC_W;
   localparam int unsigned RamAddrW = $clog2(LLR_WORDS);
+  localparam int unsigned Slices = 4;
+  localparam int unsigned SliceW = LLR_WORD_W / Slices;
 
   typedef logic [EntryW-1:0] entry_t;
 
@@ -60,7 +62,23 @@ module ndb_sched_llr_banks
 
     always_ff @(posedge clk) begin
       bank_q <= llr_rd.req_bank[c];
-      rsp_q  <= rdata[bank_q];
+      rsp_q[SliceW-1:0] <= rdata[bank_q][SliceW-1:0];
+    end
+
+    // Select the bank of the other lane slices by copies of the bank number
+    // One register cannot drive the select of every bit of the word in time.
+    // The copies carry keep so that synthesis does not merge them back, and the
+    // last slice takes the CRC too.
+    for (genvar s = 1; s < Slices; s++) begin : g_slice
+      localparam int unsigned First = s * SliceW;
+      localparam int unsigned Width = (s == Slices - 1) ? EntryW - First : SliceW;
+
+      (* keep *) bank_id_t bank_copy;
+
+      always_ff @(posedge clk) begin
+        bank_copy <= llr_rd.req_bank[c];
+        rsp_q[First+:Width] <= rdata[bank_copy][First+:Width];
+      end
     end
 
     assign llr_rd.rsp_valid[c] = rsp_valid_q && rst_n;
