@@ -345,6 +345,20 @@ module ndb_dec_sched
     end
   end
 
+  // Pad the members to every core number, so no select by a reported core
+  // leaves the array
+  member_t member_padded[1<<$bits(core_id_t)][Banks];
+
+  for (genvar c = 0; c < (1 << $bits(core_id_t)); c++) begin : g_member_pad
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      if (c < NUM_CORES) begin : g_core
+        assign member_padded[c][b] = llr_member_q[c][b];
+      end else begin : g_none
+        assign member_padded[c][b] = '0;
+      end
+    end
+  end
+
   // Report mapping passes
   ndb_fifo #(
       .WIDTH($bits(map_evt_t)),
@@ -353,7 +367,7 @@ module ndb_dec_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (map.done_valid),
-      .push_data  ({map.done_job, map.done_dp_error, llr_member_q[map.done_core][map.done_bank]}),
+      .push_data  ({map.done_job, map.done_dp_error, member_padded[map.done_core][map.done_bank]}),
       .full       (map_evt_full),
       .almost_full(map_evt_almost_full),
       .pop        (req.map_valid && req.map_ready),

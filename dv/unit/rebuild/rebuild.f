@@ -4,6 +4,7 @@
 ../../../rtl/common/ndb_crc_xor_tree.sv
 ../../../rtl/common/ndb_crc32c_word.sv
 ../../../rtl/common/ndb_ram_sp_macro.sv
+../../../rtl/common/ndb_ram_macro_pkg.sv
 ../../../rtl/common/ndb_ram_sp.sv
 ../../../rtl/common/ndb_fifo.sv
 ../../../rtl/common/ndb_arb_rr.sv
