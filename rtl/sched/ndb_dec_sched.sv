@@ -70,6 +70,10 @@ module ndb_dec_sched
     member_t     member;
   } dec_evt_t;
 
+  // LLR states padded to every core number, so no select by a reported core
+  // leaves the array
+  typedef llr_state_e [(1<<$bits(core_id_t))-1:0][Banks-1:0] llr_cores_t;
+
   // Queue flags that the bank counts make redundant
   /* verilator lint_off UNUSEDSIGNAL */
   // Every job has at most one request, and the event queues are sized for
@@ -98,6 +102,7 @@ module ndb_dec_sched
   bank_id_t                                        filled_first_q      [NUM_CORES];
   bank_id_t                                        decode_first_q      [NUM_CORES];
   hd_state_e  [         NUM_CORES-1:0][ Banks-1:0] hd_state_q;
+  llr_cores_t                                      llr_state_padded;
   bank_id_t                                        hd_first_q          [NUM_CORES];
 
   // Mapping dispatch
@@ -263,6 +268,8 @@ module ndb_dec_sched
     assign dec.start_cfg[c]   = cfg.dec;
   end
 
+  assign llr_state_padded = llr_cores_t'(llr_state_q);
+
   // Move bank ownership on every event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,7 +294,7 @@ module ndb_dec_sched
           llr_state_q[map.done_core][map.done_bank] <= LLR_FREE;
         end else begin
           llr_state_q[map.done_core][map.done_bank] <= LLR_FILLED;
-          if (llr_state_q[map.done_core][!map.done_bank] != LLR_FILLED) begin
+          if (llr_state_padded[map.done_core][!map.done_bank] != LLR_FILLED) begin
             filled_first_q[map.done_core] <= map.done_bank;
           end
         end
@@ -338,6 +345,20 @@ module ndb_dec_sched
     end
   end
 
+  // Pad the members to every core number, so no select by a reported core
+  // leaves the array
+  member_t member_padded[1<<$bits(core_id_t)][Banks];
+
+  for (genvar c = 0; c < (1 << $bits(core_id_t)); c++) begin : g_member_pad
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      if (c < NUM_CORES) begin : g_core
+        assign member_padded[c][b] = llr_member_q[c][b];
+      end else begin : g_none
+        assign member_padded[c][b] = '0;
+      end
+    end
+  end
+
   // Report mapping passes
   ndb_fifo #(
       .WIDTH($bits(map_evt_t)),
@@ -346,7 +367,7 @@ module ndb_dec_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (map.done_valid),
-      .push_data  ({map.done_job, map.done_dp_error, llr_member_q[map.done_core][map.done_bank]}),
+      .push_data  ({map.done_job, map.done_dp_error, member_padded[map.done_core][map.done_bank]}),
       .full       (map_evt_full),
       .almost_full(map_evt_almost_full),
       .pop        (req.map_valid && req.map_ready),
