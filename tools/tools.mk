@@ -1,8 +1,14 @@
 # Team tool commands
 
 # Simulator run of one test, filled in by the test runner
+# poppy sim compiles as it runs and keeps the image in --cache, keyed on the
+# sources and options but not on the seed or plusargs. The runner lets the
+# shortest run of each file list and top compile, and the others reuse the
+# image. The thread counts are part of the key, so they are fixed.
 SIM_BUILD_CMD =
-SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads {jobs} --build-threads {jobs} +seed={seed} {plusargs}
+SIM_FIRST_RUN_BUILDS = yes
+SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads 1 --build-threads 1 \
+	--cache {build_dir}/cache +seed={seed} {plusargs}
 SIM_REJECT =
 
 # Elaboration check
@@ -15,13 +21,19 @@ $(ELAB_MACROS): $(MACRO_LIBS) | check-pdk
 	yosys -q -p 'read_liberty -lib $(MACRO_LIBS); write_verilog -blackboxes $@.tmp'
 	mv $@.tmp $@
 
+# A read that can pass the end of an array (SV-276) leaves the netlist free to
+# return any value, so the log is scanned for it and the step fails on it.
+ELAB_REFUSED = SV-276
+
 # $(call elab_cmd,list,parameters,folder)
-# Print the warnings and errors, and keep the exit status.
+# Print the warnings and errors, keep the exit status, then scan the log.
 elab_cmd = status=0; \
+	rm -f $(3)/elab.log; \
 	gatesyn --run-record $(3)/record.json lint --top $(TOP) --rules chip --no-latches \
 	--ours $(ELAB_MACROS) -F $(1) $(2) > $(3)/elab.log 2>&1 || status=$$?; \
 	grep -v -e '^generated-by' -e '^Note:' $(3)/elab.log | head -60 || true; \
-	exit $$status
+	[ $$status -eq 0 ] || exit $$status; \
+	python3 tools/elab_log_check.py $(3)/elab.log $(foreach code,$(ELAB_REFUSED),--refuse $(code))
 
 # Synthesis of one module at the slow corner
 # A constraint that cannot be applied is only a warning to the tool, so it is
