@@ -32,7 +32,10 @@ bind ndb_seq_read_ctx ndb_seq_ctx_checker #(
     .report_ready (report_ready)
 );
 
-bind ndb_sequencer ndb_sequencer_checker u_sequencer_checker (
+bind ndb_sequencer ndb_sequencer_checker #(
+    .NUM_JOBS      (NUM_JOBS),
+    .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+) u_sequencer_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .job_ready   (job_ready),
@@ -45,5 +48,15 @@ bind ndb_sequencer ndb_sequencer_checker u_sequencer_checker (
     .p3_ctrl_ok  (p3_ctrl_ok),
     .p3_ctrl     (p3_ctrl),
     .act         (act),
-    .bank_owned  (bank_owned)
+    .bank_owned  (bank_owned),
+    .est_upd     (est.upd_valid),
+    .est_kind    (est.upd_kind),
+    .est_job     (est.upd_job),
+    .refit_valid (est.refit_valid),
+    .refit_ready (est.refit_ready),
+    .refit_job   (est.refit_job),
+    .refit_sense (est.refit_sense),
+    .refit_pbuf  (est.refit_pbuf),
+    .pbuf_busy   (u_grant.busy_q),
+    .pbuf_owner  (u_grant.owner_q)
 );

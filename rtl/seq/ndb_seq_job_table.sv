@@ -19,6 +19,9 @@ module ndb_seq_job_table
     input logic       ev_valid,
     input seq_event_t ev,
 
+    // Job one stage ahead of the ladder
+    output job_id_t p2_job,
+
     // Ladder stage
     output logic       p3_valid,
     output seq_event_t p3_event,
@@ -218,6 +221,7 @@ module ndb_seq_job_table
     end
   end
 
+  assign p2_job     = p2_event.job;
   assign p3_valid   = p3_valid_q;
   assign p3_event   = p3_event_q;
   assign p3_desc    = p3_desc_q;

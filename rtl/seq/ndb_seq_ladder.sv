@@ -13,59 +13,74 @@ module ndb_seq_ladder
     input job_ctrl_t                        ctrl,
     input logic                             ctrl_ok,
     input logic                             bank_owned,
+    input logic                             soft_en,
     input logic         [RETRY_INDEX_W-1:0] retry_count,
     input retry_table_t                     retry_table,
+    input est_answer_t                      est,
 
     output job_ctrl_t   new_ctrl,
     output seq_action_t act
 );
 
-  phase_e                          expected;
-  logic                            out_of_phase;
-  logic                            table_bad;
-  logic        [RETRY_INDEX_W-1:0] retry_limit;
-  logic        [  PAGE_TYPE_W-1:0] page;
-  logic                            do_start;
-  logic                            do_retry;
-  logic                            do_next;
-  logic                            do_record;
-  logic                            do_escalate;
-  esc_reason_e                     reason;
+  phase_e                           expected;
+  logic                             out_of_phase;
+  logic                             table_bad;
+  logic                             soft_round;
+  logic         [RETRY_INDEX_W-1:0] retry_limit;
+  logic         [  PAGE_TYPE_W-1:0] page;
+  logic         [       SYND_W-1:0] decode_synd;
+  read_offset_t                     best_offset;
+  logic                             do_start;
+  logic                             do_retry;
+  logic                             do_next;
+  logic                             do_leave_hard;
+  logic                             do_record;
+  logic                             do_escalate;
+  esc_reason_e                      reason;
 
   // Phase that each event completes
   always_comb begin
     case (ev.kind)
-      EV_REQ_SEND: expected = PH_REQ_WAIT;
-      EV_ROUND:    expected = PH_READ;
-      EV_MAP:      expected = PH_MAP;
-      EV_DEC:      expected = PH_DEC;
-      EV_CHK_SEND: expected = PH_CHK_WAIT;
-      EV_CHECK:    expected = PH_CHK;
-      EV_OUT_SEND: expected = PH_OUT_WAIT;
-      EV_OUT:      expected = PH_OUT;
-      EV_ESC_SEND: expected = PH_ESC_WAIT;
-      EV_ESC_DONE: expected = PH_ESC;
-      default:     expected = PH_NONE;
+      EV_REQ_SEND:   expected = PH_REQ_WAIT;
+      EV_ROUND:      expected = PH_READ;
+      EV_MAP:        expected = PH_MAP;
+      EV_DEC:        expected = PH_DEC;
+      EV_CHK_SEND:   expected = PH_CHK_WAIT;
+      EV_CHECK:      expected = PH_CHK;
+      EV_REFIT_SEND: expected = PH_REFIT_WAIT;
+      EV_REFIT:      expected = PH_REFIT;
+      EV_OUT_SEND:   expected = PH_OUT_WAIT;
+      EV_OUT:        expected = PH_OUT;
+      EV_ESC_SEND:   expected = PH_ESC_WAIT;
+      EV_ESC_DONE:   expected = PH_ESC;
+      default:       expected = PH_NONE;
     endcase
   end
 
   // A control word that failed its check is rebuilt from the event kind
   assign out_of_phase = valid && (ev.kind != EV_ACCEPT) && ctrl_ok && (ctrl.phase != expected);
   assign table_bad = !desc_ok || !ctrl_ok || ctrl.table_err;
+  assign soft_round = (ctrl.sense != SENSE_HARD);
   assign retry_limit = (retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_count;
   assign page = (page_type == PAGE_LOWER || page_type == PAGE_MIDDLE || page_type == PAGE_UPPER) ?
       page_type : PAGE_LOWER;
 
+  // The estimator's best has not seen this event's decode yet, so compare with it here
+  assign decode_synd = (ev.kind == EV_DEC) ? ev.result.synd_weight : '0;
+  assign best_offset = (!est.best_valid || (decode_synd < est.best_synd)) ? ctrl.offset :
+      est.best_offset;
+
   always_comb begin
-    new_ctrl    = ctrl;
-    act         = '0;
-    do_start    = 1'b0;
-    do_retry    = 1'b0;
-    do_next     = 1'b0;
-    do_record   = 1'b0;
-    do_escalate = 1'b0;
-    reason      = ESC_LADDER_DONE;
+    new_ctrl      = ctrl;
+    act           = '0;
+    do_start      = 1'b0;
+    do_retry      = 1'b0;
+    do_next       = 1'b0;
+    do_leave_hard = 1'b0;
+    do_record     = 1'b0;
+    do_escalate   = 1'b0;
+    reason        = ESC_LADDER_DONE;
 
     if (valid && !out_of_phase) begin
       act.ctrl_we = 1'b1;
@@ -77,12 +92,13 @@ module ndb_seq_ladder
           new_ctrl.sense  = SENSE_HARD;
           if (!desc_ok) begin
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else begin
-            do_start = 1'b1;
+            act.est_upd    = 1'b1;
+            act.est_kind   = EST_UPD_START;
+            act.est_offset = new_ctrl.offset;
+            do_start       = 1'b1;
           end
         end
 
@@ -90,14 +106,22 @@ module ndb_seq_ladder
           if (table_bad) begin
             act.req_cancel = 1'b1;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else begin
             act.req_send = 1'b1;
             new_ctrl.rounds = ctrl.rounds + 1'b1;
             new_ctrl.phase = PH_READ;
+            new_ctrl.pbuf_held = 1'b1;
+            new_ctrl.pbuf = ev.pbuf;
+            // A new entry counts as tried once its first read goes out
+            if (ctrl.tried_pending) begin
+              new_ctrl.tried_pending = 1'b0;
+              act.est_upd            = 1'b1;
+              act.est_kind           = EST_UPD_TRIED;
+              act.est_retry          = ctrl.entry;
+              act.est_offset         = ctrl.offset;
+            end
           end
         end
 
@@ -105,14 +129,19 @@ module ndb_seq_ladder
           new_ctrl.xfer   = ev.xfer;
           new_ctrl.ones   = ev.ones;
           new_ctrl.erased = ev.erased && (ev.xfer == XFER_OK);
+          // The context has already returned the buffers of a failed round
+          if (ev.xfer != XFER_OK) new_ctrl.pbuf_held = 1'b0;
+          if (ev.hard_ok && !table_bad) begin
+            act.est_upd    = 1'b1;
+            act.est_kind   = EST_UPD_ONES;
+            act.est_offset = ctrl.offset;
+            act.est_ones   = ev.ones;
+          end
           if (table_bad) begin
-            act.pbuf_release = (ev.xfer == XFER_OK);
             do_record = 1'b1;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else if (ev.xfer != XFER_OK) begin
             do_record = 1'b1;
             do_retry  = 1'b1;
@@ -128,20 +157,19 @@ module ndb_seq_ladder
         end
 
         EV_MAP: begin
-          act.pbuf_release = 1'b1;
           if (ev.dp_error) begin
             new_ctrl.xfer = XFER_DP_ERR;
             do_record = 1'b1;
             if (table_bad) begin
               new_ctrl.table_err = 1'b1;
-              begin
-                do_escalate = 1'b1;
-                reason = ESC_DESC_ERR;
-              end
+              do_escalate = 1'b1;
+              reason = ESC_DESC_ERR;
             end else begin
               do_retry = 1'b1;
             end
           end else begin
+            // A soft round keeps its planes for the refit
+            act.pbuf_release = !soft_round;
             // A decode follows the pass, so a table error waits for its result
             new_ctrl.table_err = table_bad;
             new_ctrl.phase = PH_DEC;
@@ -154,14 +182,18 @@ module ndb_seq_ladder
           new_ctrl.synd_weight = ev.result.synd_weight;
           new_ctrl.converged = ev.result.converged && !ev.result.dp_error;
           if (ev.result.dp_error) new_ctrl.xfer = XFER_DP_ERR;
+          if (!table_bad && !ev.result.dp_error) begin
+            act.est_upd    = 1'b1;
+            act.est_kind   = EST_UPD_SYND;
+            act.est_offset = ctrl.offset;
+            act.est_synd   = ev.result.converged ? '0 : ev.result.synd_weight;
+          end
           if (table_bad) begin
             act.bank_release = 1'b1;
             do_record = 1'b1;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else if (ev.result.dp_error) begin
             act.bank_release = 1'b1;
             do_record = 1'b1;
@@ -182,10 +214,8 @@ module ndb_seq_ladder
             act.bank_release = bank_owned;
             do_record = 1'b1;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else begin
             act.chk_load   = 1'b1;
             new_ctrl.phase = PH_CHK;
@@ -196,12 +226,13 @@ module ndb_seq_ladder
           new_ctrl.check = ev.check;
           do_record = 1'b1;
           if (table_bad) begin
-            act.bank_release   = bank_owned;
+            act.bank_release = bank_owned;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
+          end else if (ev.check == CHK_PASS && soft_round) begin
+            new_ctrl.phase = PH_REFIT_WAIT;
+            act.refit_push = 1'b1;
           end else if (ev.check == CHK_PASS) begin
             new_ctrl.phase = PH_OUT_WAIT;
             act.out_push   = 1'b1;
@@ -216,15 +247,40 @@ module ndb_seq_ladder
           end
         end
 
+        EV_REFIT_SEND: begin
+          if (table_bad) begin
+            act.refit_cancel = 1'b1;
+            act.bank_release = bank_owned;
+            new_ctrl.table_err = 1'b1;
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
+          end else begin
+            act.refit_load = 1'b1;
+            new_ctrl.phase = PH_REFIT;
+          end
+        end
+
+        // The data was checked before the refit, so its status changes nothing
+        EV_REFIT: begin
+          act.pbuf_release = 1'b1;
+          if (table_bad) begin
+            act.bank_release = bank_owned;
+            new_ctrl.table_err = 1'b1;
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
+          end else begin
+            new_ctrl.phase = PH_OUT_WAIT;
+            act.out_push   = 1'b1;
+          end
+        end
+
         EV_OUT_SEND: begin
           if (table_bad) begin
             act.out_cancel = 1'b1;
             act.bank_release = bank_owned;
             new_ctrl.table_err = 1'b1;
-            begin
-              do_escalate = 1'b1;
-              reason = ESC_DESC_ERR;
-            end
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
           end else begin
             act.out_load   = 1'b1;
             new_ctrl.phase = PH_OUT;
@@ -285,25 +341,48 @@ module ndb_seq_ladder
 
     // Every request on the own die counts, and a 13th is never sent
     if (do_retry) begin
-      if (new_ctrl.rounds < round_t'(MAX_ROUNDS)) begin
-        do_start = 1'b1;
-      end else begin
-        do_escalate = 1'b1;
-        reason = ESC_LADDER_DONE;
-      end
+      if (new_ctrl.rounds < round_t'(MAX_ROUNDS)) do_start = 1'b1;
+      else do_escalate = 1'b1;
     end
 
-    // Start a new offset only while two rounds stay free for the soft step.
-    // Soft reads and rebuild are later steps, so the hard step ends in escalation.
+    // Start a new offset only while two rounds stay free for the soft step
     if (do_next) begin
-      if ((ctrl.step == STEP_HARD) && (ctrl.retry < retry_limit)
-          && (new_ctrl.rounds <= round_t'(MAX_ROUNDS - 3))) begin
-        new_ctrl.retry = ctrl.retry + 1'b1;
-        new_ctrl.offset = read_offset_t'(retry_table[page][ctrl.retry+1'b1]);
-        do_start = 1'b1;
+      unique case (ctrl.step)
+        STEP_HARD: begin
+          act.next_used = (ctrl.retry < retry_limit) && (new_ctrl.rounds <= round_t'(MAX_ROUNDS - 3));
+          if (act.next_used && est.next_valid) begin
+            new_ctrl.retry         = ctrl.retry + 1'b1;
+            new_ctrl.entry         = est.next_retry;
+            new_ctrl.offset        = est.next_offset;
+            new_ctrl.tried_pending = 1'b1;
+            do_start               = 1'b1;
+          end else begin
+            do_leave_hard = 1'b1;
+          end
+        end
+        STEP_SOFT2: begin
+          if (new_ctrl.rounds < round_t'(MAX_ROUNDS)) begin
+            new_ctrl.step  = STEP_SOFT3;
+            new_ctrl.sense = SENSE_SOFT3;
+            do_start       = 1'b1;
+          end else begin
+            do_escalate = 1'b1;
+          end
+        end
+        default: do_escalate = 1'b1;
+      endcase
+    end
+
+    // Soft reads at the best offset when enabled and a round is left.
+    // Stripe rebuild is not part of the ladder yet, so step 3 ends in escalation.
+    if (do_leave_hard) begin
+      if (soft_en && (new_ctrl.rounds < round_t'(MAX_ROUNDS))) begin
+        new_ctrl.step   = STEP_SOFT2;
+        new_ctrl.sense  = SENSE_SOFT2;
+        new_ctrl.offset = best_offset;
+        do_start        = 1'b1;
       end else begin
         do_escalate = 1'b1;
-        reason = ESC_LADDER_DONE;
       end
     end
 
@@ -319,6 +398,14 @@ module ndb_seq_ladder
       new_ctrl.check       = CHK_NONE;
       act.req_push         = 1'b1;
     end
+
+    // A round that ends without a refit returns its planes, and so does a job
+    // whose control word is lost, because its holdings are then unknown
+    if ((do_start || do_escalate)
+        && (new_ctrl.pbuf_held || (!ctrl_ok && (ev.kind != EV_ACCEPT)))) begin
+      act.pbuf_release = 1'b1;
+    end
+    if (act.pbuf_release) new_ctrl.pbuf_held = 1'b0;
 
     // Queue the escalation and its rebuild summary
     if (do_escalate) begin

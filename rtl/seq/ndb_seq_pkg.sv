@@ -4,17 +4,19 @@ package ndb_seq_pkg;
 
   // Job phase, one activity in flight at a time
   typedef enum logic [3:0] {
-    PH_NONE     = 4'd0,
-    PH_REQ_WAIT = 4'd1,
-    PH_READ     = 4'd2,
-    PH_MAP      = 4'd3,
-    PH_DEC      = 4'd4,
-    PH_CHK_WAIT = 4'd5,
-    PH_CHK      = 4'd6,
-    PH_OUT_WAIT = 4'd7,
-    PH_OUT      = 4'd8,
-    PH_ESC_WAIT = 4'd9,
-    PH_ESC      = 4'd10
+    PH_NONE       = 4'd0,
+    PH_REQ_WAIT   = 4'd1,
+    PH_READ       = 4'd2,
+    PH_MAP        = 4'd3,
+    PH_DEC        = 4'd4,
+    PH_CHK_WAIT   = 4'd5,
+    PH_CHK        = 4'd6,
+    PH_OUT_WAIT   = 4'd7,
+    PH_OUT        = 4'd8,
+    PH_ESC_WAIT   = 4'd9,
+    PH_ESC        = 4'd10,
+    PH_REFIT_WAIT = 4'd11,
+    PH_REFIT      = 4'd12
   } phase_e;
 
   // Ladder step of the job
@@ -27,21 +29,25 @@ package ndb_seq_pkg;
 
   // Control word kept per job slot in the job table
   typedef struct packed {
-    phase_e                   phase;
-    step_e                    step;
-    logic                     table_err;
-    logic                     erased;
-    round_t                   rounds;
-    logic [RETRY_INDEX_W-1:0] retry;
-    read_offset_t             offset;
-    sense_count_e             sense;
-    esc_reason_e              reason;
-    xfer_status_e             xfer;
-    logic [ONES_W-1:0]        ones;
-    logic [ITER_W-1:0]        iterations;
-    logic [SYND_W-1:0]        synd_weight;
-    logic                     converged;
-    check_result_e            check;
+    phase_e                    phase;
+    step_e                     step;
+    logic                      table_err;
+    logic                      erased;
+    round_t                    rounds;
+    logic [RETRY_INDEX_W-1:0]  retry;
+    logic [RETRY_INDEX_W-1:0]  entry;
+    logic                      tried_pending;
+    logic                      pbuf_held;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    read_offset_t              offset;
+    sense_count_e              sense;
+    esc_reason_e               reason;
+    xfer_status_e              xfer;
+    logic [ONES_W-1:0]         ones;
+    logic [ITER_W-1:0]         iterations;
+    logic [SYND_W-1:0]         synd_weight;
+    logic                      converged;
+    check_result_e             check;
   } job_ctrl_t;
 
   localparam int unsigned CTRL_W = $bits(job_ctrl_t);
@@ -52,20 +58,22 @@ package ndb_seq_pkg;
 
   // Event kinds, in event source order
   typedef enum logic [3:0] {
-    EV_ACCEPT   = 4'd0,
-    EV_ROUND    = 4'd1,
-    EV_MAP      = 4'd2,
-    EV_DEC      = 4'd3,
-    EV_CHECK    = 4'd4,
-    EV_OUT      = 4'd5,
-    EV_ESC_DONE = 4'd6,
-    EV_REQ_SEND = 4'd7,
-    EV_CHK_SEND = 4'd8,
-    EV_OUT_SEND = 4'd9,
-    EV_ESC_SEND = 4'd10
+    EV_ACCEPT     = 4'd0,
+    EV_ROUND      = 4'd1,
+    EV_MAP        = 4'd2,
+    EV_DEC        = 4'd3,
+    EV_CHECK      = 4'd4,
+    EV_OUT        = 4'd5,
+    EV_ESC_DONE   = 4'd6,
+    EV_REQ_SEND   = 4'd7,
+    EV_CHK_SEND   = 4'd8,
+    EV_OUT_SEND   = 4'd9,
+    EV_ESC_SEND   = 4'd10,
+    EV_REFIT      = 4'd11,
+    EV_REFIT_SEND = 4'd12
   } event_kind_e;
 
-  localparam int unsigned EVENT_SOURCES = 11;
+  localparam int unsigned EVENT_SOURCES = 13;
 
   // One event with the fields that any kind carries
   typedef struct packed {
@@ -73,6 +81,7 @@ package ndb_seq_pkg;
     job_id_t                   job;
     xfer_status_e              xfer;
     logic [ONES_W-1:0]         ones;
+    logic                      hard_ok;
     logic                      erased;
     sense_count_e              sense;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
@@ -84,34 +93,55 @@ package ndb_seq_pkg;
     dec_result_t               result;
     check_result_e             check;
     out_status_e               out_status;
+    refit_status_e             refit_status;
   } seq_event_t;
 
   // Effects of one event, registered at the end of the ladder stage
   typedef struct packed {
-    logic       ctrl_we;
-    logic       req_push;
-    logic       req_send;
-    logic       req_cancel;
-    logic       dec_push;
-    logic       chk_push;
-    logic       chk_load;
-    logic       chk_cancel;
-    logic       out_push;
-    logic       out_load;
-    logic       out_cancel;
-    logic       esc_push;
-    logic       esc_load;
-    logic       hist_wr;
-    round_t     hist_round;
-    round_rec_t hist_rec;
-    logic       sum_wr;
-    logic       pbuf_release;
-    logic       bank_take;
-    logic       bank_release;
-    logic       slot_release;
-    logic       completed;
-    logic       miscorrection;
+    logic                     ctrl_we;
+    logic                     req_push;
+    logic                     req_send;
+    logic                     req_cancel;
+    logic                     dec_push;
+    logic                     chk_push;
+    logic                     chk_load;
+    logic                     chk_cancel;
+    logic                     out_push;
+    logic                     out_load;
+    logic                     out_cancel;
+    logic                     esc_push;
+    logic                     esc_load;
+    logic                     refit_push;
+    logic                     refit_load;
+    logic                     refit_cancel;
+    logic                     est_upd;
+    est_upd_e                 est_kind;
+    logic [RETRY_INDEX_W-1:0] est_retry;
+    read_offset_t             est_offset;
+    logic [ONES_W-1:0]        est_ones;
+    logic [SYND_W-1:0]        est_synd;
+    logic                     next_used;
+    logic                     hist_wr;
+    round_t                   hist_round;
+    round_rec_t               hist_rec;
+    logic                     sum_wr;
+    logic                     pbuf_release;
+    logic                     bank_take;
+    logic                     bank_release;
+    logic                     slot_release;
+    logic                     completed;
+    logic                     miscorrection;
   } seq_action_t;
+
+  // Estimator answers for the job in the ladder stage
+  typedef struct packed {
+    logic                     next_valid;
+    logic [RETRY_INDEX_W-1:0] next_retry;
+    read_offset_t             next_offset;
+    logic                     best_valid;
+    read_offset_t             best_offset;
+    logic [SYND_W-1:0]        best_synd;
+  } est_answer_t;
 
   // Commands held for the ports with ready
   typedef struct packed {
@@ -132,6 +162,7 @@ package ndb_seq_pkg;
     core_id_t               core;
     bank_id_t               bank;
     logic                   erased;
+    logic                   soft_decode;
     round_t                 rounds;
     logic [ITER_W-1:0]      iterations;
   } out_cmd_t;
@@ -142,6 +173,16 @@ package ndb_seq_pkg;
     round_t      rounds;
     job_desc_t   desc;
   } esc_cmd_t;
+
+  typedef struct packed {
+    job_id_t                   job;
+    logic [DIE_W-1:0]          die;
+    page_type_e                page_type;
+    sense_count_e              sense;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    core_id_t                  core;
+    bank_id_t                  bank;
+  } refit_cmd_t;
 
   // Decode request as queued for the scheduler
   typedef struct packed {

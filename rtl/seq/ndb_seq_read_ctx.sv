@@ -267,17 +267,18 @@ module ndb_seq_read_ctx
 
   always_ff @(posedge clk) begin
     if (load) begin
-      close_ctx       <= pick_ctx;
-      report_q        <= '0;
-      report_q.kind   <= EV_ROUND;
-      report_q.job    <= job_q[pick_index];
-      report_q.xfer   <= status_q[pick_index];
-      report_q.ones   <= ones_q[pick_index];
-      report_q.erased <= erased_q[pick_index];
-      report_q.sense  <= sense_q[pick_index];
-      report_q.pbuf   <= pbuf_q[pick_index];
-      report_q.ctx    <= pick_ctx;
-      report_q.gen    <= gen_q[pick_index];
+      close_ctx        <= pick_ctx;
+      report_q         <= '0;
+      report_q.kind    <= EV_ROUND;
+      report_q.job     <= job_q[pick_index];
+      report_q.xfer    <= status_q[pick_index];
+      report_q.ones    <= ones_q[pick_index];
+      report_q.hard_ok <= planes_q[pick_index][0];
+      report_q.erased  <= erased_q[pick_index];
+      report_q.sense   <= sense_q[pick_index];
+      report_q.pbuf    <= pbuf_q[pick_index];
+      report_q.ctx     <= pick_ctx;
+      report_q.gen     <= gen_q[pick_index];
     end
   end
 

@@ -42,92 +42,63 @@ module ndb_sequencer
     ndb_out_if.seq     out,
     ndb_esc_if.seq     esc,
     ndb_hist_if.seq    hist,
+    ndb_est_if.seq     est,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the time-out and the retry count are used by the hard step
+    // The decoder and output settings go to other units
     input  cfg_t         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  retry_table_t retry_table,
     output events_t      events
 );
 
-  logic rd_req_valid_q;
-
-  localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
-  localparam int unsigned BankIdxW = CORE_ID_W + BANK_ID_W;
+  logic                             rd_req_valid_q;
 
   // Job slots
-  job_id_t                            alloc_job;
-  logic                               accept;
-  logic                               slot_release;
+  job_id_t                          alloc_job;
+  logic                             accept;
+  logic                             slot_release;
 
   // Event sources and the pipeline
-  logic                               stored_valid;
-  job_id_t                            stored_job;
-  logic                               accept_empty;
-  job_id_t                            accept_head;
-  logic                               esc_done_empty;
-  job_id_t                            esc_done_head;
-  logic        [   EVENT_SOURCES-1:0] src_valid;
-  seq_event_t  [   EVENT_SOURCES-1:0] src_event;
-  logic        [   EVENT_SOURCES-1:0] src_ready;
-  logic                               ev_valid;
-  seq_event_t                         ev;
+  logic                             stored_valid;
+  job_id_t                          stored_job;
+  logic                             accept_empty;
+  job_id_t                          accept_head;
+  logic        [ EVENT_SOURCES-1:0] port_valid;
+  seq_event_t  [ EVENT_SOURCES-1:0] port_event;
+  logic        [ EVENT_SOURCES-1:0] src_valid;
+  seq_event_t  [ EVENT_SOURCES-1:0] src_event;
+  logic        [ EVENT_SOURCES-1:0] src_ready;
+  logic                             ev_valid;
+  seq_event_t                       ev;
 
   // Ladder stage
-  logic                               p3_valid;
-  seq_event_t                         p3_event;
-  job_desc_t                          p3_desc;
-  logic                               p3_desc_ok;
-  job_ctrl_t                          p3_ctrl;
-  logic                               p3_ctrl_ok;
-  job_ctrl_t                          new_ctrl;
-  seq_action_t                        act;
-  logic                               fire;
+  logic                             p3_valid;
+  seq_event_t                       p3_event;
+  job_desc_t                        p3_desc;
+  logic                             p3_desc_ok;
+  job_ctrl_t                        p3_ctrl;
+  logic                             p3_ctrl_ok;
+  job_id_t                          p2_job;
+  est_answer_t                      est_answer_q;
+  logic                             bank_owned;
+  job_ctrl_t                        new_ctrl;
+  seq_action_t                      act;
+  logic                             fire;
 
   // Read contexts and grant
-  logic        [    NUM_READ_CTX-1:0] ctx_free;
-  gen_t        [    NUM_READ_CTX-1:0] ctx_gen;
-  logic                               reserve_valid;
-  ctx_id_t                            reserve_ctx;
-  logic                               report_valid;
-  seq_event_t                         report_event;
-  logic        [  NUM_PLANE_BUFS-1:0] ctx_release_mask;
-  logic                               req_offer_valid;
-  seq_event_t                         req_offer_event;
-  logic                               timeout_event;
-  logic                               nand_error_event;
-  logic                               stale_response_event;
-
-  // Command ports
-  logic                               chk_offer_valid;
-  job_id_t                            chk_offer_job;
-  logic                               out_offer_valid;
-  job_id_t                            out_offer_job;
-  logic                               esc_offer_valid;
-  job_id_t                            esc_offer_job;
-  chk_cmd_t                           chk_build;
-  out_cmd_t                           out_build;
-  esc_cmd_t                           esc_build;
-  dec_cmd_t                           dec_build;
-  logic        [$bits(chk_cmd_t)-1:0] chk_data;
-  logic        [$bits(out_cmd_t)-1:0] out_data;
-  logic        [$bits(esc_cmd_t)-1:0] esc_data;
-  logic        [$bits(dec_cmd_t)-1:0] dec_data;
-  chk_cmd_t                           chk_cmd;
-  out_cmd_t                           out_cmd;
-  esc_cmd_t                           esc_cmd;
-  dec_cmd_t                           dec_cmd;
-  logic                               dec_empty;
-
-  // Hard-decision bank owners
-  logic        [        NumBanks-1:0] bank_busy_q;
-  job_id_t                            bank_owner_q         [NumBanks];
-  logic        [        NumBanks-1:0] bank_match;
-  logic                               bank_owned;
-  logic        [        BankIdxW-1:0] bank_index;
-  logic        [        BankIdxW-1:0] event_bank_index;
-  logic        [        BankIdxW-1:0] release_index;
+  logic        [  NUM_READ_CTX-1:0] ctx_free;
+  gen_t        [  NUM_READ_CTX-1:0] ctx_gen;
+  logic                             reserve_valid;
+  ctx_id_t                          reserve_ctx;
+  logic                             report_valid;
+  seq_event_t                       report_event;
+  logic        [NUM_PLANE_BUFS-1:0] ctx_release_mask;
+  logic                             req_offer_valid;
+  seq_event_t                       req_offer_event;
+  logic                             timeout_event;
+  logic                             nand_error_event;
+  logic                             stale_response_event;
 
   // Allocate slots
   ndb_job_tracker #(
@@ -158,6 +129,7 @@ module ndb_sequencer
       .stored_job  (stored_job),
       .ev_valid    (ev_valid),
       .ev          (ev),
+      .p2_job      (p2_job),
       .p3_valid    (p3_valid),
       .p3_event    (p3_event),
       .p3_desc     (p3_desc),
@@ -187,69 +159,21 @@ module ndb_sequencer
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Escalation done has no ready, and each job escalates at most once
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Unused flags and side outputs are left open
-  ndb_fifo #(
-      .WIDTH(JOB_ID_W),
-      .DEPTH(NUM_JOBS)
-  ) u_esc_done_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (esc.done_valid),
-      .push_data  (esc.done_job),
-      .full       (),
-      .almost_full(),
-      .pop        (src_ready[EV_ESC_DONE]),
-      .pop_data   (esc_done_head),
-      .empty      (esc_done_empty),
-      .count      ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // Gather the event sources
   always_comb begin
-    src_event = '0;
-    for (int i = 0; i < EVENT_SOURCES; i++) src_event[i].kind = event_kind_e'(i);
+    src_valid                 = port_valid;
+    src_event                 = port_event;
 
-    src_valid[EV_ACCEPT]         = !accept_empty;
-    src_event[EV_ACCEPT].job     = accept_head;
+    src_valid[EV_ACCEPT]      = !accept_empty;
+    src_event[EV_ACCEPT]      = '0;
+    src_event[EV_ACCEPT].kind = EV_ACCEPT;
+    src_event[EV_ACCEPT].job  = accept_head;
 
-    src_valid[EV_ROUND]          = report_valid;
-    src_event[EV_ROUND]          = report_event;
+    src_valid[EV_ROUND]       = report_valid;
+    src_event[EV_ROUND]       = report_event;
 
-    src_valid[EV_MAP]            = dec.map_valid;
-    src_event[EV_MAP].job        = dec.map_job;
-    src_event[EV_MAP].dp_error   = dec.map_dp_error;
-
-    src_valid[EV_DEC]            = dec.dec_valid;
-    src_event[EV_DEC].job        = dec.dec_job;
-    src_event[EV_DEC].core       = dec.dec_core;
-    src_event[EV_DEC].bank       = dec.dec_bank;
-    src_event[EV_DEC].result     = dec.dec_result;
-
-    src_valid[EV_CHECK]          = chk.res_valid;
-    src_event[EV_CHECK].job      = chk.res_job;
-    src_event[EV_CHECK].check    = chk.res_result;
-
-    src_valid[EV_OUT]            = out.done_valid;
-    src_event[EV_OUT].job        = out.done_job;
-    src_event[EV_OUT].out_status = out.done_status;
-
-    src_valid[EV_ESC_DONE]       = !esc_done_empty;
-    src_event[EV_ESC_DONE].job   = esc_done_head;
-
-    src_valid[EV_REQ_SEND]       = req_offer_valid;
-    src_event[EV_REQ_SEND]       = req_offer_event;
-
-    src_valid[EV_CHK_SEND]       = chk_offer_valid;
-    src_event[EV_CHK_SEND].job   = chk_offer_job;
-
-    src_valid[EV_OUT_SEND]       = out_offer_valid;
-    src_event[EV_OUT_SEND].job   = out_offer_job;
-
-    src_valid[EV_ESC_SEND]       = esc_offer_valid;
-    src_event[EV_ESC_SEND].job   = esc_offer_job;
+    src_valid[EV_REQ_SEND]    = req_offer_valid;
+    src_event[EV_REQ_SEND]    = req_offer_event;
   end
 
   ndb_seq_event_queue u_events (
@@ -262,22 +186,17 @@ module ndb_sequencer
       .out_event(ev)
   );
 
-  assign dec.map_ready  = src_ready[EV_MAP];
-  assign dec.dec_ready  = src_ready[EV_DEC];
-  assign chk.res_ready  = src_ready[EV_CHECK];
-  assign out.done_ready = src_ready[EV_OUT];
+  // Ask the estimator about the job one stage ahead, because its answers come late in the cycle
+  assign est.qry_job = p2_job;
 
-  // Look up the bank that the job owns
-  always_comb begin
-    bank_index = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      bank_match[b] = bank_busy_q[b] && (bank_owner_q[b] == p3_event.job);
-      if (bank_match[b]) bank_index = BankIdxW'(b);
-    end
+  always_ff @(posedge clk) begin
+    est_answer_q.next_valid  <= est.qry_next_valid;
+    est_answer_q.next_retry  <= est.qry_next_retry;
+    est_answer_q.next_offset <= est.qry_next_offset;
+    est_answer_q.best_valid  <= est.qry_best_valid;
+    est_answer_q.best_offset <= est.qry_best_offset;
+    est_answer_q.best_synd   <= est.qry_best_synd;
   end
-
-  assign bank_owned = (bank_match != '0);
-  assign event_bank_index = {p3_event.core, p3_event.bank};
 
   // Apply the event
   ndb_seq_ladder u_ladder (
@@ -288,66 +207,38 @@ module ndb_sequencer
       .ctrl       (p3_ctrl),
       .ctrl_ok    (p3_ctrl_ok),
       .bank_owned (bank_owned),
+      .soft_en    (cfg.soft_en),
       .retry_count(cfg.retry_count),
       .retry_table(retry_table),
+      .est        (est_answer_q),
       .new_ctrl   (new_ctrl),
       .act        (act)
   );
 
   assign fire = p3_valid;
 
-  // Track bank ownership
-  assign release_index = act.bank_take ? event_bank_index : bank_index;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bank_busy_q <= '0;
-    end else if (fire) begin
-      if (act.bank_take && !act.bank_release) bank_busy_q[event_bank_index] <= 1'b1;
-      if (act.bank_release && !act.bank_take) bank_busy_q[bank_index] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fire && act.bank_take) bank_owner_q[event_bank_index] <= p3_event.job;
-  end
-
-  // Build the commands from the table entry
-  always_comb begin
-    chk_build            = '0;
-    chk_build.job        = p3_event.job;
-    chk_build.core       = bank_index[BankIdxW-1:BANK_ID_W];
-    chk_build.bank       = bank_index[BANK_ID_W-1:0];
-    chk_build.ref_tag    = p3_desc.lba[REF_TAG_W-1:0];
-    chk_build.app_tag    = p3_desc.app_tag;
-    chk_build.app_mask   = p3_desc.app_mask;
-
-    out_build            = '0;
-    out_build.job        = p3_event.job;
-    out_build.host_tag   = p3_desc.host_tag;
-    out_build.data_addr  = p3_desc.data_addr;
-    out_build.meta_addr  = p3_desc.meta_addr;
-    out_build.lba        = p3_desc.lba;
-    out_build.core       = bank_index[BankIdxW-1:BANK_ID_W];
-    out_build.bank       = bank_index[BANK_ID_W-1:0];
-    out_build.erased     = p3_ctrl.erased;
-    out_build.rounds     = p3_ctrl.rounds;
-    out_build.iterations = p3_ctrl.iterations;
-
-    esc_build            = '0;
-    esc_build.job        = p3_event.job;
-    esc_build.reason     = new_ctrl.reason;
-    esc_build.rounds     = new_ctrl.rounds;
-    esc_build.desc       = p3_desc;
-
-    dec_build            = '0;
-    dec_build.job        = p3_event.job;
-    dec_build.round      = p3_ctrl.rounds - 1'b1;
-    dec_build.sense      = p3_event.sense;
-    dec_build.pbuf       = p3_event.pbuf;
-    dec_build.die        = p3_desc.die;
-    dec_build.page_type  = p3_desc.page_type;
-  end
+  // Command ports, bank owners and their events
+  ndb_seq_ports #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_ports (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fire      (fire),
+      .act       (act),
+      .p3_event  (p3_event),
+      .p3_desc   (p3_desc),
+      .p3_ctrl   (p3_ctrl),
+      .new_ctrl  (new_ctrl),
+      .bank_owned(bank_owned),
+      .port_valid(port_valid),
+      .port_event(port_event),
+      .port_ready(src_ready),
+      .dec       (dec),
+      .chk       (chk),
+      .out       (out),
+      .esc       (esc),
+      .est       (est)
+  );
 
   // Read contexts
   ndb_seq_read_ctx #(
@@ -449,135 +340,36 @@ module ndb_sequencer
     end
   end
 
-  // Decode requests, at most one a job
-  assign dec_data = dec_build;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Unused flags and side outputs are left open
-  ndb_fifo #(
-      .WIDTH($bits(dec_cmd_t)),
-      .DEPTH(NUM_JOBS)
-  ) u_dec_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (fire && act.dec_push),
-      .push_data  (dec_data),
-      .full       (),
-      .almost_full(),
-      .pop        (dec.req_valid && dec.req_ready),
-      .pop_data   (dec_cmd),
-      .empty      (dec_empty),
-      .count      ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Estimator statistics
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      est.upd_valid <= 1'b0;
+    end else begin
+      est.upd_valid <= fire && act.est_upd;
+    end
+  end
 
-  assign dec.req_valid     = !dec_empty;
-  assign dec.req_job       = dec_cmd.job;
-  assign dec.req_round     = dec_cmd.round;
-  assign dec.req_sense     = dec_cmd.sense;
-  assign dec.req_pbuf      = dec_cmd.pbuf;
-  assign dec.req_die       = dec_cmd.die;
-  assign dec.req_page_type = dec_cmd.page_type;
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      est.upd_kind      <= act.est_kind;
+      est.upd_job       <= p3_event.job;
+      est.upd_page_type <= p3_desc.page_type;
+      est.upd_retry     <= act.est_retry;
+      est.upd_offset    <= act.est_offset;
+      est.upd_ones      <= act.est_ones;
+      est.upd_synd      <= act.est_synd;
+    end
+  end
 
-  // Check, output and escalation ports
-  ndb_seq_port_queue #(
-      .NUM_JOBS(NUM_JOBS),
-      .CMD_W   ($bits(chk_cmd_t))
-  ) u_chk_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (fire && act.chk_push),
-      .push_job    (p3_event.job),
-      .offer_valid (chk_offer_valid),
-      .offer_job   (chk_offer_job),
-      .offer_ready (src_ready[EV_CHK_SEND]),
-      .load_valid  (fire && act.chk_load),
-      .load_cmd    (chk_build),
-      .cancel_valid(fire && act.chk_cancel),
-      .cmd_valid   (chk.cmd_valid),
-      .cmd_data    (chk_data),
-      .cmd_ready   (chk.cmd_ready)
-  );
-
-  assign chk_cmd          = chk_data;
-  assign chk.cmd_job      = chk_cmd.job;
-  assign chk.cmd_kind     = CHECK_FULL;
-  assign chk.cmd_source   = SRC_HD_BANK;
-  assign chk.cmd_core     = chk_cmd.core;
-  assign chk.cmd_bank     = chk_cmd.bank;
-  assign chk.cmd_ref_tag  = chk_cmd.ref_tag;
-  assign chk.cmd_app_tag  = chk_cmd.app_tag;
-  assign chk.cmd_app_mask = chk_cmd.app_mask;
-
-  ndb_seq_port_queue #(
-      .NUM_JOBS(NUM_JOBS),
-      .CMD_W   ($bits(out_cmd_t))
-  ) u_out_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (fire && act.out_push),
-      .push_job    (p3_event.job),
-      .offer_valid (out_offer_valid),
-      .offer_job   (out_offer_job),
-      .offer_ready (src_ready[EV_OUT_SEND]),
-      .load_valid  (fire && act.out_load),
-      .load_cmd    (out_build),
-      .cancel_valid(fire && act.out_cancel),
-      .cmd_valid   (out.cmd_valid),
-      .cmd_data    (out_data),
-      .cmd_ready   (out.cmd_ready)
-  );
-
-  assign out_cmd            = out_data;
-  assign out.cmd_job        = out_cmd.job;
-  assign out.cmd_host_tag   = out_cmd.host_tag;
-  assign out.cmd_data_addr  = out_cmd.data_addr;
-  assign out.cmd_meta_addr  = out_cmd.meta_addr;
-  assign out.cmd_lba        = out_cmd.lba;
-  assign out.cmd_source     = SRC_HD_BANK;
-  assign out.cmd_core       = out_cmd.core;
-  assign out.cmd_bank       = out_cmd.bank;
-  assign out.cmd_erased     = out_cmd.erased;
-  assign out.cmd_soft       = 1'b0;
-  assign out.cmd_rebuilt    = 1'b0;
-  assign out.cmd_rounds     = out_cmd.rounds;
-  assign out.cmd_iterations = out_cmd.iterations;
-
-  ndb_seq_port_queue #(
-      .NUM_JOBS(NUM_JOBS),
-      .CMD_W   ($bits(esc_cmd_t))
-  ) u_esc_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (fire && act.esc_push),
-      .push_job    (p3_event.job),
-      .offer_valid (esc_offer_valid),
-      .offer_job   (esc_offer_job),
-      .offer_ready (src_ready[EV_ESC_SEND]),
-      .load_valid  (fire && act.esc_load),
-      .load_cmd    (esc_build),
-      .cancel_valid(1'b0),
-      .cmd_valid   (esc.req_valid),
-      .cmd_data    (esc_data),
-      .cmd_ready   (esc.req_ready)
-  );
-
-  assign esc_cmd        = esc_data;
-  assign esc.req_job    = esc_cmd.job;
-  assign esc.req_reason = esc_cmd.reason;
-  assign esc.req_rounds = esc_cmd.rounds;
-  assign esc.req_desc   = esc_cmd.desc;
-
-  // History records and bank release
+  // History records
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hist.wr_valid  <= 1'b0;
       hist.sum_valid <= 1'b0;
-      dec.rel_valid  <= 1'b0;
     end else begin
       hist.wr_valid  <= fire && act.hist_wr;
       hist.sum_valid <= fire && act.sum_wr;
-      dec.rel_valid  <= fire && act.bank_release;
     end
   end
 
@@ -588,8 +380,6 @@ module ndb_sequencer
       hist.wr_rec   <= act.hist_rec;
       hist.sum_job  <= p3_event.job;
       hist.sum_data <= '0;
-      dec.rel_core  <= release_index[BankIdxW-1:BANK_ID_W];
-      dec.rel_bank  <= release_index[BANK_ID_W-1:0];
     end
   end
 

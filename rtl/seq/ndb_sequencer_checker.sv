@@ -2,38 +2,105 @@
 module ndb_sequencer_checker
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            job_ready,
-    input logic                            rd_req_valid,
-    input logic                            rd_rsp_ready,
-    input logic        [EVENT_SOURCES-1:0] src_valid,
-    input logic        [EVENT_SOURCES-1:0] src_ready,
-    input logic                            fire,
-    input seq_event_t                      p3_event,
-    input logic                            p3_ctrl_ok,
-    input job_ctrl_t                       p3_ctrl,
-    input seq_action_t                     act,
-    input logic                            bank_owned
+#(
+    parameter int unsigned NUM_JOBS       = 64,
+    parameter int unsigned NUM_PLANE_BUFS = 16
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              job_ready,
+    input logic                              rd_req_valid,
+    input logic                              rd_rsp_ready,
+    input logic         [ EVENT_SOURCES-1:0] src_valid,
+    input logic         [ EVENT_SOURCES-1:0] src_ready,
+    input logic                              fire,
+    input seq_event_t                        p3_event,
+    input logic                              p3_ctrl_ok,
+    input job_ctrl_t                         p3_ctrl,
+    input seq_action_t                       act,
+    input logic                              bank_owned,
+    input logic                              est_upd,
+    input est_upd_e                          est_kind,
+    input job_id_t                           est_job,
+    input logic                              refit_valid,
+    input logic                              refit_ready,
+    input job_id_t                           refit_job,
+    input sense_count_e                      refit_sense,
+    input pbuf_id_t     [    MAX_LEVELS-1:0] refit_pbuf,
+    input logic         [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input job_id_t                           pbuf_owner  [NUM_PLANE_BUFS]
 );
 
-  phase_e expected;
+  localparam int unsigned NextSettle = 8;
+  localparam int unsigned AgeW = 4;
+  localparam int unsigned JobSlots = 2 ** JOB_ID_W;
+  localparam int unsigned BufSlots = 2 ** PBUF_ID_W;
+
+  phase_e                 expected;
+  logic                   event_holds;
+  logic                   refit_owned;
+  logic                   load_owned;
+  logic    [    AgeW-1:0] next_age_q  [JobSlots];
+  logic    [BufSlots-1:0] busy_all;
+  job_id_t                owner_all   [BufSlots];
 
   always_comb begin
     case (p3_event.kind)
-      EV_REQ_SEND: expected = PH_REQ_WAIT;
-      EV_ROUND:    expected = PH_READ;
-      EV_MAP:      expected = PH_MAP;
-      EV_DEC:      expected = PH_DEC;
-      EV_CHK_SEND: expected = PH_CHK_WAIT;
-      EV_CHECK:    expected = PH_CHK;
-      EV_OUT_SEND: expected = PH_OUT_WAIT;
-      EV_OUT:      expected = PH_OUT;
-      EV_ESC_SEND: expected = PH_ESC_WAIT;
-      EV_ESC_DONE: expected = PH_ESC;
-      default:     expected = PH_NONE;
+      EV_REQ_SEND:   expected = PH_REQ_WAIT;
+      EV_ROUND:      expected = PH_READ;
+      EV_MAP:        expected = PH_MAP;
+      EV_DEC:        expected = PH_DEC;
+      EV_CHK_SEND:   expected = PH_CHK_WAIT;
+      EV_CHECK:      expected = PH_CHK;
+      EV_REFIT_SEND: expected = PH_REFIT_WAIT;
+      EV_REFIT:      expected = PH_REFIT;
+      EV_OUT_SEND:   expected = PH_OUT_WAIT;
+      EV_OUT:        expected = PH_OUT;
+      EV_ESC_SEND:   expected = PH_ESC_WAIT;
+      EV_ESC_DONE:   expected = PH_ESC;
+      default:       expected = PH_NONE;
     endcase
+  end
+
+  // Plane buffers that the event's job owns, and those that a refit names
+  always_comb begin
+    busy_all = '0;
+    for (int b = 0; b < BufSlots; b++) owner_all[b] = '0;
+    for (int b = 0; b < int'(NUM_PLANE_BUFS); b++) begin
+      busy_all[b]  = pbuf_busy[b];
+      owner_all[b] = pbuf_owner[b];
+    end
+    event_holds = 1'b0;
+    for (int b = 0; b < int'(NUM_PLANE_BUFS); b++) begin
+      if (pbuf_busy[b] && (pbuf_owner[b] == p3_event.job)) event_holds = 1'b1;
+    end
+    refit_owned = 1'b1;
+    load_owned  = 1'b1;
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      if (l < int'(refit_sense)) begin
+        if (!busy_all[refit_pbuf[l]] || (owner_all[refit_pbuf[l]] != refit_job)) refit_owned = 1'b0;
+      end
+      if (l < int'(p3_ctrl.sense)) begin
+        if (!busy_all[p3_ctrl.pbuf[l]] || (owner_all[p3_ctrl.pbuf[l]] != p3_event.job)) begin
+          load_owned = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cycles since the last update that moves the job's next offset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < JobSlots; j++) next_age_q[j] <= '1;
+    end else begin
+      for (int j = 0; j < JobSlots; j++) begin
+        if (est_upd && (est_kind != EST_UPD_SYND) && (est_job == JOB_ID_W'(j))) begin
+          next_age_q[j] <= '0;
+        end else if (next_age_q[j] != '1) begin
+          next_age_q[j] <= next_age_q[j] + 1'b1;
+        end
+      end
+    end
   end
 
   // No port accepts or offers during reset, once one edge of it has cleared the registers
@@ -71,5 +138,44 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && act.req_send |-> (p3_ctrl.rounds < round_t'(MAX_ROUNDS)))
   else $error("ndb_sequencer: job %0d sends round %0d", p3_event.job, p3_ctrl.rounds + 1);
+
+  // The next offset was asked one cycle before the ladder stage, once it had settled
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && act.next_used |-> (next_age_q[p3_event.job] >= AgeW'(NextSettle)))
+  else
+    $error(
+        "ndb_sequencer: job %0d took its next offset %0d cycles after an update",
+        p3_event.job,
+        next_age_q[p3_event.job]
+    );
+
+  // Plane buffers are returned exactly once, and never kept past the round
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && act.pbuf_release && p3_ctrl_ok && (p3_event.kind != EV_ACCEPT) |-> event_holds)
+  else $error("ndb_sequencer: job %0d returns plane buffers that it does not own", p3_event.job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && (act.slot_release || act.esc_push || act.req_push) |-> !event_holds || act.pbuf_release)
+  else $error("ndb_sequencer: job %0d moves on while holding plane buffers", p3_event.job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_ctrl_ok && (p3_event.kind == EV_MAP) && !p3_event.dp_error
+      |-> (act.pbuf_release == (p3_ctrl.sense == SENSE_HARD)))
+  else $error("ndb_sequencer: job %0d mapping end with sense %0d", p3_event.job, p3_ctrl.sense);
+
+  // A soft round keeps its planes through the refit
+  assert property (@(posedge clk) disable iff (!rst_n) fire && act.refit_load |-> load_owned)
+  else $error("ndb_sequencer: job %0d refit of planes it does not own", p3_event.job);
+
+  assert property (@(posedge clk) disable iff (!rst_n) refit_valid && refit_ready |-> refit_owned)
+  else $error("ndb_sequencer: refit of job %0d names planes it does not own", refit_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_valid && !refit_ready |=> refit_valid && $stable(
+      refit_job
+  ) && $stable(
+      refit_pbuf
+  ))
+  else $error("ndb_sequencer: refit command withdrawn or changed");
 
 endmodule

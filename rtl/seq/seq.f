@@ -6,4 +6,5 @@ ndb_seq_ladder.sv
 ndb_seq_read_ctx.sv
 ndb_seq_read_grant.sv
 ndb_seq_port_queue.sv
+ndb_seq_ports.sv
 ndb_sequencer.sv

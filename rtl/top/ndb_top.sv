@@ -109,6 +109,7 @@ module ndb_top
   ndb_hist_if hist_if ();
   ndb_tbl_if tbl_if ();
   ndb_refit_if refit_if ();
+  ndb_est_if est_if ();
   ndb_esc_rd_if esc_rd_if ();
 
   cfg_t                            cfg;
@@ -177,6 +178,7 @@ module ndb_top
       .out(out_if.seq),
       .esc(esc_if.seq),
       .hist(hist_if.seq),
+      .est(est_if.seq),
       .cfg(cfg),
       .retry_table(retry_table),
       .events(seq_events)

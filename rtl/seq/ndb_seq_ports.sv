@@ -1,0 +1,389 @@
+// Sequencer command ports and their results
+module ndb_seq_ports
+  import ndb_pkg::*;
+  import ndb_seq_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ladder stage
+    input  logic        fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each builder reads a few fields of the stage and its effects
+    input  seq_action_t act,
+    input  seq_event_t  p3_event,
+    input  job_desc_t   p3_desc,
+    input  job_ctrl_t   p3_ctrl,
+    input  job_ctrl_t   new_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        bank_owned,
+
+    // Events raised by the ports
+    output logic       [EVENT_SOURCES-1:0] port_valid,
+    output seq_event_t [EVENT_SOURCES-1:0] port_event,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The other sources belong to the sequencer
+    input  logic       [EVENT_SOURCES-1:0] port_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ndb_dec_req_if.seq dec,
+    ndb_chk_if.seq     chk,
+    ndb_out_if.seq     out,
+    ndb_esc_if.seq     esc,
+    ndb_est_if.seq     est
+);
+
+  localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
+  localparam int unsigned BankIdxW = CORE_ID_W + BANK_ID_W;
+
+  // Hard-decision bank owners
+  logic       [          NumBanks-1:0] bank_busy_q;
+  job_id_t                             bank_owner_q      [NumBanks];
+  logic       [          NumBanks-1:0] bank_match;
+  logic       [          BankIdxW-1:0] bank_index;
+  logic       [          BankIdxW-1:0] event_bank_index;
+  logic       [          BankIdxW-1:0] release_index;
+
+  // Port queues
+  logic                                esc_done_empty;
+  job_id_t                             esc_done_head;
+  logic                                chk_offer_valid;
+  job_id_t                             chk_offer_job;
+  logic                                out_offer_valid;
+  job_id_t                             out_offer_job;
+  logic                                esc_offer_valid;
+  job_id_t                             esc_offer_job;
+  logic                                refit_offer_valid;
+  job_id_t                             refit_offer_job;
+
+  // Commands
+  chk_cmd_t                            chk_build;
+  out_cmd_t                            out_build;
+  esc_cmd_t                            esc_build;
+  dec_cmd_t                            dec_build;
+  refit_cmd_t                          refit_build;
+  logic       [  $bits(chk_cmd_t)-1:0] chk_data;
+  logic       [  $bits(out_cmd_t)-1:0] out_data;
+  logic       [  $bits(esc_cmd_t)-1:0] esc_data;
+  logic       [  $bits(dec_cmd_t)-1:0] dec_data;
+  logic       [$bits(refit_cmd_t)-1:0] refit_data;
+  chk_cmd_t                            chk_cmd;
+  out_cmd_t                            out_cmd;
+  esc_cmd_t                            esc_cmd;
+  dec_cmd_t                            dec_cmd;
+  refit_cmd_t                          refit_cmd;
+  logic                                dec_empty;
+
+  // Look up the bank that the job owns
+  always_comb begin
+    bank_index = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_match[b] = bank_busy_q[b] && (bank_owner_q[b] == p3_event.job);
+      if (bank_match[b]) bank_index = BankIdxW'(b);
+    end
+  end
+
+  assign bank_owned = (bank_match != '0);
+  assign event_bank_index = {p3_event.core, p3_event.bank};
+
+  // Track bank ownership
+  assign release_index = act.bank_take ? event_bank_index : bank_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_busy_q <= '0;
+    end else if (fire) begin
+      if (act.bank_take && !act.bank_release) bank_busy_q[event_bank_index] <= 1'b1;
+      if (act.bank_release && !act.bank_take) bank_busy_q[bank_index] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire && act.bank_take) bank_owner_q[event_bank_index] <= p3_event.job;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec.rel_valid <= 1'b0;
+    end else begin
+      dec.rel_valid <= fire && act.bank_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      dec.rel_core <= release_index[BankIdxW-1:BANK_ID_W];
+      dec.rel_bank <= release_index[BANK_ID_W-1:0];
+    end
+  end
+
+  // Build the commands from the table entry
+  always_comb begin
+    chk_build             = '0;
+    chk_build.job         = p3_event.job;
+    chk_build.core        = bank_index[BankIdxW-1:BANK_ID_W];
+    chk_build.bank        = bank_index[BANK_ID_W-1:0];
+    chk_build.ref_tag     = p3_desc.lba[REF_TAG_W-1:0];
+    chk_build.app_tag     = p3_desc.app_tag;
+    chk_build.app_mask    = p3_desc.app_mask;
+
+    out_build             = '0;
+    out_build.job         = p3_event.job;
+    out_build.host_tag    = p3_desc.host_tag;
+    out_build.data_addr   = p3_desc.data_addr;
+    out_build.meta_addr   = p3_desc.meta_addr;
+    out_build.lba         = p3_desc.lba;
+    out_build.core        = bank_index[BankIdxW-1:BANK_ID_W];
+    out_build.bank        = bank_index[BANK_ID_W-1:0];
+    out_build.erased      = p3_ctrl.erased;
+    out_build.soft_decode = !p3_ctrl.erased && (p3_ctrl.sense != SENSE_HARD);
+    out_build.rounds      = p3_ctrl.rounds;
+    out_build.iterations  = p3_ctrl.iterations;
+
+    esc_build             = '0;
+    esc_build.job         = p3_event.job;
+    esc_build.reason      = new_ctrl.reason;
+    esc_build.rounds      = new_ctrl.rounds;
+    esc_build.desc        = p3_desc;
+
+    dec_build             = '0;
+    dec_build.job         = p3_event.job;
+    dec_build.round       = p3_ctrl.rounds - 1'b1;
+    dec_build.sense       = p3_event.sense;
+    dec_build.pbuf        = p3_event.pbuf;
+    dec_build.die         = p3_desc.die;
+    dec_build.page_type   = p3_desc.page_type;
+
+    refit_build           = '0;
+    refit_build.job       = p3_event.job;
+    refit_build.die       = p3_desc.die;
+    refit_build.page_type = p3_desc.page_type;
+    refit_build.sense     = p3_ctrl.sense;
+    refit_build.pbuf      = p3_ctrl.pbuf;
+    refit_build.core      = bank_index[BankIdxW-1:BANK_ID_W];
+    refit_build.bank      = bank_index[BANK_ID_W-1:0];
+  end
+
+  // Decode requests, at most one a job
+  assign dec_data = dec_build;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Unused flags and side outputs are left open
+  ndb_fifo #(
+      .WIDTH($bits(dec_cmd_t)),
+      .DEPTH(NUM_JOBS)
+  ) u_dec_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (fire && act.dec_push),
+      .push_data  (dec_data),
+      .full       (),
+      .almost_full(),
+      .pop        (dec.req_valid && dec.req_ready),
+      .pop_data   (dec_cmd),
+      .empty      (dec_empty),
+      .count      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dec.req_valid     = !dec_empty;
+  assign dec.req_job       = dec_cmd.job;
+  assign dec.req_round     = dec_cmd.round;
+  assign dec.req_sense     = dec_cmd.sense;
+  assign dec.req_pbuf      = dec_cmd.pbuf;
+  assign dec.req_die       = dec_cmd.die;
+  assign dec.req_page_type = dec_cmd.page_type;
+
+  // Check command
+  ndb_seq_port_queue #(
+      .NUM_JOBS(NUM_JOBS),
+      .CMD_W   ($bits(chk_cmd_t))
+  ) u_chk_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (fire && act.chk_push),
+      .push_job    (p3_event.job),
+      .offer_valid (chk_offer_valid),
+      .offer_job   (chk_offer_job),
+      .offer_ready (port_ready[EV_CHK_SEND]),
+      .load_valid  (fire && act.chk_load),
+      .load_cmd    (chk_build),
+      .cancel_valid(fire && act.chk_cancel),
+      .cmd_valid   (chk.cmd_valid),
+      .cmd_data    (chk_data),
+      .cmd_ready   (chk.cmd_ready)
+  );
+
+  assign chk_cmd          = chk_data;
+  assign chk.cmd_job      = chk_cmd.job;
+  assign chk.cmd_kind     = CHECK_FULL;
+  assign chk.cmd_source   = SRC_HD_BANK;
+  assign chk.cmd_core     = chk_cmd.core;
+  assign chk.cmd_bank     = chk_cmd.bank;
+  assign chk.cmd_ref_tag  = chk_cmd.ref_tag;
+  assign chk.cmd_app_tag  = chk_cmd.app_tag;
+  assign chk.cmd_app_mask = chk_cmd.app_mask;
+
+  // Refit command
+  ndb_seq_port_queue #(
+      .NUM_JOBS(NUM_JOBS),
+      .CMD_W   ($bits(refit_cmd_t))
+  ) u_refit_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (fire && act.refit_push),
+      .push_job    (p3_event.job),
+      .offer_valid (refit_offer_valid),
+      .offer_job   (refit_offer_job),
+      .offer_ready (port_ready[EV_REFIT_SEND]),
+      .load_valid  (fire && act.refit_load),
+      .load_cmd    (refit_build),
+      .cancel_valid(fire && act.refit_cancel),
+      .cmd_valid   (est.refit_valid),
+      .cmd_data    (refit_data),
+      .cmd_ready   (est.refit_ready)
+  );
+
+  assign refit_cmd           = refit_data;
+  assign est.refit_job       = refit_cmd.job;
+  assign est.refit_die       = refit_cmd.die;
+  assign est.refit_page_type = refit_cmd.page_type;
+  assign est.refit_sense     = refit_cmd.sense;
+  assign est.refit_pbuf      = refit_cmd.pbuf;
+  assign est.refit_core      = refit_cmd.core;
+  assign est.refit_bank      = refit_cmd.bank;
+
+  // Output command
+  ndb_seq_port_queue #(
+      .NUM_JOBS(NUM_JOBS),
+      .CMD_W   ($bits(out_cmd_t))
+  ) u_out_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (fire && act.out_push),
+      .push_job    (p3_event.job),
+      .offer_valid (out_offer_valid),
+      .offer_job   (out_offer_job),
+      .offer_ready (port_ready[EV_OUT_SEND]),
+      .load_valid  (fire && act.out_load),
+      .load_cmd    (out_build),
+      .cancel_valid(fire && act.out_cancel),
+      .cmd_valid   (out.cmd_valid),
+      .cmd_data    (out_data),
+      .cmd_ready   (out.cmd_ready)
+  );
+
+  assign out_cmd            = out_data;
+  assign out.cmd_job        = out_cmd.job;
+  assign out.cmd_host_tag   = out_cmd.host_tag;
+  assign out.cmd_data_addr  = out_cmd.data_addr;
+  assign out.cmd_meta_addr  = out_cmd.meta_addr;
+  assign out.cmd_lba        = out_cmd.lba;
+  assign out.cmd_source     = SRC_HD_BANK;
+  assign out.cmd_core       = out_cmd.core;
+  assign out.cmd_bank       = out_cmd.bank;
+  assign out.cmd_erased     = out_cmd.erased;
+  assign out.cmd_soft       = out_cmd.soft_decode;
+  assign out.cmd_rebuilt    = 1'b0;
+  assign out.cmd_rounds     = out_cmd.rounds;
+  assign out.cmd_iterations = out_cmd.iterations;
+
+  // Escalation request
+  ndb_seq_port_queue #(
+      .NUM_JOBS(NUM_JOBS),
+      .CMD_W   ($bits(esc_cmd_t))
+  ) u_esc_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (fire && act.esc_push),
+      .push_job    (p3_event.job),
+      .offer_valid (esc_offer_valid),
+      .offer_job   (esc_offer_job),
+      .offer_ready (port_ready[EV_ESC_SEND]),
+      .load_valid  (fire && act.esc_load),
+      .load_cmd    (esc_build),
+      .cancel_valid(1'b0),
+      .cmd_valid   (esc.req_valid),
+      .cmd_data    (esc_data),
+      .cmd_ready   (esc.req_ready)
+  );
+
+  assign esc_cmd        = esc_data;
+  assign esc.req_job    = esc_cmd.job;
+  assign esc.req_reason = esc_cmd.reason;
+  assign esc.req_rounds = esc_cmd.rounds;
+  assign esc.req_desc   = esc_cmd.desc;
+
+  // Escalation done has no ready, and each job escalates at most once
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Unused flags and side outputs are left open
+  ndb_fifo #(
+      .WIDTH(JOB_ID_W),
+      .DEPTH(NUM_JOBS)
+  ) u_esc_done_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (esc.done_valid),
+      .push_data  (esc.done_job),
+      .full       (),
+      .almost_full(),
+      .pop        (port_ready[EV_ESC_DONE]),
+      .pop_data   (esc_done_head),
+      .empty      (esc_done_empty),
+      .count      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Offer the results and the send slots as events
+  always_comb begin
+    port_valid = '0;
+    port_event = '0;
+    for (int i = 0; i < EVENT_SOURCES; i++) port_event[i].kind = event_kind_e'(i);
+
+    port_valid[EV_MAP]                = dec.map_valid;
+    port_event[EV_MAP].job            = dec.map_job;
+    port_event[EV_MAP].dp_error       = dec.map_dp_error;
+
+    port_valid[EV_DEC]                = dec.dec_valid;
+    port_event[EV_DEC].job            = dec.dec_job;
+    port_event[EV_DEC].core           = dec.dec_core;
+    port_event[EV_DEC].bank           = dec.dec_bank;
+    port_event[EV_DEC].result         = dec.dec_result;
+
+    port_valid[EV_CHECK]              = chk.res_valid;
+    port_event[EV_CHECK].job          = chk.res_job;
+    port_event[EV_CHECK].check        = chk.res_result;
+
+    port_valid[EV_REFIT]              = est.done_valid;
+    port_event[EV_REFIT].job          = est.done_job;
+    port_event[EV_REFIT].refit_status = est.done_status;
+
+    port_valid[EV_OUT]                = out.done_valid;
+    port_event[EV_OUT].job            = out.done_job;
+    port_event[EV_OUT].out_status     = out.done_status;
+
+    port_valid[EV_ESC_DONE]           = !esc_done_empty;
+    port_event[EV_ESC_DONE].job       = esc_done_head;
+
+    port_valid[EV_CHK_SEND]           = chk_offer_valid;
+    port_event[EV_CHK_SEND].job       = chk_offer_job;
+
+    port_valid[EV_REFIT_SEND]         = refit_offer_valid;
+    port_event[EV_REFIT_SEND].job     = refit_offer_job;
+
+    port_valid[EV_OUT_SEND]           = out_offer_valid;
+    port_event[EV_OUT_SEND].job       = out_offer_job;
+
+    port_valid[EV_ESC_SEND]           = esc_offer_valid;
+    port_event[EV_ESC_SEND].job       = esc_offer_job;
+  end
+
+  assign dec.map_ready  = port_ready[EV_MAP];
+  assign dec.dec_ready  = port_ready[EV_DEC];
+  assign chk.res_ready  = port_ready[EV_CHECK];
+  assign est.done_ready = port_ready[EV_REFIT];
+  assign out.done_ready = port_ready[EV_OUT];
+
+endmodule
