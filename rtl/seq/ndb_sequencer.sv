@@ -186,7 +186,9 @@ module ndb_sequencer
       .out_event(ev)
   );
 
-  // Ask the estimator about the job one stage ahead, because its answers come late in the cycle
+  // Ask the estimator about the job one stage ahead, because its answers come late in the cycle.
+  // The next offset is asked only at a decode result or a check, and the mapping pass since the
+  // round's ones update outlasts the 8 cycles that the estimator needs to settle its choice.
   assign est.qry_job = p2_job;
 
   always_ff @(posedge clk) begin

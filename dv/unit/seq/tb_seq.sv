@@ -11,6 +11,11 @@ module tb_seq;
   localparam int unsigned RowBase = 24'h10_0000;
   localparam int unsigned Timeout = 600;
   localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned JobSlots = 2 ** JOB_ID_W;
+  localparam int unsigned HalfCells = CW_BITS / 2;
+  localparam int unsigned NextSettle = 8;
+  // A mapping pass reads every plane word of its round, so it never ends sooner
+  localparam int unsigned MapPassCycles = PLANE_WORDS;
 
   // Per-round behaviour of the outside units
   typedef enum int {
@@ -96,6 +101,7 @@ module tb_seq;
   ndb_out_if out_if ();
   ndb_esc_if esc_if ();
   ndb_hist_if hist_if ();
+  ndb_est_if est_if ();
 
   ndb_sequencer #(
       .NUM_JOBS      (NumJobs),
@@ -127,6 +133,7 @@ module tb_seq;
       .out               (out_if.seq),
       .esc               (esc_if.seq),
       .hist              (hist_if.seq),
+      .est               (est_if.seq),
       .cfg               (cfg),
       .retry_table       (retry_table),
       .events            (events)
@@ -144,7 +151,7 @@ module tb_seq;
 
   // Job instances and their expected ends
   job_desc_t   inst_desc         [ MaxInst];
-  scen_t       inst_scen         [ MaxInst] [MAX_ROUNDS];
+  scen_t       inst_scen         [ MaxInst] [   MAX_ROUNDS];
   out_status_e inst_out          [ MaxInst];
   int          inst_slot         [ MaxInst];
   int          inst_reqs         [ MaxInst];
@@ -157,7 +164,14 @@ module tb_seq;
   end_kind_e   exp_end           [ MaxInst];
   esc_reason_e exp_reason        [ MaxInst];
   int          exp_rounds        [ MaxInst];
-  int          exp_offset        [ MaxInst] [MAX_ROUNDS];
+  int          exp_offset        [ MaxInst] [   MAX_ROUNDS];
+  int          exp_sense         [ MaxInst] [   MAX_ROUNDS];
+  bit          exp_soft          [ MaxInst];
+  int          inst_pbuf         [ MaxInst] [   MAX_LEVELS];
+  int          inst_refits       [ MaxInst];
+  int          sent_offset       [ MaxInst] [   MAX_ROUNDS];
+  int          sent_sense        [ MaxInst] [   MAX_ROUNDS];
+  bit          inst_refit_done   [ MaxInst];
   int          num_inst;
   int          submit_queue      [       $];
   int          slot_inst         [ NumJobs];
@@ -189,6 +203,25 @@ module tb_seq;
   int unsigned ready_low_full;
   int unsigned issue_order       [       $];
 
+  // Estimator model, per job slot, written from the estimator rules
+  bit          est_tried         [JobSlots] [RETRY_ENTRIES];
+  int          est_page          [JobSlots];
+  int          est_ones          [JobSlots];
+  int          est_last_offset   [JobSlots];
+  bit          est_best_valid    [JobSlots];
+  int          est_best_offset   [JobSlots];
+  int          est_best_synd     [JobSlots];
+  longint      est_settle_due    [JobSlots];
+  bit          ans_next_valid    [JobSlots];
+  int          ans_next_retry    [JobSlots];
+  int          ans_next_offset   [JobSlots];
+  item_t       refits            [       $];
+  bit          refit_hold        [ NumBufs];
+  int unsigned refit_delay;
+  int unsigned refits_done;
+  int unsigned reads_during_hold;
+  int unsigned refit_status_seen [       3];
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -207,40 +240,114 @@ module tb_seq;
     return ($urandom_range(99) < ready_pct);
   endfunction
 
+  // Next hard-retry entry by the estimator rules, -1 when every entry was tried
+  function automatic int pick_entry(int page, bit tried[RETRY_ENTRIES], int ones, int last_offset);
+    int margin;
+    margin = int'(cfg.ones_margin);
+    if (ones > int'(HalfCells) + margin) begin
+      for (int e = 1; e < RETRY_ENTRIES; e++) begin
+        if (!tried[e] && int'($signed(retry_table[page][e])) < last_offset) return e;
+      end
+    end else if (ones < int'(HalfCells) - margin) begin
+      for (int e = 1; e < RETRY_ENTRIES; e++) begin
+        if (!tried[e] && int'($signed(retry_table[page][e])) > last_offset) return e;
+      end
+    end
+    for (int e = 1; e < RETRY_ENTRIES; e++) if (!tried[e]) return e;
+    return -1;
+  endfunction
+
   // Reference ladder, written from the recovery rules
   function automatic void compute_expected(int i);
     int rounds;
     int retry;
     int page;
+    int step;
+    int offset;
+    int last_ones;
+    int last_offset;
+    bit best_valid;
+    int best_offset;
+    int best_synd;
+    bit tried[RETRY_ENTRIES];
+    bit leave_hard;
     page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
     rounds = 0;
     retry = 0;
-    exp_end[i] = END_NONE;
+    step = 1;
+    offset = int'($signed(retry_table[page][0]));
+    last_ones = int'(HalfCells);
+    last_offset = offset;
+    best_valid = 1'b0;
+    best_offset = offset;
+    best_synd = 0;
+    foreach (tried[e]) tried[e] = (e == 0);
+    exp_end[i]  = END_NONE;
+    exp_soft[i] = 1'b0;
     while (exp_end[i] == END_NONE) begin
       scen_t s;
-      exp_offset[i][rounds] = int'($signed(retry_table[page][retry]));
+      exp_offset[i][rounds] = offset;
+      exp_sense[i][rounds] = step;
       s = inst_scen[i][rounds];
       rounds++;
+      if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) begin
+        last_ones   = int'(s.ones);
+        last_offset = offset;
+      end
+      if (s.xfer == X_OK && !s.map_dp && !s.dec_dp) begin
+        int weight;
+        weight = s.converge ? 0 : int'(s.synd);
+        if (!best_valid || weight < best_synd) begin
+          best_valid  = 1'b1;
+          best_offset = offset;
+          best_synd   = weight;
+        end
+      end
+      leave_hard = 1'b0;
       if (s.xfer != X_OK && s.xfer != X_ERASED || s.xfer == X_OK && (s.map_dp || s.dec_dp)
           || s.xfer == X_OK && s.converge && s.check == CHK_DP_ERR) begin
-        // Channel or data-path failure, same offset again
+        // Channel or data-path failure, same step and offset again
         if (rounds >= MAX_ROUNDS) begin
           exp_end[i] = END_ESCALATE;
           exp_reason[i] = ESC_LADDER_DONE;
         end
       end else if (s.xfer == X_ERASED || s.converge && s.check == CHK_PASS) begin
         // The writer's outcome ends the job, erased or not
+        exp_soft[i] = (s.xfer != X_ERASED) && (step > 1);
         if (inst_out[i] == OUT_OK) begin
           exp_end[i] = (s.xfer == X_ERASED) ? END_ERASED : END_COMPLETE;
         end else begin
           exp_end[i] = END_ESCALATE;
           exp_reason[i] = (inst_out[i] == OUT_BUS_ERR) ? ESC_HOST_WRITE_ERR : ESC_OUT_DP_ERR;
         end
-      end else if (retry < int'(cfg.retry_count) && rounds <= MAX_ROUNDS - 3) begin
-        retry++;
+      end else if (step == 1) begin
+        int pick;
+        pick = -1;
+        if (retry < int'(cfg.retry_count) && retry < int'(MAX_HARD_RETRIES)
+            && rounds <= MAX_ROUNDS - 3) begin
+          pick = pick_entry(page, tried, last_ones, last_offset);
+        end
+        if (pick >= 0) begin
+          retry++;
+          tried[pick] = 1'b1;
+          offset = int'($signed(retry_table[page][pick]));
+        end else begin
+          leave_hard = 1'b1;
+        end
+      end else if (step == 2 && rounds < MAX_ROUNDS) begin
+        step = 3;
       end else begin
         exp_end[i] = END_ESCALATE;
         exp_reason[i] = ESC_LADDER_DONE;
+      end
+      if (leave_hard) begin
+        if (cfg.soft_en && rounds < MAX_ROUNDS) begin
+          step   = 2;
+          offset = best_offset;
+        end else begin
+          exp_end[i] = END_ESCALATE;
+          exp_reason[i] = ESC_LADDER_DONE;
+        end
       end
     end
     exp_rounds[i] = rounds;
@@ -264,7 +371,7 @@ module tb_seq;
     r = '0;
     r.valid = 1'b1;
     r.offset = read_offset_t'(exp_offset[i][k]);
-    r.sense = SENSE_HARD;
+    r.sense = sense_count_e'(exp_sense[i][k]);
     r.xfer = expected_xfer(s);
     if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) r.ones = ONES_W'(s.ones);
     r.erased = (s.xfer == X_ERASED);
@@ -303,6 +410,9 @@ module tb_seq;
     inst_accepted[i] = 1'b0;
     inst_desc_err[i] = 1'b0;
     inst_forced_sense[i] = 0;
+    inst_refits[i] = 0;
+    inst_refit_done[i] = 1'b0;
+    for (int l = 0; l < MAX_LEVELS; l++) inst_pbuf[i][l] = -1;
     map_hold[i] = 1'b0;
     for (int k = 0; k < MAX_ROUNDS; k++) begin
       scen_t s;
@@ -372,6 +482,21 @@ module tb_seq;
     for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE) inst_dead[i] = 1'b1;
     credit_balance   = 0;
     reads_in_channel = 0;
+    refits.delete();
+    for (int b = 0; b < NumBufs; b++) refit_hold[b] = 1'b0;
+    for (int j = 0; j < JobSlots; j++) begin
+      for (int e = 0; e < RETRY_ENTRIES; e++) est_tried[j][e] = 1'b0;
+      est_page[j]        = 0;
+      est_ones[j]        = int'(HalfCells);
+      est_last_offset[j] = 0;
+      est_best_valid[j]  = 1'b0;
+      est_best_offset[j] = 0;
+      est_best_synd[j]   = 0;
+      est_settle_due[j]  = -1;
+      ans_next_valid[j]  = 1'b0;
+      ans_next_retry[j]  = 0;
+      ans_next_offset[j] = 0;
+    end
   endfunction
 
   // Schedule the planes and response of a request
@@ -433,7 +558,8 @@ module tb_seq;
     if (!rst_n) begin
       // Registers hold their power-up values until the first reset edge
       if (reset_edges > 0 && (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid
-          || dec_if.req_valid || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid)) begin
+          || dec_if.req_valid || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid
+          || est_if.upd_valid || est_if.refit_valid)) begin
         fail("port active during reset");
       end
       job_valid <= 1'b0;
@@ -449,6 +575,8 @@ module tb_seq;
       chk_if.cmd_ready <= 1'b0;
       out_if.cmd_ready <= 1'b0;
       esc_if.req_ready <= 1'b0;
+      est_if.refit_ready <= 1'b0;
+      est_if.done_valid <= 1'b0;
     end else begin
       model_cycle();
     end
@@ -516,8 +644,19 @@ module tb_seq;
             || rd_req_page_type != inst_desc[i].page_type) begin
           fail($sformatf("job %0d request address fields", i));
         end
-        if (int'(rd_req_sense_count) != ((inst_forced_sense[i] != 0) ? inst_forced_sense[i] : 1)) begin
-          fail($sformatf("job %0d sense %0d", i, rd_req_sense_count));
+        if (k < int'(MAX_ROUNDS) && int'(rd_req_sense_count)
+            != ((inst_forced_sense[i] != 0) ? inst_forced_sense[i] : exp_sense[i][k])) begin
+          fail($sformatf("job %0d round %0d sense %0d", i, k, rd_req_sense_count));
+        end
+        for (int l = 0; l < MAX_LEVELS; l++) begin
+          inst_pbuf[i][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
+          if (inst_pbuf[i][l] >= 0 && refit_hold[inst_pbuf[i][l]])
+            fail($sformatf("job %0d read granted plane buffer %0d of a refit", i, inst_pbuf[i][l]));
+        end
+        if (refits.size() > 0) reads_during_hold++;
+        if (k < int'(MAX_ROUNDS)) begin
+          sent_offset[i][k] = int'($signed(rd_req_offset));
+          sent_sense[i][k]  = int'(rd_req_sense_count);
         end
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
           fail("request tag and context differ");
@@ -576,6 +715,8 @@ module tb_seq;
     scheduler_model();
     port_models();
     history_model();
+    estimator_model();
+    refit_model();
   endtask
 
   // Jobs accepted and not yet ended hold a slot each
@@ -601,7 +742,13 @@ module tb_seq;
         if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type) begin
           fail("decode request address");
         end
-        it.due   = cycle + rand_delay() + 1;
+        if (inst_forced_sense[i] == 0 && int'(dec_if.req_sense) != exp_sense[i][inst_reqs[i]-1])
+          fail($sformatf("job %0d decode sense %0d", i, dec_if.req_sense));
+        for (int l = 0; l < int'(dec_if.req_sense); l++) begin
+          if (int'(dec_if.req_pbuf[l]) != inst_pbuf[i][l])
+            fail($sformatf("job %0d decode planes", i));
+        end
+        it.due   = cycle + MapPassCycles + rand_delay();
         it.slot  = int'(dec_if.req_job);
         it.inst  = i;
         it.extra = 0;
@@ -699,6 +846,11 @@ module tb_seq;
         end
         if (out_if.cmd_erased != erased)
           fail($sformatf("job %0d erased flag %0b", i, out_if.cmd_erased));
+        if (inst_forced_sense[i] == 0 && out_if.cmd_soft != exp_soft[i])
+          fail($sformatf("job %0d soft flag %0b", i, out_if.cmd_soft));
+        if (out_if.cmd_rebuilt) fail($sformatf("job %0d rebuilt flag", i));
+        if (exp_soft[i] && !inst_refit_done[i])
+          fail($sformatf("job %0d written out before its refit ended", i));
         if (int'(out_if.cmd_rounds) != inst_reqs[i])
           fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]));
         if (!erased && bank_owner[{out_if.cmd_core, out_if.cmd_bank}] != int'(out_if.cmd_job))
@@ -756,6 +908,136 @@ module tb_seq;
       esc_if.done_valid <= 1'b1;
       esc_if.done_job   <= JOB_ID_W'(it.slot);
       end_job(it.inst, END_ESCALATE);
+    end
+  endtask
+
+  // Answers are a function of the asked job, the next offset only once settled
+  assign est_if.qry_next_valid  = ans_next_valid[est_if.qry_job];
+  assign est_if.qry_next_retry  = RETRY_INDEX_W'(ans_next_retry[est_if.qry_job]);
+  assign est_if.qry_next_offset = read_offset_t'(ans_next_offset[est_if.qry_job]);
+  assign est_if.qry_best_valid  = est_best_valid[est_if.qry_job];
+  assign est_if.qry_best_offset = read_offset_t'(est_best_offset[est_if.qry_job]);
+  assign est_if.qry_best_synd   = SYND_W'(est_best_synd[est_if.qry_job]);
+
+  function automatic void settle_next(int j);
+    int pick;
+    pick = pick_entry(est_page[j], est_tried[j], est_ones[j], est_last_offset[j]);
+    ans_next_valid[j] = (pick >= 0);
+    ans_next_retry[j] = (pick >= 0) ? pick : 0;
+    ans_next_offset[j] = (pick >= 0) ? int'($signed(retry_table[est_page[j]][pick])) : 0;
+  endfunction
+
+  // Estimator statistics and choices
+  task automatic estimator_model();
+    for (int j = 0; j < JobSlots; j++) begin
+      if (est_settle_due[j] >= 0 && cycle >= est_settle_due[j]) begin
+        settle_next(j);
+        est_settle_due[j] = -1;
+      end
+    end
+    if (est_if.upd_valid) begin
+      int j;
+      int i;
+      j = int'(est_if.upd_job);
+      // A job's slot is known from its first read on
+      i = (est_if.upd_kind == EST_UPD_START) ? -1 : inst_of_slot(j, "estimator update");
+      case (est_if.upd_kind)
+        EST_UPD_START: begin
+          est_page[j] = (int'(est_if.upd_page_type) < PAGE_TYPES) ? int'(est_if.upd_page_type) : 0;
+          for (int e = 0; e < RETRY_ENTRIES; e++) est_tried[j][e] = (e == 0);
+          est_ones[j]        = int'(HalfCells);
+          est_last_offset[j] = int'(est_if.upd_offset);
+          est_best_valid[j]  = 1'b0;
+          est_best_offset[j] = int'(est_if.upd_offset);
+          est_best_synd[j]   = 0;
+          if (est_if.upd_retry != 0) fail("start update with a retry entry");
+          if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][0])))
+            fail($sformatf("slot %0d start offset %0d", j, est_if.upd_offset));
+        end
+        EST_UPD_ONES: begin
+          est_ones[j]        = int'(est_if.upd_ones);
+          est_last_offset[j] = int'(est_if.upd_offset);
+        end
+        EST_UPD_SYND: begin
+          if (!est_best_valid[j] || int'(est_if.upd_synd) < est_best_synd[j]) begin
+            est_best_valid[j]  = 1'b1;
+            est_best_offset[j] = int'(est_if.upd_offset);
+            est_best_synd[j]   = int'(est_if.upd_synd);
+          end
+        end
+        default: begin
+          int e;
+          e = int'(est_if.upd_retry);
+          if (e == 0 || est_tried[j][e]) fail($sformatf("slot %0d entry %0d tried twice", j, e));
+          if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][e])))
+            fail($sformatf("slot %0d tried entry %0d at offset %0d", j, e, est_if.upd_offset));
+          est_tried[j][e] = 1'b1;
+        end
+      endcase
+      if (i >= 0 && inst_desc_err[i] == 0 && est_if.upd_kind == EST_UPD_ONES) begin
+        int k;
+        k = inst_reqs[i] - 1;
+        if (k < 0 || int'(est_if.upd_ones) != int'(inst_scen[i][k].ones)
+            || int'(est_if.upd_offset) != exp_offset[i][k])
+          fail($sformatf("job %0d ones update %0d at %0d", i, est_if.upd_ones, est_if.upd_offset));
+      end
+      // Show garbage until the next offset has settled
+      if (est_if.upd_kind != EST_UPD_SYND) begin
+        ans_next_valid[j]  = 1'($urandom());
+        ans_next_retry[j]  = $urandom_range(RETRY_ENTRIES - 1);
+        ans_next_offset[j] = $urandom_range(255) - 128;
+        est_settle_due[j]  = cycle + NextSettle - 1;
+      end
+    end
+  endtask
+
+  // Refit commands, held for a while before done
+  task automatic refit_model();
+    item_t it;
+    est_if.refit_ready <= rand_ready();
+    if (est_if.refit_valid && est_if.refit_ready) begin
+      int i;
+      i = inst_of_slot(int'(est_if.refit_job), "refit command");
+      if (i >= 0) begin
+        scen_t s;
+        int    k;
+        k = inst_reqs[i] - 1;
+        s = inst_scen[i][k];
+        if (exp_sense[i][k] < 2 || s.xfer != X_OK || s.map_dp || s.dec_dp || !s.converge
+            || s.check != CHK_PASS) begin
+          fail($sformatf("job %0d refit of round %0d", i, k));
+        end
+        if (est_if.refit_die != inst_desc[i].die || est_if.refit_page_type != inst_desc[i].page_type
+            || int'(est_if.refit_sense) != exp_sense[i][k]) begin
+          fail($sformatf("job %0d refit fields", i));
+        end
+        for (int l = 0; l < int'(est_if.refit_sense); l++) begin
+          if (int'(est_if.refit_pbuf[l]) != inst_pbuf[i][l])
+            fail($sformatf("job %0d refit plane %0d buffer %0d", i, l, est_if.refit_pbuf[l]));
+          else refit_hold[inst_pbuf[i][l]] = 1'b1;
+        end
+        if (bank_owner[{est_if.refit_core, est_if.refit_bank}] != int'(est_if.refit_job))
+          fail($sformatf("job %0d refit of a bank it does not own", i));
+        inst_refits[i]++;
+        it.due   = cycle + refit_delay + rand_delay();
+        it.slot  = int'(est_if.refit_job);
+        it.inst  = i;
+        it.extra = $urandom_range(2);
+        refits.push_back(it);
+      end
+    end
+    if (est_if.done_valid && est_if.done_ready) begin
+      it = refits.pop_front();
+      est_if.done_valid <= 1'b0;
+      for (int l = 0; l < MAX_LEVELS; l++)
+      if (inst_pbuf[it.inst][l] >= 0) refit_hold[inst_pbuf[it.inst][l]] = 1'b0;
+      inst_refit_done[it.inst] = 1'b1;
+      refits_done++;
+      refit_status_seen[it.extra]++;
+    end else if (!est_if.done_valid && refits.size() > 0 && refits[0].due <= cycle) begin
+      est_if.done_valid  <= 1'b1;
+      est_if.done_job    <= JOB_ID_W'(refits[0].slot);
+      est_if.done_status <= refit_status_e'(refits[0].extra);
     end
   endtask
 
@@ -838,6 +1120,8 @@ module tb_seq;
       if (inst_records[i] != exp_rounds[i])
         fail($sformatf("job %0d wrote %0d records, expected %0d", i, inst_records[i], exp_rounds[i]
              ));
+      if (inst_refits[i] != ((exp_soft[i] && inst_forced_sense[i] == 0) ? 1 : 0))
+        fail($sformatf("job %0d refitted %0d times", i, inst_refits[i]));
     end
   endtask
 
@@ -848,6 +1132,9 @@ module tb_seq;
     $display("tb_seq: %0d jobs (%0d completed, %0d erased, %0d escalated), %0d reads, %0d cycles",
              num_inst, ends[END_COMPLETE], ends[END_ERASED], ends[END_ESCALATE],
              issue_order.size(), cycle);
+    $display("tb_seq: %0d refits (%0d applied, %0d skipped, %0d data-path errors)", refits_done,
+             refit_status_seen[REFIT_APPLIED], refit_status_seen[REFIT_SKIPPED],
+             refit_status_seen[REFIT_DP_ERROR]);
   endtask
 
   `include "tb_seq_tests.svh"

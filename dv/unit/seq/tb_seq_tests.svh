@@ -248,6 +248,227 @@ task automatic test_reset();
   check_ends(first_new);
 endtask
 
+// Reset values of the retry table
+task automatic default_retry_table();
+  for (int p = 0; p < PAGE_TYPES; p++) begin
+    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+      retry_table[p][e] = OFFSET_W'(((e % 2 == 1) ? -4 : 4) * ((e + 1) / 2));
+    end
+  end
+endtask
+
+// Sent offsets and sense counts against a list worked out by hand
+task automatic expect_rounds(int i, int offsets[7], int senses[7]);
+  string got;
+  got = "";
+  for (int k = 0; k < inst_reqs[i]; k++)
+    got = {got, $sformatf(" %0d/%0d", sent_offset[i][k], sent_sense[i][k])};
+  $display("tb_seq: job %0d offset/sense per round:%s", i, got);
+  if (inst_reqs[i] != $size(offsets))
+    fail($sformatf("job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], $size(offsets)));
+  if (exp_rounds[i] != $size(offsets))
+    fail($sformatf("job %0d reference has %0d rounds", i, exp_rounds[i]));
+  foreach (offsets[k]) begin
+    if (k < inst_reqs[i] && (sent_offset[i][k] != offsets[k] || sent_sense[i][k] != senses[k])) begin
+      fail($sformatf(
+           "job %0d round %0d sent %0d/%0d, worked out %0d/%0d",
+           i,
+           k,
+           sent_offset[i][k],
+           sent_sense[i][k],
+           offsets[k],
+           senses[k]
+           ));
+    end
+    if (exp_offset[i][k] != offsets[k] || exp_sense[i][k] != senses[k])
+      fail($sformatf("job %0d round %0d reference differs from the worked list", i, k));
+  end
+endtask
+
+// Hard retries by the ones count, then both soft reads at the best offset
+task automatic test_soft_ladder();
+  int jobs[4];
+  int last_synd[4] = '{200, 50, 120, 0};
+  int ones[5] = '{30000, 30000, 5000, 18560, 18560};
+  int synd[4] = '{300, 120, 500, 120};
+  default_retry_table();
+  cfg.ones_margin = 1000;
+  cfg.retry_count = 4;
+  for (int n = 0; n < 4; n++) begin
+    int i;
+    i = new_job(1'b0);
+    inst_desc[i].page_type = page_type_e'(n % PAGE_TYPES);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      set_round(i, k, X_OK, 1'b0, CHK_NONE);
+      inst_scen[i][k].ones = (k < 5) ? ones[k] : $urandom_range(65535);
+      inst_scen[i][k].synd = (k < 4) ? synd[k] : 900;
+    end
+    inst_scen[i][4].synd = last_synd[n];
+    // The last hard round of the fourth job is a miscorrection
+    if (n == 3) set_round(i, 4, X_OK, 1'b1, CHK_REF_TAG_FAIL);
+    jobs[n] = i;
+    finish_job(i);
+  end
+  // Random tables and counts, against the reference ladder
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_job(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      set_round(i, k, X_OK, 1'b0, CHK_NONE);
+      inst_scen[i][k].ones = int'(HalfCells) + $urandom_range(6000) - 3000;
+    end
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+
+  // Entries 1, 3, 2 and 4 by the ones counts, then the tie goes to the earlier round
+  expect_rounds(jobs[0], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
+  // The last hard decode is the best, so it is compared in before the estimator has it
+  expect_rounds(jobs[1], '{0, -4, -8, 4, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3});
+  // An equal weight keeps the earlier round
+  expect_rounds(jobs[2], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
+  // A converged decode counts as weight 0
+  expect_rounds(jobs[3], '{0, -4, -8, 4, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3});
+endtask
+
+// Soft successes wait for their refit while other jobs read
+task automatic test_soft_refit();
+  int first;
+  int second;
+  refit_delay = 600;
+  cfg.retry_count = 2;
+  first = new_job(1'b0);
+  for (int k = 0; k < 3; k++) set_round(first, k, X_OK, 1'b0, CHK_NONE);
+  set_round(first, 3, X_OK, 1'b1, CHK_PASS);
+  finish_job(first);
+  wait (inst_refits[first] == 1);
+  $display("tb_seq: job %0d in its refit, holding its two-plane buffers", first);
+  second = new_job(1'b0);
+  for (int k = 0; k < 3; k++) set_round(second, k, X_OK, 1'b0, CHK_NONE);
+  set_round(second, 3, X_OK, 1'b1, CHK_GUARD_FAIL);
+  set_round(second, 4, X_OK, 1'b1, CHK_PASS);
+  finish_job(second);
+  submit_clean(10);
+  wait_all_done(300_000);
+  $display("tb_seq: %0d reads granted while a refit held its buffers", reads_during_hold);
+  if (reads_during_hold == 0) fail("no read was granted during a refit");
+  if (!inst_refit_done[first] || !inst_refit_done[second]) fail("refit not done");
+  refit_delay = 40;
+  submit_mixed(30);
+  wait_all_done(300_000);
+endtask
+
+// Soft reads disabled: the hard step ends in escalation
+task automatic test_soft_off();
+  cfg.soft_en = 1'b0;
+  for (int n = 0; n < 10; n++) begin
+    int i;
+    i = new_job(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++)
+    set_round(i, k, X_OK, (n % 2 == 1), (n % 2 == 1) ? CHK_APP_TAG_FAIL : CHK_NONE);
+    finish_job(i);
+  end
+  submit_mixed(20);
+  wait_all_done(300_000);
+  if (refits_done != 0) fail("refit with soft reads disabled");
+endtask
+
+// Failed soft transfers retried up to the twelfth round
+task automatic test_soft_bound12();
+  int i;
+  cfg.retry_count = 9;
+  i = new_job(1'b0);
+  set_round(i, 0, X_CRC, 1'b1, CHK_PASS);
+  for (int k = 1; k < 10; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 10, X_CRC, 1'b1, CHK_PASS);
+  set_round(i, 11, X_OK, 1'b0, CHK_NONE);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 11; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 11, X_NAND, 1'b1, CHK_PASS);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 10; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 10, X_LOST_PLANE, 1'b1, CHK_PASS);
+  set_round(i, 11, X_OK, 1'b1, CHK_PASS);
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 10; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 10, X_OK, 1'b1, CHK_PASS);
+  inst_scen[i][10].map_dp = 1'b1;
+  set_round(i, 11, X_OK, 1'b1, CHK_PASS);
+  inst_scen[i][11].dec_dp = 1'b1;
+  finish_job(i);
+  i = new_job(1'b0);
+  for (int k = 0; k < 10; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 10, X_OK, 1'b1, CHK_DP_ERR);
+  set_round(i, 11, X_OK, 1'b1, CHK_PASS);
+  finish_job(i);
+  for (int n = 0; n < num_inst; n++) begin
+    string senses;
+    senses = "";
+    for (int k = 0; k < exp_rounds[n]; k++) senses = {senses, $sformatf("%0d", exp_sense[n][k])};
+    $display("tb_seq: job %0d expects %0d rounds, sense counts %s", n, exp_rounds[n], senses);
+  end
+  submit_mixed(12);
+  wait_all_done(300_000);
+endtask
+
+// Reset, then a job offered in the first cycle after it
+task automatic reset_with_job(output int first_new);
+  int i;
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  submit_queue.delete();
+  model_reset();
+  first_new = num_inst;
+  i = new_job(1'b0);
+  compute_expected(i);
+  submit_queue.push_back(i);
+  job_valid = 1'b1;
+  job_desc = inst_desc[i];
+  rst_n = 1'b1;
+  @(negedge clk);
+  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+endtask
+
+// Reset during a soft round and during a refit
+task automatic test_soft_reset();
+  int i;
+  int first_new;
+  cfg.retry_count = 1;
+  i = new_job(1'b0);
+  for (int k = 0; k < 2; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 2, X_OK, 1'b1, CHK_PASS);
+  finish_job(i);
+  // Hold the soft round in its mapping pass, which lasts far longer than this wait
+  wait (inst_reqs[i] == 3);
+  map_hold[i] = 1'b1;
+  submit_clean(3);
+  repeat (100) @(negedge clk);
+  $display("tb_seq: reset with job %0d in its soft round, %0d jobs live", i, live_jobs());
+  reset_with_job(first_new);
+  submit_clean(2);
+  wait_all_done(300_000);
+  check_ends(first_new);
+
+  refit_delay = 2000;
+  i = new_job(1'b0);
+  for (int k = 0; k < 3; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+  set_round(i, 3, X_OK, 1'b1, CHK_PASS);
+  finish_job(i);
+  wait (inst_refits[i] == 1);
+  submit_clean(3);
+  repeat (100) @(negedge clk);
+  $display("tb_seq: reset with job %0d in its refit, %0d jobs live", i, live_jobs());
+  reset_with_job(first_new);
+  refit_delay = 20;
+  submit_mixed(16);
+  wait_all_done(300_000);
+  check_ends(first_new);
+endtask
+
 task automatic test_random();
   delay_max = 30;
   ready_pct = 60;
@@ -272,6 +493,12 @@ initial begin
   cfg               = '0;
   cfg.round_timeout = Timeout;
   cfg.retry_count   = 4;
+  cfg.soft_en       = 1'b1;
+  cfg.ones_margin   = 2000;
+  refit_delay       = 0;
+  refits_done       = 0;
+  reads_during_hold = 0;
+  foreach (refit_status_seen[n]) refit_status_seen[n] = 0;
   for (int p = 0; p < PAGE_TYPES; p++) begin
     for (int e = 0; e < RETRY_ENTRIES; e++) retry_table[p][e] = OFFSET_W'($urandom());
   end
@@ -283,22 +510,27 @@ initial begin
   rst_n = 1'b1;
 
   case (test_name)
-    "full":     test_full();
-    "b2b":      test_b2b();
-    "credits":  test_credits();
-    "timeout":  test_timeout();
-    "r6":       test_r6();
-    "r4":       test_r4();
-    "bound12":  test_bound12();
-    "erased":   test_erased();
-    "ladder":   test_ladder();
-    "desc_err": test_desc_err();
-    "reset":    test_reset();
-    "random":   test_random();
-    default:    fail($sformatf("unknown test %s", test_name));
+    "full":         test_full();
+    "b2b":          test_b2b();
+    "credits":      test_credits();
+    "timeout":      test_timeout();
+    "r6":           test_r6();
+    "r4":           test_r4();
+    "bound12":      test_bound12();
+    "erased":       test_erased();
+    "ladder":       test_ladder();
+    "desc_err":     test_desc_err();
+    "reset":        test_reset();
+    "soft_ladder":  test_soft_ladder();
+    "soft_refit":   test_soft_refit();
+    "soft_off":     test_soft_off();
+    "soft_bound12": test_soft_bound12();
+    "soft_reset":   test_soft_reset();
+    "random":       test_random();
+    default:        fail($sformatf("unknown test %s", test_name));
   endcase
 
-  if (test_name != "reset") check_ends(0);
+  if (test_name != "reset" && test_name != "soft_reset") check_ends(0);
   report_summary();
   if (errors == 0) begin
     $display("TEST PASSED");
