@@ -28,4 +28,5 @@ if/ndb_rb_if.sv
 -F writer/writer.f
 -F regs/regs.f
 -F esc/esc.f
+-F est/est.f
 top/ndb_top.sv

@@ -8,3 +8,4 @@
 -F writer/writer_sva.f
 -F regs/regs_sva.f
 -F esc/esc_sva.f
+-F est/est_sva.f

@@ -1,0 +1,810 @@
+// Estimator unit test
+
+module tb_estimator;
+  import ndb_pkg::*;
+
+  localparam int unsigned NumJobs = 64;
+  localparam int unsigned NumBufs = 16;
+  localparam int unsigned NumCores = 2;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned HalfCells = CW_BITS / 2;
+  localparam int unsigned ChoiceLatency = 8;
+  localparam int unsigned ActiveJobs = 6;
+
+  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+
+  // Job state as the specification keeps it
+  typedef struct {
+    bit [RETRY_ENTRIES-1:0] tried;
+    int unsigned            page;
+    bit                     ones_valid;
+    int unsigned            ones;
+    int                     last_offset;
+    int                     start_offset;
+    bit                     best_valid;
+    int                     best_offset;
+    int unsigned            best_synd;
+    int unsigned            stable_cycle;
+  } job_model_t;
+
+  // One refit as the testbench sent it
+  typedef struct {
+    job_id_t                   job;
+    logic [DIE_W-1:0]          die;
+    page_type_e                page;
+    sense_count_e              sense;
+    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    core_id_t                  core;
+    bank_id_t                  bank;
+    refit_status_e             status;
+    table_t                    entries;
+  } refit_model_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  retry_table_t retry_table;
+  events_t events;
+
+  ndb_est_if est_if ();
+  ndb_pbuf_rd_if pbuf ();
+  ndb_hd_rd_if hd ();
+  ndb_refit_if refit ();
+
+  ndb_estimator #(
+      .NUM_JOBS(NumJobs)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .est        (est_if.est),
+      .pbuf       (pbuf.reader),
+      .hd         (hd.reader),
+      .refit      (refit.estimator),
+      .cfg        (cfg),
+      .retry_table(retry_table),
+      .events     (events)
+  );
+
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned cycle;
+  string test_name;
+
+  // Memories behind the read ports
+  logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
+  crc_t plane_crc[NumBufs][PLANE_WORDS];
+  logic [HD_WORD_W-1:0] banks[NumCores][BANKS_PER_CORE][HD_WORDS];
+  crc_t bank_crc[NumCores][BANKS_PER_CORE][HD_WORDS];
+  int unsigned hd_ready_percent;
+  int unsigned refit_ready_percent;
+  int unsigned done_ready_percent;
+
+  // Statistics model
+  job_model_t jobs[NumJobs];
+  int unsigned ones_margin;
+  bit updates_on;
+  int unsigned checks_below;
+  int unsigned checks_above;
+  int unsigned checks_within;
+  int unsigned checks_side_empty;
+  int unsigned checks_none_left;
+  int unsigned checks_no_ones;
+  int unsigned best_ties;
+  int unsigned best_checks;
+
+  // Refit bookkeeping
+  refit_model_t pending[$];
+  int unsigned refits_done;
+  int unsigned tables_seen;
+  int unsigned exp_applied;
+  int unsigned exp_skipped;
+  int unsigned exp_dp_errors;
+  int unsigned seen_applied;
+  int unsigned seen_skipped;
+  int unsigned seen_dp_errors;
+  int unsigned status_count[3];
+  int unsigned clamped_entries;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
+  endfunction
+
+  function automatic crc_t crc32c(input logic [PLANE_WORD_W-1:0] word);
+    crc_t state;
+    state = '1;
+    for (int i = 0; i < PLANE_WORD_W / 8; i++) begin
+      state = state ^ crc_t'(word[8*i+:8]);
+      for (int b = 0; b < 8; b++) state = state[0] ? ((state >> 1) ^ 32'h82F6_3B78) : (state >> 1);
+    end
+    return ~state;
+  endfunction
+
+  // Log2 in units of 1/256 from real arithmetic
+  function automatic int model_log(input int unsigned x);
+    int unsigned lead;
+    int unsigned fraction;
+    real exact;
+    lead = 0;
+    for (int i = 0; i < 32; i++) if ((x >> i) & 1) lead = i;
+    if (lead >= LOG2_TABLE_BITS) fraction = (x >> (lead - LOG2_TABLE_BITS)) & 63;
+    else fraction = (x << (LOG2_TABLE_BITS - lead)) & 63;
+    exact = 256.0 * $ln(1.0 + real'(fraction) / 64.0) / $ln(2.0);
+    return 256 * lead + int'($floor(exact + 0.5));
+  endfunction
+
+  // LLR of one bin as the refit formula gives it
+  function automatic int model_llr(input int unsigned n0, input int unsigned n1,
+                                   input int unsigned total0, input int unsigned total1);
+    int difference;
+    int scaled;
+    difference = model_log(n0 + 1) - model_log(n1 + 1) - model_log(total0 + 1) +
+        model_log(total1 + 1);
+    scaled = int'($floor((real'(710 * difference) + 32768.0) / 65536.0));
+    if (scaled > 15) scaled = 15;
+    if (scaled < -15) scaled = -15;
+    return scaled;
+  endfunction
+
+  function automatic int table_offset(input int unsigned page, input int unsigned entry);
+    return int'($signed(retry_table[page][entry]));
+  endfunction
+
+  // Next hard-retry entry as the specification chooses it
+  function automatic void model_next(input job_model_t job, output bit valid,
+                                     output int unsigned entry, output int unsigned kind);
+    int side;
+    valid = 1'b0;
+    entry = 0;
+    side  = 0;
+    kind  = 0;
+    if (!job.ones_valid) kind = 5;
+    else if (job.ones > HalfCells + ones_margin) side = -1;
+    else if (job.ones + ones_margin < HalfCells) side = 1;
+    else kind = 2;
+    if (side != 0) begin
+      for (int e = 1; e < RETRY_ENTRIES && !valid; e++) begin
+        int offset;
+        offset = table_offset(job.page, e);
+        if (!job.tried[e] && ((side < 0) ? (offset < job.last_offset) : (offset > job.last_offset))) begin
+          valid = 1'b1;
+          entry = e;
+          kind  = (side < 0) ? 0 : 1;
+        end
+      end
+      if (!valid) kind = 3;
+    end
+    for (int e = 1; e < RETRY_ENTRIES && !valid; e++) begin
+      if (!job.tried[e]) begin
+        valid = 1'b1;
+        entry = e;
+      end
+    end
+    if (!valid) kind = 4;
+  endfunction
+
+  function automatic void reset_model(input int unsigned settle);
+    for (int j = 0; j < NumJobs; j++) begin
+      jobs[j] = '{default: 0};
+      jobs[j].stable_cycle = settle;
+    end
+  endfunction
+
+  function automatic void fill_table();
+    for (int p = 0; p < PAGE_TYPES; p++) begin
+      for (int e = 0; e < RETRY_ENTRIES; e++) begin
+        // Draw from a narrow range now and then, so offsets repeat
+        retry_table[p][e] = ($urandom_range(0, 3) == 0) ? OFFSET_W'($urandom_range(0, 6) - 3) :
+            OFFSET_W'($urandom());
+      end
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Plane buffer port with its fixed latency
+  logic [1:0] pbuf_valid_q;
+  logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] pbuf_data_q[2];
+  crc_t [MAX_LEVELS-1:0] pbuf_crc_q[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pbuf_valid_q <= '0;
+    end else begin
+      pbuf_valid_q <= {pbuf_valid_q[0], pbuf.req_valid};
+    end
+    for (int l = 0; l < MAX_LEVELS; l++) begin
+      if (pbuf.req_valid && pbuf.req_level_en[l]) begin
+        pbuf_data_q[0][l] <= planes[pbuf.req_pbuf[l]][pbuf.req_addr];
+        pbuf_crc_q[0][l]  <= plane_crc[pbuf.req_pbuf[l]][pbuf.req_addr];
+      end else begin
+        pbuf_data_q[0][l] <= '0;
+        pbuf_crc_q[0][l]  <= '0;
+      end
+    end
+    pbuf_data_q[1] <= pbuf_data_q[0];
+    pbuf_crc_q[1]  <= pbuf_crc_q[0];
+  end
+
+  assign pbuf.rsp_valid = pbuf_valid_q[1] && rst_n;
+  assign pbuf.rsp_data  = pbuf_data_q[1];
+  assign pbuf.rsp_crc   = pbuf_crc_q[1];
+
+  // Hard-decision bank port, taking a request when it is ready
+  logic hd_ready_draw;
+  logic [1:0] hd_valid_q;
+  logic [HD_WORD_W-1:0] hd_data_q[2];
+  crc_t hd_crc_q[2];
+
+  always @(posedge clk) hd_ready_draw <= ($urandom_range(1, 100) <= hd_ready_percent);
+
+  assign hd.req_ready = hd_ready_draw && rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) hd_valid_q <= '0;
+    else hd_valid_q <= {hd_valid_q[0], hd.req_valid && hd.req_ready};
+    if (hd.req_valid && hd.req_ready) begin
+      if (hd.req_addr >= HD_WORDS) begin
+        fail($sformatf("bank read of word %0d", hd.req_addr));
+      end else begin
+        hd_data_q[0] <= banks[hd.req_core][hd.req_bank][hd.req_addr];
+        hd_crc_q[0]  <= bank_crc[hd.req_core][hd.req_bank][hd.req_addr];
+      end
+    end
+    hd_data_q[1] <= hd_data_q[0];
+    hd_crc_q[1]  <= hd_crc_q[0];
+  end
+
+  assign hd.rsp_valid = hd_valid_q[1] && rst_n;
+  assign hd.rsp_data  = hd_data_q[1];
+  assign hd.rsp_crc   = hd_crc_q[1];
+
+  // Output handshakes with random back-pressure
+  always @(posedge clk) begin
+    refit.ready       <= ($urandom_range(1, 100) <= refit_ready_percent);
+    est_if.done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+  end
+
+  // Apply every update to the model at the edge that takes it
+  always @(posedge clk) begin
+    if (rst_n && est_if.upd_valid) begin
+      int unsigned j;
+      j = est_if.upd_job;
+      case (est_if.upd_kind)
+        EST_UPD_START: begin
+          jobs[j] = '{default: 0};
+          jobs[j].tried = 1;
+          jobs[j].page = est_if.upd_page_type;
+          jobs[j].last_offset = est_if.upd_offset;
+          jobs[j].start_offset = est_if.upd_offset;
+          jobs[j].stable_cycle = cycle + ChoiceLatency;
+        end
+        EST_UPD_ONES: begin
+          jobs[j].ones_valid = 1'b1;
+          jobs[j].ones = est_if.upd_ones;
+          jobs[j].last_offset = est_if.upd_offset;
+          jobs[j].stable_cycle = cycle + ChoiceLatency;
+        end
+        EST_UPD_SYND: begin
+          if (jobs[j].best_valid && est_if.upd_synd == jobs[j].best_synd) best_ties++;
+          if (!jobs[j].best_valid || est_if.upd_synd < jobs[j].best_synd) begin
+            jobs[j].best_valid  = 1'b1;
+            jobs[j].best_offset = est_if.upd_offset;
+            jobs[j].best_synd   = est_if.upd_synd;
+          end
+        end
+        default: begin
+          jobs[j].tried[est_if.upd_retry] = 1'b1;
+          jobs[j].stable_cycle = cycle + ChoiceLatency;
+        end
+      endcase
+    end
+  end
+
+  // Compare the answers for the queried job in the middle of every cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int unsigned j;
+      job_model_t  job;
+      j   = est_if.qry_job;
+      job = jobs[j];
+      best_checks++;
+      if (est_if.qry_best_valid !== job.best_valid) begin
+        fail($sformatf(
+             "job %0d best valid %0d, expected %0d", j, est_if.qry_best_valid, job.best_valid));
+      end else if (job.best_valid) begin
+        if (est_if.qry_best_offset !== read_offset_t'(job.best_offset) || est_if.qry_best_synd !== SYND_W'(job.best_synd))
+          fail($sformatf(
+               "job %0d best offset %0d weight %0d, expected %0d weight %0d",
+               j,
+               est_if.qry_best_offset,
+               est_if.qry_best_synd,
+               job.best_offset,
+               job.best_synd
+               ));
+      end else if (job.tried[0] && est_if.qry_best_offset !== read_offset_t'(job.start_offset)) begin
+        fail($sformatf(
+             "job %0d best offset %0d before any decode, expected entry 0's %0d",
+             j,
+             est_if.qry_best_offset,
+             job.start_offset
+             ));
+      end
+      if (cycle >= job.stable_cycle) begin
+        bit valid;
+        int unsigned entry;
+        int unsigned kind;
+        model_next(job, valid, entry, kind);
+        if (est_if.qry_next_valid !== valid) begin
+          fail($sformatf("job %0d next valid %0d, expected %0d", j, est_if.qry_next_valid, valid));
+        end else if (valid && (est_if.qry_next_retry !== RETRY_INDEX_W'(entry)
+                               || est_if.qry_next_offset !== read_offset_t'(table_offset(
+                job.page, entry
+            )))) begin
+          fail($sformatf(
+               "job %0d next entry %0d offset %0d, expected entry %0d offset %0d (rule %0d)",
+               j,
+               est_if.qry_next_retry,
+               est_if.qry_next_offset,
+               entry,
+               table_offset(
+                   job.page, entry
+               ),
+               kind
+               ));
+        end
+        if (job.tried[0]) begin
+          case (kind)
+            0: checks_below++;
+            1: checks_above++;
+            2: checks_within++;
+            3: checks_side_empty++;
+            4: checks_none_left++;
+            default: checks_no_ones++;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Drive random statistics and queries, like the ladder would
+  task automatic drive_updates();
+    forever begin
+      step();
+      est_if.qry_job = job_id_t'($urandom_range(0, ActiveJobs + 1));
+      if (updates_on) est_if.upd_valid = 1'b0;
+      if (updates_on && rst_n && $urandom_range(0, 2) == 0) begin
+        int unsigned j;
+        int unsigned pick;
+        j                = $urandom_range(0, ActiveJobs - 1);
+        est_if.upd_valid = 1'b1;
+        est_if.upd_job   = job_id_t'(j);
+        pick             = $urandom_range(0, 99);
+        if (!jobs[j].tried[0] || pick < 4) begin
+          int unsigned page;
+          page                 = $urandom_range(0, PAGE_TYPES - 1);
+          est_if.upd_kind      = EST_UPD_START;
+          est_if.upd_page_type = page_type_e'(page);
+          est_if.upd_retry     = '0;
+          est_if.upd_offset    = read_offset_t'(table_offset(page, 0));
+        end else if (pick < 40) begin
+          int unsigned delta;
+          delta = $urandom_range(0, 2 * ones_margin + 400);
+          est_if.upd_kind = EST_UPD_ONES;
+          // Aim at both sides of the window and inside it
+          case ($urandom_range(
+              0, 2
+          ))
+            0: est_if.upd_ones = ONES_W'(HalfCells + ones_margin + 1 + delta);
+            1:
+            est_if.upd_ones = ONES_W'((HalfCells > ones_margin + 1 + delta) ? HalfCells - ones_margin - 1 - delta : 0);
+            default:
+            est_if.upd_ones = ONES_W'(HalfCells - ones_margin + $urandom_range(0, 2 * ones_margin));
+          endcase
+          est_if.upd_offset = ($urandom_range(0, 3) != 0) ?
+              read_offset_t'(table_offset(jobs[j].page, $urandom_range(0, RETRY_ENTRIES - 1))) :
+              read_offset_t'($urandom());
+        end else if (pick < 70) begin
+          est_if.upd_kind   = EST_UPD_SYND;
+          est_if.upd_synd   = SYND_W'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 6));
+          est_if.upd_offset = read_offset_t'($urandom());
+        end else begin
+          bit valid;
+          int unsigned entry;
+          int unsigned kind;
+          model_next(jobs[j], valid, entry, kind);
+          est_if.upd_kind = EST_UPD_TRIED;
+          est_if.upd_retry = (valid && $urandom_range(0, 3) != 0) ? RETRY_INDEX_W'(entry) :
+              RETRY_INDEX_W'($urandom());
+        end
+      end
+    end
+  endtask
+
+  // Fill the buffers and the bank of one refit and give the expected result
+  function automatic void prepare_refit(inout refit_model_t refit_cmd, input int unsigned shape);
+    int unsigned n0[LLR_TABLE_ENTRIES];
+    int unsigned n1[LLR_TABLE_ENTRIES];
+    int unsigned total0;
+    int unsigned total1;
+    int unsigned ones_wanted;
+    int unsigned p_one;
+    int unsigned p_flip;
+    int unsigned p_soft;
+    int unsigned levels;
+    int bad_level;
+    int bad_word;
+    levels = (refit_cmd.sense == SENSE_SOFT3) ? 3 : (refit_cmd.sense == SENSE_SOFT2) ? 2 : 1;
+    p_one = $urandom_range(5, 95);
+    p_flip = $urandom_range(1, 40);
+    p_soft = $urandom_range(10, 90);
+    ones_wanted = (shape == 2) ? $urandom_range(1020, 1027) : 0;
+    foreach (n0[b]) begin
+      n0[b] = 0;
+      n1[b] = 0;
+    end
+    for (int w = 0; w < PLANE_WORDS; w++) begin
+      for (int l = 0; l < MAX_LEVELS; l++) planes[refit_cmd.pbuf[l]][w] = '0;
+    end
+    for (int w = 0; w < HD_WORDS; w++) begin
+      logic [HD_WORD_W-1:0] decoded;
+      logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] word;
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit d;
+        bit h;
+        bit flipped;
+        int unsigned bin;
+        case (shape)
+          1: d = 1'b0;
+          2: d = (w * LANES + lane) < ones_wanted;
+          default: d = ($urandom_range(1, 100) <= p_one);
+        endcase
+        flipped = ($urandom_range(1, 100) <= p_flip);
+        h = d ^ flipped;
+        word[0][lane] = h;
+        // A flipped cell is more often inside the read windows
+        word[1][lane] = $urandom_range(1, 100) <= (flipped ? 100 - p_soft : p_soft);
+        word[2][lane] = $urandom_range(1, 100) <= (flipped ? 100 - p_soft : p_soft);
+        decoded[lane] = d;
+        bin = h + ((levels >= 2) ? 2 * word[1][lane] : 0) + ((levels >= 3) ? 4 * word[2][lane] : 0);
+        if (d) n1[bin]++;
+        else n0[bin]++;
+      end
+      for (int l = 0; l < MAX_LEVELS; l++) begin
+        if (l < levels) planes[refit_cmd.pbuf[l]][w] = word[l];
+      end
+      banks[refit_cmd.core][refit_cmd.bank][w] = decoded;
+      bank_crc[refit_cmd.core][refit_cmd.bank][w] = crc32c(decoded);
+    end
+    for (int w = 0; w < PLANE_WORDS; w++) begin
+      for (int l = 0; l < MAX_LEVELS; l++)
+      plane_crc[refit_cmd.pbuf[l]][w] = crc32c(planes[refit_cmd.pbuf[l]][w]);
+    end
+
+    // Spoil one stored CRC
+    bad_level = -1;
+    bad_word  = -1;
+    if (shape == 3) begin
+      bad_level = $urandom_range(0, levels);
+      bad_word  = $urandom_range(0, HD_WORDS - 1);
+      if (bad_level == levels)
+        bank_crc[refit_cmd.core][refit_cmd.bank][bad_word] ^= 32'h1 << $urandom_range(0, 31);
+      else plane_crc[refit_cmd.pbuf[bad_level]][bad_word] ^= 32'h1 << $urandom_range(0, 31);
+    end
+
+    total0 = 0;
+    total1 = 0;
+    foreach (n0[b]) begin
+      total0 += n0[b];
+      total1 += n1[b];
+    end
+    if (shape == 3) begin
+      refit_cmd.status = REFIT_DP_ERROR;
+    end else if (total0 < REFIT_MIN_COUNT || total1 < REFIT_MIN_COUNT) begin
+      refit_cmd.status = REFIT_SKIPPED;
+    end else begin
+      refit_cmd.status = REFIT_APPLIED;
+      foreach (n0[b]) begin
+        refit_cmd.entries[b] = llr_t'(model_llr(n0[b], n1[b], total0, total1));
+        if (refit_cmd.entries[b] == llr_t'(15) || refit_cmd.entries[b] == llr_t'(-15))
+          clamped_entries++;
+      end
+    end
+  endfunction
+
+  // Send one refit command and wait until it is taken
+  task automatic send_refit(input refit_model_t refit_cmd);
+    est_if.refit_valid     = 1'b1;
+    est_if.refit_job       = refit_cmd.job;
+    est_if.refit_die       = refit_cmd.die;
+    est_if.refit_page_type = refit_cmd.page;
+    est_if.refit_sense     = refit_cmd.sense;
+    est_if.refit_pbuf      = refit_cmd.pbuf;
+    est_if.refit_core      = refit_cmd.core;
+    est_if.refit_bank      = refit_cmd.bank;
+    // Sample ready in the middle of the cycle, after the inputs have settled
+    forever begin
+      bit taken;
+      @(negedge clk);
+      taken = est_if.refit_ready;
+      step();
+      if (taken || !rst_n) break;
+    end
+    est_if.refit_valid = 1'b0;
+  endtask
+
+  function automatic refit_model_t random_refit(input int unsigned shape);
+    refit_model_t refit_cmd;
+    int unsigned  first;
+    refit_cmd.job = job_id_t'($urandom_range(0, NumJobs - 1));
+    refit_cmd.die = DIE_W'($urandom());
+    refit_cmd.page = page_type_e'($urandom_range(0, PAGE_TYPES - 1));
+    refit_cmd.sense = sense_count_e
+        '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT3));
+    refit_cmd.core = core_id_t'($urandom_range(0, NumCores - 1));
+    refit_cmd.bank = bank_id_t'($urandom_range(0, BANKS_PER_CORE - 1));
+    first = $urandom_range(0, NumBufs - 1);
+    for (int l = 0; l < MAX_LEVELS; l++) refit_cmd.pbuf[l] = pbuf_id_t'((first + 5 * l) % NumBufs);
+    prepare_refit(refit_cmd, shape);
+    return refit_cmd;
+  endfunction
+
+  // Check the table and the outcome of every refit
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (refit.valid && refit.ready) begin
+        tables_seen++;
+        if (pending.size() == 0) begin
+          fail("table sent without a refit");
+        end else begin
+          refit_model_t expected;
+          expected = pending[0];
+          if (expected.status != REFIT_APPLIED)
+            fail($sformatf(
+                 "job %0d sent a table, expected status %0d", expected.job, expected.status));
+          if (refit.die !== expected.die || refit.page_type !== expected.page || refit.sense !== expected.sense)
+            fail($sformatf(
+                 "job %0d table for die %0d page %0d sense %0d",
+                 expected.job,
+                 refit.die,
+                 refit.page_type,
+                 refit.sense
+                 ));
+          for (int b = 0; b < LLR_TABLE_ENTRIES; b++) begin
+            if (refit.entries[b] !== expected.entries[b])
+              fail($sformatf(
+                   "job %0d bin %0d LLR %0d, expected %0d",
+                   expected.job,
+                   b,
+                   refit.entries[b],
+                   expected.entries[b]
+                   ));
+          end
+        end
+      end
+      if (est_if.done_valid && est_if.done_ready) begin
+        if (pending.size() == 0) begin
+          fail("refit done without a refit");
+        end else begin
+          refit_model_t expected;
+          expected = pending.pop_front();
+          refits_done++;
+          status_count[expected.status]++;
+          if (est_if.done_job !== expected.job || est_if.done_status !== expected.status)
+            fail($sformatf(
+                 "refit done for job %0d status %0d, expected job %0d status %0d",
+                 est_if.done_job,
+                 est_if.done_status,
+                 expected.job,
+                 expected.status
+                 ));
+        end
+      end
+      if (events.refit_applied) seen_applied++;
+      if (events.refit_skipped) seen_skipped++;
+      if (events.dp_error[DP_SRC_ESTIMATOR]) seen_dp_errors++;
+      begin
+        events_t others;
+        others = events;
+        others.refit_applied = 1'b0;
+        others.refit_skipped = 1'b0;
+        others.dp_error[DP_SRC_ESTIMATOR] = 1'b0;
+        if (others != '0) fail("event field of another unit set");
+      end
+    end
+  end
+
+  task automatic run_refits(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      refit_model_t refit_cmd;
+      int unsigned  shape;
+      // Shapes: random, all zeros, near the 1,024 limit, bad CRC
+      case (i % 8)
+        1: shape = 1;
+        3: shape = 2;
+        5, 6: shape = 3;
+        default: shape = 0;
+      endcase
+      refit_cmd = random_refit(shape);
+      hd_ready_percent = $urandom_range(30, 100);
+      refit_ready_percent = $urandom_range(20, 100);
+      done_ready_percent = $urandom_range(20, 100);
+      if (refit_cmd.status == REFIT_APPLIED) exp_applied++;
+      if (refit_cmd.status == REFIT_SKIPPED) exp_skipped++;
+      if (refit_cmd.status == REFIT_DP_ERROR) exp_dp_errors++;
+      pending.push_back(refit_cmd);
+      send_refit(refit_cmd);
+      wait_refits();
+    end
+  endtask
+
+  task automatic wait_refits();
+    int unsigned limit;
+    limit = 0;
+    while (pending.size() != 0 && limit < 20000) begin
+      step();
+      limit++;
+    end
+    if (pending.size() != 0) fail("refit did not finish");
+  endtask
+
+  task automatic reset_for(input int unsigned cycles);
+    rst_n = 1'b0;
+    est_if.refit_valid = 1'b0;
+    est_if.upd_valid = 1'b0;
+    repeat (cycles) step();
+    pending.delete();
+    reset_model(cycle + NumJobs + ChoiceLatency);
+    rst_n = 1'b1;
+  endtask
+
+  // Reset in the middle of a refit, then a command in the first cycle after it
+  task automatic run_reset_case();
+    refit_model_t refit_cmd;
+    for (int round = 0; round < 6; round++) begin
+      refit_cmd = random_refit(0);
+      hd_ready_percent = 100;
+      refit_ready_percent = 100;
+      done_ready_percent = 100;
+      pending.push_back(refit_cmd);
+      send_refit(refit_cmd);
+      repeat ($urandom_range(1, 160)) step();
+      updates_on = 1'b0;
+      est_if.upd_valid = 1'b0;
+      reset_for($urandom_range(1, 4));
+      // First cycle after reset: a refit and a job start
+      refit_cmd = random_refit($urandom_range(0, 1));
+      if (refit_cmd.status == REFIT_APPLIED) exp_applied++;
+      if (refit_cmd.status == REFIT_SKIPPED) exp_skipped++;
+      pending.push_back(refit_cmd);
+      est_if.upd_valid       = 1'b1;
+      est_if.upd_kind        = EST_UPD_START;
+      est_if.upd_job         = job_id_t'(round);
+      est_if.upd_page_type   = page_type_e'(round % PAGE_TYPES);
+      est_if.upd_offset      = read_offset_t'(table_offset(round % PAGE_TYPES, 0));
+      est_if.refit_valid     = 1'b1;
+      est_if.refit_job       = refit_cmd.job;
+      est_if.refit_die       = refit_cmd.die;
+      est_if.refit_page_type = refit_cmd.page;
+      est_if.refit_sense     = refit_cmd.sense;
+      est_if.refit_pbuf      = refit_cmd.pbuf;
+      est_if.refit_core      = refit_cmd.core;
+      est_if.refit_bank      = refit_cmd.bank;
+      @(negedge clk);
+      if (!est_if.refit_ready) fail("refit not taken in the first cycle after reset");
+      step();
+      est_if.refit_valid = 1'b0;
+      est_if.upd_valid   = 1'b0;
+      wait_refits();
+      updates_on = 1'b1;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stats";
+    void'($urandom(seed));
+    $display("tb_estimator: test %s, seed %0d", test_name, seed);
+
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    updates_on = 1'b0;
+    ones_margin = $urandom_range(100, 3000);
+    cfg = '0;
+    cfg.ones_margin = ONES_W'(ones_margin);
+    fill_table();
+    hd_ready_percent = 100;
+    refit_ready_percent = 100;
+    done_ready_percent = 100;
+    est_if.upd_valid = 1'b0;
+    est_if.qry_job = '0;
+    est_if.refit_valid = 1'b0;
+    reset_model(0);
+    repeat (4) step();
+    reset_model(cycle + NumJobs + ChoiceLatency);
+    rst_n = 1'b1;
+
+    fork
+      drive_updates();
+    join_none
+
+    case (test_name)
+      "stats": begin
+        updates_on = 1'b1;
+        repeat (20000) step();
+        // A table write reaches the choices once the updates pause
+        updates_on = 1'b0;
+        est_if.upd_valid = 1'b0;
+        step();
+        fill_table();
+        for (int j = 0; j < NumJobs; j++) jobs[j].stable_cycle = cycle + NumJobs + ChoiceLatency;
+        repeat (NumJobs + ChoiceLatency + 20) step();
+        updates_on = 1'b1;
+        repeat (20000) step();
+        $display(
+            "tb_estimator: choices checked below %0d above %0d within %0d side empty %0d none left %0d no ones %0d",
+            checks_below, checks_above, checks_within, checks_side_empty, checks_none_left,
+            checks_no_ones);
+        $display("tb_estimator: best checked %0d times, %0d ties", best_checks, best_ties);
+        if (checks_below == 0 || checks_above == 0 || checks_within == 0 || checks_side_empty == 0 ||
+            checks_none_left == 0 || best_ties == 0)
+          fail("a choice rule was never checked");
+      end
+      "refit": begin
+        updates_on = 1'b1;
+        run_refits(40);
+        $display(
+            "tb_estimator: %0d refits, %0d applied, %0d skipped, %0d data-path errors, %0d clamped entries",
+            refits_done, status_count[REFIT_APPLIED], status_count[REFIT_SKIPPED],
+            status_count[REFIT_DP_ERROR], clamped_entries);
+        if (status_count[REFIT_APPLIED] == 0 || status_count[REFIT_SKIPPED] == 0 || status_count[REFIT_DP_ERROR] == 0)
+          fail("an outcome was never seen");
+      end
+      "reset": begin
+        updates_on = 1'b1;
+        run_reset_case();
+        repeat (2000) step();
+        $display("tb_estimator: %0d refits after reset, %0d applied, %0d skipped", refits_done,
+                 status_count[REFIT_APPLIED], status_count[REFIT_SKIPPED]);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (10) step();
+    if (seen_applied != status_count[REFIT_APPLIED] || seen_skipped != status_count[REFIT_SKIPPED]
+        || seen_dp_errors != status_count[REFIT_DP_ERROR])
+      fail($sformatf(
+           "events: %0d applied, %0d skipped, %0d data-path errors; expected %0d, %0d, %0d",
+           seen_applied,
+           seen_skipped,
+           seen_dp_errors,
+           status_count[REFIT_APPLIED],
+           status_count[REFIT_SKIPPED],
+           status_count[REFIT_DP_ERROR]
+           ));
+    if (tables_seen != status_count[REFIT_APPLIED])
+      fail($sformatf("%0d tables for %0d applied refits", tables_seen, status_count[REFIT_APPLIED]
+           ));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

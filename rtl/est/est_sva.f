@@ -1,0 +1,2 @@
+ndb_estimator_checker.sv
+ndb_estimator_bind.sv

@@ -1,0 +1,224 @@
+// Refitted LLR of every bin from the bin counts
+
+module ndb_est_llr
+  import ndb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic              start,
+    input logic [ONES_W-1:0] zeros[LLR_TABLE_ENTRIES],
+    input logic [ONES_W-1:0] ones [LLR_TABLE_ENTRIES],
+
+    output logic                         done,
+    output logic                         skip,
+    output llr_t [LLR_TABLE_ENTRIES-1:0] entries
+);
+
+  localparam int unsigned Bins = LLR_TABLE_ENTRIES;
+  localparam int unsigned Logs = 2 * Bins + 2;
+  localparam int unsigned IndexW = $clog2(Logs);
+  localparam int unsigned BinIndexW = $clog2(Bins);
+  localparam int unsigned LogW = $clog2(ONES_W) + LOG2_FRAC_W;
+  localparam int unsigned DiffW = LogW + 3;
+  localparam int unsigned ShiftW = LOG2_FRAC_W + REFIT_K_FRAC_W;
+  localparam int unsigned ScaleW = $clog2(REFIT_K) + 2;
+  localparam int unsigned ProductW = DiffW + ScaleW;
+  localparam int unsigned N0Index = 2 * Bins;
+  localparam logic signed [ScaleW-1:0] Scale = ScaleW'(REFIT_K);
+  localparam logic signed [ProductW-1:0] Half = ProductW'(1) <<< (ShiftW - 1);
+  localparam logic signed [ProductW-ShiftW-1:0] LlrHigh = (ProductW - ShiftW)'(LLR_MAX);
+  localparam logic signed [ProductW-ShiftW-1:0] LlrLow = -(ProductW - ShiftW)'(LLR_MAX);
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE   = 3'd0,
+    PHASE_PAIRS  = 3'd1,
+    PHASE_TOTALS = 3'd2,
+    PHASE_LOGS   = 3'd3,
+    PHASE_BINS   = 3'd4
+  } phase_e;
+
+  phase_e phase_q;
+
+  // Totals
+  logic [ONES_W-1:0] zero_pair_q[Bins/2];
+  logic [ONES_W-1:0] one_pair_q[Bins/2];
+  logic [ONES_W-1:0] total_zeros_q;
+  logic [ONES_W-1:0] total_ones_q;
+  logic [ONES_W-1:0] total_zeros;
+  logic [ONES_W-1:0] total_ones;
+
+  // Logarithms
+  logic [IndexW-1:0] feed_index_q;
+  logic [IndexW-1:0] logs_seen_q;
+  logic feed_valid_q;
+  logic [ONES_W-1:0] feed_value_q;
+  logic [IndexW-1:0] feed_tag_q;
+  logic [ONES_W-1:0] feed_count;
+  logic log_valid;
+  logic [LogW-1:0] log_value;
+  logic [IndexW-1:0] log_index;
+  logic [LogW-1:0] zero_log_q[Bins];
+  logic [LogW-1:0] one_log_q[Bins];
+  logic [LogW-1:0] total_zero_log_q;
+  logic [LogW-1:0] total_one_log_q;
+
+  // Bin arithmetic
+  logic [BinIndexW-1:0] bin_q;
+  logic bins_running_q;
+  logic diff_valid_q;
+  logic [BinIndexW-1:0] diff_bin_q;
+  logic signed [DiffW-1:0] diff_q;
+  logic product_valid_q;
+  logic [BinIndexW-1:0] product_bin_q;
+  logic signed [ProductW-1:0] product_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bits below the LLR unit are rounded away
+  logic signed [ProductW-1:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ProductW-ShiftW-1:0] scaled;
+
+  // Step through the phases
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q        <= PHASE_IDLE;
+      feed_index_q   <= '0;
+      logs_seen_q    <= '0;
+      feed_valid_q   <= 1'b0;
+      bin_q          <= '0;
+      bins_running_q <= 1'b0;
+    end else begin
+      feed_valid_q <= 1'b0;
+      case (phase_q)
+        PHASE_IDLE:  if (start) phase_q <= PHASE_PAIRS;
+        PHASE_PAIRS: phase_q <= PHASE_TOTALS;
+        PHASE_TOTALS: begin
+          phase_q      <= skip ? PHASE_IDLE : PHASE_LOGS;
+          feed_index_q <= '0;
+          logs_seen_q  <= '0;
+        end
+        PHASE_LOGS: begin
+          if (feed_index_q != IndexW'(Logs)) begin
+            feed_valid_q <= 1'b1;
+            feed_index_q <= feed_index_q + 1'b1;
+          end
+          if (log_valid) logs_seen_q <= logs_seen_q + 1'b1;
+          if (log_valid && (logs_seen_q == IndexW'(Logs - 1))) begin
+            phase_q        <= PHASE_BINS;
+            bin_q          <= '0;
+            bins_running_q <= 1'b1;
+          end
+        end
+        PHASE_BINS: begin
+          if (bins_running_q) begin
+            bin_q <= bin_q + 1'b1;
+            if (bin_q == BinIndexW'(Bins - 1)) bins_running_q <= 1'b0;
+          end
+          if (done) phase_q <= PHASE_IDLE;
+        end
+        default:     phase_q <= PHASE_IDLE;
+      endcase
+    end
+  end
+
+  // Add the bins in pairs, then the pairs
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Bins / 2; p++) begin
+      zero_pair_q[p] <= zeros[2*p] + zeros[2*p+1];
+      one_pair_q[p]  <= ones[2*p] + ones[2*p+1];
+    end
+  end
+
+  always_comb begin
+    total_zeros = '0;
+    total_ones  = '0;
+    for (int p = 0; p < Bins / 2; p++) begin
+      total_zeros = total_zeros + zero_pair_q[p];
+      total_ones  = total_ones + one_pair_q[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PHASE_PAIRS) begin
+      total_zeros_q <= total_zeros;
+      total_ones_q  <= total_ones;
+    end
+  end
+
+  // Too few zeros or ones leave the table as it is
+  assign skip = (total_zeros_q < ONES_W'(REFIT_MIN_COUNT)) || (total_ones_q < ONES_W'(REFIT_MIN_COUNT));
+
+  // Feed each count plus one to the log unit
+  always_comb begin
+    if (feed_index_q < IndexW'(Bins)) feed_count = zeros[feed_index_q[BinIndexW-1:0]];
+    else if (feed_index_q < IndexW'(N0Index)) feed_count = ones[feed_index_q[BinIndexW-1:0]];
+    else if (feed_index_q == IndexW'(N0Index)) feed_count = total_zeros_q;
+    else feed_count = total_ones_q;
+  end
+
+  always_ff @(posedge clk) begin
+    feed_value_q <= feed_count + 1'b1;
+    feed_tag_q   <= feed_index_q;
+  end
+
+  ndb_est_log2 #(
+      .INDEX_W(IndexW)
+  ) u_log2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (feed_valid_q),
+      .in_value (feed_value_q),
+      .in_index (feed_tag_q),
+      .out_valid(log_valid),
+      .out_log  (log_value),
+      .out_index(log_index)
+  );
+
+  always_ff @(posedge clk) begin
+    if (log_valid) begin
+      if (log_index < IndexW'(Bins)) zero_log_q[log_index[BinIndexW-1:0]] <= log_value;
+      else if (log_index < IndexW'(N0Index)) one_log_q[log_index[BinIndexW-1:0]] <= log_value;
+      else if (log_index == IndexW'(N0Index)) total_zero_log_q <= log_value;
+      else total_one_log_q <= log_value;
+    end
+  end
+
+  // Difference of the logs, D(b)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_valid_q    <= 1'b0;
+      product_valid_q <= 1'b0;
+      done            <= 1'b0;
+    end else begin
+      diff_valid_q <= bins_running_q;
+      product_valid_q <= diff_valid_q;
+      done            <= ((phase_q == PHASE_TOTALS) && skip)
+                         || (product_valid_q && (product_bin_q == BinIndexW'(Bins - 1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    diff_bin_q <= bin_q;
+    diff_q <= DiffW'(zero_log_q[bin_q]) - DiffW'(one_log_q[bin_q]) - DiffW'(total_zero_log_q)
+        + DiffW'(total_one_log_q);
+  end
+
+  // Scale by 4 ln 2
+  always_ff @(posedge clk) begin
+    product_bin_q <= diff_bin_q;
+    product_q     <= ProductW'(diff_q) * ProductW'(Scale);
+  end
+
+  // Round, then clamp to the LLR range
+  assign rounded = (product_q + Half) >>> ShiftW;
+  assign scaled  = rounded[ProductW-ShiftW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (product_valid_q) begin
+      if (scaled > LlrHigh) entries[product_bin_q] <= llr_t'(LLR_MAX);
+      else if (scaled < LlrLow) entries[product_bin_q] <= -llr_t'(LLR_MAX);
+      else entries[product_bin_q] <= llr_t'(scaled);
+    end
+  end
+
+endmodule

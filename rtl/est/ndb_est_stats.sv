@@ -1,0 +1,293 @@
+// Estimator job statistics and offset choices
+
+module ndb_est_stats
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS = MAX_JOBS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Round statistics
+    input logic                             upd_valid,
+    input est_upd_e                         upd_kind,
+    input job_id_t                          upd_job,
+    input page_type_e                       upd_page_type,
+    input logic         [RETRY_INDEX_W-1:0] upd_retry,
+    input read_offset_t                     upd_offset,
+    input logic         [       ONES_W-1:0] upd_ones,
+    input logic         [       SYND_W-1:0] upd_synd,
+
+    // Choices of one job
+    input  job_id_t                          qry_job,
+    output logic                             qry_next_valid,
+    output logic         [RETRY_INDEX_W-1:0] qry_next_retry,
+    output read_offset_t                     qry_next_offset,
+    output logic                             qry_best_valid,
+    output read_offset_t                     qry_best_offset,
+    output logic         [       SYND_W-1:0] qry_best_synd,
+
+    input logic         [ONES_W-1:0] ones_margin,
+    input retry_table_t              retry_table
+);
+
+  localparam int unsigned HalfCells = CW_BITS / 2;
+  localparam int unsigned SumW = ONES_W + 2;
+  localparam int unsigned SweepW = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
+
+  typedef logic [RETRY_ENTRIES-1:0] entry_mask_t;
+  typedef read_offset_t [RETRY_ENTRIES-1:0] offset_row_t;
+
+  // Which side of the last offset the next read goes to
+  typedef enum logic [1:0] {
+    SIDE_ANY   = 2'd0,
+    SIDE_BELOW = 2'd1,
+    SIDE_ABOVE = 2'd2
+  } side_e;
+
+  // Job state
+  entry_mask_t                      tried_q         [NUM_JOBS];
+  page_type_e                       page_q          [NUM_JOBS];
+  logic                             ones_valid_q    [NUM_JOBS];
+  logic         [       ONES_W-1:0] ones_q          [NUM_JOBS];
+  read_offset_t                     last_offset_q   [NUM_JOBS];
+  logic                             best_valid_q    [NUM_JOBS];
+  read_offset_t                     best_offset_q   [NUM_JOBS];
+  logic         [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
+  logic                             next_valid_q    [NUM_JOBS];
+  logic         [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
+  read_offset_t                     next_offset_q   [NUM_JOBS];
+
+  // Choice pipeline
+  logic                             eval_pending_q;
+  job_id_t                          eval_job_q;
+  logic         [       SweepW-1:0] sweep_q;
+  job_id_t                          eval_job;
+  entry_mask_t                      eval_tried;
+  page_type_e                       eval_page;
+  logic                             eval_ones_valid;
+  logic         [       ONES_W-1:0] eval_ones;
+  read_offset_t                     eval_last;
+
+  logic                             s1_valid_q;
+  job_id_t                          s1_job_q;
+  entry_mask_t                      s1_untried_q;
+  logic                             s1_ones_valid_q;
+  logic         [       ONES_W-1:0] s1_ones_q;
+  read_offset_t                     s1_last_q;
+  offset_row_t                      s1_row_q;
+
+  logic                             s2_valid_q;
+  job_id_t                          s2_job_q;
+  side_e                            s2_side_q;
+  entry_mask_t                      s2_untried_q;
+  entry_mask_t                      s2_below_q;
+  entry_mask_t                      s2_above_q;
+  offset_row_t                      s2_row_q;
+
+  side_e                            s1_side;
+  entry_mask_t                      s1_below;
+  entry_mask_t                      s1_above;
+  entry_mask_t                      s2_pick_mask;
+  logic         [RETRY_INDEX_W-1:0] s2_pick;
+
+  function automatic logic [RETRY_INDEX_W-1:0] first_set(input entry_mask_t mask);
+    logic [RETRY_INDEX_W-1:0] index;
+    index = '0;
+    for (int i = RETRY_ENTRIES - 1; i >= 0; i--) begin
+      if (mask[i]) index = RETRY_INDEX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // Apply the update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        tried_q[j]      <= '0;
+        page_q[j]       <= PAGE_LOWER;
+        ones_valid_q[j] <= 1'b0;
+        best_valid_q[j] <= 1'b0;
+      end
+    end else if (upd_valid) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (upd_job == JOB_ID_W'(j)) begin
+          case (upd_kind)
+            EST_UPD_START: begin
+              tried_q[j]      <= entry_mask_t'(1);
+              page_q[j]       <= upd_page_type;
+              ones_valid_q[j] <= 1'b0;
+              best_valid_q[j] <= 1'b0;
+            end
+            EST_UPD_ONES: ones_valid_q[j] <= 1'b1;
+            EST_UPD_SYND: begin
+              if (!best_valid_q[j] || (upd_synd < best_synd_q[j])) best_valid_q[j] <= 1'b1;
+            end
+            default: tried_q[j][upd_retry] <= 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (upd_job == JOB_ID_W'(j)) begin
+          case (upd_kind)
+            EST_UPD_START: begin
+              last_offset_q[j] <= upd_offset;
+              best_offset_q[j] <= upd_offset;
+              best_synd_q[j]   <= '1;
+            end
+            EST_UPD_ONES: begin
+              ones_q[j]        <= upd_ones;
+              last_offset_q[j] <= upd_offset;
+            end
+            EST_UPD_SYND: begin
+              if (!best_valid_q[j] || (upd_synd < best_synd_q[j])) begin
+                best_offset_q[j] <= upd_offset;
+                best_synd_q[j]   <= upd_synd;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Evaluate the job just updated, otherwise the next job in turn, so that a
+  // retry-table write reaches every job's choice without an update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval_pending_q <= 1'b0;
+      sweep_q        <= '0;
+    end else begin
+      eval_pending_q <= upd_valid && (upd_kind != EST_UPD_SYND);
+      if (!eval_pending_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    eval_job_q <= upd_job;
+  end
+
+  assign eval_job = eval_pending_q ? eval_job_q : JOB_ID_W'(sweep_q);
+
+  // Take the job's state and table row
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_valid_q <= 1'b0;
+    else s1_valid_q <= 1'b1;
+  end
+
+  always_comb begin
+    eval_tried      = '0;
+    eval_page       = PAGE_LOWER;
+    eval_ones_valid = 1'b0;
+    eval_ones       = '0;
+    eval_last       = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (eval_job == JOB_ID_W'(j)) begin
+        eval_tried      = tried_q[j];
+        eval_page       = page_q[j];
+        eval_ones_valid = ones_valid_q[j];
+        eval_ones       = ones_q[j];
+        eval_last       = last_offset_q[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_job_q        <= eval_job;
+    s1_untried_q    <= ~eval_tried & ~entry_mask_t'(1);
+    s1_ones_valid_q <= eval_ones_valid;
+    s1_ones_q       <= eval_ones;
+    s1_last_q       <= eval_last;
+    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+      s1_row_q[e] <= read_offset_t'(retry_table[eval_page][e]);
+    end
+  end
+
+  // Compare against the half-plane window and the last offset
+  always_comb begin
+    s1_side = SIDE_ANY;
+    if (s1_ones_valid_q) begin
+      if (SumW'(s1_ones_q) > SumW'(HalfCells) + SumW'(ones_margin)) s1_side = SIDE_BELOW;
+      else if (SumW'(s1_ones_q) + SumW'(ones_margin) < SumW'(HalfCells)) s1_side = SIDE_ABOVE;
+    end
+    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+      s1_below[e] = s1_untried_q[e] && (s1_row_q[e] < s1_last_q);
+      s1_above[e] = s1_untried_q[e] && (s1_row_q[e] > s1_last_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    s2_job_q     <= s1_job_q;
+    s2_side_q    <= s1_side;
+    s2_untried_q <= s1_untried_q;
+    s2_below_q   <= s1_below;
+    s2_above_q   <= s1_above;
+    s2_row_q     <= s1_row_q;
+  end
+
+  // Take the first entry of the side, or of the table when that side is empty
+  always_comb begin
+    case (s2_side_q)
+      SIDE_BELOW: s2_pick_mask = s2_below_q;
+      SIDE_ABOVE: s2_pick_mask = s2_above_q;
+      default:    s2_pick_mask = s2_untried_q;
+    endcase
+    if (s2_pick_mask == '0) s2_pick_mask = s2_untried_q;
+  end
+
+  assign s2_pick = first_set(s2_pick_mask);
+
+  // Store the choice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NUM_JOBS; j++) next_valid_q[j] <= 1'b0;
+    end else if (s2_valid_q) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (s2_job_q == JOB_ID_W'(j)) next_valid_q[j] <= (s2_untried_q != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (s2_job_q == JOB_ID_W'(j)) begin
+          next_retry_q[j]  <= s2_pick;
+          next_offset_q[j] <= s2_row_q[s2_pick];
+        end
+      end
+    end
+  end
+
+  // Answer the query from the stored state
+  always_comb begin
+    qry_next_valid  = 1'b0;
+    qry_next_retry  = '0;
+    qry_next_offset = '0;
+    qry_best_valid  = 1'b0;
+    qry_best_offset = '0;
+    qry_best_synd   = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (qry_job == JOB_ID_W'(j)) begin
+        qry_next_valid  = next_valid_q[j];
+        qry_next_retry  = next_retry_q[j];
+        qry_next_offset = next_offset_q[j];
+        qry_best_valid  = best_valid_q[j];
+        qry_best_offset = best_offset_q[j];
+        qry_best_synd   = best_synd_q[j];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Estimator checker
+
+module ndb_estimator_checker
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS = MAX_JOBS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        upd_valid,
+    input job_id_t                     upd_job,
+    input logic                        qry_next_valid,
+    input logic    [RETRY_INDEX_W-1:0] qry_next_retry,
+
+    input logic          refit_valid,
+    input logic          refit_ready,
+    input job_id_t       refit_job,
+    input sense_count_e  refit_sense,
+    input logic          done_valid,
+    input logic          done_ready,
+    input job_id_t       done_job,
+    input refit_status_e done_status,
+
+    input logic                        hd_req_valid,
+    input logic                        hd_req_ready,
+    input word_addr_t                  hd_req_addr,
+    input logic                        hd_rsp_valid,
+    input logic                        pbuf_req_valid,
+    input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
+    input word_addr_t                  pbuf_req_addr,
+    input logic                        pbuf_rsp_valid,
+
+    input logic                                 table_valid,
+    input logic                                 table_ready,
+    input llr_t         [LLR_TABLE_ENTRIES-1:0] table_entries,
+    input logic         [            DIE_W-1:0] table_die,
+    input page_type_e                           table_page_type,
+    input sense_count_e                         table_sense
+);
+
+  localparam int unsigned OpenW = 2;
+  localparam int unsigned ReadsW = 3;
+
+  logic                 refit_open_q;
+  job_id_t              refit_job_q;
+  logic    [ReadsW-1:0] hd_reads_q;
+  logic    [ReadsW-1:0] pbuf_reads_q;
+  logic                 table_sent_q;
+
+  // Keep ready and valid outputs low in reset
+  assert property (@(posedge clk) !rst_n |-> !refit_ready && !done_valid && !hd_req_valid && !pbuf_req_valid
+                                             && !table_valid)
+  else $error("ndb_estimator: ready or valid output high in reset");
+
+  // Statistics name a job of the build, and entry 0 is never offered again
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> int'(upd_job) < NUM_JOBS)
+  else $error("ndb_estimator: update of job %0d past the job table", upd_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n) qry_next_valid |-> qry_next_retry != '0)
+  else $error("ndb_estimator: entry 0 offered as a retry");
+
+  // Track the refit in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refit_open_q <= 1'b0;
+      table_sent_q <= 1'b0;
+    end else begin
+      if (refit_valid && refit_ready) begin
+        refit_open_q <= 1'b1;
+        table_sent_q <= 1'b0;
+      end else if (done_valid && done_ready) begin
+        refit_open_q <= 1'b0;
+      end
+      if (table_valid && table_ready) table_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refit_valid && refit_ready) refit_job_q <= refit_job;
+  end
+
+  // One refit at a time, each with one done
+  assert property (@(posedge clk) disable iff (!rst_n) refit_ready |-> !refit_open_q)
+  else $error("ndb_estimator: second refit taken while one is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> refit_open_q && (done_job == refit_job_q))
+  else $error("ndb_estimator: done for job %0d without its refit", done_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n) refit_valid && refit_ready |-> refit_sense != SENSE_NONE)
+  else $error("ndb_estimator: refit without a sense count");
+
+  // A table is sent only by an applied refit, before its done
+  assert property (@(posedge clk) disable iff (!rst_n) table_valid |-> refit_open_q && !table_sent_q)
+  else $error("ndb_estimator: table offered outside a refit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> (done_status != 2'd3) && (table_sent_q == (done_status == REFIT_APPLIED)))
+  else $error("ndb_estimator: done status %0d disagrees with the table sent", done_status);
+
+  // Hold a valid and its payload until ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_valid && !table_ready |=> table_valid && $stable(
+      table_entries
+  ) && $stable(
+      table_die
+  ) && $stable(
+      table_page_type
+  ) && $stable(
+      table_sense
+  ))
+  else $error("ndb_estimator: table dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && !done_ready |=> done_valid && $stable(
+      done_job
+  ) && $stable(
+      done_status
+  ))
+  else $error("ndb_estimator: done dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_req_valid && !hd_req_ready |=> hd_req_valid && $stable(
+      hd_req_addr
+  ))
+  else $error("ndb_estimator: bank read dropped or moved before ready");
+
+  // Table entries stay in the channel LLR range
+  for (genvar b = 0; b < LLR_TABLE_ENTRIES; b++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid |-> (table_entries[b] >= -llr_t'(LLR_MAX)) && (table_entries[b] <= llr_t'(LLR_MAX)))
+    else $error("ndb_estimator: bin %0d LLR %0d out of range", b, table_entries[b]);
+  end
+
+  // Read only the information words, with the hard plane, inside a refit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_req_valid |-> refit_open_q && (int'(hd_req_addr) < HD_WORDS))
+  else $error("ndb_estimator: bank read of word %0d", hd_req_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_req_valid |-> refit_open_q && pbuf_req_level_en[0] && (int'(pbuf_req_addr) < HD_WORDS))
+  else $error("ndb_estimator: plane read of word %0d", pbuf_req_addr);
+
+  // Count reads in flight, which end before the refit does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hd_reads_q   <= '0;
+      pbuf_reads_q <= '0;
+    end else begin
+      hd_reads_q   <= hd_reads_q + ReadsW'(hd_req_valid && hd_req_ready) - ReadsW'(hd_rsp_valid);
+      pbuf_reads_q <= pbuf_reads_q + ReadsW'(pbuf_req_valid) - ReadsW'(pbuf_rsp_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) hd_rsp_valid |-> hd_reads_q != '0)
+  else $error("ndb_estimator: bank word without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_rsp_valid |-> pbuf_reads_q != '0)
+  else $error("ndb_estimator: plane word without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> (hd_reads_q == '0) && (pbuf_reads_q == '0))
+  else $error("ndb_estimator: refit done with reads in flight");
+
+endmodule
