@@ -1,0 +1,4 @@
+../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/est/ndb_est_log2_table.sv
+../../../rtl/est/ndb_est_log2.sv
+tb_est_log2.sv
