@@ -58,6 +58,10 @@ module ndb_est_stats
   logic         [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
   read_offset_t                     next_offset_q   [NUM_JOBS];
 
+  logic                             upd_best_valid;
+  logic         [       SYND_W-1:0] upd_best_synd;
+  logic                             upd_better;
+
   // Choice pipeline
   logic                             eval_pending_q;
   job_id_t                          eval_job_q;
@@ -100,6 +104,20 @@ module ndb_est_stats
     return index;
   endfunction
 
+  // Compare the decode with the job's best so far
+  always_comb begin
+    upd_best_valid = 1'b0;
+    upd_best_synd  = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (upd_job == JOB_ID_W'(j)) begin
+        upd_best_valid = best_valid_q[j];
+        upd_best_synd  = best_synd_q[j];
+      end
+    end
+  end
+
+  assign upd_better = !upd_best_valid || (upd_synd < upd_best_synd);
+
   // Apply the update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +139,7 @@ module ndb_est_stats
             end
             EST_UPD_ONES: ones_valid_q[j] <= 1'b1;
             EST_UPD_SYND: begin
-              if (!best_valid_q[j] || (upd_synd < best_synd_q[j])) best_valid_q[j] <= 1'b1;
+              if (upd_better) best_valid_q[j] <= 1'b1;
             end
             default: tried_q[j][upd_retry] <= 1'b1;
           endcase
@@ -145,7 +163,7 @@ module ndb_est_stats
               last_offset_q[j] <= upd_offset;
             end
             EST_UPD_SYND: begin
-              if (!best_valid_q[j] || (upd_synd < best_synd_q[j])) begin
+              if (upd_better) begin
                 best_offset_q[j] <= upd_offset;
                 best_synd_q[j]   <= upd_synd;
               end
