@@ -109,6 +109,7 @@ module ndb_top
   ndb_hist_if hist_if ();
   ndb_tbl_if tbl_if ();
   ndb_refit_if refit_if ();
+  ndb_est_if est_if ();
   ndb_esc_rd_if esc_rd_if ();
 
   cfg_t                            cfg;
@@ -124,6 +125,7 @@ module ndb_top
   events_t                         checker_events;
   events_t                         writer_events;
   events_t                         esc_events;
+  events_t                         est_events;
   events_t                         all_events;
 
   // Gather the job descriptor
@@ -145,7 +147,7 @@ module ndb_top
 
   // Merge single-source event words
   assign all_events = seq_events | ingress_events | mapper_events | sched_events | checker_events
-                    | writer_events | esc_events;
+                    | writer_events | esc_events | est_events;
 
   ndb_sequencer #(
       .NUM_JOBS(NUM_JOBS),
@@ -328,23 +330,24 @@ module ndb_top
       .events(all_events)
   );
 
+  ndb_estimator #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_estimator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .est(est_if.est),
+      .pbuf(est_pbuf_if.reader),
+      .hd(est_hd_if.reader),
+      .refit(refit_if.estimator),
+      .cfg(cfg),
+      .retry_table(retry_table),
+      .events(est_events)
+  );
+
   // Estimator and rebuild engine ports, idle until those units are present
-  assign est_pbuf_if.req_valid = 1'b0;
-  assign est_pbuf_if.req_level_en = '0;
-  assign est_pbuf_if.req_pbuf = '0;
-  assign est_pbuf_if.req_addr = '0;
-  assign est_hd_if.req_valid = 1'b0;
-  assign est_hd_if.req_core = '0;
-  assign est_hd_if.req_bank = '0;
-  assign est_hd_if.req_addr = '0;
   assign rb_hd_if.req_valid = 1'b0;
-  assign rb_hd_if.req_core = '0;
-  assign rb_hd_if.req_bank = '0;
-  assign rb_hd_if.req_addr = '0;
-  assign refit_if.valid = 1'b0;
-  assign refit_if.die = '0;
-  assign refit_if.page_type = PAGE_LOWER;
-  assign refit_if.sense = SENSE_NONE;
-  assign refit_if.entries = '0;
+  assign rb_hd_if.req_core  = '0;
+  assign rb_hd_if.req_bank  = '0;
+  assign rb_hd_if.req_addr  = '0;
 
 endmodule
