@@ -179,6 +179,7 @@ module ndb_top
       .out(out_if.seq),
       .esc(esc_if.seq),
       .hist(hist_if.seq),
+      .est(est_if.seq),
       .cfg(cfg),
       .retry_table(retry_table),
       .events(seq_events)
