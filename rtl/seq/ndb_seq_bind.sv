@@ -33,7 +33,6 @@ bind ndb_seq_read_ctx ndb_seq_ctx_checker #(
 );
 
 bind ndb_sequencer ndb_sequencer_checker #(
-    .NUM_JOBS      (NUM_JOBS),
     .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
 ) u_sequencer_checker (
     .clk         (clk),

@@ -3,7 +3,6 @@ module ndb_sequencer_checker
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
 #(
-    parameter int unsigned NUM_JOBS       = 64,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
     input logic                              clk,
