@@ -9,3 +9,4 @@
 -F regs/regs_sva.f
 -F esc/esc_sva.f
 -F rebuild/rebuild_sva.f
+-F est/est_sva.f
