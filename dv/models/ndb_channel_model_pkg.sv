@@ -340,6 +340,7 @@ package ndb_channel_model_pkg;
       else begin
         round.planes_in++;
         round.log.planes_ok++;
+        round.log.planes_done = now;
       end
       if (round.response_ok_in && round.planes_in == round.req.sense_count) begin
         round.complete = 1;

@@ -44,6 +44,10 @@ package ndb_ref_model_pkg;
     CNT_DP_ERRORS,
     CNT_ERASED_PAGES,
     CNT_ROUNDS,
+    CNT_REBUILDS,
+    CNT_REBUILD_FAILURES,
+    CNT_REFITS,
+    CNT_REFIT_SKIPS,
     CNT_COUNT
   } counter_e;
 
@@ -53,6 +57,13 @@ package ndb_ref_model_pkg;
   localparam int unsigned IRQ_XFER = 3;
   localparam int unsigned IRQ_MISCORRECT = 4;
   localparam int unsigned IRQ_STALE = 5;
+  localparam int unsigned IRQ_REBUILD_FAIL = 6;
+
+  // Estimator constants
+  localparam int unsigned HALF_CELLS = 18560;
+  localparam int unsigned REFIT_MIN_COUNT = 1024;
+  localparam int REFIT_SCALE = 710;
+  localparam int unsigned RETRY_ENTRIES = 16;
 
   // Register values that the recovery depends on, as firmware wrote them
   class ndb_reg_mirror;
@@ -77,6 +88,7 @@ package ndb_ref_model_pkg;
     int                 llr_active       [ ] [ 8];
     int                 llr_previous     [ ] [ 8];
     longint             commit_time      [];
+    bit                 refit_open       [];
 
     function new(int unsigned cores, int unsigned jobs, int unsigned dies,
                  int unsigned esc_entries);
@@ -88,6 +100,7 @@ package ndb_ref_model_pkg;
       llr_active = new[dies * 9];
       llr_previous = new[dies * 9];
       commit_time = new[dies * 9];
+      refit_open = new[dies * 9];
       reset();
     endfunction
 
@@ -128,6 +141,7 @@ package ndb_ref_model_pkg;
           llr_previous[t][b] = llr_shadow[t][b];
         end
         commit_time[t] = -1000000;
+        refit_open[t]  = 0;
       end
     endfunction
 
@@ -154,7 +168,7 @@ package ndb_ref_model_pkg;
       if (addr >= R_LLR_TABLE) return addr < R_LLR_TABLE + 16'(8 * 9 * num_dies);
       if (addr >= R_RETRY_TABLE) return addr < R_RETRY_TABLE + 16'h30;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
-      if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h2C;
+      if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
       case (addr)
         R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL: return !write;
         R_CTRL, R_ITER_CAP, R_OFFSETS, R_ERASED_THRESHOLD, R_ROUND_TIMEOUT, R_RETRY_CTRL,
@@ -196,7 +210,7 @@ package ndb_ref_model_pkg;
         R_CPL_SIZE: return cpl_size & 32'hFFFF;
         R_CPL_HEAD: return cpl_head & 32'hFFFF;
         R_ESC_HEAD: return esc_head & 32'h1F;
-        R_IRQ_ENABLE: return irq_enable & 32'h3F;
+        R_IRQ_ENABLE: return irq_enable & 32'h7F;
         R_LLR_COMMIT, R_CNT_CLEAR: return 0;
         default: begin
           known = 0;
@@ -234,7 +248,7 @@ package ndb_ref_model_pkg;
         R_CPL_SIZE: cpl_size = data & 32'hFFFF;
         R_CPL_HEAD: cpl_head = data & 32'hFFFF;
         R_ESC_HEAD: esc_head = data & 32'h1F;
-        R_IRQ_ENABLE: irq_enable = data & 32'h3F;
+        R_IRQ_ENABLE: irq_enable = data & 32'h7F;
         R_LLR_COMMIT: begin
           int t = data[7:0];
           if (t < num_dies * 9) begin
@@ -252,13 +266,16 @@ package ndb_ref_model_pkg;
     O_NEXT,
     O_OUTPUT,
     O_ERASED,
-    O_ESCALATE
+    O_ESCALATE,
+    O_REBUILD
   } outcome_e;
 
   // What one settled round leads to
   class ndb_outcome;
     outcome_e           kind;
     int unsigned        next_index;
+    int                 next_offset;
+    int                 next_sense;
     bit          [63:0] rec;
     bit          [63:0] rec_mask;
     bit                 decoded;
@@ -269,7 +286,19 @@ package ndb_ref_model_pkg;
     int unsigned        synd_weight;
     int unsigned        check;
     string              table_name;
+    int                 table_used      [8];
     payload_t           decoded_payload;
+
+    // Estimator state after the round
+    bit                 best_valid;
+    int                 best_offset;
+    int unsigned        best_synd;
+
+    // Soft success and its refit
+    bit                 soft_decode;
+    bit                 refit_skip;
+    int unsigned        refit_table;
+    int                 refit_entries   [8];
   endclass
 
   typedef enum int {
@@ -279,7 +308,8 @@ package ndb_ref_model_pkg;
     J_OUTPUT,    // data and completion expected
     J_ERASED,    // erased completion expected
     J_ESCALATE,  // escalation report expected
-    J_DONE
+    J_DONE,
+    J_REBUILD    // stripe rebuild
   } job_state_e;
 
   // Prediction for one accepted job
@@ -289,9 +319,9 @@ package ndb_ref_model_pkg;
     int unsigned         rounds_used;
     int unsigned         retry_index;
     int unsigned         reason;
-    bit           [63:0] rec                 [MAX_ROUNDS];
-    bit           [63:0] rec_mask            [MAX_ROUNDS];
-    ndb_outcome          candidates          [         $];
+    bit           [63:0] rec                 [   MAX_ROUNDS];
+    bit           [63:0] rec_mask            [   MAX_ROUNDS];
+    ndb_outcome          candidates          [            $];
     ndb_outcome          final_outcome;
     int unsigned         outstanding_req;
     ndb_round_log        last_log;
@@ -302,9 +332,46 @@ package ndb_ref_model_pkg;
     int                  slot;
     longint              end_time;
     longint              last_activity;
-    int unsigned         data_written[bit                  [63:0]];
+    int unsigned         data_written[bit                     [63:0]];
     int unsigned         data_bursts_pending;
     longint              last_data_b;
+    longint              first_data_aw;
+
+    // Estimator state of the job
+    bit                  tried               [RETRY_ENTRIES];
+    bit                  have_ones;
+    int unsigned         last_ones;
+    int                  last_offset;
+    bit                  best_valid;
+    int                  best_offset;
+    int unsigned         best_synd;
+
+    // Next request as predicted
+    int                  next_offset;
+    int                  next_sense;
+
+    // Refit put into the active table ahead of the job's output
+    bit                  refit_held;
+    int unsigned         refit_held_table;
+    int                  refit_saved         [            8];
+
+    // Every request the job sent, in order
+    string               order               [            $];
+
+    function new();
+      foreach (tried[e]) tried[e] = (e == 0);
+      have_ones = 0;
+      last_ones = 0;
+      last_offset = 0;
+      best_valid = 0;
+      best_offset = 0;
+      best_synd = 0;
+      next_offset = 0;
+      next_sense = 1;
+      retry_index = 0;
+      refit_held = 0;
+      first_data_aw = -1;
+    endfunction
   endclass
 
   class ndb_ref_model;
@@ -312,16 +379,22 @@ package ndb_ref_model_pkg;
     ndb_dec_model  dec;
     longint        commit_window;
     int unsigned   decodes_run;
+    int            log_table     [64];
 
     function new(ndb_reg_mirror mirror);
       regs = mirror;
       dec = new();
       commit_window = 64;
       decodes_run = 0;
+      for (int f = 0; f < 64; f++)
+        log_table[f] = int'($floor(256.0 * $ln(1.0 + real'(f) / 64.0) / $ln(2.0) + 0.5));
     endfunction
 
     function int self_check();
-      return dec.self_check();
+      int errors = dec.self_check();
+      if (log_table[0] != 0 || log_table[63] != 253) errors++;
+      if (log_fixed(1) != 0 || log_fixed(2) != 256 || log_fixed(65535) != 256 * 15 + 253) errors++;
+      return errors;
     endfunction
 
     // Round record field masks
@@ -347,14 +420,146 @@ package ndb_ref_model_pkg;
       return int'(regs.retry_table[p.job.page_type][index]);
     endfunction
 
-    // Decode a settled hard round with one LLR llr_table
+    // Fixed-point log2 of x in units of 1/256
+    function int log_fixed(int unsigned x);
+      int lead = 0;
+      int unsigned fraction;
+      for (int k = 31; k >= 0; k--) begin
+        if (x[k]) begin
+          lead = k;
+          break;
+        end
+      end
+      if (lead >= 6) fraction = (x >> (lead - 6)) & 63;
+      else fraction = (x << (6 - lead)) & 63;
+      return 256 * lead + log_table[fraction];
+    endfunction
+
+    // Refitted table from the bins of a soft round and the decoded bits
+    function bit refit(const ref plane_t planes[3], input int sense_count,
+                       const ref col_t decoded[INFO_COLUMNS], output int entries[8]);
+      int unsigned count0[8];
+      int unsigned count1[8];
+      int unsigned total0 = 0;
+      int unsigned total1 = 0;
+      foreach (count0[b]) begin
+        count0[b]  = 0;
+        count1[b]  = 0;
+        entries[b] = 0;
+      end
+      for (int c = 0; c < INFO_COLUMNS; c++) begin
+        for (int i = 0; i < Z; i++) begin
+          int bin = {
+            sense_count >= 3 ? planes[2][c][i] : 1'b0,
+            sense_count >= 2 ? planes[1][c][i] : 1'b0,
+            planes[0][c][i]
+          };
+          if (decoded[c][i]) count1[bin]++;
+          else count0[bin]++;
+        end
+      end
+      foreach (count0[b]) begin
+        total0 += count0[b];
+        total1 += count1[b];
+      end
+      if (total0 < REFIT_MIN_COUNT || total1 < REFIT_MIN_COUNT) return 1;
+      foreach (entries[b]) begin
+        longint distance = longint'(log_fixed(
+            count0[b] + 1
+        )) - log_fixed(
+            count1[b] + 1
+        ) - log_fixed(
+            total0 + 1
+        ) + log_fixed(
+            total1 + 1
+        );
+        longint scaled = (REFIT_SCALE * distance + 32768) >>> 16;
+        entries[b] = (scaled > 15) ? 15 : (scaled < -15) ? -15 : int'(scaled);
+      end
+      return 0;
+    endfunction
+
+    // Estimator: next hard retry entry, or -1 when every entry has been tried
+    function int choose_entry(ndb_job_pred p);
+      int unsigned margin = regs.retry_ctrl[31:16];
+      int side = 0;
+      if (p.have_ones && longint'(p.last_ones) > longint'(HALF_CELLS) + margin) side = -1;
+      else if (p.have_ones && longint'(p.last_ones) < longint'(HALF_CELLS) - margin) side = 1;
+      if (side != 0) begin
+        for (int e = 1; e < RETRY_ENTRIES; e++) begin
+          int offset = offset_of(p, e);
+          if (p.tried[e]) continue;
+          if ((side < 0 && offset < p.last_offset) || (side > 0 && offset > p.last_offset))
+            return e;
+        end
+      end
+      for (int e = 1; e < RETRY_ENTRIES; e++) if (!p.tried[e]) return e;
+      return -1;
+    endfunction
+
+    function int unsigned retries_used(ndb_job_pred p);
+      int unsigned count = 0;
+      for (int e = 1; e < RETRY_ENTRIES; e++) count += p.tried[e];
+      return count;
+    endfunction
+
+    // Step 3, or escalation when rebuild is off for the job
+    function void after_soft(ndb_job_pred p, ndb_outcome o);
+      if (p.job.rebuild_en && regs.ctrl[2]) o.kind = O_REBUILD;
+      else o.kind = O_ESCALATE;
+    endfunction
+
+    // Next step after a round that settled without output
+    function void next_step(ndb_job_pred p, ndb_outcome o, int sense, int offset,
+                            bit transfer_failed);
+      o.next_index = p.retry_index;
+      if (transfer_failed) begin
+        if (p.rounds_used < MAX_ROUNDS) begin
+          o.kind = O_NEXT;
+          o.next_offset = offset;
+          o.next_sense = sense;
+        end else begin
+          after_soft(p, o);
+        end
+        return;
+      end
+      if (sense == 1) begin
+        int entry = choose_entry(p);
+        if (entry >= 0 && retries_used(p) < regs.retry_count() && p.rounds_used <= 9) begin
+          o.kind = O_NEXT;
+          o.next_index = entry;
+          o.next_offset = offset_of(p, entry);
+          o.next_sense = 1;
+          return;
+        end
+        if (regs.ctrl[1] && p.rounds_used < MAX_ROUNDS) begin
+          o.kind = O_NEXT;
+          o.next_offset = o.best_valid ? o.best_offset : offset_of(p, 0);
+          o.next_sense = 2;
+          return;
+        end
+        after_soft(p, o);
+        return;
+      end
+      if (sense == 2 && p.rounds_used < MAX_ROUNDS) begin
+        o.kind = O_NEXT;
+        o.next_offset = offset;
+        o.next_sense = 3;
+        return;
+      end
+      after_soft(p, o);
+    endfunction
+
+    // Decode a settled round with one LLR table
     function ndb_outcome decode_round(ndb_job_pred p, ndb_round_log log, const ref int llr_table[8],
                                       input string table_name);
       ndb_outcome o = new();
       int unsigned ones = plane_ones(log.planes[0]);
       int unsigned zeros = CW_BITS - ones;
       int offset = int'(log.req.offset);
+      int sense = log.req.sense_count;
       o.table_name = table_name;
+      o.table_used = llr_table;
       o.decoded = 0;
       o.converged = 0;
       o.miscorrection = 0;
@@ -363,28 +568,35 @@ package ndb_ref_model_pkg;
       o.synd_weight = 0;
       o.check = CHK_NONE;
       o.rec_mask = '1;
+      o.best_valid = p.best_valid;
+      o.best_offset = p.best_offset;
+      o.best_synd = p.best_synd;
+      o.soft_decode = 0;
+      o.refit_skip = 0;
       if (log.status != ST_OK) begin
         // Fields after the transfer status are not fixed for a failed transfer
-        o.rec = rec_fields(offset, log.req.sense_count, log.status, 0, 0, 0, 0, 0, 0);
+        o.rec = rec_fields(offset, sense, log.status, 0, 0, 0, 0, 0, 0);
         o.rec_mask = 64'hFFF0_0000_0000_3FFF;
-        if (p.rounds_used < MAX_ROUNDS) begin
-          o.kind = O_NEXT;
-          o.next_index = p.retry_index;
-        end else begin
-          o.kind = O_ESCALATE;
-        end
+        next_step(p, o, sense, offset, 1);
         return o;
       end
       if (zeros <= regs.erased_threshold) begin
         o.erased = 1;
         o.kind = O_ERASED;
-        o.rec = rec_fields(offset, log.req.sense_count, ST_ERASED, ones, 0, 0, 0, 0, 1);
+        o.rec = rec_fields(offset, sense, ST_ERASED, ones, 0, 0, 0, 0, 1);
         return o;
       end
 
-      // Map the hard plane and decode
+      // Map every plane by bin and decode
       for (int c = 0; c < COLUMNS; c++) begin
-        for (int i = 0; i < Z; i++) dec.llr[c][i] = byte'(llr_table[{2'b00, log.planes[0][c][i]}]);
+        for (int i = 0; i < Z; i++) begin
+          int bin = {
+            sense >= 3 ? log.planes[2][c][i] : 1'b0,
+            sense >= 2 ? log.planes[1][c][i] : 1'b0,
+            log.planes[0][c][i]
+          };
+          dec.llr[c][i] = byte'(llr_table[bin]);
+        end
       end
       dec.decode(regs.iter_cap[4:0] + 1, regs.ctrl[0], regs.offsets[3:0], regs.offsets[11:8]);
       decodes_run++;
@@ -398,52 +610,81 @@ package ndb_ref_model_pkg;
         words_to_payload(words, o.decoded_payload);
         o.check = payload_check(o.decoded_payload, p.job.lba, p.job.app_tag, p.job.app_mask);
         o.miscorrection = (o.check != CHK_PASS);
+        if (!o.miscorrection && sense > 1) begin
+          o.soft_decode = 1;
+          o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense);
+          o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
+        end
       end
-      o.rec = rec_fields(
-          offset,
-          log.req.sense_count,
-          ST_OK,
-          ones,
-          o.iterations,
-          o.synd_weight,
-          o.converged,
-          o.check,
-          0
-      );
-      if (o.converged && o.check == CHK_PASS) begin
-        o.kind = O_OUTPUT;
-      end else if (p.retry_index < regs.retry_count() && p.rounds_used <= 9) begin
-        o.kind = O_NEXT;
-        o.next_index = p.retry_index + 1;
-      end else begin
-        o.kind = O_ESCALATE;
+      o.rec = rec_fields(offset, sense, ST_OK, ones, o.iterations, o.synd_weight, o.converged,
+                         o.check, 0);
+
+      // Best offset: lowest weight, converged counts as 0, earlier round on a tie
+      begin
+        int unsigned weight = o.converged ? 0 : o.synd_weight;
+        if (!o.best_valid || weight < o.best_synd) begin
+          o.best_valid  = 1;
+          o.best_offset = offset;
+          o.best_synd   = weight;
+        end
       end
+      if (o.converged && o.check == CHK_PASS) o.kind = O_OUTPUT;
+      else next_step(p, o, sense, offset, 0);
       return o;
     endfunction
 
-    // Candidate outcomes of a settled round, one for each llr_table that the mapping pass could have used
+    // Candidate outcomes of a settled round, one for each table that the mapping pass could have used
     function void settle(ndb_job_pred p, ndb_round_log log, longint now);
       int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count);
       int llr_table[8];
       p.candidates.delete();
       p.last_log = log;
-      llr_table  = regs.llr_active[t];
+      if (log.status == ST_OK) begin
+        p.have_ones   = 1;
+        p.last_ones   = plane_ones(log.planes[0]);
+        p.last_offset = int'(log.req.offset);
+      end
+      llr_table = regs.llr_active[t];
       p.candidates.push_back(decode_round(p, log, llr_table, "active"));
-      if (log.status == ST_OK && now - regs.commit_time[t] < commit_window) begin
+      if (log.status == ST_OK && (now - regs.commit_time[t] < commit_window || regs.refit_open[t]))
+      begin
         llr_table = regs.llr_previous[t];
         p.candidates.push_back(decode_round(p, log, llr_table, "previous"));
       end
       p.state = J_DECIDE;
     endfunction
 
-    // A commit while a job's outcome is still open adds the new llr_table as a candidate
+    // A table change while a job's outcome is still open adds the new table as a candidate
     function void table_committed(ndb_job_pred p);
       int unsigned t;
       int llr_table[8];
       if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK) return;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
       llr_table = regs.llr_active[t];
-      p.candidates.push_back(decode_round(p, p.last_log, llr_table, "committed later"));
+      foreach (p.candidates[i]) if (p.candidates[i].table_used == llr_table) return;
+      p.candidates.push_back(decode_round(p, p.last_log, llr_table, "changed later"));
+    endfunction
+
+    // Put a refit into the active table; the previous table stays a candidate until released
+    function void hold_refit(ndb_job_pred p, ndb_outcome o, longint now);
+      int unsigned t = o.refit_table;
+      p.refit_held = 1;
+      p.refit_held_table = t;
+      p.refit_saved = regs.llr_active[t];
+      regs.llr_previous[t] = regs.llr_active[t];
+      regs.llr_active[t] = o.refit_entries;
+      regs.refit_open[t] = 1;
+    endfunction
+
+    // The job's outcome is known: keep or undo a held refit
+    function void release_refit(ndb_job_pred p, ndb_outcome o, longint now);
+      int unsigned t = p.refit_held_table;
+      if (!p.refit_held) return;
+      p.refit_held = 0;
+      regs.refit_open[t] = 0;
+      regs.commit_time[t] = now;
+      if (!(o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip))
+        regs.llr_active[t] = p.refit_saved;
     endfunction
 
     // Make an outcome the job's history
@@ -452,20 +693,26 @@ package ndb_ref_model_pkg;
       p.rec_mask[p.rounds_used-1] = o.rec_mask;
       p.final_outcome = o;
       p.candidates.delete();
+      p.best_valid  = o.best_valid;
+      p.best_offset = o.best_offset;
+      p.best_synd   = o.best_synd;
       case (o.kind)
         O_NEXT: begin
           p.retry_index = o.next_index;
+          p.tried[o.next_index] = 1;
+          p.next_offset = o.next_offset;
+          p.next_sense = o.next_sense;
           p.state = J_ROUND;
         end
-        O_OUTPUT: p.state = J_OUTPUT;
-        O_ERASED: p.state = J_ERASED;
+        O_OUTPUT:  p.state = J_OUTPUT;
+        O_ERASED:  p.state = J_ERASED;
+        O_REBUILD: p.state = J_REBUILD;
         default: begin
           p.state  = J_ESCALATE;
           p.reason = ESC_LADDER;
         end
       endcase
     endfunction
-
     // Escalation report words 0 to 35 as predicted
     function void report_words(ndb_job_pred p, int slot, ref bit [31:0] words[36],
                                ref bit [31:0] masks[36]);

@@ -6,6 +6,19 @@ package ndb_scoreboard_pkg;
   import ndb_axi_mem_pkg::*;
   import ndb_ref_model_pkg::*;
 
+  // Cycles of one full decoder iteration at one circulant a cycle
+  localparam longint ITERATION_CYCLES = 555;
+  localparam longint HELD = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+  // Plane buffers and read context of one round, each held at least until the cycle given
+  typedef struct {
+    int     planes;
+    bit     soft_round;
+    bit     settled;
+    longint buffers_until;
+    longint context_until;
+  } round_hold_t;
+
   class ndb_scoreboard;
     ndb_ref_model          ref_model;
     ndb_reg_mirror         regs;
@@ -21,7 +34,10 @@ package ndb_scoreboard_pkg;
     int unsigned           jobs_erased;
     int unsigned           host_errors;
     int unsigned           miscorrections_seen;
-    int unsigned           outcome_kinds              [        4];
+    int unsigned           outcome_kinds              [        5];
+    int unsigned           soft_outputs;
+    int unsigned           refits_applied;
+    int unsigned           refits_skipped;
     int unsigned           ambiguous_resolved;
 
     // Completion ring as the block must write it
@@ -31,6 +47,16 @@ package ndb_scoreboard_pkg;
 
     // Slot bookkeeping
     longint                last_end;
+
+    // Cycle count, kept up to date by the environment
+    longint                cycle;
+
+    // Resource limits of the build, 0 to leave the check off
+    int unsigned           num_pbufs;
+    int unsigned           num_ctx;
+    round_hold_t           holds[int unsigned];
+    int unsigned           soft_hold_requests;
+    int unsigned           full_requests;
 
     int unsigned           error_count;
     string                 first_error;
@@ -43,6 +69,13 @@ package ndb_scoreboard_pkg;
       num_jobs = jobs_per_build;
       error_count = 0;
       first_error = "";
+      num_pbufs = 0;
+      num_ctx = 0;
+      soft_hold_requests = 0;
+      full_requests = 0;
+      soft_outputs = 0;
+      refits_applied = 0;
+      refits_skipped = 0;
       verbose = 0;
       reset();
     endfunction
@@ -52,6 +85,7 @@ package ndb_scoreboard_pkg;
       foreach (jobs[i]) if (jobs[i].state != J_DONE) jobs[i].state = J_DONE;
       foreach (expected[k]) expected[k] = 0;
       req_owner.delete();
+      holds.delete();
       decodes = 0;
       iterations = 0;
       cpl_tail = 0;
@@ -128,6 +162,18 @@ package ndb_scoreboard_pkg;
       end
       if (o.erased) expected[CNT_ERASED_PAGES]++;
       outcome_kinds[o.kind]++;
+      ref_model.release_refit(p, o, cycle);
+      if (o.kind == O_OUTPUT && o.soft_decode) begin
+        soft_outputs++;
+        if (o.refit_skip) begin
+          expected[CNT_REFIT_SKIPS]++;
+          refits_skipped++;
+        end else begin
+          expected[CNT_REFITS]++;
+          refits_applied++;
+        end
+      end
+      if (o.kind == O_REBUILD) rebuild_started(p, o);
       if (o.kind == O_OUTPUT) begin
         for (int k = 0; k < CRC_OFFSET; k++) begin
           if (o.decoded_payload[k] != p.stored_payload[k]) begin
@@ -155,19 +201,28 @@ package ndb_scoreboard_pkg;
         );
     endfunction
 
+    // Stripe rebuild is predicted elsewhere; a job that gets there here is unexpected
+    virtual function void rebuild_started(ndb_job_pred p, ndb_outcome o);
+      error($sformatf(
+            "%s: ladder reached stripe rebuild, which this test does not expect", p.job.describe()
+            ));
+      p.state = J_DONE;
+    endfunction
+
     function string describe_candidates(ndb_job_pred p);
       string text = "";
       foreach (p.candidates[i]) begin
         text = {
           text,
           $sformatf(
-              " [%s: %s iter %0d synd %0d check %0d next %0d]",
+              " [%s: %s iter %0d synd %0d check %0d next offset %0d sense %0d]",
               p.candidates[i].table_name,
               p.candidates[i].kind.name(),
               p.candidates[i].iterations,
               p.candidates[i].synd_weight,
               p.candidates[i].check,
-              p.candidates[i].next_index
+              p.candidates[i].next_offset,
+              p.candidates[i].next_sense
           )
         };
       end
@@ -178,7 +233,8 @@ package ndb_scoreboard_pkg;
     function bit resolve_request(ndb_job_pred p, ndb_read_req req);
       foreach (p.candidates[i]) begin
         ndb_outcome o = p.candidates[i];
-        if (o.kind == O_NEXT && ref_model.offset_of(p, o.next_index) == int'(req.offset)) begin
+        if (o.kind == O_NEXT && o.next_offset == int'(req.offset) &&
+            o.next_sense == req.sense_count) begin
           if (p.candidates.size() > 1) ambiguous_resolved++;
           take(p, o);
           return 1;
@@ -199,10 +255,69 @@ package ndb_scoreboard_pkg;
       return 0;
     endfunction
 
+    // A request must find its plane buffers and a read context free
+    function void check_resources(ndb_read_req req);
+      int unsigned buffers = 0;
+      int unsigned contexts = 0;
+      bit soft_window = 0;
+      int unsigned done[$];
+      foreach (holds[uid]) begin
+        if (holds[uid].buffers_until > req.time_sent + 2) begin
+          buffers += holds[uid].planes;
+          if (holds[uid].soft_round && holds[uid].settled) soft_window = 1;
+        end
+        if (holds[uid].context_until > req.time_sent + 2) contexts++;
+        if (holds[uid].buffers_until < req.time_sent - 100 &&
+            holds[uid].context_until < req.time_sent - 100)
+          done.push_back(uid);
+      end
+      foreach (done[i]) holds.delete(done[i]);
+      if (num_pbufs != 0 && buffers + req.sense_count > num_pbufs)
+        error($sformatf(
+              "read request with %0d planes while rounds still hold %0d of %0d plane buffers",
+              req.sense_count,
+              buffers,
+              num_pbufs
+              ));
+      if (num_ctx != 0 && contexts + 1 > num_ctx)
+        error($sformatf(
+              "read request while %0d rounds still hold all %0d read contexts", contexts, num_ctx));
+      if (soft_window) soft_hold_requests++;
+      if (num_pbufs != 0 && buffers + req.sense_count == num_pbufs) full_requests++;
+      holds[req.uid] = '{
+          planes: req.sense_count,
+          soft_round: req.sense_count > 1,
+          settled: 0,
+          buffers_until: HELD,
+          context_until: HELD
+      };
+    endfunction
+
+    // Lower bounds of a settled round's buffer and context release
+    function void release_bounds(ndb_round_log log, ndb_job_pred p);
+      longint release_at = log.time_settled;
+      if (!holds.exists(log.req.uid)) return;
+      if (log.status == ST_OK) begin
+        release_at = log.planes_done;
+        if (log.req.sense_count > 1 && p != null) begin
+          // A soft round keeps its planes through its decode at least
+          int least = -1;
+          foreach (p.candidates[i]) begin
+            if (p.candidates[i].decoded && (least < 0 || p.candidates[i].iterations < least))
+              least = p.candidates[i].iterations;
+          end
+          if (least > 0) release_at += ITERATION_CYCLES * (least - 1);
+        end
+      end
+      holds[log.req.uid].settled = 1;
+      holds[log.req.uid].buffers_until = release_at;
+      holds[log.req.uid].context_until = log.time_settled;
+    endfunction
+
     // Read request port
     function void on_request(ndb_read_req req, longint now);
       ndb_job_pred p = null;
-      int expected_offset;
+      check_resources(req);
       foreach (jobs[i]) begin
         if ((jobs[i].state == J_ROUND || jobs[i].state == J_DECIDE) && jobs[i].job.same_page(
                 req.die, req.row, req.cw_index, req.page_type
@@ -235,18 +350,19 @@ package ndb_scoreboard_pkg;
         p.candidates.delete();
         p.state = J_ROUND;
       end
-      expected_offset = ref_model.offset_of(p, p.retry_index);
-      if (int'(req.offset) != expected_offset || req.sense_count != 1) begin
+      if (int'(req.offset) != p.next_offset || req.sense_count != p.next_sense) begin
         error($sformatf(
-              "%s: round %0d at offset %0d sense %0d, expected offset %0d (retry entry %0d) sense 1",
+              "%s: round %0d at offset %0d sense %0d, expected offset %0d sense %0d (retry entry %0d)",
               p.job.describe(),
               p.rounds_used + 1,
               req.offset,
               req.sense_count,
-              expected_offset,
+              p.next_offset,
+              p.next_sense,
               p.retry_index
               ));
       end
+      p.order.push_back($sformatf("%0d/%0d", req.offset, req.sense_count));
       if (p.rounds_used >= MAX_ROUNDS) error($sformatf("%s: a 13th round", p.job.describe()));
       p.rounds_used++;
       p.state = J_WAIT;
@@ -256,10 +372,16 @@ package ndb_scoreboard_pkg;
     // A round settled on the channel side
     function void on_settle(ndb_round_log log, longint now);
       ndb_job_pred p;
-      if (!req_owner.exists(log.req.uid)) return;
+      if (!req_owner.exists(log.req.uid)) begin
+        release_bounds(log, null);
+        return;
+      end
       p = req_owner[log.req.uid];
       req_owner.delete(log.req.uid);
-      if (p.state != J_WAIT) return;
+      if (p.state != J_WAIT) begin
+        release_bounds(log, null);
+        return;
+      end
       p.last_activity = now;
       case (log.status)
         ST_CRC, ST_FRAME, ST_LEVEL, ST_DUP: expected[CNT_XFER_ERRORS]++;
@@ -268,6 +390,8 @@ package ndb_scoreboard_pkg;
         default: ;
       endcase
       ref_model.settle(p, log, now);
+      release_bounds(log, p);
+      hold_refit(p, now);
       note($sformatf(
            "%s round %0d settled %0d (%s)%s",
            p.job.describe(),
@@ -280,11 +404,23 @@ package ndb_scoreboard_pkg;
            ));
     endfunction
 
-    // A table commit landed
-    function void on_commit(int unsigned table_index);
+    // A soft success puts its refit into the active table before its data leaves
+    function void hold_refit(ndb_job_pred p, longint now);
+      foreach (p.candidates[i]) begin
+        ndb_outcome o = p.candidates[i];
+        if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip) begin
+          ref_model.hold_refit(p, o, now);
+          on_commit(o.refit_table, p);
+          return;
+        end
+      end
+    endfunction
+
+    // A table commit or refit landed
+    function void on_commit(int unsigned table_index, ndb_job_pred except = null);
       foreach (jobs[i]) begin
         ndb_job_pred p = jobs[i];
-        if (p.state == J_DECIDE && p.last_log != null && regs.table_index(
+        if (p != except && p.state == J_DECIDE && p.last_log != null && regs.table_index(
                 p.job.die, p.job.page_type, p.last_log.req.sense_count
             ) == table_index)
           ref_model.table_committed(p);
@@ -404,6 +540,7 @@ package ndb_scoreboard_pkg;
         end
       end
       if (burst.time_b > p.last_data_b) p.last_data_b = burst.time_b;
+      if (p.first_data_aw < 0 || burst.time_aw < p.first_data_aw) p.first_data_aw = burst.time_aw;
       if (burst.resp > RESP_EXOKAY && (p.state == J_OUTPUT || p.state == J_DECIDE)) begin
         if (p.state == J_DECIDE) take(p, p.candidates[0]);
         p.host_error = 1;
@@ -500,9 +637,18 @@ package ndb_scoreboard_pkg;
       if (rounds != p.rounds_used)
         error($sformatf(
               "%s: completion rounds %0d, expected %0d", p.job.describe(), rounds, p.rounds_used));
-      if (flags != {cpl_phase, 7'h00})
-        error($sformatf(
-              "%s: completion flags %h, expected %h", p.job.describe(), flags, {cpl_phase, 7'h00}));
+      begin
+        bit soft_flag = (p.state == J_OUTPUT) && p.final_outcome.soft_decode;
+        if (flags != {cpl_phase, 6'h00, soft_flag})
+          error($sformatf(
+                "%s: completion flags %h, expected %h",
+                p.job.describe(),
+                flags,
+                {
+                  cpl_phase, 6'h00, soft_flag
+                }
+                ));
+      end
       if (rec[63:56] != 0)
         error($sformatf("%s: completion byte 7 is %h", p.job.describe(), rec[63:56]));
       if (rec[127:64] != p.job.lba)
@@ -594,6 +740,12 @@ package ndb_scoreboard_pkg;
       end
       expected[CNT_ESCALATED]++;
       finish_job(p, now, slot);
+    endfunction
+
+    // Prediction of an accepted job, or null
+    function ndb_job_pred pred_of(ndb_job job);
+      foreach (jobs[i]) if (jobs[i].job == job) return jobs[i];
+      return null;
     endfunction
 
     // Jobs that have not ended, for the end-of-test report

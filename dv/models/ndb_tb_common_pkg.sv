@@ -307,6 +307,7 @@ package ndb_tb_common_pkg;
     int unsigned status;  // ST_OK or the failure the block must report
     plane_t      planes                                                            [3];
     int unsigned planes_ok;  // planes delivered intact before the round ended
+    longint      planes_done;  // cycle of the last plane of a clean round
     longint      time_settled;  // last item of a clean round, or the failing event
     int unsigned stale_beats;
     int unsigned stale_responses;

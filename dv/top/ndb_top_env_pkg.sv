@@ -162,6 +162,7 @@ package ndb_top_env_pkg;
 
     // Gather what the models saw this cycle into the scoreboard
     function void collect();
+      sb.cycle = clock.now;
       while (chan.requests.size() != 0) sb.on_request(chan.requests.pop_front(), clock.now);
       while (chan.settled.size() != 0) sb.on_settle(chan.settled.pop_front(), clock.now);
       while (axi.done.size() != 0) sb.on_burst(axi.done.pop_front(), clock.now);

@@ -18,8 +18,18 @@ package ndb_top_tests_pkg;
   localparam real DEAD_SIGMA = 18.0;
   localparam real DEAD_RETENTION = 40.0;
 
+  // Lower-page drift profiles for the soft path
+  localparam real SOFT2_SIGMA = 16.0;
+  localparam real SOFT3_SIGMA = 20.0;
+  localparam real SOFT_RETENTION = 40.0;
+  localparam real LOST_SIGMA = 16.0;
+  localparam real LOST_RETENTION = 56.0;
+
   // CTRL with the hard path only: soft steps and rebuild off
   localparam bit [31:0] CTRL_HARD = 32'h0;
+
+  // CTRL with soft steps on and rebuild off
+  localparam bit [31:0] CTRL_SOFT = 32'h2;
 
   // Cycles allowed from the end of reset to the first read request
   localparam int unsigned FIRST_REQUEST_LIMIT = 2000;
@@ -34,13 +44,15 @@ package ndb_top_tests_pkg;
     endfunction
 
     // Reset, configure and start the firmware
-    task start(int unsigned cap, int unsigned retries, bit [31:0] timeout, int unsigned ring_size);
+    task start(int unsigned cap, int unsigned retries, bit [31:0] timeout, int unsigned ring_size,
+               bit [31:0] ctrl = CTRL_HARD);
       fork
         env.run();
       join_none
       env.apply_reset(8);
       env.wait_cycles(2);
-      env.fw.configure(CTRL_HARD, cap, retries, timeout, ring_base, ring_size);
+      env.fw.check_reg(R_CTRL);
+      env.fw.configure(ctrl, cap, retries, timeout, ring_base, ring_size);
       env.chan.round_timeout = timeout;
       fork
         env.fw.service();
@@ -458,6 +470,414 @@ package ndb_top_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Soft path
+    // Lower-page profiles from the model calibration at two hard retries: hard
+    // reads fail at entries 0, 1 and 3, then soft2, soft3 or neither decodes
+    function void set_soft_profile(int die, int kind);
+      case (kind)
+        0: set_profile(die, SOFT2_SIGMA, SOFT_RETENTION);
+        1: set_profile(die, SOFT3_SIGMA, SOFT_RETENTION);
+        2: set_profile(die, LOST_SIGMA, LOST_RETENTION);
+        default: set_profile(die, CLEAN_SIGMA, 0.0);
+      endcase
+    endfunction
+
+    // Run the ladder of a job on the model alone, with the tables now active
+    function ndb_outcome dry_run(ndb_job job, output string order);
+      ndb_job_pred p = new();
+      ndb_outcome  o;
+      p.job = job;
+      p.rounds_used = 0;
+      order = "";
+      forever begin
+        ndb_round_log log = new();
+        log.req = new();
+        log.req.die = job.die;
+        log.req.row = job.row;
+        log.req.cw_index = job.cw_index;
+        log.req.page_type = job.page_type;
+        log.req.offset = byte'(p.next_offset);
+        log.req.sense_count = p.next_sense;
+        log.status = ST_OK;
+        void'(env.flash.read(
+            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
+        ));
+        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
+        p.rounds_used++;
+        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
+        o = p.candidates[0];
+        env.ref_model.apply(p, o);
+        if (o.kind != O_NEXT) return o;
+      end
+    endfunction
+
+    // A job on a fresh lower page of a die whose model ladder ends as asked:
+    // 0 soft output, 1 escalation after soft
+    task soft_job(int die, int want, output ndb_job job, input bit zero_fill = 0);
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        ndb_outcome o;
+        string order;
+        bit [23:0] row = env.new_row(die);
+        int cw_index = env.rng.range(0, 3);
+        bit [63:0] lba[3];
+        bit [15:0] app_tag[3];
+        payload_t pages[3];
+        bit [31:0] words[PAYLOAD_BYTES/4];
+        for (int t = 0; t < 3; t++) begin
+          lba[t] = {env.rng.u32(), env.rng.u32()};
+          app_tag[t] = 16'(env.rng.u32());
+          env.rng.fill_words(words);
+          if (t == 0 && zero_fill) begin
+            foreach (words[i]) words[i] = 0;
+            lba[t] = 0;
+            app_tag[t] = 0;
+          end
+          payload_fill(words, pages[t], lba[t], app_tag[t]);
+        end
+        env.flash.write_page(4'(die), row, 2'(cw_index), pages[0], pages[1], pages[2]);
+        job = env.make_job(die, row, cw_index, 0, lba[0], app_tag[0], 16'hFFFF);
+        job.rebuild_en = 0;
+        o = dry_run(job, order);
+        $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
+                 o.soft_decode ? " soft" : "");
+        if ((want == 0 && o.kind == O_OUTPUT && o.soft_decode) ||
+            (want == 1 && o.kind == O_ESCALATE && o.rec[9:8] == 3))
+          return;
+      end
+      env.sb.error($sformatf("no page on die %0d gives the wanted ladder in 8 tries", die));
+      env.finish();
+    endtask
+
+    function ndb_job_pred pred(ndb_job job);
+      return env.sb.pred_of(job);
+    endfunction
+
+    // Wait until a job has sent a request of a sense count
+    task wait_sense(ndb_job job, int sense, longint limit);
+      longint start_time = env.clock.now;
+      forever begin
+        ndb_job_pred p = pred(job);
+        if (p != null && p.state == J_WAIT && p.next_sense == sense) return;
+        if (p != null && p.state == J_DONE) begin
+          env.sb.error($sformatf("%s ended before a sense %0d read", job.describe(), sense));
+          env.finish();
+        end
+        if (env.clock.now - start_time > limit) begin
+          env.sb.error($sformatf("%s: no sense %0d read in %0d cycles", job.describe(), sense, limit
+                       ));
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    task wait_job(ndb_job job, longint limit);
+      longint start_time = env.clock.now;
+      while (pred(
+          job
+      ) == null || pred(
+          job
+      ).state != J_DONE) begin
+        if (env.clock.now - start_time > limit) begin
+          env.sb.error($sformatf("%s not ended in %0d cycles", job.describe(), limit));
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    function void print_orders();
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        string text = "";
+        foreach (p.order[k]) text = {text, " ", p.order[k]};
+        if (p.final_outcome != null)
+          $display(
+              "[%0t] %s:%s -> %s%s",
+              $time,
+              p.job.describe(),
+              text,
+              p.final_outcome.kind.name(),
+              p.final_outcome.soft_decode ? " soft" : ""
+          );
+      end
+    endfunction
+
+    // Shadow tables read back as firmware wrote them, whatever the refits did
+    task check_shadow(int die, int page);
+      for (int sense = 1; sense <= 3; sense++) begin
+        int unsigned t = env.regs.table_index(die, page, sense);
+        env.fw.check_reg(R_LLR_TABLE + 16'(8 * t));
+        env.fw.check_reg(R_LLR_TABLE + 16'(8 * t + 4));
+      end
+    endtask
+
+    function int unsigned soft_escalations();
+      int unsigned count = 0;
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        if (p.final_outcome != null && p.final_outcome.kind == O_ESCALATE &&
+            p.order.size() != 0 && p.order[$][p.order[$].len()-1] == "3")
+          count++;
+      end
+      return count;
+    endfunction
+
+    // Drifted dies: hard retries in the estimator's order, soft2, soft3, escalation
+    task soft_ladder();
+      int jobs_per_die = 2;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d % 4);
+      env.chan.stall_per_mille = 150;
+      env.chan.rsp_stall_per_mille = 100;
+      env.chan.credit_per_mille = 400;
+      env.axi.aw_stall_per_mille = 200;
+      env.axi.w_stall_per_mille = 200;
+      env.axi.b_stall_per_mille = 200;
+      env.job_per_mille = 600;
+      $display("[%0t] soft_ladder: %0d dies, %0d lower-page jobs each", $time, env.num_dies,
+               jobs_per_die);
+      for (int n = 0; n < jobs_per_die; n++) begin
+        for (int d = 0; d < env.num_dies; d++) begin
+          // One live job per table, so that no two refits race for it
+          ndb_job jobs[$];
+          env.add_page_jobs(d, 3'b001, jobs);
+          jobs[0].rebuild_en = 0;
+          env.submit(jobs[0]);
+        end
+        env.wait_done(3000000, env.test_name);
+      end
+      print_orders();
+      for (int d = 0; d < 4 && d < env.num_dies; d++) check_shadow(d, 0);
+      $display("[%0t] soft_ladder: %0d soft completions, %0d refits, %0d escalations after soft3",
+               $time, env.sb.soft_outputs, env.sb.refits_applied, soft_escalations());
+      if (env.sb.soft_outputs == 0) env.sb.error("no job completed on a soft decode");
+      if (soft_escalations() == 0) env.sb.error("no job escalated after the three-level read");
+      finish_test(100000);
+    endtask
+
+    // A zero-filled block skips its refit, and later codewords still decode
+    task refit_zeros();
+      ndb_job job;
+      int die = 1;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      set_soft_profile(die, 0);
+      soft_job(die, 0, job, 1);
+      $display("[%0t] refit_zeros: zero-filled block on die %0d", $time, die);
+      env.submit(job);
+      env.wait_done(2000000, env.test_name);
+      if (env.sb.refits_skipped != 1)
+        env.sb.error($sformatf("%0d refits skipped, expected 1", env.sb.refits_skipped));
+      for (int n = 0; n < 2; n++) begin
+        soft_job(die, 0, job);
+        $display("[%0t] refit_zeros: ordinary codeword %0d on die %0d", $time, n, die);
+        env.submit(job);
+        env.wait_done(2000000, env.test_name);
+      end
+      print_orders();
+      check_shadow(die, 0);
+      if (env.sb.refits_applied != 2)
+        env.sb.error($sformatf("%0d refits applied, expected 2", env.sb.refits_applied));
+      finish_test(100000);
+    endtask
+
+    // Soft rounds keep their plane buffers through the refit while hard reads queue for them
+    task refit_buffers();
+      ndb_job soft_jobs[2];
+      bit running = 1;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d < 2 ? 1 : 3);
+      env.chan.latency_min = 10;
+      env.chan.latency_max = 60;
+      env.chan.credit_per_mille = 900;
+      env.job_per_mille = 900;
+      for (int k = 0; k < 2; k++) begin
+        soft_job(k, 0, soft_jobs[k]);
+        env.submit(soft_jobs[k]);
+      end
+      $display("[%0t] refit_buffers: two soft jobs among hard reads, %0d plane buffers", $time,
+               env.sb.num_pbufs);
+      fork
+        while (running) begin
+          if (env.pending.size() < 4) submit_page(env.rng.range(2, env.num_dies - 1), 3'b111);
+          env.wait_cycles(20);
+        end
+      join_none
+      wait_job(soft_jobs[0], 2000000);
+      wait_job(soft_jobs[1], 2000000);
+      running = 0;
+      env.wait_done(2000000, env.test_name);
+      print_orders();
+      $display("[%0t] refit_buffers: %0d requests inside a soft hold, %0d with every buffer taken",
+               $time, env.sb.soft_hold_requests, env.sb.full_requests);
+      if (env.sb.soft_hold_requests == 0)
+        env.sb.error("no read request was sent while a soft round held its buffers");
+      if (env.sb.full_requests == 0) env.sb.error("the plane buffers never ran out");
+      finish_test(100000);
+    endtask
+
+    // Firmware writes and commits of a soft table around refits
+    task refit_commit();
+      ndb_job job;
+      int die = 2;
+      int unsigned t2 = env.regs.table_index(die, 0, 2);
+      int unsigned t3 = env.regs.table_index(die, 0, 3);
+      int tweaked[8];
+      int flat[8];
+      bit [31:0] refits_before;
+      bit [31:0] value;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      set_soft_profile(die, 0);
+      for (int b = 0; b < 8; b++) begin
+        tweaked[b] = (b[1] ? 13 : 3) * (b[0] ? -1 : 1);
+        flat[b] = 0;
+      end
+
+      // A commit while the soft round is in flight: either table may map it
+      soft_job(die, 0, job);
+      env.submit(job);
+      wait_sense(job, 2, 2000000);
+      env.fw.write_llr_table(t2, tweaked);
+      $display("[%0t] refit_commit: table %0d committed during a soft round", $time, t2);
+      env.fw.write(R_LLR_COMMIT, t2);
+      wait_job(job, 2000000);
+
+      // A later commit replaces the refit with a table of zeros
+      env.fw.write_llr_table(t2, flat);
+      env.fw.write(R_LLR_COMMIT, t2);
+      check_shadow(die, 0);
+      soft_job(die, 0, job);
+      $display("[%0t] refit_commit: zero table committed over the refit", $time);
+      env.submit(job);
+      wait_job(job, 2000000);
+
+      // Commits of table t3 on every few cycles across the refit of t3, the last after it
+      env.fw.write_llr_table(t3, flat);
+      soft_job(die, 0, job);
+      env.submit(job);
+      wait_sense(job, 3, 2000000);
+      while (pred(job).state == J_WAIT) env.wait_cycles(1);
+      env.wait_cycles(1000);
+      env.fw.read(R_COUNTERS + 16'(4 * CNT_REFITS), refits_before);
+      $display("[%0t] refit_commit: committing table %0d until the refit lands", $time, t3);
+      do begin
+        env.fw.write(R_LLR_COMMIT, t3);
+        env.fw.read(R_COUNTERS + 16'(4 * CNT_REFITS), value);
+      end while (value == refits_before && pred(
+          job
+      ).state != J_DONE);
+      env.fw.write(R_LLR_COMMIT, t3);
+      wait_job(job, 2000000);
+
+      // The next soft job sees zeros in both soft tables
+      soft_job(die, 1, job);
+      job.rebuild_en = 0;
+      env.submit(job);
+      env.wait_done(2000000, env.test_name);
+      print_orders();
+      check_shadow(die, 0);
+      finish_test(100000);
+    endtask
+
+    // Reset inside a soft round and near a refit, then an access on every port at once
+    task soft_reset();
+      ndb_job job;
+      int die = 3;
+      longint gap;
+      ndb_job_pred p;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      set_soft_profile(die, 0);
+
+      // Reset in a soft round
+      soft_job(die, 0, job);
+      env.submit(job);
+      wait_sense(job, 2, 2000000);
+      env.wait_cycles(env.rng.range(20, 400));
+      $display("[%0t] soft_reset: reset during the soft round of %s", $time, job.describe());
+      env.fw.stop_service();
+      env.apply_reset(6);
+      env.wait_cycles(2);
+      env.fw.configure(CTRL_SOFT, 32, 2, 32'h0004_0000, ring_base, 16);
+      fork
+        env.fw.service();
+      join_none
+
+      // Time from the soft round's end to the first data write, then replay the page
+      job = env.make_job(die, job.row, job.cw_index, 0, job.lba, job.app_tag, job.app_mask);
+      job.rebuild_en = 0;
+      env.submit(job);
+      wait_job(job, 2000000);
+      p   = pred(job);
+      gap = p.first_data_aw - p.last_log.time_settled;
+      env.fw.write(R_LLR_COMMIT, env.regs.table_index(die, 0, 2));
+      env.wait_done(200000, env.test_name);
+      job = env.make_job(die, job.row, job.cw_index, 0, job.lba, job.app_tag, job.app_mask);
+      job.rebuild_en = 0;
+      env.submit(job);
+      wait_sense(job, 2, 2000000);
+      while (pred(job).state == J_WAIT) env.wait_cycles(1);
+      env.wait_cycles(gap - env.rng.range(20, 150));
+      $display("[%0t] soft_reset: reset %0d cycles after the soft round, its data came after %0d",
+               $time, env.clock.now - pred(job).last_log.time_settled, gap);
+      env.fw.stop_service();
+      env.assert_reset(5);
+
+      // Arm a job, a stale response, a stale transfer and a credit for the first cycle
+      env.chan.first_cycle_credit = 1;
+      env.chan.first_cycle_response = 1;
+      env.chan.first_cycle_beat = 1;
+      env.submit(env.make_job(die, job.row, job.cw_index, 0, job.lba, job.app_tag, job.app_mask));
+      env.pending[0].rebuild_en = 0;
+      env.first_cycle_job = 1;
+      env.release_reset();
+      begin
+        bit [31:0] id;
+        bit slverr;
+        env.fw.bus.get(1);
+        env.fw.access_now(0, R_ID, 0, id, slverr);
+        env.fw.bus.put(1);
+        if (id != 32'h4E44_4201 || slverr)
+          env.sb.error($sformatf("first-cycle ID read gave %h, error %0d", id, slverr));
+      end
+
+      // The job of the first cycle runs with the reset tables
+      env.fw.configure(CTRL_SOFT, 32, 2, 32'h0004_0000, ring_base, 16);
+      fork
+        env.fw.service();
+      join_none
+      env.wait_done(2000000, env.test_name);
+      print_orders();
+      check_shadow(die, 0);
+      finish_test(100000);
+    endtask
+
+    // CTRL soft bit off: the ladder ends after the hard step
+    task soft_disabled();
+      ndb_job job;
+      start(32, 9, 32'h0004_0000, 16, 32'h4);
+      for (int d = 0; d < 2; d++) set_soft_profile(d, d);
+      for (int d = 0; d < 2; d++) begin
+        ndb_job jobs[$];
+        env.add_page_jobs(d, 3'b011, jobs);
+        foreach (jobs[i]) begin
+          jobs[i].rebuild_en = 0;
+          env.submit(jobs[i]);
+        end
+      end
+      $display("[%0t] soft_disabled: drifted pages with soft reads off", $time);
+      env.wait_done(3000000, env.test_name);
+      print_orders();
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        if (p.rounds_used > 10)
+          env.sb.error($sformatf(
+                       "%s used %0d rounds with soft reads off", p.job.describe(), p.rounds_used));
+      end
+      if (env.sb.soft_outputs != 0) env.sb.error("a soft completion with soft reads off");
+      if (env.sb.expected[CNT_ESCALATED] == 0) env.sb.error("no job ran out of hard retries");
+      finish_test(100000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
@@ -473,6 +893,12 @@ package ndb_top_tests_pkg;
         "lost_plane": lost_plane();
         "ladder_end": ladder_end();
         "host_errors": host_errors();
+        "soft_ladder": soft_ladder();
+        "refit_zeros": refit_zeros();
+        "refit_buffers": refit_buffers();
+        "refit_commit": refit_commit();
+        "soft_reset": soft_reset();
+        "soft_disabled": soft_disabled();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();

@@ -201,6 +201,8 @@ module tb_top #(
         seed
     );
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
+    env.sb.num_pbufs = NUM_PLANE_BUFS;
+    env.sb.num_ctx = NUM_READ_CTX;
     tests = new(env);
     tests.run_test(test_name);
   end
