@@ -24,6 +24,7 @@ package ndb_top_tests_pkg;
   localparam real SOFT_RETENTION = 40.0;
   localparam real LOST_SIGMA = 16.0;
   localparam real LOST_RETENTION = 56.0;
+  localparam real UNDRIFTED_SIGMA = 20.0;
 
   // CTRL with the hard path only: soft steps and rebuild off
   localparam bit [31:0] CTRL_HARD = 32'h0;
@@ -478,6 +479,7 @@ package ndb_top_tests_pkg;
         0: set_profile(die, SOFT2_SIGMA, SOFT_RETENTION);
         1: set_profile(die, SOFT3_SIGMA, SOFT_RETENTION);
         2: set_profile(die, LOST_SIGMA, LOST_RETENTION);
+        4: set_profile(die, UNDRIFTED_SIGMA, 0.0);
         default: set_profile(die, CLEAN_SIGMA, 0.0);
       endcase
     endfunction
@@ -661,7 +663,9 @@ package ndb_top_tests_pkg;
       ndb_job job;
       int die = 1;
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
-      set_soft_profile(die, 0);
+
+      // Unbalanced data sends the retries up, so the die has noise but no drift
+      set_soft_profile(die, 4);
       soft_job(die, 0, job, 1);
       $display("[%0t] refit_zeros: zero-filled block on die %0d", $time, die);
       env.submit(job);
