@@ -6,12 +6,11 @@
 // header, so one build need not read all of them
 lint_off -rule UNUSEDPARAM -file "*pkg/ndb_*pkg.sv"
 
-// The round number and the hard plane's zeros count are carried for the
-// estimator's statistics, and the refit handshake serves the estimator, which
-// this release does not contain yet
+// The round number travels with a decode request so that the sequencer's
+// testbench can match it, and no unit needs the hard plane's zeros count,
+// because the ingress takes the erased decision itself
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_dec_req_if.sv" -match "*'req_round'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'evt_zeros'*"
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'ready'*"
 
 // The ingress keeps the end-of-transfer record one stage longer for its bound
 // checker, which tracks the plane buffers under write from it
