@@ -13,8 +13,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import table  # noqa: E402
 
 # Units, their RTL folders, the name their unit tests start with, and how many of
-# their rows are control lines. Five units take two control rows and five take
-# one, so 15 of the 30 rows are control lines.
+# their rows are control lines. Six units take two control rows and six take
+# one, so half of the rows are control lines. The first ten units were drawn
+# together, the estimator and the rebuild engine later, each when its tests
+# first passed.
 ROWS_PER_UNIT = 3
 UNITS = {
     "ingress": ("rtl/ingress", ["ingress"], 1),
@@ -27,6 +29,8 @@ UNITS = {
     "registers": ("rtl/regs", ["regs"], 2),
     "escalation": ("rtl/esc", ["escalation"], 2),
     "common": ("rtl/common", ["common"], 1),
+    "estimator": ("rtl/est", ["est"], 1),
+    "rebuild": ("rtl/rebuild", ["rebuild"], 2),
 }
 
 SEED = "nouadhibou-ldpc mutants"
