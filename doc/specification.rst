@@ -208,13 +208,15 @@ once with an erased completion record.
 
 A soft decode that converged and passed its checks is refitted (see
 *Estimator*) before the job's data is written to the host. The completion
-record's flags carry bit 0 for a job that ended on a soft decode.
+record's flags carry bit 0 for a job that ended on a soft decode. An erased
+page never sets it.
 
 Estimator
 ---------
 
 The estimator keeps, per job, the retry-table entries already tried, the
-ones count and offset of the last hard plane that arrived intact, and the
+ones count and offset of the last hard plane that arrived intact (even when
+its round failed later), and the
 offset and syndrome weight of the best decode so far. Entry 0 counts as
 tried from the start.
 
@@ -234,7 +236,7 @@ changed.
 
 The best offset is the offset of the round whose decode had the lowest
 syndrome weight, the earlier round on a tie. A decode that converged has
-weight 0 for this purpose. When no round has been decoded, the best offset
+weight 0 for this purpose, whatever its check found. When no round has been decoded, the best offset
 is that of entry 0. Soft reads are sent at the best offset when step 2
 starts, and the three-level read reuses the offset of the two-level read.
 
