@@ -3,39 +3,41 @@ interface ndb_est_if;
   import ndb_pkg::*;
 
   // Round statistics, at most one a cycle, never refused
-  logic                                 upd_valid;
-  est_upd_e                             upd_kind;
-  job_id_t                              upd_job;
-  page_type_e                           upd_page_type;
-  logic         [    RETRY_INDEX_W-1:0] upd_retry;
-  read_offset_t                         upd_offset;
-  logic         [           ONES_W-1:0] upd_ones;
-  logic         [           SYND_W-1:0] upd_synd;
+  logic                              upd_valid;
+  est_upd_e                          upd_kind;
+  job_id_t                           upd_job;
+  page_type_e                        upd_page_type;
+  logic          [RETRY_INDEX_W-1:0] upd_retry;
+  read_offset_t                      upd_offset;
+  logic          [       ONES_W-1:0] upd_ones;
+  logic          [       SYND_W-1:0] upd_synd;
 
-  // Per-job choice, a function of qry_job and registered state
-  job_id_t                              qry_job;
-  logic                                 qry_next_valid;
-  logic         [    RETRY_INDEX_W-1:0] qry_next_retry;
-  read_offset_t                         qry_next_offset;
-  logic                                 qry_best_valid;
-  read_offset_t                         qry_best_offset;
-  logic         [           SYND_W-1:0] qry_best_synd;
+  // Per-job choice, a function of qry_job and registered state. An update is
+  // seen by a query in the next cycle, and the next offset is settled at most
+  // eight cycles after a START, ONES or TRIED update of the job.
+  job_id_t                           qry_job;
+  logic                              qry_next_valid;
+  logic          [RETRY_INDEX_W-1:0] qry_next_retry;
+  read_offset_t                      qry_next_offset;
+  logic                              qry_best_valid;
+  read_offset_t                      qry_best_offset;
+  logic          [       SYND_W-1:0] qry_best_synd;
 
   // Refit of a soft success
-  logic                                 refit_valid;
-  logic                                 refit_ready;
-  job_id_t                              refit_job;
-  logic         [            DIE_W-1:0] refit_die;
-  page_type_e                           refit_page_type;
-  sense_count_e                         refit_sense;
-  pbuf_id_t     [       MAX_LEVELS-1:0] refit_pbuf;
-  core_id_t                             refit_core;
-  bank_id_t                             refit_bank;
+  logic                              refit_valid;
+  logic                              refit_ready;
+  job_id_t                           refit_job;
+  logic          [        DIE_W-1:0] refit_die;
+  page_type_e                        refit_page_type;
+  sense_count_e                      refit_sense;
+  pbuf_id_t      [   MAX_LEVELS-1:0] refit_pbuf;
+  core_id_t                          refit_core;
+  bank_id_t                          refit_bank;
 
-  logic                                 done_valid;
-  logic                                 done_ready;
-  job_id_t                              done_job;
-  refit_status_e                        done_status;
+  logic                              done_valid;
+  logic                              done_ready;
+  job_id_t                           done_job;
+  refit_status_e                     done_status;
 
   modport seq(
       output upd_valid, upd_kind, upd_job, upd_page_type, upd_retry, upd_offset, upd_ones, upd_synd,
