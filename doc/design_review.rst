@@ -32,7 +32,7 @@ not covered yet.
      - The rebuild buffer is XORed into before it is ever written, so a rebuild after reset or after another rebuild fails.
      - Serious
      - The first passing member is written, not XORed.
-     - Not covered: stripe rebuild is not built yet.
+     - ``rebuild``: two rebuilds in a row from a buffer filled with random words. The top-level test waits for the sequencer's rebuild step.
    * - R4
      - Plane buffers freed one at a time are taken at once by one-plane retries, and a three-plane read never starts.
      - Serious
@@ -57,12 +57,12 @@ not covered yet.
      - A rebuild that ends early leaves member reads in flight, which reach the next owner of the buffer or of the slot.
      - Serious
      - The buffer is kept until every member read has returned or timed out, and a slot is freed only when nothing of its job is in flight.
-     - Slot rule: ``seq_*`` checker assertion. Rebuild part not covered: stripe rebuild is not built yet.
+     - Slot rule: ``seq_*`` checker assertion. Rebuild part: ``rebuild`` (a member failing both reads with others in flight, then a clean next owner) and the unbounded proof of the buffer owner (``make formal``).
    * - R9
      - A dead member die retries for ever and holds the only rebuild buffer.
      - Serious
      - A member gets two reads at most.
-     - Not covered: stripe rebuild is not built yet.
+     - ``rebuild``: a member failing both reads ends the rebuild with no third read.
    * - R10
      - Convergence needs 13 flip-free layers after the last correction, so a cap of 1 never converges.
      - Serious
@@ -82,7 +82,7 @@ not covered yet.
      - A refit after a soft read of a block of zeros inverts the weak-bin LLRs, and no later success repairs the table.
      - Serious
      - The refit subtracts the log ratio of decoded zeros and ones, and is skipped when either total is small.
-     - Rule in *Decoding and recovery specification, Estimator*. Not covered: the estimator is not built yet.
+     - ``est_refit`` (an all-zero block is skipped, and the totals term is checked on every refit against the testbench's formula) and ``top_refit_zeros`` (the next ordinary codeword on that die and page type still decodes).
    * - S2
      - A flipped host address bit in the job table sends verified data to the wrong buffer with a good completion.
      - Serious
@@ -102,9 +102,9 @@ not covered yet.
      - Plane buffers freed when mapping ends are refilled by another job before the refit reads them.
      - Serious
      - A soft round keeps its buffers until its refit ends or its decode or check fails.
-     - Rule in *Decoding and recovery specification, Buffer and bank ownership*. Not covered: soft steps are not built yet.
+     - ``seq_soft_refit`` (a read granted a held buffer before the refit ends fails the test, and the sequencer checker asserts the hold) and ``top_refit_buffers`` (passes in the simulator, a known issue in Verilator).
    * - S6
      - A data-path error halfway through a member's XOR makes the retry cancel the words already combined.
      - Serious
      - The failing word index is kept and the retry resumes there; a failed first write restarts from word 0.
-     - Rule in *Decoding and recovery specification, Stripe rebuild*. Not covered: stripe rebuild is not built yet.
+     - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared.

@@ -95,8 +95,9 @@ unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``             built
 Random hard jobs on every die and page type,    ``top_hard_random``          built
 many in flight, both cores busy (large build)
-Hard retries at the retry-table offsets in      ``top_hard_random``,         built
-order, retry count                              ``top_miscorrect``
+Hard retries at the estimator's offsets, retry  ``top_hard_random``,         built
+count                                           ``top_miscorrect``,
+                                                ``top_soft_ladder``
 End-to-end data compare (review R5)             every test with completions  built
 Credits, request fields, sense count 1          every test                   built
 Backpressure on the host bus, stream stalls,    ``top_stress``               built
@@ -137,14 +138,21 @@ slot
 Decode settings written during traffic          ``top_cfg_traffic``          planned
 Data-path error injection (job table, history,  none at the top level: the   planned
 ring, buffers)                                  ports cannot reach the RAMs
-Two-level and three-level soft reads, soft      ``top_soft_ladder``          planned
-bins from the die array's δ1 and δ2 windows
-Soft decode with the corrected check-node mode  ``top_soft_ladder``          planned
-Estimator: next retry offset from the ones      ``top_estimator``            planned
-count, best offset by syndrome weight
-LLR refit after a soft success, refit and       ``top_refit``                planned
-commit of one table in one cycle
-Three-plane read whose first plane fails while  ``top_late_items``           planned
+Two-level and three-level soft reads at the     ``top_soft_ladder``          built
+best offset, soft bins from the die array's δ1
+and δ2 windows, full ladder order to escalation
+Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
+Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
+count and margin, best offset by syndrome       ``top_hard_random``
+weight
+LLR refit after a soft success, skipped below   ``top_refit_zeros``,         built
+1,024 cells                                     ``top_soft_ladder``
+Firmware table write while jobs map with the    ``top_refit_commit``         built
+old table, firmware commits around a refit of
+the same table
+Reset in a soft round and in a refit, access    ``top_soft_reset``           built
+in the first cycle after reset
+Three-plane read whose first plane fails while  ``top_soft_late_items``      planned
 the context is reused (review R6, soft form)
 Age-ordered grants with a soft job among hard   ``top_soft_starvation``      planned
 jobs (review R4)
@@ -153,9 +161,9 @@ order, two rebuilds in a row (review R3)
 Two failures in one stripe with members in      ``top_rebuild_fail``         planned
 flight, then another rebuild (review R8)
 Dead member die (review R9)                     ``top_rebuild_dead``         planned
-Refit after a soft read of a block of zeros     ``top_refit_zeros``          planned
+Refit after a soft read of a block of zeros     ``top_refit_zeros``          built
 keeps the weak-bin signs (review S1)
-Soft round keeps its plane buffers until its    ``top_refit_buffers``        planned
+Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
 refit ends while other jobs wait for buffers
 (review S5)
 Data-path error halfway through a member's      ``top_rebuild_resume``       planned
