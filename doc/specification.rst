@@ -167,12 +167,62 @@ column are far apart.
 Accuracy reference
 ------------------
 
-The accuracy targets are measured at one raw bit error rate, fixed here once:
-0.0055. At that rate a floating-point layered sum-product decoder, at 32
-iterations with syndrome stop, corrects all 500 codewords of random payload
-drawn from seed 1 on a binary symmetric channel, and at 0.0056 it no longer
-does. The yardstick is ``dv/models/ldpc_numpy.py`` and ``make
-ber-reference`` repeats the search on a grid of 0.0001.
+The accuracy figures are measured on a binary-input channel with Gaussian
+noise. A bit of 0 is sent as *x* = +1 and a bit of 1 as *x* = −1, the cell
+reads *y* = *x* + *n* with *n* Gaussian of deviation σ, and the hard bit is 1
+when *y* < 0. The raw bit error rate is the error rate of that hard bit,
+Q(1/σ). The soft bits are read with the windows δ1 = 0.22 and δ2 = 0.53, in
+units of the signal amplitude: s1 is 1 when the magnitude of *y* exceeds δ1
+and s2 is 1 when it exceeds δ2, and the bin is formed as in *Soft bins*. The
+windows come from the channel alone. They maximize, on a grid of 0.005, the
+mutual information of the 3-level read at the noise level where that mutual
+information equals the code rate 132/145 (raw bit error rate 0.0218), and
+are rounded to 0.01.
+
+The reference raw bit error rate is 0.0156 (``make ber-reference``). At that
+rate a floating-point layered sum-product decoder, at 32 iterations with
+syndrome stop, corrects all 500 codewords of random payload drawn from seed 1
+when every 3-level bin is given its exact LLR, ln(P(bin | 0) / P(bin | 1))
+for the Gaussian at that σ. At 0.0157 it no longer does. The rate was found
+by bisection on a grid of 0.0001 from 0.0001 to 0.0300. It replaces the
+earlier reference of 0.0055, found with hard input on a binary symmetric
+channel, which is no longer a target.
+
+The decoder core is measured at the reference rate with one fixed 3-level
+table, derived from the channel and never from decoder results. The exact
+bin LLRs at the reference rate are converted to units of 0.25, rounded to the
+nearest integer with halves away from zero and clamped to ±15. Bins with
+s2 = 1 and s1 = 0, which a read cannot produce, take the entry of
+s2 = s1 = 1. Hard input uses the default table of sense count 1.
+
+=============  ====  ====  ====  ====  ====  ====  ====  ====
+Bin {s2 s1 h}  000   001   010   011   100   101   110   111
+=============  ====  ====  ====  ====  ====  ====  ====  ====
+3-level        4     −4    13    −13   15    −15   15    −15
+Hard           12    −12   12    −12   12    −12   12    −12
+=============  ====  ====  ====  ====  ====  ====  ====  ====
+
+The targets apply to the first 500 codewords of seed 1, at an iteration cap of
+32 and with β = 1 and βc = 0, the ``OFFSETS`` reset value. A codeword is
+corrected when its decode converges and its hard decisions equal the codeword
+sent. Both accuracy figures are shares of codewords corrected at the
+reference rate with 3-level input. The soft gain is the largest rate of the
+grid at which at least 95% of the codewords are corrected with 3-level input
+in offset min-sum mode, divided by the same rate with hard input. Both inputs
+use the tables above at every rate.
+
+==============================  ===================================================
+Figure                          Target
+==============================  ===================================================
+Corrected, offset min-sum       at least 98%
+Corrected, corrected mode       at least 98%, and no fewer than offset min-sum
+Soft gain                       at least 1.4
+==============================  ===================================================
+
+The floating-point yardstick is ``dv/models/ldpc_numpy.py``. ``make
+accuracy`` and ``make soft-gain`` measure the decoder core against these
+targets, and ``make accuracy-quick`` checks the 98% target on the first 50
+codewords only.
 
 Recovery ladder
 ---------------

@@ -2,11 +2,13 @@
 # Floating-point LDPC yardstick
 
 import argparse
+import math
 import multiprocessing
 import os
 import sys
 import time
 from pathlib import Path
+from statistics import NormalDist
 
 import numpy as np
 
@@ -19,8 +21,22 @@ FIND_SEED = 1
 # Decode in small batches so that a failing grid point stops early
 BATCH_WORDS = 8
 
+# Reference raw bit error rate, fixed once by --find-ber
+REFERENCE_BER = 0.0156
+
 # Raw bit error rates tried by --find-ber, 0.0001 to 0.0300
 BER_GRID = [round(k * 1e-4, 4) for k in range(1, 301)]
+
+# Read windows around the threshold, in units of the signal amplitude
+WINDOW_1 = 0.22
+WINDOW_2 = 0.53
+WINDOW_STEP = 0.005
+WINDOW_ROUNDING = 0.01
+
+# Bins of a read: bit 0 hard, bit 1 first soft bit, bit 2 second soft bit
+BINS = 8
+LLR_UNITS_PER_NAT = 4
+LLR_LIMIT = 15
 
 # Keep phi finite: inputs below PHI_MIN would give infinity
 PHI_MIN = 1e-12
@@ -182,12 +198,110 @@ def channel_llr(p):
     return float(np.log((1.0 - p) / p))
 
 
+def noise_sigma(p):
+    """Noise deviation of the Gaussian channel whose hard decisions have error rate p."""
+    return 1.0 / NormalDist().inv_cdf(1.0 - p)
+
+
+def window_edges(levels, window_1=WINDOW_1, window_2=WINDOW_2):
+    """Non-negative edges of the read cells of a read with the given sense count."""
+    return [0.0, window_1, window_2][:levels] + [math.inf]
+
+
+def cell_probabilities(sigma, levels, window_1=WINDOW_1, window_2=WINDOW_2):
+    """Probabilities of the cells on the bit-0 side for a sent 0 and for a sent 1."""
+    edges = window_edges(levels, window_1, window_2)
+    normal = NormalDist()
+    sent_zero = []
+    sent_one = []
+    for low, high in zip(edges[:-1], edges[1:]):
+        sent_zero.append(normal.cdf((high - 1.0) / sigma) - normal.cdf((low - 1.0) / sigma))
+        sent_one.append(normal.cdf((high + 1.0) / sigma) - normal.cdf((low + 1.0) / sigma))
+    return np.array(sent_zero), np.array(sent_one)
+
+
+def cell_soft_bits(levels):
+    """Soft bits {s2, s1} of each cell on one side, innermost first."""
+    return [0b00, 0b01, 0b11][:levels]
+
+
+def bin_llr(sigma, levels):
+    """Exact natural-log LLR of each of the 8 bins.
+
+    The cells of a side are, from the threshold out, {s2, s1} = 00, 01, 11.
+    Bins that the read cannot produce take the LLR of the cell with the same
+    s2, or of the outermost cell, as the register defaults do.
+    """
+    sent_zero, sent_one = cell_probabilities(sigma, levels)
+    cell_llr = np.log(sent_zero / sent_one)
+    soft_bits = cell_soft_bits(levels)
+    table = np.zeros(BINS)
+    for soft in range(BINS // 2):
+        if soft in soft_bits:
+            magnitude = cell_llr[soft_bits.index(soft)]
+        elif soft & 0b10 and 0b11 in soft_bits:
+            magnitude = cell_llr[soft_bits.index(0b11)]
+        else:
+            magnitude = cell_llr[-1]
+        table[soft << 1] = magnitude
+        table[(soft << 1) | 1] = -magnitude
+    return table
+
+
+def quantize_llr(table):
+    """Round natural-log LLRs to units of 0.25, halves away from zero, and clamp to +/-15."""
+    scaled = np.asarray(table) * LLR_UNITS_PER_NAT
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    return np.clip(rounded, -LLR_LIMIT, LLR_LIMIT).astype(np.int64)
+
+
+def read_bins(sent, noise, sigma, levels=3):
+    """Bins of the cells read for bits sent, with unit-deviation noise scaled by sigma."""
+    received = 1.0 - 2.0 * sent.astype(np.float64) + sigma * noise
+    magnitude = np.abs(received)
+    bins = (received < 0).astype(np.uint8)
+    if levels >= 2:
+        bins |= (magnitude > WINDOW_1).astype(np.uint8) << 1
+    if levels >= 3:
+        bins |= (magnitude > WINDOW_2).astype(np.uint8) << 2
+    return bins
+
+
+def _information_terms(sent_zero, sent_one):
+    """Mutual information in bits from the cell probabilities of one side, by symmetry."""
+    mean = 0.5 * (sent_zero + sent_one)
+    total = 0.0
+    for p in (sent_zero, sent_one):
+        safe = np.where(p > 0, p, 1.0)
+        total = total + np.where(p > 0, p * np.log2(safe / np.where(p > 0, mean, 1.0)), 0.0)
+    return total
+
+
+def best_windows(sigma):
+    """Windows that maximize the mutual information of a 3-level read, on a grid of 0.005."""
+    grid = np.arange(1, int(round(1.0 / WINDOW_STEP))) * WINDOW_STEP
+    normal = NormalDist()
+    zero_cdf = np.array([normal.cdf((w - 1.0) / sigma) for w in grid])
+    one_cdf = np.array([normal.cdf((w + 1.0) / sigma) for w in grid])
+    zero_origin = normal.cdf(-1.0 / sigma)
+    one_origin = normal.cdf(1.0 / sigma)
+
+    # Sum the three cells for every pair of windows
+    inner = _information_terms(zero_cdf - zero_origin, one_cdf - one_origin)[:, None]
+    middle = _information_terms(zero_cdf[None, :] - zero_cdf[:, None], one_cdf[None, :] - one_cdf[:, None])
+    outer = _information_terms(1.0 - zero_cdf, 1.0 - one_cdf)[None, :]
+    information = inner + middle + outer
+    information[np.tril_indices(len(grid))] = -1.0
+    first, second = np.unravel_index(np.argmax(information), information.shape)
+    return float(information[first, second]), float(grid[first]), float(grid[second])
+
+
 def codeword_stream(code, index, seed):
-    """Information bits and channel uniforms of codeword index, drawn from the seed."""
+    """Information bits and unit-deviation channel noise of codeword index, drawn from the seed."""
     rng = np.random.default_rng(np.random.SeedSequence(seed, spawn_key=(index,)))
     info = rng.integers(0, 2, size=code.k, dtype=np.uint8)
-    uniforms = rng.random(code.n, dtype=np.float32)
-    return info, uniforms
+    noise = rng.standard_normal(code.n)
+    return info, noise
 
 
 # Worker state, filled once per process
@@ -216,13 +330,13 @@ def _worker_batch(task):
         for i, word, stream in zip(missing, encoded, streams):
             words[i] = (word, stream[1])
     sent = np.stack([words[i][0] for i in indices])
-    flips = np.stack([words[i][1] for i in indices]) < p
-    received = sent ^ flips.astype(np.uint8)
-    magnitude = channel_llr(p)
-    llr = np.where(received == 1, -magnitude, magnitude)
+    sigma = noise_sigma(p)
+    bins = read_bins(sent, np.stack([words[i][1] for i in indices]), sigma)
+    llr = bin_llr(sigma, 3)[bins]
     decided, converged, iterations = code.decode(llr, max_iterations)
     correct = converged & (decided == sent).all(axis=1)
-    return len(indices), int(correct.sum()), int(iterations.max()), int(flips.sum())
+    flips = int(((bins & 1) != sent).sum())
+    return len(indices), int(correct.sum()), int(iterations.max()), flips
 
 
 def run_point(pool, stop, batches, p, max_iterations):
@@ -251,6 +365,8 @@ def find_ber(args):
     batches = [indices[b::batch_count] for b in range(batch_count) if indices[b::batch_count]]
     print(f"find-ber: {args.codewords} codewords from seed {args.seed}, {args.iterations} iterations, "
           f"{jobs} processes, grid {BER_GRID[0]} to {BER_GRID[-1]} in steps of {BER_GRID[1] - BER_GRID[0]:.4f}")
+    print(f"find-ber: Gaussian channel read with windows {WINDOW_1} and {WINDOW_2}, "
+          f"3-level bins given their exact LLRs")
     context = multiprocessing.get_context("fork")
     stop = context.Event()
     with context.Pool(jobs, initializer=_worker_init, initargs=(str(args.matrix), args.seed, stop)) as pool:
@@ -284,6 +400,82 @@ def find_ber(args):
     print(f"find-ber: largest raw BER with all {args.codewords} codewords corrected: {BER_GRID[low]:.4f} "
           f"(fails at {BER_GRID[high]:.4f})")
     print(f"find-ber: finished in {elapsed:.0f} s")
+    return 0
+
+
+def find_windows(args):
+    """Derive the read windows at the noise where the best 3-level read carries the code rate."""
+    code = Code(load_base_matrix(args.matrix))
+    rate = code.k / code.n
+    low, high = 1e-3, 1e-1
+    for _ in range(40):
+        middle = math.sqrt(low * high)
+        if best_windows(noise_sigma(middle))[0] > rate:
+            low = middle
+        else:
+            high = middle
+    p = math.sqrt(low * high)
+    information, window_1, window_2 = best_windows(noise_sigma(p))
+    rounded = [round(w / WINDOW_ROUNDING) * WINDOW_ROUNDING for w in (window_1, window_2)]
+    print(f"windows: code rate {code.k}/{code.n} = {rate:.5f}, reached by the best 3-level read at raw BER "
+          f"{p:.5f} (sigma {noise_sigma(p):.4f}), mutual information {information:.5f} bits")
+    print(f"windows: best windows {window_1:.3f} and {window_2:.3f}, rounded {rounded[0]:.2f} and {rounded[1]:.2f}")
+    if abs(rounded[0] - WINDOW_1) > 1e-9 or abs(rounded[1] - WINDOW_2) > 1e-9:
+        print(f"windows: FAILED: the model uses {WINDOW_1} and {WINDOW_2}")
+        return 1
+    print(f"windows: PASSED: the model uses {WINDOW_1} and {WINDOW_2}")
+    return 0
+
+
+def llr_table(p, levels):
+    """5-bit LLR table of a read of the given sense count at raw error rate p."""
+    return quantize_llr(bin_llr(noise_sigma(p), levels))
+
+
+def print_table(args):
+    sigma = noise_sigma(args.table)
+    for levels in (1, 2, 3):
+        exact = bin_llr(sigma, levels) if levels > 1 else np.tile([channel_llr(args.table), -channel_llr(args.table)], 4)
+        table = quantize_llr(exact)
+        print(f"table: p {args.table:.4f} sigma {sigma:.4f} sense count {levels}: "
+              f"exact {' '.join(f'{v:+.3f}' for v in exact)}, 5-bit {' '.join(str(v) for v in table)}")
+    return 0
+
+
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def write_words(args):
+    """Write the sent information bits and 3-level bins of each codeword at one raw error rate.
+
+    A codeword is 145 lines of 256 bins (lane 255 first, one hex digit each)
+    followed by 132 lines of sent information bits (lane 255 first, 64 hex
+    digits).
+    """
+    code = Code(load_base_matrix(args.matrix))
+    sigma = noise_sigma(args.write_words)
+    begin = time.monotonic()
+    flips = 0
+    with open(args.out, "wb") as handle:
+        handle.write(f"# bins of {args.codewords} codewords of seed {args.seed} at raw BER {args.write_words:.4f} "
+                     f"(sigma {sigma:.6f}), written by ldpc_numpy.py --write-words\n".encode())
+        for first in range(0, args.codewords, BATCH_WORDS):
+            indices = list(range(first, min(first + BATCH_WORDS, args.codewords)))
+            streams = [codeword_stream(code, i, args.seed) for i in indices]
+            sent = code.encode(np.stack([stream[0] for stream in streams]))
+            bins = read_bins(sent, np.stack([stream[1] for stream in streams]), sigma)
+            flips += int(((bins & 1) != sent).sum())
+            for word, word_bins in zip(sent, bins):
+                lanes = word_bins.reshape(code.columns, Z)[:, ::-1]
+                text = np.concatenate([HEX_DIGITS[lanes], np.full((code.columns, 1), ord("\n"), np.uint8)], axis=1)
+                handle.write(text.tobytes())
+                info = word[: code.k].reshape(code.info_columns, Z // 4, 4)[:, ::-1, ::-1]
+                nibbles = info[:, :, 0] * 8 + info[:, :, 1] * 4 + info[:, :, 2] * 2 + info[:, :, 3]
+                text = np.concatenate([HEX_DIGITS[nibbles], np.full((code.info_columns, 1), ord("\n"), np.uint8)],
+                                      axis=1)
+                handle.write(text.tobytes())
+    print(f"write-words: {args.codewords} codewords at p {args.write_words:.4f} into {args.out}, measured raw BER "
+          f"{flips / (args.codewords * code.n):.5f}, {time.monotonic() - begin:.1f} s", flush=True)
     return 0
 
 
@@ -346,6 +538,10 @@ def main():
     mode = parser.add_mutually_exclusive_group(required=True)
     mode.add_argument("--selftest", action="store_true", help="check the encoder and the decoder")
     mode.add_argument("--find-ber", action="store_true", help="find the largest raw BER with every codeword corrected")
+    mode.add_argument("--windows", action="store_true", help="derive the read windows from the channel")
+    mode.add_argument("--table", type=float, metavar="P", help="print the LLR tables at raw BER P")
+    mode.add_argument("--write-words", type=float, metavar="P", help="write codewords and bins at raw BER P")
+    parser.add_argument("--out", type=Path, help="output file of --write-words")
     parser.add_argument("--matrix", type=Path, default=DEFAULT_MATRIX, help="base matrix text file")
     parser.add_argument("--codewords", type=int, default=FIND_CODEWORDS)
     parser.add_argument("--seed", type=int, default=FIND_SEED)
@@ -354,6 +550,14 @@ def main():
     args = parser.parse_args()
     if args.selftest:
         return selftest(args)
+    if args.windows:
+        return find_windows(args)
+    if args.table is not None:
+        return print_table(args)
+    if args.write_words is not None:
+        if args.out is None:
+            parser.error("--write-words needs --out")
+        return write_words(args)
     return find_ber(args)
 
 
