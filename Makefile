@@ -58,7 +58,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants ber-reference check-pdk
+.PHONY: help lint test elab synth mutants ber-reference accuracy accuracy-quick soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -72,8 +72,16 @@ help:
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
-	@echo "  ber-reference  the raw error rate at which the floating-point decoder corrects"
-	@echo "          all 500 codewords (several minutes)"
+	@echo "  ber-reference  the read windows, and the raw error rate at which the"
+	@echo "          floating-point decoder corrects all 500 codewords of 3-level reads"
+	@echo "          (several minutes)"
+	@echo "  accuracy  the decoder core in Verilator on the 500 codewords at the reference"
+	@echo "          rate in both check-node modes, against the accuracy targets, JOBS=n"
+	@echo "          processes (tens of minutes)"
+	@echo "  accuracy-quick  the same on the first 50 codewords, against the 98% target only"
+	@echo "          (a few minutes)"
+	@echo "  soft-gain  the largest raw error rate with 95% of the 500 codewords corrected, for"
+	@echo "          hard and for 3-level input, against the soft-gain target (about an hour)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -154,4 +162,18 @@ mutants:
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
-	@python3 dv/models/ldpc_numpy.py --find-ber
+	@python3 dv/models/ldpc_numpy.py --windows
+	@python3 dv/models/ldpc_numpy.py --find-ber --jobs $(JOBS)
+
+# Decoder core accuracy in Verilator, words and build in $(BUILD_DIR)/acc
+ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
+	--build-cmd '$(VERILATOR_BUILD_CMD)'
+
+accuracy:
+	@$(ACC_RUN) accuracy
+
+accuracy-quick:
+	@$(ACC_RUN) accuracy-quick
+
+soft-gain:
+	@$(ACC_RUN) soft-gain

@@ -1,0 +1,12 @@
+../../rtl/pkg/ndb_pkg.sv
+../../rtl/pkg/ndb_code_pkg.sv
+../../rtl/if/ndb_dec_if.sv
+../../rtl/if/ndb_llr_rd_if.sv
+../../rtl/if/ndb_hd_wr_if.sv
+../../rtl/common/ndb_ram_1r1w.sv
+../../rtl/common/ndb_ram_1r1w_macro.sv
+../../rtl/common/ndb_crc_xor_tree.sv
+../../rtl/common/ndb_crc32c_word.sv
+-F ../../rtl/core/core.f
+-F ../../rtl/core/core_sva.f
+tb_acc_core.sv

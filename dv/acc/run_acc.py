@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+# Decoder core accuracy and soft-gain runs
+
+import argparse
+import math
+import queue
+import re
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "models"))
+import ldpc_numpy as yardstick  # noqa: E402
+
+TOP = "tb_acc_core"
+FILE_LIST = ROOT / "dv" / "acc" / "acc_core.f"
+GENERATOR = ROOT / "dv" / "models" / "ldpc_numpy.py"
+
+# Customer targets
+ACCURACY_SHARE = 0.98
+GAIN_SHARE = 0.95
+GAIN_RATIO = 1.4
+
+# Measurement settings
+CODEWORDS = 500
+QUICK_CODEWORDS = 50
+SEED = 1
+CAP = 32
+PROGRESS_EVERY = 50
+
+# Register reset values: OFFSETS 0x1 gives beta 1 and beta_c 0
+BETA = 1
+BETA_C = 0
+OFFSET_MIN_SUM = 0
+CORRECTED = 1
+MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected"}
+
+# Default table of sense count 1
+HARD_TABLE = [12, -12] * 4
+
+WORD_LINE = re.compile(r"^word (\d+): converged (\d) iterations (\d+) synd_weight (\d+) "
+                       r"wrong_columns (\d+) corrected (\d)")
+
+
+class RunError(Exception):
+    pass
+
+
+def build(args):
+    obj = args.build_dir / "obj"
+    command = args.build_cmd.format(list=FILE_LIST, top=TOP, build_dir=args.build_dir)
+    args.build_dir.mkdir(parents=True, exist_ok=True)
+    log = args.build_dir / "build.log"
+    print(f"{args.name}: building {TOP} in Verilator, log in {log}", flush=True)
+    begin = time.monotonic()
+    with open(log, "w") as handle:
+        status = subprocess.run(["bash", "-c", command], stdout=handle, stderr=subprocess.STDOUT)
+    if status.returncode != 0:
+        print(log.read_text()[-3000:])
+        raise RunError(f"build failed with status {status.returncode}")
+    print(f"{args.name}: built in {time.monotonic() - begin:.0f} s", flush=True)
+    return obj / f"V{TOP}"
+
+
+def words_file(args, p, count):
+    """Generate the codewords and bins of rate p once, and again when the generator changes."""
+    folder = args.build_dir / "words"
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"seed{SEED}_p{p:.4f}_n{count}.txt"
+    if path.exists() and path.stat().st_mtime >= GENERATOR.stat().st_mtime:
+        return path
+    command = [sys.executable, str(GENERATOR), "--write-words", f"{p:.4f}", "--codewords", str(count),
+               "--seed", str(SEED), "--out", str(path)]
+    status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    print(status.stdout.rstrip().replace("write-words:", f"{args.name}: words:"), flush=True)
+    if status.returncode != 0:
+        path.unlink(missing_ok=True)
+        raise RunError(f"word generation at p {p:.4f} failed")
+    return path
+
+
+def _reader(process, log_path, lines):
+    with open(log_path, "w") as log:
+        for line in process.stdout:
+            log.write(line)
+            lines.put((process.pid, line))
+    lines.put((process.pid, None))
+
+
+def run_point(args, binary, tag, p, table, mode, count, decide=None):
+    """Decode words 0 to count - 1 of rate p over several processes.
+
+    decide(corrected, failed) may return True or False to end the point early.
+    Returns the corrected count, the decoded count, the iteration histogram and
+    the decision.
+    """
+    path = words_file(args, p, count)
+    jobs = max(1, min(args.jobs, count))
+    logs = args.build_dir / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+    table_args = [f"+llr{b}={value}" for b, value in enumerate(table)]
+    processes = {}
+    lines = queue.Queue()
+    threads = []
+    begin = time.monotonic()
+    for k in range(jobs):
+        first = k * count // jobs
+        last = (k + 1) * count // jobs
+        command = [str(binary), f"+words={path}", f"+first={first}", f"+count={last - first}", f"+cap={CAP}",
+                   f"+mode={mode}", f"+beta={BETA}", f"+beta_c={BETA_C}"] + table_args
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        processes[process.pid] = process
+        thread = threading.Thread(target=_reader, args=(process, logs / f"{tag}_{k}.log", lines), daemon=True)
+        thread.start()
+        threads.append(thread)
+
+    corrected = 0
+    failed = 0
+    iterations = {}
+    passed_lines = set()
+    open_streams = len(processes)
+    decision = None
+    stopped = False
+    while open_streams:
+        pid, line = lines.get()
+        if line is None:
+            open_streams -= 1
+            continue
+        if line.startswith("TEST PASSED"):
+            passed_lines.add(pid)
+        match = WORD_LINE.match(line)
+        if not match:
+            continue
+        if match.group(6) == "1":
+            corrected += 1
+        else:
+            failed += 1
+        used = int(match.group(3))
+        iterations[used] = iterations.get(used, 0) + 1
+        done = corrected + failed
+        if done % PROGRESS_EVERY == 0 or done == count:
+            print(f"{args.name}:   {tag}: {done} of {count} words, {corrected} corrected, "
+                  f"{time.monotonic() - begin:.0f} s", flush=True)
+        if decide is not None and decision is None and not stopped:
+            decision = decide(corrected, failed)
+            if decision is not None and done < count:
+                print(f"{args.name}:   {tag}: decided after {done} words, stopping the other words", flush=True)
+                stopped = True
+                for process in processes.values():
+                    process.terminate()
+
+    for thread in threads:
+        thread.join()
+    for pid, process in processes.items():
+        status = process.wait()
+        if not stopped and (status != 0 or pid not in passed_lines):
+            raise RunError(f"{tag}: harness process {pid} ended with status {status} without TEST PASSED, "
+                           f"logs in {logs}")
+    if not stopped and corrected + failed != count:
+        raise RunError(f"{tag}: {corrected + failed} results for {count} words")
+    return corrected, corrected + failed, iterations, decision
+
+
+def share_text(corrected, count):
+    return f"{corrected} of {count} corrected ({100.0 * corrected / count:.1f}%)"
+
+
+def verdict(passed):
+    return "PASS" if passed else "FAIL"
+
+
+def accuracy(args, binary, count, compare_modes):
+    p = yardstick.REFERENCE_BER
+    table = yardstick.llr_table(p, 3).tolist()
+    need = math.ceil(ACCURACY_SHARE * count - 1e-9)
+    print(f"{args.name}: {count} codewords of seed {SEED} at the reference raw BER {p:.4f}, cap {CAP}, "
+          f"beta {BETA}, beta_c {BETA_C}", flush=True)
+    print(f"{args.name}: 3-level table {' '.join(str(v) for v in table)} (bins 0 to 7)", flush=True)
+    results = {}
+    for mode in (OFFSET_MIN_SUM, CORRECTED):
+        begin = time.monotonic()
+        corrected, decoded, iterations, _ = run_point(args, binary, f"{args.name}_mode{mode}", p, table, mode, count)
+        results[mode] = corrected
+        worst = max(iterations)
+        print(f"{args.name}: {MODE_NAMES[mode]}: {share_text(corrected, decoded)}, most iterations {worst}, "
+              f"{time.monotonic() - begin:.0f} s", flush=True)
+
+    failures = 0
+    for mode in (OFFSET_MIN_SUM, CORRECTED):
+        passed = results[mode] >= need
+        failures += not passed
+        print(f"{args.name}: {verdict(passed)}: {MODE_NAMES[mode]} corrects {share_text(results[mode], count)}, "
+              f"target at least {100 * ACCURACY_SHARE:.0f}% ({need} of {count})")
+    if compare_modes:
+        passed = results[CORRECTED] >= results[OFFSET_MIN_SUM]
+        failures += not passed
+        print(f"{args.name}: {verdict(passed)}: corrected mode {results[CORRECTED]}, offset min-sum "
+              f"{results[OFFSET_MIN_SUM]}, target corrected no fewer than offset min-sum")
+    else:
+        print(f"{args.name}: corrected mode {results[CORRECTED]}, offset min-sum {results[OFFSET_MIN_SUM]} "
+              f"(not compared on {count} codewords)")
+    return failures
+
+
+def largest_passing(args, binary, name, table):
+    """Bisect the grid for the largest rate with the gain share corrected."""
+    grid = yardstick.BER_GRID
+    need = math.ceil(GAIN_SHARE * CODEWORDS - 1e-9)
+    allowed = CODEWORDS - need
+
+    def decide(corrected, failed):
+        if corrected >= need:
+            return True
+        if failed > allowed:
+            return False
+        return None
+
+    def trial(position):
+        p = grid[position]
+        begin = time.monotonic()
+        corrected, decoded, _, decision = run_point(args, binary, f"{args.name}_{name}_{p:.4f}", p, table,
+                                                    OFFSET_MIN_SUM, CODEWORDS, decide)
+        passed = bool(decision)
+        print(f"{args.name}: {name} input, p = {p:.4f}: {corrected} corrected of {decoded} decoded, "
+              f"{'at least' if passed else 'under'} {need} of {CODEWORDS}, {time.monotonic() - begin:.0f} s",
+              flush=True)
+        return passed
+
+    low, high = 0, len(grid) - 1
+    if not trial(low):
+        raise RunError(f"{name} input misses {100 * GAIN_SHARE:.0f}% at the lowest grid point {grid[low]}")
+    if trial(high):
+        raise RunError(f"{name} input reaches {100 * GAIN_SHARE:.0f}% at the highest grid point {grid[high]}")
+    while high - low > 1:
+        middle = (low + high) // 2
+        if trial(middle):
+            low = middle
+        else:
+            high = middle
+    print(f"{args.name}: {name} input: largest raw BER with at least {100 * GAIN_SHARE:.0f}% corrected "
+          f"{grid[low]:.4f} (misses at {grid[high]:.4f})", flush=True)
+    return grid[low]
+
+
+def soft_gain(args, binary):
+    soft_table = yardstick.llr_table(yardstick.REFERENCE_BER, 3).tolist()
+    print(f"{args.name}: {CODEWORDS} codewords of seed {SEED}, offset min-sum, beta {BETA}, cap {CAP}, "
+          f"grid {yardstick.BER_GRID[0]} to {yardstick.BER_GRID[-1]} bisected", flush=True)
+    print(f"{args.name}: hard table {' '.join(str(v) for v in HARD_TABLE)}, "
+          f"3-level table {' '.join(str(v) for v in soft_table)}", flush=True)
+    hard = largest_passing(args, binary, "hard", HARD_TABLE)
+    soft = largest_passing(args, binary, "3-level", soft_table)
+    ratio = soft / hard
+    passed = ratio >= GAIN_RATIO
+    print(f"{args.name}: {verdict(passed)}: 3-level {soft:.4f} over hard {hard:.4f} is {ratio:.3f}, "
+          f"target at least {GAIN_RATIO}")
+    return 0 if passed else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Decoder core accuracy runs in Verilator.")
+    parser.add_argument("run", choices=["accuracy", "accuracy-quick", "soft-gain"])
+    parser.add_argument("--build-dir", type=Path, required=True)
+    parser.add_argument("--build-cmd", required=True, help="build command with {list}, {top} and {build_dir}")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    args.name = args.run
+    args.build_dir = args.build_dir.resolve()
+    begin = time.monotonic()
+    try:
+        binary = build(args)
+        if args.run == "accuracy":
+            failures = accuracy(args, binary, CODEWORDS, True)
+        elif args.run == "accuracy-quick":
+            failures = accuracy(args, binary, QUICK_CODEWORDS, False)
+        else:
+            failures = soft_gain(args, binary)
+    except RunError as error:
+        print(f"{args.name}: FAIL: {error}")
+        return 1
+    print(f"{args.name}: finished in {time.monotonic() - begin:.0f} s, "
+          f"{'every target met' if failures == 0 else f'{failures} target(s) missed'}")
+    return 0 if failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
