@@ -10,6 +10,11 @@ module tb_dec_core;
 
   localparam int DecodeMargin = 2000;
 
+  // Noise deviations of raw error rates 0.008, 0.012 and 0.0156
+  localparam real SigmaEasy = 0.4151;
+  localparam real SigmaMiddle = 0.4430;
+  localparam real SigmaReference = 0.4641;
+
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,6 +23,7 @@ module tb_dec_core;
   int   seed = 1;
   bit   notrace = 0;
   bit   long_run = 0;
+  int   soft_levels = 0;
 
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -456,6 +462,49 @@ module tb_dec_core;
     report("after reset", errors);
   endtask
 
+  // Soft reads of the given sense count in both modes, through the default
+  // table and the table of the accuracy reference
+  task automatic run_soft_cases(input int levels);
+    ndb_dec_model model;
+    automatic tb_word word = new();
+    soft_table_t default_table;
+    soft_table_t reference_table;
+    string prefix = $sformatf("%0d-level", levels);
+    longint unsigned base = longint'(seed) * 1000 + 100 * longint'(levels);
+
+    // Take the register defaults and the channel's table at the reference rate
+    if (levels == 2) begin
+      default_table   = '{4, 14, 14, 14};
+      reference_table = '{4, 15, 15, 15};
+    end else begin
+      default_table   = '{2, 7, 15, 15};
+      reference_table = '{4, 13, 15, 15};
+    end
+
+    // Converging words in each mode
+    for (int mode = 0; mode < 2; mode++) begin
+      word.build_read(base + 10 * longint'(mode) + 1, SigmaEasy, levels, default_table);
+      run_case($sformatf("%s default table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0, mode,
+               model);
+      require(model.converged, "easy soft word converges");
+      word.build_read(base + 10 * longint'(mode) + 2, SigmaMiddle, levels, reference_table);
+      run_case($sformatf("%s reference table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0,
+               1 - mode, model);
+      word.build_read(base + 10 * longint'(mode) + 3, SigmaMiddle, levels, default_table);
+      run_case($sformatf("%s beta 2 beta_c 1 mode %0d", prefix, mode), word, 32, 1'(mode), 2, 1,
+               mode, model);
+    end
+
+    // Check passes at a small cap and after 32 iterations
+    for (int mode = 0; mode < 2; mode++) begin
+      word.build_read(base + 10 * longint'(mode) + 4, SigmaMiddle, levels, reference_table);
+      run_case($sformatf("%s cap 3 mode %0d", prefix, mode), word, 3, 1'(mode), 1, 0, mode, model);
+      require(model.check_pass_ran, "soft word at cap 3 ends in the check pass");
+    end
+    word.build_read(base + 5, SigmaReference, levels, reference_table);
+    run_case($sformatf("%s reference rate mode 1", prefix), word, 32, 1, 1, 0, 1, model);
+  endtask
+
   initial begin
     ndb_dec_model model;
     automatic tb_word word = new();
@@ -464,7 +513,13 @@ module tb_dec_core;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     notrace  = $test$plusargs("notrace");
     long_run = $test$plusargs("long");
+    if (!$value$plusargs("soft=%d", soft_levels)) soft_levels = 0;
     $display("tb_dec_core: seed %0d", seed);
+    if (soft_levels != 0) $display("tb_dec_core: %0d-level soft reads only", soft_levels);
+    if (soft_levels != 0 && soft_levels != 2 && soft_levels != 3) begin
+      $display("TEST FAILED: +soft=%0d, expected 2 or 3", soft_levels);
+      $fatal(1);
+    end
     if (notrace) $display("tb_dec_core: run without the core trace");
     if (long_run) $display("tb_dec_core: long run");
 
@@ -486,79 +541,83 @@ module tb_dec_core;
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    // Clean and correctable words in both modes
-    word.build(longint'(seed) * 1000 + 1, CHANNEL_BSC, 0, 0.0, 0.0);
-    run_case("clean word", word, 16, 0, 1, 1, 0, model);
-    word.build(longint'(seed) * 1000 + 2, CHANNEL_BSC, 40, 0.0, 0.0);
-    run_case("hard 40 errors offset", word, 16, 0, 1, 0, 1, model);
-    word.build(longint'(seed) * 1000 + 3, CHANNEL_BSC, 40, 0.0, 0.0);
-    run_case("hard 40 errors corrected", word, 16, 1, 0, 1, 0, model);
-    word.build(longint'(seed) * 1000 + 4, CHANNEL_BSC, 40, 0.0, 0.0);
-    run_case("hard 40 errors offset beta 2", word, 16, 0, 2, 0, 1, model);
-    word.build(longint'(seed) * 1000 + 5, CHANNEL_SOFT, 0, 6.0, 2.4);
-    run_case("soft offset", word, 32, 0, 1, 0, 0, model);
-    word.build(longint'(seed) * 1000 + 6, CHANNEL_SOFT, 0, 6.0, 2.3);
-    run_case("soft corrected", word, 32, 1, 0, 1, 1, model);
+    if (soft_levels != 0) run_soft_cases(soft_levels);
+    else begin
+      // Clean and correctable words in both modes
+      word.build(longint'(seed) * 1000 + 1, CHANNEL_BSC, 0, 0.0, 0.0);
+      run_case("clean word", word, 16, 0, 1, 1, 0, model);
+      word.build(longint'(seed) * 1000 + 2, CHANNEL_BSC, 40, 0.0, 0.0);
+      run_case("hard 40 errors offset", word, 16, 0, 1, 0, 1, model);
+      word.build(longint'(seed) * 1000 + 3, CHANNEL_BSC, 40, 0.0, 0.0);
+      run_case("hard 40 errors corrected", word, 16, 1, 0, 1, 0, model);
+      word.build(longint'(seed) * 1000 + 4, CHANNEL_BSC, 40, 0.0, 0.0);
+      run_case("hard 40 errors offset beta 2", word, 16, 0, 2, 0, 1, model);
+      word.build(longint'(seed) * 1000 + 5, CHANNEL_SOFT, 0, 6.0, 2.4);
+      run_case("soft offset", word, 32, 0, 1, 0, 0, model);
+      word.build(longint'(seed) * 1000 + 6, CHANNEL_SOFT, 0, 6.0, 2.3);
+      run_case("soft corrected", word, 32, 1, 0, 1, 1, model);
 
-    // Design review R10: a word corrected in one iteration, at cap 1
-    word.build(64'd1, CHANNEL_BSC, 8, 0.0, 0.0);
-    run_case("one-iteration word at cap 1", word, 1, 1, 1, 1, 1, model);
-    require(model.check_pass_ran && model.converged,
-            "one-iteration word converges at cap 1 by the check pass");
+      // Design review R10: a word corrected in one iteration, at cap 1
+      word.build(64'd1, CHANNEL_BSC, 8, 0.0, 0.0);
+      run_case("one-iteration word at cap 1", word, 1, 1, 1, 1, 1, model);
+      require(model.check_pass_ran && model.converged,
+              "one-iteration word converges at cap 1 by the check pass");
 
-    // Design review S3: convergence only through the check pass
-    word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
-    run_case("check pass at cap 2 corrected", word, 2, 1, 1, 1, 0, model);
-    require(model.check_pass_ran && model.converged,
-            "seed 13 converges at cap 2 by the check pass");
-    word.build(64'd18, CHANNEL_BSC, 8, 0.0, 0.0);
-    run_case("check pass at cap 2 offset", word, 2, 0, 1, 1, 1, model);
-    require(model.check_pass_ran && model.converged,
-            "seed 18 converges at cap 2 by the check pass");
+      // Design review S3: convergence only through the check pass
+      word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
+      run_case("check pass at cap 2 corrected", word, 2, 1, 1, 1, 0, model);
+      require(model.check_pass_ran && model.converged,
+              "seed 13 converges at cap 2 by the check pass");
+      word.build(64'd18, CHANNEL_BSC, 8, 0.0, 0.0);
+      run_case("check pass at cap 2 offset", word, 2, 0, 1, 1, 1, model);
+      require(model.check_pass_ran && model.converged,
+              "seed 18 converges at cap 2 by the check pass");
 
-    // Design review R2: flips under zero syndromes delay the stop
-    word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
-    run_case("flip under zero syndrome", word, 16, 1, 1, 1, 0, model);
-    zero_stop = zero_syndrome_stop(model);
-    require(
-        model.converged && !model.check_pass_ran && zero_stop >= 0 && zero_stop < model.layers_run - 1,
-        "seed 13 stops later than its zero syndromes");
-    $display(
-        "  flip under zero syndrome: 13 zero syndromes end at layer %0d, the stop comes at layer %0d",
-        zero_stop, model.layers_run - 1);
+      // Design review R2: flips under zero syndromes delay the stop
+      word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
+      run_case("flip under zero syndrome", word, 16, 1, 1, 1, 0, model);
+      zero_stop = zero_syndrome_stop(model);
+      require(
+          model.converged && !model.check_pass_ran && zero_stop >= 0 && zero_stop < model.layers_run - 1,
+          "seed 13 stops later than its zero syndromes");
+      $display(
+          "  flip under zero syndrome: 13 zero syndromes end at layer %0d, the stop comes at layer %0d",
+          zero_stop, model.layers_run - 1);
 
-    // Uncorrectable words at caps 1, 2 and 32
-    word.build(longint'(seed) * 1000 + 7, CHANNEL_BSC, 2500, 0.0, 0.0);
-    run_case("hopeless at cap 1", word, 1, 0, 1, 1, 1, model);
-    word.build(longint'(seed) * 1000 + 8, CHANNEL_BSC, 1200, 0.0, 0.0);
-    run_case("hopeless at cap 2", word, 2, 1, 1, 1, 0, model);
-    word.build(longint'(seed) * 1000 + 9, CHANNEL_SOFT, 0, 6.0, 4.0);
-    run_case("hopeless soft at cap 32", word, 32, 1, 1, 1, 1, model);
-    require(model.check_pass_ran && !model.converged, "soft word too noisy for 32 iterations");
+      // Uncorrectable words at caps 1, 2 and 32
+      word.build(longint'(seed) * 1000 + 7, CHANNEL_BSC, 2500, 0.0, 0.0);
+      run_case("hopeless at cap 1", word, 1, 0, 1, 1, 1, model);
+      word.build(longint'(seed) * 1000 + 8, CHANNEL_BSC, 1200, 0.0, 0.0);
+      run_case("hopeless at cap 2", word, 2, 1, 1, 1, 0, model);
+      word.build(longint'(seed) * 1000 + 9, CHANNEL_SOFT, 0, 6.0, 4.0);
+      run_case("hopeless soft at cap 32", word, 32, 1, 1, 1, 1, model);
+      require(model.check_pass_ran && !model.converged, "soft word too noisy for 32 iterations");
 
-    back_to_back(longint'(seed) * 1000 + 10);
+      back_to_back(longint'(seed) * 1000 + 10);
 
-    // Corrupted LLR words, first read in layers 2 and 11, then a normal decode
-    word.build(longint'(seed) * 1000 + 12, CHANNEL_BSC, 20, 0.0, 0.0);
-    run_case("corrupted LLR word of column 4", word, 16, 0, 1, 1, 0, model, 4);
-    word.build(longint'(seed) * 1000 + 14, CHANNEL_BSC, 20, 0.0, 0.0);
-    run_case("corrupted LLR word of column 144", word, 16, 1, 1, 1, 1, model, 144);
-    word.build(longint'(seed) * 1000 + 13, CHANNEL_BSC, 20, 0.0, 0.0);
-    run_case("decode after the error", word, 16, 1, 1, 2, 0, model);
+      // Corrupted LLR words, first read in layers 2 and 11, then a normal decode
+      word.build(longint'(seed) * 1000 + 12, CHANNEL_BSC, 20, 0.0, 0.0);
+      run_case("corrupted LLR word of column 4", word, 16, 0, 1, 1, 0, model, 4);
+      word.build(longint'(seed) * 1000 + 14, CHANNEL_BSC, 20, 0.0, 0.0);
+      run_case("corrupted LLR word of column 144", word, 16, 1, 1, 1, 1, model, 144);
+      word.build(longint'(seed) * 1000 + 13, CHANNEL_BSC, 20, 0.0, 0.0);
+      run_case("decode after the error", word, 16, 1, 1, 2, 0, model);
 
-    reset_mid_decode(longint'(seed) * 1000 + 20);
+      reset_mid_decode(longint'(seed) * 1000 + 20);
 
-    // Longer random runs on request
-    if (long_run) begin
-      for (int k = 0; k < 20; k++) begin
-        automatic tb_rng rng = new(longint'(seed) * 1000 + 500 + longint'(k));
-        automatic int cap = 1 + int'(rng.below(32));
-        automatic bit mode = 1'(rng.below(2));
-        word.build(longint'(seed) * 1000 + 600 + longint'(k), CHANNEL_SOFT, 0, 6.0,
-                   2.2 + 0.1 * real'(rng.below(12)));
-        run_case($sformatf("long %0d", k), word, cap, mode, int'(rng.below(3)), int'(rng.below(3)),
-                 k % 2, model);
+      // Longer random runs on request
+      if (long_run) begin
+        for (int k = 0; k < 20; k++) begin
+          automatic tb_rng rng = new(longint'(seed) * 1000 + 500 + longint'(k));
+          automatic int cap = 1 + int'(rng.below(32));
+          automatic bit mode = 1'(rng.below(2));
+          word.build(longint'(seed) * 1000 + 600 + longint'(k), CHANNEL_SOFT, 0, 6.0,
+                     2.2 + 0.1 * real'(rng.below(12)));
+          run_case($sformatf("long %0d", k), word, cap, mode, int'(rng.below(3)), int'(rng.below(3
+                   )), k % 2, model);
+        end
       end
+
     end
 
 `ifdef NDB_CORE_TRACE

@@ -7,6 +7,14 @@ package tb_dec_stim_pkg;
   localparam int HARD_MAGNITUDE = 12;
   localparam int LLR_LIMIT = 15;
 
+  // Read windows of the accuracy channel, in units of the signal amplitude
+  localparam real WINDOW_1 = 0.22;
+  localparam real WINDOW_2 = 0.53;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // LLR magnitude by soft bits {s2, s1}
+  typedef int soft_table_t[4];
+
   typedef byte llr_block_t[CODE_COLUMNS][CODE_Z];
 
   // Kinds of channel
@@ -42,6 +50,12 @@ package tb_dec_stim_pkg;
     // Uniform in [0, 1)
     function real uniform();
       return real'(next() >> 11) / 9007199254740992.0;
+    endfunction
+
+    // Standard normal by the Box-Muller transform
+    function real normal();
+      real radius = $sqrt(-2.0 * $ln(1.0 - uniform()));
+      return radius * $cos(TWO_PI * uniform());
     endfunction
   endclass
 
@@ -98,6 +112,30 @@ package tb_dec_stim_pkg;
           llr[c][i] = byte'(quantized);
         end
       end
+    endfunction
+
+    // Gaussian channel read with the given sense count, bins mapped through a table
+    function void make_read(tb_rng rng, real sigma, int levels, soft_table_t magnitudes);
+      errors = 0;
+      for (int c = 0; c < CODE_COLUMNS; c++) begin
+        for (int i = 0; i < CODE_Z; i++) begin
+          real received = (sent[c][i] ? -1.0 : 1.0) + sigma * rng.normal();
+          real magnitude = received < 0.0 ? -received : received;
+          bit  hard = received < 0.0;
+          int  soft_bits = 0;
+          if (levels >= 2 && magnitude > WINDOW_1) soft_bits |= 1;
+          if (levels >= 3 && magnitude > WINDOW_2) soft_bits |= 2;
+          if (hard != sent[c][i]) errors++;
+          llr[c][i] = byte'(hard ? -magnitudes[soft_bits] : magnitudes[soft_bits]);
+        end
+      end
+    endfunction
+
+    function void build_read(longint unsigned seed, real sigma, int levels,
+                             soft_table_t magnitudes);
+      tb_rng rng = new(seed);
+      make_codeword(rng, 0);
+      make_read(rng, sigma, levels, magnitudes);
     endfunction
 
     function void build(longint unsigned seed, channel_e channel, int flips, real mean, real sigma);
