@@ -5,6 +5,7 @@ import argparse
 import math
 import queue
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -49,11 +50,35 @@ class RunError(Exception):
     pass
 
 
+def listed_files(file_list):
+    """Every source named by a file list, following -F lists."""
+    files = [file_list]
+    for raw in file_list.read_text().splitlines():
+        word = raw.split("//", 1)[0].strip()
+        if not word or word.startswith("+"):
+            continue
+        if word.startswith("-F "):
+            files += listed_files((file_list.parent / word[3:].strip()).resolve())
+        else:
+            files.append((file_list.parent / word).resolve())
+    return files
+
+
 def build(args):
     obj = args.build_dir / "obj"
+    binary = obj / f"V{TOP}"
     command = args.build_cmd.format(list=FILE_LIST, top=TOP, build_dir=args.build_dir)
     args.build_dir.mkdir(parents=True, exist_ok=True)
     log = args.build_dir / "build.log"
+    stamp = args.build_dir / "build_command.txt"
+
+    # Reuse a binary newer than every source and built by the same command
+    sources = listed_files(FILE_LIST)
+    if (binary.exists() and stamp.exists() and stamp.read_text() == command
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in sources)):
+        print(f"{args.name}: {binary} is up to date", flush=True)
+        return binary
+    stamp.unlink(missing_ok=True)
     print(f"{args.name}: building {TOP} in Verilator, log in {log}", flush=True)
     begin = time.monotonic()
     with open(log, "w") as handle:
@@ -61,8 +86,9 @@ def build(args):
     if status.returncode != 0:
         print(log.read_text()[-3000:])
         raise RunError(f"build failed with status {status.returncode}")
+    stamp.write_text(command)
     print(f"{args.name}: built in {time.monotonic() - begin:.0f} s", flush=True)
-    return obj / f"V{TOP}"
+    return binary
 
 
 def words_file(args, p, count):
@@ -117,40 +143,46 @@ def run_point(args, binary, tag, p, table, mode, count, decide=None):
         thread.start()
         threads.append(thread)
 
-    corrected = 0
-    failed = 0
-    iterations = {}
-    passed_lines = set()
-    open_streams = len(processes)
-    decision = None
-    stopped = False
-    while open_streams:
-        pid, line = lines.get()
-        if line is None:
-            open_streams -= 1
-            continue
-        if line.startswith("TEST PASSED"):
-            passed_lines.add(pid)
-        match = WORD_LINE.match(line)
-        if not match:
-            continue
-        if match.group(6) == "1":
-            corrected += 1
-        else:
-            failed += 1
-        used = int(match.group(3))
-        iterations[used] = iterations.get(used, 0) + 1
-        done = corrected + failed
-        if done % PROGRESS_EVERY == 0 or done == count:
-            print(f"{args.name}:   {tag}: {done} of {count} words, {corrected} corrected, "
-                  f"{time.monotonic() - begin:.0f} s", flush=True)
-        if decide is not None and decision is None and not stopped:
-            decision = decide(corrected, failed)
-            if decision is not None and done < count:
-                print(f"{args.name}:   {tag}: decided after {done} words, stopping the other words", flush=True)
-                stopped = True
-                for process in processes.values():
-                    process.terminate()
+    # End every harness process of this point, also when the run is stopped
+    try:
+        corrected = 0
+        failed = 0
+        iterations = {}
+        passed_lines = set()
+        open_streams = len(processes)
+        decision = None
+        stopped = False
+        while open_streams:
+            pid, line = lines.get()
+            if line is None:
+                open_streams -= 1
+                continue
+            if line.startswith("TEST PASSED"):
+                passed_lines.add(pid)
+            match = WORD_LINE.match(line)
+            if not match:
+                continue
+            if match.group(6) == "1":
+                corrected += 1
+            else:
+                failed += 1
+            used = int(match.group(3))
+            iterations[used] = iterations.get(used, 0) + 1
+            done = corrected + failed
+            if done % PROGRESS_EVERY == 0 or done == count:
+                print(f"{args.name}:   {tag}: {done} of {count} words, {corrected} corrected, "
+                      f"{time.monotonic() - begin:.0f} s", flush=True)
+            if decide is not None and decision is None and not stopped:
+                decision = decide(corrected, failed)
+                if decision is not None and done < count:
+                    print(f"{args.name}:   {tag}: decided after {done} words, stopping the other words", flush=True)
+                    stopped = True
+                    for process in processes.values():
+                        process.terminate()
+    finally:
+        for process in processes.values():
+            if process.poll() is None:
+                process.terminate()
 
     for thread in threads:
         thread.join()
@@ -268,6 +300,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     args.name = args.run
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(f"{args.name}: FAIL: stopped by a signal"))
     args.build_dir = args.build_dir.resolve()
     begin = time.monotonic()
     try:

@@ -80,8 +80,9 @@ module tb_acc_core;
 
   always @(posedge clk) begin
     if (rst_n && hd_wr_if.valid[0]) begin
-      if (hd_wr_if.bank[0] != '0 || int'(hd_wr_if.addr[0]) >= INFO_COLUMNS
-          || crc32c(LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W) != hd_wr_if.crc[0]) begin
+      if (hd_wr_if.bank[0] != '0 || int'(hd_wr_if.addr[0]) >= INFO_COLUMNS || crc32c(
+              LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W
+          ) != hd_wr_if.crc[0]) begin
         bad_writes++;
       end else begin
         hd_mem[hd_wr_if.addr[0]] <= hd_wr_if.data[0];
@@ -96,7 +97,8 @@ module tb_acc_core;
   dec_result_t result;
 
   always @(posedge clk) begin
-    if (rst_n && dec_if.start_valid[0] && dec_if.start_ready[0]) accepted_starts <= accepted_starts + 1;
+    if (rst_n && dec_if.start_valid[0] && dec_if.start_ready[0])
+      accepted_starts <= accepted_starts + 1;
     if (rst_n && dec_if.done_valid[0]) begin
       results_seen <= results_seen + 1;
       result <= dec_if.done_result[0];
@@ -169,7 +171,8 @@ module tb_acc_core;
   task automatic fill_bank();
     for (int c = 0; c < CW_COLUMNS; c++) begin
       logic [LLR_WORD_W-1:0] data;
-      for (int lane = 0; lane < LANES; lane++) data[lane*LLR_W+:LLR_W] = LLR_W'(table_llr[cell_bins[c][lane]]);
+      for (int lane = 0; lane < LANES; lane++)
+      data[lane*LLR_W+:LLR_W] = LLR_W'(table_llr[cell_bins[c][lane]]);
       llr_mem[c] = data;
       llr_crc[c] = crc32c(data, LLR_WORD_W);
     end
@@ -228,9 +231,12 @@ module tb_acc_core;
       harness_errors++;
     end
     corrected = result.converged && !result.dp_error && unwritten == 0 && wrong_columns == 0;
-    $display("word %0d: converged %0d iterations %0d synd_weight %0d wrong_columns %0d corrected %0d",
-             index, result.converged, result.iterations, result.synd_weight, wrong_columns,
-             corrected);
+    $display(
+        "word %0d: converged %0d iterations %0d synd_weight %0d wrong_columns %0d corrected %0d",
+        index, result.converged, result.iterations, result.synd_weight, wrong_columns, corrected);
+
+    // Flush each result so that the driver sees it while the run goes on
+    $fflush();
   endtask
 
   initial begin
