@@ -112,6 +112,7 @@ def _reader(process, log_path, lines):
     with open(log_path, "w") as log:
         for line in process.stdout:
             log.write(line)
+            log.flush()
             lines.put((process.pid, line))
     lines.put((process.pid, None))
 
