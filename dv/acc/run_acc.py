@@ -37,7 +37,7 @@ BETA = 1
 BETA_C = 0
 OFFSET_MIN_SUM = 0
 CORRECTED = 1
-MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected"}
+MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected mode"}
 
 # Default table of sense count 1
 HARD_TABLE = [12, -12] * 4
@@ -198,7 +198,7 @@ def run_point(args, binary, tag, p, table, mode, count, decide=None):
 
 
 def share_text(corrected, count):
-    return f"{corrected} of {count} corrected ({100.0 * corrected / count:.1f}%)"
+    return f"{corrected} of {count} ({100.0 * corrected / count:.1f}%)"
 
 
 def verdict(passed):
@@ -218,7 +218,7 @@ def accuracy(args, binary, count, compare_modes):
         corrected, decoded, iterations, _ = run_point(args, binary, f"{args.name}_mode{mode}", p, table, mode, count)
         results[mode] = corrected
         worst = max(iterations)
-        print(f"{args.name}: {MODE_NAMES[mode]}: {share_text(corrected, decoded)}, most iterations {worst}, "
+        print(f"{args.name}: {MODE_NAMES[mode]}: {share_text(corrected, decoded)} corrected, most iterations {worst}, "
               f"{time.monotonic() - begin:.0f} s", flush=True)
 
     failures = 0
