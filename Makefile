@@ -81,7 +81,8 @@ help:
 	@echo "  accuracy-quick  the same on the first 50 codewords, against the 98% target only"
 	@echo "  soft-gain  the largest raw error rate with 95% of the 500 codewords corrected, for"
 	@echo "          hard and for 3-level input, against the soft-gain target; each bisection"
-	@echo "          step decodes up to 500 codewords"
+	@echo "          step decodes up to 500 codewords. GAIN_INPUTS=hard or 3-level measures"
+	@echo "          one input only and then fails, since no ratio is known"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -166,6 +167,8 @@ ber-reference:
 	@python3 dv/models/ldpc_numpy.py --find-ber --jobs $(JOBS)
 
 # Decoder core accuracy in Verilator, words and build in $(BUILD_DIR)/acc
+# GAIN_INPUTS limits soft-gain to one input, which measures no ratio
+GAIN_INPUTS ?= hard 3-level
 ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 	--build-cmd '$(VERILATOR_BUILD_CMD)'
 
@@ -176,4 +179,4 @@ accuracy-quick:
 	@$(ACC_RUN) accuracy-quick
 
 soft-gain:
-	@$(ACC_RUN) soft-gain
+	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)

@@ -280,16 +280,21 @@ def largest_passing(args, binary, name, table):
 
 def soft_gain(args, binary):
     soft_table = yardstick.llr_table(yardstick.REFERENCE_BER, 3).tolist()
+    tables = {"hard": HARD_TABLE, "3-level": soft_table}
     print(f"{args.name}: {CODEWORDS} codewords of seed {SEED}, offset min-sum, beta {BETA}, cap {CAP}, "
           f"grid {yardstick.BER_GRID[0]} to {yardstick.BER_GRID[-1]} bisected", flush=True)
     print(f"{args.name}: hard table {' '.join(str(v) for v in HARD_TABLE)}, "
           f"3-level table {' '.join(str(v) for v in soft_table)}", flush=True)
-    hard = largest_passing(args, binary, "hard", HARD_TABLE)
-    soft = largest_passing(args, binary, "3-level", soft_table)
-    ratio = soft / hard
+    largest = {name: largest_passing(args, binary, name, tables[name]) for name in args.inputs}
+
+    # Judge the ratio only when both inputs were measured
+    if len(largest) != len(tables):
+        print(f"{args.name}: FAIL: only {' and '.join(largest)} input measured, so the soft gain is not known")
+        return 1
+    ratio = largest["3-level"] / largest["hard"]
     passed = ratio >= GAIN_RATIO
-    print(f"{args.name}: {verdict(passed)}: 3-level {soft:.4f} over hard {hard:.4f} is {ratio:.3f}, "
-          f"target at least {GAIN_RATIO}")
+    print(f"{args.name}: {verdict(passed)}: 3-level {largest['3-level']:.4f} over hard {largest['hard']:.4f} "
+          f"is {ratio:.3f}, target at least {GAIN_RATIO}")
     return 0 if passed else 1
 
 
@@ -299,6 +304,8 @@ def main():
     parser.add_argument("--build-dir", type=Path, required=True)
     parser.add_argument("--build-cmd", required=True, help="build command with {list}, {top} and {build_dir}")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--inputs", nargs="+", choices=["hard", "3-level"], default=["hard", "3-level"],
+                        help="inputs that soft-gain measures")
     args = parser.parse_args()
     args.name = args.run
     signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(f"{args.name}: FAIL: stopped by a signal"))
