@@ -3,6 +3,7 @@
 ../../rtl/if/ndb_dec_if.sv
 ../../rtl/if/ndb_llr_rd_if.sv
 ../../rtl/if/ndb_hd_wr_if.sv
+../../rtl/common/ndb_ram_macro_pkg.sv
 ../../rtl/common/ndb_ram_1r1w.sv
 ../../rtl/common/ndb_ram_1r1w_macro.sv
 ../../rtl/common/ndb_crc_xor_tree.sv
