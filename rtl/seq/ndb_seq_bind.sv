@@ -3,15 +3,15 @@
 bind ndb_seq_read_grant ndb_seq_grant_checker #(
     .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
 ) u_grant_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .take     (take),
-    .head_job (head_job),
-    .busy_q   (busy_q),
-    .owner_q  (owner_q),
-    .take_mask(take_mask),
-    .free_mask(free_mask),
-    .credits_q(credits_q)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .take      (take),
+    .head_owner(head_owner),
+    .busy_q    (busy_q),
+    .owner_q   (owner_q),
+    .take_mask (take_mask),
+    .free_mask (free_mask),
+    .credits_q (credits_q)
 );
 
 bind ndb_seq_read_ctx ndb_seq_ctx_checker #(
@@ -33,7 +33,8 @@ bind ndb_seq_read_ctx ndb_seq_ctx_checker #(
 );
 
 bind ndb_sequencer ndb_sequencer_checker #(
-    .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+    .NUM_PLANE_BUFS(NUM_PLANE_BUFS),
+    .NUM_DIES      (NUM_DIES)
 ) u_sequencer_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -57,5 +58,15 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .refit_sense (est.refit_sense),
     .refit_pbuf  (est.refit_pbuf),
     .pbuf_busy   (u_grant.busy_q),
-    .pbuf_owner  (u_grant.owner_q)
+    .pbuf_owner  (u_grant.owner_q),
+    .mrd_valid   (rb.mrd_valid),
+    .mrd_ready   (rb.mrd_ready),
+    .mrd_job     (rb.mrd_job),
+    .mrd_die     (rb.mrd_die),
+    .mres_valid  (rb.mres_valid),
+    .mres_job    (rb.mres_job),
+    .mres_die    (rb.mres_die),
+    .start_valid (rb.start_valid),
+    .start_ready (rb.start_ready),
+    .free_valid  (rb.free_valid)
 );

@@ -4,15 +4,15 @@ module ndb_seq_grant_checker
 #(
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         take,
-    input job_id_t                      head_job,
-    input logic    [NUM_PLANE_BUFS-1:0] busy_q,
-    input job_id_t                      owner_q  [NUM_PLANE_BUFS],
-    input logic    [NUM_PLANE_BUFS-1:0] take_mask,
-    input logic    [NUM_PLANE_BUFS-1:0] free_mask,
-    input logic    [      CREDIT_W-1:0] credits_q
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     take,
+    input ndb_seq_pkg::owner_t                      head_owner,
+    input logic                [NUM_PLANE_BUFS-1:0] busy_q,
+    input ndb_seq_pkg::owner_t                      owner_q   [NUM_PLANE_BUFS],
+    input logic                [NUM_PLANE_BUFS-1:0] take_mask,
+    input logic                [NUM_PLANE_BUFS-1:0] free_mask,
+    input logic                [      CREDIT_W-1:0] credits_q
 );
 
   localparam int unsigned MaxCredits = 32;
@@ -22,7 +22,7 @@ module ndb_seq_grant_checker
   always_comb begin
     head_holds_buffer = 1'b0;
     for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-      if (busy_q[b] && (owner_q[b] == head_job)) head_holds_buffer = 1'b1;
+      if (busy_q[b] && (owner_q[b] == head_owner)) head_holds_buffer = 1'b1;
     end
   end
 
@@ -41,6 +41,6 @@ module ndb_seq_grant_checker
   else $error("ndb_seq_read_grant: buffer %b freed while free", free_mask & ~busy_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !head_holds_buffer)
-  else $error("ndb_seq_read_grant: job %0d granted buffers while holding some", head_job);
+  else $error("ndb_seq_read_grant: owner %0h granted buffers while holding some", head_owner);
 
 endmodule

@@ -13,7 +13,12 @@ module ndb_seq_ladder
     input job_ctrl_t                        ctrl,
     input logic                             ctrl_ok,
     input logic                             bank_owned,
+    input logic                             rb_owned,
+    input rebuild_sum_t                     rb_sum,
+    input logic                             desc_rebuild_en,
+    input logic         [        DIE_W-1:0] parity_die,
     input logic                             soft_en,
+    input logic                             rebuild_en,
     input logic         [RETRY_INDEX_W-1:0] retry_count,
     input retry_table_t                     retry_table,
     input est_answer_t                      est,
@@ -40,7 +45,9 @@ module ndb_seq_ladder
   logic                             do_leave_hard;
   logic                             do_record;
   logic                             do_escalate;
+  logic                             do_rebuild;
   esc_reason_e                      reason;
+  rebuild_sum_t                     summary;
 
   // Phase that each event completes
   always_comb begin
@@ -57,12 +64,14 @@ module ndb_seq_ladder
       EV_OUT:        expected = PH_OUT;
       EV_ESC_SEND:   expected = PH_ESC_WAIT;
       EV_ESC_DONE:   expected = PH_ESC;
+      EV_RB_DONE:    expected = PH_REBUILD;
       default:       expected = PH_NONE;
     endcase
   end
 
   // A control word that failed its check is rebuilt from the event kind
-  assign out_of_phase = valid && (ev.kind != EV_ACCEPT) && ctrl_ok && (ctrl.phase != expected);
+  assign out_of_phase = valid && !ev.member.valid && (ev.kind != EV_ACCEPT) && ctrl_ok
+      && (ctrl.phase != expected);
   assign table_bad = !desc_ok || !ctrl_ok || ctrl.table_err;
   assign soft_round = (ctrl.sense != SENSE_HARD);
   assign retry_limit = (retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
@@ -85,9 +94,66 @@ module ndb_seq_ladder
     do_leave_hard = 1'b0;
     do_record     = 1'b0;
     do_escalate   = 1'b0;
+    do_rebuild    = 1'b0;
     reason        = ESC_LADDER_DONE;
+    summary       = (ev.kind == EV_RB_DONE) ? ev.rb_sum : rb_sum;
 
-    if (valid && !out_of_phase) begin
+    // Member reads of a rebuild leave the job's control word alone
+    if (valid && ev.member.valid) begin
+      unique case (ev.kind)
+        EV_MRD: act.req_push = 1'b1;
+
+        EV_REQ_SEND: begin
+          if (!desc_ok) begin
+            act.req_cancel = 1'b1;
+            act.mres       = 1'b1;
+          end else begin
+            act.req_send   = 1'b1;
+            act.req_offset = read_offset_t'(page_table[page][0]);
+          end
+        end
+
+        EV_ROUND: begin
+          if (ev.xfer != XFER_OK) act.mres = 1'b1;
+          else act.dec_push = 1'b1;
+        end
+
+        EV_MAP: begin
+          act.pbuf_release = 1'b1;
+          act.mres         = ev.dp_error;
+        end
+
+        // A parity member passes on its syndrome, a data member goes to the checker
+        EV_DEC: begin
+          act.bank_take = 1'b1;
+          if (!desc_ok || ev.result.dp_error || !ev.result.converged) begin
+            act.bank_release = 1'b1;
+            act.mres         = 1'b1;
+          end else if (parity_die == ev.member.die) begin
+            act.bank_give = 1'b1;
+            act.mres      = 1'b1;
+            act.mres_pass = 1'b1;
+          end else begin
+            act.chk_push = 1'b1;
+          end
+        end
+
+        EV_CHK_SEND: act.chk_load = 1'b1;
+
+        EV_CHECK: begin
+          act.mres = 1'b1;
+          if (ev.check == CHK_PASS) begin
+            act.bank_give = 1'b1;
+            act.mres_pass = 1'b1;
+          end else begin
+            act.bank_release  = 1'b1;
+            act.miscorrection = (ev.check != CHK_DP_ERR);
+          end
+        end
+
+        default: ;
+      endcase
+    end else if (valid && !out_of_phase) begin
       act.ctrl_we = 1'b1;
       unique case (ev.kind)
         EV_ACCEPT: begin
@@ -115,6 +181,7 @@ module ndb_seq_ladder
             reason = ESC_DESC_ERR;
           end else begin
             act.req_send = 1'b1;
+            act.req_offset = ctrl.offset;
             new_ctrl.rounds = ctrl.rounds + 1'b1;
             new_ctrl.phase = PH_READ;
             new_ctrl.pbuf_held = 1'b1;
@@ -227,10 +294,24 @@ module ndb_seq_ladder
           end
         end
 
+        // The rebuilt codeword is checked in the rebuild buffer and has no round record
         EV_CHECK: begin
           new_ctrl.check = ev.check;
-          do_record = 1'b1;
-          if (table_bad) begin
+          do_record = !rb_owned;
+          if (rb_owned && table_bad) begin
+            new_ctrl.table_err = 1'b1;
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
+          end else if (rb_owned && (ev.check == CHK_PASS)) begin
+            new_ctrl.phase = PH_OUT_WAIT;
+            act.out_push   = 1'b1;
+          end else if (rb_owned) begin
+            act.miscorrection = (ev.check != CHK_DP_ERR);
+            summary.end_reason = (ev.check == CHK_DP_ERR) ? RB_END_BUFFER_ERROR :
+                RB_END_CHECK_FAILED;
+            do_escalate = 1'b1;
+            reason = ESC_REBUILD_FAILED;
+          end else if (table_bad) begin
             act.bank_release = bank_owned;
             new_ctrl.table_err = 1'b1;
             do_escalate = 1'b1;
@@ -323,6 +404,23 @@ module ndb_seq_ladder
           new_ctrl.phase   = PH_NONE;
         end
 
+        // Check the rebuilt codeword, or escalate with the engine's account
+        EV_RB_DONE: begin
+          if (table_bad) begin
+            act.rb_free = ev.rb_ok;
+            new_ctrl.table_err = 1'b1;
+            do_escalate = 1'b1;
+            reason = ESC_DESC_ERR;
+          end else if (ev.rb_ok) begin
+            act.rb_sum_load = 1'b1;
+            new_ctrl.phase  = PH_CHK_WAIT;
+            act.chk_push    = 1'b1;
+          end else begin
+            do_escalate = 1'b1;
+            reason = ESC_REBUILD_FAILED;
+          end
+        end
+
         default: act.ctrl_we = 1'b0;
       endcase
     end
@@ -378,8 +476,7 @@ module ndb_seq_ladder
       endcase
     end
 
-    // Soft reads at the best offset when enabled and a round is left.
-    // Stripe rebuild is not part of the ladder yet, so step 3 ends in escalation.
+    // Soft reads at the best offset when enabled and a round is left
     if (do_leave_hard) begin
       if (soft_en && (new_ctrl.rounds < round_t'(MAX_ROUNDS))) begin
         new_ctrl.step   = STEP_SOFT2;
@@ -404,13 +501,26 @@ module ndb_seq_ladder
       act.req_push         = 1'b1;
     end
 
+    // Go on to the stripe rebuild when the job and the control register allow it
+    if (do_escalate && (reason == ESC_LADDER_DONE) && !table_bad && (ctrl.step != STEP_REBUILD)
+        && rebuild_en && desc_rebuild_en) begin
+      do_escalate    = 1'b0;
+      do_rebuild     = 1'b1;
+      new_ctrl.step  = STEP_REBUILD;
+      new_ctrl.phase = PH_REBUILD;
+      act.rb_push    = 1'b1;
+    end
+
     // A round that ends without a refit returns its planes, and so does a job
     // whose control word is lost, because its holdings are then unknown
-    if ((do_start || do_escalate)
+    if ((do_start || do_escalate || do_rebuild)
         && (new_ctrl.pbuf_held || (!ctrl_ok && (ev.kind != EV_ACCEPT)))) begin
       act.pbuf_release = 1'b1;
     end
     if (act.pbuf_release) new_ctrl.pbuf_held = 1'b0;
+
+    // The buffer goes back once its owner no longer reads it
+    if (rb_owned && (do_escalate || act.slot_release)) act.rb_free = 1'b1;
 
     // Queue the escalation and its rebuild summary
     if (do_escalate) begin
@@ -418,6 +528,7 @@ module ndb_seq_ladder
       new_ctrl.reason = reason;
       act.esc_push    = 1'b1;
       act.sum_wr      = 1'b1;
+      if ((ev.kind == EV_RB_DONE) || rb_owned) act.sum_data = summary;
     end
   end
 

@@ -16,7 +16,8 @@ package ndb_seq_pkg;
     PH_ESC_WAIT   = 4'd9,
     PH_ESC        = 4'd10,
     PH_REFIT_WAIT = 4'd11,
-    PH_REFIT      = 4'd12
+    PH_REFIT      = 4'd12,
+    PH_REBUILD    = 4'd13
   } phase_e;
 
   // Ladder step of the job
@@ -70,10 +71,21 @@ package ndb_seq_pkg;
     EV_OUT_SEND   = 4'd9,
     EV_ESC_SEND   = 4'd10,
     EV_REFIT      = 4'd11,
-    EV_REFIT_SEND = 4'd12
+    EV_REFIT_SEND = 4'd12,
+    EV_MRD        = 4'd13,
+    EV_RB_DONE    = 4'd14
   } event_kind_e;
 
-  localparam int unsigned EVENT_SOURCES = 13;
+  localparam int unsigned EVENT_SOURCES = 15;
+
+  // Owner of plane buffers and banks: a job, or a stripe member on its die
+  localparam int unsigned OWNER_W = 1 + JOB_ID_W;
+
+  typedef logic [OWNER_W-1:0] owner_t;
+
+  function automatic owner_t owner_of(job_id_t job, member_t member);
+    return member.valid ? {1'b1, JOB_ID_W'(member.die)} : {1'b0, job};
+  endfunction
 
   // One event with the fields that any kind carries
   typedef struct packed {
@@ -94,6 +106,9 @@ package ndb_seq_pkg;
     check_result_e             check;
     out_status_e               out_status;
     refit_status_e             refit_status;
+    member_t                   member;
+    logic                      rb_ok;
+    rebuild_sum_t              rb_sum;
   } seq_event_t;
 
   // Effects of one event, registered at the end of the ladder stage
@@ -131,6 +146,14 @@ package ndb_seq_pkg;
     logic                     slot_release;
     logic                     completed;
     logic                     miscorrection;
+    read_offset_t             req_offset;
+    rebuild_sum_t             sum_data;
+    logic                     rb_push;
+    logic                     rb_sum_load;
+    logic                     rb_free;
+    logic                     mres;
+    logic                     mres_pass;
+    logic                     bank_give;
   } seq_action_t;
 
   // Estimator answers for the job in the ladder stage
@@ -146,11 +169,14 @@ package ndb_seq_pkg;
   // Commands held for the ports with ready
   typedef struct packed {
     job_id_t              job;
+    check_kind_e          kind;
+    data_source_e         source;
     core_id_t             core;
     bank_id_t             bank;
     logic [REF_TAG_W-1:0] ref_tag;
     logic [APP_TAG_W-1:0] app_tag;
     logic [APP_TAG_W-1:0] app_mask;
+    member_t              member;
   } chk_cmd_t;
 
   typedef struct packed {
@@ -159,10 +185,12 @@ package ndb_seq_pkg;
     logic [HOST_ADDR_W-1:0] data_addr;
     logic [HOST_ADDR_W-1:0] meta_addr;
     logic [LBA_W-1:0]       lba;
+    data_source_e           source;
     core_id_t               core;
     bank_id_t               bank;
     logic                   erased;
     logic                   soft_decode;
+    logic                   rebuilt;
     round_t                 rounds;
     logic [ITER_W-1:0]      iterations;
   } out_cmd_t;
@@ -192,6 +220,15 @@ package ndb_seq_pkg;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
+    member_t                   member;
   } dec_cmd_t;
+
+  // Rebuild wanted, queued in the order the jobs asked
+  typedef struct packed {
+    job_id_t             job;
+    logic [DIE_W-1:0]    die;
+    logic [STRIPE_W-1:0] stripe_mask;
+    logic [DIE_W-1:0]    parity_die;
+  } rb_start_t;
 
 endpackage

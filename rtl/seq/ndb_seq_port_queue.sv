@@ -3,8 +3,8 @@ module ndb_seq_port_queue
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
 #(
-    parameter int unsigned NUM_JOBS = 64,
-    parameter int unsigned CMD_W    = 32
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned CMD_W = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,10 +12,12 @@ module ndb_seq_port_queue
     // Jobs waiting for the port
     input logic    push_valid,
     input job_id_t push_job,
+    input member_t push_member,
 
     // Head offered as a send event while the register is free
     output logic    offer_valid,
     output job_id_t offer_job,
+    output member_t offer_member,
     input  logic    offer_ready,
 
     // Command built by the ladder, or dropped
@@ -32,21 +34,21 @@ module ndb_seq_port_queue
   logic busy_q;
   logic cmd_valid_q;
 
-  // Hold waiting jobs, at most one entry a job
+  // Hold waiting jobs and members, at most one entry each
   /* verilator lint_off PINCONNECTEMPTY */
   // Unused flags and side outputs are left open
   ndb_fifo #(
-      .WIDTH(JOB_ID_W),
-      .DEPTH(NUM_JOBS)
+      .WIDTH(JOB_ID_W + $bits(member_t)),
+      .DEPTH(DEPTH)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (push_valid),
-      .push_data  (push_job),
+      .push_data  ({push_job, push_member}),
       .full       (),
       .almost_full(),
       .pop        (offer_valid && offer_ready),
-      .pop_data   (offer_job),
+      .pop_data   ({offer_job, offer_member}),
       .empty      (fifo_empty),
       .count      ()
   );

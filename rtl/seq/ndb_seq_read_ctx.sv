@@ -22,6 +22,7 @@ module ndb_seq_read_ctx
     input logic                          open_valid,
     input ctx_id_t                       open_ctx,
     input job_id_t                       open_job,
+    input member_t                       open_member,
     input sense_count_e                  open_sense,
     input pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf,
 
@@ -62,6 +63,7 @@ module ndb_seq_read_ctx
   ctx_state_e                      state_q        [NUM_READ_CTX];
   gen_t                            gen_q          [NUM_READ_CTX];
   job_id_t                         job_q          [NUM_READ_CTX];
+  member_t                         member_q       [NUM_READ_CTX];
   sense_count_e                    sense_q        [NUM_READ_CTX];
   pbuf_id_t     [  MAX_LEVELS-1:0] pbuf_q         [NUM_READ_CTX];
   logic         [  MAX_LEVELS-1:0] planes_q       [NUM_READ_CTX];
@@ -197,6 +199,7 @@ module ndb_seq_read_ctx
     for (int c = 0; c < NUM_READ_CTX; c++) begin
       if (state_q[c] == CTX_RESERVED && open_valid && (open_ctx == CTX_ID_W'(c))) begin
         job_q[c]    <= open_job;
+        member_q[c] <= open_member;
         sense_q[c]  <= open_sense;
         pbuf_q[c]   <= open_pbuf;
         ones_q[c]   <= '0;
@@ -271,6 +274,7 @@ module ndb_seq_read_ctx
       report_q         <= '0;
       report_q.kind    <= EV_ROUND;
       report_q.job     <= job_q[pick_index];
+      report_q.member  <= member_q[pick_index];
       report_q.xfer    <= status_q[pick_index];
       report_q.ones    <= ones_q[pick_index];
       report_q.hard_ok <= planes_q[pick_index][0];

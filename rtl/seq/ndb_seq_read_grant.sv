@@ -4,6 +4,7 @@ module ndb_seq_read_grant
   import ndb_seq_pkg::*;
 #(
     parameter int unsigned NUM_JOBS       = 64,
+    parameter int unsigned NUM_DIES       = 16,
     parameter int unsigned NUM_READ_CTX   = 16,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
@@ -13,6 +14,7 @@ module ndb_seq_read_grant
     // Requests waiting, in age order
     input logic         push_valid,
     input job_id_t      push_job,
+    input member_t      push_member,
     input sense_count_e push_sense,
 
     // Context reservation
@@ -32,20 +34,24 @@ module ndb_seq_read_grant
     input sense_count_e                      cancel_sense,
     input pbuf_id_t     [    MAX_LEVELS-1:0] cancel_pbuf,
     input logic                              release_valid,
-    input job_id_t                           release_job,
+    input owner_t                            release_owner,
     input logic         [NUM_PLANE_BUFS-1:0] release_mask
 );
 
-  localparam int unsigned EntryW = JOB_ID_W + SENSE_W;
+  localparam int unsigned EntryW = JOB_ID_W + $bits(member_t) + SENSE_W;
 
+  logic                              push_q;
+  logic         [        EntryW-1:0] push_entry_q;
   logic                              fifo_empty;
   logic         [        EntryW-1:0] head;
   job_id_t                           head_job;
+  member_t                           head_member;
+  owner_t                            head_owner;
   sense_count_e                      head_sense;
   logic                              take;
 
   logic         [NUM_PLANE_BUFS-1:0] busy_q;
-  job_id_t                           owner_q         [NUM_PLANE_BUFS];
+  owner_t                            owner_q         [NUM_PLANE_BUFS];
   logic         [NUM_PLANE_BUFS-1:0] free_bufs;
   logic         [NUM_PLANE_BUFS-1:0] pick_buf        [    MAX_LEVELS];
   pbuf_id_t     [    MAX_LEVELS-1:0] pick_id;
@@ -57,17 +63,31 @@ module ndb_seq_read_grant
   logic         [NUM_PLANE_BUFS-1:0] free_mask;
   logic         [      CREDIT_W-1:0] credits_q;
 
-  // Hold waiting requests, oldest first. A job has at most one waiting.
+  // Register the push, because the ladder's decision arrives late and the queue's
+  // write enable fans out to every entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) push_entry_q <= {push_job, push_member, push_sense};
+  end
+
+  // Hold waiting requests, oldest first. A job or member has at most one waiting.
   /* verilator lint_off PINCONNECTEMPTY */
   // Unused flags and side outputs are left open
   ndb_fifo #(
       .WIDTH(EntryW),
-      .DEPTH(NUM_JOBS)
+      .DEPTH(NUM_JOBS + NUM_DIES)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (push_valid),
-      .push_data  ({push_job, push_sense}),
+      .push       (push_q),
+      .push_data  (push_entry_q),
       .full       (),
       .almost_full(),
       .pop        (take),
@@ -77,8 +97,8 @@ module ndb_seq_read_grant
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign head_job = head[EntryW-1:SENSE_W];
-  assign head_sense = sense_count_e'(head[SENSE_W-1:0]);
+  assign {head_job, head_member, head_sense} = head;
+  assign head_owner = owner_of(head_job, head_member);
 
   // Find the lowest free context and up to three free buffers
   assign pick_ctx_onehot = ctx_free & (~ctx_free + 1'b1);
@@ -121,11 +141,12 @@ module ndb_seq_read_grant
   assign reserve_ctx = pick_ctx;
 
   always_comb begin
-    offer_event       = '0;
-    offer_event.kind  = EV_REQ_SEND;
-    offer_event.job   = head_job;
-    offer_event.sense = head_sense;
-    offer_event.ctx   = pick_ctx;
+    offer_event        = '0;
+    offer_event.kind   = EV_REQ_SEND;
+    offer_event.job    = head_job;
+    offer_event.member = head_member;
+    offer_event.sense  = head_sense;
+    offer_event.ctx    = pick_ctx;
     for (int c = 0; c < NUM_READ_CTX; c++) begin
       if (pick_ctx_onehot[c]) offer_event.gen = ctx_gen[c];
     end
@@ -147,7 +168,7 @@ module ndb_seq_read_grant
       end
     end
     for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-      if (release_valid && busy_q[b] && (owner_q[b] == release_job)) free_mask[b] = 1'b1;
+      if (release_valid && busy_q[b] && (owner_q[b] == release_owner)) free_mask[b] = 1'b1;
     end
   end
 
@@ -161,7 +182,7 @@ module ndb_seq_read_grant
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-      if (take_mask[b]) owner_q[b] <= head_job;
+      if (take_mask[b]) owner_q[b] <= head_owner;
     end
   end
 

@@ -4,10 +4,7 @@ module ndb_sequencer
   import ndb_seq_pkg::*;
 #(
     parameter int unsigned NUM_JOBS       = 64,
-    /* verilator lint_off UNUSEDPARAM */
-    // The die count sizes stripe rebuild, which the hard step does not use
     parameter int unsigned NUM_DIES       = 16,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_READ_CTX   = 16,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
@@ -43,6 +40,7 @@ module ndb_sequencer
     ndb_esc_if.seq     esc,
     ndb_hist_if.seq    hist,
     ndb_est_if.seq     est,
+    ndb_rb_if.seq      rb,
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The decoder and output settings go to other units
@@ -52,53 +50,56 @@ module ndb_sequencer
     output events_t      events
 );
 
-  logic                             rd_req_valid_q;
+  logic                              rd_req_valid_q;
 
   // Job slots
-  job_id_t                          alloc_job;
-  logic                             accept;
-  logic                             slot_release;
+  job_id_t                           alloc_job;
+  logic                              accept;
+  logic                              slot_release;
 
   // Event sources and the pipeline
-  logic                             stored_valid;
-  job_id_t                          stored_job;
-  logic                             accept_empty;
-  job_id_t                          accept_head;
-  logic        [ EVENT_SOURCES-1:0] port_valid;
-  seq_event_t  [ EVENT_SOURCES-1:0] port_event;
-  logic        [ EVENT_SOURCES-1:0] src_valid;
-  seq_event_t  [ EVENT_SOURCES-1:0] src_event;
-  logic        [ EVENT_SOURCES-1:0] src_ready;
-  logic                             ev_valid;
-  seq_event_t                       ev;
+  logic                              stored_valid;
+  job_id_t                           stored_job;
+  logic                              accept_empty;
+  job_id_t                           accept_head;
+  logic         [ EVENT_SOURCES-1:0] port_valid;
+  seq_event_t   [ EVENT_SOURCES-1:0] port_event;
+  logic         [ EVENT_SOURCES-1:0] src_valid;
+  seq_event_t   [ EVENT_SOURCES-1:0] src_event;
+  logic         [ EVENT_SOURCES-1:0] src_ready;
+  logic                              ev_valid;
+  seq_event_t                        ev;
 
   // Ladder stage
-  logic                             p3_valid;
-  seq_event_t                       p3_event;
-  job_desc_t                        p3_desc;
-  logic                             p3_desc_ok;
-  job_ctrl_t                        p3_ctrl;
-  logic                             p3_ctrl_ok;
-  job_id_t                          p2_job;
-  est_answer_t                      est_answer_q;
-  logic                             bank_owned;
-  job_ctrl_t                        new_ctrl;
-  seq_action_t                      act;
-  logic                             fire;
+  logic                              p3_valid;
+  seq_event_t                        p3_event;
+  job_desc_t                         p3_desc;
+  logic                              p3_desc_ok;
+  job_ctrl_t                         p3_ctrl;
+  logic                              p3_ctrl_ok;
+  job_id_t                           p2_job;
+  est_answer_t                       est_answer_q;
+  logic                              bank_owned;
+  logic                              rb_owned;
+  rebuild_sum_t                      rb_sum;
+  job_ctrl_t                         new_ctrl;
+  seq_action_t                       act;
+  logic                              fire;
 
   // Read contexts and grant
-  logic        [  NUM_READ_CTX-1:0] ctx_free;
-  gen_t        [  NUM_READ_CTX-1:0] ctx_gen;
-  logic                             reserve_valid;
-  ctx_id_t                          reserve_ctx;
-  logic                             report_valid;
-  seq_event_t                       report_event;
-  logic        [NUM_PLANE_BUFS-1:0] ctx_release_mask;
-  logic                             req_offer_valid;
-  seq_event_t                       req_offer_event;
-  logic                             timeout_event;
-  logic                             nand_error_event;
-  logic                             stale_response_event;
+  logic         [  NUM_READ_CTX-1:0] ctx_free;
+  gen_t         [  NUM_READ_CTX-1:0] ctx_gen;
+  logic                              reserve_valid;
+  ctx_id_t                           reserve_ctx;
+  logic                              report_valid;
+  seq_event_t                        report_event;
+  logic         [NUM_PLANE_BUFS-1:0] ctx_release_mask;
+  logic                              req_offer_valid;
+  seq_event_t                        req_offer_event;
+  logic                              timeout_event;
+  logic                              nand_error_event;
+  logic                              stale_response_event;
+  member_t                           open_member;
 
   // Allocate slots
   ndb_job_tracker #(
@@ -202,26 +203,32 @@ module ndb_sequencer
 
   // Apply the event
   ndb_seq_ladder u_ladder (
-      .valid      (p3_valid),
-      .ev         (p3_event),
-      .page_type  (p3_desc.page_type),
-      .desc_ok    (p3_desc_ok),
-      .ctrl       (p3_ctrl),
-      .ctrl_ok    (p3_ctrl_ok),
-      .bank_owned (bank_owned),
-      .soft_en    (cfg.soft_en),
-      .retry_count(cfg.retry_count),
-      .retry_table(retry_table),
-      .est        (est_answer_q),
-      .new_ctrl   (new_ctrl),
-      .act        (act)
+      .valid          (p3_valid),
+      .ev             (p3_event),
+      .page_type      (p3_desc.page_type),
+      .desc_ok        (p3_desc_ok),
+      .ctrl           (p3_ctrl),
+      .ctrl_ok        (p3_ctrl_ok),
+      .bank_owned     (bank_owned),
+      .rb_owned       (rb_owned),
+      .rb_sum         (rb_sum),
+      .desc_rebuild_en(p3_desc.rebuild_en),
+      .parity_die     (p3_desc.parity_die),
+      .soft_en        (cfg.soft_en),
+      .rebuild_en     (cfg.rebuild_en),
+      .retry_count    (cfg.retry_count),
+      .retry_table    (retry_table),
+      .est            (est_answer_q),
+      .new_ctrl       (new_ctrl),
+      .act            (act)
   );
 
   assign fire = p3_valid;
 
   // Command ports, bank owners and their events
   ndb_seq_ports #(
-      .NUM_JOBS(NUM_JOBS)
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_DIES(NUM_DIES)
   ) u_ports (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -232,6 +239,8 @@ module ndb_sequencer
       .p3_ctrl   (p3_ctrl),
       .new_ctrl  (new_ctrl),
       .bank_owned(bank_owned),
+      .rb_owned  (rb_owned),
+      .rb_sum    (rb_sum),
       .port_valid(port_valid),
       .port_event(port_event),
       .port_ready(src_ready),
@@ -239,7 +248,8 @@ module ndb_sequencer
       .chk       (chk),
       .out       (out),
       .esc       (esc),
-      .est       (est)
+      .est       (est),
+      .rb        (rb)
   );
 
   // Read contexts
@@ -259,6 +269,7 @@ module ndb_sequencer
       .open_valid          (ctx.open_valid),
       .open_ctx            (ctx.open_ctx),
       .open_job            (ctx.open_job),
+      .open_member         (open_member),
       .open_sense          (ctx.open_sense),
       .open_pbuf           (ctx.open_pbuf),
       .evt_valid           (ctx.evt_valid),
@@ -287,6 +298,7 @@ module ndb_sequencer
   // Grant reads in age order
   ndb_seq_read_grant #(
       .NUM_JOBS      (NUM_JOBS),
+      .NUM_DIES      (NUM_DIES),
       .NUM_READ_CTX  (NUM_READ_CTX),
       .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
   ) u_grant (
@@ -294,7 +306,8 @@ module ndb_sequencer
       .rst_n        (rst_n),
       .push_valid   (fire && act.req_push),
       .push_job     (p3_event.job),
-      .push_sense   (new_ctrl.sense),
+      .push_member  (p3_event.member),
+      .push_sense   (p3_event.member.valid ? p3_event.sense : new_ctrl.sense),
       .ctx_free     (ctx_free),
       .ctx_gen      (ctx_gen),
       .reserve_valid(reserve_valid),
@@ -307,7 +320,7 @@ module ndb_sequencer
       .cancel_sense (p3_event.sense),
       .cancel_pbuf  (p3_event.pbuf),
       .release_valid(fire && act.pbuf_release),
-      .release_job  (p3_event.job),
+      .release_owner(owner_of(p3_event.job, p3_event.member)),
       .release_mask (ctx_release_mask)
   );
 
@@ -328,17 +341,18 @@ module ndb_sequencer
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin
       rd_req_tag         <= {p3_event.gen, p3_event.ctx};
-      rd_req_die         <= p3_desc.die;
+      rd_req_die         <= p3_event.member.valid ? p3_event.member.die : p3_desc.die;
       rd_req_row         <= p3_desc.row;
       rd_req_cw_index    <= p3_desc.cw_index;
       rd_req_page_type   <= p3_desc.page_type;
-      rd_req_offset      <= p3_ctrl.offset;
+      rd_req_offset      <= act.req_offset;
       rd_req_sense_count <= p3_event.sense;
       ctx.open_ctx       <= p3_event.ctx;
       ctx.open_gen       <= p3_event.gen;
       ctx.open_sense     <= p3_event.sense;
       ctx.open_pbuf      <= p3_event.pbuf;
       ctx.open_job       <= p3_event.job;
+      open_member        <= p3_event.member;
     end
   end
 
@@ -381,7 +395,7 @@ module ndb_sequencer
       hist.wr_round <= act.hist_round;
       hist.wr_rec   <= act.hist_rec;
       hist.sum_job  <= p3_event.job;
-      hist.sum_data <= '0;
+      hist.sum_data <= act.sum_data;
     end
   end
 

@@ -186,6 +186,7 @@ module ndb_top
       .esc(esc_if.seq),
       .hist(hist_if.seq),
       .est(est_if.seq),
+      .rb(rb_if.seq),
       .cfg(cfg),
       .retry_table(retry_table),
       .events(seq_events)
@@ -322,40 +323,6 @@ module ndb_top
       .out_rd(out_buf_if.banks),
       .events(rebuild_events)
   );
-
-  // Sequencer side of the rebuild, idle until the sequencer drives it
-  assign rb_if.start_valid = 1'b0;
-  assign rb_if.start_job = '0;
-  assign rb_if.start_die = '0;
-  assign rb_if.start_stripe_mask = '0;
-  assign rb_if.start_parity_die = '0;
-  assign rb_if.mrd_ready = 1'b0;
-  assign rb_if.mres_valid = 1'b0;
-  assign rb_if.mres_job = '0;
-  assign rb_if.mres_die = '0;
-  assign rb_if.mres_pass = 1'b0;
-  assign rb_if.mres_core = '0;
-  assign rb_if.mres_bank = '0;
-  assign rb_if.rel_ready = 1'b1;
-  assign rb_if.done_ready = 1'b1;
-  assign rb_if.free_valid = 1'b0;
-  assign rb_if.free_job = '0;
-
-  logic unused_rebuild;
-  assign unused_rebuild = ^{
-    rb_if.start_ready,
-    rb_if.mrd_valid,
-    rb_if.mrd_job,
-    rb_if.mrd_die,
-    rb_if.mrd_sense,
-    rb_if.rel_valid,
-    rb_if.rel_core,
-    rb_if.rel_bank,
-    rb_if.done_valid,
-    rb_if.done_job,
-    rb_if.done_ok,
-    rb_if.done_sum
-  };
 
   ndb_escalation #(
       .NUM_JOBS(NUM_JOBS),

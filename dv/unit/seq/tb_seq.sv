@@ -102,6 +102,7 @@ module tb_seq;
   ndb_esc_if esc_if ();
   ndb_hist_if hist_if ();
   ndb_est_if est_if ();
+  ndb_rb_if rb_if ();
 
   ndb_sequencer #(
       .NUM_JOBS      (NumJobs),
@@ -134,6 +135,7 @@ module tb_seq;
       .esc               (esc_if.seq),
       .hist              (hist_if.seq),
       .est               (est_if.seq),
+      .rb                (rb_if.seq),
       .cfg               (cfg),
       .retry_table       (retry_table),
       .events            (events)
