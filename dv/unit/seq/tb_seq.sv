@@ -7,7 +7,7 @@ module tb_seq;
   localparam int unsigned NumCtx = 4;
   localparam int unsigned NumBufs = 4;
   localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
-  localparam int unsigned MaxInst = 256;
+  localparam int unsigned MaxInst = 512;
   localparam int unsigned RowBase = 24'h10_0000;
   localparam int unsigned Timeout = 600;
   localparam int unsigned WatchdogCycles = 400_000;
@@ -69,6 +69,7 @@ module tb_seq;
     int     slot;
     int     inst;
     int     extra;
+    int     mdie1;
   } item_t;
 
   logic                           clk;
@@ -142,87 +143,129 @@ module tb_seq;
   );
 
   // Test settings
-  string       test_name;
-  int unsigned seed;
-  int unsigned delay_max;
-  int unsigned ready_pct;
-  int unsigned credit_limit;
-  bit          credits_on;
-  bit          unfiltered;
-  bit          map_hold          [ MaxInst];
+  string         test_name;
+  int unsigned   seed;
+  int unsigned   delay_max;
+  int unsigned   ready_pct;
+  int unsigned   credit_limit;
+  bit            credits_on;
+  bit            unfiltered;
+  bit            map_hold           [ MaxInst];
 
   // Job instances and their expected ends
-  job_desc_t   inst_desc         [ MaxInst];
-  scen_t       inst_scen         [ MaxInst] [   MAX_ROUNDS];
-  out_status_e inst_out          [ MaxInst];
-  int          inst_slot         [ MaxInst];
-  int          inst_reqs         [ MaxInst];
-  int          inst_records      [ MaxInst];
-  end_kind_e   inst_end          [ MaxInst];
-  bit          inst_dead         [ MaxInst];
-  bit          inst_accepted     [ MaxInst];
-  bit          inst_desc_err     [ MaxInst];
-  int          inst_forced_sense [ MaxInst];
-  end_kind_e   exp_end           [ MaxInst];
-  esc_reason_e exp_reason        [ MaxInst];
-  int          exp_rounds        [ MaxInst];
-  int          exp_offset        [ MaxInst] [   MAX_ROUNDS];
-  int          exp_sense         [ MaxInst] [   MAX_ROUNDS];
-  bit          exp_soft          [ MaxInst];
-  int          inst_pbuf         [ MaxInst] [   MAX_LEVELS];
-  int          inst_refits       [ MaxInst];
-  int          sent_offset       [ MaxInst] [   MAX_ROUNDS];
-  int          sent_sense        [ MaxInst] [   MAX_ROUNDS];
-  bit          inst_refit_done   [ MaxInst];
-  int          num_inst;
-  int          submit_queue      [       $];
-  int          slot_inst         [ NumJobs];
+  job_desc_t     inst_desc          [ MaxInst];
+  scen_t         inst_scen          [ MaxInst] [   MAX_ROUNDS];
+  out_status_e   inst_out           [ MaxInst];
+  int            inst_slot          [ MaxInst];
+  int            inst_reqs          [ MaxInst];
+  int            inst_records       [ MaxInst];
+  end_kind_e     inst_end           [ MaxInst];
+  bit            inst_dead          [ MaxInst];
+  bit            inst_accepted      [ MaxInst];
+  bit            inst_desc_err      [ MaxInst];
+  int            inst_forced_sense  [ MaxInst];
+  end_kind_e     exp_end            [ MaxInst];
+  esc_reason_e   exp_reason         [ MaxInst];
+  int            exp_rounds         [ MaxInst];
+  int            exp_offset         [ MaxInst] [   MAX_ROUNDS];
+  int            exp_sense          [ MaxInst] [   MAX_ROUNDS];
+  bit            exp_soft           [ MaxInst];
+  int            inst_pbuf          [ MaxInst] [   MAX_LEVELS];
+  int            inst_refits        [ MaxInst];
+  int            sent_offset        [ MaxInst] [   MAX_ROUNDS];
+  int            sent_sense         [ MaxInst] [   MAX_ROUNDS];
+  bit            inst_refit_done    [ MaxInst];
+  int            num_inst;
+  int            submit_queue       [       $];
+  int            slot_inst          [ NumJobs];
+
+  // Stripe rebuild: member scripts, expected outcome and what the engine model sent
+  bit            inst_is_member     [ MaxInst];
+  int            inst_parent        [ MaxInst];
+  scen_t         member_scen        [ MaxInst] [      NumDies] [2];
+  check_result_e inst_rb_check      [ MaxInst];
+  bit            exp_rb             [ MaxInst];
+  bit            rb_done_seen       [ MaxInst];
+  bit            rb_ok_sent         [ MaxInst];
+  rebuild_sum_t  rb_sum_sent        [ MaxInst];
+  longint        inst_accept_cycle  [ MaxInst];
+  longint        inst_end_cycle     [ MaxInst];
+  int            member_inst        [ NumDies];
 
   // Model state
-  plane_t      planes            [       $];
-  rsp_t        rsps              [       $];
-  item_t       maps              [       $];
-  item_t       decs              [       $];
-  item_t       checks            [       $];
-  item_t       outs              [       $];
-  item_t       escs              [       $];
-  int          bank_owner        [NumBanks];
-  bit          ctx_open          [  NumCtx];
-  int          ctx_gen           [  NumCtx];
-  int          ctx_inst          [  NumCtx];
-  int          credit_balance;
-  int          reads_in_channel;
-  longint      cycle;
-  int unsigned errors;
-  int unsigned stale_seen;
-  int unsigned stale_after_close;
-  int unsigned stale_after_fail;
-  int unsigned timeouts_seen;
-  int unsigned timeouts_expected;
-  int unsigned nand_seen;
-  int unsigned nand_expected;
-  int unsigned forward_hits;
-  int unsigned ready_low_full;
-  int unsigned issue_order       [       $];
+  plane_t        planes             [       $];
+  rsp_t          rsps               [       $];
+  item_t         maps               [       $];
+  item_t         decs               [       $];
+  item_t         checks             [       $];
+  item_t         outs               [       $];
+  item_t         escs               [       $];
+  int            bank_owner         [NumBanks];
+  bit            ctx_open           [  NumCtx];
+  int            ctx_gen            [  NumCtx];
+  int            ctx_inst           [  NumCtx];
+  int            credit_balance;
+  int            reads_in_channel;
+  longint        cycle;
+  int unsigned   errors;
+  int unsigned   stale_seen;
+  int unsigned   stale_after_close;
+  int unsigned   stale_after_fail;
+  int unsigned   timeouts_seen;
+  int unsigned   timeouts_expected;
+  int unsigned   nand_seen;
+  int unsigned   nand_expected;
+  int unsigned   forward_hits;
+  int unsigned   ready_low_full;
+  int unsigned   issue_order        [       $];
 
   // Estimator model, per job slot, written from the estimator rules
-  bit          est_tried         [JobSlots] [RETRY_ENTRIES];
-  int          est_page          [JobSlots];
-  int          est_ones          [JobSlots];
-  int          est_last_offset   [JobSlots];
-  bit          est_best_valid    [JobSlots];
-  int          est_best_offset   [JobSlots];
-  int          est_best_synd     [JobSlots];
-  longint      est_settle_due    [JobSlots];
-  bit          ans_next_valid    [JobSlots];
-  int          ans_next_retry    [JobSlots];
-  int          ans_next_offset   [JobSlots];
-  item_t       refits            [       $];
-  bit          refit_hold        [ NumBufs];
-  int unsigned refit_delay;
-  int unsigned refits_done;
-  int unsigned reads_during_hold;
-  int unsigned refit_status_seen [       3];
+  bit            est_tried          [JobSlots] [RETRY_ENTRIES];
+  int            est_page           [JobSlots];
+  int            est_ones           [JobSlots];
+  int            est_last_offset    [JobSlots];
+  bit            est_best_valid     [JobSlots];
+  int            est_best_offset    [JobSlots];
+  int            est_best_synd      [JobSlots];
+  longint        est_settle_due     [JobSlots];
+  bit            ans_next_valid     [JobSlots];
+  int            ans_next_retry     [JobSlots];
+  int            ans_next_offset    [JobSlots];
+  item_t         refits             [       $];
+  bit            refit_hold         [ NumBufs];
+  int unsigned   refit_delay;
+  int unsigned   refits_done;
+  int unsigned   reads_during_hold;
+  int unsigned   refit_status_seen  [       3];
+
+  // Rebuild engine model, written from the rebuild port's rules
+  int            rb_wait            [       $];
+  int            rb_owner;
+  int            rb_state;
+  bit            rb_is_member       [ NumDies];
+  int            rb_tries           [ NumDies];
+  bit            rb_need            [ NumDies];
+  bit            rb_flight          [ NumDies];
+  longint        rb_flight_since    [ NumDies];
+  int            rb_issue_seq       [ NumDies];
+  bit            rb_passed          [ NumDies];
+  bit            rb_last_failed     [ NumDies];
+  bit            rb_retried         [ NumDies];
+  bit            rb_late            [ NumDies];
+  bit            rb_ended;
+  rebuild_end_e  rb_end;
+  item_t         rb_banks           [       $];
+  bit            engine_released    [NumBanks];
+  int            rb_pending_rel;
+  int            rb_issue_count;
+  int unsigned   rb_max_member_wait;
+  int unsigned   rb_mrd_count;
+  int unsigned   rb_mres_count;
+  int unsigned   rb_out_of_order;
+  int unsigned   rb_late_results;
+  int unsigned   rb_retries_seen;
+  int unsigned   rb_rel_count;
+  int unsigned   rb_dones;
 
   initial begin
     clk = 1'b0;
@@ -353,6 +396,45 @@ module tb_seq;
       end
     end
     exp_rounds[i] = rounds;
+
+    // Step 3 takes the place of the escalation when the job and CTRL allow it
+    exp_rb[i] = (exp_end[i] == END_ESCALATE) && (exp_reason[i] == ESC_LADDER_DONE)
+        && inst_desc[i].rebuild_en && cfg.rebuild_en;
+    if (exp_rb[i]) begin
+      exp_reason[i] = ESC_REBUILD_FAILED;
+      if (rebuild_members(i) != 0 && all_members_pass(i) && inst_rb_check[i] == CHK_PASS) begin
+        if (inst_out[i] == OUT_OK) exp_end[i] = END_COMPLETE;
+        else exp_reason[i] = (inst_out[i] == OUT_BUS_ERR) ? ESC_HOST_WRITE_ERR : ESC_OUT_DP_ERR;
+      end
+    end
+  endfunction
+
+  // Members of the job's stripe: the dies of its mask other than its own
+  function automatic int rebuild_members(int i);
+    int m;
+    m = 0;
+    for (int d = 0; d < NumDies; d++) begin
+      if (inst_desc[i].stripe_mask[d] && d != int'(inst_desc[i].die)) m |= (1 << d);
+    end
+    return m;
+  endfunction
+
+  // A data member passes its checks, a parity member its syndrome
+  function automatic bit member_pass(int i, int d, int a);
+    scen_t s;
+    s = member_scen[i][d][a];
+    if (s.xfer != X_OK || s.map_dp || s.dec_dp || !s.converge) return 1'b0;
+    if (d == int'(inst_desc[i].parity_die)) return 1'b1;
+    return s.check == CHK_PASS;
+  endfunction
+
+  function automatic bit all_members_pass(int i);
+    int m;
+    m = rebuild_members(i);
+    for (int d = 0; d < NumDies; d++) begin
+      if (m[d] && !member_pass(i, d, 0) && !member_pass(i, d, 1)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic xfer_status_e expected_xfer(scen_t s);
@@ -416,6 +498,27 @@ module tb_seq;
     inst_refit_done[i] = 1'b0;
     for (int l = 0; l < MAX_LEVELS; l++) inst_pbuf[i][l] = -1;
     map_hold[i] = 1'b0;
+    inst_is_member[i] = 1'b0;
+    inst_parent[i] = -1;
+    inst_rb_check[i] = CHK_PASS;
+    exp_rb[i] = 1'b0;
+    rb_done_seen[i] = 1'b0;
+    rb_ok_sent[i] = 1'b0;
+    rb_sum_sent[i] = '0;
+    inst_accept_cycle[i] = -1;
+    inst_end_cycle[i] = -1;
+    for (int d = 0; d < NumDies; d++) begin
+      for (int a = 0; a < 2; a++) begin
+        member_scen[i][d][a].xfer = X_OK;
+        member_scen[i][d][a].map_dp = 1'b0;
+        member_scen[i][d][a].dec_dp = 1'b0;
+        member_scen[i][d][a].converge = 1'b1;
+        member_scen[i][d][a].check = CHK_PASS;
+        member_scen[i][d][a].iters = $urandom_range(1, 32);
+        member_scen[i][d][a].synd = $urandom_range(0, 3000);
+        member_scen[i][d][a].ones = $urandom_range(0, 65535);
+      end
+    end
     for (int k = 0; k < MAX_ROUNDS; k++) begin
       scen_t s;
       int pick;
@@ -463,6 +566,7 @@ module tb_seq;
   function automatic void end_job(int i, end_kind_e kind);
     if (inst_end[i] != END_NONE) fail($sformatf("job %0d ended twice", i));
     inst_end[i] = kind;
+    inst_end_cycle[i] = cycle;
     if (inst_slot[i] >= 0) slot_inst[inst_slot[i]] = -1;
   endfunction
 
@@ -482,6 +586,19 @@ module tb_seq;
     end
     for (int s = 0; s < NumJobs; s++) slot_inst[s] = -1;
     for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE) inst_dead[i] = 1'b1;
+    rb_wait.delete();
+    rb_banks.delete();
+    rb_owner = -1;
+    rb_state = 0;
+    rb_ended = 1'b0;
+    rb_end = RB_END_NONE;
+    rb_pending_rel = 0;
+    for (int d = 0; d < NumDies; d++) begin
+      rb_flight[d]  = 1'b0;
+      rb_need[d]    = 1'b0;
+      member_inst[d] = -1;
+    end
+    for (int b = 0; b < NumBanks; b++) engine_released[b] = 1'b0;
     credit_balance   = 0;
     reads_in_channel = 0;
     refits.delete();
@@ -561,7 +678,8 @@ module tb_seq;
       // Registers hold their power-up values until the first reset edge
       if (reset_edges > 0 && (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid
           || dec_if.req_valid || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid
-          || est_if.upd_valid || est_if.refit_valid)) begin
+          || est_if.upd_valid || est_if.refit_valid || rb_if.start_valid || rb_if.mrd_ready
+          || rb_if.mres_valid || rb_if.rel_ready || rb_if.done_ready || rb_if.free_valid)) begin
         fail("port active during reset");
       end
       job_valid <= 1'b0;
@@ -579,6 +697,10 @@ module tb_seq;
       esc_if.req_ready <= 1'b0;
       est_if.refit_ready <= 1'b0;
       est_if.done_valid <= 1'b0;
+      rb_if.start_ready <= 1'b0;
+      rb_if.mrd_valid <= 1'b0;
+      rb_if.rel_valid <= 1'b0;
+      rb_if.done_valid <= 1'b0;
     end else begin
       model_cycle();
     end
@@ -591,6 +713,7 @@ module tb_seq;
     if (live_jobs() >= int'(NumJobs) && job_ready) fail("job_ready high with every slot taken");
     if (!job_ready && job_valid && live_jobs() >= int'(NumJobs)) ready_low_full++;
     if (job_valid && job_ready) begin
+      inst_accept_cycle[submit_queue[0]] = cycle;
       inst_accepted[submit_queue.pop_front()] = 1'b1;
       job_valid <= 1'b0;
     end else if (!job_valid && submit_queue.size() > 0 && $urandom_range(99) < 50) begin
@@ -616,7 +739,22 @@ module tb_seq;
       if (credit_balance < 0) fail("request sent without a credit");
       i = int'(rd_req_row) - int'(RowBase);
       slot = int'(ctx_if.open_job);
-      if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
+      if (i >= 0 && i < num_inst && !inst_is_member[i] && rd_req_die != inst_desc[i].die) begin
+        int p;
+        p = member_request(i, slot);
+        if (p >= 0) begin
+          for (int l = 0; l < MAX_LEVELS; l++) begin
+            inst_pbuf[p][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
+          end
+          if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
+            fail("request tag and context differ");
+          if (ctx_open[ctx_if.open_ctx]) fail("context opened twice");
+          ctx_open[ctx_if.open_ctx] = 1'b1;
+          ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
+          ctx_inst[ctx_if.open_ctx] = p;
+          channel_request(p, 0, int'(rd_req_tag), int'(rd_req_sense_count));
+        end
+      end else if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
         fail($sformatf("request for unknown row %h", rd_req_row));
       end else begin
         if (inst_slot[i] < 0) begin
@@ -715,6 +853,7 @@ module tb_seq;
     if (events.nand_error) nand_seen++;
 
     scheduler_model();
+    rebuild_model();
     port_models();
     history_model();
     estimator_model();
@@ -737,9 +876,12 @@ module tb_seq;
     dec_if.req_ready <= 1'b1;
     if (dec_if.req_valid && dec_if.req_ready) begin
       int i;
-      i = inst_of_slot(int'(dec_if.req_job), "decode request");
+      int mdie1;
+      mdie1 = dec_if.req_member.valid ? int'(dec_if.req_member.die) + 1 : 0;
+      if (mdie1 != 0) i = member_of(mdie1 - 1, int'(dec_if.req_job), "member decode request");
+      else i = inst_of_slot(int'(dec_if.req_job), "decode request");
       if (i >= 0) begin
-        if (int'(dec_if.req_round) != inst_reqs[i] - 1)
+        if (mdie1 == 0 && int'(dec_if.req_round) != inst_reqs[i] - 1)
           fail($sformatf("job %0d decode round %0d", i, dec_if.req_round));
         if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type) begin
           fail("decode request address");
@@ -754,6 +896,7 @@ module tb_seq;
         it.slot  = int'(dec_if.req_job);
         it.inst  = i;
         it.extra = 0;
+        it.mdie1 = mdie1;
         maps.push_back(it);
       end
     end
@@ -768,11 +911,12 @@ module tb_seq;
       dec_if.map_valid    <= 1'b1;
       dec_if.map_job      <= JOB_ID_W'(maps[0].slot);
       dec_if.map_dp_error <= inst_scen[maps[0].inst][inst_reqs[maps[0].inst]-1].map_dp;
+      dec_if.map_member   <= member_word(maps[0].mdie1);
     end
     if (dec_if.dec_valid && dec_if.dec_ready) begin
       it = decs.pop_front();
       dec_if.dec_valid <= 1'b0;
-      bank_owner[{dec_if.dec_core, dec_if.dec_bank}] = it.slot;
+      bank_owner[{dec_if.dec_core, dec_if.dec_bank}] = (it.mdie1 != 0) ? 99 + it.mdie1 : it.slot;
     end else if (!dec_if.dec_valid && decs.size() > 0 && decs[0].due <= cycle) begin
       int free_bank;
       free_bank = -1;
@@ -783,6 +927,7 @@ module tb_seq;
         bank_owner[free_bank] = -2;
         dec_if.dec_valid <= 1'b1;
         dec_if.dec_job <= JOB_ID_W'(decs[0].slot);
+        dec_if.dec_member <= member_word(decs[0].mdie1);
         {dec_if.dec_core, dec_if.dec_bank} <= free_bank[1:0];
         dec_if.dec_result <= '0;
         dec_if.dec_result.converged <= s.converge && !s.dec_dp;
@@ -795,6 +940,12 @@ module tb_seq;
       int b;
       b = {dec_if.rel_core, dec_if.rel_bank};
       if (bank_owner[b] < 0) fail($sformatf("release of bank %0d that no job owns", b));
+      if (bank_owner[b] >= 200) begin
+        if (!engine_released[b])
+          fail($sformatf("bank %0d released while the rebuild engine holds it", b));
+        engine_released[b] = 1'b0;
+        rb_pending_rel--;
+      end
       bank_owner[b] = -1;
     end
   endtask
@@ -803,7 +954,48 @@ module tb_seq;
   task automatic port_models();
     item_t it;
     chk_if.cmd_ready <= rand_ready();
-    if (chk_if.cmd_valid && chk_if.cmd_ready) begin
+    if (chk_if.cmd_valid && chk_if.cmd_ready && chk_if.cmd_member.valid) begin
+      int p;
+      int d;
+      d = int'(chk_if.cmd_member.die);
+      p = member_of(d, int'(chk_if.cmd_job), "member check");
+      if (p >= 0) begin
+        scen_t s;
+        s = inst_scen[p][0];
+        if (chk_if.cmd_kind != CHECK_DATA || chk_if.cmd_source != SRC_HD_BANK)
+          fail($sformatf(
+               "member %0d check kind %0d source %0d", d, chk_if.cmd_kind, chk_if.cmd_source));
+        if (bank_owner[{chk_if.cmd_core, chk_if.cmd_bank}] != 100 + d)
+          fail($sformatf("member %0d check of a bank it does not own", d));
+        if (!s.converge || s.dec_dp || s.map_dp)
+          fail($sformatf("member %0d checked after a failed decode", d));
+        if (d == int'(inst_desc[inst_parent[p]].parity_die))
+          fail("parity member sent to the checker");
+        it.due   = cycle + rand_delay();
+        it.slot  = int'(chk_if.cmd_job);
+        it.inst  = p;
+        it.extra = int'(s.check);
+        it.mdie1 = d + 1;
+        checks.push_back(it);
+      end
+    end else if (chk_if.cmd_valid && chk_if.cmd_ready && chk_if.cmd_source == SRC_REBUILD) begin
+      int i;
+      i = inst_of_slot(int'(chk_if.cmd_job), "rebuilt codeword check");
+      if (i >= 0) begin
+        if (!exp_rb[i] || rb_state != 2 || rb_owner != i)
+          fail($sformatf("job %0d checks a rebuild buffer that it does not hold", i));
+        if (chk_if.cmd_ref_tag != inst_desc[i].lba[31:0] || chk_if.cmd_app_tag != inst_desc[i].app_tag
+            || chk_if.cmd_app_mask != inst_desc[i].app_mask || chk_if.cmd_kind != CHECK_FULL) begin
+          fail($sformatf("job %0d rebuilt check command fields", i));
+        end
+        it.due   = cycle + rand_delay();
+        it.slot  = int'(chk_if.cmd_job);
+        it.inst  = i;
+        it.extra = int'(inst_rb_check[i]);
+        it.mdie1 = 0;
+        checks.push_back(it);
+      end
+    end else if (chk_if.cmd_valid && chk_if.cmd_ready) begin
       int i;
       i = inst_of_slot(int'(chk_if.cmd_job), "check command");
       if (i >= 0) begin
@@ -820,7 +1012,9 @@ module tb_seq;
         it.slot  = int'(chk_if.cmd_job);
         it.inst  = i;
         it.extra = int'(s.check);
+        it.mdie1 = 0;
         checks.push_back(it);
+        if (chk_if.cmd_source != SRC_HD_BANK) fail($sformatf("job %0d check source", i));
       end
     end
     if (chk_if.res_valid && chk_if.res_ready) begin
@@ -830,6 +1024,7 @@ module tb_seq;
       chk_if.res_valid  <= 1'b1;
       chk_if.res_job    <= JOB_ID_W'(checks[0].slot);
       chk_if.res_result <= check_result_e'(checks[0].extra);
+      chk_if.res_member <= member_word(checks[0].mdie1);
     end
 
     out_if.cmd_ready <= rand_ready();
@@ -850,12 +1045,22 @@ module tb_seq;
           fail($sformatf("job %0d erased flag %0b", i, out_if.cmd_erased));
         if (inst_forced_sense[i] == 0 && out_if.cmd_soft != exp_soft[i])
           fail($sformatf("job %0d soft flag %0b", i, out_if.cmd_soft));
-        if (out_if.cmd_rebuilt) fail($sformatf("job %0d rebuilt flag", i));
+        if (out_if.cmd_rebuilt != exp_rb[i]) fail($sformatf("job %0d rebuilt flag", i));
+        if (exp_rb[i]) begin
+          if (out_if.cmd_source != SRC_REBUILD || out_if.cmd_iterations != 0 || out_if.cmd_soft)
+            fail($sformatf("job %0d rebuilt output fields", i));
+          if (rb_state != 2 || rb_owner != i)
+            fail($sformatf("job %0d writes a rebuild buffer that it does not hold", i));
+          if (exp_end[i] == END_ESCALATE && exp_reason[i] == ESC_REBUILD_FAILED)
+            fail($sformatf("job %0d written out, expected a failed rebuild", i));
+        end else if (out_if.cmd_source != SRC_HD_BANK) begin
+          fail($sformatf("job %0d output source", i));
+        end
         if (exp_soft[i] && !inst_refit_done[i])
           fail($sformatf("job %0d written out before its refit ended", i));
         if (int'(out_if.cmd_rounds) != inst_reqs[i])
           fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]));
-        if (!erased && bank_owner[{out_if.cmd_core, out_if.cmd_bank}] != int'(out_if.cmd_job))
+        if (!erased && !exp_rb[i] && bank_owner[{out_if.cmd_core, out_if.cmd_bank}] != int'(out_if.cmd_job))
           fail("output of a bank the job does not own");
         it.due   = cycle + rand_delay();
         it.slot  = int'(out_if.cmd_job);
@@ -892,6 +1097,8 @@ module tb_seq;
             fail($sformatf("job %0d reason %0d, expected %0d", i, esc_if.req_reason, exp_reason[i]
                  ));
           if (esc_if.req_desc != inst_desc[i]) fail($sformatf("job %0d escalation descriptor", i));
+          if (exp_rb[i] && !rb_done_seen[i])
+            fail($sformatf("job %0d escalated before its rebuild ended", i));
         end
         if (int'(esc_if.req_rounds) != inst_reqs[i])
           fail($sformatf(
@@ -1067,7 +1274,278 @@ module tb_seq;
       i = inst_of_slot(int'(hist_if.sum_job), "rebuild summary");
       if (i >= 0 && !inst_desc_err[i] && exp_end[i] != END_ESCALATE)
         fail($sformatf("job %0d summary without escalation", i));
-      if (hist_if.sum_data != '0) fail("rebuild summary not zero");
+      if (i >= 0) begin
+        rebuild_sum_t want;
+        want = '0;
+        if (rb_done_seen[i]) begin
+          want = rb_sum_sent[i];
+          if (rb_ok_sent[i] && inst_rb_check[i] == CHK_DP_ERR)
+            want.end_reason = RB_END_BUFFER_ERROR;
+          else if (rb_ok_sent[i] && inst_rb_check[i] != CHK_PASS)
+            want.end_reason = RB_END_CHECK_FAILED;
+        end
+        if (hist_if.sum_data != want)
+          fail($sformatf("job %0d rebuild summary %h, expected %h", i, hist_if.sum_data, want));
+      end
+    end
+  endtask
+
+  function automatic member_t member_word(int mdie1);
+    member_t m;
+    m = '0;
+    if (mdie1 != 0) begin
+      m.valid = 1'b1;
+      m.die   = DIE_W'(mdie1 - 1);
+    end
+    return m;
+  endfunction
+
+  // Member read of die d, only while the slot's job runs its rebuild
+  function automatic int member_of(int d, int slot, string where);
+    int p;
+    p = member_inst[d];
+    if (p < 0 || rb_state != 1 || rb_owner < 0 || inst_parent[p] != rb_owner || !rb_flight[d]
+        || inst_slot[rb_owner] != slot) begin
+      fail($sformatf("%s for member %0d of slot %0d with no member read", where, d, slot));
+      return -1;
+    end
+    return p;
+  endfunction
+
+  // A member read on the channel becomes its own one-round instance
+  function automatic int member_request(int i, int slot);
+    int d;
+    int a;
+    int p;
+    int page;
+    d = int'(rd_req_die);
+    if (rb_state != 1 || rb_owner != i || !rb_flight[d] || inst_slot[i] != slot) begin
+      fail($sformatf("job %0d read of die %0d with no member read asked", i, d));
+      return -1;
+    end
+    a = rb_tries[d] - 1;
+    page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
+    if (int'(rd_req_sense_count) != ((a == 0) ? 1 : 3))
+      fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
+    if (int'($signed(rd_req_offset)) != int'($signed(retry_table[page][0])))
+      fail($sformatf("member %0d offset %0d", d, $signed(rd_req_offset)));
+    if (rd_req_cw_index != inst_desc[i].cw_index || rd_req_page_type != inst_desc[i].page_type)
+      fail($sformatf("member %0d request address fields", d));
+    p = num_inst++;
+    inst_desc[p] = inst_desc[i];
+    inst_desc[p].die = DIE_W'(d);
+    inst_is_member[p] = 1'b1;
+    inst_parent[p] = i;
+    inst_scen[p][0] = member_scen[i][d][a];
+    exp_sense[p][0] = int'(rd_req_sense_count);
+    inst_reqs[p] = 1;
+    inst_records[p] = 0;
+    inst_end[p] = END_NONE;
+    inst_dead[p] = 1'b0;
+    inst_accepted[p] = 1'b0;
+    inst_desc_err[p] = 1'b0;
+    inst_forced_sense[p] = 0;
+    inst_slot[p] = slot;
+    map_hold[p] = 1'b0;
+    member_inst[d] = p;
+    return p;
+  endfunction
+
+  // Rebuild engine: buffer grant in request order, member reads, bank returns and the end
+  task automatic rebuild_model();
+    item_t it;
+    rb_if.start_ready <= rand_ready();
+    if (rb_if.start_valid && rb_if.start_ready) begin
+      int i;
+      i = inst_of_slot(int'(rb_if.start_job), "rebuild start");
+      if (i >= 0) begin
+        if (!exp_rb[i]) fail($sformatf("job %0d asks for a rebuild, expected none", i));
+        if (inst_reqs[i] != exp_rounds[i])
+          fail($sformatf("job %0d asks for a rebuild after %0d rounds", i, inst_reqs[i]));
+        if (rb_if.start_die != inst_desc[i].die || rb_if.start_stripe_mask != inst_desc[i].stripe_mask
+            || rb_if.start_parity_die != inst_desc[i].parity_die) begin
+          fail($sformatf("job %0d rebuild start fields", i));
+        end
+        for (int b = 0; b < NumBanks; b++) begin
+          if (bank_owner[b] == int'(rb_if.start_job)) fail("rebuild asked while owning a bank");
+        end
+        rb_wait.push_back(i);
+      end
+    end
+
+    // Grant the buffer to the oldest waiting job
+    if (rb_state == 0 && rb_wait.size() > 0) begin
+      int m;
+      rb_owner = rb_wait.pop_front();
+      rb_state = 1;
+      rb_ended = 1'b0;
+      rb_end = RB_END_NONE;
+      m = rebuild_members(rb_owner);
+      for (int d = 0; d < NumDies; d++) begin
+        rb_is_member[d]   = m[d];
+        rb_need[d]        = m[d];
+        rb_tries[d]       = 0;
+        rb_flight[d]      = 1'b0;
+        rb_passed[d]      = 1'b0;
+        rb_last_failed[d] = 1'b0;
+        rb_retried[d]     = 1'b0;
+        rb_late[d]        = 1'b0;
+      end
+      if (m == 0) begin
+        rb_ended = 1'b1;
+        rb_end   = RB_END_NO_MEMBERS;
+      end
+    end
+
+    // Member reads, one offered at a time, dies in random order
+    if (rb_if.mrd_valid && rb_if.mrd_ready) begin
+      int d;
+      d = int'(rb_if.mrd_die);
+      if (rb_flight[d]) fail($sformatf("member %0d read twice at once", d));
+      rb_flight[d] = 1'b1;
+      rb_flight_since[d] = cycle;
+      rb_issue_seq[d] = rb_issue_count++;
+      rb_tries[d]++;
+      rb_mrd_count++;
+      if (rb_if.mrd_sense == SENSE_SOFT3) begin
+        rb_retried[d] = 1'b1;
+        rb_retries_seen++;
+      end
+      if (rb_ended) rb_late[d] = 1'b1;
+      rb_if.mrd_valid <= 1'b0;
+    end else if (!rb_if.mrd_valid && rb_state == 1 && !rb_ended && $urandom_range(99) < 50) begin
+      int pick[$];
+      for (int d = 0; d < NumDies; d++) if (rb_need[d]) pick.push_back(d);
+      if (pick.size() > 0) begin
+        int d;
+        d = pick[$urandom_range(pick.size()-1)];
+        rb_need[d] = 1'b0;
+        rb_if.mrd_valid <= 1'b1;
+        rb_if.mrd_job   <= JOB_ID_W'(inst_slot[rb_owner]);
+        rb_if.mrd_die   <= DIE_W'(d);
+        rb_if.mrd_sense <= (rb_tries[d] == 0) ? SENSE_HARD : SENSE_SOFT3;
+      end
+    end
+
+    // Member results against the scripts
+    if (rb_if.mres_valid) begin
+      int d;
+      d = int'(rb_if.mres_die);
+      rb_mres_count++;
+      if (rb_state != 1 || rb_owner < 0 || int'(rb_if.mres_job) != inst_slot[rb_owner] || !rb_flight[d]) begin
+        fail($sformatf("member %0d result of slot %0d with no read in flight", d, rb_if.mres_job));
+      end else begin
+        bit want;
+        want = member_pass(rb_owner, d, rb_tries[d] - 1);
+        rb_flight[d] = 1'b0;
+        if (member_inst[d] >= 0) inst_end[member_inst[d]] = END_COMPLETE;
+        for (int e = 0; e < NumDies; e++) begin
+          if (rb_flight[e] && rb_issue_seq[e] < rb_issue_seq[d]) begin
+            rb_out_of_order++;
+            break;
+          end
+        end
+        if (cycle - rb_flight_since[d] > rb_max_member_wait)
+          rb_max_member_wait = int'(cycle - rb_flight_since[d]);
+        if (rb_if.mres_pass != want)
+          fail($sformatf(
+               "member %0d read %0d pass %0b, expected %0b", d, rb_tries[d], rb_if.mres_pass, want
+               ));
+        if (rb_if.mres_pass) begin
+          int b;
+          b = {rb_if.mres_core, rb_if.mres_bank};
+          if (bank_owner[b] != 100 + d)
+            fail($sformatf("member %0d hands over bank %0d that it does not own", d, b));
+          bank_owner[b] = 200 + d;
+          it.due = cycle + 4 * rand_delay();
+          it.extra = b;
+          rb_banks.push_back(it);
+        end
+        if (rb_ended) begin
+          rb_late_results++;
+        end else if (rb_if.mres_pass) begin
+          rb_passed[d] = 1'b1;
+          rb_last_failed[d] = 1'b0;
+        end else begin
+          rb_last_failed[d] = 1'b1;
+          if (rb_tries[d] < 2) begin
+            rb_need[d] = 1'b1;
+          end else begin
+            rb_ended = 1'b1;
+            rb_end   = RB_END_MEMBER_FAILED;
+            for (int e = 0; e < NumDies; e++) begin
+              rb_need[e] = 1'b0;
+              if (rb_flight[e]) rb_late[e] = 1'b1;
+            end
+          end
+        end
+        if (!rb_ended) begin
+          bit every;
+          every = 1'b1;
+          for (int e = 0; e < NumDies; e++) if (rb_is_member[e] && !rb_passed[e]) every = 1'b0;
+          if (every) begin
+            rb_ended = 1'b1;
+            rb_end   = RB_END_REBUILT;
+          end
+        end
+      end
+    end
+
+    // Hand the member banks back after a while
+    if (rb_if.rel_valid && rb_if.rel_ready) begin
+      engine_released[{rb_if.rel_core, rb_if.rel_bank}] = 1'b1;
+      rb_pending_rel++;
+      rb_rel_count++;
+      rb_if.rel_valid <= 1'b0;
+    end else if (!rb_if.rel_valid && rb_banks.size() > 0 && rb_banks[0].due <= cycle) begin
+      it = rb_banks.pop_front();
+      rb_if.rel_valid <= 1'b1;
+      {rb_if.rel_core, rb_if.rel_bank} <= it.extra[1:0];
+    end
+
+    // End once every read has settled and every bank is back
+    if (rb_if.done_valid && rb_if.done_ready) begin
+      rb_if.done_valid <= 1'b0;
+      rb_dones++;
+      rb_done_seen[rb_owner] = 1'b1;
+      rb_ok_sent[rb_owner]   = rb_if.done_ok;
+      rb_sum_sent[rb_owner]  = rb_if.done_sum;
+      if (rb_if.done_ok) begin
+        rb_state = 2;
+      end else begin
+        rb_state = 0;
+        rb_owner = -1;
+      end
+    end else if (!rb_if.done_valid && rb_state == 1 && rb_ended && !rb_if.mrd_valid
+                 && rb_banks.size() == 0 && !rb_if.rel_valid) begin
+      bit busy;
+      busy = 1'b0;
+      for (int d = 0; d < NumDies; d++) if (rb_flight[d]) busy = 1'b1;
+      if (!busy) begin
+        rebuild_sum_t sum;
+        sum = '0;
+        sum.end_reason = rb_end;
+        for (int d = 0; d < NumDies; d++) begin
+          sum.members_retried[d] = rb_retried[d];
+          sum.members_passed[d]  = rb_passed[d];
+          sum.members_failed[d]  = (rb_last_failed[d] || rb_late[d]) && !rb_passed[d];
+        end
+        rb_if.done_valid <= 1'b1;
+        rb_if.done_job   <= JOB_ID_W'(inst_slot[rb_owner]);
+        rb_if.done_ok    <= (rb_end == RB_END_REBUILT);
+        rb_if.done_sum   <= sum;
+      end
+    end
+
+    // The buffer comes back after the rebuilt codeword's check or output
+    if (rb_if.free_valid) begin
+      if (rb_state != 2 || rb_owner < 0 || int'(rb_if.free_job) != inst_slot[rb_owner]) begin
+        fail($sformatf(
+             "free of the rebuild buffer by slot %0d that does not hold it", rb_if.free_job));
+      end else begin
+        rb_state = 0;
+        rb_owner = -1;
+      end
     end
   endtask
 
@@ -1098,7 +1576,9 @@ module tb_seq;
     while (waited < limit) begin
       bit busy;
       busy = (submit_queue.size() > 0);
-      for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE && !inst_dead[i]) busy = 1'b1;
+      for (int i = 0; i < num_inst; i++) begin
+        if (inst_end[i] == END_NONE && !inst_dead[i] && !inst_is_member[i]) busy = 1'b1;
+      end
       if (!busy) break;
       @(negedge clk);
       waited++;
@@ -1108,8 +1588,11 @@ module tb_seq;
 
   // Compare every job's end with the reference
   task automatic check_ends(int first);
+    if (rb_state != 0 || rb_wait.size() != 0) fail("rebuild buffer still held at the end");
+    if (rb_pending_rel != 0)
+      fail($sformatf("%0d banks handed back by the engine never released", rb_pending_rel));
     for (int i = first; i < num_inst; i++) begin
-      if (inst_dead[i]) continue;
+      if (inst_dead[i] || inst_is_member[i]) continue;
       if (inst_desc_err[i]) begin
         if (inst_end[i] != END_ESCALATE)
           fail($sformatf("job %0d with a bad descriptor ended %0d", i, inst_end[i]));
@@ -1128,15 +1611,27 @@ module tb_seq;
   endtask
 
   task automatic report_summary();
-    int ends[4];
+    int ends [4];
+    int jobs;
+    jobs = 0;
     for (int e = 0; e < 4; e++) ends[e] = 0;
-    for (int i = 0; i < num_inst; i++) ends[inst_end[i]]++;
+    for (int i = 0; i < num_inst; i++) begin
+      if (!inst_is_member[i]) begin
+        ends[inst_end[i]]++;
+        jobs++;
+      end
+    end
     $display("tb_seq: %0d jobs (%0d completed, %0d erased, %0d escalated), %0d reads, %0d cycles",
-             num_inst, ends[END_COMPLETE], ends[END_ERASED], ends[END_ESCALATE],
-             issue_order.size(), cycle);
+             jobs, ends[END_COMPLETE], ends[END_ERASED], ends[END_ESCALATE], issue_order.size(),
+             cycle);
     $display("tb_seq: %0d refits (%0d applied, %0d skipped, %0d data-path errors)", refits_done,
              refit_status_seen[REFIT_APPLIED], refit_status_seen[REFIT_SKIPPED],
              refit_status_seen[REFIT_DP_ERROR]);
+    $display("tb_seq: %0d rebuilds ended, %0d member reads (%0d second reads), %0d results",
+             rb_dones, rb_mrd_count, rb_retries_seen, rb_mres_count);
+    $display(
+        "tb_seq: %0d results out of issue order, %0d after an early end, longest member read %0d cycles",
+        rb_out_of_order, rb_late_results, rb_max_member_wait);
   endtask
 
   `include "tb_seq_tests.svh"

@@ -469,6 +469,214 @@ task automatic test_soft_reset();
   check_ends(first_new);
 endtask
 
+// Job whose ladder is used up, so that it goes on to the stripe rebuild
+function automatic int new_rb_job(int members);
+  int i;
+  int mask;
+  int list [$];
+  i = new_job(1'b0);
+  for (int k = 0; k < MAX_ROUNDS; k++) inst_scen[i][k].converge = 1'b0;
+  inst_desc[i].rebuild_en = 1'b1;
+  mask = 1 << int'(inst_desc[i].die);
+  for (int d = 0; d < NumDies; d++) if (d != int'(inst_desc[i].die)) list.push_back(d);
+  list.shuffle();
+  for (int n = 0; n < members && n < list.size(); n++) mask |= 1 << list[n];
+  // Bits of dies that the build does not have are ignored
+  if ($urandom_range(1)) mask |= 1 << (NumDies + $urandom_range(STRIPE_W - NumDies - 1));
+  inst_desc[i].stripe_mask = STRIPE_W'(mask);
+  inst_desc[i].parity_die = (members > 0) ? DIE_W'(list[$urandom_range(members-1)]) :
+      inst_desc[i].die;
+  return i;
+endfunction
+
+// Make attempt a of member d fail in one of the ways a round can fail
+function automatic void fail_member(int i, int d, int a);
+  int kind;
+  bit parity;
+  parity = (d == int'(inst_desc[i].parity_die));
+  kind   = $urandom_range(parity ? 4 : 6);
+  case (kind)
+    0: member_scen[i][d][a].xfer = X_CRC;
+    1: member_scen[i][d][a].xfer = X_NAND;
+    2: member_scen[i][d][a].map_dp = 1'b1;
+    3: member_scen[i][d][a].dec_dp = 1'b1;
+    4: member_scen[i][d][a].converge = 1'b0;
+    5: member_scen[i][d][a].check = CHK_CRC_FAIL;
+    default:
+    member_scen[i][d][a].check = check_result_e'($urandom_range(CHK_DP_ERR, CHK_GUARD_FAIL));
+  endcase
+endfunction
+
+function automatic int member_die(int i, int n);
+  int m;
+  int seen;
+  m = rebuild_members(i);
+  seen = 0;
+  for (int d = 0; d < NumDies; d++) begin
+    if (m[d]) begin
+      if (seen == n) return d;
+      seen++;
+    end
+  end
+  return -1;
+endfunction
+
+task automatic rb_setup();
+  cfg.rebuild_en = 1'b1;
+  cfg.soft_en = 1'($urandom_range(1));
+  cfg.retry_count = 2;
+endtask
+
+// Every member passes, results come back in any order
+task automatic test_rb_ok();
+  rb_setup();
+  delay_max = 40;
+  for (int n = 0; n < 10; n++) finish_job(new_rb_job($urandom_range(2, NumDies - 1)));
+  wait_all_done(400_000);
+  if (rb_dones != 10) fail($sformatf("%0d rebuilds ended, expected 10", rb_dones));
+  if (rb_out_of_order == 0) fail("no member result came back out of issue order");
+endtask
+
+// A member fails its hard read and passes its three-level read
+task automatic test_rb_retry();
+  rb_setup();
+  for (int n = 0; n < 10; n++) begin
+    int i;
+    i = new_rb_job($urandom_range(2, NumDies - 1));
+    for (int m = 0; m < 2; m++) fail_member(i, member_die(i, $urandom_range(1)), 0);
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+  if (rb_retries_seen == 0) fail("no member was read a second time");
+endtask
+
+// Failed rebuilds: a member fails both reads, no member, the rebuilt codeword fails its check
+task automatic test_rb_fail();
+  int i;
+  rb_setup();
+  for (int n = 0; n < 12; n++) begin
+    case (n % 4)
+      0: begin
+        i = new_rb_job($urandom_range(1, NumDies - 1));
+        fail_member(i, member_die(i, 0), 0);
+        fail_member(i, member_die(i, 0), 1);
+      end
+      1: i = new_rb_job(0);
+      2: begin
+        i = new_rb_job($urandom_range(1, NumDies - 1));
+        inst_rb_check[i] = check_result_e'($urandom_range(CHK_CRC_FAIL, CHK_APP_TAG_FAIL));
+      end
+      default: begin
+        i = new_rb_job($urandom_range(1, NumDies - 1));
+        inst_rb_check[i] = CHK_DP_ERR;
+      end
+    endcase
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+endtask
+
+// A member fails early while the others are still on the channel
+task automatic test_rb_early();
+  rb_setup();
+  delay_max = 4;
+  for (int n = 0; n < 6; n++) begin
+    int i;
+    i = new_rb_job(NumDies - 1);
+    for (int m = 1; m < NumDies - 1; m++) member_scen[i][member_die(i, m)][0].xfer = X_LOST_RSP;
+    member_scen[i][member_die(i, 0)][0].xfer = X_NAND;
+    member_scen[i][member_die(i, 0)][1].xfer = X_NAND;
+    finish_job(i);
+    // Ordinary jobs take the slots that the rebuilt jobs leave
+    submit_clean(2);
+  end
+  wait_all_done(400_000);
+  if (rb_late_results == 0) fail("no member result came back after an early end");
+endtask
+
+// Step 3 is passed over when CTRL bit 2 or the descriptor disables it
+task automatic test_rb_off();
+  cfg.rebuild_en = 1'b0;
+  for (int n = 0; n < 8; n++) finish_job(new_rb_job(3));
+  wait_all_done(300_000);
+  cfg.rebuild_en = 1'b1;
+  for (int n = 0; n < 8; n++) begin
+    int i;
+    i = new_rb_job(3);
+    inst_desc[i].rebuild_en = 1'b0;
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+  if (rb_mrd_count != 0) fail("member read with rebuild disabled");
+  for (int i = 0; i < num_inst; i++) begin
+    if (!inst_is_member[i] && exp_reason[i] != ESC_LADDER_DONE)
+      fail($sformatf("job %0d reason", i));
+  end
+endtask
+
+// Member reads and ordinary jobs share the contexts, buffers and credits
+task automatic test_rb_mixed();
+  longint worst;
+  rb_setup();
+  credit_limit = 4;
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_rb_job($urandom_range(1, NumDies - 1));
+    if ($urandom_range(1)) fail_member(i, member_die(i, 0), 0);
+    finish_job(i);
+    submit_mixed(4);
+  end
+  wait_all_done(400_000);
+  worst = 0;
+  for (int i = 0; i < num_inst; i++) begin
+    if (!inst_is_member[i] && inst_end_cycle[i] - inst_accept_cycle[i] > worst)
+      worst = inst_end_cycle[i] - inst_accept_cycle[i];
+  end
+  $display("tb_seq: longest job %0d cycles from acceptance", worst);
+  if (worst > 150_000) fail("a job waited past the bound");
+  if (rb_max_member_wait > 20_000) fail("a member read waited past the bound");
+endtask
+
+// Reset in the middle of a rebuild, then a job in the first cycle after it
+task automatic test_rb_reset();
+  int i;
+  int first_new;
+  rb_setup();
+  for (int n = 0; n < 4; n++) finish_job(new_rb_job(NumDies - 1));
+  fork
+    begin
+      bit any;
+      any = 1'b0;
+      while (!any) begin
+        @(negedge clk);
+        for (int d = 0; d < NumDies; d++) if (rb_flight[d]) any = 1'b1;
+      end
+    end
+    repeat (200_000) @(negedge clk);
+  join_any
+  disable fork;
+  $display("tb_seq: reset with member reads in flight, %0d results so far", rb_mres_count);
+  if (rb_mres_count == 0 && rb_mrd_count == 0) fail("no member read before the reset");
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  submit_queue.delete();
+  model_reset();
+  first_new = num_inst;
+  i = new_rb_job(2);
+  compute_expected(i);
+  submit_queue.push_back(i);
+  job_valid = 1'b1;
+  job_desc = inst_desc[i];
+  rst_n = 1'b1;
+  @(negedge clk);
+  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+  for (int n = 0; n < 4; n++) finish_job(new_rb_job($urandom_range(1, NumDies - 1)));
+  submit_mixed(8);
+  wait_all_done(300_000);
+  check_ends(first_new);
+endtask
+
 task automatic test_random();
   delay_max = 30;
   ready_pct = 60;
@@ -527,10 +735,17 @@ initial begin
     "soft_bound12": test_soft_bound12();
     "soft_reset":   test_soft_reset();
     "random":       test_random();
+    "rb_ok":        test_rb_ok();
+    "rb_retry":     test_rb_retry();
+    "rb_fail":      test_rb_fail();
+    "rb_early":     test_rb_early();
+    "rb_off":       test_rb_off();
+    "rb_mixed":     test_rb_mixed();
+    "rb_reset":     test_rb_reset();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
 
-  if (test_name != "reset" && test_name != "soft_reset") check_ends(0);
+  if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") check_ends(0);
   report_summary();
   if (errors == 0) begin
     $display("TEST PASSED");
