@@ -68,5 +68,6 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .mres_die    (rb.mres_die),
     .start_valid (rb.start_valid),
     .start_ready (rb.start_ready),
+    .start_job   (rb.start_job),
     .free_valid  (rb.free_valid)
 );

@@ -38,6 +38,7 @@ module ndb_sequencer_checker
     input logic         [         DIE_W-1:0] mres_die,
     input logic                              start_valid,
     input logic                              start_ready,
+    input job_id_t                           start_job,
     input logic                              free_valid
 );
 
@@ -202,8 +203,12 @@ module ndb_sequencer_checker
   ) |-> !mrd_ready && !mres_valid && !start_valid && !free_valid)
   else $error("ndb_sequencer: rebuild port active during reset");
 
-  logic unused_start_ready;
-  assign unused_start_ready = start_ready;
+  // A rebuild start waits for its handshake unchanged
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready |=> start_valid && $stable(
+      start_job
+  ))
+  else $error("ndb_sequencer: rebuild start withdrawn or changed");
 
   // At most one request a cycle, and every request opens a context
   assert property (@(posedge clk) disable iff (!rst_n)
