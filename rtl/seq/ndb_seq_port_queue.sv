@@ -30,9 +30,25 @@ module ndb_seq_port_queue
     input  logic             cmd_ready
 );
 
-  logic fifo_empty;
-  logic busy_q;
-  logic cmd_valid_q;
+  logic                                fifo_empty;
+  logic                                busy_q;
+  logic                                cmd_valid_q;
+  logic                                push_q;
+  logic [JOB_ID_W+$bits(member_t)-1:0] push_entry_q;
+
+  // Register the push, because the ladder's decision arrives late and the queue's
+  // write enable fans out to every entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) push_entry_q <= {push_job, push_member};
+  end
 
   // Hold waiting jobs and members, at most one entry each
   /* verilator lint_off PINCONNECTEMPTY */
@@ -43,8 +59,8 @@ module ndb_seq_port_queue
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (push_valid),
-      .push_data  ({push_job, push_member}),
+      .push       (push_q),
+      .push_data  (push_entry_q),
       .full       (),
       .almost_full(),
       .pop        (offer_valid && offer_ready),
