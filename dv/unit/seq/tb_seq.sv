@@ -673,7 +673,8 @@ module tb_seq;
   // Sample the DUT at each edge and answer as the outside units
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) reset_edges <= reset_edges + 1;
+    // Count the edges of each reset from its start
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
     if (!rst_n) begin
       // Registers hold their power-up values until the first reset edge
       if (reset_edges > 0 && (job_ready || rd_req_valid || rd_rsp_ready || ctx_if.open_valid
