@@ -3,8 +3,8 @@ module ndb_seq_port_queue
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
 #(
-    parameter int unsigned NUM_JOBS = 64,
-    parameter int unsigned CMD_W    = 32
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned CMD_W = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,10 +12,12 @@ module ndb_seq_port_queue
     // Jobs waiting for the port
     input logic    push_valid,
     input job_id_t push_job,
+    input member_t push_member,
 
     // Head offered as a send event while the register is free
     output logic    offer_valid,
     output job_id_t offer_job,
+    output member_t offer_member,
     input  logic    offer_ready,
 
     // Command built by the ladder, or dropped
@@ -28,25 +30,41 @@ module ndb_seq_port_queue
     input  logic             cmd_ready
 );
 
-  logic fifo_empty;
-  logic busy_q;
-  logic cmd_valid_q;
+  logic                                fifo_empty;
+  logic                                busy_q;
+  logic                                cmd_valid_q;
+  logic                                push_q;
+  logic [JOB_ID_W+$bits(member_t)-1:0] push_entry_q;
 
-  // Hold waiting jobs, at most one entry a job
+  // Register the push, because the ladder's decision arrives late and the queue's
+  // write enable fans out to every entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) push_entry_q <= {push_job, push_member};
+  end
+
+  // Hold waiting jobs and members, at most one entry each
   /* verilator lint_off PINCONNECTEMPTY */
   // Unused flags and side outputs are left open
   ndb_fifo #(
-      .WIDTH(JOB_ID_W),
-      .DEPTH(NUM_JOBS)
+      .WIDTH(JOB_ID_W + $bits(member_t)),
+      .DEPTH(DEPTH)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (push_valid),
-      .push_data  (push_job),
+      .push       (push_q),
+      .push_data  (push_entry_q),
       .full       (),
       .almost_full(),
       .pop        (offer_valid && offer_ready),
-      .pop_data   (offer_job),
+      .pop_data   ({offer_job, offer_member}),
       .empty      (fifo_empty),
       .count      ()
   );
