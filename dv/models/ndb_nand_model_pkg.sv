@@ -141,6 +141,44 @@ package ndb_nand_model_pkg;
       lines[key(die, row, cw_index)] = wl;
     endfunction
 
+    // Program a stripe: every data die gets its own three pages, and the parity
+    // die the XOR of theirs, so the members of each page type XOR to zero
+    function void write_stripe(bit [15:0] dies, bit [3:0] parity_die, bit [23:0] row,
+                               bit [1:0] cw_index, const ref payload_t data[16][3]);
+      payload_t parity[3];
+      for (int t = 0; t < 3; t++) for (int k = 0; k < PAYLOAD_BYTES; k++) parity[t][k] = 8'h00;
+      for (int d = 0; d < 16; d++) begin
+        if (!dies[d] || d == int'(parity_die)) continue;
+        for (int t = 0; t < 3; t++)
+        for (int k = 0; k < PAYLOAD_BYTES; k++) parity[t][k] ^= data[d][t][k];
+        write_page(4'(d), row, cw_index, data[d][0], data[d][1], data[d][2]);
+      end
+      if (dies[parity_die]) write_page(parity_die, row, cw_index, parity[0], parity[1], parity[2]);
+    endfunction
+
+    // XOR of the stored payloads of a set of dies at one position, for checks
+    function void stripe_xor(bit [15:0] dies, bit [23:0] row, bit [1:0] cw_index, int page,
+                             ref payload_t sum);
+      foreach (sum[k]) sum[k] = 8'h00;
+      for (int d = 0; d < 16; d++) begin
+        ndb_wordline wl = line(4'(d), row, cw_index);
+        if (!dies[d] || wl == null) continue;
+        foreach (sum[k]) sum[k] ^= wl.payload[page][k];
+      end
+    endfunction
+
+    // Spread a codeword's cells over every state, so reads return noise while
+    // the stored payload stays what the stripe needs
+    function void scramble(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
+      ndb_wordline wl = line(die, row, cw_index);
+      if (wl == null) return;
+      for (int n = 0; n < CW_BITS; n++) begin
+        int s = rng.range(0, STATES - 1);
+        wl.state[n] = byte'(s);
+        wl.vt[n] = mean[s] * VT_SCALE;
+      end
+    endfunction
+
     // Drift of one state on a die and block, in eighths of a step
     function int drift(int s, bit [3:0] die, bit [19:0] block_key);
       ndb_die_profile p = profile[die];

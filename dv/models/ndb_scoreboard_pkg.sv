@@ -5,6 +5,7 @@ package ndb_scoreboard_pkg;
   import ndb_nand_model_pkg::*;
   import ndb_axi_mem_pkg::*;
   import ndb_ref_model_pkg::*;
+  import ndb_ref_rebuild_pkg::*;
 
   class ndb_scoreboard;
     ndb_ref_model          ref_model;
@@ -36,6 +37,9 @@ package ndb_scoreboard_pkg;
     string                 first_error;
     bit                    verbose;
 
+    // Stripe rebuild part of the model
+    ndb_rb_model           rebuild;
+
     function new(ndb_ref_model model, ndb_nand_model nand_model, int unsigned jobs_per_build);
       ref_model = model;
       regs = model.regs;
@@ -44,6 +48,7 @@ package ndb_scoreboard_pkg;
       error_count = 0;
       first_error = "";
       verbose = 0;
+      rebuild = new(model, nand_model);
       reset();
     endfunction
 
@@ -58,12 +63,18 @@ package ndb_scoreboard_pkg;
       cpl_phase = 1;
       ring_written.delete();
       last_end = -1000000;
+      rebuild.reset();
     endfunction
 
     function void error(string text);
       error_count++;
       if (first_error == "") first_error = text;
       $display("[%0t] ERROR scoreboard: %s", $time, text);
+    endfunction
+
+    // Stripe rebuild model findings
+    function void drain_rebuild_errors();
+      while (rebuild.errors.size() != 0) error({"rebuild: ", rebuild.errors.pop_front()});
     endfunction
 
     function void note(string text);
@@ -141,6 +152,10 @@ package ndb_scoreboard_pkg;
         end
       end
       ref_model.apply(p, o);
+      if (p.state == J_ESCALATE && p.reason == ESC_LADDER && rebuild.wants(p)) begin
+        rebuild.start(p, p.last_activity);
+        drain_rebuild_errors();
+      end
       if (verbose)
         $display(
             "[%0t] scoreboard: %s round %0d -> %s (iter %0d synd %0d check %0d, table %s)",
@@ -203,6 +218,18 @@ package ndb_scoreboard_pkg;
     function void on_request(ndb_read_req req, longint now);
       ndb_job_pred p = null;
       int expected_offset;
+
+      // Member reads of a stripe rebuild, the first of which ends the job's own ladder
+      begin
+        ndb_outcome  ending;
+        ndb_job_pred starting = rebuild.starting_job(jobs, req, ending);
+        if (starting != null) take(starting, ending);
+        if (rebuild.on_request(req, now)) begin
+          expected[CNT_ROUNDS]++;
+          drain_rebuild_errors();
+          return;
+        end
+      end
       foreach (jobs[i]) begin
         if ((jobs[i].state == J_ROUND || jobs[i].state == J_DECIDE) && jobs[i].job.same_page(
                 req.die, req.row, req.cw_index, req.page_type
@@ -256,6 +283,23 @@ package ndb_scoreboard_pkg;
     // A round settled on the channel side
     function void on_settle(ndb_round_log log, longint now);
       ndb_job_pred p;
+      if (rebuild.owns(log.req.uid)) begin
+        int unsigned member_decodes;
+        int unsigned member_iterations;
+        int unsigned member_miscorrections;
+        case (log.status)
+          ST_CRC, ST_FRAME, ST_LEVEL, ST_DUP: expected[CNT_XFER_ERRORS]++;
+          ST_NAND: expected[CNT_NAND_ERRORS]++;
+          ST_TIMEOUT: expected[CNT_TIMEOUTS]++;
+          default: ;
+        endcase
+        rebuild.on_settle(log, now, member_decodes, member_iterations, member_miscorrections);
+        decodes += member_decodes;
+        iterations += member_iterations;
+        expected[CNT_MISCORRECTIONS] += member_miscorrections;
+        drain_rebuild_errors();
+        return;
+      end
       if (!req_owner.exists(log.req.uid)) return;
       p = req_owner[log.req.uid];
       req_owner.delete(log.req.uid);
@@ -470,7 +514,9 @@ package ndb_scoreboard_pkg;
       if (p.state == J_OUTPUT) begin
         if (status != 0)
           error($sformatf("%s: completion status %0d, expected 0", p.job.describe(), status));
-        if (iter != p.final_outcome.iterations)
+        rebuild.check_completion(p);
+        drain_rebuild_errors();
+        if (iter != p.final_outcome.iterations && !rebuild.rebuilt(p))
           error($sformatf(
                 "%s: completion iterations %0d, expected %0d",
                 p.job.describe(),
@@ -500,9 +546,15 @@ package ndb_scoreboard_pkg;
       if (rounds != p.rounds_used)
         error($sformatf(
               "%s: completion rounds %0d, expected %0d", p.job.describe(), rounds, p.rounds_used));
-      if (flags != {cpl_phase, 7'h00})
+      if (flags != ({cpl_phase, 7'h00} | rebuild.flags_of(p)))
         error($sformatf(
-              "%s: completion flags %h, expected %h", p.job.describe(), flags, {cpl_phase, 7'h00}));
+              "%s: completion flags %h, expected %h",
+              p.job.describe(),
+              flags,
+              {cpl_phase, 7'h00} | rebuild.flags_of(
+                  p
+              )
+              ));
       if (rec[63:56] != 0)
         error($sformatf("%s: completion byte 7 is %h", p.job.describe(), rec[63:56]));
       if (rec[127:64] != p.job.lba)
@@ -581,6 +633,8 @@ package ndb_scoreboard_pkg;
         return;
       end
       ref_model.report_words(p, slot, want, mask);
+      rebuild.check_report(p, words, want, mask);
+      drain_rebuild_errors();
       for (int w = 0; w < 36; w++) begin
         if (((words[w] ^ want[w]) & mask[w]) != 0)
           error($sformatf(

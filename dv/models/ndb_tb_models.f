@@ -6,5 +6,6 @@ ndb_nand_model_pkg.sv
 ndb_channel_model_pkg.sv
 ndb_axi_mem_pkg.sv
 ndb_ref_model_pkg.sv
+ndb_ref_rebuild_pkg.sv
 ndb_scoreboard_pkg.sv
 ndb_apb_fw_pkg.sv

@@ -10,6 +10,7 @@ module tb_top #(
 );
   import ndb_top_env_pkg::*;
   import ndb_top_tests_pkg::*;
+  import ndb_top_rebuild_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -181,6 +182,7 @@ module tb_top #(
   initial begin : main
     ndb_top_env env;
     ndb_top_tests tests;
+    ndb_top_rebuild_tests rebuild_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -201,8 +203,13 @@ module tb_top #(
         seed
     );
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
-    tests = new(env);
-    tests.run_test(test_name);
+    if (ndb_top_rebuild_tests::handles(test_name)) begin
+      rebuild_tests = new(env);
+      rebuild_tests.run_test(test_name);
+    end else begin
+      tests = new(env);
+      tests.run_test(test_name);
+    end
   end
 
 endmodule

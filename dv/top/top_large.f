@@ -3,4 +3,5 @@
 -F ../models/ndb_tb_models.f
 ndb_top_env_pkg.sv
 ndb_top_tests_pkg.sv
+ndb_top_rebuild_tests_pkg.sv
 tb_top.sv

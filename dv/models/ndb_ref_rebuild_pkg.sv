@@ -1,0 +1,505 @@
+// Reference model of the stripe rebuild
+
+package ndb_ref_rebuild_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+  import ndb_ref_model_pkg::*;
+
+  // How a rebuild ended, as in escalation word 11
+  localparam int unsigned RB_NONE = 0;
+  localparam int unsigned RB_COMBINED = 1;
+  localparam int unsigned RB_MEMBER_FAILED = 2;
+  localparam int unsigned RB_BUFFER_DP = 3;
+  localparam int unsigned RB_CHECK_FAILED = 4;
+  localparam int unsigned RB_NO_MEMBER = 5;
+
+  localparam bit [15:0] R_REBUILDS = 16'h130;
+  localparam bit [15:0] R_REBUILD_FAILURES = 16'h134;
+  localparam int unsigned IRQ_REBUILD_FAIL = 6;
+  localparam bit [7:0] FLAG_REBUILT = 8'h02;
+
+  typedef enum int {
+    M_IDLE,     // no read yet
+    M_READING,  // a read is out
+    M_PASSED,   // decoded, checked and due for the buffer
+    M_RETRY,    // first read failed, the three-level read is due
+    M_FAILED    // both reads failed
+  } member_state_e;
+
+  // One member die of a rebuild
+  class ndb_rb_member;
+    int            die;
+    bit            parity;
+    member_state_e state;
+    int unsigned   requests;
+    ndb_read_req   req           [2];
+    bit            settled       [2];
+    longint        settle_time   [2];
+    int unsigned   status        [2];
+    bit            late          [2];
+    bit            dp_error_next;
+    payload_t      payload;
+  endclass
+
+  // One rebuild, from the job's step 3 to its completion or report
+  class ndb_rb_pred;
+    ndb_job_pred         p;
+    bit           [15:0] member_mask;
+    ndb_rb_member        members          [16];
+    longint              start_time;
+    longint              first_request;
+    longint              last_settle;
+    int unsigned         in_flight;
+    bit                  ended;
+    int unsigned         end_code;
+    longint              end_time;
+    bit                  end_on_channel;
+    bit                  rebuilt;
+    bit                  reported;
+    int unsigned         in_flight_at_end;
+  endclass
+
+  class ndb_rb_model;
+    ndb_ref_model  regs_model;
+    ndb_reg_mirror regs;
+    ndb_nand_model flash;
+    ndb_rb_pred    rebuilds                   [$];
+    ndb_rb_pred    owner_of_req[int unsigned];
+    ndb_rb_pred    of_job[int unsigned];
+    string         errors                     [$];
+
+    // Counters and statistics
+    longint        rebuilds_done;
+    longint        rebuild_failures;
+    int unsigned   member_reads;
+    int unsigned   second_reads;
+    int unsigned   late_results;
+    int unsigned   ended_with_reads_out;
+    int unsigned   max_members;
+
+    function new(ndb_ref_model model, ndb_nand_model nand_model);
+      regs_model = model;
+      regs = model.regs;
+      flash = nand_model;
+      reset();
+    endfunction
+
+    function void reset();
+      rebuilds.delete();
+      owner_of_req.delete();
+      of_job.delete();
+      rebuilds_done = 0;
+      rebuild_failures = 0;
+      member_reads = 0;
+      second_reads = 0;
+      late_results = 0;
+      ended_with_reads_out = 0;
+      max_members = 0;
+    endfunction
+
+    function void error(string text);
+      errors.push_back(text);
+    endfunction
+
+    // Step 3 applies to a job whose ladder is used up
+    function bit wants(ndb_job_pred p);
+      return p.job.rebuild_en && regs.ctrl[2];
+    endfunction
+
+    function ndb_rb_pred rebuild_of(ndb_job_pred p);
+      if (!of_job.exists(p.job.uid)) return null;
+      return of_job[p.job.uid];
+    endfunction
+
+    function bit rebuilt(ndb_job_pred p);
+      ndb_rb_pred rb = rebuild_of(p);
+      return rb != null && rb.rebuilt;
+    endfunction
+
+    function bit [7:0] flags_of(ndb_job_pred p);
+      return rebuilt(p) ? FLAG_REBUILT : 8'h00;
+    endfunction
+
+    // The job leaves its own die for step 3
+    function void start(ndb_job_pred p, longint now);
+      ndb_rb_pred rb = new();
+      rb.p = p;
+      rb.member_mask = p.job.stripe_mask & ~(16'(1) << p.job.die);
+      rb.start_time = now;
+      rb.first_request = -1;
+      rb.last_settle = -1;
+      rb.in_flight = 0;
+      rb.ended = 0;
+      rb.end_code = RB_NONE;
+      rb.rebuilt = 0;
+      rb.reported = 0;
+      rb.in_flight_at_end = 0;
+      for (int d = 0; d < 16; d++) begin
+        if (!rb.member_mask[d]) continue;
+        rb.members[d] = new();
+        rb.members[d].die = d;
+        rb.members[d].parity = (d == int'(p.job.parity_die));
+        rb.members[d].state = M_IDLE;
+        rb.members[d].requests = 0;
+        rb.members[d].dp_error_next = 0;
+        for (int k = 0; k < 2; k++) begin
+          rb.members[d].settled[k] = 0;
+          rb.members[d].late[k] = 0;
+        end
+      end
+      if ($countones(rb.member_mask) > max_members) max_members = $countones(rb.member_mask);
+      p.state  = J_ESCALATE;
+      p.reason = ESC_REBUILD;
+      rebuilds.push_back(rb);
+      of_job[p.job.uid] = rb;
+      if (rb.member_mask == 0) finish(rb, RB_NO_MEMBER, now, 1);
+    endfunction
+
+    // The escalating outcome of a job deciding its last own round
+    function ndb_outcome ladder_end(ndb_job_pred p);
+      foreach (p.candidates[i]) if (p.candidates[i].kind == O_ESCALATE) return p.candidates[i];
+      return null;
+    endfunction
+
+    // A request on a member die at the job's page can only be a member read
+    function bit is_member_req(ndb_job j, ndb_read_req req);
+      bit [15:0] members = j.stripe_mask & ~(16'(1) << j.die);
+      return members[req.die] && req.row == j.row && req.cw_index == j.cw_index &&
+          req.page_type == j.page_type;
+    endfunction
+
+    // A job still deciding its last round whose step 3 this request shows
+    function ndb_job_pred starting_job(const ref ndb_job_pred jobs[$], input ndb_read_req req,
+                                       output ndb_outcome outcome);
+      outcome = null;
+      foreach (jobs[i]) begin
+        ndb_job_pred p = jobs[i];
+        if (p.state != J_DECIDE || !wants(p) || !is_member_req(p.job, req)) continue;
+        outcome = ladder_end(p);
+        if (outcome != null) return p;
+      end
+      return null;
+    endfunction
+
+    // Claim a read request as a member read; 0 when it belongs to no rebuild
+    function bit on_request(ndb_read_req req, longint now);
+      ndb_rb_pred rb = null;
+      ndb_rb_member m;
+      int want_offset;
+      foreach (rebuilds[i]) begin
+        if (rebuilds[i].p.state == J_DONE && rebuilds[i].in_flight == 0 && rebuilds[i].reported)
+          continue;
+        if (is_member_req(rebuilds[i].p.job, req)) rb = rebuilds[i];
+      end
+      if (rb == null) return 0;
+      m = rb.members[req.die];
+      rb.p.last_activity = now;
+      member_reads++;
+      owner_of_req[req.uid] = rb;
+
+      // One rebuild owns the buffer, and it keeps it until its reads are back
+      foreach (rebuilds[i]) begin
+        ndb_rb_pred other = rebuilds[i];
+        if (other == rb || other.first_request < 0) continue;
+        if (other.in_flight != 0 || (!other.ended && other.p.state != J_DONE))
+          error($sformatf(
+                "%s: member read on die %0d while the rebuild of %s still holds the buffer (%0d reads out)",
+                rb.p.job.describe(),
+                req.die,
+                other.p.job.describe(),
+                other.in_flight
+                ));
+      end
+      if (rb.first_request < 0) rb.first_request = now;
+
+      // Two reads at most: hard first, then three-level after a failed first
+      want_offset = int'(regs.retry_table[rb.p.job.page_type][0]);
+      if (int'(req.offset) != want_offset)
+        error($sformatf(
+              "%s: member die %0d read at offset %0d, expected entry 0 offset %0d",
+              rb.p.job.describe(),
+              req.die,
+              req.offset,
+              want_offset
+              ));
+      if (rb.p.state == J_DONE && rb.reported)
+        error($sformatf(
+              "%s: member die %0d read after the job's report", rb.p.job.describe(), req.die));
+      if (m.requests >= 2) begin
+        error($sformatf("%s: member die %0d read a third time", rb.p.job.describe(), req.die));
+        return 1;
+      end
+      if (m.requests == 1 && m.state != M_RETRY)
+        error($sformatf(
+              "%s: second read of member die %0d with its first %s",
+              rb.p.job.describe(),
+              req.die,
+              m.state == M_READING ? "still out" : "passed"
+              ));
+      if (req.sense_count != (m.requests == 0 ? 1 : 3))
+        error($sformatf(
+              "%s: read %0d of member die %0d with sense count %0d, expected %0d",
+              rb.p.job.describe(),
+              m.requests + 1,
+              req.die,
+              req.sense_count,
+              m.requests == 0 ? 1 : 3
+              ));
+      if (m.requests == 1) second_reads++;
+      m.req[m.requests] = req;
+      m.requests++;
+      m.state = M_READING;
+      rb.in_flight++;
+      return 1;
+    endfunction
+
+    function bit owns(int unsigned uid);
+      return owner_of_req.exists(uid);
+    endfunction
+
+    // Decode a member read with its die's table; converged and checked
+    function bit member_decode(ndb_rb_member m, ndb_rb_pred rb, ndb_round_log log,
+                               output int unsigned iterations, output bit miscorrection);
+      int unsigned t = regs.table_index(m.die, rb.p.job.page_type, log.req.sense_count);
+      int llr_table[8] = regs.llr_active[t];
+      ndb_dec_model_pkg::ndb_dec_model dec = regs_model.dec;
+      int unsigned check;
+      for (int c = 0; c < COLUMNS; c++) begin
+        for (int i = 0; i < Z; i++) begin
+          bit [2:0] bin;
+          bin[0] = log.planes[0][c][i];
+          bin[1] = (log.req.sense_count >= 2) ? log.planes[1][c][i] : 1'b0;
+          bin[2] = (log.req.sense_count >= 3) ? log.planes[2][c][i] : 1'b0;
+          dec.llr[c][i] = byte'(llr_table[bin]);
+        end
+      end
+      dec.decode(regs.iter_cap[4:0] + 1, regs.ctrl[0], regs.offsets[3:0], regs.offsets[11:8]);
+      regs_model.decodes_run++;
+      iterations = dec.iterations;
+      miscorrection = 0;
+      if (!dec.converged) return 0;
+      begin
+        col_t words[INFO_COLUMNS];
+        for (int c = 0; c < INFO_COLUMNS; c++) words[c] = dec.hd_final[c];
+        words_to_payload(words, m.payload);
+      end
+      if (m.parity) return 1;
+
+      // A data member passes on its CRC-32C and guard alone
+      check = payload_check(m.payload, 64'h0, 16'h0, 16'h0);
+      if (check == CHK_CRC || check == CHK_GUARD) begin
+        miscorrection = 1;
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // A member read settled on the channel side
+    function void on_settle(ndb_round_log log, longint now, output int unsigned decodes,
+                            output int unsigned iterations, output int unsigned miscorrections);
+      ndb_rb_pred rb = owner_of_req[log.req.uid];
+      ndb_rb_member m = rb.members[log.req.die];
+      int k = (m.requests == 2 && m.req[1].uid == log.req.uid) ? 1 : 0;
+      bit pass;
+      decodes = 0;
+      iterations = 0;
+      miscorrections = 0;
+      owner_of_req.delete(log.req.uid);
+      rb.in_flight--;
+      rb.last_settle = now;
+      rb.p.last_activity = now;
+      m.settled[k] = 1;
+      m.settle_time[k] = now;
+      m.status[k] = log.status;
+
+      // Results after the end are discarded
+      if (rb.ended) begin
+        m.late[k] = 1;
+        late_results++;
+        return;
+      end
+      pass = 0;
+      if (log.status == ST_OK && CW_BITS - plane_ones(log.planes[0]) > regs.erased_threshold) begin
+        int unsigned iter;
+        bit miscorrect;
+        pass = member_decode(m, rb, log, iter, miscorrect);
+        decodes = 1;
+        iterations = iter;
+        miscorrections = miscorrect;
+      end
+      if (pass && m.dp_error_next) begin
+        m.dp_error_next = 0;
+        pass = 0;
+      end
+      if (pass) begin
+        m.state = M_PASSED;
+        check_combined(rb, now);
+      end else if (k == 0) begin
+        m.state = M_RETRY;
+      end else begin
+        m.state = M_FAILED;
+        rb.end_on_channel = (log.status != ST_OK);
+        finish(rb, RB_MEMBER_FAILED, now, rb.end_on_channel);
+      end
+    endfunction
+
+    // Every member combined: the buffer holds the missing member
+    function void check_combined(ndb_rb_pred rb, longint now);
+      payload_t sum;
+      int unsigned check;
+      for (int d = 0; d < 16; d++) begin
+        if (rb.members[d] != null && rb.members[d].state != M_PASSED) return;
+      end
+      foreach (sum[k]) sum[k] = 8'h00;
+      for (int d = 0; d < 16; d++) begin
+        if (rb.members[d] == null) continue;
+        foreach (sum[k]) sum[k] ^= rb.members[d].payload[k];
+      end
+      if (rb.p.has_page) begin
+        for (int k = 0; k < PAYLOAD_BYTES; k++) begin
+          if (sum[k] != rb.p.stored_payload[k]) begin
+            error($sformatf(
+                  "%s: model: the members XOR to a payload other than the stored one (byte %0d)",
+                  rb.p.job.describe(),
+                  k
+                  ));
+            break;
+          end
+        end
+      end
+      check = payload_check(sum, rb.p.job.lba, rb.p.job.app_tag, rb.p.job.app_mask);
+      if (check == CHK_PASS) begin
+        rb.rebuilt = 1;
+        rb.p.state = J_OUTPUT;
+        finish(rb, RB_COMBINED, now, 1);
+      end else begin
+        finish(rb, RB_CHECK_FAILED, now, 1);
+      end
+    endfunction
+
+    function void finish(ndb_rb_pred rb, int unsigned code, longint now, bit exact);
+      rb.ended = 1;
+      rb.end_code = code;
+      rb.end_time = now;
+      rb.end_on_channel = exact;
+      rb.in_flight_at_end = rb.in_flight;
+      if (rb.in_flight != 0) ended_with_reads_out++;
+      if (code == RB_COMBINED || code == RB_CHECK_FAILED) rebuilds_done++;
+      else rebuild_failures++;
+    endfunction
+
+    // A data-path error in the member's bank on its next read that passes
+    function void inject_dp_error(ndb_job_pred p, int die);
+      ndb_rb_pred rb = rebuild_of(p);
+      if (rb == null || rb.members[die] == null) begin
+        error($sformatf("%s: no rebuild member on die %0d to inject into", p.job.describe(), die));
+        return;
+      end
+      rb.members[die].dp_error_next = 1;
+    endfunction
+
+    // Escalation words 10 and 11 against the model; the rest of the report is
+    // compared by the scoreboard, so these two are masked there after this check
+    function void check_report(ndb_job_pred p, const ref bit [31:0] words[36],
+                               ref bit [31:0] want[36], ref bit [31:0] masks[36]);
+      ndb_rb_pred rb = rebuild_of(p);
+      bit [15:0] passed = words[10][15:0];
+      bit [15:0] failed = words[10][31:16];
+      int unsigned end_code = words[11][3:1];
+      bit [15:0] twice = words[11][31:16];
+      bit [15:0] want_twice = 0;
+      if (rb == null) return;
+      rb.reported = 1;
+      want[10] = words[10];
+      masks[10] = 0;
+      want[11][31:1] = words[11][31:1];
+      masks[11] = 32'h1;
+      if (!rb.ended) begin
+        error($sformatf(
+              "%s: escalation with rebuild end %0d while the model still waits for members",
+              p.job.describe(),
+              end_code
+              ));
+        return;
+      end
+      if (end_code != rb.end_code)
+        error($sformatf("%s: rebuild end %0d, expected %0d", p.job.describe(), end_code, rb.end_code
+              ));
+      if ((passed & failed) != 0)
+        error($sformatf("%s: members %04h both passed and failed", p.job.describe(), passed & failed
+              ));
+      if (((passed | failed) & ~rb.member_mask) != 0)
+        error($sformatf(
+              "%s: passed %04h and failed %04h name dies outside the members %04h",
+              p.job.describe(),
+              passed,
+              failed,
+              rb.member_mask
+              ));
+      for (int d = 0; d < 16; d++) begin
+        ndb_rb_member m = rb.members[d];
+        string seen;
+        if (m == null) continue;
+        if (m.requests == 2) want_twice[d] = 1;
+        seen = passed[d] ? "passed" : failed[d] ? "failed" : "neither";
+        case (m.state)
+          M_IDLE:
+          if (passed[d] || failed[d])
+            error($sformatf(
+                  "%s: member die %0d never read but reported %s", p.job.describe(), d, seen));
+          M_PASSED:
+          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED || !failed[d]))
+            error($sformatf("%s: member die %0d combined but reported %s", p.job.describe(), d, seen
+                  ));
+          // A read that arrived while the fatal decode ran may have been combined
+          M_READING:
+          if (!failed[d] && !(passed[d] && !rb.end_on_channel && m.settled[m.requests-1]))
+            error($sformatf(
+                  "%s: member die %0d whose last read was out at the end reported %s",
+                  p.job.describe(),
+                  d,
+                  seen
+                  ));
+          default:
+          if (!failed[d])
+            error($sformatf(
+                  "%s: member die %0d whose last read failed reported %s", p.job.describe(), d, seen
+                  ));
+        endcase
+      end
+      if (twice != want_twice)
+        error($sformatf(
+              "%s: members read twice %04h, expected %04h", p.job.describe(), twice, want_twice));
+    endfunction
+
+    // A completion record of a job in step 3
+    function void check_completion(ndb_job_pred p);
+      ndb_rb_pred rb = rebuild_of(p);
+      if (rb == null) return;
+      rb.reported = 1;
+      if (!rb.rebuilt)
+        error($sformatf("%s: completion record for a rebuild that did not combine", p.job.describe()
+              ));
+    endfunction
+
+    function int unsigned open_rebuilds();
+      int unsigned count = 0;
+      foreach (rebuilds[i]) if (!rebuilds[i].ended) count++;
+      return count;
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "%0d rebuilds, %0d combined, %0d ended early, %0d member reads (%0d second), %0d late results, %0d ended with reads out",
+          rebuilds.size(),
+          rebuilds_done,
+          rebuild_failures,
+          member_reads,
+          second_reads,
+          late_results,
+          ended_with_reads_out
+      );
+    endfunction
+  endclass
+
+endpackage
