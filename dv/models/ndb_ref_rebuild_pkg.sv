@@ -502,4 +502,180 @@ package ndb_ref_rebuild_pkg;
     endfunction
   endclass
 
+  // Self-check on a model-made stripe: every member order and failure below has
+  // a known account
+  function automatic int self_check(ndb_nand_model flash, ndb_ref_model model, int unsigned seed);
+    ndb_rng rng = new(seed ^ 32'h5242_5342);
+    ndb_rb_model rb = new(model, flash);
+    payload_t data[16][3];
+    payload_t sum;
+    bit [31:0] words[PAYLOAD_BYTES/4];
+    bit [23:0] row = 24'hF0_0000 | 24'(rng.range(0, 4095));
+    int failures = 0;
+    bit [31:0] saved_ctrl;
+    ndb_wordline parity_line;
+    int unsigned next_uid = 32'hF000_0000;
+    for (int d = 0; d < 6; d++) begin
+      for (int t = 0; t < 3; t++) begin
+        rng.fill_words(words);
+        payload_fill(words, data[d][t], {rng.u32(), rng.u32()}, 16'(rng.u32()));
+      end
+    end
+    flash.write_stripe(16'h003F, 4'd5, row, 2'd1, data);
+
+    // The stripe XORs to zero and the parity member is a codeword
+    for (int t = 0; t < 3; t++) begin
+      flash.stripe_xor(16'h003F, row, 2'd1, t, sum);
+      foreach (sum[k])
+      if (sum[k] != 0) begin
+        failures++;
+        $display("ERROR: stripe page %0d does not XOR to zero at byte %0d", t, k);
+        break;
+      end
+      parity_line = flash.line(4'd5, row, 2'd1);
+      if (codeword_syndrome(parity_line.codeword[t]) != 0) begin
+        failures++;
+        $display("ERROR: parity member of page %0d is not a codeword", t);
+      end
+    end
+    saved_ctrl = model.regs.ctrl;
+    model.regs.ctrl = 32'h4;
+
+    for (int scenario = 0; scenario < 4; scenario++) begin
+      ndb_job_pred p = new();
+      ndb_job j = new();
+      ndb_read_req reqs[$];
+      int lost = scenario + 1;
+      int page = scenario % 3;
+      int unsigned want_end;
+      ndb_rb_pred made;
+      bit [31:0] report[36];
+      bit [31:0] want[36];
+      bit [31:0] masks[36];
+      j.uid = 32'hF000_0000 + scenario;
+      j.die = 4'(lost);
+      j.row = row;
+      j.cw_index = 2'd1;
+      j.page_type = 2'(page);
+      j.lba = {
+        data[lost][page][4100],
+        data[lost][page][4101],
+        data[lost][page][4102],
+        data[lost][page][4103]
+      };
+      j.app_tag = payload_app_tag(data[lost][page]);
+      j.app_mask = 16'hFFFF;
+      j.stripe_mask = (scenario == 3) ? (16'(1) << lost) : 16'h003F;
+      j.parity_die = 4'd5;
+      j.rebuild_en = 1;
+      p.job = j;
+      p.has_page = 1;
+      p.stored_payload = data[lost][page];
+      rb.start(p, 0);
+
+      // Send every member's first read, then settle them in a random order
+      for (int d = 0; d < 6; d++) begin
+        ndb_read_req req;
+        if (d == lost || scenario == 3) continue;
+        req = new();
+        req.uid = next_uid++;
+        req.die = 4'(d);
+        req.row = row;
+        req.cw_index = 2'd1;
+        req.page_type = 2'(page);
+        req.offset = model.regs.retry_table[page][0];
+        req.sense_count = 1;
+        if (!rb.on_request(req, 10)) begin
+          failures++;
+          $display("ERROR: scenario %0d: member read on die %0d not claimed", scenario, d);
+        end
+        reqs.push_back(req);
+      end
+      reqs.shuffle();
+      if (scenario == 1) begin
+        foreach (reqs[i])
+        if (reqs[i].die == 0) begin
+          ndb_read_req first = reqs[i];
+          reqs.delete(i);
+          reqs.push_front(first);
+          break;
+        end
+      end
+      while (reqs.size() != 0) begin
+        ndb_read_req  req = reqs.pop_front();
+        ndb_round_log log = new();
+        int unsigned  decodes;
+        int unsigned  iterations;
+        int unsigned  miscorrections;
+        log.req = req;
+        log.status = ST_OK;
+        void'(flash.read(req.die, row, 2'd1, page, req.offset, req.sense_count, log.planes));
+
+        // Scenario 1 fails die 0 twice, and its last good member arrives after the end
+        if (req.die == 0 && scenario != 0) log.status = ST_NAND;
+        rb.on_settle(log, 100, decodes, iterations, miscorrections);
+        if (log.status != ST_OK && req.sense_count == 1) begin
+          ndb_read_req again = new();
+          again.uid = next_uid++;
+          again.die = req.die;
+          again.row = row;
+          again.cw_index = 2'd1;
+          again.page_type = 2'(page);
+          again.offset = req.offset;
+          again.sense_count = 3;
+          void'(rb.on_request(again, 200));
+          if (scenario == 1) reqs.push_front(again);
+          else reqs.push_back(again);
+        end
+      end
+      if (scenario == 0) want_end = RB_COMBINED;
+      else if (scenario == 3) want_end = RB_NO_MEMBER;
+      else want_end = RB_MEMBER_FAILED;
+      made = rb.rebuild_of(p);
+      if (made.end_code != want_end || rb.errors.size() != 0) begin
+        failures++;
+        $display("ERROR: scenario %0d ended %0d, expected %0d, model errors: %p", scenario,
+                 made.end_code, want_end, rb.errors);
+      end
+      rb.errors.delete();
+      if (want_end == RB_COMBINED && (p.state != J_OUTPUT || rb.flags_of(p) != FLAG_REBUILT)) begin
+        failures++;
+        $display("ERROR: scenario %0d: a combined rebuild is not due for output", scenario);
+      end
+      if (want_end == RB_COMBINED) continue;
+
+      // A true account passes, and one that calls the failed die passed does not
+      foreach (report[w]) report[w] = 0;
+      report[11][3:1] = 3'(want_end);
+      if (scenario != 3) begin
+        report[10][16] = 1;
+        report[11][16] = 1;
+        for (int d = 1; d < 6; d++)
+        if (d != lost) report[10][d] = made.members[d].state == M_PASSED;
+        for (int d = 1; d < 6; d++) if (d != lost && !report[10][d]) report[10][16+d] = 1;
+      end
+      rb.check_report(p, report, want, masks);
+      if (rb.errors.size() != 0) begin
+        failures++;
+        $display("ERROR: scenario %0d: true report refused: %p", scenario, rb.errors);
+      end
+      rb.errors.delete();
+      report[10][0]  = 1;
+      report[10][16] = 0;
+      rb.check_report(p, report, want, masks);
+      if (rb.errors.size() == 0) begin
+        failures++;
+        $display("ERROR: scenario %0d: false report accepted", scenario);
+      end
+      rb.errors.delete();
+    end
+    model.regs.ctrl = saved_ctrl;
+    if (rb.late_results == 0) begin
+      failures++;
+      $display("ERROR: no late member result was seen");
+    end
+    $display("rebuild model self-check: %s", rb.summary());
+    return failures;
+  endfunction
+
 endpackage

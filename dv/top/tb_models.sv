@@ -67,6 +67,7 @@ module tb_models;
     $display("checking CRCs and the decoder model tables");
     if (crc_self_check() != 0) fail("CRC check values");
     if (model.self_check() != 0) fail("decoder model self-check");
+    if (ndb_ref_rebuild_pkg::self_check(flash, model, seed) != 0) fail("rebuild model self-check");
 
     // Encoded payloads are codewords
     $display("checking the encoder and payload fields");
