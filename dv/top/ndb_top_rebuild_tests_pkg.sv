@@ -310,13 +310,15 @@ package ndb_top_rebuild_tests_pkg;
     endtask
 
     // R3: a rebuild right after reset, right after another, and after a reset that
-    // follows a rebuild, each from whatever the buffer held
+    // follows a rebuild, each from whatever the buffer held. The service loop is
+    // stopped only once it runs, because a stop before it starts leaves two loops.
     task rb_back_to_back();
       ndb_stripe s;
       start(8, 0, 32'h0004_0000, 16);
       clean_dies();
       for (int round = 0; round < 3; round++) begin
-        if (round != 1) begin
+        // The first rebuild follows the reset of the start, the third a reset of its own
+        if (round == 2) begin
           env.fw.stop_service();
           env.assert_reset(env.rng.range(2, 6));
           env.release_reset();
