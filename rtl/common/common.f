@@ -1,3 +1,4 @@
+ndb_ram_macro_pkg.sv
 ndb_crc_xor_tree.sv
 ndb_crc_step.sv
 ndb_crc32c_word.sv
@@ -10,3 +11,4 @@ ndb_ram_1r1w.sv
 ndb_fifo.sv
 ndb_arb_rr.sv
 ndb_arb_age.sv
+ndb_hd_rd_select.sv

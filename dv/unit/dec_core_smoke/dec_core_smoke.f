@@ -3,10 +3,12 @@
 ../../../rtl/if/ndb_dec_if.sv
 ../../../rtl/if/ndb_llr_rd_if.sv
 ../../../rtl/if/ndb_hd_wr_if.sv
+../../../rtl/common/ndb_ram_macro_pkg.sv
 ../../../rtl/common/ndb_ram_1r1w.sv
 ../../../rtl/common/ndb_ram_1r1w_macro.sv
 ../../../rtl/common/ndb_crc_xor_tree.sv
 ../../../rtl/common/ndb_crc32c_word.sv
 -F ../../../rtl/core/core.f
+../../models/ndb_tb_crc_pkg.sv
 tb_dec_core_smoke.sv
 -F ../../../rtl/core/core_sva.f
