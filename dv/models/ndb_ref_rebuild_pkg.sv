@@ -18,6 +18,10 @@ package ndb_ref_rebuild_pkg;
   localparam int unsigned IRQ_REBUILD_FAIL = 6;
   localparam bit [7:0] FLAG_REBUILT = 8'h02;
 
+  // Cycles from a member read's arrival to the end of its XOR, decode queue
+  // included, past which a passed member must have been combined
+  localparam longint COMBINE_SPAN = 40000;
+
   typedef enum int {
     M_IDLE,     // no read yet
     M_READING,  // a read is out
@@ -60,22 +64,23 @@ package ndb_ref_rebuild_pkg;
   endclass
 
   class ndb_rb_model;
-    ndb_ref_model  regs_model;
-    ndb_reg_mirror regs;
-    ndb_nand_model flash;
-    ndb_rb_pred    rebuilds                   [$];
-    ndb_rb_pred    owner_of_req[int unsigned];
-    ndb_rb_pred    of_job[int unsigned];
-    string         errors                     [$];
+    ndb_ref_model         regs_model;
+    ndb_reg_mirror        regs;
+    ndb_nand_model        flash;
+    ndb_rb_pred           rebuilds                        [$];
+    ndb_rb_pred           owner_of_req[int unsigned];
+    ndb_rb_pred           of_job[int unsigned];
+    bit            [15:0] planned_dp_errors[int unsigned];
+    string                errors                          [$];
 
     // Counters and statistics
-    longint        rebuilds_done;
-    longint        rebuild_failures;
-    int unsigned   member_reads;
-    int unsigned   second_reads;
-    int unsigned   late_results;
-    int unsigned   ended_with_reads_out;
-    int unsigned   max_members;
+    longint               rebuilds_done;
+    longint               rebuild_failures;
+    int unsigned          member_reads;
+    int unsigned          second_reads;
+    int unsigned          late_results;
+    int unsigned          ended_with_reads_out;
+    int unsigned          max_members;
 
     function new(ndb_ref_model model, ndb_nand_model nand_model);
       regs_model = model;
@@ -88,6 +93,7 @@ package ndb_ref_rebuild_pkg;
       rebuilds.delete();
       owner_of_req.delete();
       of_job.delete();
+      planned_dp_errors.delete();
       rebuilds_done = 0;
       rebuild_failures = 0;
       member_reads = 0;
@@ -141,7 +147,8 @@ package ndb_ref_rebuild_pkg;
         rb.members[d].parity = (d == int'(p.job.parity_die));
         rb.members[d].state = M_IDLE;
         rb.members[d].requests = 0;
-        rb.members[d].dp_error_next = 0;
+        rb.members[d].dp_error_next = planned_dp_errors.exists(p.job.uid) &&
+            planned_dp_errors[p.job.uid][d];
         for (int k = 0; k < 2; k++) begin
           rb.members[d].settled[k] = 0;
           rb.members[d].late[k] = 0;
@@ -312,12 +319,7 @@ package ndb_ref_rebuild_pkg;
       m.settle_time[k] = now;
       m.status[k] = log.status;
 
-      // Results after the end are discarded
-      if (rb.ended) begin
-        m.late[k] = 1;
-        late_results++;
-        return;
-      end
+      // Decode and check every read that arrived intact, late ones included
       pass = 0;
       if (log.status == ST_OK && CW_BITS - plane_ones(log.planes[0]) > regs.erased_threshold) begin
         int unsigned iter;
@@ -326,6 +328,13 @@ package ndb_ref_rebuild_pkg;
         decodes = 1;
         iterations = iter;
         miscorrections = miscorrect;
+      end
+
+      // Results after the end are counted and discarded
+      if (rb.ended) begin
+        m.late[k] = 1;
+        late_results++;
+        return;
       end
       if (pass && m.dp_error_next) begin
         m.dp_error_next = 0;
@@ -388,14 +397,15 @@ package ndb_ref_rebuild_pkg;
       else rebuild_failures++;
     endfunction
 
-    // A data-path error in the member's bank on its next read that passes
-    function void inject_dp_error(ndb_job_pred p, int die);
-      ndb_rb_pred rb = rebuild_of(p);
-      if (rb == null || rb.members[die] == null) begin
-        error($sformatf("%s: no rebuild member on die %0d to inject into", p.job.describe(), die));
+    // A data-path error planned in the XOR of a member's first read that passes
+    function void plan_dp_error(ndb_job j, int die);
+      bit [15:0] members = j.stripe_mask & ~(16'(1) << j.die);
+      if (!members[die]) begin
+        error($sformatf("%s: no rebuild member on die %0d to inject into", j.describe(), die));
         return;
       end
-      rb.members[die].dp_error_next = 1;
+      if (!planned_dp_errors.exists(j.uid)) planned_dp_errors[j.uid] = 0;
+      planned_dp_errors[j.uid][die] = 1;
     endfunction
 
     // Escalation words 10 and 11 against the model; the rest of the report is
@@ -447,13 +457,21 @@ package ndb_ref_rebuild_pkg;
           if (passed[d] || failed[d])
             error($sformatf(
                   "%s: member die %0d never read but reported %s", p.job.describe(), d, seen));
+          // A passed read may still be decoding or waiting for the buffer at an early end
           M_PASSED:
-          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED || !failed[d]))
-            error($sformatf("%s: member die %0d combined but reported %s", p.job.describe(), d, seen
+          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED ||
+                             rb.end_time - m.settle_time[m.requests-1] > COMBINE_SPAN))
+            error($sformatf(
+                  "%s: member die %0d passed %0d cycles before the end but reported %s",
+                  p.job.describe(),
+                  d,
+                  rb.end_time - m.settle_time[m.requests-1],
+                  seen
                   ));
-          // A read that arrived while the fatal decode ran may have been combined
+          // A read that arrived while the fatal decode ran may have passed, and may
+          // have been combined
           M_READING:
-          if (!failed[d] && !(passed[d] && !rb.end_on_channel && m.settled[m.requests-1]))
+          if (!failed[d] && !(!rb.end_on_channel && m.settled[m.requests-1]))
             error($sformatf(
                   "%s: member die %0d whose last read was out at the end reported %s",
                   p.job.describe(),
@@ -472,14 +490,18 @@ package ndb_ref_rebuild_pkg;
               "%s: members read twice %04h, expected %04h", p.job.describe(), twice, want_twice));
     endfunction
 
-    // A completion record of a job in step 3
-    function void check_completion(ndb_job_pred p);
+    // A completion record of a job in step 3: a rebuilt codeword has no
+    // iterations of its own die
+    function void check_completion(ndb_job_pred p, int unsigned iter);
       ndb_rb_pred rb = rebuild_of(p);
       if (rb == null) return;
       rb.reported = 1;
       if (!rb.rebuilt)
         error($sformatf("%s: completion record for a rebuild that did not combine", p.job.describe()
               ));
+      else if (iter != 0)
+        error($sformatf(
+              "%s: rebuilt completion with iterations %0d, expected 0", p.job.describe(), iter));
     endfunction
 
     function int unsigned open_rebuilds();
@@ -512,6 +534,7 @@ package ndb_ref_rebuild_pkg;
     bit [31:0] words[PAYLOAD_BYTES/4];
     bit [23:0] row = 24'hF0_0000 | 24'(rng.range(0, 4095));
     int failures = 0;
+    int unsigned late_decodes = 0;
     bit [31:0] saved_ctrl;
     ndb_wordline parity_line;
     int unsigned next_uid = 32'hF000_0000;
@@ -607,13 +630,23 @@ package ndb_ref_rebuild_pkg;
         int unsigned  decodes;
         int unsigned  iterations;
         int unsigned  miscorrections;
+        int unsigned  late_before;
         log.req = req;
         log.status = ST_OK;
         void'(flash.read(req.die, row, 2'd1, page, req.offset, req.sense_count, log.planes));
 
         // Scenario 1 fails die 0 twice, and its last good member arrives after the end
         if (req.die == 0 && scenario != 0) log.status = ST_NAND;
+        late_before = rb.late_results;
         rb.on_settle(log, 100, decodes, iterations, miscorrections);
+
+        // Every intact read is decoded, a late one included
+        if (decodes != (log.status == ST_OK)) begin
+          failures++;
+          $display("ERROR: scenario %0d: read of die %0d with status %0d gave %0d decodes",
+                   scenario, req.die, log.status, decodes);
+        end
+        if (rb.late_results != late_before) late_decodes += decodes;
         if (log.status != ST_OK && req.sense_count == 1) begin
           ndb_read_req again = new();
           again.uid = next_uid++;
@@ -670,6 +703,10 @@ package ndb_ref_rebuild_pkg;
       rb.errors.delete();
     end
     model.regs.ctrl = saved_ctrl;
+    if (late_decodes == 0) begin
+      failures++;
+      $display("ERROR: no member read that arrived after its rebuild ended was decoded");
+    end
     if (rb.late_results == 0) begin
       failures++;
       $display("ERROR: no late member result was seen");

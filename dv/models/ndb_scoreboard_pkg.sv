@@ -514,7 +514,7 @@ package ndb_scoreboard_pkg;
       if (p.state == J_OUTPUT) begin
         if (status != 0)
           error($sformatf("%s: completion status %0d, expected 0", p.job.describe(), status));
-        rebuild.check_completion(p);
+        rebuild.check_completion(p, iter);
         drain_rebuild_errors();
         if (iter != p.final_outcome.iterations && !rebuild.rebuilt(p))
           error($sformatf(

@@ -17,6 +17,24 @@ package ndb_top_rebuild_tests_pkg;
   // Stripe rows sit above every row that ordinary traffic uses
   localparam bit [23:0] STRIPE_ROW_BASE = 24'h80_0000;
 
+  // Deliberate fault injection on the rebuild engine's bank read port, driven
+  // by tb_rb_fault: the pass that starts with first_word gets its word at
+  // index presented with a wrong CRC
+  typedef struct {
+    bit          armed;
+    col_t        first_word;
+    col_t        target_word;
+    int unsigned index;
+    int unsigned hits;
+    bit          word_matched;
+    longint      hit_cycle;
+  } hd_fault_t;
+
+  hd_fault_t hd_fault;
+
+  // About halfway through a member's 132 words
+  localparam int unsigned RESUME_WORD = 66;
+
   // One programmed stripe at one row and codeword index
   class ndb_stripe;
     bit [15:0] dies;
@@ -198,13 +216,15 @@ package ndb_top_rebuild_tests_pkg;
       env.finish();
     endtask
 
-    // A lost codeword rebuilt from a full-width stripe and from a narrow one
+    // A lost codeword rebuilt from a full-width stripe and from a narrow one, and
+    // one whose last rounds fail on the channel until every round is used
     task rb_recover();
       ndb_stripe wide;
       ndb_stripe narrow;
+      ndb_stripe spent;
       int own;
       int page;
-      start(8, 1, 32'h0004_0000, 16);
+      start(8, 15, 32'h0004_0000, 16);
       clean_dies();
       wide = make_stripe(all_dies());
       own  = wide.data_die(env.rng);
@@ -222,7 +242,17 @@ package ndb_top_rebuild_tests_pkg;
       env.submit(stripe_job(narrow, narrow.data_die(env.rng), env.rng.range(0, 2), 1));
       $display("[%0t] rb_recover: %0d-die stripe with die %0d lost, and a 3-die stripe", $time,
                $countones(wide.dies), own);
-      finish_test(3000000, 2, 0);
+
+      // Nine decoded rounds, then a NAND error on round 10 and its retries 11 and 12
+      spent = make_stripe(random_dies(4));
+      own   = spent.data_die(env.rng);
+      page  = env.rng.range(0, 2);
+      member_fault(spent, own, page, F_NONE, 9);
+      member_fault(spent, own, page, F_NAND_ERR, 3);
+      env.submit(stripe_job(spent, own, page, 1));
+      $display("[%0t] rb_recover: die %0d lost, its rounds 10 to 12 fail on the channel", $time,
+               own);
+      finish_test(3000000, 3, 0);
     endtask
 
     // Rebuilds that cannot finish: a member failing both reads on the channel, one
@@ -289,23 +319,57 @@ package ndb_top_rebuild_tests_pkg;
       finish_test(100000, 1, 0);
     endtask
 
-    // S6: a data-path error in a member's hard-decision bank halfway through its XOR
+    // S6: a data-path error in a member's hard-decision bank halfway through its
+    // XOR. The member's second read, a three-level read, resumes at that word.
     task rebuild_resume();
       ndb_stripe s;
       ndb_job j;
+      ndb_wordline line;
       int own;
+      int page;
+      int chosen;
       start(8, 0, 32'h0004_0000, 16);
       clean_dies();
-      s   = make_stripe(random_dies(5));
+      s = make_stripe(random_dies(5));
       own = s.data_die(env.rng);
-      j   = stripe_job(s, own, env.rng.range(0, 2), 1);
-      env.submit(j);
-      $display("[%0t] rebuild_resume: die %0d lost in a 5-die stripe", $time, own);
-      env.wait_done(1000000, env.test_name);
+      page = env.rng.range(0, 2);
+      chosen = s.other_member(env.rng, own, 1);
+      j = stripe_job(s, own, page, 1);
+      env.sb.rebuild.plan_dp_error(j, chosen);
 
-      // The ports reach no hard-decision bank, and no path into the design is agreed
-      env.sb.error(
-          "no data-path error was injected: a member's hard-decision bank cannot be reached from the ports");
+      // Arm the injector with the chosen member's first and middle words
+      line = env.flash.line(4'(chosen), s.row, s.cw_index);
+      for (int k = 0; k < 32; k++) begin
+        hd_fault.first_word[8*k+:8]  = line.payload[page][k];
+        hd_fault.target_word[8*k+:8] = line.payload[page][32*RESUME_WORD+k];
+      end
+      hd_fault.index = RESUME_WORD;
+      hd_fault.hits = 0;
+      hd_fault.word_matched = 0;
+      hd_fault.armed = 1;
+      env.submit(j);
+      $display(
+          "[%0t] rebuild_resume: die %0d lost in a 5-die stripe, word %0d of member %0d corrupted",
+          $time, own, RESUME_WORD, chosen);
+      env.wait_done(1000000, env.test_name);
+      hd_fault.armed = 0;
+
+      // One flipped word, so one data-path error and one second read
+      if (hd_fault.hits != 1) begin
+        env.sb.error(
+            $sformatf(
+            "the chosen member's pass never reached word %0d on the rebuild bank port", RESUME_WORD
+            ));
+      end else begin
+        env.sb.expected[CNT_DP_ERRORS]++;
+        if (!hd_fault.word_matched)
+          env.sb.error(
+              $sformatf(
+              "word %0d of the chosen member's pass did not carry that member's data", RESUME_WORD
+              ));
+      end
+      if (env.sb.rebuild.second_reads != 1)
+        env.sb.error($sformatf("%0d second member reads, expected 1", env.sb.rebuild.second_reads));
       finish_test(100000, 1, 0);
     endtask
 

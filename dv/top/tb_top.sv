@@ -179,6 +179,9 @@ module tb_top #(
   ))
   else $error("PREADY unknown during an access");
 
+  // Fault injection of the rebuild resume test, idle unless that test arms it
+  tb_rb_fault rb_fault (.clk(clk));
+
   initial begin : main
     ndb_top_env env;
     ndb_top_tests tests;
