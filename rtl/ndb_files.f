@@ -29,4 +29,5 @@ if/ndb_rb_if.sv
 -F regs/regs.f
 -F esc/esc.f
 -F rebuild/rebuild.f
+-F est/est.f
 top/ndb_top.sv

@@ -15,7 +15,6 @@ package ndb_ref_rebuild_pkg;
 
   localparam bit [15:0] R_REBUILDS = 16'h130;
   localparam bit [15:0] R_REBUILD_FAILURES = 16'h134;
-  localparam int unsigned IRQ_REBUILD_FAIL = 6;
   localparam bit [7:0] FLAG_REBUILT = 8'h02;
 
   // Cycles from a member read's arrival to the end of its XOR, decode queue
@@ -155,16 +154,15 @@ package ndb_ref_rebuild_pkg;
         end
       end
       if ($countones(rb.member_mask) > max_members) max_members = $countones(rb.member_mask);
-      p.state  = J_ESCALATE;
-      p.reason = ESC_REBUILD;
+      p.state = J_REBUILD;
       rebuilds.push_back(rb);
       of_job[p.job.uid] = rb;
       if (rb.member_mask == 0) finish(rb, RB_NO_MEMBER, now, 1);
     endfunction
 
-    // The escalating outcome of a job deciding its last own round
+    // The step 3 outcome of a job deciding its last own round
     function ndb_outcome ladder_end(ndb_job_pred p);
-      foreach (p.candidates[i]) if (p.candidates[i].kind == O_ESCALATE) return p.candidates[i];
+      foreach (p.candidates[i]) if (p.candidates[i].kind == O_REBUILD) return p.candidates[i];
       return null;
     endfunction
 
@@ -392,6 +390,10 @@ package ndb_ref_rebuild_pkg;
       rb.end_time = now;
       rb.end_on_channel = exact;
       rb.in_flight_at_end = rb.in_flight;
+      if (code != RB_COMBINED) begin
+        rb.p.state  = J_ESCALATE;
+        rb.p.reason = ESC_REBUILD;
+      end
       if (rb.in_flight != 0) ended_with_reads_out++;
       if (code == RB_COMBINED || code == RB_CHECK_FAILED) rebuilds_done++;
       else rebuild_failures++;

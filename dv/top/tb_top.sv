@@ -206,6 +206,8 @@ module tb_top #(
         seed
     );
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
+    env.sb.num_pbufs = NUM_PLANE_BUFS;
+    env.sb.num_ctx   = NUM_READ_CTX;
     if (ndb_top_rebuild_tests::handles(test_name)) begin
       rebuild_tests = new(env);
       rebuild_tests.run_test(test_name);
