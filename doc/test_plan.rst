@@ -57,6 +57,12 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round, and the block's next action on the job
 decides which table was used.
 
+The rebuild resume test is the one test that reaches inside the block. It
+flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
+(``rb_hd_if`` in ``ndb_top``) for one response, word 66 of a chosen member's
+pass, which is a deliberate fault injection (``dv/top/tb_rb_fault.sv``). It
+finds that pass by the member's first word on ``rsp_data``.
+
 Invariants checked in every test:
 
 - Host data leaves only for a job whose decode converged and passed its
@@ -148,16 +154,28 @@ Three-plane read whose first plane fails while  ``top_late_items``           pla
 the context is reused (review R6, soft form)
 Age-ordered grants with a soft job among hard   ``top_soft_starvation``      planned
 jobs (review R4)
-Stripe rebuild with members finishing in any    ``top_rebuild``              planned
-order, two rebuilds in a row (review R3)
-Two failures in one stripe with members in      ``top_rebuild_fail``         planned
-flight, then another rebuild (review R8)
-Dead member die (review R9)                     ``top_rebuild_dead``         planned
+Stripe rebuild of a lost codeword from a full   ``top_rb_recover``           built
+and a narrow stripe, members in any order, and
+after a failed transfer finds every round used
+Rebuild ends 2 and 5 with a member failing      ``top_rb_two_fail``          built
+both reads on the channel or in decode, report
+words 10 and 11
+Member passing its three-level second read      ``top_rb_member_retry``      built
+Data-path error halfway through a member's      ``top_rebuild_resume``       built
+XOR, retry resumes at that word (review S6)
+Rebuild after reset, after another rebuild and  ``top_rb_back_to_back``      built
+after a reset that follows one (review R3)
+Rebuild ending with member reads in flight,     ``top_rb_early_end``         built
+late results decoded and discarded (review R8)
+Dead member die: two reads, no third (review    ``top_rb_dead_member``       built
+R9)
+Two jobs asking for the rebuild buffer among    ``top_rb_contention``        built
+ordinary traffic on every die
+Reset during a rebuild, access in the first     ``top_rb_reset``             built
+cycle after
 Refit after a soft read of a block of zeros     ``top_refit_zeros``          planned
 keeps the weak-bin signs (review S1)
 Soft round keeps its plane buffers until its    ``top_refit_buffers``        planned
 refit ends while other jobs wait for buffers
 (review S5)
-Data-path error halfway through a member's      ``top_rebuild_resume``       planned
-XOR, retry resumes at that word (review S6)
 ==============================================  ===========================  =======
