@@ -5,6 +5,7 @@ package ndb_scoreboard_pkg;
   import ndb_nand_model_pkg::*;
   import ndb_axi_mem_pkg::*;
   import ndb_ref_model_pkg::*;
+  import ndb_ref_rebuild_pkg::*;
 
   // Cycles of one full decoder iteration at one circulant a cycle
   localparam longint ITERATION_CYCLES = 555;
@@ -62,6 +63,9 @@ package ndb_scoreboard_pkg;
     string                 first_error;
     bit                    verbose;
 
+    // Stripe rebuild part of the model
+    ndb_rb_model           rebuild;
+
     function new(ndb_ref_model model, ndb_nand_model nand_model, int unsigned jobs_per_build);
       ref_model = model;
       regs = model.regs;
@@ -77,6 +81,7 @@ package ndb_scoreboard_pkg;
       refits_applied = 0;
       refits_skipped = 0;
       verbose = 0;
+      rebuild = new(model, nand_model);
       reset();
     endfunction
 
@@ -92,12 +97,20 @@ package ndb_scoreboard_pkg;
       cpl_phase = 1;
       ring_written.delete();
       last_end = -1000000;
+      rebuild.reset();
     endfunction
 
     function void error(string text);
       error_count++;
       if (first_error == "") first_error = text;
       $display("[%0t] ERROR scoreboard: %s", $time, text);
+    endfunction
+
+    // Stripe rebuild model findings and counters
+    function void drain_rebuild_errors();
+      while (rebuild.errors.size() != 0) error({"rebuild: ", rebuild.errors.pop_front()});
+      expected[CNT_REBUILDS] = rebuild.rebuilds_done;
+      expected[CNT_REBUILD_FAILURES] = rebuild.rebuild_failures;
     endfunction
 
     function void note(string text);
@@ -173,7 +186,6 @@ package ndb_scoreboard_pkg;
           refits_applied++;
         end
       end
-      if (o.kind == O_REBUILD) rebuild_started(p, o);
       if (o.kind == O_OUTPUT) begin
         for (int k = 0; k < CRC_OFFSET; k++) begin
           if (o.decoded_payload[k] != p.stored_payload[k]) begin
@@ -187,6 +199,7 @@ package ndb_scoreboard_pkg;
         end
       end
       ref_model.apply(p, o);
+      if (o.kind == O_REBUILD) rebuild_started(p, o);
       if (verbose)
         $display(
             "[%0t] scoreboard: %s round %0d -> %s (iter %0d synd %0d check %0d, table %s)",
@@ -201,12 +214,10 @@ package ndb_scoreboard_pkg;
         );
     endfunction
 
-    // Stripe rebuild is predicted elsewhere; a job that gets there here is unexpected
-    virtual function void rebuild_started(ndb_job_pred p, ndb_outcome o);
-      error($sformatf(
-            "%s: ladder reached stripe rebuild, which this test does not expect", p.job.describe()
-            ));
-      p.state = J_DONE;
+    // Step 3 is predicted by the stripe rebuild model
+    function void rebuild_started(ndb_job_pred p, ndb_outcome o);
+      rebuild.start(p, p.last_activity);
+      drain_rebuild_errors();
     endfunction
 
     function string describe_candidates(ndb_job_pred p);
@@ -318,6 +329,18 @@ package ndb_scoreboard_pkg;
     function void on_request(ndb_read_req req, longint now);
       ndb_job_pred p = null;
       check_resources(req);
+
+      // Member reads of a stripe rebuild, the first of which ends the job's own ladder
+      begin
+        ndb_outcome  ending;
+        ndb_job_pred starting = rebuild.starting_job(jobs, req, ending);
+        if (starting != null) take(starting, ending);
+        if (rebuild.on_request(req, now)) begin
+          expected[CNT_ROUNDS]++;
+          drain_rebuild_errors();
+          return;
+        end
+      end
       foreach (jobs[i]) begin
         if ((jobs[i].state == J_ROUND || jobs[i].state == J_DECIDE) && jobs[i].job.same_page(
                 req.die, req.row, req.cw_index, req.page_type
@@ -372,6 +395,24 @@ package ndb_scoreboard_pkg;
     // A round settled on the channel side
     function void on_settle(ndb_round_log log, longint now);
       ndb_job_pred p;
+      if (rebuild.owns(log.req.uid)) begin
+        int unsigned member_decodes;
+        int unsigned member_iterations;
+        int unsigned member_miscorrections;
+        case (log.status)
+          ST_CRC, ST_FRAME, ST_LEVEL, ST_DUP: expected[CNT_XFER_ERRORS]++;
+          ST_NAND: expected[CNT_NAND_ERRORS]++;
+          ST_TIMEOUT: expected[CNT_TIMEOUTS]++;
+          default: ;
+        endcase
+        release_bounds(log, null);
+        rebuild.on_settle(log, now, member_decodes, member_iterations, member_miscorrections);
+        decodes += member_decodes;
+        iterations += member_iterations;
+        expected[CNT_MISCORRECTIONS] += member_miscorrections;
+        drain_rebuild_errors();
+        return;
+      end
       if (!req_owner.exists(log.req.uid)) begin
         release_bounds(log, null);
         return;
@@ -607,7 +648,9 @@ package ndb_scoreboard_pkg;
       if (p.state == J_OUTPUT) begin
         if (status != 0)
           error($sformatf("%s: completion status %0d, expected 0", p.job.describe(), status));
-        if (iter != p.final_outcome.iterations)
+        rebuild.check_completion(p, iter);
+        drain_rebuild_errors();
+        if (iter != p.final_outcome.iterations && !rebuild.rebuilt(p))
           error($sformatf(
                 "%s: completion iterations %0d, expected %0d",
                 p.job.describe(),
@@ -638,15 +681,15 @@ package ndb_scoreboard_pkg;
         error($sformatf(
               "%s: completion rounds %0d, expected %0d", p.job.describe(), rounds, p.rounds_used));
       begin
-        bit soft_flag = (p.state == J_OUTPUT) && p.final_outcome.soft_decode;
-        if (flags != {cpl_phase, 6'h00, soft_flag})
+        bit soft_flag = (p.state == J_OUTPUT) && p.final_outcome.soft_decode && !rebuild.rebuilt(p);
+        if (flags != ({cpl_phase, 6'h00, soft_flag} | rebuild.flags_of(p)))
           error($sformatf(
                 "%s: completion flags %h, expected %h",
                 p.job.describe(),
                 flags,
-                {
-                  cpl_phase, 6'h00, soft_flag
-                }
+                {cpl_phase, 6'h00, soft_flag} | rebuild.flags_of(
+                    p
+                )
                 ));
       end
       if (rec[63:56] != 0)
@@ -700,7 +743,7 @@ package ndb_scoreboard_pkg;
         foreach (p.candidates[i]) begin
           ndb_outcome o = p.candidates[i];
           bit [63:0] seen = {words[13+2*(p.rounds_used-1)], words[12+2*(p.rounds_used-1)]};
-          if (o.kind == O_ESCALATE && ((seen ^ o.rec) & o.rec_mask) == 0) begin
+          if ((o.kind == O_ESCALATE || o.kind == O_REBUILD) && ((seen ^ o.rec) & o.rec_mask) == 0) begin
             if (p.candidates.size() > 1) ambiguous_resolved++;
             take(p, o);
             found = 1;
@@ -727,6 +770,8 @@ package ndb_scoreboard_pkg;
         return;
       end
       ref_model.report_words(p, slot, want, mask);
+      rebuild.check_report(p, words, want, mask);
+      drain_rebuild_errors();
       for (int w = 0; w < 36; w++) begin
         if (((words[w] ^ want[w]) & mask[w]) != 0)
           error($sformatf(

@@ -66,6 +66,7 @@ module tb_models;
     // Decoder model tables
     $display("checking the decoder model tables");
     if (model.self_check() != 0) fail("decoder model self-check");
+    if (ndb_ref_rebuild_pkg::self_check(flash, model, seed) != 0) fail("rebuild model self-check");
 
     // Encoded payloads are codewords
     $display("checking the encoder and payload fields");

@@ -10,6 +10,7 @@ module tb_top #(
 );
   import ndb_top_env_pkg::*;
   import ndb_top_tests_pkg::*;
+  import ndb_top_rebuild_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -178,9 +179,13 @@ module tb_top #(
   ))
   else $error("PREADY unknown during an access");
 
+  // Fault injection of the rebuild resume test, idle unless that test arms it
+  tb_rb_fault rb_fault (.clk(clk));
+
   initial begin : main
     ndb_top_env env;
     ndb_top_tests tests;
+    ndb_top_rebuild_tests rebuild_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -202,9 +207,14 @@ module tb_top #(
     );
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
-    env.sb.num_ctx = NUM_READ_CTX;
-    tests = new(env);
-    tests.run_test(test_name);
+    env.sb.num_ctx   = NUM_READ_CTX;
+    if (ndb_top_rebuild_tests::handles(test_name)) begin
+      rebuild_tests = new(env);
+      rebuild_tests.run_test(test_name);
+    end else begin
+      tests = new(env);
+      tests.run_test(test_name);
+    end
   end
 
 endmodule
