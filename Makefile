@@ -66,7 +66,8 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference check-pdk
+.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
+	check-pdk
 
 help:
 	@echo "Targets:"
@@ -82,8 +83,17 @@ help:
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
-	@echo "  ber-reference  the raw error rate at which the floating-point decoder corrects"
-	@echo "          all 500 codewords (several minutes)"
+	@echo "  ber-reference  the read windows, and the raw error rate at which the"
+	@echo "          floating-point decoder corrects all 500 codewords of 3-level reads"
+	@echo "          (several minutes)"
+	@echo "  accuracy  the decoder core in Verilator on the 500 codewords at the reference"
+	@echo "          rate in both check-node modes, against the accuracy targets, in JOBS"
+	@echo "          processes (a codeword that fails takes about 2 CPU-seconds)"
+	@echo "  accuracy-quick  the same on the first 50 codewords, against the 98% target only"
+	@echo "  soft-gain  the largest raw error rate with 95% of the 500 codewords corrected, for"
+	@echo "          hard and for 3-level input, against the soft-gain target; each bisection"
+	@echo "          step decodes up to 500 codewords. GAIN_INPUTS=hard or 3-level measures"
+	@echo "          one input only and then fails, since no ratio is known"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -170,4 +180,20 @@ formal:
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
-	@python3 dv/models/ldpc_numpy.py --find-ber
+	@python3 dv/models/ldpc_numpy.py --windows
+	@python3 dv/models/ldpc_numpy.py --find-ber --jobs $(JOBS)
+
+# Decoder core accuracy in Verilator, words and build in $(BUILD_DIR)/acc
+# GAIN_INPUTS limits soft-gain to one input, which measures no ratio
+GAIN_INPUTS ?= hard 3-level
+ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
+	--build-cmd '$(VERILATOR_BUILD_CMD)'
+
+accuracy:
+	@$(ACC_RUN) accuracy
+
+accuracy-quick:
+	@$(ACC_RUN) accuracy-quick
+
+soft-gain:
+	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
