@@ -32,6 +32,7 @@ package ndb_channel_model_pkg;
     bit     [ 1:0] page_type;
     int            count;
     longint        late_delay;  // extra cycles before a late response of a failed round
+    int            sense_count;  // only requests of this sense count, 0 for any
   endclass
 
   // One transfer or the response of a round
@@ -161,7 +162,8 @@ package ndb_channel_model_pkg;
     endfunction
 
     function void add_fault(fault_e kind, bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
-                            bit [1:0] page_type, int count = 1, longint late_delay = 0);
+                            bit [1:0] page_type, int count = 1, longint late_delay = 0,
+                            int sense_count = 0);
       ndb_fault_cmd cmd = new();
       cmd.kind = kind;
       cmd.any_page = 0;
@@ -171,6 +173,7 @@ package ndb_channel_model_pkg;
       cmd.page_type = page_type;
       cmd.count = count;
       cmd.late_delay = late_delay;
+      cmd.sense_count = sense_count;
       commands.push_back(cmd);
     endfunction
 
@@ -183,6 +186,7 @@ package ndb_channel_model_pkg;
       late_delay = 0;
       foreach (commands[i]) begin
         ndb_fault_cmd cmd = commands[i];
+        if (cmd.sense_count != 0 && cmd.sense_count != req.sense_count) continue;
         if (cmd.any_page || (cmd.die == req.die && cmd.row == req.row && cmd.cw_index == req.cw_index &&
                              cmd.page_type == req.page_type)) begin
           fault_e kind = cmd.kind;
@@ -263,7 +267,12 @@ package ndb_channel_model_pkg;
           round.items[0].fault   = round.fault;
           round.items[0].failing = 1;
           if (round.fault == F_WRONG_LEVEL) round.items[0].tuser = rng.range(req.sense_count, 3);
-          if (late_delay > 0) response.ready_time = AFTER_FAILURE;
+          // Hold the soft planes too, so that all of them arrive late
+          if (late_delay > 0) begin
+            response.ready_time = AFTER_FAILURE;
+            for (int level = 1; level < req.sense_count; level++)
+            round.items[level].ready_time = AFTER_FAILURE;
+          end
         end
         F_DUP_PLANE: begin
           ndb_chan_item copy = new_item(0, 0, round.items[0].ready_time + 1);

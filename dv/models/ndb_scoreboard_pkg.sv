@@ -19,6 +19,15 @@ package ndb_scoreboard_pkg;
     longint context_until;
   } round_hold_t;
 
+  // One read request as sent, with the job that owns it
+  typedef struct {
+    longint      time_sent;
+    int unsigned job_uid;
+    longint      accept_time;
+    bit [7:0]    tag;
+    int          sense_count;
+  } sent_request_t;
+
   class ndb_scoreboard;
     ndb_ref_model          ref_model;
     ndb_reg_mirror         regs;
@@ -58,6 +67,10 @@ package ndb_scoreboard_pkg;
     int unsigned           soft_hold_requests;
     int unsigned           full_requests;
 
+    // Request history, kept only when a test asks for it
+    bit                    keep_requests;
+    sent_request_t         sent_log                   [        $];
+
     int unsigned           error_count;
     string                 first_error;
     bit                    verbose;
@@ -73,6 +86,7 @@ package ndb_scoreboard_pkg;
       num_ctx = 0;
       soft_hold_requests = 0;
       full_requests = 0;
+      keep_requests = 0;
       soft_outputs = 0;
       refits_applied = 0;
       refits_skipped = 0;
@@ -362,6 +376,10 @@ package ndb_scoreboard_pkg;
               p.retry_index
               ));
       end
+      if (keep_requests)
+        sent_log.push_back('{time_sent: req.time_sent, job_uid: p.job.uid,
+                           accept_time: p.job.accept_time, tag: req.tag,
+                           sense_count: req.sense_count});
       p.order.push_back($sformatf("%0d/%0d", req.offset, req.sense_count));
       if (p.rounds_used >= MAX_ROUNDS) error($sformatf("%s: a 13th round", p.job.describe()));
       p.rounds_used++;

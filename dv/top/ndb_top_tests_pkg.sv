@@ -35,9 +35,20 @@ package ndb_top_tests_pkg;
   // Cycles allowed from the end of reset to the first read request
   localparam int unsigned FIRST_REQUEST_LIMIT = 2000;
 
+  // Whole-test cycle bound of the buffer-hold test, about three times its length
+  localparam longint REFIT_BUFFERS_CYCLES = 700_000;
+
+  // Iteration cap and round time-out of the starvation test
+  localparam int unsigned STARVE_CAP = 6;
+  localparam bit [31:0] STARVE_TIMEOUT = 32'd16000;
+
   class ndb_top_tests;
     ndb_top_env env;
     bit [63:0] ring_base;
+
+    // Hard-job feeder, stopped through this member because a process forked
+    // with join_none may hold its own copy of a local of the forking task
+    bit feeding;
 
     function new(ndb_top_env environment);
       env = environment;
@@ -524,7 +535,7 @@ package ndb_top_tests_pkg;
     endfunction
 
     // A job on a fresh lower page of a die whose model ladder ends as asked:
-    // 0 soft output, 1 escalation after soft
+    // 0 soft output, 1 escalation after soft, 2 any ladder with a three-level read
     task soft_job(int die, int want, output ndb_job job, input bit zero_fill = 0);
       for (int attempt = 0; attempt < 8; attempt++) begin
         ndb_outcome o;
@@ -553,12 +564,20 @@ package ndb_top_tests_pkg;
         $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
                  o.soft_decode ? " soft" : "");
         if ((want == 0 && o.kind == O_OUTPUT && o.soft_decode) ||
-            (want == 1 && o.kind == O_ESCALATE && o.rec[9:8] == 3))
+            (want == 1 && o.kind == O_ESCALATE && o.rec[9:8] == 3) ||
+            (want == 2 && has_sense3(
+                order
+            )))
           return;
       end
       env.sb.error($sformatf("no page on die %0d gives the wanted ladder in 8 tries", die));
       env.finish();
     endtask
+
+    function bit has_sense3(string order);
+      for (int i = 0; i + 1 < order.len(); i++) if (order.substr(i, i + 1) == "/3") return 1;
+      return 0;
+    endfunction
 
     function ndb_job_pred pred(ndb_job job);
       return env.sb.pred_of(job);
@@ -695,11 +714,24 @@ package ndb_top_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Keep a few hard jobs on dies from first_die up waiting at the job port
+    // until feeding is cleared or the cycle count reaches stop_at
+    task start_feeder(int first_die, int page_mask, longint stop_at);
+      feeding = 1;
+      fork
+        while (feeding && env.clock.now < stop_at) begin
+          if (env.pending.size() < 4)
+            submit_page(env.rng.range(first_die, env.num_dies - 1), page_mask);
+          env.wait_cycles(20);
+        end
+      join_none
+    endtask
+
     // Soft rounds keep their plane buffers through the refit while hard reads queue for them
     task refit_buffers();
       ndb_job soft_jobs[2];
-      bit running = 1;
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      env.watchdog = REFIT_BUFFERS_CYCLES;
       for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d < 2 ? 1 : 3);
       env.chan.latency_min = 10;
       env.chan.latency_max = 60;
@@ -711,16 +743,11 @@ package ndb_top_tests_pkg;
       end
       $display("[%0t] refit_buffers: two soft jobs among hard reads, %0d plane buffers", $time,
                env.sb.num_pbufs);
-      fork
-        while (running) begin
-          if (env.pending.size() < 4) submit_page(env.rng.range(2, env.num_dies - 1), 3'b111);
-          env.wait_cycles(20);
-        end
-      join_none
-      wait_job(soft_jobs[0], 2000000);
-      wait_job(soft_jobs[1], 2000000);
-      running = 0;
-      env.wait_done(2000000, env.test_name);
+      start_feeder(2, 3'b111, REFIT_BUFFERS_CYCLES);
+      wait_job(soft_jobs[0], REFIT_BUFFERS_CYCLES);
+      wait_job(soft_jobs[1], REFIT_BUFFERS_CYCLES);
+      feeding = 0;
+      env.wait_done(REFIT_BUFFERS_CYCLES, env.test_name);
       print_orders();
       $display("[%0t] refit_buffers: %0d requests inside a soft hold, %0d with every buffer taken",
                $time, env.sb.soft_hold_requests, env.sb.full_requests);
@@ -892,6 +919,186 @@ package ndb_top_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Poll until a job's last settled round is of a sense count and status
+    task wait_settled(ndb_job job, int sense, int unsigned status, longint limit,
+                      output ndb_round_log log);
+      longint start_time = env.clock.now;
+      forever begin
+        ndb_job_pred p = pred(job);
+        if (p != null && p.last_log != null && p.last_log.req.sense_count == sense &&
+            p.last_log.status == status) begin
+          log = p.last_log;
+          return;
+        end
+        if (p != null && p.state == J_DONE) begin
+          env.sb.error(
+              $sformatf(
+              "%s ended before a sense %0d round with status %0d", job.describe(), sense, status));
+          env.finish();
+        end
+        if (env.clock.now - start_time > limit) begin
+          env.sb.error($sformatf(
+                       "%s: no sense %0d round with status %0d in %0d cycles",
+                       job.describe(),
+                       sense,
+                       status,
+                       limit
+                       ));
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // R4: one soft job among a sustained stream of one-plane hard jobs
+    task soft_starvation();
+      ndb_job starved;
+      ndb_round_log log;
+      longint due;
+      longint limit;
+      longint allowance;
+      int unsigned seen = 0;
+      int unsigned after_due = 0;
+      bit granted = 0;
+      int die = 0;
+      start(STARVE_CAP, 2, STARVE_TIMEOUT, 16, CTRL_SOFT);
+      env.watchdog = 3_000_000;
+      set_soft_profile(die, 1);
+      for (int d = 1; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
+      env.sb.keep_requests = 1;
+      env.chan.latency_min = 100;
+      env.chan.latency_max = 400;
+      env.chan.credit_per_mille = 900;
+      env.job_per_mille = 1000;
+      soft_job(die, 2, starved);
+      starved.rebuild_en = 0;
+      $display("[%0t] soft_starvation: %s among one-plane hard jobs, %0d slots, %0d plane buffers",
+               $time, starved.describe(), env.num_jobs, env.sb.num_pbufs);
+
+      // Fill the slots with hard jobs, then put the soft job in the stream
+      start_feeder(1, 3'b001, env.watchdog);
+      env.wait_cycles(2000);
+      env.submit(starved);
+      wait_settled(starved, 2, ST_OK, 1_000_000, log);
+
+      // The three-level read is asked for once the two-level decode has failed.
+      // That decode waits behind at most every other codeword holding a plane
+      // buffer, each at most the iteration cap plus a check pass and a mapping
+      // pass, so the read is waiting by the cycle due at the latest.
+      allowance = longint'(env.sb.num_pbufs + 1) * (STARVE_CAP + 2) * 640;
+      due = log.time_settled + allowance;
+
+      // From then on only requests that were already waiting, one per other
+      // job, may go ahead of it, and those rounds end within the time-out
+      limit = due + longint'((env.num_jobs - 1) / env.num_ctx + 1) * (STARVE_TIMEOUT + allowance);
+      $display(
+          "[%0t] soft_starvation: two-level round settled at %0d, three-level read waiting by %0d, granted by %0d",
+          $time, log.time_settled, due, limit);
+      while (!granted) begin
+        while (seen < env.sb.sent_log.size()) begin
+          sent_request_t r = env.sb.sent_log[seen];
+          seen++;
+          if (r.job_uid == starved.uid) begin
+            if (r.sense_count == 3) begin
+              granted = 1;
+              $display(
+                  "[%0t] soft_starvation: three-level read sent at %0d, %0d cycles after the settle, %0d other requests after %0d",
+                  $time, r.time_sent, r.time_sent - log.time_settled, after_due, due);
+            end
+            continue;
+          end
+          if (r.time_sent <= due) continue;
+          after_due++;
+          if (r.accept_time > due)
+            env.sb.error($sformatf(
+                         "job %0d, taken at %0d, sent a one-plane read at %0d ahead of the older three-level read",
+                         r.job_uid,
+                         r.accept_time,
+                         r.time_sent
+                         ));
+          if (after_due == env.num_jobs)
+            env.sb.error($sformatf(
+                         "%0d other requests after cycle %0d and still no three-level read for %s",
+                         after_due,
+                         due,
+                         starved.describe()
+                         ));
+        end
+        if (granted) break;
+        if (env.clock.now > limit) begin
+          env.sb.error($sformatf("%s: no three-level read by cycle %0d", starved.describe(), limit
+                       ));
+          break;
+        end
+        if (env.sb.error_count != 0) break;
+        env.wait_cycles(1);
+      end
+      feeding = 0;
+      if (env.sb.error_count != 0) env.finish();
+      env.wait_done(1_000_000, env.test_name);
+      print_orders();
+      finish_test(100000);
+    endtask
+
+    // R6 soft form: the hard plane of a three-level read fails its CRC, and the
+    // soft planes of that round arrive after its context has been reused
+    task soft_late_items();
+      ndb_job soft_jobs[2];
+      ndb_round_log failed[2];
+      int unsigned reused = 0;
+      longint late_delay = 4000;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
+      env.watchdog = 3_000_000;
+      env.sb.keep_requests = 1;
+      for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d < 2 ? 1 : 3);
+      env.chan.credit_per_mille = 900;
+      env.job_per_mille = 900;
+      for (int k = 0; k < 2; k++) begin
+        soft_job(k, 2, soft_jobs[k]);
+        soft_jobs[k].rebuild_en = 0;
+        env.chan.add_fault(F_CORRUPT_CRC, soft_jobs[k].die, soft_jobs[k].row, soft_jobs[k].cw_index,
+                           soft_jobs[k].page_type, 1, late_delay, 3);
+        env.submit(soft_jobs[k]);
+      end
+      $display("[%0t] soft_late_items: two jobs whose three-level read fails on its hard plane",
+               $time);
+      start_feeder(2, 3'b111, env.watchdog);
+      fork
+        wait_settled(soft_jobs[0], 3, ST_CRC, 2_000_000, failed[0]);
+        wait_settled(soft_jobs[1], 3, ST_CRC, 2_000_000, failed[1]);
+      join
+      wait_job(soft_jobs[0], 2_000_000);
+      wait_job(soft_jobs[1], 2_000_000);
+      feeding = 0;
+      env.wait_done(1_000_000, env.test_name);
+      print_orders();
+
+      // A later round on the failed round's context before its soft planes came
+      foreach (failed[k]) begin
+        longint late_at = failed[k].time_settled + env.chan.settle_gap + late_delay;
+        int unsigned count = 0;
+        foreach (env.sb.sent_log[i]) begin
+          sent_request_t r = env.sb.sent_log[i];
+          if (r.tag[3:0] == failed[k].req.tag[3:0] && r.time_sent > failed[k].time_settled &&
+              r.time_sent < late_at)
+            count++;
+        end
+        $display(
+            "[%0t] soft_late_items: context %0d failed at %0d, reused %0d times before its soft planes at %0d",
+            $time, failed[k].req.tag[3:0], failed[k].time_settled, count, late_at);
+        if (count != 0) reused++;
+      end
+      $display("[%0t] soft_late_items: %0d stale beats and %0d stale responses sent", $time,
+               env.chan.stale_beats_sent, env.chan.stale_responses_sent);
+      if (reused == 0) env.sb.error("no failed round's context was reused before its late planes");
+      if (env.chan.stale_beats_sent < 2 * 2 * XFER_BEATS)
+        env.sb.error($sformatf(
+                     "%0d stale beats sent, expected the two soft planes of each failed round",
+                     env.chan.stale_beats_sent
+                     ));
+      finish_test(100000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
@@ -913,6 +1120,8 @@ package ndb_top_tests_pkg;
         "refit_commit": refit_commit();
         "soft_reset": soft_reset();
         "soft_disabled": soft_disabled();
+        "soft_starvation": soft_starvation();
+        "soft_late_items": soft_late_items();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
