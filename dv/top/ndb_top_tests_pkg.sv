@@ -950,6 +950,16 @@ package ndb_top_tests_pkg;
       end
     endtask
 
+    // Jobs taken before a cycle that have not sent their first read yet
+    function int unsigned queued_first_reads(longint taken_before);
+      int unsigned count = 0;
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        if (p.state == J_ROUND && p.rounds_used == 0 && p.job.accept_time < taken_before) count++;
+      end
+      return count;
+    endfunction
+
     // R4: one soft job among a sustained stream of one-plane hard jobs
     task soft_starvation();
       ndb_job starved;
@@ -960,14 +970,18 @@ package ndb_top_tests_pkg;
       int unsigned seen = 0;
       int unsigned after_due = 0;
       bit granted = 0;
+      int unsigned before_grant = 0;
+      int unsigned queued = 0;
       int die = 0;
       start(STARVE_CAP, 2, STARVE_TIMEOUT, 16, CTRL_SOFT);
       env.watchdog = 3_000_000;
       set_soft_profile(die, 1);
       for (int d = 1; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
       env.sb.keep_requests = 1;
-      env.chan.latency_min = 100;
-      env.chan.latency_max = 400;
+
+      // Slow reads keep every plane buffer taken by hard rounds
+      env.chan.latency_min = 1500;
+      env.chan.latency_max = 3000;
       env.chan.credit_per_mille = 900;
       env.job_per_mille = 1000;
       soft_job(die, 2, starved);
@@ -1001,12 +1015,14 @@ package ndb_top_tests_pkg;
           if (r.job_uid == starved.uid) begin
             if (r.sense_count == 3) begin
               granted = 1;
+              queued  = queued_first_reads(r.time_sent - 1000);
               $display(
                   "[%0t] soft_starvation: three-level read sent at %0d, %0d cycles after the settle, %0d other requests after %0d",
                   $time, r.time_sent, r.time_sent - log.time_settled, after_due, due);
             end
             continue;
           end
+          if (r.time_sent > log.time_settled) before_grant++;
           if (r.time_sent <= due) continue;
           after_due++;
           if (r.accept_time > due)
@@ -1034,6 +1050,11 @@ package ndb_top_tests_pkg;
         env.wait_cycles(1);
       end
       feeding = 0;
+      $display(
+          "[%0t] soft_starvation: %0d other requests from the settle to the grant, %0d jobs taken before %0d still waiting for their first read at the grant",
+          $time, before_grant, queued, env.clock.now - 1000);
+      if (granted && queued == 0)
+        env.sb.error("no one-plane read was waiting when the three-level read was granted");
       if (env.sb.error_count != 0) env.finish();
       env.wait_done(1_000_000, env.test_name);
       print_orders();
