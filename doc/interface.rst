@@ -307,7 +307,8 @@ Offset   Name                 Access  Reset         Fields
 0x128    ``ERASED_PAGES``     RO      0             counter
 0x12C    ``ROUNDS``           RO      0             counter of read requests sent
 0x130    ``REBUILDS``         RO      0             counter of rebuilds that combined every member
-0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended early (ends 2, 3, 5)
+0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended before every member was
+                                                    combined
 0x138    ``REFITS``           RO      0             counter of refitted tables applied
 0x13C    ``REFIT_SKIPS``      RO      0             counter of refits skipped for too few cells
 0x140    ``DECODES0``         RO      0             decodes finished by core 0
@@ -376,7 +377,7 @@ Bit  Name              Set when
 3    ``XFER_ERROR``    a transfer error, NAND error or time-out ended a round
 4    ``MISCORRECT``    a converged codeword failed its checks
 5    ``STALE``         a stale beat or response was dropped
-6    ``REBUILD_FAIL``  a stripe rebuild ended early (ends 2, 3 and 5)
+6    ``REBUILD_FAIL``  a stripe rebuild ended before every member was combined
 ===  ================  ========================================================
 
 Escalation ring
