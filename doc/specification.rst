@@ -334,7 +334,8 @@ Every plane buffer, LLR bank, hard-decision bank and the rebuild buffer is
 owned by one round or job at a time.
 
 - A plane buffer is reserved before its read is sent. A hard round releases
-  it when its mapping pass ends. A soft round keeps it until its refit ends,
+  it when its mapping pass ends, and so does every member read of a stripe
+  rebuild, which is never refitted. A soft round keeps it until its refit ends,
   or until its decode or check fails, because the refit counts bins against
   the decoded bits. A failed round releases it when the round ends.
 - An LLR bank is filled by one mapping pass and released when its decode has
@@ -361,9 +362,12 @@ passes when its CRC-32C and guard match and a parity member when its
 syndrome is zero. Member reads share the read contexts, plane buffers and
 credits with every other round, granted by age, and may finish in any order.
 They count in the decode, iteration, error and miscorrection counters like
-any round, and are never refitted. A member read that is still in flight
-when a rebuild ends runs to its end, decode and check included, and its
-result is discarded.
+any round, and are never refitted. A member read is in flight from its
+request until its decode and check end. A member read that is still in
+flight when a rebuild ends runs to its end, decode and check included, and
+its result is discarded. A member's hard plane that looks erased has no
+meaning of its own: the read is decoded like any other, and the plane is
+counted in ``ERASED_PAGES``.
 
 Each member that passes is combined into the buffer once, tracked in a
 member mask, and the first is written rather than XORed, so stale contents
