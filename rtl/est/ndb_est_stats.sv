@@ -31,6 +31,13 @@ module ndb_est_stats
     input retry_table_t              retry_table
 );
 
+  // Retry table padded to every page code, so no select leaves it
+  typedef logic [(1<<PAGE_TYPE_W)-1:0][RETRY_ENTRIES-1:0][OFFSET_W-1:0] page_table_t;
+
+  page_table_t page_table;
+
+  assign page_table = page_table_t'(retry_table);
+
   localparam int unsigned HalfCells = CW_BITS / 2;
   localparam int unsigned SumW = ONES_W + 2;
   localparam int unsigned SweepW = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
@@ -223,7 +230,7 @@ module ndb_est_stats
     s1_ones_q       <= eval_ones;
     s1_last_q       <= eval_last;
     for (int e = 0; e < RETRY_ENTRIES; e++) begin
-      s1_row_q[e] <= read_offset_t'(retry_table[eval_page][e]);
+      s1_row_q[e] <= read_offset_t'(page_table[eval_page][e]);
     end
   end
 
