@@ -147,8 +147,8 @@ module ndb_regs
   logic                                   retry_hit;
   logic                                   table_hit;
   logic                                   ring_hit;
-  logic         [                    4:0] counter_index;
-  logic         [           CounterW-1:0] counter_read;
+  logic         [           CounterW-1:0] event_read;
+  logic         [           CounterW-1:0] core_read;
   logic         [                    1:0] retry_page;
   logic         [         APB_DATA_W-1:0] retry_value;
   logic         [                    1:0] retry_word;
@@ -196,14 +196,18 @@ module ndb_regs
   logic         [esc_rd.WORD_INDEX_W-1:0] esc_word_q;
 
   // Locate the address in the map
-  assign word_aligned  = (paddr[1:0] == 2'b00);
-  assign counter_index = counter_hit ? 5'(paddr[5:2]) : 5'(NumEventCounters + int'(paddr[3:2]));
+  assign word_aligned = (paddr[1:0] == 2'b00);
 
-  // Select the counter without indexing past the last one
+  // Select the event and core counters side by side, each straight from the
+  // address, so the page compares do not sit in front of the wide selects
   always_comb begin
-    counter_read = '0;
-    for (int index = 0; index < NumCounters; index++) begin
-      if (int'(counter_index) == index) counter_read = counter_value[index];
+    event_read = '0;
+    for (int index = 0; index < NumEventCounters; index++) begin
+      if (int'(paddr[5:2]) == index) event_read = counter_value[index];
+    end
+    core_read = '0;
+    for (int index = 0; index < 2 * NUM_CORES; index++) begin
+      if (int'(paddr[3:2]) == index) core_read = counter_value[NumEventCounters+index];
     end
   end
   assign counter_hit = (paddr[15:6] == CounterPage) && (int'(paddr[5:2]) < NumEventCounters);
@@ -264,10 +268,10 @@ module ndb_regs
         default: begin
           if (counter_hit) begin
             read_only  = 1'b1;
-            read_value = counter_read;
+            read_value = event_read;
           end else if (core_hit) begin
             read_only  = 1'b1;
-            read_value = counter_read;
+            read_value = core_read;
           end else if (retry_hit) begin
             read_value = retry_value;
           end else if (table_hit) begin
