@@ -25,8 +25,8 @@ CODE_TABLE_GEN = rtl/pkg/gen_code_table.py
 # Tests
 TEST_LIST ?= dv/tests.list
 TESTS ?=
-# The whole-top Verilator build takes four minutes or more on a loaded machine
-TEST_TIMEOUT ?= 900
+# The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
+TEST_TIMEOUT ?= 1800
 
 # Formal proofs, each limited to FORMAL_TIMEOUT seconds
 PROOFS ?=
