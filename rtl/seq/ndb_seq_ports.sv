@@ -89,6 +89,8 @@ module ndb_seq_ports
 
   // Rebuild engine side
   rb_start_t                             rb_start_build;
+  logic                                  rb_start_push_q;
+  rb_start_t                             rb_start_data_q;
   rb_start_t                             rb_start_head;
   logic                                  rb_start_empty;
   logic                                  rb_owner_q;
@@ -202,6 +204,20 @@ module ndb_seq_ports
     rb_start_build.parity_die  = p3_desc.parity_die;
   end
 
+  // Register the push, as for the other queues, so the wide job fields reach
+  // the queue's entries from a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_start_push_q <= 1'b0;
+    end else begin
+      rb_start_push_q <= fire && act.rb_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rb_start_data_q <= rb_start_build;
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   // Unused flags and side outputs are left open
   ndb_fifo #(
@@ -210,8 +226,8 @@ module ndb_seq_ports
   ) u_rb_start_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (fire && act.rb_push),
-      .push_data  (rb_start_build),
+      .push       (rb_start_push_q),
+      .push_data  (rb_start_data_q),
       .full       (),
       .almost_full(),
       .pop        (rb.start_valid && rb.start_ready),
