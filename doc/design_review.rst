@@ -32,7 +32,7 @@ not covered yet.
      - The rebuild buffer is XORed into before it is ever written, so a rebuild after reset or after another rebuild fails.
      - Serious
      - The first passing member is written, not XORed.
-     - ``rebuild``: two rebuilds in a row from a buffer filled with random words. The top-level test waits for the sequencer's rebuild step.
+     - ``rebuild``: two rebuilds in a row from a buffer filled with random words. ``top_rb_back_to_back``: rebuilds after reset, after another rebuild and after a reset that follows one, from random initial state in Verilator.
    * - R4
      - Plane buffers freed one at a time are taken at once by one-plane retries, and a three-plane read never starts.
      - Serious
@@ -57,12 +57,12 @@ not covered yet.
      - A rebuild that ends early leaves member reads in flight, which reach the next owner of the buffer or of the slot.
      - Serious
      - The buffer is kept until every member read has returned or timed out, and a slot is freed only when nothing of its job is in flight.
-     - Slot rule: ``seq_*`` checker assertion. Rebuild part: ``rebuild`` (a member failing both reads with others in flight, then a clean next owner) and the unbounded proof of the buffer owner (``make formal``).
+     - Slot rule: ``seq_*`` checker assertion. Rebuild part: ``rebuild`` (a member failing both reads with others in flight, then a clean next owner), ``top_rb_early_end`` (late member results decoded and discarded, nothing reaches the next owner or a reused slot) and the unbounded proof of the buffer owner (``make formal``).
    * - R9
      - A dead member die retries for ever and holds the only rebuild buffer.
      - Serious
      - A member gets two reads at most.
-     - ``rebuild``: a member failing both reads ends the rebuild with no third read.
+     - ``rebuild``: a member failing both reads ends the rebuild with no third read. ``top_rb_dead_member``: a member die that times out every read gets two reads and the job escalates.
    * - R10
      - Convergence needs 13 flip-free layers after the last correction, so a cap of 1 never converges.
      - Serious
@@ -107,4 +107,4 @@ not covered yet.
      - A data-path error halfway through a member's XOR makes the retry cancel the words already combined.
      - Serious
      - The failing word index is kept and the retry resumes there; a failed first write restarts from word 0.
-     - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared.
+     - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared. ``top_rebuild_resume``: a CRC bit of one word of a member's bank, flipped by the testbench halfway through its XOR, and the host data still correct.
