@@ -457,8 +457,11 @@ Where two requests meet on one resource, the outcome is as follows.
 =============================================  ===========================================================
 Meeting                                        Outcome
 =============================================  ===========================================================
-Several jobs waiting for a read context,       granted strictly oldest first; a waiting three-plane
-plane buffers and a credit                     request holds back younger one-plane requests
+Several jobs waiting for a read context,       granted strictly in the order in which the requests
+plane buffers and a credit                     started waiting (a request starts waiting when its job
+                                               is accepted or the job's previous outcome is decided);
+                                               a waiting three-plane request holds back every younger
+                                               one-plane request, even one whose buffers are free
 Two jobs on the same die                       requests are sent in the order above; the order of their
                                                responses and transfers is free
 Response and transfers of one round            any order
