@@ -459,7 +459,8 @@ Meeting                                        Outcome
 =============================================  ===========================================================
 Several jobs waiting for a read context,       granted strictly in the order in which the requests
 plane buffers and a credit                     started waiting (a request starts waiting when its job
-                                               is accepted or the job's previous outcome is decided);
+                                               is accepted, when the job's previous outcome is decided,
+                                               or when the rebuild engine asks for a member read);
                                                a waiting three-plane request holds back every younger
                                                one-plane request, even one whose buffers are free
 Two jobs on the same die                       requests are sent in the order above; the order of their
