@@ -979,7 +979,7 @@ package ndb_top_tests_pkg;
       for (int d = 1; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
       env.sb.keep_requests = 1;
 
-      // Slow reads keep every plane buffer taken by hard rounds
+      // Slow reads keep hard jobs queued for contexts and plane buffers
       env.chan.latency_min = 1500;
       env.chan.latency_max = 3000;
       env.chan.credit_per_mille = 900;
