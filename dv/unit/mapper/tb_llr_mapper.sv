@@ -535,6 +535,51 @@ module tb_llr_mapper;
     end
     wait_idle();
 
+    // A refit and a firmware commit in one cycle: of one table, where the
+    // commit lands last and the shadow table ends up active, and of two tables
+    // of one die or of two dies, where each takes effect
+    $display("[%0d] refit and commit in one cycle", cycle);
+    for (int n = 0; n < 18; n++) begin
+      int unsigned t_refit;
+      int unsigned t_commit;
+      table_t entries;
+      t_refit = $urandom_range(Tables - 1);
+      case (n % 3)
+        0: t_commit = t_refit;
+        1: t_commit = (t_refit / 9) * 9 + (t_refit % 9 + $urandom_range(1, 8)) % 9;
+        default: t_commit = (t_refit + 9 * $urandom_range(1, NumDies - 1)) % Tables;
+      endcase
+      write_table(t_commit);
+      entries = random_table();
+      for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
+
+      // Make the refit differ from the shadow, so that the order shows
+      if (entries == shadow[t_commit]) entries[0] = (entries[0] == 5'sd3) ? 5'sd4 : 5'sd3;
+      refit.valid      = 1'b1;
+      refit.die        = DIE_W'(t_refit / 9);
+      refit.page_type  = page_type_e'((t_refit / 3) % 3);
+      refit.sense      = sense_count_e'(t_refit % 3 + 1);
+      refit.entries    = entries;
+      tbl.commit_valid = 1'b1;
+      tbl.commit_table = 8'(t_commit);
+      #4;
+      if (!refit.ready) fail($sformatf("refit of table %0d not taken beside a commit", t_refit));
+      activate(t_refit, entries);
+      step();
+      refit.valid = 1'b0;
+      tbl.commit_valid = 1'b0;
+      activate(t_commit, shadow[t_commit]);
+
+      // The refit of a committed table is never in force on its own
+      if (t_commit == t_refit) versions[t_refit][$-1].end_cycle = versions[t_refit][$-1].start_cycle;
+      check_shadow(t_commit);
+      check_shadow(t_refit);
+      repeat (4) step();
+      send_pass(t_commit / 9, (t_commit / 3) % 3, t_commit % 3 + 1, -1);
+      if (t_commit != t_refit) send_pass(t_refit / 9, (t_refit / 3) % 3, t_refit % 3 + 1, -1);
+      wait_idle();
+    end
+
     // Plane words that fail their CRC
     $display("[%0d] plane word errors", cycle);
     for (int n = 0; n < 6; n++) begin
