@@ -26,7 +26,8 @@ package ndb_ref_rebuild_pkg;
     M_READING,  // a read is out
     M_PASSED,   // decoded, checked and due for the buffer
     M_RETRY,    // first read failed, the three-level read is due
-    M_FAILED    // both reads failed
+    M_FAILED,   // both reads failed
+    M_STOPPED   // passed, but its XOR stopped on a rebuild buffer error
   } member_state_e;
 
   // One member die of a rebuild
@@ -41,6 +42,7 @@ package ndb_ref_rebuild_pkg;
     int unsigned   status        [2];
     bit            late          [2];
     bit            dp_error_next;
+    bit            buffer_error_next;
     payload_t      payload;
   endclass
 
@@ -58,6 +60,7 @@ package ndb_ref_rebuild_pkg;
     longint              end_time;
     bit                  end_on_channel;
     bit                  rebuilt;
+    bit                  check_dp_error;
     bit                  reported;
     int unsigned         in_flight_at_end;
   endclass
@@ -70,6 +73,8 @@ package ndb_ref_rebuild_pkg;
     ndb_rb_pred           owner_of_req[int unsigned];
     ndb_rb_pred           of_job[int unsigned];
     bit            [15:0] planned_dp_errors[int unsigned];
+    bit            [15:0] planned_buffer_errors[int unsigned];
+    bit                   planned_check_errors[int unsigned];
     string                errors                          [$];
 
     // Counters and statistics
@@ -80,6 +85,8 @@ package ndb_ref_rebuild_pkg;
     int unsigned          late_results;
     int unsigned          ended_with_reads_out;
     int unsigned          max_members;
+    int unsigned          erased_planes;
+    int unsigned          buffer_errors;
 
     function new(ndb_ref_model model, ndb_nand_model nand_model);
       regs_model = model;
@@ -93,6 +100,8 @@ package ndb_ref_rebuild_pkg;
       owner_of_req.delete();
       of_job.delete();
       planned_dp_errors.delete();
+      planned_buffer_errors.delete();
+      planned_check_errors.delete();
       rebuilds_done = 0;
       rebuild_failures = 0;
       member_reads = 0;
@@ -100,6 +109,8 @@ package ndb_ref_rebuild_pkg;
       late_results = 0;
       ended_with_reads_out = 0;
       max_members = 0;
+      erased_planes = 0;
+      buffer_errors = 0;
     endfunction
 
     function void error(string text);
@@ -137,6 +148,7 @@ package ndb_ref_rebuild_pkg;
       rb.ended = 0;
       rb.end_code = RB_NONE;
       rb.rebuilt = 0;
+      rb.check_dp_error = planned_check_errors.exists(p.job.uid);
       rb.reported = 0;
       rb.in_flight_at_end = 0;
       for (int d = 0; d < 16; d++) begin
@@ -148,6 +160,8 @@ package ndb_ref_rebuild_pkg;
         rb.members[d].requests = 0;
         rb.members[d].dp_error_next = planned_dp_errors.exists(p.job.uid) &&
             planned_dp_errors[p.job.uid][d];
+        rb.members[d].buffer_error_next = planned_buffer_errors.exists(p.job.uid) &&
+            planned_buffer_errors[p.job.uid][d];
         for (int k = 0; k < 2; k++) begin
           rb.members[d].settled[k] = 0;
           rb.members[d].late[k] = 0;
@@ -301,7 +315,8 @@ package ndb_ref_rebuild_pkg;
 
     // A member read settled on the channel side
     function void on_settle(ndb_round_log log, longint now, output int unsigned decodes,
-                            output int unsigned iterations, output int unsigned miscorrections);
+                            output int unsigned iterations, output int unsigned miscorrections,
+                            output int unsigned erased);
       ndb_rb_pred rb = owner_of_req[log.req.uid];
       ndb_rb_member m = rb.members[log.req.die];
       int k = (m.requests == 2 && m.req[1].uid == log.req.uid) ? 1 : 0;
@@ -309,6 +324,7 @@ package ndb_ref_rebuild_pkg;
       decodes = 0;
       iterations = 0;
       miscorrections = 0;
+      erased = 0;
       owner_of_req.delete(log.req.uid);
       rb.in_flight--;
       rb.last_settle = now;
@@ -317,9 +333,14 @@ package ndb_ref_rebuild_pkg;
       m.settle_time[k] = now;
       m.status[k] = log.status;
 
-      // Decode and check every read that arrived intact, late ones included
+      // Decode and check every read that arrived intact, late ones included. A
+      // hard plane that looks erased is counted and decoded like any other.
       pass = 0;
-      if (log.status == ST_OK && CW_BITS - plane_ones(log.planes[0]) > regs.erased_threshold) begin
+      if (log.status == ST_OK && CW_BITS - plane_ones(log.planes[0]) <= regs.erased_threshold) begin
+        erased = 1;
+        erased_planes++;
+      end
+      if (log.status == ST_OK) begin
         int unsigned iter;
         bit miscorrect;
         pass = member_decode(m, rb, log, iter, miscorrect);
@@ -338,6 +359,21 @@ package ndb_ref_rebuild_pkg;
         m.dp_error_next = 0;
         pass = 0;
       end
+
+      // A planned buffer error stops this member's XOR, which needs a member before it
+      if (pass && m.buffer_error_next) begin
+        m.buffer_error_next = 0;
+        if (combined_count(rb) == 0)
+          error($sformatf(
+                "%s: member die %0d passed first, so its plain write reads no buffer word to corrupt",
+                rb.p.job.describe(),
+                m.die
+                ));
+        m.state = M_STOPPED;
+        buffer_errors++;
+        finish(rb, RB_BUFFER_DP, now, 1);
+        return;
+      end
       if (pass) begin
         m.state = M_PASSED;
         check_combined(rb, now);
@@ -348,6 +384,12 @@ package ndb_ref_rebuild_pkg;
         rb.end_on_channel = (log.status != ST_OK);
         finish(rb, RB_MEMBER_FAILED, now, rb.end_on_channel);
       end
+    endfunction
+
+    function int unsigned combined_count(ndb_rb_pred rb);
+      int unsigned count = 0;
+      for (int d = 0; d < 16; d++) if (rb.members[d] != null && rb.members[d].state == M_PASSED) count++;
+      return count;
     endfunction
 
     // Every member combined: the buffer holds the missing member
@@ -375,6 +417,13 @@ package ndb_ref_rebuild_pkg;
         end
       end
       check = payload_check(sum, rb.p.job.lba, rb.p.job.app_tag, rb.p.job.app_mask);
+
+      // A planned read error of the buffer while the rebuilt codeword is checked
+      if (rb.check_dp_error) begin
+        buffer_errors++;
+        finish(rb, RB_BUFFER_DP, now, 1);
+        return;
+      end
       if (check == CHK_PASS) begin
         rb.rebuilt = 1;
         rb.p.state = J_OUTPUT;
@@ -395,7 +444,10 @@ package ndb_ref_rebuild_pkg;
         rb.p.reason = ESC_REBUILD;
       end
       if (rb.in_flight != 0) ended_with_reads_out++;
-      if (code == RB_COMBINED || code == RB_CHECK_FAILED) rebuilds_done++;
+
+      // REBUILDS counts every rebuild that combined all members, whatever its check found
+      if (code == RB_COMBINED || code == RB_CHECK_FAILED || (code == RB_BUFFER_DP && rb.check_dp_error))
+        rebuilds_done++;
       else rebuild_failures++;
     endfunction
 
@@ -408,6 +460,22 @@ package ndb_ref_rebuild_pkg;
       end
       if (!planned_dp_errors.exists(j.uid)) planned_dp_errors[j.uid] = 0;
       planned_dp_errors[j.uid][die] = 1;
+    endfunction
+
+    // A read error planned on the rebuild buffer: in the XOR of a member that
+    // passes after another, or in the check of the rebuilt codeword
+    function void plan_buffer_error(ndb_job j, int die);
+      bit [15:0] members = j.stripe_mask & ~(16'(1) << j.die);
+      if (!members[die]) begin
+        error($sformatf("%s: no rebuild member on die %0d to inject into", j.describe(), die));
+        return;
+      end
+      if (!planned_buffer_errors.exists(j.uid)) planned_buffer_errors[j.uid] = 0;
+      planned_buffer_errors[j.uid][die] = 1;
+    endfunction
+
+    function void plan_check_error(ndb_job j);
+      planned_check_errors[j.uid] = 1;
     endfunction
 
     // Escalation words 10 and 11 against the model; the rest of the report is
@@ -461,13 +529,22 @@ package ndb_ref_rebuild_pkg;
                   "%s: member die %0d never read but reported %s", p.job.describe(), d, seen));
           // A passed read may still be decoding or waiting for the buffer at an early end
           M_PASSED:
-          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED ||
+          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED || rb.check_dp_error ||
                              rb.end_time - m.settle_time[m.requests-1] > COMBINE_SPAN))
             error($sformatf(
                   "%s: member die %0d passed %0d cycles before the end but reported %s",
                   p.job.describe(),
                   d,
                   rb.end_time - m.settle_time[m.requests-1],
+                  seen
+                  ));
+          // A member whose XOR stopped on the buffer was never combined
+          M_STOPPED:
+          if (passed[d] || failed[d])
+            error($sformatf(
+                  "%s: member die %0d whose XOR stopped on a buffer error reported %s",
+                  p.job.describe(),
+                  d,
                   seen
                   ));
           // A read that arrived while the fatal decode ran may have passed, and may
@@ -486,6 +563,15 @@ package ndb_ref_rebuild_pkg;
                   "%s: member die %0d whose last read failed reported %s", p.job.describe(), d, seen
                   ));
         endcase
+      end
+      // A stopped XOR follows the plain write of an earlier member
+      for (int d = 0; d < 16; d++) begin
+        if (rb.members[d] != null && rb.members[d].state == M_STOPPED && passed == 0)
+          error($sformatf(
+                "%s: member die %0d stopped in its XOR, but no member is reported combined",
+                p.job.describe(),
+                d
+                ));
       end
       if (twice != want_twice)
         error($sformatf(
@@ -632,15 +718,26 @@ package ndb_ref_rebuild_pkg;
         int unsigned  decodes;
         int unsigned  iterations;
         int unsigned  miscorrections;
+        int unsigned  erased;
         int unsigned  late_before;
+        bit           erased_look;
         log.req = req;
         log.status = ST_OK;
         void'(flash.read(req.die, row, 2'd1, page, req.offset, req.sense_count, log.planes));
 
+        // Scenario 0 gives die 0 an erased-looking first read, decoded and counted
+        erased_look = (scenario == 0 && req.die == 0 && req.sense_count == 1);
+        if (erased_look) foreach (log.planes[0][w]) log.planes[0][w] = '1;
+
         // Scenario 1 fails die 0 twice, and its last good member arrives after the end
         if (req.die == 0 && scenario != 0) log.status = ST_NAND;
         late_before = rb.late_results;
-        rb.on_settle(log, 100, decodes, iterations, miscorrections);
+        rb.on_settle(log, 100, decodes, iterations, miscorrections, erased);
+        if (erased != erased_look) begin
+          failures++;
+          $display("ERROR: scenario %0d: read of die %0d counted %0d erased planes, expected %0d",
+                   scenario, req.die, erased, erased_look);
+        end
 
         // Every intact read is decoded, a late one included
         if (decodes != (log.status == ST_OK)) begin
@@ -649,7 +746,7 @@ package ndb_ref_rebuild_pkg;
                    scenario, req.die, log.status, decodes);
         end
         if (rb.late_results != late_before) late_decodes += decodes;
-        if (log.status != ST_OK && req.sense_count == 1) begin
+        if ((log.status != ST_OK || erased_look) && req.sense_count == 1) begin
           ndb_read_req again = new();
           again.uid = next_uid++;
           again.die = req.die;

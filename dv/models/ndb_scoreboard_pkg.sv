@@ -417,6 +417,7 @@ package ndb_scoreboard_pkg;
         int unsigned member_decodes;
         int unsigned member_iterations;
         int unsigned member_miscorrections;
+        int unsigned member_erased;
         case (log.status)
           ST_CRC, ST_FRAME, ST_LEVEL, ST_DUP: expected[CNT_XFER_ERRORS]++;
           ST_NAND: expected[CNT_NAND_ERRORS]++;
@@ -424,10 +425,12 @@ package ndb_scoreboard_pkg;
           default: ;
         endcase
         release_bounds(log, null);
-        rebuild.on_settle(log, now, member_decodes, member_iterations, member_miscorrections);
+        rebuild.on_settle(log, now, member_decodes, member_iterations, member_miscorrections,
+                          member_erased);
         decodes += member_decodes;
         iterations += member_iterations;
         expected[CNT_MISCORRECTIONS] += member_miscorrections;
+        expected[CNT_ERASED_PAGES] += member_erased;
         drain_rebuild_errors();
         return;
       end
