@@ -35,6 +35,24 @@ package ndb_top_rebuild_tests_pkg;
   // About halfway through a member's 132 words
   localparam int unsigned RESUME_WORD = 66;
 
+  // Deliberate fault injection on a read of the rebuild buffer, driven by
+  // tb_rb_buffer_fault: the checker's read at index, or the XOR engine's
+  // buffer read at index of the pass that starts with first_word
+  typedef struct {
+    bit          armed;
+    bit          on_check;
+    col_t        first_word;
+    int unsigned index;
+    int unsigned hits;
+    col_t        word_seen;
+    longint      hit_cycle;
+  } buffer_fault_t;
+
+  buffer_fault_t buffer_fault;
+
+  // Stray cells that read as 0 in an erased member, below the default threshold of 64
+  localparam int unsigned ERASED_STRAY_ZEROS = 20;
+
   // One programmed stripe at one row and codeword index
   class ndb_stripe;
     bit [15:0] dies;
@@ -74,7 +92,8 @@ package ndb_top_rebuild_tests_pkg;
     static function bit handles(string name);
       case (name)
         "rb_recover", "rb_two_fail", "rb_member_retry", "rebuild_resume", "rb_back_to_back",
-        "rb_early_end", "rb_dead_member", "rb_contention", "rb_reset":
+        "rb_early_end", "rb_dead_member", "rb_contention", "rb_reset", "rb_buffer_error",
+        "rb_check_fail", "rb_erased_member":
         return 1;
         default: return 0;
       endcase
@@ -528,6 +547,185 @@ package ndb_top_rebuild_tests_pkg;
       finish_test(3000000, 1, 0);
     endtask
 
+    // Word of a stored payload as it sits in a hard-decision or buffer word
+    function col_t payload_word(const ref payload_t data, input int unsigned index);
+      col_t word;
+      for (int k = 0; k < 32; k++) word[8*k+:8] = data[32*index+k];
+      return word;
+    endfunction
+
+    // Index of the payload word that equals a word seen on a port, or -1
+    function int find_word(const ref payload_t data, input col_t word);
+      for (int w = 0; w < INFO_COLUMNS; w++) if (payload_word(data, w) == word) return w;
+      return -1;
+    endfunction
+
+    // One flipped buffer word is one data-path error; the word must hold the
+    // data that the buffer should hold at that point
+    function void count_buffer_fault(string what, const ref payload_t want_data);
+      if (buffer_fault.hits != 1) begin
+        env.sb.error($sformatf("the %s buffer read was never reached", what));
+        return;
+      end
+      env.sb.expected[CNT_DP_ERRORS]++;
+      if (find_word(want_data, buffer_fault.word_seen) < 0)
+        env.sb.error($sformatf("the %s buffer read did not carry the expected member data", what));
+      else
+        $display(
+            "[%0t] %s: flipped the %s read of payload word %0d",
+            $time,
+            env.test_name,
+            what,
+            find_word(
+                want_data, buffer_fault.word_seen
+            )
+        );
+    endfunction
+
+    // Rebuild end 3: a CRC error on a word read back from the rebuild buffer,
+    // first while the rebuilt codeword is checked, then in the XOR of the
+    // second member of a three-die stripe
+    task rb_buffer_error();
+      ndb_stripe s;
+      ndb_job j;
+      ndb_wordline line;
+      int own;
+      int page;
+      int first;
+      int second;
+      start(8, 0, 32'h0004_0000, 16);
+      clean_dies();
+
+      // Arm the checker's read of the rebuilt codeword
+      s = make_stripe(random_dies(4));
+      own = s.data_die(env.rng);
+      page = env.rng.range(0, 2);
+      j = stripe_job(s, own, page, 1);
+      env.sb.rebuild.plan_check_error(j);
+      buffer_fault.on_check = 1;
+      buffer_fault.index = RESUME_WORD;
+      buffer_fault.hits = 0;
+      buffer_fault.armed = 1;
+      env.submit(j);
+      $display("[%0t] rb_buffer_error: die %0d lost in a 4-die stripe, check read %0d corrupted",
+               $time, own, RESUME_WORD);
+      env.wait_done(1000000, env.test_name);
+      buffer_fault.armed = 0;
+      count_buffer_fault("check", stripe_data[own][page]);
+
+      // Hold back the second member so that the first is written before it
+      s = make_stripe(random_dies(3));
+      own = s.data_die(env.rng);
+      page = env.rng.range(0, 2);
+      second = s.other_member(env.rng, own, 1);
+      first = s.other_member(env.rng, own, 1);
+      while (first == second) first = s.other_member(env.rng, own, 1);
+      member_fault(s, second, page, F_DELAY_RSP, 1);
+      j = stripe_job(s, own, page, 1);
+      env.sb.rebuild.plan_buffer_error(j, second);
+      line = env.flash.line(4'(second), s.row, s.cw_index);
+      buffer_fault.on_check = 0;
+      buffer_fault.first_word = payload_word(line.payload[page], 0);
+      buffer_fault.index = RESUME_WORD;
+      buffer_fault.hits = 0;
+      buffer_fault.armed = 1;
+      env.submit(j);
+      $display(
+          "[%0t] rb_buffer_error: die %0d lost, member %0d written, XOR of member %0d corrupted",
+          $time, own, first, second);
+      env.wait_done(1000000, env.test_name);
+      buffer_fault.armed = 0;
+      line = env.flash.line(4'(first), s.row, s.cw_index);
+      count_buffer_fault("XOR", line.payload[page]);
+      if (env.sb.rebuild.buffer_errors != 2)
+        env.sb.error($sformatf(
+                     "the model saw %0d buffer errors, expected 2", env.sb.rebuild.buffer_errors));
+      finish_test(100000, 1, 1);
+    endtask
+
+    // Rebuild end 4: every member passes, but the rebuilt codeword fails the
+    // job's reference tag, then its application tag under a partial mask
+    task rb_check_fail();
+      ndb_stripe s;
+      ndb_job j;
+      int own;
+      int page;
+      start(8, 0, 32'h0004_0000, 16);
+      clean_dies();
+      for (int n = 0; n < 2; n++) begin
+        s = make_stripe(random_dies(env.num_dies > 8 ? 5 : 4));
+        own = s.data_die(env.rng);
+        page = env.rng.range(0, 2);
+        j = stripe_job(s, own, page, 1);
+        if (n == 0) begin
+          j.lba[31:0] ^= 32'(1) << env.rng.range(0, 31);
+        end else begin
+          int bit_index = env.rng.range(0, 15);
+          j.app_mask = 16'(env.rng.u32()) | (16'(1) << bit_index);
+          j.app_tag ^= 16'(1) << bit_index;
+        end
+        env.submit(j);
+        $display("[%0t] rb_check_fail: die %0d lost in a %0d-die stripe, wrong %s", $time, own,
+                 $countones(s.dies), n == 0 ? "reference tag" : "application tag");
+        env.wait_done(1000000, env.test_name);
+      end
+      finish_test(100000, 2, 0);
+    endtask
+
+    // A member whose hard plane looks erased is decoded and counted: once on
+    // its first read only, so its three-level read rebuilds the job, and once
+    // on both reads, so the rebuild ends with end 2
+    task rb_erased_member();
+      ndb_stripe s;
+      ndb_job j;
+      ndb_wordline saved;
+      int own;
+      int page;
+      int member;
+      start(8, 0, 32'h0004_0000, 16);
+      clean_dies();
+
+      // Erase a member for its first read, then put its cells back
+      s = make_stripe(random_dies(4));
+      own = s.data_die(env.rng);
+      page = env.rng.range(0, 2);
+      member = s.other_member(env.rng, own, 1);
+      saved = env.flash.line(4'(member), s.row, s.cw_index);
+      env.flash.erase(4'(member), s.row, s.cw_index, page, ERASED_STRAY_ZEROS);
+      j = stripe_job(s, own, page, 1);
+      env.submit(j);
+      $display("[%0t] rb_erased_member: die %0d lost, member %0d reads erased once", $time, own,
+               member);
+      begin
+        longint start_cycle = env.clock.now;
+        while (!(env.sb.rebuild.of_job.exists(
+            j.uid
+        ) && env.sb.rebuild.of_job[j.uid].members[member].requests >= 1) &&
+            env.clock.now - start_cycle < 400000)
+        env.wait_cycles(1);
+      end
+      env.flash.lines[env.flash.key(4'(member), s.row, s.cw_index)] = saved;
+      env.wait_done(1000000, env.test_name);
+      if (env.sb.rebuild.second_reads != 1)
+        env.sb.error($sformatf("%0d second member reads, expected 1", env.sb.rebuild.second_reads));
+
+      // Erase a member for good
+      s = make_stripe(random_dies(4));
+      own = s.data_die(env.rng);
+      page = env.rng.range(0, 2);
+      member = s.other_member(env.rng, own, 1);
+      env.flash.erase(4'(member), s.row, s.cw_index, page, ERASED_STRAY_ZEROS);
+      env.submit(stripe_job(s, own, page, 1));
+      $display("[%0t] rb_erased_member: die %0d lost, member %0d erased", $time, own, member);
+      env.wait_done(1000000, env.test_name);
+      if (env.sb.rebuild.erased_planes != 3)
+        env.sb.error($sformatf(
+                     "the model counted %0d erased member planes, the stimulus makes 3",
+                     env.sb.rebuild.erased_planes
+                     ));
+      finish_test(100000, 1, 1);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
@@ -540,6 +738,9 @@ package ndb_top_rebuild_tests_pkg;
         "rb_dead_member": rb_dead_member();
         "rb_contention": rb_contention();
         "rb_reset": rb_reset();
+        "rb_buffer_error": rb_buffer_error();
+        "rb_check_fail": rb_check_fail();
+        "rb_erased_member": rb_erased_member();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();

@@ -182,6 +182,9 @@ module tb_top #(
   // Fault injection of the rebuild resume test, idle unless that test arms it
   tb_rb_fault rb_fault (.clk(clk));
 
+  // Fault injection of the rebuild buffer error test, idle unless armed
+  tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
+
   initial begin : main
     ndb_top_env env;
     ndb_top_tests tests;
