@@ -12,4 +12,5 @@
 -F ../../../rtl/checker/checker_sva.f
 ../../models/ndb_tb_crc_pkg.sv
 tb_payload_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_checker.sv

@@ -3,12 +3,10 @@ module tb_checker;
   import ndb_pkg::*;
   import tb_payload_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 500_000;
   localparam int unsigned Banks = 4;
   localparam int unsigned MaxCommands = 128;
   localparam int unsigned RandomCommands = 64;
   localparam int unsigned BurstCommands = 8;
-  localparam int unsigned ErrorPrintLimit = 20;
 
   // Faults a command's payload or fields can carry
   typedef struct packed {
@@ -21,10 +19,9 @@ module tb_checker;
     logic app_tag_masked_out;
   } faults_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int unsigned cycle;
-  int unsigned errors;
 
   ndb_chk_if chk_if ();
   ndb_hd_rd_if hd_if ();
@@ -67,26 +64,16 @@ module tb_checker;
   logic [31:0] bank_state;
   logic [31:0] seq_state;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= ErrorPrintLimit) $display("ERROR: cycle %0d: %s", cycle, message);
-  endfunction
-
   function automatic int unsigned roll(inout logic [31:0] state, input int unsigned range);
     return next_random(state) % range;
   endfunction
 
-  // Clock, cycle count and watchdog
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles, %0d of %0d verdicts", cycle, answered,
-               issued);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(500_000)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Expected verdict from the bank contents and the command, by the rules
   function automatic check_result_e model_verdict(
@@ -177,21 +164,22 @@ module tb_checker;
         int unsigned n;
         n = answered;
         if (n >= issued) begin
-          fail("verdict with no command open");
+          harness.fail("verdict with no command open");
         end else begin
           if (chk_if.res_job != cmd_job[n]) begin
-            fail($sformatf(
-                 "command %0d verdict for job %0d, expected job %0d", n, chk_if.res_job, cmd_job[n]
-                 ));
+            harness.fail(
+                $sformatf(
+                "command %0d verdict for job %0d, expected job %0d", n, chk_if.res_job, cmd_job[n]
+                ));
           end
           if (chk_if.res_result != cmd_expect[n]) begin
-            fail($sformatf(
-                 "command %0d (%s) verdict %s, expected %s",
-                 n,
-                 cmd_name[n],
-                 chk_if.res_result.name(),
-                 cmd_expect[n].name()
-                 ));
+            harness.fail($sformatf(
+                         "command %0d (%s) verdict %s, expected %s",
+                         n,
+                         cmd_name[n],
+                         chk_if.res_result.name(),
+                         cmd_expect[n].name()
+                         ));
           end
           result_seen[chk_if.res_result]++;
           bank_busy[n%Banks] = 1'b0;
@@ -199,7 +187,8 @@ module tb_checker;
         answered <= answered + 1;
       end
       if (events.dp_error[DP_SRC_CHECKER]) dp_events++;
-      if (events != '0 && events.dp_error != (1 << DP_SRC_CHECKER)) fail("unexpected event");
+      if (events != '0 && events.dp_error != (1 << DP_SRC_CHECKER))
+        harness.fail("unexpected event");
       chk_if.res_ready <= roll(seq_state, 100) < res_ready_pct;
     end
   end
@@ -295,7 +284,7 @@ module tb_checker;
     issued++;
     if (immediate) begin
       #1;
-      if (!chk_if.cmd_ready) fail($sformatf("command %0d refused in the first cycle", n));
+      if (!chk_if.cmd_ready) harness.fail($sformatf("command %0d refused in the first cycle", n));
     end
     while (!chk_if.cmd_ready) @(negedge clk);
     @(negedge clk);
@@ -311,9 +300,10 @@ module tb_checker;
                           input check_result_e wanted);
     issue(name, kind, faults);
     if (cmd_expect[issued-1] != wanted) begin
-      fail($sformatf(
-           "%s: model gives %s, the case needs %s", name, cmd_expect[issued-1].name(), wanted.name()
-           ));
+      harness.fail(
+          $sformatf(
+          "%s: model gives %s, the case needs %s", name, cmd_expect[issued-1].name(), wanted.name()
+          ));
     end
   endtask
 
@@ -330,8 +320,6 @@ module tb_checker;
     seq_state  = 32'h2545_F491 ^ (seed * 31);
     $display("tb_checker: seed %0d", seed);
 
-    cycle = 0;
-    errors = 0;
     issued = 0;
     answered = 0;
     dp_expected = 0;
@@ -412,7 +400,7 @@ module tb_checker;
     $display("cycle %0d: %0d commands in %0d cycles, %0d reads over %0d cycles", cycle,
              BurstCommands, burst_cycles, rate_reads, rate_last - rate_first + 1);
     if (rate_reads != BurstCommands * Words || rate_last - rate_first + 1 != rate_reads) begin
-      fail("reads of back-to-back commands not one word a cycle");
+      harness.fail("reads of back-to-back commands not one word a cycle");
     end
 
     $display("phase 3: random faults, kinds and backpressure");
@@ -464,19 +452,14 @@ module tb_checker;
 
     // Totals
     if (dp_events != dp_expected) begin
-      fail($sformatf("%0d checker data-path events, expected %0d", dp_events, dp_expected));
+      harness.fail($sformatf("%0d checker data-path events, expected %0d", dp_events, dp_expected));
     end
     $display("verdicts: pass %0d, dp %0d, crc %0d, guard %0d, ref %0d, app %0d",
              result_seen[CHK_PASS], result_seen[CHK_DP_ERR], result_seen[CHK_CRC_FAIL],
              result_seen[CHK_GUARD_FAIL], result_seen[CHK_REF_TAG_FAIL],
              result_seen[CHK_APP_TAG_FAIL]);
 
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "errors");
-    end
-    $display("TEST PASSED");
-    $finish;
+    harness.finish("errors");
   end
 
 endmodule

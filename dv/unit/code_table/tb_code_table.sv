@@ -3,8 +3,6 @@
 module tb_code_table;
   import ndb_code_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 100;
-  localparam int unsigned ErrorPrintLimit = 20;
   localparam int unsigned HeavyWeight = 43;
   localparam int unsigned LightWeight = 42;
   localparam int unsigned HeavyLayers = 9;
@@ -13,14 +11,14 @@ module tb_code_table;
   localparam int unsigned MinInfoSpacing = 3;
 
   logic clk;
-  int unsigned errors;
-  int unsigned cycles;
+  int unsigned cycle;
 
-  // Record one mismatch
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= ErrorPrintLimit) $display("ERROR: %s", message);
-  endfunction
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(100)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic int unsigned next_layer(input int unsigned layer);
     return (layer + 1) % CODE_LAYERS;
@@ -78,21 +76,24 @@ module tb_code_table;
       weight = 0;
       for (int unsigned c = 0; c < CODE_COLUMNS; c++) weight += BASE_PRESENT[l][c];
       if (weight != LAYER_WEIGHT[l])
-        fail($sformatf("layer %0d weight %0d, LAYER_WEIGHT %0d", l, weight, LAYER_WEIGHT[l]));
+        harness.fail($sformatf("layer %0d weight %0d, LAYER_WEIGHT %0d", l, weight, LAYER_WEIGHT[l]
+                     ));
       if (total != LAYER_START[l])
-        fail($sformatf("layer %0d starts at %0d, LAYER_START %0d", l, total, LAYER_START[l]));
+        harness.fail($sformatf("layer %0d starts at %0d, LAYER_START %0d", l, total, LAYER_START[l]
+                     ));
       if (weight == HeavyWeight) heavy++;
       if (weight == LightWeight) light++;
       if (weight > widest) widest = weight;
       total += weight;
     end
     if (total != CODE_CIRCULANTS)
-      fail($sformatf("%0d circulants, not %0d", total, CODE_CIRCULANTS));
+      harness.fail($sformatf("%0d circulants, not %0d", total, CODE_CIRCULANTS));
     if (heavy != HeavyLayers || light != LightLayers) begin
-      fail($sformatf("%0d layers of 43 and %0d of 42", heavy, light));
+      harness.fail($sformatf("%0d layers of 43 and %0d of 42", heavy, light));
     end
     if (widest != CODE_MAX_LAYER_WEIGHT)
-      fail($sformatf("widest layer %0d, CODE_MAX_LAYER_WEIGHT %0d", widest, CODE_MAX_LAYER_WEIGHT));
+      harness.fail($sformatf(
+                   "widest layer %0d, CODE_MAX_LAYER_WEIGHT %0d", widest, CODE_MAX_LAYER_WEIGHT));
     $display("layer weights: %0d circulants, %0d layers of 43, %0d of 42", total, heavy, light);
   endtask
 
@@ -105,7 +106,7 @@ module tb_code_table;
       for (int unsigned l = 0; l < CODE_LAYERS; l++) weight += BASE_PRESENT[l][c];
       expected = (c < CODE_INFO_COLUMNS) ? 4 : (c == Weight3Column) ? 3 : 2;
       if (weight != expected)
-        fail($sformatf("column %0d weight %0d, expected %0d", c, weight, expected));
+        harness.fail($sformatf("column %0d weight %0d, expected %0d", c, weight, expected));
     end
 
     // Check information column spacing
@@ -116,7 +117,7 @@ module tb_code_table;
             distance = b - a;
             if (CODE_LAYERS - distance < distance) distance = CODE_LAYERS - distance;
             if (distance < MinInfoSpacing)
-              fail($sformatf("column %0d layers %0d and %0d too close", c, a, b));
+              harness.fail($sformatf("column %0d layers %0d and %0d too close", c, a, b));
           end
         end
       end
@@ -126,14 +127,14 @@ module tb_code_table;
     for (int unsigned j = 1; j < CODE_LAYERS; j++) begin
       if (!BASE_PRESENT[j-1][Weight3Column+j] || !BASE_PRESENT[j][Weight3Column+j] ||
           BASE_SHIFT[j-1][Weight3Column+j] != 0 || BASE_SHIFT[j][Weight3Column+j] != 0) begin
-        fail($sformatf("dual-diagonal column %0d misplaced", Weight3Column + j));
+        harness.fail($sformatf("dual-diagonal column %0d misplaced", Weight3Column + j));
       end
     end
     if (!BASE_PRESENT[0][Weight3Column] || !BASE_PRESENT[6][Weight3Column] ||
         !BASE_PRESENT[12][Weight3Column] || BASE_SHIFT[0][Weight3Column] == 0 ||
         BASE_SHIFT[6][Weight3Column] != 0 ||
         BASE_SHIFT[0][Weight3Column] != BASE_SHIFT[12][Weight3Column]) begin
-      fail("weight-3 column is not at layers 0, 6, 12 with shifts a, 0, a");
+      harness.fail("weight-3 column is not at layers 0, 6, 12 with shifts a, 0, a");
     end
     $display("column weights and parity structure checked");
   endtask
@@ -151,7 +152,7 @@ module tb_code_table;
             pairs++;
             sum = BASE_SHIFT[a][c1] - BASE_SHIFT[a][c2] + BASE_SHIFT[b][c2] - BASE_SHIFT[b][c1];
             if (sum == 0)
-              fail($sformatf("4-cycle: columns %0d, %0d at layers %0d, %0d", c1, c2, a, b));
+              harness.fail($sformatf("4-cycle: columns %0d, %0d at layers %0d, %0d", c1, c2, a, b));
           end
         end
       end
@@ -175,11 +176,11 @@ module tb_code_table;
         entry  = SCHEDULE[index];
         column = int'(entry.column);
         if (column >= CODE_COLUMNS || !BASE_PRESENT[l][column]) begin
-          fail($sformatf("entry %0d: column %0d not in layer %0d", index, column, l));
+          harness.fail($sformatf("entry %0d: column %0d not in layer %0d", index, column, l));
           continue;
         end
         if (seen[column])
-          fail($sformatf("entry %0d: column %0d repeated in layer %0d", index, column, l));
+          harness.fail($sformatf("entry %0d: column %0d repeated in layer %0d", index, column, l));
         seen[column] = 1'b1;
 
         // Recompute shifts and flags from the base matrix
@@ -188,31 +189,34 @@ module tb_code_table;
         expected_rel = BASE_SHIFT[l][column] - BASE_SHIFT[previous][column];
         expected_check = BASE_SHIFT[l][column] - BASE_SHIFT[last][column];
         if (entry.shift != BASE_SHIFT[l][column])
-          fail($sformatf("entry %0d: shift %0d, base %0d", index, entry.shift, BASE_SHIFT[l][column]
-               ));
+          harness.fail($sformatf(
+                       "entry %0d: shift %0d, base %0d", index, entry.shift, BASE_SHIFT[l][column]
+                       ));
         if (entry.shift_rel != expected_rel)
-          fail($sformatf(
-               "entry %0d: shift_rel %0d, expected %0d", index, entry.shift_rel, expected_rel));
+          harness.fail(
+              $sformatf(
+              "entry %0d: shift_rel %0d, expected %0d", index, entry.shift_rel, expected_rel));
         if (entry.shift_check != expected_check)
-          fail($sformatf(
-               "entry %0d: shift_check %0d, expected %0d", index, entry.shift_check, expected_check
-               ));
+          harness.fail(
+              $sformatf(
+              "entry %0d: shift_check %0d, expected %0d", index, entry.shift_check, expected_check
+              ));
         if (entry.first_in_iter != (l == lowest_layer(column)))
-          fail($sformatf("entry %0d: first_in_iter %0b", index, entry.first_in_iter));
+          harness.fail($sformatf("entry %0d: first_in_iter %0b", index, entry.first_in_iter));
         if (entry.last_in_iter != (l == last))
-          fail($sformatf("entry %0d: last_in_iter %0b", index, entry.last_in_iter));
+          harness.fail($sformatf("entry %0d: last_in_iter %0b", index, entry.last_in_iter));
         if (entry.layer_last != (i == LAYER_WEIGHT[l] - 1))
-          fail($sformatf("entry %0d: layer_last %0b", index, entry.layer_last));
+          harness.fail($sformatf("entry %0d: layer_last %0b", index, entry.layer_last));
 
         // Check the order inside the layer
         if (i == 0) begin
           if (column != shared_parity(l, next_layer(l)))
-            fail($sformatf("layer %0d starts with column %0d", l, column));
+            harness.fail($sformatf("layer %0d starts with column %0d", l, column));
         end else if (i == LAYER_WEIGHT[l] - 1) begin
           if (column != shared_parity(l, prev_layer(l)))
-            fail($sformatf("layer %0d ends with column %0d", l, column));
+            harness.fail($sformatf("layer %0d ends with column %0d", l, column));
         end else if (i > 1 && column <= SCHEDULE[index-1].column) begin
-          fail($sformatf("layer %0d entry %0d: column %0d not ascending", l, i, column));
+          harness.fail($sformatf("layer %0d entry %0d: column %0d not ascending", l, i, column));
         end
       end
     end
@@ -231,32 +235,15 @@ module tb_code_table;
       end
       odd = 0;
       foreach (count[s]) odd += count[s] % 2;
-      if (c == Weight3Column && odd % 2 == 0) fail("weight-3 column sums to a singular circulant");
+      if (c == Weight3Column && odd % 2 == 0)
+        harness.fail("weight-3 column sums to a singular circulant");
       if (c != Weight3Column && odd != 0)
-        fail($sformatf("column %0d left over in the layer sum", c));
+        harness.fail($sformatf("column %0d left over in the layer sum", c));
     end
     $display("parity part encodable");
   endtask
 
-  // Generate clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Stop a hung run
   initial begin
-    cycles = 0;
-    forever begin
-      @(posedge clk);
-      cycles++;
-      if (cycles >= WatchdogCycles) begin
-        $display("TEST FAILED: watchdog after %0d cycles", cycles);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
-
-  initial begin
-    errors = 0;
     $display("tb_code_table: checking ndb_code_pkg");
     @(posedge clk);
     check_layer_weights();
@@ -269,12 +256,7 @@ module tb_code_table;
     @(posedge clk);
     check_encodable();
     @(posedge clk);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d mismatches in the code table", errors);
-      $fatal(1, "code table mismatches");
-    end
-    $display("TEST PASSED");
-    $finish;
+    harness.finish("mismatches in the code table");
   end
 
 endmodule

@@ -6,11 +6,10 @@ module tb_ndb_arb;
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 1000;
 
-  logic clk = 1'b0;
+  logic clk;
+  int unsigned cycle;
   logic rst_n = 1'b0;
   int seed = 1;
-  int errors = 0;
-  int cycles = 0;
 
   logic [N-1:0] rr_req;
   logic rr_accept;
@@ -21,16 +20,12 @@ module tb_ndb_arb;
   logic age_accept;
   logic [N-1:0] age_grant;
 
-  always #5 clk = ~clk;
-
-  // End a hung run as a failure
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   ndb_arb_rr #(
       .N(N)
@@ -82,8 +77,7 @@ module tb_ndb_arb;
 
   task automatic compare(string what, logic [N-1:0] got, logic [N-1:0] want);
     if (got !== want) begin
-      $error("%s: grant %b, expected %b", what, got, want);
-      errors++;
+      harness.fail($sformatf("%s: grant %b, expected %b", what, got, want));
     end
   endtask
 
@@ -150,16 +144,9 @@ module tb_ndb_arb;
     $display("%0d round-robin grants, %0d age grants, %0d cycles held back in strict order",
              rr_grants, age_grants, strict_holds);
     if (rr_grants == 0 || age_grants == 0 || strict_holds == 0) begin
-      $error("traffic did not reach every case");
-      errors++;
+      harness.fail($sformatf("traffic did not reach every case"));
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    harness.finish("mismatches");
   end
 
 endmodule

@@ -7,24 +7,19 @@ module tb_ndb_crc;
   localparam int WatchdogCycles = 200000;
   localparam int NumLanes = 6;
 
-  logic clk = 1'b0;
+  logic clk;
+  int unsigned cycle;
   logic rst_n = 1'b0;
   int seed = 1;
-  int errors = 0;
-  int cycles = 0;
   logic [NumLanes-1:0] lane_done;
   int lane_errors[NumLanes];
 
-  always #5 clk = ~clk;
-
-  // End a hung run as a failure
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -217,8 +212,7 @@ module tb_ndb_crc;
 
   task automatic check_value(string what, logic [31:0] got, logic [31:0] want);
     if (got !== want) begin
-      $error("%s: got %08h, expected %08h", what, got, want);
-      errors++;
+      harness.fail($sformatf("%s: got %08h, expected %08h", what, got, want));
     end
   endtask
 
@@ -371,19 +365,12 @@ module tb_ndb_crc;
     repeat (10) @(negedge clk);
 
     wait (&lane_done);
-    foreach (lane_errors[i]) errors += lane_errors[i];
+    foreach (lane_errors[i]) harness.add_errors(lane_errors[i]);
     if (want_c128.size() + want_c256.size() + want_g128.size() + want_g256.size() != 0) begin
-      $error("running CRC results missing");
-      errors++;
+      harness.fail($sformatf("running CRC results missing"));
     end
     $display("%0d messages checked on the 128-bit stream", messages_checked);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    harness.finish("mismatches");
   end
 
 endmodule

@@ -5,23 +5,18 @@ module tb_ndb_fifo;
   localparam int WatchdogCycles = 100000;
   localparam int NumLanes = 8;
 
-  logic clk = 1'b0;
+  logic clk;
+  int unsigned cycle;
   int seed = 1;
-  int errors = 0;
-  int cycles = 0;
   logic [NumLanes-1:0] lane_done;
   int lane_errors[NumLanes];
 
-  always #5 clk = ~clk;
-
-  // End a hung run as a failure
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -119,14 +114,8 @@ module tb_ndb_fifo;
   // Collect the lanes
   initial begin
     wait (&lane_done);
-    foreach (lane_errors[i]) errors += lane_errors[i];
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    foreach (lane_errors[i]) harness.add_errors(lane_errors[i]);
+    harness.finish("mismatches");
   end
 
 endmodule

@@ -1,2 +1,3 @@
 ../../models/ndb_tb_crc_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_crc_model.sv

@@ -7,7 +7,13 @@ module tb_crc_model;
   localparam int RandomStrings = 200;
 
   int seed;
-  int errors;
+  logic clk;
+  int unsigned cycle;
+
+  ndb_tb_harness harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic crc_bytes_t text_bytes(string text);
     crc_bytes_t data = new[text.len()];
@@ -22,10 +28,8 @@ module tb_crc_model;
   endfunction
 
   task automatic check_value(string name, logic [31:0] seen, logic [31:0] expected);
-    if (seen !== expected) begin
-      errors++;
-      $display("ERROR: %s: 0x%08h, expected 0x%08h", name, seen, expected);
-    end
+    if (seen !== expected)
+      harness.fail($sformatf("%s: 0x%08h, expected 0x%08h", name, seen, expected));
   endtask
 
   initial begin
@@ -37,7 +41,6 @@ module tb_crc_model;
     bit [31:0] residue;
     int count;
 
-    errors = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     $display("tb_crc_model: seed %0d", seed);
@@ -84,9 +87,7 @@ module tb_crc_model;
       check_value($sformatf("CRC-16/T10-DIF residue after %0d bytes", count), residue, 32'h0);
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    harness.finish("errors");
   end
 
 endmodule

@@ -13,4 +13,5 @@
 -F ../../../rtl/regs/regs_sva.f
 -F ../../../rtl/esc/esc.f
 -F ../../../rtl/esc/esc_sva.f
+../../models/ndb_tb_harness.sv
 tb_escalation.sv

@@ -19,7 +19,7 @@ module tb_escalation;
     bit          record_error[13];
   } report_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
 
   logic psel = 1'b0;
@@ -43,8 +43,7 @@ module tb_escalation;
   ndb_hist_if hist ();
 
   int seed = 1;
-  int errors = 0;
-  longint cycle = 0;
+  int unsigned cycle;
   time last_bus_time = -1;
 
   ndb_escalation #(
@@ -91,21 +90,13 @@ module tb_escalation;
       .events(esc_events)
   );
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // End a hung test
-  initial begin
-    #(WATCHDOG_CYCLES * 10);
-    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
-  task automatic fail(string message);
-    errors++;
-    $display("ERROR at cycle %0d: %s", cycle, message);
-  endtask
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .PRINT_LIMIT(32'hFFFF_FFFF)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // The table window is not used here: answer at once
   assign tbl.req_ready = 1'b1;
@@ -209,14 +200,14 @@ module tb_escalation;
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
     bit error;
     apb(1'b0, addr, '0, data, error);
-    if (error) fail($sformatf("read of 0x%04h got PSLVERR", addr));
+    if (error) harness.fail($sformatf("read of 0x%04h got PSLVERR", addr));
   endtask
 
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
     bit error;
     logic [31:0] unused;
     apb(1'b1, addr, data, unused, error);
-    if (error) fail($sformatf("write of 0x%04h got PSLVERR", addr));
+    if (error) harness.fail($sformatf("write of 0x%04h got PSLVERR", addr));
   endtask
 
   // History store stand-in: answers in order with a random latency
@@ -238,11 +229,12 @@ module tb_escalation;
       int round;
       round = int'(hist.rd_round);
       history_reads <= history_reads + 1;
-      if (!current_valid) fail("history read with no report under way");
+      if (!current_valid) harness.fail("history read with no report under way");
       else begin
-        if (hist.rd_job !== current.job) fail($sformatf("history read of job %0d", hist.rd_job));
+        if (hist.rd_job !== current.job)
+          harness.fail($sformatf("history read of job %0d", hist.rd_job));
         if (round != expected_round) begin
-          fail($sformatf("history read of round %0d, expected %0d", round, expected_round));
+          harness.fail($sformatf("history read of round %0d, expected %0d", round, expected_round));
         end
         expected_round = (expected_round + 1 >= current.rounds) ? SUMMARY_ROUND
                                                                 : expected_round + 1;
@@ -301,8 +293,8 @@ module tb_escalation;
     @(negedge clk);
     while (!esc.done_valid) @(negedge clk);
     if (esc.done_job !== r.job)
-      fail($sformatf("done for job %0d, expected %0d", esc.done_job, r.job));
-    if (!esc_events.job_escalated) fail("job_escalated does not pulse with done");
+      harness.fail($sformatf("done for job %0d, expected %0d", esc.done_job, r.job));
+    if (!esc_events.job_escalated) harness.fail("job_escalated does not pulse with done");
     done_count++;
     @(posedge clk);
     current_valid = 1'b0;
@@ -324,9 +316,10 @@ module tb_escalation;
     for (int word = 0; word < (all_words ? 64 : 36); word++) begin
       reg_read(16'(32'h1000 + 256 * entry + 4 * word), data);
       if (data !== report_word(r, word)) begin
-        fail($sformatf(
-             "entry %0d word %0d = 0x%08h, expected 0x%08h", entry, word, data, report_word(r, word)
-             ));
+        harness.fail(
+            $sformatf(
+            "entry %0d word %0d = 0x%08h, expected 0x%08h", entry, word, data, report_word(r, word)
+            ));
       end
     end
   endtask
@@ -341,7 +334,7 @@ module tb_escalation;
   task automatic expect_reg(logic [15:0] addr, logic [31:0] value, string what);
     logic [31:0] data;
     reg_read(addr, data);
-    if (data !== value) fail($sformatf("%s = 0x%08h, expected 0x%08h", what, data, value));
+    if (data !== value) harness.fail($sformatf("%s = 0x%08h, expected 0x%08h", what, data, value));
   endtask
 
   // Test: report contents for every round count
@@ -368,10 +361,11 @@ module tb_escalation;
       request(waiting);
       begin
         repeat (300) @(posedge clk);
-        if (done_count != accepted_count) fail("a request was taken while the ring was full");
-        if (esc.req_ready) fail("ready high while the ring is full");
+        if (done_count != accepted_count)
+          harness.fail("a request was taken while the ring was full");
+        if (esc.req_ready) harness.fail("ready high while the ring is full");
         reg_read(16'h034, data);
-        if (int'(data) != done_count % (2 * NUM_ESC_ENTRIES)) fail("tail moved while full");
+        if (int'(data) != done_count % (2 * NUM_ESC_ENTRIES)) harness.fail("tail moved while full");
         consume_one(1'b0);
       end
     join
@@ -440,14 +434,14 @@ module tb_escalation;
     dut.u_ring.u_ram.g_flop.mem[entry*18+3][45] = ~dut.u_ring.u_ram.g_flop.mem[entry*18+3][45];
     last_bus_time = -1;
     apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 6), '0, data, error);
-    if (!error) fail("corrupted word 6 read without PSLVERR");
+    if (!error) harness.fail("corrupted word 6 read without PSLVERR");
     apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 7), '0, data, error);
-    if (!error) fail("corrupted word 7 read without PSLVERR");
+    if (!error) harness.fail("corrupted word 7 read without PSLVERR");
     apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 8), '0, data, error);
-    if (error || data !== report_word(r, 8)) fail("word 8 beside a corrupted pair");
+    if (error || data !== report_word(r, 8)) harness.fail("word 8 beside a corrupted pair");
     expect_reg(16'h124, 32'(dp_before + 2), "DP_ERRORS after ring errors");
     apb(1'b1, 16'(32'h1000 + 256 * entry), 32'h0, data, error);
-    if (!error) fail("ring write without PSLVERR");
+    if (!error) harness.fail("ring write without PSLVERR");
     void'(ring_model.pop_front());
     freed++;
     reg_write(16'h038, 32'(freed % (2 * NUM_ESC_ENTRIES)));
@@ -492,7 +486,7 @@ module tb_escalation;
     expect_reg(16'h034, 32'h0, "ESC_TAIL after reset");
     expect_reg(16'h108, 32'h0, "JOBS_ESCALATED after reset");
     repeat (100) @(posedge clk);
-    if (esc.done_valid) fail("done after reset");
+    if (esc.done_valid) harness.fail("done after reset");
     request(random_report(2, -1));
     consume_one(1'b1);
   endtask
@@ -520,14 +514,8 @@ module tb_escalation;
     test_reset_mid_report();
     expect_reg(16'h108, 32'(done_count), "JOBS_ESCALATED at the end");
     if (done_pulses != done_count)
-      fail($sformatf("%0d done pulses for %0d reports", done_pulses, done_count));
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "failed");
-    end
+      harness.fail($sformatf("%0d done pulses for %0d reports", done_pulses, done_count));
+    harness.finish("errors");
   end
 
 endmodule

@@ -7,4 +7,5 @@
 -F ../../../rtl/common/common_sva.f
 -F ../../../rtl/est/est.f
 -F ../../../rtl/est/est_sva.f
+../../models/ndb_tb_harness.sv
 tb_estimator.sv

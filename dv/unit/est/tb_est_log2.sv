@@ -30,15 +30,9 @@ module tb_est_log2;
       .out_index(out_index)
   );
 
-  int unsigned errors;
   int unsigned cycle;
   int unsigned checked;
   int unsigned expected_next;
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
 
   // L(x) from the natural log, then floor
   function automatic int unsigned model_log(input int unsigned x);
@@ -52,18 +46,12 @@ module tb_est_log2;
     return 256 * lead + int'($floor(exact + 0.5));
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Compare every result in order
   always @(negedge clk) begin
@@ -71,17 +59,15 @@ module tb_est_log2;
       int unsigned expected;
       expected = model_log(expected_next);
       if (out_index !== IndexW'(expected_next))
-        fail($sformatf("result for %0d, expected %0d", out_index, expected_next));
+        harness.fail($sformatf("result for %0d, expected %0d", out_index, expected_next));
       if (out_log !== LogW'(expected))
-        fail($sformatf("L(%0d) = %0d, expected %0d", expected_next, out_log, expected));
+        harness.fail($sformatf("L(%0d) = %0d, expected %0d", expected_next, out_log, expected));
       checked++;
       expected_next++;
     end
   end
 
   initial begin
-    errors = 0;
-    cycle = 0;
     checked = 0;
     expected_next = 1;
     rst_n = 1'b0;
@@ -108,12 +94,11 @@ module tb_est_log2;
     in_valid = 1'b0;
     repeat (10) @(posedge clk);
 
-    if (checked != MaxValue) fail($sformatf("%0d results, expected %0d", checked, MaxValue));
+    if (checked != MaxValue)
+      harness.fail($sformatf("%0d results, expected %0d", checked, MaxValue));
     $display("tb_est_log2: %0d values checked, L(1) %0d, L(65535) %0d", checked, model_log(1),
              model_log(MaxValue));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    harness.finish("errors");
   end
 
 endmodule

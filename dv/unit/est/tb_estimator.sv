@@ -66,7 +66,6 @@ module tb_estimator;
   );
 
   int unsigned seed;
-  int unsigned errors;
   int unsigned cycle;
   string test_name;
 
@@ -104,11 +103,6 @@ module tb_estimator;
   int unsigned seen_dp_errors;
   int unsigned status_count[3];
   int unsigned clamped_entries;
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
 
   function automatic crc_t crc32c(input logic [PLANE_WORD_W-1:0] word);
     crc_t state;
@@ -200,18 +194,12 @@ module tb_estimator;
     end
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   task automatic step();
     @(posedge clk);
@@ -261,7 +249,7 @@ module tb_estimator;
     else hd_valid_q <= {hd_valid_q[0], hd.req_valid && hd.req_ready};
     if (hd.req_valid && hd.req_ready) begin
       if (hd.req_addr >= HD_WORDS) begin
-        fail($sformatf("bank read of word %0d", hd.req_addr));
+        harness.fail($sformatf("bank read of word %0d", hd.req_addr));
       end else begin
         hd_data_q[0] <= banks[hd.req_core][hd.req_bank][hd.req_addr];
         hd_crc_q[0]  <= bank_crc[hd.req_core][hd.req_bank][hd.req_addr];
@@ -326,25 +314,26 @@ module tb_estimator;
       job = jobs[j];
       best_checks++;
       if (est_if.qry_best_valid !== job.best_valid) begin
-        fail($sformatf(
-             "job %0d best valid %0d, expected %0d", j, est_if.qry_best_valid, job.best_valid));
+        harness.fail(
+            $sformatf(
+            "job %0d best valid %0d, expected %0d", j, est_if.qry_best_valid, job.best_valid));
       end else if (job.best_valid) begin
         if (est_if.qry_best_offset !== read_offset_t'(job.best_offset) || est_if.qry_best_synd !== SYND_W'(job.best_synd))
-          fail($sformatf(
-               "job %0d best offset %0d weight %0d, expected %0d weight %0d",
-               j,
-               est_if.qry_best_offset,
-               est_if.qry_best_synd,
-               job.best_offset,
-               job.best_synd
-               ));
+          harness.fail($sformatf(
+                       "job %0d best offset %0d weight %0d, expected %0d weight %0d",
+                       j,
+                       est_if.qry_best_offset,
+                       est_if.qry_best_synd,
+                       job.best_offset,
+                       job.best_synd
+                       ));
       end else if (job.tried[0] && est_if.qry_best_offset !== read_offset_t'(job.start_offset)) begin
-        fail($sformatf(
-             "job %0d best offset %0d before any decode, expected entry 0's %0d",
-             j,
-             est_if.qry_best_offset,
-             job.start_offset
-             ));
+        harness.fail($sformatf(
+                     "job %0d best offset %0d before any decode, expected entry 0's %0d",
+                     j,
+                     est_if.qry_best_offset,
+                     job.start_offset
+                     ));
       end
       if (cycle >= job.stable_cycle) begin
         bit valid;
@@ -352,22 +341,23 @@ module tb_estimator;
         int unsigned kind;
         model_next(job, valid, entry, kind);
         if (est_if.qry_next_valid !== valid) begin
-          fail($sformatf("job %0d next valid %0d, expected %0d", j, est_if.qry_next_valid, valid));
+          harness.fail($sformatf(
+                       "job %0d next valid %0d, expected %0d", j, est_if.qry_next_valid, valid));
         end else if (valid && (est_if.qry_next_retry !== RETRY_INDEX_W'(entry)
                                || est_if.qry_next_offset !== read_offset_t'(table_offset(
                 job.page, entry
             )))) begin
-          fail($sformatf(
-               "job %0d next entry %0d offset %0d, expected entry %0d offset %0d (rule %0d)",
-               j,
-               est_if.qry_next_retry,
-               est_if.qry_next_offset,
-               entry,
-               table_offset(
-                   job.page, entry
-               ),
-               kind
-               ));
+          harness.fail($sformatf(
+                       "job %0d next entry %0d offset %0d, expected entry %0d offset %0d (rule %0d)",
+                       j,
+                       est_if.qry_next_retry,
+                       est_if.qry_next_offset,
+                       entry,
+                       table_offset(
+                           job.page, entry
+                       ),
+                       kind
+                       ));
         end
         if (job.tried[0]) begin
           case (kind)
@@ -571,49 +561,50 @@ module tb_estimator;
       if (refit.valid && refit.ready) begin
         tables_seen++;
         if (pending.size() == 0) begin
-          fail("table sent without a refit");
+          harness.fail("table sent without a refit");
         end else begin
           refit_model_t expected;
           expected = pending[0];
           if (expected.status != REFIT_APPLIED)
-            fail($sformatf(
-                 "job %0d sent a table, expected status %0d", expected.job, expected.status));
+            harness.fail($sformatf(
+                         "job %0d sent a table, expected status %0d", expected.job, expected.status
+                         ));
           if (refit.die !== expected.die || refit.page_type !== expected.page || refit.sense !== expected.sense)
-            fail($sformatf(
-                 "job %0d table for die %0d page %0d sense %0d",
-                 expected.job,
-                 refit.die,
-                 refit.page_type,
-                 refit.sense
-                 ));
+            harness.fail($sformatf(
+                         "job %0d table for die %0d page %0d sense %0d",
+                         expected.job,
+                         refit.die,
+                         refit.page_type,
+                         refit.sense
+                         ));
           for (int b = 0; b < LLR_TABLE_ENTRIES; b++) begin
             if (refit.entries[b] !== expected.entries[b])
-              fail($sformatf(
-                   "job %0d bin %0d LLR %0d, expected %0d",
-                   expected.job,
-                   b,
-                   refit.entries[b],
-                   expected.entries[b]
-                   ));
+              harness.fail($sformatf(
+                           "job %0d bin %0d LLR %0d, expected %0d",
+                           expected.job,
+                           b,
+                           refit.entries[b],
+                           expected.entries[b]
+                           ));
           end
         end
       end
       if (est_if.done_valid && est_if.done_ready) begin
         if (pending.size() == 0) begin
-          fail("refit done without a refit");
+          harness.fail("refit done without a refit");
         end else begin
           refit_model_t expected;
           expected = pending.pop_front();
           refits_done++;
           status_count[expected.status]++;
           if (est_if.done_job !== expected.job || est_if.done_status !== expected.status)
-            fail($sformatf(
-                 "refit done for job %0d status %0d, expected job %0d status %0d",
-                 est_if.done_job,
-                 est_if.done_status,
-                 expected.job,
-                 expected.status
-                 ));
+            harness.fail($sformatf(
+                         "refit done for job %0d status %0d, expected job %0d status %0d",
+                         est_if.done_job,
+                         est_if.done_status,
+                         expected.job,
+                         expected.status
+                         ));
         end
       end
       if (events.refit_applied) seen_applied++;
@@ -625,7 +616,7 @@ module tb_estimator;
         others.refit_applied = 1'b0;
         others.refit_skipped = 1'b0;
         others.dp_error[DP_SRC_ESTIMATOR] = 1'b0;
-        if (others != '0) fail("event field of another unit set");
+        if (others != '0) harness.fail("event field of another unit set");
       end
     end
   end
@@ -661,7 +652,7 @@ module tb_estimator;
       step();
       limit++;
     end
-    if (pending.size() != 0) fail("refit did not finish");
+    if (pending.size() != 0) harness.fail("refit did not finish");
   endtask
 
   task automatic reset_for(input int unsigned cycles);
@@ -707,7 +698,7 @@ module tb_estimator;
       est_if.refit_core      = refit_cmd.core;
       est_if.refit_bank      = refit_cmd.bank;
       @(negedge clk);
-      if (!est_if.refit_ready) fail("refit not taken in the first cycle after reset");
+      if (!est_if.refit_ready) harness.fail("refit not taken in the first cycle after reset");
       step();
       est_if.refit_valid = 1'b0;
       est_if.upd_valid   = 1'b0;
@@ -722,8 +713,6 @@ module tb_estimator;
     void'($urandom(seed));
     $display("tb_estimator: test %s, seed %0d", test_name, seed);
 
-    errors = 0;
-    cycle = 0;
     rst_n = 1'b0;
     updates_on = 1'b0;
     ones_margin = $urandom_range(100, 3000);
@@ -765,7 +754,7 @@ module tb_estimator;
         $display("tb_estimator: best checked %0d times, %0d ties", best_checks, best_ties);
         if (checks_below == 0 || checks_above == 0 || checks_within == 0 || checks_side_empty == 0 ||
             checks_none_left == 0 || best_ties == 0)
-          fail("a choice rule was never checked");
+          harness.fail("a choice rule was never checked");
       end
       "refit": begin
         updates_on = 1'b1;
@@ -775,7 +764,7 @@ module tb_estimator;
             refits_done, status_count[REFIT_APPLIED], status_count[REFIT_SKIPPED],
             status_count[REFIT_DP_ERROR], clamped_entries);
         if (status_count[REFIT_APPLIED] == 0 || status_count[REFIT_SKIPPED] == 0 || status_count[REFIT_DP_ERROR] == 0)
-          fail("an outcome was never seen");
+          harness.fail("an outcome was never seen");
       end
       "reset": begin
         updates_on = 1'b1;
@@ -784,27 +773,25 @@ module tb_estimator;
         $display("tb_estimator: %0d refits after reset, %0d applied, %0d skipped", refits_done,
                  status_count[REFIT_APPLIED], status_count[REFIT_SKIPPED]);
       end
-      default: fail($sformatf("unknown test %s", test_name));
+      default: harness.fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) step();
     if (seen_applied != status_count[REFIT_APPLIED] || seen_skipped != status_count[REFIT_SKIPPED]
         || seen_dp_errors != status_count[REFIT_DP_ERROR])
-      fail($sformatf(
-           "events: %0d applied, %0d skipped, %0d data-path errors; expected %0d, %0d, %0d",
-           seen_applied,
-           seen_skipped,
-           seen_dp_errors,
-           status_count[REFIT_APPLIED],
-           status_count[REFIT_SKIPPED],
-           status_count[REFIT_DP_ERROR]
-           ));
+      harness.fail($sformatf(
+                   "events: %0d applied, %0d skipped, %0d data-path errors; expected %0d, %0d, %0d",
+                   seen_applied,
+                   seen_skipped,
+                   seen_dp_errors,
+                   status_count[REFIT_APPLIED],
+                   status_count[REFIT_SKIPPED],
+                   status_count[REFIT_DP_ERROR]
+                   ));
     if (tables_seen != status_count[REFIT_APPLIED])
-      fail($sformatf("%0d tables for %0d applied refits", tables_seen, status_count[REFIT_APPLIED]
-           ));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+      harness.fail($sformatf(
+                   "%0d tables for %0d applied refits", tables_seen, status_count[REFIT_APPLIED]));
+    harness.finish("errors");
   end
 
 endmodule

@@ -6,4 +6,5 @@
 -F ../../../rtl/ingress/ingress.f
 -F ../../../rtl/ingress/ingress_sva.f
 ../../models/ndb_tb_crc_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_ingress.sv

@@ -61,7 +61,6 @@ module tb_ingress;
 
   // Model state
   int unsigned seed;
-  int unsigned errors;
   int unsigned cycle;
   int unsigned gap_percent;
   logic m_open[16];
@@ -88,11 +87,6 @@ module tb_ingress;
   int unsigned poke_buf;
   int unsigned poke_addr;
   int unsigned poke_bit;
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
 
   function automatic crc_t plane_crc(input plane_t plane);
     byte unsigned bytes[];
@@ -135,18 +129,12 @@ module tb_ingress;
   endfunction
 
   // Clock, watchdog and random RAM contents
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   for (genvar b = 0; b < NumBufs; b++) begin : g_ram_access
     initial begin
@@ -175,7 +163,7 @@ module tb_ingress;
       seen_stale += events.stale_beat;
       seen_xfer_errors += events.xfer_error;
       seen_erased += events.erased_page;
-      if (sense_tvalid && !sense_tready) fail("TREADY low with TVALID high");
+      if (sense_tvalid && !sense_tready) harness.fail("TREADY low with TVALID high");
     end
   end
 
@@ -367,7 +355,7 @@ module tb_ingress;
           map_rd.req_valid = 1'b0;
           step();
           @(negedge clk);
-          if (!map_rd.rsp_valid) fail("mapper response missing");
+          if (!map_rd.rsp_valid) harness.fail("mapper response missing");
           data = map_rd.rsp_data;
           crcs = map_rd.rsp_crc;
         end else begin
@@ -379,7 +367,7 @@ module tb_ingress;
           est_rd.req_valid = 1'b0;
           step();
           @(negedge clk);
-          if (!est_rd.rsp_valid) fail("estimator response missing");
+          if (!est_rd.rsp_valid) harness.fail("estimator response missing");
           data = est_rd.rsp_data;
           crcs = est_rd.rsp_crc;
         end
@@ -388,10 +376,11 @@ module tb_ingress;
             logic [PLANE_WORD_W-1:0] want;
             want = {buf_data[pbufs[l]][2*w+1], buf_data[pbufs[l]][2*w]};
             if (data[l] !== want)
-              fail($sformatf(
-                   "buffer %0d word %0d data differs got %h want %h", pbufs[l], w, data[l], want));
+              harness.fail(
+                  $sformatf(
+                  "buffer %0d word %0d data differs got %h want %h", pbufs[l], w, data[l], want));
             if (crcs[l] !== word_crc(want))
-              fail($sformatf("buffer %0d word %0d CRC differs", pbufs[l], w));
+              harness.fail($sformatf("buffer %0d word %0d CRC differs", pbufs[l], w));
             checked++;
           end
         end
@@ -427,7 +416,7 @@ module tb_ingress;
     @(negedge clk);
     data = map_rd.rsp_data[0];
     crc  = map_rd.rsp_crc[0];
-    if (word_crc(data) === crc) fail("flipped plane bit not caught by the word CRC");
+    if (word_crc(data) === crc) harness.fail("flipped plane bit not caught by the word CRC");
     else $display("[%0d] flipped bit in buffer %0d word %0d caught by the word CRC", cycle, b, w);
     buf_known[b] = 1'b0;
   endtask
@@ -437,8 +426,6 @@ module tb_ingress;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_ingress: seed %0d", seed);
-    errors = 0;
-    cycle = 0;
     gap_percent = 0;
     poke_valid = 1'b0;
     exp_stale = 0;
@@ -623,47 +610,41 @@ module tb_ingress;
     // Compare
     settle();
     if (observed.size() != expected.size()) begin
-      fail($sformatf("%0d plane events, expected %0d", observed.size(), expected.size()));
+      harness.fail($sformatf("%0d plane events, expected %0d", observed.size(), expected.size()));
     end
     for (int i = 0; i < expected.size() && i < observed.size(); i++) begin
       if (observed[i] !== expected[i]) begin
-        fail($sformatf(
-             "event %0d: got ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d, expected ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d",
-             i,
-             observed[i].ctx,
-             observed[i].gen,
-             observed[i].level,
-             observed[i].status,
-             observed[i].ones,
-             observed[i].zeros,
-             observed[i].erased,
-             expected[i].ctx,
-             expected[i].gen,
-             expected[i].level,
-             expected[i].status,
-             expected[i].ones,
-             expected[i].zeros,
-             expected[i].erased
-             ));
+        harness.fail($sformatf(
+                     "event %0d: got ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d, expected ctx %0d gen %0d level %0d status %0d ones %0d zeros %0d erased %0d",
+                     i,
+                     observed[i].ctx,
+                     observed[i].gen,
+                     observed[i].level,
+                     observed[i].status,
+                     observed[i].ones,
+                     observed[i].zeros,
+                     observed[i].erased,
+                     expected[i].ctx,
+                     expected[i].gen,
+                     expected[i].level,
+                     expected[i].status,
+                     expected[i].ones,
+                     expected[i].zeros,
+                     expected[i].erased
+                     ));
       end
     end
     if (seen_stale != exp_stale)
-      fail($sformatf("%0d stale beats counted, expected %0d", seen_stale, exp_stale));
+      harness.fail($sformatf("%0d stale beats counted, expected %0d", seen_stale, exp_stale));
     if (seen_xfer_errors != exp_xfer_errors) begin
-      fail($sformatf("%0d transfer errors counted, expected %0d", seen_xfer_errors, exp_xfer_errors
-           ));
+      harness.fail($sformatf(
+                   "%0d transfer errors counted, expected %0d", seen_xfer_errors, exp_xfer_errors));
     end
     if (seen_erased != exp_erased)
-      fail($sformatf("%0d erased pages, expected %0d", seen_erased, exp_erased));
+      harness.fail($sformatf("%0d erased pages, expected %0d", seen_erased, exp_erased));
     $display("[%0d] %0d events, %0d stale beats, %0d transfer errors, %0d erased", cycle,
              observed.size(), seen_stale, seen_xfer_errors, seen_erased);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    harness.finish("mismatches");
   end
 
 endmodule

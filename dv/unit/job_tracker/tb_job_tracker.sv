@@ -15,7 +15,6 @@ module tb_job_tracker;
   job_id_t     release_job;
 
   bit          model_alloc   [NumJobs];
-  int unsigned errors;
   int unsigned accepts;
   int unsigned releases;
   int unsigned full_cycles;
@@ -34,41 +33,37 @@ module tb_job_tracker;
       .release_job  (release_job)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic int lowest_free();
     for (int i = 0; i < NumJobs; i++) if (!model_alloc[i]) return i;
     return -1;
   endfunction
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
-
   // Check the outputs against the model, then drive the next cycle
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (!rst_n) begin
-      if (job_ready) fail("job_ready high in reset");
+      if (job_ready) harness.fail("job_ready high in reset");
       for (int i = 0; i < NumJobs; i++) model_alloc[i] = 1'b0;
     end else begin
       if (job_ready != (lowest_free() >= 0)) begin
-        fail($sformatf("job_ready %0b with model free slot %0d", job_ready, lowest_free()));
+        harness.fail($sformatf("job_ready %0b with model free slot %0d", job_ready, lowest_free()));
       end
       if (lowest_free() < 0) full_cycles++;
       if (job_valid && job_ready) begin
         if (int'(alloc_job) != lowest_free()) begin
-          fail($sformatf("allocated slot %0d, expected %0d", alloc_job, lowest_free()));
+          harness.fail($sformatf("allocated slot %0d, expected %0d", alloc_job, lowest_free()));
         end
         model_alloc[alloc_job] = 1'b1;
         accepts++;
       end
       if (release_valid) begin
-        if (!model_alloc[release_job]) fail("test released a free slot");
+        if (!model_alloc[release_job]) harness.fail("test released a free slot");
         model_alloc[release_job] = 1'b0;
         releases++;
       end
@@ -92,8 +87,6 @@ module tb_job_tracker;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_job_tracker: seed %0d, %0d slots", seed, NumJobs);
-    cycle         = 0;
-    errors        = 0;
     rst_n         = 1'b0;
     job_valid     = 1'b0;
     release_valid = 1'b0;
@@ -108,20 +101,8 @@ module tb_job_tracker;
     repeat (Cycles / 2) @(posedge clk);
     $display("tb_job_tracker: %0d accepts, %0d releases, %0d cycles full", accepts, releases,
              full_cycles);
-    if (full_cycles == 0) fail("the table never filled");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1);
-    end
-  end
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED: watchdog");
-    $fatal(1);
+    if (full_cycles == 0) harness.fail("the table never filled");
+    harness.finish("mismatches");
   end
 
 endmodule

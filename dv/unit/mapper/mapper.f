@@ -9,4 +9,5 @@
 -F ../../../rtl/mapper/mapper.f
 -F ../../../rtl/mapper/mapper_sva.f
 ../../models/ndb_tb_crc_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_llr_mapper.sv

@@ -7,7 +7,6 @@ module tb_llr_mapper;
   localparam int unsigned NumDies = 16;
   localparam int unsigned Tables = NumDies * 9;
   localparam int unsigned NumBufs = 16;
-  localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned MaxVersions = 64;
 
   typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
@@ -32,6 +31,7 @@ module tb_llr_mapper;
   } pass_t;
 
   logic clk;
+  int unsigned cycle;
   logic rst_n;
   events_t events;
 
@@ -55,8 +55,6 @@ module tb_llr_mapper;
   );
 
   int unsigned seed;
-  int unsigned errors;
-  int unsigned cycle;
 
   // Plane buffer model
   logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
@@ -82,11 +80,6 @@ module tb_llr_mapper;
   int unsigned exp_table_errors;
   int unsigned last_write_cycle;
   int unsigned longest_gap;
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
 
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] word, input int unsigned bytes);
     return crc32c_word(crc_word_t'(word), bytes);
@@ -127,18 +120,12 @@ module tb_llr_mapper;
     versions[t].push_back('{entries, cycle, 32'hFFFF_FFFF});
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(200_000)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   task automatic step();
     @(posedge clk);
@@ -201,19 +188,20 @@ module tb_llr_mapper;
     int limit;
     limit = (pass.bad_column >= 0) ? pass.bad_column : LLR_WORDS;
     if ((pass.bad_column >= 0) != dp_error) begin
-      fail($sformatf(
-           "job %0d done with data-path error %0d, expected %0d",
-           pass.job,
-           dp_error,
-           pass.bad_column >= 0
-           ));
+      harness.fail($sformatf(
+                   "job %0d done with data-path error %0d, expected %0d",
+                   pass.job,
+                   dp_error,
+                   pass.bad_column >= 0
+                   ));
     end
     if (pass.bad_column >= 0) begin
       if (written_count > limit)
-        fail($sformatf(
-             "job %0d wrote %0d words past its bad column %0d", pass.job, written_count, limit));
+        harness.fail(
+            $sformatf(
+            "job %0d wrote %0d words past its bad column %0d", pass.job, written_count, limit));
     end else if (written_count != LLR_WORDS) begin
-      fail($sformatf("job %0d wrote %0d words", pass.job, written_count));
+      harness.fail($sformatf("job %0d wrote %0d words", pass.job, written_count));
     end
     match_count = 0;
     foreach (versions[pass.table_index][v]) begin
@@ -229,11 +217,11 @@ module tb_llr_mapper;
       if (same) match_count++;
     end
     if (written_count > 0 && match_count == 0) begin
-      fail($sformatf(
-           "job %0d table %0d: LLR words match no single table of the pass window",
-           pass.job,
-           pass.table_index
-           ));
+      harness.fail($sformatf(
+                   "job %0d table %0d: LLR words match no single table of the pass window",
+                   pass.job,
+                   pass.table_index
+                   ));
     end
   endfunction
 
@@ -248,7 +236,7 @@ module tb_llr_mapper;
           pass = passes.pop_front();
           if (!pass_open) written_count = 0;
           if (map_if.done_job !== pass.job || map_if.done_core !== pass.core || map_if.done_bank !== pass.bank) begin
-            fail($sformatf("done for job %0d, expected %0d", map_if.done_job, pass.job));
+            harness.fail($sformatf("done for job %0d, expected %0d", map_if.done_job, pass.job));
           end
           check_pass(pass, map_if.done_dp_error, cycle);
           if (map_if.done_dp_error) dp_passes++;
@@ -258,7 +246,7 @@ module tb_llr_mapper;
         if (llr_wr.valid) begin
           if (!pass_open) begin
             if (passes.size() == 0) begin
-              fail("LLR write with no pass");
+              harness.fail("LLR write with no pass");
             end else begin
               open_pass = passes[0];
               pass_open = 1'b1;
@@ -267,10 +255,11 @@ module tb_llr_mapper;
             end
           end
           if (llr_wr.core !== open_pass.core || llr_wr.bank !== open_pass.bank)
-            fail("LLR write to the wrong bank");
+            harness.fail("LLR write to the wrong bank");
           if (int'(llr_wr.addr) != written_count)
-            fail($sformatf("LLR word %0d out of order", llr_wr.addr));
-          if (llr_wr.crc !== crc32c(llr_wr.data, LLR_WORD_W / 8)) fail("LLR word CRC differs");
+            harness.fail($sformatf("LLR word %0d out of order", llr_wr.addr));
+          if (llr_wr.crc !== crc32c(llr_wr.data, LLR_WORD_W / 8))
+            harness.fail("LLR word CRC differs");
           if (written_count < LLR_WORDS) written[written_count] = llr_wr.data;
           written_count++;
           if (cycle - last_write_cycle > longest_gap && written_count > 1)
@@ -387,7 +376,7 @@ module tb_llr_mapper;
       want = '0;
       for (int e = 0; e < 4; e++) want[8*e+:5] = shadow[t][4*w+e];
       if (rdata !== want)
-        fail($sformatf("table %0d word %0d reads %h, expected %h", t, w, rdata, want));
+        harness.fail($sformatf("table %0d word %0d reads %h, expected %h", t, w, rdata, want));
     end
   endtask
 
@@ -418,8 +407,6 @@ module tb_llr_mapper;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_llr_mapper: seed %0d", seed);
-    errors = 0;
-    cycle = 0;
     pass_open = 1'b0;
     passes_done = 0;
     dp_passes = 0;
@@ -475,7 +462,8 @@ module tb_llr_mapper;
       wait_idle();
       $display("[%0d] %0d passes in %0d cycles, longest gap between writes %0d", cycle, Tables,
                cycle - start, longest_gap);
-      if (cycle - start > Tables * LLR_WORDS + 40) fail("back-to-back passes left idle cycles");
+      if (cycle - start > Tables * LLR_WORDS + 40)
+        harness.fail("back-to-back passes left idle cycles");
     end
 
     // Commits landing before, during and after passes of one table
@@ -517,7 +505,7 @@ module tb_llr_mapper;
         tbl.commit_valid = 1'b1;
         tbl.commit_table = 8'(t);
         #4;
-        if (!refit.ready) fail("refit not taken beside a commit");
+        if (!refit.ready) harness.fail("refit not taken beside a commit");
         begin
           table_t entries;
           entries = refit.entries;
@@ -563,7 +551,8 @@ module tb_llr_mapper;
       tbl.commit_valid = 1'b1;
       tbl.commit_table = 8'(t_commit);
       #4;
-      if (!refit.ready) fail($sformatf("refit of table %0d not taken beside a commit", t_refit));
+      if (!refit.ready)
+        harness.fail($sformatf("refit of table %0d not taken beside a commit", t_refit));
       activate(t_refit, entries);
       step();
       refit.valid = 1'b0;
@@ -571,7 +560,8 @@ module tb_llr_mapper;
       activate(t_commit, shadow[t_commit]);
 
       // The refit of a committed table is never in force on its own
-      if (t_commit == t_refit) versions[t_refit][$-1].end_cycle = versions[t_refit][$-1].start_cycle;
+      if (t_commit == t_refit)
+        versions[t_refit][$-1].end_cycle = versions[t_refit][$-1].start_cycle;
       check_shadow(t_commit);
       check_shadow(t_refit);
       repeat (4) step();
@@ -622,22 +612,16 @@ module tb_llr_mapper;
     wait_idle();
 
     if (seen_mapper_errors != exp_mapper_errors) begin
-      fail(
+      harness.fail(
           $sformatf(
           "%0d mapper data-path errors counted, expected %0d", seen_mapper_errors, exp_mapper_errors
           ));
     end
     if (seen_table_errors != exp_table_errors)
-      fail($sformatf("%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors
-           ));
+      harness.fail($sformatf(
+                   "%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors));
     $display("[%0d] %0d passes, %0d with data-path errors", cycle, passes_done, dp_passes);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    harness.finish("mismatches");
   end
 
 endmodule

@@ -13,4 +13,5 @@
 ../../models/ndb_tb_crc_pkg.sv
 ../checker/tb_payload_pkg.sv
 +incdir+.
+../../models/ndb_tb_harness.sv
 tb_out_writer.sv

@@ -13,7 +13,6 @@ module tb_out_writer;
   localparam logic [63:0] MetaRegion = 64'h2400;
   localparam int unsigned HostBytes = CrcOffset;
   localparam int unsigned RecordBytes = 16;
-  localparam int unsigned ErrorPrintLimit = 20;
 
   // Job indexes where the test changes its conditions
   localparam int unsigned StressStart = 12;
@@ -33,10 +32,9 @@ module tb_out_writer;
     FAULT_RECORD_RESP
   } fault_e;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int unsigned cycle;
-  int unsigned errors;
 
   // Device under test and its ports
   ndb_out_if out_if ();
@@ -150,26 +148,18 @@ module tb_out_writer;
   logic [31:0] bank_state;
   logic [31:0] seq_state;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= ErrorPrintLimit) $display("ERROR: cycle %0d: %s", cycle, message);
-  endfunction
-
   function automatic int unsigned roll(inout logic [31:0] state, input int unsigned range);
     return next_random(state) % range;
   endfunction
 
   // Clock, cycle count and watchdog
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles, %0d of %0d jobs done", cycle, jobs_done,
-               Jobs);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .PRINT_LIMIT(20)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   `include "tb_out_writer_model.svh"
 
@@ -195,7 +185,7 @@ module tb_out_writer;
       bank_stage2_bank  <= bank_stage1_bank;
       bank_stage2_addr  <= bank_stage1_addr;
       if (hd_if.req_valid && hd_if.req_ready && hd_if.req_addr >= HD_WORDS) begin
-        fail($sformatf("bank read of word %0d", hd_if.req_addr));
+        harness.fail($sformatf("bank read of word %0d", hd_if.req_addr));
       end
     end
   end
@@ -242,7 +232,7 @@ module tb_out_writer;
       // Data beat
       if (m_axi_wvalid && m_axi_wready) begin
         if (aw_queue_addr.size() == 0) begin
-          fail("W beat with no address");
+          harness.fail("W beat with no address");
         end else begin
           logic [63:0] addr;
           logic [63:0] burst_addr;
@@ -264,7 +254,7 @@ module tb_out_writer;
             end
           end
           if (m_axi_wlast != (w_beat == len)) begin
-            fail($sformatf("WLAST %0d on beat %0d of %0d", m_axi_wlast, w_beat, len + 1));
+            harness.fail($sformatf("WLAST %0d on beat %0d of %0d", m_axi_wlast, w_beat, len + 1));
           end
           if (w_beat == len) begin
             logic [1:0] resp;
@@ -317,7 +307,7 @@ module tb_out_writer;
         full_wait_cycles++;
       end
       if (events.dp_error[DP_SRC_WRITER]) dp_events++;
-      if (events != '0 && events.dp_error != (1 << DP_SRC_WRITER)) fail("unexpected event");
+      if (events != '0 && events.dp_error != (1 << DP_SRC_WRITER)) harness.fail("unexpected event");
     end
   end
 
@@ -330,30 +320,32 @@ module tb_out_writer;
         int unsigned j;
         j = jobs_done;
         if (j >= jobs_issued) begin
-          fail("done with no job open");
+          harness.fail("done with no job open");
         end else begin
           if (out_if.done_job != job_slot[j]) begin
-            fail($sformatf(
-                 "done for slot %0d, expected job %0d slot %0d", out_if.done_job, j, job_slot[j]));
+            harness.fail(
+                $sformatf(
+                "done for slot %0d, expected job %0d slot %0d", out_if.done_job, j, job_slot[j]));
           end
           if (out_if.done_status != job_expect[j]) begin
-            fail(
+            harness.fail(
                 $sformatf(
                 "job %0d status %s, expected %s", j, out_if.done_status.name(), job_expect[j].name()
                 ));
           end
           if (bursts_answered[j] != bursts_received[j])
-            fail($sformatf("job %0d done with responses outstanding", j));
+            harness.fail($sformatf("job %0d done with responses outstanding", j));
           if (record_writes[j] != (job_record_try[j] ? 1 : 0)) begin
-            fail($sformatf("job %0d wrote %0d records", j, record_writes[j]));
+            harness.fail($sformatf("job %0d wrote %0d records", j, record_writes[j]));
           end
           if (job_expect[j] == OUT_OK || job_fault[j] == FAULT_RECORD_RESP) begin
             if (bytes_written[j] != (job_erased[j] ? 0 : HostBytes)) begin
-              fail($sformatf("job %0d wrote %0d bytes", j, bytes_written[j]));
+              harness.fail($sformatf("job %0d wrote %0d bytes", j, bytes_written[j]));
             end
           end
           if (job_expect[j] == OUT_OK && cpl_tail != RING_INDEX_W'(job_tail_after[j])) begin
-            fail($sformatf("job %0d left tail %0d, expected %0d", j, cpl_tail, job_tail_after[j]));
+            harness.fail($sformatf(
+                         "job %0d left tail %0d, expected %0d", j, cpl_tail, job_tail_after[j]));
           end
           job_open[j] = 1'b0;
           bank_busy[j%Banks] = 1'b0;
@@ -395,7 +387,7 @@ module tb_out_writer;
     out_if.cmd_iterations = job_iterations[j];
     if (immediate) begin
       #1;
-      if (!out_if.cmd_ready) fail($sformatf("job %0d refused in the first cycle", j));
+      if (!out_if.cmd_ready) harness.fail($sformatf("job %0d refused in the first cycle", j));
     end
     while (!out_if.cmd_ready) @(negedge clk);
     @(negedge clk);
@@ -418,8 +410,6 @@ module tb_out_writer;
     $display("tb_out_writer: seed %0d", seed);
 
     build_jobs();
-    cycle = 0;
-    errors = 0;
     jobs_issued = 0;
     jobs_done = 0;
     record_expect_next = 0;
@@ -471,10 +461,11 @@ module tb_out_writer;
     join_none
     repeat (RingHoldCycles) @(posedge clk);
     if ((cpl_tail + 1) % RingSize != cfg.cpl_head) begin
-      fail($sformatf("ring not full after the hold: tail %0d head %0d", cpl_tail, cfg.cpl_head));
+      harness.fail($sformatf(
+                   "ring not full after the hold: tail %0d head %0d", cpl_tail, cfg.cpl_head));
     end
     if (jobs_done != RingStart + RingSize - 1) begin
-      fail(
+      harness.fail(
           $sformatf(
           "%0d jobs done while the ring was full, expected %0d", jobs_done, RingStart + RingSize - 1
           ));
@@ -512,24 +503,20 @@ module tb_out_writer;
     repeat (50) @(posedge clk);
 
     // Totals
-    if (overlap_count == 0) fail("no job's data overlapped an earlier job's completion");
-    if (full_wait_cycles < RingHoldCycles / 2) fail("ring-full wait not exercised");
+    if (overlap_count == 0) harness.fail("no job's data overlapped an earlier job's completion");
+    if (full_wait_cycles < RingHoldCycles / 2) harness.fail("ring-full wait not exercised");
     if (dp_events != dp_jobs) begin
-      fail($sformatf("%0d writer data-path events, expected %0d", dp_events, dp_jobs));
+      harness.fail($sformatf("%0d writer data-path events, expected %0d", dp_events, dp_jobs));
     end
-    if (aw_queue_addr.size() != 0 || b_queue_resp.size() != 0) fail("bus traffic left over");
+    if (aw_queue_addr.size() != 0 || b_queue_resp.size() != 0)
+      harness.fail("bus traffic left over");
     if (cpl_tail != RING_INDEX_W'(job_tail_after[Jobs-1])) begin
-      fail($sformatf("final tail %0d, expected %0d", cpl_tail, job_tail_after[Jobs-1]));
+      harness.fail($sformatf("final tail %0d, expected %0d", cpl_tail, job_tail_after[Jobs-1]));
     end
     $display("overlapping bursts %0d, ring-full cycles %0d, records %0d, data-path events %0d",
              overlap_count, full_wait_cycles, records_ok, dp_events);
 
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "errors");
-    end
-    $display("TEST PASSED");
-    $finish;
+    harness.finish("errors");
   end
 
 endmodule

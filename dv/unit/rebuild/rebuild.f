@@ -14,4 +14,5 @@
 -F ../../../rtl/rebuild/rebuild.f
 -F ../../../rtl/rebuild/rebuild_sva.f
 ../../models/ndb_tb_crc_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_rebuild.sv

@@ -9,15 +9,13 @@ module tb_rebuild;
   localparam int unsigned Banks = 4;
   localparam int unsigned Words = HD_WORDS;
   localparam int unsigned MaxAttempts = 2;
-  localparam int unsigned ErrorPrintLimit = 30;
   localparam int unsigned MaxQueued = 8;
 
   typedef logic [HD_WORD_W-1:0] word_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   int unsigned cycle;
-  int unsigned errors;
 
   ndb_rb_if rb_if ();
   ndb_hd_rd_if hd_if ();
@@ -63,21 +61,14 @@ module tb_rebuild;
     return ndb_tb_crc_pkg::crc32c_word(ndb_tb_crc_pkg::crc_word_t'(w), HD_WORD_W / 8);
   endfunction
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= ErrorPrintLimit) $display("ERROR: cycle %0d: %s", cycle, message);
-  endfunction
-
   // Clock, cycle count and watchdog
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .PRINT_LIMIT(30)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Scenario of the rebuild in progress, per die and attempt
   job_id_t                     job;
@@ -142,16 +133,17 @@ module tb_rebuild;
       any_mrd = 1'b1;
       last_mrd_job = rb_if.mrd_job;
       if (rb_if.mrd_job != job) begin
-        fail($sformatf("member read for job %0d, owner is job %0d", rb_if.mrd_job, job));
+        harness.fail($sformatf("member read for job %0d, owner is job %0d", rb_if.mrd_job, job));
       end else if (int'(d) >= NUM_DIES || !member[d]) begin
-        fail($sformatf("member read of die %0d, not a member", d));
+        harness.fail($sformatf("member read of die %0d, not a member", d));
       end else if (attempts[d] >= MaxAttempts) begin
-        fail($sformatf("third read of die %0d", d));
+        harness.fail($sformatf("third read of die %0d", d));
       end else begin
         if (rb_if.mrd_sense != ((attempts[d] == 0) ? SENSE_HARD : SENSE_SOFT3)) begin
-          fail($sformatf("die %0d read %0d with sense %s", d, attempts[d], rb_if.mrd_sense.name()));
+          harness.fail($sformatf(
+                       "die %0d read %0d with sense %s", d, attempts[d], rb_if.mrd_sense.name()));
         end
-        if (out_now[d]) fail($sformatf("second read of die %0d while one is out", d));
+        if (out_now[d]) harness.fail($sformatf("second read of die %0d while one is out", d));
         if (attempts[d] == 1) read_twice[d] = 1'b1;
         if (end_seen) late[d] = 1'b1;
         out_now[d] = 1'b1;
@@ -211,7 +203,7 @@ module tb_rebuild;
   always @(posedge clk) begin
     if (rst_n && rb_if.rel_valid && rb_if.rel_ready) begin
       automatic int b = 2 * int'(rb_if.rel_core) + int'(rb_if.rel_bank);
-      if (!bank_lent[b]) fail($sformatf("bank %0d handed back and not lent", b));
+      if (!bank_lent[b]) harness.fail($sformatf("bank %0d handed back and not lent", b));
       bank_lent[b] = 1'b0;
       lent_count--;
     end
@@ -235,7 +227,7 @@ module tb_rebuild;
         others.dp_error[DP_SRC_REBUILD] = 1'b0;
         others.rebuild_done = 1'b0;
         others.rebuild_failed = 1'b0;
-        if (others != '0) fail("event outside the rebuild fields");
+        if (others != '0) harness.fail("event outside the rebuild fields");
       end
     end
   end
@@ -266,9 +258,10 @@ module tb_rebuild;
     end else begin
       if (hd_if.req_valid && hd_if.req_ready) begin
         automatic int b = 2 * int'(hd_if.req_core) + int'(hd_if.req_bank);
-        if (!bank_lent[b]) fail($sformatf("engine read bank %0d that it does not hold", b));
-        if (int'(hd_if.req_addr) >= Words) fail("bank read past the last word");
-        if (hd_if.req_source != SRC_HD_BANK) fail("member bank read with the rebuild source");
+        if (!bank_lent[b]) harness.fail($sformatf("engine read bank %0d that it does not hold", b));
+        if (int'(hd_if.req_addr) >= Words) harness.fail("bank read past the last word");
+        if (hd_if.req_source != SRC_HD_BANK)
+          harness.fail("member bank read with the rebuild source");
       end
       bank_stage1_valid <= hd_if.req_valid && hd_if.req_ready;
       bank_stage1_index <= 2 * int'(hd_if.req_core) + int'(hd_if.req_bank);
@@ -303,31 +296,35 @@ module tb_rebuild;
       if (member[d] && passed_read[d] && !late[d]) could_pass[d] = 1'b1;
       if (member[d]) exp_passed[d] = 1'b1;
     end
-    if (rb_if.done_job != job) fail($sformatf("end of job %0d, owner is %0d", rb_if.done_job, job));
+    if (rb_if.done_job != job)
+      harness.fail($sformatf("end of job %0d, owner is %0d", rb_if.done_job, job));
     if (rb_if.done_ok != expect_ok)
-      fail($sformatf("end ok %0d, expected %0d", rb_if.done_ok, expect_ok));
+      harness.fail($sformatf("end ok %0d, expected %0d", rb_if.done_ok, expect_ok));
     if (sum.end_reason != expect_end) begin
-      fail($sformatf("end reason %s, expected %s", sum.end_reason.name(), expect_end.name()));
+      harness.fail($sformatf("end reason %s, expected %s", sum.end_reason.name(), expect_end.name()
+                   ));
     end
     if (sum.members_retried != exp_retried) begin
-      fail($sformatf("members read twice %04h, expected %04h", sum.members_retried, exp_retried));
+      harness.fail($sformatf(
+                   "members read twice %04h, expected %04h", sum.members_retried, exp_retried));
     end
     if (expect_ok || check_passed_exact) begin
       if (sum.members_passed != (expect_ok ? exp_passed : could_pass)) begin
-        fail($sformatf(
-             "members passed %04h, expected %04h",
-             sum.members_passed,
-             expect_ok ? exp_passed : could_pass
-             ));
+        harness.fail($sformatf(
+                     "members passed %04h, expected %04h",
+                     sum.members_passed,
+                     expect_ok ? exp_passed : could_pass
+                     ));
       end
     end else if ((sum.members_passed & ~could_pass) != '0) begin
-      fail($sformatf("members passed %04h, only %04h could", sum.members_passed, could_pass));
+      harness.fail($sformatf("members passed %04h, only %04h could", sum.members_passed, could_pass
+                   ));
     end
     if (sum.members_failed != (expect_ok ? '0 : exp_failed)) begin
-      fail($sformatf("members failed %04h, expected %04h", sum.members_failed, exp_failed));
+      harness.fail($sformatf("members failed %04h, expected %04h", sum.members_failed, exp_failed));
     end
-    if (lent_count != 0) fail($sformatf("end with %0d banks not handed back", lent_count));
-    if (pending.size() != 0) fail("end with member reads out");
+    if (lent_count != 0) harness.fail($sformatf("end with %0d banks not handed back", lent_count));
+    if (pending.size() != 0) harness.fail("end with member reads out");
   endfunction
 
   // Read the whole buffer through one port and compare with the reference XOR
@@ -363,8 +360,9 @@ module tb_rebuild;
         automatic word_t data = use_out ? out_if.rsp_data : chk_if.rsp_data;
         automatic crc_t crc = use_out ? out_if.rsp_crc : chk_if.rsp_crc;
         if (data != expect_word[a])
-          fail($sformatf("buffer word %0d differs from the XOR of the members", a));
-        if (crc != word_crc(data)) fail($sformatf("buffer word %0d stored with a wrong CRC", a));
+          harness.fail($sformatf("buffer word %0d differs from the XOR of the members", a));
+        if (crc != word_crc(data))
+          harness.fail($sformatf("buffer word %0d stored with a wrong CRC", a));
         answered++;
       end
     end
@@ -422,7 +420,7 @@ module tb_rebuild;
       @(negedge clk);
       rb_if.free_valid = 1'b0;
     end
-    $display("cycle %0d: %s: job %0d ended, %0d errors so far", cycle, name, job, errors);
+    $display("cycle %0d: %s: job %0d ended, %0d errors so far", cycle, name, job, harness.errors);
   endtask
 
   word_addr_t scramble_addr;
@@ -551,7 +549,7 @@ module tb_rebuild;
     expected_dp += 2;
     for (int d = 0; d < NUM_DIES; d++) begin
       if (read_twice[d] != (d == first_die || d == next_die)) begin
-        fail($sformatf("die %0d read twice %0d", d, read_twice[d]));
+        harness.fail($sformatf("die %0d read twice %0d", d, read_twice[d]));
       end
     end
 
@@ -593,13 +591,13 @@ module tb_rebuild;
         rb_if.start_stripe_mask = '1;
         rb_if.start_parity_die  = '0;
         @(posedge clk);
-        if (!rb_if.start_ready) fail("start refused with room in the queue");
+        if (!rb_if.start_ready) harness.fail("start refused with room in the queue");
         @(negedge clk);
       end
       rb_if.start_valid = 1'b0;
       for (int i = 0; i < 3; i++) begin
         wait (done_seen);
-        if (!done_ok_seen) fail("queued rebuild failed");
+        if (!done_ok_seen) harness.fail("queued rebuild failed");
         check_buffer(1'b0);
         @(negedge clk);
         rb_if.free_valid = 1'b1;
@@ -610,10 +608,11 @@ module tb_rebuild;
         @(negedge clk);
         rb_if.free_valid = 1'b0;
       end
-      if (grant_order.size() != 3 || done_order.size() != 3) fail("queued jobs not all served");
+      if (grant_order.size() != 3 || done_order.size() != 3)
+        harness.fail("queued jobs not all served");
       for (int i = 0; i < 3 && i < grant_order.size(); i++) begin
         if (grant_order[i] != jobs[i])
-          fail($sformatf("grant %0d went to job %0d", i, grant_order[i]));
+          harness.fail($sformatf("grant %0d went to job %0d", i, grant_order[i]));
       end
       expected_rebuilt += 3;
     end
@@ -658,25 +657,20 @@ module tb_rebuild;
     repeat (20) @(negedge clk);
     // Events since the last reset
     if (dp_events != expected_dp) begin
-      fail($sformatf("%0d data-path events, expected %0d", dp_events, expected_dp));
+      harness.fail($sformatf("%0d data-path events, expected %0d", dp_events, expected_dp));
     end
     if (rebuilt_events != expected_rebuilt || failed_events != expected_failed) begin
-      fail($sformatf(
-           "%0d rebuilt and %0d failed events, expected %0d and %0d",
-           rebuilt_events,
-           failed_events,
-           expected_rebuilt,
-           expected_failed
-           ));
+      harness.fail($sformatf(
+                   "%0d rebuilt and %0d failed events, expected %0d and %0d",
+                   rebuilt_events,
+                   failed_events,
+                   expected_rebuilt,
+                   expected_failed
+                   ));
     end
     $display("events: %0d rebuilt, %0d failed, %0d data-path", rebuilt_events, failed_events,
              dp_events);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "errors");
-    end
-    $display("TEST PASSED");
-    $finish;
+    harness.finish("errors");
   end
 
 endmodule

@@ -28,7 +28,7 @@ module tb_regs;
     logic [31:0]     mask;
   } reg_spec_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
 
   logic psel = 1'b0;
@@ -51,8 +51,7 @@ module tb_regs;
   ndb_esc_rd_if esc_rd ();
 
   int seed = 1;
-  int errors = 0;
-  longint cycle = 0;
+  int unsigned cycle;
   time last_bus_time = -1;
 
   ndb_regs #(
@@ -103,21 +102,13 @@ module tb_regs;
       .value(narrow_value)
   );
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // End a hung test
-  initial begin
-    #(WATCHDOG_CYCLES * 10);
-    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
-  task automatic fail(string message);
-    errors++;
-    $display("ERROR at cycle %0d: %s", cycle, message);
-  endtask
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .PRINT_LIMIT(32'hFFFF_FFFF)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Model: the register map as the specification gives it
   function automatic logic [7:0] retry_reset_entry(int entry);
@@ -227,16 +218,16 @@ module tb_regs;
     logic [31:0] data;
     bit error;
     reg_read(addr, data, error);
-    if (error) fail($sformatf("%s: read of 0x%03h got PSLVERR", what, addr));
+    if (error) harness.fail($sformatf("%s: read of 0x%03h got PSLVERR", what, addr));
     else if (data !== value) begin
-      fail($sformatf("%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, value));
+      harness.fail($sformatf("%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, value));
     end
   endtask
 
   task automatic expect_write_ok(logic [15:0] addr, logic [31:0] value, string what);
     bit error;
     reg_write(addr, value, error);
-    if (error) fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
+    if (error) harness.fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
   endtask
 
   // Table window stand-in for the mapper: shadow words, wait states, late responses
@@ -268,7 +259,7 @@ module tb_regs;
         tbl.req_ready = 1'b1;
         index = 2 * int'(tbl.req_table) + int'(tbl.req_word);
         write = tbl.req_write;
-        if (index >= NUM_TABLES * 2) fail($sformatf("table request for index %0d", index));
+        if (index >= NUM_TABLES * 2) harness.fail($sformatf("table request for index %0d", index));
         if (write) table_mem[index] = tbl.req_wdata;
         rdata = write ? 32'hDEAD_BEEF : table_mem[index];
         table_requests++;
@@ -325,7 +316,7 @@ module tb_regs;
   always @(negedge clk) begin
     if (!rst_n && cycle > 1) begin
       if (pready !== 1'b0 || irq !== 1'b0 || tbl.req_valid !== 1'b0 || esc_rd.req_valid !== 1'b0)
-        fail("an output is not low in reset");
+        harness.fail("an output is not low in reset");
     end
   end
 
@@ -335,16 +326,19 @@ module tb_regs;
     foreach (regs_model[i]) begin
       expect_read(regs_model[i].addr, regs_model[i].reset, regs_model[i].name);
     end
-    if (cfg.dec.iter_cap !== 6'd32) fail($sformatf("cfg iter cap %0d", cfg.dec.iter_cap));
+    if (cfg.dec.iter_cap !== 6'd32) harness.fail($sformatf("cfg iter cap %0d", cfg.dec.iter_cap));
     if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.dec.beta !== 4'd1 || cfg.dec.beta_c !== 4'd0)
-      fail("cfg decoder reset values");
-    if (cfg.soft_en !== 1'b1 || cfg.rebuild_en !== 1'b1) fail("cfg ctrl reset values");
-    if (cfg.retry_count !== 4'd9 || cfg.round_timeout !== 32'h4_0000) fail("cfg retry/timeout");
-    if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40) fail("cfg cpl size/erased");
+      harness.fail("cfg decoder reset values");
+    if (cfg.soft_en !== 1'b1 || cfg.rebuild_en !== 1'b1) harness.fail("cfg ctrl reset values");
+    if (cfg.retry_count !== 4'd9 || cfg.round_timeout !== 32'h4_0000)
+      harness.fail("cfg retry/timeout");
+    if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40)
+      harness.fail("cfg cpl size/erased");
     for (int p = 0; p < PAGE_TYPES; p++) begin
       for (int e = 0; e < RETRY_ENTRIES; e++) begin
         if (retry_table[p][e] !== retry_reset_entry(e)) begin
-          fail($sformatf("retry table output [%0d][%0d] = %0d", p, e, $signed(retry_table[p][e])));
+          harness.fail($sformatf(
+                       "retry table output [%0d][%0d] = %0d", p, e, $signed(retry_table[p][e])));
         end
       end
     end
@@ -361,7 +355,8 @@ module tb_regs;
       case (spec.access)
         ACC_RO: begin
           reg_write(spec.addr, pattern, error);
-          if (!error) fail($sformatf("%s: write to read-only register without PSLVERR", spec.name));
+          if (!error)
+            harness.fail($sformatf("%s: write to read-only register without PSLVERR", spec.name));
           expect_read(spec.addr, spec.reset, {spec.name, " after refused write"});
         end
         ACC_RW: begin
@@ -391,27 +386,29 @@ module tb_regs;
     $display("[cfg] settings outputs");
     for (int cap = 0; cap < 32; cap += 7) begin
       expect_write_ok(16'h00C, 32'(cap), "ITER_CAP");
-      if (int'(cfg.dec.iter_cap) != cap + 1) fail($sformatf("iter cap %0d", cfg.dec.iter_cap));
+      if (int'(cfg.dec.iter_cap) != cap + 1)
+        harness.fail($sformatf("iter cap %0d", cfg.dec.iter_cap));
     end
     expect_write_ok(16'h00C, 32'd31, "ITER_CAP");
     expect_write_ok(16'h008, 32'h1, "CTRL");
-    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en) fail("cfg ctrl");
+    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en) harness.fail("cfg ctrl");
     expect_write_ok(16'h008, 32'h6, "CTRL");
     expect_write_ok(16'h010, 32'h0000_0A05, "OFFSETS");
-    if (cfg.dec.beta !== 4'd5 || cfg.dec.beta_c !== 4'hA) fail("cfg offsets");
+    if (cfg.dec.beta !== 4'd5 || cfg.dec.beta_c !== 4'hA) harness.fail("cfg offsets");
     expect_write_ok(16'h020, 32'h1234_5678, "CPL_BASE_LO");
     expect_write_ok(16'h024, 32'h9ABC_DEF0, "CPL_BASE_HI");
-    if (cfg.cpl_base !== 64'h9ABC_DEF0_1234_5670) fail($sformatf("cfg cpl base %h", cfg.cpl_base));
+    if (cfg.cpl_base !== 64'h9ABC_DEF0_1234_5670)
+      harness.fail($sformatf("cfg cpl base %h", cfg.cpl_base));
     expect_write_ok(16'h030, 32'h0001_0007, "CPL_HEAD");
-    if (cfg.cpl_head !== 16'd7) fail("cfg cpl head");
+    if (cfg.cpl_head !== 16'd7) harness.fail("cfg cpl head");
     expect_write_ok(16'h038, 32'h0000_0035, "ESC_HEAD");
-    if (int'(cfg.esc_head) != (32'h35 % (2 * NUM_ESC_ENTRIES))) fail("cfg esc head");
+    if (int'(cfg.esc_head) != (32'h35 % (2 * NUM_ESC_ENTRIES))) harness.fail("cfg esc head");
     expect_write_ok(16'h01C, 32'h0123_0004, "RETRY_CTRL");
-    if (cfg.ones_margin !== 16'h0123 || cfg.retry_count !== 4'd4) fail("cfg retry ctrl");
+    if (cfg.ones_margin !== 16'h0123 || cfg.retry_count !== 4'd4) harness.fail("cfg retry ctrl");
     expect_write_ok(16'h400 + 16 * 2 + 4, 32'h80FF_017F, "RETRY_TABLE");
     if (retry_table[2][4] !== 8'h7F || retry_table[2][5] !== 8'h01 || retry_table[2][6] !== 8'hFF
         || retry_table[2][7] !== 8'h80)
-      fail("retry table output after write");
+      harness.fail("retry table output after write");
   endtask
 
   // Test: writes of 10 to 15 store 9
@@ -422,7 +419,7 @@ module tb_regs;
       expect_write_ok(16'h01C, 32'hABCD_0000 | 32'(value), "RETRY_CTRL");
       expect_read(16'h01C, 32'hABCD_0000 | 32'(expected), "RETRY_CTRL clamp");
       if (int'(cfg.retry_count) != expected)
-        fail($sformatf("cfg retry count %0d", cfg.retry_count));
+        harness.fail($sformatf("cfg retry count %0d", cfg.retry_count));
     end
   endtask
 
@@ -458,12 +455,12 @@ module tb_regs;
     ring_before  = ring_requests;
     foreach (holes[i]) begin
       reg_read(holes[i], data, error);
-      if (!error) fail($sformatf("read of unmapped 0x%04h without PSLVERR", holes[i]));
+      if (!error) harness.fail($sformatf("read of unmapped 0x%04h without PSLVERR", holes[i]));
       reg_write(holes[i], 32'hFFFF_FFFF, error);
-      if (!error) fail($sformatf("write of unmapped 0x%04h without PSLVERR", holes[i]));
+      if (!error) harness.fail($sformatf("write of unmapped 0x%04h without PSLVERR", holes[i]));
     end
     if (table_requests != table_before || ring_requests != ring_before) begin
-      fail("an unmapped access reached a window");
+      harness.fail("an unmapped access reached a window");
     end
     expect_read(16'h008, 32'h6, "CTRL after unmapped writes");
   endtask
@@ -480,24 +477,24 @@ module tb_regs;
       int w = $urandom_range(0, 1);
       logic [31:0] value = $urandom();
       apb(1'b1, 16'(32'h800 + 8 * t + 4 * w), value, data, error, waits);
-      if (error) fail("table write PSLVERR");
-      if (waits < 2) fail($sformatf("table write with only %0d wait states", waits));
+      if (error) harness.fail("table write PSLVERR");
+      if (waits < 2) harness.fail($sformatf("table write with only %0d wait states", waits));
       expected[2*t+w] = value;
     end
     foreach (expected[index]) begin
       apb(1'b0, 16'(16'h800 + 4 * index), '0, data, error, waits);
       if (error || data !== expected[index]) begin
-        fail($sformatf("table word %0d read 0x%08h, expected 0x%08h", index, data, expected[index]
-             ));
+        harness.fail($sformatf(
+                     "table word %0d read 0x%08h, expected 0x%08h", index, data, expected[index]));
       end
-      if (waits < 2) fail("table read without wait states");
+      if (waits < 2) harness.fail("table read without wait states");
     end
     expect_write_ok(16'h03C, 32'(NUM_TABLES - 1), "LLR_COMMIT");
     repeat (2) @(posedge clk);
-    if (table_commits != 1 || last_commit != NUM_TABLES - 1) fail("commit not sent");
+    if (table_commits != 1 || last_commit != NUM_TABLES - 1) harness.fail("commit not sent");
     expect_write_ok(16'h03C, 32'(NUM_TABLES), "LLR_COMMIT out of range");
     repeat (2) @(posedge clk);
-    if (table_commits != 1) fail("commit of a table out of range was sent");
+    if (table_commits != 1) harness.fail("commit of a table out of range was sent");
   endtask
 
   // Test: ring window with wait states, errors and read-only writes
@@ -513,16 +510,16 @@ module tb_regs;
       if (i == 0) entry = 3;
       apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * word), '0, data, error, waits);
       if (entry == 3 && word == 7) begin
-        if (!error) fail("ring error not passed on as PSLVERR");
+        if (!error) harness.fail("ring error not passed on as PSLVERR");
       end else if (error || data !== ring_word(entry, word)) begin
-        fail($sformatf("ring %0d word %0d read 0x%08h", entry, word, data));
+        harness.fail($sformatf("ring %0d word %0d read 0x%08h", entry, word, data));
       end
-      if (waits < 1) fail("ring read without wait states");
+      if (waits < 1) harness.fail("ring read without wait states");
     end
     request_count = ring_requests;
     reg_write(16'h1000, 32'h1, error);
-    if (!error) fail("ring write without PSLVERR");
-    if (ring_requests != request_count) fail("ring write reached the ring");
+    if (!error) harness.fail("ring write without PSLVERR");
+    if (ring_requests != request_count) harness.fail("ring write reached the ring");
   endtask
 
   // Test: back-to-back accesses of every kind
@@ -538,24 +535,24 @@ module tb_regs;
         0: begin
           apb(1'b1, 16'h014, value, data, error, waits);
           apb(1'b0, 16'h014, '0, data, error, waits);
-          if (error || data !== (value & 32'hFFFF)) fail("back-to-back ERASED_THRESHOLD");
+          if (error || data !== (value & 32'hFFFF)) harness.fail("back-to-back ERASED_THRESHOLD");
         end
         1: begin
           apb(1'b0, 16'h000, '0, data, error, waits);
-          if (error || data !== 32'h4E44_4201 || waits != 0) fail("back-to-back ID");
+          if (error || data !== 32'h4E44_4201 || waits != 0) harness.fail("back-to-back ID");
         end
         2: begin
           apb(1'b1, 16'h0FC, value, data, error, waits);
-          if (!error) fail("back-to-back unmapped");
+          if (!error) harness.fail("back-to-back unmapped");
         end
         3: begin
           apb(1'b0, 16'(16'h1000 + 4 * (i % 36)), '0, data, error, waits);
-          if (error || data !== ring_word(0, i % 36)) fail("back-to-back ring");
+          if (error || data !== ring_word(0, i % 36)) harness.fail("back-to-back ring");
         end
         default: begin
           apb(1'b1, 16'h00C, 32'(i % 32), data, error, waits);
           apb(1'b0, 16'h00C, '0, data, error, waits);
-          if (error || data !== 32'(i % 32)) fail("back-to-back ITER_CAP");
+          if (error || data !== 32'(i % 32)) harness.fail("back-to-back ITER_CAP");
         end
       endcase
     end
@@ -701,18 +698,18 @@ module tb_regs;
       @(posedge clk);
       #1;
       if (narrow_value !== NARROW_W'(model)) begin
-        fail($sformatf("narrow counter %0d, expected %0d", narrow_value, model));
+        harness.fail($sformatf("narrow counter %0d, expected %0d", narrow_value, model));
       end
       if (model == NARROW_MAX) saturated_cycles++;
     end
     narrow_clear  = 1'b0;
     narrow_amount = '0;
     if (saturated_cycles < 10 || clear_hits < 3) begin
-      fail($sformatf(
-           "narrow counter test saturated %0d cycles, %0d clears met an event",
-           saturated_cycles,
-           clear_hits
-           ));
+      harness.fail($sformatf(
+                   "narrow counter test saturated %0d cycles, %0d clears met an event",
+                   saturated_cycles,
+                   clear_hits
+                   ));
     end
     last_bus_time = -1;
   endtask
@@ -744,7 +741,7 @@ module tb_regs;
     e.round_issued = 1'b1;
     e.dp_error = 8'h81;
     write_meeting_event(16'h048, 32'h1, e, error);
-    if (error) fail("CNT_CLEAR PSLVERR");
+    if (error) harness.fail("CNT_CLEAR PSLVERR");
     foreach (expected_count[i]) expected_count[i] = 0;
     check_counters("clear meeting an event");
     pulse_events(e);
@@ -773,17 +770,17 @@ module tb_regs;
       pulse_events(e);
       expect_read(16'h040, 32'(1 << bit_index), "IRQ_STATUS set");
       @(negedge clk);
-      if (irq !== 1'b0) fail("irq high with no bit enabled");
+      if (irq !== 1'b0) harness.fail("irq high with no bit enabled");
       expect_write_ok(16'h044, 32'(1 << bit_index), "IRQ_ENABLE");
       @(negedge clk);
-      if (irq !== 1'b1) fail($sformatf("irq low with bit %0d set and enabled", bit_index));
+      if (irq !== 1'b1) harness.fail($sformatf("irq low with bit %0d set and enabled", bit_index));
       write_meeting_event(16'h040, 32'(1 << bit_index), e, error);
       model_event(e);
       expect_read(16'h040, 32'(1 << bit_index), "IRQ_STATUS clear meeting its event");
       expect_write_ok(16'h040, 32'(1 << bit_index), "IRQ_STATUS");
       expect_read(16'h040, 32'h0, "IRQ_STATUS cleared");
       @(negedge clk);
-      if (irq !== 1'b0) fail("irq high after clear");
+      if (irq !== 1'b0) harness.fail("irq high after clear");
       expect_write_ok(16'h044, 32'h0, "IRQ_ENABLE");
     end
   endtask
@@ -814,8 +811,9 @@ module tb_regs;
     int waits;
     $display("[table walk] table read right after reset");
     apb(1'b0, 16'h800, '0, data, error, waits);
-    if (error) fail("table read after reset PSLVERR");
-    if (waits < table_walk_cycles) fail($sformatf("table read waited %0d cycles only", waits));
+    if (error) harness.fail("table read after reset PSLVERR");
+    if (waits < table_walk_cycles)
+      harness.fail($sformatf("table read waited %0d cycles only", waits));
   endtask
 
   initial begin
@@ -852,13 +850,7 @@ module tb_regs;
     expect_read(16'h008, 32'h6, "CTRL after second reset");
     expect_read(16'h100, 32'h0, "counter after second reset");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "failed");
-    end
+    harness.finish("errors");
   end
 
 endmodule

@@ -12,4 +12,5 @@
 -F ../../../rtl/sched/sched.f
 -F ../../../rtl/sched/sched_sva.f
 ../../models/ndb_tb_crc_pkg.sv
+../../models/ndb_tb_harness.sv
 tb_dec_sched.sv

@@ -95,7 +95,6 @@ module tb_dec_sched;
   end
 
   int unsigned seed;
-  int unsigned errors;
   int unsigned cycle;
 
   // Ownership model, updated from what the testbench sees at each edge
@@ -142,11 +141,6 @@ module tb_dec_sched;
   int unsigned hist_reads;
   int unsigned hist_errors_seen;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
-
   // Deterministic word contents per job and address
   function automatic logic [31:0] mix(input int unsigned a, input int unsigned b,
                                       input int unsigned c);
@@ -175,18 +169,12 @@ module tb_dec_sched;
     return crc32c_word(crc_word_t'(word), bytes);
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   task automatic step();
     @(posedge clk);
@@ -241,7 +229,7 @@ module tb_dec_sched;
       if (map_if.done_valid) begin
         last_bank_event = cycle;
         if (m_llr[map_if.done_core][map_if.done_bank] != M_MAPPING)
-          fail("mapping done on a bank not mapping");
+          harness.fail("mapping done on a bank not mapping");
         if (map_if.done_dp_error) begin
           m_llr[map_if.done_core][map_if.done_bank] = M_FREE;
         end else begin
@@ -257,7 +245,8 @@ module tb_dec_sched;
           start_note_t note;
           last_bank_event = cycle;
           note = core_decode[c][$];
-          if (m_llr[c][note.llr_bank] != M_DECODING) fail("LLR done for a bank not decoding");
+          if (m_llr[c][note.llr_bank] != M_DECODING)
+            harness.fail("LLR done for a bank not decoding");
           m_llr[c][note.llr_bank] = M_FREE;
         end
         if (dec_if.done_valid[c]) begin
@@ -269,7 +258,7 @@ module tb_dec_sched;
       if (dec_req.rel_valid) begin
         last_bank_event = cycle;
         if (m_hd[dec_req.rel_core][dec_req.rel_bank] != H_OWNED)
-          fail("release of a bank not owned");
+          harness.fail("release of a bank not owned");
         m_hd[dec_req.rel_core][dec_req.rel_bank] = H_FREE;
       end
     end
@@ -318,7 +307,7 @@ module tb_dec_sched;
         job_id_t want;
         want = map_done_order.pop_front();
         if (dec_req.map_job !== want)
-          fail($sformatf("map event for job %0d, expected %0d", dec_req.map_job, want));
+          harness.fail($sformatf("map event for job %0d, expected %0d", dec_req.map_job, want));
         map_events++;
         if (dec_req.map_dp_error) begin
           map_dp_errors++;
@@ -344,10 +333,10 @@ module tb_dec_sched;
         found = -1;
         foreach (dec_done_order[i]) if (dec_done_order[i].job == got.job) found = i;
         if (found < 0) begin
-          fail($sformatf("decode event for job %0d that no core finished", got.job));
+          harness.fail($sformatf("decode event for job %0d that no core finished", got.job));
         end else begin
           if (dec_done_order[found] !== got)
-            fail($sformatf("decode event for job %0d differs", got.job));
+            harness.fail($sformatf("decode event for job %0d differs", got.job));
           dec_done_order.delete(found);
         end
         dec_events++;
@@ -385,9 +374,9 @@ module tb_dec_sched;
         addr = pending.pop_front();
         want = hd_word(note.job, addr);
         if (rd_rsp_data[r] !== want)
-          fail($sformatf("reader %0d job %0d word %0d data differs", r, note.job, addr));
+          harness.fail($sformatf("reader %0d job %0d word %0d data differs", r, note.job, addr));
         if (rd_rsp_crc[r] !== crc32c(LLR_WORD_W'(want), HD_WORD_W / 8))
-          fail($sformatf("reader %0d word %0d CRC differs", r, addr));
+          harness.fail($sformatf("reader %0d word %0d CRC differs", r, addr));
       end
       @(posedge clk);
       if (taken) begin
@@ -408,7 +397,7 @@ module tb_dec_sched;
             int unsigned addr;
             addr = pending.pop_front();
             if (rd_rsp_data[r] !== hd_word(note.job, addr))
-              fail($sformatf("reader %0d word %0d data differs", r, addr));
+              harness.fail($sformatf("reader %0d word %0d data differs", r, addr));
           end
           @(posedge clk);
           if (!taken) wait_cycles++;
@@ -441,7 +430,7 @@ module tb_dec_sched;
     int unsigned first;
     int unsigned second;
     int unsigned key;
-    if (m_hd[note.core][note.bank] != H_OWNED) fail("decode event names a bank not owned");
+    if (m_hd[note.core][note.bank] != H_OWNED) harness.fail("decode event names a bank not owned");
     key = note.core * Banks + note.bank;
     first = $urandom_range(Readers - 1);
     second = $urandom_range(Readers - 1);
@@ -503,9 +492,9 @@ module tb_dec_sched;
         core = map_if.cmd_core;
         bank = map_if.cmd_bank;
         if (map_if.cmd_job !== want)
-          fail($sformatf("mapping job %0d, oldest waiting is %0d", map_if.cmd_job, want));
+          harness.fail($sformatf("mapping job %0d, oldest waiting is %0d", map_if.cmd_job, want));
         if (m_llr[core][bank] != M_FREE)
-          fail($sformatf("mapping into core %0d bank %0d that is not free", core, bank));
+          harness.fail($sformatf("mapping into core %0d bank %0d that is not free", core, bank));
         m_llr[core][bank] = M_MAPPING;
         m_llr_job[core][bank] = map_if.cmd_job;
         passes.push_back('{map_if.cmd_job, core, bank});
@@ -559,9 +548,10 @@ module tb_dec_sched;
           if (has_free && (best < 0 || used[c] < used[best])) best = c;
         end
         if (best != int'(map_if.cmd_core)) begin
-          fail($sformatf("mapping sent to core %0d, the rule picks %0d", map_if.cmd_core, best));
+          harness.fail($sformatf(
+                       "mapping sent to core %0d, the rule picks %0d", map_if.cmd_core, best));
         end
-        if (used_m[map_if.cmd_core][map_if.cmd_bank]) fail("mapping bank already in use");
+        if (used_m[map_if.cmd_core][map_if.cmd_bank]) harness.fail("mapping bank already in use");
         used_m[map_if.cmd_core][map_if.cmd_bank] = 1'b1;
         choice_checked++;
       end
@@ -621,18 +611,21 @@ module tb_dec_sched;
         #1;
         dec_if.start_ready[c] = 1'b0;
         starts[c]++;
-        if (dec_if.start_cfg[c] !== cfg.dec) fail("start carries other decoder settings");
+        if (dec_if.start_cfg[c] !== cfg.dec) harness.fail("start carries other decoder settings");
         if (m_llr[c][note.llr_bank] != M_FILLED)
-          fail($sformatf("core %0d started on bank %0d not filled", c, note.llr_bank));
-        if (m_llr_job[c][note.llr_bank] != note.job) fail("start job differs from the bank's job");
+          harness.fail($sformatf("core %0d started on bank %0d not filled", c, note.llr_bank));
+        if (m_llr_job[c][note.llr_bank] != note.job)
+          harness.fail("start job differs from the bank's job");
         for (int b = 0; b < Banks; b++) begin
           if (m_llr[c][b] == M_FILLED && m_fill_stamp[c][b] < m_fill_stamp[c][note.llr_bank]) begin
-            fail($sformatf(
-                 "core %0d started bank %0d ahead of an older filled bank", c, note.llr_bank));
+            harness.fail($sformatf(
+                         "core %0d started bank %0d ahead of an older filled bank", c, note.llr_bank
+                         ));
           end
         end
         if (m_hd[c][note.hd_bank] != H_FREE)
-          fail($sformatf("core %0d started into hard-decision bank %0d not free", c, note.hd_bank));
+          harness.fail($sformatf(
+                       "core %0d started into hard-decision bank %0d not free", c, note.hd_bank));
         m_llr[c][note.llr_bank] = M_DECODING;
         m_hd[c][note.hd_bank] = H_DECODING;
         m_hd_job[c][note.hd_bank] = note.job;
@@ -657,8 +650,10 @@ module tb_dec_sched;
               addr = pending.pop_front();
               want = llr_word(note.job, addr);
               if (llr_rd.rsp_data[c] !== want)
-                fail($sformatf("core %0d LLR word %0d of job %0d differs", c, addr, note.job));
-              if (llr_rd.rsp_crc[c] !== crc32c(want, LLR_WORD_W / 8)) fail("LLR word CRC differs");
+                harness.fail($sformatf("core %0d LLR word %0d of job %0d differs", c, addr, note.job
+                             ));
+              if (llr_rd.rsp_crc[c] !== crc32c(want, LLR_WORD_W / 8))
+                harness.fail("LLR word CRC differs");
             end
             if (issue) begin
               pending.push_back(next_addr);
@@ -712,7 +707,7 @@ module tb_dec_sched;
         dec_if.done_job[c]    = note.job;
         dec_if.done_result[c] = result;
         dec_done_order.push_back('{note.job, core_id_t'(c), note.hd_bank, result});
-        if (m_hd[c][note.hd_bank] != H_DECODING) fail("result for a bank not decoding");
+        if (m_hd[c][note.hd_bank] != H_DECODING) harness.fail("result for a bank not decoding");
         m_hd[c][note.hd_bank] = H_OWNED;
         results[c]++;
         void'(core_decode[c].pop_front());
@@ -780,13 +775,13 @@ module tb_dec_sched;
     if (rst_n && hist.rsp_valid) begin
       logic [64:0] want;
       if (hist_expect.size() == 0) begin
-        fail("history response without a read");
+        harness.fail("history response without a read");
       end else begin
         want = hist_expect.pop_front();
         hist_reads++;
         if (want[64]) begin
-          if (hist.rsp_data !== want[63:0]) fail("history record differs");
-          if (hist.rsp_error) fail("history CRC error on a written record");
+          if (hist.rsp_data !== want[63:0]) harness.fail("history record differs");
+          if (hist.rsp_error) harness.fail("history CRC error on a written record");
         end
       end
     end
@@ -819,7 +814,7 @@ module tb_dec_sched;
     step();
     hist.rd_valid = 1'b0;
     while (!hist.rsp_valid) step();
-    if (!hist.rsp_error) fail("flipped history bit not reported");
+    if (!hist.rsp_error) harness.fail("flipped history bit not reported");
     else begin
       hist_errors_seen++;
       $display("[%0d] flipped history bit reported as a CRC error", cycle);
@@ -831,8 +826,6 @@ module tb_dec_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_dec_sched: seed %0d", seed);
-    errors = 0;
-    cycle = 0;
     fill_counter = 0;
     last_bank_event = 0;
     requests_sent = 0;
@@ -949,34 +942,29 @@ module tb_dec_sched;
     // Summary checks
     for (int c = 0; c < NumCores; c++) begin
       $display("[%0d] core %0d: %0d starts, %0d results", cycle, c, starts[c], results[c]);
-      if (starts[c] == 0) fail($sformatf("core %0d never used", c));
-      if (counted_done[c] != results[c]) fail("decode result count differs");
-      if (counted_events[c] != results[c]) fail("decode_done event count differs");
-      if (counted_dp[c] != expected_dp[c]) fail("core data-path error count differs");
+      if (starts[c] == 0) harness.fail($sformatf("core %0d never used", c));
+      if (counted_done[c] != results[c]) harness.fail("decode result count differs");
+      if (counted_events[c] != results[c]) harness.fail("decode_done event count differs");
+      if (counted_dp[c] != expected_dp[c]) harness.fail("core data-path error count differs");
       for (int b = 0; b < Banks; b++) begin
         if (m_llr[c][b] != M_FREE || m_hd[c][b] != H_FREE)
-          fail($sformatf("core %0d bank %0d still owned", c, b));
+          harness.fail($sformatf("core %0d bank %0d still owned", c, b));
       end
     end
-    if (req_order.size() != 0) fail("requests never mapped");
-    if (hist_expect.size() != 0) fail("history reads never answered");
-    if (both_busy_cycles == 0) fail("never both cores decoding at once");
-    if (overlap_cycles == 0) fail("never a load while a decode ran");
-    if (max_wait > Readers - 1) fail($sformatf("a reader waited %0d cycles", max_wait));
+    if (req_order.size() != 0) harness.fail("requests never mapped");
+    if (hist_expect.size() != 0) harness.fail("history reads never answered");
+    if (both_busy_cycles == 0) harness.fail("never both cores decoding at once");
+    if (overlap_cycles == 0) harness.fail("never a load while a decode ran");
+    if (max_wait > Readers - 1) harness.fail($sformatf("a reader waited %0d cycles", max_wait));
     $display("[%0d] %0d map events (%0d data-path errors), %0d decode events, %0d releases", cycle,
              map_events, map_dp_errors, dec_events, releases);
     $display(
         "[%0d] core choice checked %0d times; both busy %0d cycles, overlap %0d cycles, longest reader wait %0d",
         cycle, choice_checked, both_busy_cycles, overlap_cycles, max_wait);
-    if (choice_checked != map_events) fail("a mapping command escaped the core choice check");
+    if (choice_checked != map_events)
+      harness.fail("a mapping command escaped the core choice check");
     $display("[%0d] %0d history reads", cycle, hist_reads);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "mismatches");
-    end
+    harness.finish("mismatches");
   end
 
 endmodule

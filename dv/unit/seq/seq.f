@@ -17,4 +17,5 @@
 -F ../../../rtl/seq/seq.f
 -F ../../../rtl/seq/seq_sva.f
 +incdir+.
+../../models/ndb_tb_harness.sv
 tb_seq.sv

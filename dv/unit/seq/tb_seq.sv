@@ -206,8 +206,7 @@ module tb_seq;
   int            ctx_inst           [  NumCtx];
   int            credit_balance;
   int            reads_in_channel;
-  longint        cycle;
-  int unsigned   errors;
+  int unsigned   cycle;
   int unsigned   stale_seen;
   int unsigned   stale_after_close;
   int unsigned   stale_after_fail;
@@ -267,15 +266,13 @@ module tb_seq;
   int unsigned   rb_rel_count;
   int unsigned   rb_dones;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 30) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  ndb_tb_harness #(
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .PRINT_LIMIT(30)
+  ) harness (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic int rand_delay();
     return (delay_max == 0) ? 0 : $urandom_range(delay_max);
@@ -557,14 +554,14 @@ module tb_seq;
 
   function automatic int inst_of_slot(int slot, string where);
     if (slot < 0 || slot >= int'(NumJobs) || slot_inst[slot] < 0) begin
-      fail($sformatf("%s for slot %0d with no live job", where, slot));
+      harness.fail($sformatf("%s for slot %0d with no live job", where, slot));
       return -1;
     end
     return slot_inst[slot];
   endfunction
 
   function automatic void end_job(int i, end_kind_e kind);
-    if (inst_end[i] != END_NONE) fail($sformatf("job %0d ended twice", i));
+    if (inst_end[i] != END_NONE) harness.fail($sformatf("job %0d ended twice", i));
     inst_end[i] = kind;
     inst_end_cycle[i] = cycle;
     if (inst_slot[i] >= 0) slot_inst[inst_slot[i]] = -1;
@@ -672,7 +669,6 @@ module tb_seq;
 
   // Sample the DUT at each edge and answer as the outside units
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     // Count the edges of each reset from its start
     reset_edges <= rst_n ? 0 : reset_edges + 1;
     if (!rst_n) begin
@@ -681,7 +677,7 @@ module tb_seq;
           || dec_if.req_valid || chk_if.cmd_valid || out_if.cmd_valid || esc_if.req_valid
           || est_if.upd_valid || est_if.refit_valid || rb_if.start_valid || rb_if.mrd_ready
           || rb_if.mres_valid || rb_if.rel_ready || rb_if.done_ready || rb_if.free_valid)) begin
-        fail("port active during reset");
+        harness.fail("port active during reset");
       end
       job_valid <= 1'b0;
       rd_credit <= 1'b0;
@@ -711,7 +707,8 @@ module tb_seq;
     int n;
 
     // Job port
-    if (live_jobs() >= int'(NumJobs) && job_ready) fail("job_ready high with every slot taken");
+    if (live_jobs() >= int'(NumJobs) && job_ready)
+      harness.fail("job_ready high with every slot taken");
     if (!job_ready && job_valid && live_jobs() >= int'(NumJobs)) ready_low_full++;
     if (job_valid && job_ready) begin
       inst_accept_cycle[submit_queue[0]] = cycle;
@@ -731,13 +728,13 @@ module tb_seq;
         ) < 40) begin
       rd_credit <= 1'b1;
     end
-    if (ctx_if.open_valid != rd_req_valid) fail("context open and request disagree");
+    if (ctx_if.open_valid != rd_req_valid) harness.fail("context open and request disagree");
     if (rd_req_valid) begin
       int i;
       int slot;
       int k;
       credit_balance--;
-      if (credit_balance < 0) fail("request sent without a credit");
+      if (credit_balance < 0) harness.fail("request sent without a credit");
       i = int'(rd_req_row) - int'(RowBase);
       slot = int'(ctx_if.open_job);
       if (i >= 0 && i < num_inst && !inst_is_member[i] && rd_req_die != inst_desc[i].die) begin
@@ -748,51 +745,53 @@ module tb_seq;
             inst_pbuf[p][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
           end
           if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
-            fail("request tag and context differ");
-          if (ctx_open[ctx_if.open_ctx]) fail("context opened twice");
+            harness.fail("request tag and context differ");
+          if (ctx_open[ctx_if.open_ctx]) harness.fail("context opened twice");
           ctx_open[ctx_if.open_ctx] = 1'b1;
           ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
           ctx_inst[ctx_if.open_ctx] = p;
           channel_request(p, 0, int'(rd_req_tag), int'(rd_req_sense_count));
         end
       end else if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
-        fail($sformatf("request for unknown row %h", rd_req_row));
+        harness.fail($sformatf("request for unknown row %h", rd_req_row));
       end else begin
         if (inst_slot[i] < 0) begin
-          if (slot_inst[slot] >= 0) fail($sformatf("slot %0d given to two live jobs", slot));
+          if (slot_inst[slot] >= 0)
+            harness.fail($sformatf("slot %0d given to two live jobs", slot));
           inst_slot[i] = slot;
           slot_inst[slot] = i;
         end else if (inst_slot[i] != slot) begin
-          fail($sformatf("job %0d moved from slot %0d to %0d", i, inst_slot[i], slot));
+          harness.fail($sformatf("job %0d moved from slot %0d to %0d", i, inst_slot[i], slot));
         end
         k = inst_reqs[i]++;
         issue_order.push_back(i);
-        if (k >= int'(MAX_ROUNDS)) fail($sformatf("job %0d sends a 13th round", i));
+        if (k >= int'(MAX_ROUNDS)) harness.fail($sformatf("job %0d sends a 13th round", i));
         else if (!inst_desc_err[i] && k >= exp_rounds[i])
-          fail($sformatf("job %0d sends round %0d of %0d", i, k + 1, exp_rounds[i]));
+          harness.fail($sformatf("job %0d sends round %0d of %0d", i, k + 1, exp_rounds[i]));
         else if (int'($signed(rd_req_offset)) != exp_offset[i][k]) begin
-          fail($sformatf(
-               "job %0d round %0d offset %0d, expected %0d",
-               i,
-               k,
-               $signed(
-                   rd_req_offset
-               ),
-               exp_offset[i][k]
-               ));
+          harness.fail($sformatf(
+                       "job %0d round %0d offset %0d, expected %0d",
+                       i,
+                       k,
+                       $signed(
+                           rd_req_offset
+                       ),
+                       exp_offset[i][k]
+                       ));
         end
         if (rd_req_die != inst_desc[i].die || rd_req_cw_index != inst_desc[i].cw_index
             || rd_req_page_type != inst_desc[i].page_type) begin
-          fail($sformatf("job %0d request address fields", i));
+          harness.fail($sformatf("job %0d request address fields", i));
         end
         if (k < int'(MAX_ROUNDS) && int'(rd_req_sense_count)
             != ((inst_forced_sense[i] != 0) ? inst_forced_sense[i] : exp_sense[i][k])) begin
-          fail($sformatf("job %0d round %0d sense %0d", i, k, rd_req_sense_count));
+          harness.fail($sformatf("job %0d round %0d sense %0d", i, k, rd_req_sense_count));
         end
         for (int l = 0; l < MAX_LEVELS; l++) begin
           inst_pbuf[i][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
           if (inst_pbuf[i][l] >= 0 && refit_hold[inst_pbuf[i][l]])
-            fail($sformatf("job %0d read granted plane buffer %0d of a refit", i, inst_pbuf[i][l]));
+            harness.fail($sformatf(
+                         "job %0d read granted plane buffer %0d of a refit", i, inst_pbuf[i][l]));
         end
         if (refits.size() > 0) reads_during_hold++;
         if (k < int'(MAX_ROUNDS)) begin
@@ -800,8 +799,8 @@ module tb_seq;
           sent_sense[i][k]  = int'(rd_req_sense_count);
         end
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
-          fail("request tag and context differ");
-        if (ctx_open[ctx_if.open_ctx]) fail("context opened twice");
+          harness.fail("request tag and context differ");
+        if (ctx_open[ctx_if.open_ctx]) harness.fail("context opened twice");
         ctx_open[ctx_if.open_ctx] = 1'b1;
         ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
         ctx_inst[ctx_if.open_ctx] = i;
@@ -809,7 +808,7 @@ module tb_seq;
       end
     end
     if (ctx_if.close_valid) begin
-      if (!ctx_open[ctx_if.close_ctx]) fail("close of a context that is not open");
+      if (!ctx_open[ctx_if.close_ctx]) harness.fail("close of a context that is not open");
       ctx_open[ctx_if.close_ctx] = 1'b0;
       reads_in_channel--;
     end
@@ -834,7 +833,7 @@ module tb_seq;
     end
 
     // Responses
-    if (rd_rsp_valid && !rd_rsp_ready) fail("response not taken");
+    if (rd_rsp_valid && !rd_rsp_ready) harness.fail("response not taken");
     rd_rsp_valid <= 1'b0;
     n = due_index_rsp();
     if (n >= 0) begin
@@ -883,15 +882,15 @@ module tb_seq;
       else i = inst_of_slot(int'(dec_if.req_job), "decode request");
       if (i >= 0) begin
         if (mdie1 == 0 && int'(dec_if.req_round) != inst_reqs[i] - 1)
-          fail($sformatf("job %0d decode round %0d", i, dec_if.req_round));
+          harness.fail($sformatf("job %0d decode round %0d", i, dec_if.req_round));
         if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type) begin
-          fail("decode request address");
+          harness.fail("decode request address");
         end
         if (inst_forced_sense[i] == 0 && int'(dec_if.req_sense) != exp_sense[i][inst_reqs[i]-1])
-          fail($sformatf("job %0d decode sense %0d", i, dec_if.req_sense));
+          harness.fail($sformatf("job %0d decode sense %0d", i, dec_if.req_sense));
         for (int l = 0; l < int'(dec_if.req_sense); l++) begin
           if (int'(dec_if.req_pbuf[l]) != inst_pbuf[i][l])
-            fail($sformatf("job %0d decode planes", i));
+            harness.fail($sformatf("job %0d decode planes", i));
         end
         it.due   = cycle + MapPassCycles + rand_delay();
         it.slot  = int'(dec_if.req_job);
@@ -940,10 +939,10 @@ module tb_seq;
     if (dec_if.rel_valid) begin
       int b;
       b = {dec_if.rel_core, dec_if.rel_bank};
-      if (bank_owner[b] < 0) fail($sformatf("release of bank %0d that no job owns", b));
+      if (bank_owner[b] < 0) harness.fail($sformatf("release of bank %0d that no job owns", b));
       if (bank_owner[b] >= 200) begin
         if (!engine_released[b])
-          fail($sformatf("bank %0d released while the rebuild engine holds it", b));
+          harness.fail($sformatf("bank %0d released while the rebuild engine holds it", b));
         engine_released[b] = 1'b0;
         rb_pending_rel--;
       end
@@ -964,14 +963,15 @@ module tb_seq;
         scen_t s;
         s = inst_scen[p][0];
         if (chk_if.cmd_kind != CHECK_DATA || chk_if.cmd_source != SRC_HD_BANK)
-          fail($sformatf(
-               "member %0d check kind %0d source %0d", d, chk_if.cmd_kind, chk_if.cmd_source));
+          harness.fail($sformatf(
+                       "member %0d check kind %0d source %0d", d, chk_if.cmd_kind, chk_if.cmd_source
+                       ));
         if (bank_owner[{chk_if.cmd_core, chk_if.cmd_bank}] != 100 + d)
-          fail($sformatf("member %0d check of a bank it does not own", d));
+          harness.fail($sformatf("member %0d check of a bank it does not own", d));
         if (!s.converge || s.dec_dp || s.map_dp)
-          fail($sformatf("member %0d checked after a failed decode", d));
+          harness.fail($sformatf("member %0d checked after a failed decode", d));
         if (d == int'(inst_desc[inst_parent[p]].parity_die))
-          fail("parity member sent to the checker");
+          harness.fail("parity member sent to the checker");
         it.due   = cycle + rand_delay();
         it.slot  = int'(chk_if.cmd_job);
         it.inst  = p;
@@ -984,10 +984,10 @@ module tb_seq;
       i = inst_of_slot(int'(chk_if.cmd_job), "rebuilt codeword check");
       if (i >= 0) begin
         if (!exp_rb[i] || rb_state != 2 || rb_owner != i)
-          fail($sformatf("job %0d checks a rebuild buffer that it does not hold", i));
+          harness.fail($sformatf("job %0d checks a rebuild buffer that it does not hold", i));
         if (chk_if.cmd_ref_tag != inst_desc[i].lba[31:0] || chk_if.cmd_app_tag != inst_desc[i].app_tag
             || chk_if.cmd_app_mask != inst_desc[i].app_mask || chk_if.cmd_kind != CHECK_FULL) begin
-          fail($sformatf("job %0d rebuilt check command fields", i));
+          harness.fail($sformatf("job %0d rebuilt check command fields", i));
         end
         it.due   = cycle + rand_delay();
         it.slot  = int'(chk_if.cmd_job);
@@ -1004,18 +1004,19 @@ module tb_seq;
         s = inst_scen[i][inst_reqs[i]-1];
         if (chk_if.cmd_ref_tag != inst_desc[i].lba[31:0] || chk_if.cmd_app_tag != inst_desc[i].app_tag
             || chk_if.cmd_app_mask != inst_desc[i].app_mask || chk_if.cmd_kind != CHECK_FULL) begin
-          fail($sformatf("job %0d check command fields", i));
+          harness.fail($sformatf("job %0d check command fields", i));
         end
         if (bank_owner[{chk_if.cmd_core, chk_if.cmd_bank}] != int'(chk_if.cmd_job))
-          fail("check of a bank the job does not own");
-        if (!s.converge || s.dec_dp) fail($sformatf("job %0d checked after a failed decode", i));
+          harness.fail("check of a bank the job does not own");
+        if (!s.converge || s.dec_dp)
+          harness.fail($sformatf("job %0d checked after a failed decode", i));
         it.due   = cycle + rand_delay();
         it.slot  = int'(chk_if.cmd_job);
         it.inst  = i;
         it.extra = int'(s.check);
         it.mdie1 = 0;
         checks.push_back(it);
-        if (chk_if.cmd_source != SRC_HD_BANK) fail($sformatf("job %0d check source", i));
+        if (chk_if.cmd_source != SRC_HD_BANK) harness.fail($sformatf("job %0d check source", i));
       end
     end
     if (chk_if.res_valid && chk_if.res_ready) begin
@@ -1035,34 +1036,36 @@ module tb_seq;
       if (i >= 0) begin
         bit erased;
         erased = (inst_scen[i][inst_reqs[i]-1].xfer == X_ERASED);
-        if (inst_desc_err[i]) fail($sformatf("job %0d with a bad descriptor reached the host", i));
+        if (inst_desc_err[i])
+          harness.fail($sformatf("job %0d with a bad descriptor reached the host", i));
         if (exp_end[i] == END_ESCALATE && exp_reason[i] == ESC_LADDER_DONE)
-          fail($sformatf("job %0d written out, expected escalation", i));
+          harness.fail($sformatf("job %0d written out, expected escalation", i));
         if (out_if.cmd_host_tag != inst_desc[i].host_tag || out_if.cmd_data_addr != inst_desc[i].data_addr
             || out_if.cmd_meta_addr != inst_desc[i].meta_addr || out_if.cmd_lba != inst_desc[i].lba) begin
-          fail($sformatf("job %0d output command fields", i));
+          harness.fail($sformatf("job %0d output command fields", i));
         end
         if (out_if.cmd_erased != erased)
-          fail($sformatf("job %0d erased flag %0b", i, out_if.cmd_erased));
+          harness.fail($sformatf("job %0d erased flag %0b", i, out_if.cmd_erased));
         if (inst_forced_sense[i] == 0 && out_if.cmd_soft != exp_soft[i])
-          fail($sformatf("job %0d soft flag %0b", i, out_if.cmd_soft));
-        if (out_if.cmd_rebuilt != exp_rb[i]) fail($sformatf("job %0d rebuilt flag", i));
+          harness.fail($sformatf("job %0d soft flag %0b", i, out_if.cmd_soft));
+        if (out_if.cmd_rebuilt != exp_rb[i]) harness.fail($sformatf("job %0d rebuilt flag", i));
         if (exp_rb[i]) begin
           if (out_if.cmd_source != SRC_REBUILD || out_if.cmd_iterations != 0 || out_if.cmd_soft)
-            fail($sformatf("job %0d rebuilt output fields", i));
+            harness.fail($sformatf("job %0d rebuilt output fields", i));
           if (rb_state != 2 || rb_owner != i)
-            fail($sformatf("job %0d writes a rebuild buffer that it does not hold", i));
+            harness.fail($sformatf("job %0d writes a rebuild buffer that it does not hold", i));
           if (exp_end[i] == END_ESCALATE && exp_reason[i] == ESC_REBUILD_FAILED)
-            fail($sformatf("job %0d written out, expected a failed rebuild", i));
+            harness.fail($sformatf("job %0d written out, expected a failed rebuild", i));
         end else if (out_if.cmd_source != SRC_HD_BANK) begin
-          fail($sformatf("job %0d output source", i));
+          harness.fail($sformatf("job %0d output source", i));
         end
         if (exp_soft[i] && !inst_refit_done[i])
-          fail($sformatf("job %0d written out before its refit ended", i));
+          harness.fail($sformatf("job %0d written out before its refit ended", i));
         if (int'(out_if.cmd_rounds) != inst_reqs[i])
-          fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]));
+          harness.fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]
+                       ));
         if (!erased && !exp_rb[i] && bank_owner[{out_if.cmd_core, out_if.cmd_bank}] != int'(out_if.cmd_job))
-          fail("output of a bank the job does not own");
+          harness.fail("output of a bank the job does not own");
         it.due   = cycle + rand_delay();
         it.slot  = int'(out_if.cmd_job);
         it.inst  = i;
@@ -1090,22 +1093,25 @@ module tb_seq;
       if (i >= 0) begin
         if (inst_desc_err[i]) begin
           if (esc_if.req_reason != ESC_DESC_ERR)
-            fail($sformatf("job %0d reason %0d, expected descriptor error", i, esc_if.req_reason));
+            harness.fail($sformatf(
+                         "job %0d reason %0d, expected descriptor error", i, esc_if.req_reason));
         end else begin
           if (exp_end[i] != END_ESCALATE)
-            fail($sformatf("job %0d escalated, expected end %0d", i, exp_end[i]));
+            harness.fail($sformatf("job %0d escalated, expected end %0d", i, exp_end[i]));
           if (esc_if.req_reason != exp_reason[i])
-            fail($sformatf("job %0d reason %0d, expected %0d", i, esc_if.req_reason, exp_reason[i]
-                 ));
-          if (esc_if.req_desc != inst_desc[i]) fail($sformatf("job %0d escalation descriptor", i));
+            harness.fail($sformatf(
+                         "job %0d reason %0d, expected %0d", i, esc_if.req_reason, exp_reason[i]));
+          if (esc_if.req_desc != inst_desc[i])
+            harness.fail($sformatf("job %0d escalation descriptor", i));
           if (exp_rb[i] && !rb_done_seen[i])
-            fail($sformatf("job %0d escalated before its rebuild ended", i));
+            harness.fail($sformatf("job %0d escalated before its rebuild ended", i));
         end
         if (int'(esc_if.req_rounds) != inst_reqs[i])
-          fail($sformatf(
-               "job %0d escalation rounds %0d, sent %0d", i, esc_if.req_rounds, inst_reqs[i]));
+          harness.fail($sformatf(
+                       "job %0d escalation rounds %0d, sent %0d", i, esc_if.req_rounds, inst_reqs[i]
+                       ));
         for (int b = 0; b < NumBanks; b++)
-        if (bank_owner[b] == int'(esc_if.req_job)) fail("escalated job still owns a bank");
+        if (bank_owner[b] == int'(esc_if.req_job)) harness.fail("escalated job still owns a bank");
         it.due  = cycle + rand_delay();
         it.slot = int'(esc_if.req_job);
         it.inst = i;
@@ -1160,9 +1166,9 @@ module tb_seq;
           est_best_valid[j]  = 1'b0;
           est_best_offset[j] = int'(est_if.upd_offset);
           est_best_synd[j]   = 0;
-          if (est_if.upd_retry != 0) fail("start update with a retry entry");
+          if (est_if.upd_retry != 0) harness.fail("start update with a retry entry");
           if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][0])))
-            fail($sformatf("slot %0d start offset %0d", j, est_if.upd_offset));
+            harness.fail($sformatf("slot %0d start offset %0d", j, est_if.upd_offset));
         end
         EST_UPD_ONES: begin
           est_ones[j]        = int'(est_if.upd_ones);
@@ -1178,9 +1184,11 @@ module tb_seq;
         default: begin
           int e;
           e = int'(est_if.upd_retry);
-          if (e == 0 || est_tried[j][e]) fail($sformatf("slot %0d entry %0d tried twice", j, e));
+          if (e == 0 || est_tried[j][e])
+            harness.fail($sformatf("slot %0d entry %0d tried twice", j, e));
           if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][e])))
-            fail($sformatf("slot %0d tried entry %0d at offset %0d", j, e, est_if.upd_offset));
+            harness.fail($sformatf("slot %0d tried entry %0d at offset %0d", j, e, est_if.upd_offset
+                         ));
           est_tried[j][e] = 1'b1;
         end
       endcase
@@ -1189,7 +1197,8 @@ module tb_seq;
         k = inst_reqs[i] - 1;
         if (k < 0 || int'(est_if.upd_ones) != int'(inst_scen[i][k].ones)
             || int'(est_if.upd_offset) != exp_offset[i][k])
-          fail($sformatf("job %0d ones update %0d at %0d", i, est_if.upd_ones, est_if.upd_offset));
+          harness.fail($sformatf(
+                       "job %0d ones update %0d at %0d", i, est_if.upd_ones, est_if.upd_offset));
       end
       // Show garbage until the next offset has settled
       if (est_if.upd_kind != EST_UPD_SYND) begin
@@ -1215,19 +1224,20 @@ module tb_seq;
         s = inst_scen[i][k];
         if (exp_sense[i][k] < 2 || s.xfer != X_OK || s.map_dp || s.dec_dp || !s.converge
             || s.check != CHK_PASS) begin
-          fail($sformatf("job %0d refit of round %0d", i, k));
+          harness.fail($sformatf("job %0d refit of round %0d", i, k));
         end
         if (est_if.refit_die != inst_desc[i].die || est_if.refit_page_type != inst_desc[i].page_type
             || int'(est_if.refit_sense) != exp_sense[i][k]) begin
-          fail($sformatf("job %0d refit fields", i));
+          harness.fail($sformatf("job %0d refit fields", i));
         end
         for (int l = 0; l < int'(est_if.refit_sense); l++) begin
           if (int'(est_if.refit_pbuf[l]) != inst_pbuf[i][l])
-            fail($sformatf("job %0d refit plane %0d buffer %0d", i, l, est_if.refit_pbuf[l]));
+            harness.fail($sformatf("job %0d refit plane %0d buffer %0d", i, l, est_if.refit_pbuf[l]
+                         ));
           else refit_hold[inst_pbuf[i][l]] = 1'b1;
         end
         if (bank_owner[{est_if.refit_core, est_if.refit_bank}] != int'(est_if.refit_job))
-          fail($sformatf("job %0d refit of a bank it does not own", i));
+          harness.fail($sformatf("job %0d refit of a bank it does not own", i));
         inst_refits[i]++;
         it.due   = cycle + refit_delay + rand_delay();
         it.slot  = int'(est_if.refit_job);
@@ -1259,13 +1269,13 @@ module tb_seq;
       if (i >= 0 && !inst_desc_err[i]) begin
         round_rec_t want;
         if (int'(hist_if.wr_round) != inst_records[i])
-          fail($sformatf("job %0d record %0d out of order", i, hist_if.wr_round));
+          harness.fail($sformatf("job %0d record %0d out of order", i, hist_if.wr_round));
         want = expected_record(i, int'(hist_if.wr_round));
         if (inst_forced_sense[i] != 0) want.sense = hist_if.wr_rec.sense;
         if (hist_if.wr_rec != want) begin
-          fail($sformatf(
-               "job %0d record %0d: got %h expected %h", i, hist_if.wr_round, hist_if.wr_rec, want
-               ));
+          harness.fail(
+              $sformatf(
+              "job %0d record %0d: got %h expected %h", i, hist_if.wr_round, hist_if.wr_rec, want));
         end
       end
       if (i >= 0) inst_records[i]++;
@@ -1274,7 +1284,7 @@ module tb_seq;
       int i;
       i = inst_of_slot(int'(hist_if.sum_job), "rebuild summary");
       if (i >= 0 && !inst_desc_err[i] && exp_end[i] != END_ESCALATE)
-        fail($sformatf("job %0d summary without escalation", i));
+        harness.fail($sformatf("job %0d summary without escalation", i));
       if (i >= 0) begin
         rebuild_sum_t want;
         want = '0;
@@ -1286,7 +1296,8 @@ module tb_seq;
             want.end_reason = RB_END_CHECK_FAILED;
         end
         if (hist_if.sum_data != want)
-          fail($sformatf("job %0d rebuild summary %h, expected %h", i, hist_if.sum_data, want));
+          harness.fail($sformatf(
+                       "job %0d rebuild summary %h, expected %h", i, hist_if.sum_data, want));
       end
     end
   endtask
@@ -1307,7 +1318,7 @@ module tb_seq;
     p = member_inst[d];
     if (p < 0 || rb_state != 1 || rb_owner < 0 || inst_parent[p] != rb_owner || !rb_flight[d]
         || inst_slot[rb_owner] != slot) begin
-      fail($sformatf("%s for member %0d of slot %0d with no member read", where, d, slot));
+      harness.fail($sformatf("%s for member %0d of slot %0d with no member read", where, d, slot));
       return -1;
     end
     return p;
@@ -1321,17 +1332,17 @@ module tb_seq;
     int page;
     d = int'(rd_req_die);
     if (rb_state != 1 || rb_owner != i || !rb_flight[d] || inst_slot[i] != slot) begin
-      fail($sformatf("job %0d read of die %0d with no member read asked", i, d));
+      harness.fail($sformatf("job %0d read of die %0d with no member read asked", i, d));
       return -1;
     end
     a = rb_tries[d] - 1;
     page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
     if (int'(rd_req_sense_count) != ((a == 0) ? 1 : 3))
-      fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
+      harness.fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
     if (int'($signed(rd_req_offset)) != int'($signed(retry_table[page][0])))
-      fail($sformatf("member %0d offset %0d", d, $signed(rd_req_offset)));
+      harness.fail($sformatf("member %0d offset %0d", d, $signed(rd_req_offset)));
     if (rd_req_cw_index != inst_desc[i].cw_index || rd_req_page_type != inst_desc[i].page_type)
-      fail($sformatf("member %0d request address fields", d));
+      harness.fail($sformatf("member %0d request address fields", d));
     p = num_inst++;
     inst_desc[p] = inst_desc[i];
     inst_desc[p].die = DIE_W'(d);
@@ -1360,15 +1371,16 @@ module tb_seq;
       int i;
       i = inst_of_slot(int'(rb_if.start_job), "rebuild start");
       if (i >= 0) begin
-        if (!exp_rb[i]) fail($sformatf("job %0d asks for a rebuild, expected none", i));
+        if (!exp_rb[i]) harness.fail($sformatf("job %0d asks for a rebuild, expected none", i));
         if (inst_reqs[i] != exp_rounds[i])
-          fail($sformatf("job %0d asks for a rebuild after %0d rounds", i, inst_reqs[i]));
+          harness.fail($sformatf("job %0d asks for a rebuild after %0d rounds", i, inst_reqs[i]));
         if (rb_if.start_die != inst_desc[i].die || rb_if.start_stripe_mask != inst_desc[i].stripe_mask
             || rb_if.start_parity_die != inst_desc[i].parity_die) begin
-          fail($sformatf("job %0d rebuild start fields", i));
+          harness.fail($sformatf("job %0d rebuild start fields", i));
         end
         for (int b = 0; b < NumBanks; b++) begin
-          if (bank_owner[b] == int'(rb_if.start_job)) fail("rebuild asked while owning a bank");
+          if (bank_owner[b] == int'(rb_if.start_job))
+            harness.fail("rebuild asked while owning a bank");
         end
         rb_wait.push_back(i);
       end
@@ -1402,7 +1414,7 @@ module tb_seq;
     if (rb_if.mrd_valid && rb_if.mrd_ready) begin
       int d;
       d = int'(rb_if.mrd_die);
-      if (rb_flight[d]) fail($sformatf("member %0d read twice at once", d));
+      if (rb_flight[d]) harness.fail($sformatf("member %0d read twice at once", d));
       rb_flight[d] = 1'b1;
       rb_flight_since[d] = cycle;
       rb_issue_seq[d] = rb_issue_count++;
@@ -1434,7 +1446,8 @@ module tb_seq;
       d = int'(rb_if.mres_die);
       rb_mres_count++;
       if (rb_state != 1 || rb_owner < 0 || int'(rb_if.mres_job) != inst_slot[rb_owner] || !rb_flight[d]) begin
-        fail($sformatf("member %0d result of slot %0d with no read in flight", d, rb_if.mres_job));
+        harness.fail($sformatf(
+                     "member %0d result of slot %0d with no read in flight", d, rb_if.mres_job));
       end else begin
         bit want;
         want = member_pass(rb_owner, d, rb_tries[d] - 1);
@@ -1449,14 +1462,14 @@ module tb_seq;
         if (cycle - rb_flight_since[d] > rb_max_member_wait)
           rb_max_member_wait = int'(cycle - rb_flight_since[d]);
         if (rb_if.mres_pass != want)
-          fail($sformatf(
-               "member %0d read %0d pass %0b, expected %0b", d, rb_tries[d], rb_if.mres_pass, want
-               ));
+          harness.fail(
+              $sformatf(
+              "member %0d read %0d pass %0b, expected %0b", d, rb_tries[d], rb_if.mres_pass, want));
         if (rb_if.mres_pass) begin
           int b;
           b = {rb_if.mres_core, rb_if.mres_bank};
           if (bank_owner[b] != 100 + d)
-            fail($sformatf("member %0d hands over bank %0d that it does not own", d, b));
+            harness.fail($sformatf("member %0d hands over bank %0d that it does not own", d, b));
           bank_owner[b] = 200 + d;
           it.due = cycle + 4 * rand_delay();
           it.extra = b;
@@ -1541,8 +1554,9 @@ module tb_seq;
     // The buffer comes back after the rebuilt codeword's check or output
     if (rb_if.free_valid) begin
       if (rb_state != 2 || rb_owner < 0 || int'(rb_if.free_job) != inst_slot[rb_owner]) begin
-        fail($sformatf(
-             "free of the rebuild buffer by slot %0d that does not hold it", rb_if.free_job));
+        harness.fail($sformatf(
+                     "free of the rebuild buffer by slot %0d that does not hold it", rb_if.free_job
+                     ));
       end else begin
         rb_state = 0;
         rb_owner = -1;
@@ -1589,25 +1603,26 @@ module tb_seq;
 
   // Compare every job's end with the reference
   task automatic check_ends(int first);
-    if (rb_state != 0 || rb_wait.size() != 0) fail("rebuild buffer still held at the end");
+    if (rb_state != 0 || rb_wait.size() != 0) harness.fail("rebuild buffer still held at the end");
     if (rb_pending_rel != 0)
-      fail($sformatf("%0d banks handed back by the engine never released", rb_pending_rel));
+      harness.fail($sformatf("%0d banks handed back by the engine never released", rb_pending_rel));
     for (int i = first; i < num_inst; i++) begin
       if (inst_dead[i] || inst_is_member[i]) continue;
       if (inst_desc_err[i]) begin
         if (inst_end[i] != END_ESCALATE)
-          fail($sformatf("job %0d with a bad descriptor ended %0d", i, inst_end[i]));
+          harness.fail($sformatf("job %0d with a bad descriptor ended %0d", i, inst_end[i]));
         continue;
       end
       if (inst_end[i] != exp_end[i])
-        fail($sformatf("job %0d ended %0d, expected %0d", i, inst_end[i], exp_end[i]));
+        harness.fail($sformatf("job %0d ended %0d, expected %0d", i, inst_end[i], exp_end[i]));
       if (inst_reqs[i] != exp_rounds[i])
-        fail($sformatf("job %0d sent %0d rounds, expected %0d", i, inst_reqs[i], exp_rounds[i]));
+        harness.fail($sformatf(
+                     "job %0d sent %0d rounds, expected %0d", i, inst_reqs[i], exp_rounds[i]));
       if (inst_records[i] != exp_rounds[i])
-        fail($sformatf("job %0d wrote %0d records, expected %0d", i, inst_records[i], exp_rounds[i]
-             ));
+        harness.fail($sformatf(
+                     "job %0d wrote %0d records, expected %0d", i, inst_records[i], exp_rounds[i]));
       if (inst_refits[i] != ((exp_soft[i] && inst_forced_sense[i] == 0) ? 1 : 0))
-        fail($sformatf("job %0d refitted %0d times", i, inst_refits[i]));
+        harness.fail($sformatf("job %0d refitted %0d times", i, inst_refits[i]));
     end
   endtask
 

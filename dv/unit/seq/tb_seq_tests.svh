@@ -26,8 +26,8 @@ task automatic test_full();
   $display("tb_seq: %0d jobs live, job_ready low for %0d cycles with a job offered", live_jobs(),
            ready_low_full);
   if (live_jobs() != int'(NumJobs))
-    fail($sformatf("%0d jobs live, expected %0d", live_jobs(), NumJobs));
-  if (ready_low_full < 1000) fail("job_ready was not held low on a full table");
+    harness.fail($sformatf("%0d jobs live, expected %0d", live_jobs(), NumJobs));
+  if (ready_low_full < 1000) harness.fail("job_ready was not held low on a full table");
   credits_on = 1'b1;
   wait_all_done(200_000);
 endtask
@@ -40,7 +40,7 @@ task automatic test_b2b();
   submit_mixed(16);
   wait_all_done(200_000);
   $display("tb_seq: %0d events took a forwarded control word", forward_hits);
-  if (forward_hits == 0) fail("no back-to-back events of one job");
+  if (forward_hits == 0) harness.fail("no back-to-back events of one job");
 endtask
 
 // One credit at a time
@@ -69,8 +69,8 @@ task automatic test_timeout();
   wait_all_done(300_000);
   $display("tb_seq: %0d time-outs (%0d expected), %0d NAND errors (%0d expected)", timeouts_seen,
            timeouts_expected, nand_seen, nand_expected);
-  if (timeouts_seen != timeouts_expected) fail("time-out count");
-  if (nand_seen != nand_expected) fail("NAND error count");
+  if (timeouts_seen != timeouts_expected) harness.fail("time-out count");
+  if (nand_seen != nand_expected) harness.fail("NAND error count");
 endtask
 
 // Early failure with late planes and response while the context is reused
@@ -85,9 +85,9 @@ task automatic test_r6();
   wait_all_done(300_000);
   $display("tb_seq: %0d stale responses counted, %0d arrived after close, %0d after a failure",
            stale_seen, stale_after_close, stale_after_fail);
-  if (stale_after_close == 0) fail("no late response arrived after its context was reused");
+  if (stale_after_close == 0) harness.fail("no late response arrived after its context was reused");
   if (stale_seen < stale_after_close || stale_seen > stale_after_close + stale_after_fail) begin
-    fail("stale response count");
+    harness.fail("stale response count");
   end
 endtask
 
@@ -125,14 +125,14 @@ task automatic test_r4();
     map_hold[holders[b]] = 1'b0;
     repeat (200) @(negedge clk);
     if (b < 2 && issue_order.size() != NumBufs)
-      fail("a younger one-plane read passed the three-plane read");
+      harness.fail("a younger one-plane read passed the three-plane read");
   end
   map_hold[holders[3]] = 1'b0;
   wait_all_done(200_000);
   wide_pos = -1;
   foreach (issue_order[n]) if (issue_order[n] == wide && wide_pos < 0) wide_pos = n;
   $display("tb_seq: three-plane read issued at position %0d", wide_pos);
-  if (wide_pos != int'(NumBufs)) fail("three-plane read not granted first");
+  if (wide_pos != int'(NumBufs)) harness.fail("three-plane read not granted first");
 endtask
 
 // Twelve rounds at the limit
@@ -242,7 +242,7 @@ task automatic test_reset();
   job_desc = inst_desc[i];
   rst_n = 1'b1;
   @(negedge clk);
-  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+  if (!inst_accepted[i]) harness.fail("job not accepted in the first cycle after reset");
   submit_mixed(16);
   wait_all_done(300_000);
   check_ends(first_new);
@@ -265,23 +265,24 @@ task automatic expect_rounds(int i, int offsets[7], int senses[7]);
     got = {got, $sformatf(" %0d/%0d", sent_offset[i][k], sent_sense[i][k])};
   $display("tb_seq: job %0d offset/sense per round:%s", i, got);
   if (inst_reqs[i] != $size(offsets))
-    fail($sformatf("job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], $size(offsets)));
+    harness.fail($sformatf(
+                 "job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], $size(offsets)));
   if (exp_rounds[i] != $size(offsets))
-    fail($sformatf("job %0d reference has %0d rounds", i, exp_rounds[i]));
+    harness.fail($sformatf("job %0d reference has %0d rounds", i, exp_rounds[i]));
   foreach (offsets[k]) begin
     if (k < inst_reqs[i] && (sent_offset[i][k] != offsets[k] || sent_sense[i][k] != senses[k])) begin
-      fail($sformatf(
-           "job %0d round %0d sent %0d/%0d, worked out %0d/%0d",
-           i,
-           k,
-           sent_offset[i][k],
-           sent_sense[i][k],
-           offsets[k],
-           senses[k]
-           ));
+      harness.fail($sformatf(
+                   "job %0d round %0d sent %0d/%0d, worked out %0d/%0d",
+                   i,
+                   k,
+                   sent_offset[i][k],
+                   sent_sense[i][k],
+                   offsets[k],
+                   senses[k]
+                   ));
     end
     if (exp_offset[i][k] != offsets[k] || exp_sense[i][k] != senses[k])
-      fail($sformatf("job %0d round %0d reference differs from the worked list", i, k));
+      harness.fail($sformatf("job %0d round %0d reference differs from the worked list", i, k));
   end
 endtask
 
@@ -351,8 +352,8 @@ task automatic test_soft_refit();
   submit_clean(10);
   wait_all_done(300_000);
   $display("tb_seq: %0d reads granted while a refit held its buffers", reads_during_hold);
-  if (reads_during_hold == 0) fail("no read was granted during a refit");
-  if (!inst_refit_done[first] || !inst_refit_done[second]) fail("refit not done");
+  if (reads_during_hold == 0) harness.fail("no read was granted during a refit");
+  if (!inst_refit_done[first] || !inst_refit_done[second]) harness.fail("refit not done");
   refit_delay = 40;
   submit_mixed(30);
   wait_all_done(300_000);
@@ -370,7 +371,7 @@ task automatic test_soft_off();
   end
   submit_mixed(20);
   wait_all_done(300_000);
-  if (refits_done != 0) fail("refit with soft reads disabled");
+  if (refits_done != 0) harness.fail("refit with soft reads disabled");
 endtask
 
 // Failed soft transfers retried up to the twelfth round
@@ -430,7 +431,7 @@ task automatic reset_with_job(output int first_new);
   job_desc = inst_desc[i];
   rst_n = 1'b1;
   @(negedge clk);
-  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+  if (!inst_accepted[i]) harness.fail("job not accepted in the first cycle after reset");
 endtask
 
 // Reset during a soft round and during a refit
@@ -533,8 +534,8 @@ task automatic test_rb_ok();
   delay_max = 40;
   for (int n = 0; n < 10; n++) finish_job(new_rb_job($urandom_range(2, NumDies - 1)));
   wait_all_done(400_000);
-  if (rb_dones != 10) fail($sformatf("%0d rebuilds ended, expected 10", rb_dones));
-  if (rb_out_of_order == 0) fail("no member result came back out of issue order");
+  if (rb_dones != 10) harness.fail($sformatf("%0d rebuilds ended, expected 10", rb_dones));
+  if (rb_out_of_order == 0) harness.fail("no member result came back out of issue order");
 endtask
 
 // A member fails its hard read and passes its three-level read
@@ -547,7 +548,7 @@ task automatic test_rb_retry();
     finish_job(i);
   end
   wait_all_done(400_000);
-  if (rb_retries_seen == 0) fail("no member was read a second time");
+  if (rb_retries_seen == 0) harness.fail("no member was read a second time");
 endtask
 
 // Failed rebuilds: a member fails both reads, no member, the rebuilt codeword fails its check
@@ -591,7 +592,7 @@ task automatic test_rb_early();
     submit_clean(2);
   end
   wait_all_done(400_000);
-  if (rb_late_results == 0) fail("no member result came back after an early end");
+  if (rb_late_results == 0) harness.fail("no member result came back after an early end");
 endtask
 
 // Step 3 is passed over when CTRL bit 2 or the descriptor disables it
@@ -607,10 +608,10 @@ task automatic test_rb_off();
     finish_job(i);
   end
   wait_all_done(300_000);
-  if (rb_mrd_count != 0) fail("member read with rebuild disabled");
+  if (rb_mrd_count != 0) harness.fail("member read with rebuild disabled");
   for (int i = 0; i < num_inst; i++) begin
     if (!inst_is_member[i] && exp_reason[i] != ESC_LADDER_DONE)
-      fail($sformatf("job %0d reason", i));
+      harness.fail($sformatf("job %0d reason", i));
   end
 endtask
 
@@ -633,8 +634,8 @@ task automatic test_rb_mixed();
       worst = inst_end_cycle[i] - inst_accept_cycle[i];
   end
   $display("tb_seq: longest job %0d cycles from acceptance", worst);
-  if (worst > 150_000) fail("a job waited past the bound");
-  if (rb_max_member_wait > 20_000) fail("a member read waited past the bound");
+  if (worst > 150_000) harness.fail("a job waited past the bound");
+  if (rb_max_member_wait > 20_000) harness.fail("a member read waited past the bound");
 endtask
 
 // Reset in the middle of a rebuild, then a job in the first cycle after it
@@ -656,7 +657,7 @@ task automatic test_rb_reset();
   join_any
   disable fork;
   $display("tb_seq: reset with member reads in flight, %0d results so far", rb_mres_count);
-  if (rb_mres_count == 0 && rb_mrd_count == 0) fail("no member read before the reset");
+  if (rb_mres_count == 0 && rb_mrd_count == 0) harness.fail("no member read before the reset");
   @(negedge clk);
   rst_n = 1'b0;
   repeat (3) @(negedge clk);
@@ -670,7 +671,7 @@ task automatic test_rb_reset();
   job_desc = inst_desc[i];
   rst_n = 1'b1;
   @(negedge clk);
-  if (!inst_accepted[i]) fail("job not accepted in the first cycle after reset");
+  if (!inst_accepted[i]) harness.fail("job not accepted in the first cycle after reset");
   for (int n = 0; n < 4; n++) finish_job(new_rb_job($urandom_range(1, NumDies - 1)));
   submit_mixed(8);
   wait_all_done(300_000);
@@ -690,8 +691,6 @@ initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "random";
   void'($urandom(seed));
   $display("tb_seq: test %s, seed %0d", test_name, seed);
-  cycle             = 0;
-  errors            = 0;
   num_inst          = 0;
   delay_max         = 12;
   ready_pct         = 75;
@@ -742,22 +741,10 @@ initial begin
     "rb_off":       test_rb_off();
     "rb_mixed":     test_rb_mixed();
     "rb_reset":     test_rb_reset();
-    default:        fail($sformatf("unknown test %s", test_name));
+    default:        harness.fail($sformatf("unknown test %s", test_name));
   endcase
 
   if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") check_ends(0);
   report_summary();
-  if (errors == 0) begin
-    $display("TEST PASSED");
-    $finish;
-  end else begin
-    $display("TEST FAILED: %0d mismatches", errors);
-    $fatal(1);
-  end
-end
-
-initial begin
-  repeat (WatchdogCycles) @(posedge clk);
-  $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
-  $fatal(1);
+  harness.finish("mismatches");
 end
