@@ -36,11 +36,11 @@ package ndb_ref_rebuild_pkg;
     bit            parity;
     member_state_e state;
     int unsigned   requests;
-    ndb_read_req   req           [2];
-    bit            settled       [2];
-    longint        settle_time   [2];
-    int unsigned   status        [2];
-    bit            late          [2];
+    ndb_read_req   req               [2];
+    bit            settled           [2];
+    longint        settle_time       [2];
+    int unsigned   status            [2];
+    bit            late              [2];
     bit            dp_error_next;
     bit            buffer_error_next;
     payload_t      payload;
@@ -69,13 +69,13 @@ package ndb_ref_rebuild_pkg;
     ndb_ref_model         regs_model;
     ndb_reg_mirror        regs;
     ndb_nand_model        flash;
-    ndb_rb_pred           rebuilds                        [$];
+    ndb_rb_pred           rebuilds                            [$];
     ndb_rb_pred           owner_of_req[int unsigned];
     ndb_rb_pred           of_job[int unsigned];
     bit            [15:0] planned_dp_errors[int unsigned];
     bit            [15:0] planned_buffer_errors[int unsigned];
     bit                   planned_check_errors[int unsigned];
-    string                errors                          [$];
+    string                errors                              [$];
 
     // Counters and statistics
     longint               rebuilds_done;
@@ -388,7 +388,8 @@ package ndb_ref_rebuild_pkg;
 
     function int unsigned combined_count(ndb_rb_pred rb);
       int unsigned count = 0;
-      for (int d = 0; d < 16; d++) if (rb.members[d] != null && rb.members[d].state == M_PASSED) count++;
+      for (int d = 0; d < 16; d++)
+      if (rb.members[d] != null && rb.members[d].state == M_PASSED) count++;
       return count;
     endfunction
 
