@@ -377,6 +377,11 @@ package ndb_ref_rebuild_pkg;
       if (pass) begin
         m.state = M_PASSED;
         check_combined(rb, now);
+
+        // Count a rebuilt codeword that fails its checks as a miscorrection. The
+        // XOR of codewords is a codeword, and only a data-path error in that
+        // check is set apart from the miscorrections.
+        if (rb.ended && rb.end_code == RB_CHECK_FAILED) miscorrections++;
       end else if (k == 0) begin
         m.state = M_RETRY;
       end else begin
