@@ -62,7 +62,7 @@ not covered yet.
      - A dead member die retries for ever and holds the only rebuild buffer.
      - Serious
      - A member gets two reads at most.
-     - ``rebuild``: a member failing both reads ends the rebuild with no third read. ``top_rb_dead_member``: a member die that times out every read gets two reads and the job escalates.
+     - ``rebuild``: a member failing both reads ends the rebuild with no third read. ``top_rb_dead_member``: a member die that times out every read gets two reads and the job escalates. ``top_rb_erased_member``: a member whose every read looks erased gets two decoded reads and the rebuild ends with end 2.
    * - R10
      - Convergence needs 13 flip-free layers after the last correction, so a cap of 1 never converges.
      - Serious
@@ -107,4 +107,4 @@ not covered yet.
      - A data-path error halfway through a member's XOR makes the retry cancel the words already combined.
      - Serious
      - The failing word index is kept and the retry resumes there; a failed first write restarts from word 0.
-     - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared. ``top_rebuild_resume``: a CRC bit of one word of a member's bank, flipped by the testbench halfway through its XOR, and the host data still correct.
+     - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared. ``top_rebuild_resume``: a CRC bit of one word of a member's bank, flipped by the testbench halfway through its XOR, and the host data still correct. ``top_rb_buffer_error``: a CRC bit of a word read back from the rebuild buffer itself halfway through the second member's XOR ends the rebuild with end 3 instead.

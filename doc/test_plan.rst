@@ -6,7 +6,9 @@ behavioral models of the devices around it, and compare everything that
 leaves the block with a transaction-level reference model written from
 *Interface specification* and *Decoding and recovery specification*. The
 unit testbenches under ``dv/unit`` cover the arithmetic and the protocols of
-single units. This page covers the top level and lists, for every rule that
+single units. Each of them, except those of the decoder core, takes its clock,
+cycle count, cycle watchdog, error count and verdict from the harness module
+``ndb_tb_harness`` in ``dv/models``. This page covers the top level and lists, for every rule that
 can be seen at the ports, the test that checks it.
 
 Testbench
@@ -57,11 +59,16 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round, and the block's next action on the job
 decides which table was used.
 
-The rebuild resume test is the one test that reaches inside the block. It
-flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
+The rebuild resume test and the rebuild buffer error test are the two tests
+that reach inside the block, each with a deliberate fault injection. The
+resume test flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
 (``rb_hd_if`` in ``ndb_top``) for one response, word 66 of a chosen member's
-pass, which is a deliberate fault injection (``dv/top/tb_rb_fault.sv``). It
-finds that pass by the member's first word on ``rsp_data``.
+pass (``dv/top/tb_rb_fault.sv``). It finds that pass by the member's first
+word on ``rsp_data``. The buffer error test flips bit 0 of the CRC of one word
+read from the rebuild buffer (``dv/top/tb_rb_buffer_fault.sv``): the 67th
+read of the checker's buffer port (``chk_buf_if``), or the 67th read of the
+XOR engine's buffer port (``xor_rd_crc`` of ``u_rebuild.u_buffer``) after the
+chosen member's pass has started on ``rb_hd_if``.
 
 Invariants checked in every test:
 
@@ -156,6 +163,9 @@ LLR refit after a soft success, skipped below   ``top_refit_zeros``,         bui
 Firmware table write while jobs map with the    ``top_refit_commit``         built
 old table, firmware commits around a refit of
 the same table
+Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,  built
+table (the commit lands last) and of two        the ports cannot force the
+tables                                          cycle)
 Reset in a soft round and in a refit, access    ``top_soft_reset``           built
 in the first cycle after reset
 Three-plane read whose first plane fails while  ``top_soft_late_items``      planned
@@ -181,6 +191,15 @@ Two jobs asking for the rebuild buffer among    ``top_rb_contention``        bui
 ordinary traffic on every die
 Reset during a rebuild, access in the first     ``top_rb_reset``             built
 cycle after
+Rebuild end 3: a CRC error on a rebuild buffer  ``top_rb_buffer_error``      built
+word read by the checker or by a member's XOR,
+reason 4, one data-path error, no host data
+Rebuild end 4: a rebuilt codeword that fails    ``top_rb_check_fail``        built
+its reference tag, or its application tag
+under a mask, reason 4, no host data
+Member whose hard plane looks erased: decoded,  ``top_rb_erased_member``     built
+counted in ``ERASED_PAGES`` and read again, or
+read twice and the rebuild ends with end 2
 Refit after a soft read of a block of zeros     ``top_refit_zeros``          built
 keeps the weak-bin signs (review S1)
 Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
