@@ -733,7 +733,7 @@ package ndb_ref_rebuild_pkg;
 
         // Scenario 0 gives die 0 an erased-looking first read, decoded and counted
         erased_look = (scenario == 0 && req.die == 0 && req.sense_count == 1);
-        if (erased_look) foreach (log.planes[0][w]) log.planes[0][w] = '1;
+        if (erased_look) for (int w = 0; w < COLUMNS; w++) log.planes[0][w] = '1;
 
         // Scenario 1 fails die 0 twice, and its last good member arrives after the end
         if (req.die == 0 && scenario != 0) log.status = ST_NAND;
