@@ -563,22 +563,18 @@ package ndb_top_rebuild_tests_pkg;
     // One flipped buffer word is one data-path error; the word must hold the
     // data that the buffer should hold at that point
     function void count_buffer_fault(string what, const ref payload_t want_data);
+      int index;
       if (buffer_fault.hits != 1) begin
         env.sb.error($sformatf("the %s buffer read was never reached", what));
         return;
       end
       env.sb.expected[CNT_DP_ERRORS]++;
-      if (find_word(want_data, buffer_fault.word_seen) < 0)
+      index = find_word(want_data, buffer_fault.word_seen);
+      if (index < 0)
         env.sb.error($sformatf("the %s buffer read did not carry the expected member data", what));
       else
         $display(
-            "[%0t] %s: flipped the %s read of payload word %0d",
-            $time,
-            env.test_name,
-            what,
-            find_word(
-                want_data, buffer_fault.word_seen
-            )
+            "[%0t] %s: flipped the %s read of payload word %0d", $time, env.test_name, what, index
         );
     endfunction
 
