@@ -92,7 +92,7 @@ module tb_escalation;
 
   ndb_tb_harness #(
       .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
-      .PRINT_LIMIT(32'hFFFF_FFFF)
+      .PRINT_LIMIT(1_000_000)
   ) harness (
       .clk  (clk),
       .cycle(cycle)

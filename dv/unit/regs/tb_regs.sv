@@ -104,7 +104,7 @@ module tb_regs;
 
   ndb_tb_harness #(
       .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
-      .PRINT_LIMIT(32'hFFFF_FFFF)
+      .PRINT_LIMIT(1_000_000)
   ) harness (
       .clk  (clk),
       .cycle(cycle)
