@@ -144,7 +144,7 @@ module tb_ndb_arb;
     $display("%0d round-robin grants, %0d age grants, %0d cycles held back in strict order",
              rr_grants, age_grants, strict_holds);
     if (rr_grants == 0 || age_grants == 0 || strict_holds == 0) begin
-      harness.fail($sformatf("traffic did not reach every case"));
+      harness.fail("traffic did not reach every case");
     end
     harness.finish("mismatches");
   end

@@ -367,7 +367,7 @@ module tb_ndb_crc;
     wait (&lane_done);
     foreach (lane_errors[i]) harness.add_errors(lane_errors[i]);
     if (want_c128.size() + want_c256.size() + want_g128.size() + want_g256.size() != 0) begin
-      harness.fail($sformatf("running CRC results missing"));
+      harness.fail("running CRC results missing");
     end
     $display("%0d messages checked on the 128-bit stream", messages_checked);
     harness.finish("mismatches");
