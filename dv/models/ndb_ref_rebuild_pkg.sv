@@ -535,7 +535,8 @@ package ndb_ref_rebuild_pkg;
                   "%s: member die %0d never read but reported %s", p.job.describe(), d, seen));
           // A passed read may still be decoding or waiting for the buffer at an early end
           M_PASSED:
-          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED || rb.check_dp_error ||
+          if (!passed[d] && (rb.end_code == RB_CHECK_FAILED ||
+                             (rb.end_code == RB_BUFFER_DP && rb.check_dp_error) ||
                              rb.end_time - m.settle_time[m.requests-1] > COMBINE_SPAN))
             error($sformatf(
                   "%s: member die %0d passed %0d cycles before the end but reported %s",
