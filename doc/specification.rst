@@ -384,7 +384,9 @@ flag in its completion record. A stripe with no other member, a member that
 fails both reads, a data-path error in the rebuild buffer or a rebuilt
 codeword that fails its checks ends the rebuild, and the job escalates with
 reason 4. A data-path error found while the rebuilt codeword is checked ends
-the rebuild with end 3 and is not counted as a miscorrection. A rebuild that ends early keeps the buffer until every member read
+the rebuild with end 3 and is not counted as a miscorrection. A rebuilt
+codeword that fails its checks (end 4) is counted in ``MISCORRECTIONS``,
+because the XOR of codewords is itself a codeword with a zero syndrome. A rebuild that ends early keeps the buffer until every member read
 that it issued has returned or timed out, and results that arrive after the
 end are discarded. The escalation report carries the members that passed,
 failed and were read twice, and how the rebuild ended.

@@ -153,7 +153,7 @@ Data-path error injection (job table, history,  none at the top level: the   pla
 ring, buffers)                                  ports cannot reach the RAMs
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built
 best offset, soft bins from the die array's δ1
-and δ2 windows, full ladder order to escalation
+and δ2 windows, ladder order to escalation
 Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
 Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
 count and margin, best offset by syndrome       ``top_hard_random``
