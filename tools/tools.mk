@@ -61,3 +61,15 @@ check-tools:
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
 	done
 	@echo "check-tools: $(TEAM_TOOLS) found"
+
+# Gate-level simulation of a netlist
+# Timing is off (-nospecify), so the cells switch at zero delay. Registers and
+# RAM words start unknown, as four-state simulation leaves them.
+GLS_THREADS ?= 1
+# $(call gls_sim_cmd,lists,top,seed,plusargs,folder)
+gls_sim_cmd = poppy sim $(foreach list,$(1),-F $(list)) --top $(2) --seed $(3) -nospecify \
+	--threads $(GLS_THREADS) --build-threads $(GLS_THREADS) --cache $(5)/cache +seed=$(3) $(4)
+
+# Cell count of a netlist, read from the synthesis statistics
+# $(call synth_cell_count,folder)
+synth_cell_count = awk '$$NF == "cells" { print $$1; exit }' $(1)/cells.txt
