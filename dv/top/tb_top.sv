@@ -180,7 +180,10 @@ module tb_top #(
   else $error("PREADY unknown during an access");
 
   // Fault injection of the rebuild resume test, idle unless that test arms it
+  // It forces a net inside the design, which a netlist does not keep.
+`ifndef NDB_GATE_LEVEL
   tb_rb_fault rb_fault (.clk(clk));
+`endif
 
   initial begin : main
     ndb_top_env env;
