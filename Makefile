@@ -66,8 +66,8 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
-	check-pdk
+.PHONY: help lint test elab synth gls mutants formal ber-reference accuracy accuracy-quick \
+	soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -80,6 +80,9 @@ help:
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
+	@echo "  gls     synthesis of the small build's top, then the netlist in the simulator from"
+	@echo "          an unknown state without timing: the reset check (GLS_RESET_CYCLES) and"
+	@echo "          the top test GLS_TEST (default $(GLS_TEST)), logs in $(BUILD_DIR)/gls"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
@@ -167,6 +170,84 @@ check-pdk:
 	@[ -d "$(ASAP7_LIB_DIR)" ] || \
 		{ echo "ERROR: ASAP7 libraries not found in '$(ASAP7_LIB_DIR)' (set FLOW_HOME or ASAP7_DIR)"; exit 1; }
 	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
+
+# Gate-level simulation of the small build
+# The netlist comes from the same synthesis as make synth, and is simulated
+# with the cell models and the RAM macro models, without timing, from an
+# unknown state. The top is renamed so that dv/gls/ndb_top.sv can stand in
+# for the RTL top under its own name.
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_SYNTH_DIR = $(GLS_DIR)/synth
+GLS_NETLIST = $(GLS_DIR)/netlist.v
+GLS_NETLIST_LIST = $(GLS_DIR)/netlist.f
+GLS_PARAMS_LIST = $(GLS_DIR)/params.f
+GLS_TEST ?= hard_one
+GLS_SEED ?= 2
+GLS_RESET_CYCLES ?= 1 8
+GLS_TIMEOUT ?= 3600
+GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(SDC)
+GLS_RESET_TARGETS = $(addprefix gls-reset-,$(GLS_RESET_CYCLES))
+
+.PHONY: gls-netlist gls-top gls-reset $(GLS_RESET_TARGETS)
+
+gls: gls-reset gls-top
+	@echo "gls: passed"
+
+gls-netlist: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
+
+$(GLS_NETLIST): $(GLS_SOURCES) | check-pdk
+	@rm -rf $(GLS_SYNTH_DIR)
+	@mkdir -p $(GLS_SYNTH_DIR)
+	@echo "gls: synthesis of $(TOP) from $(LIST_small), log in $(GLS_SYNTH_DIR)/synth.log"
+	@start=$$(date +%s); \
+	$(call synth_cmd,$(TOP),$(LIST_small),$(PARAMS_small),$(GLS_SYNTH_DIR)) || \
+		{ tail -20 $(GLS_SYNTH_DIR)/synth.log; exit 1; }; \
+	echo "gls: synthesis took $$(( $$(date +%s) - start )) s"
+	@cells=$$($(call synth_cell_count,$(GLS_SYNTH_DIR))); \
+	[ -n "$$cells" ] || { echo "ERROR: no cell count in $(GLS_SYNTH_DIR)"; exit 1; }; \
+	echo "gls: $$cells cells"
+	@sed 's/^\(module[[:space:]]\+\)$(TOP)\([[:space:]]*(\)/\1$(TOP)_netlist\2/' \
+		$(GLS_SYNTH_DIR)/netlist.v > $@.tmp
+	@[ "$$(grep -c '^module[[:space:]]\+$(TOP)_netlist[[:space:]]*(' $@.tmp)" = 1 ] || \
+		{ echo "ERROR: no single module $(TOP) in $(GLS_SYNTH_DIR)/netlist.v"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+	@echo "gls: netlist in $@"
+
+$(GLS_NETLIST_LIST): $(GLS_NETLIST)
+	@[ -n "$(GLS_CELL_MODELS)" ] && ls $(GLS_CELL_MODELS) > /dev/null || \
+		{ echo "ERROR: cell models not found in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@{ echo $(abspath $(GLS_NETLIST)); \
+	  for model in $(GLS_CELL_MODELS); do echo $$model; done; \
+	  echo -F $(abspath rtl/ndb_sim_macros.f); } > $@
+
+# The top test takes the small build's parameters as the RTL run does
+$(GLS_PARAMS_LIST): $(LIST_small)
+	@mkdir -p $(@D)
+	@grep -e '^-G' $< > $@ || { echo "ERROR: no parameters in $<"; exit 1; }
+
+gls-reset: $(GLS_RESET_TARGETS)
+
+$(GLS_RESET_TARGETS): gls-reset-%: $(GLS_NETLIST_LIST)
+	@mkdir -p $(GLS_DIR)/reset_$*
+	@echo "gls: reset check, reset held $* cycles, log in $(GLS_DIR)/reset_$*/run.log"
+	@$(call gls_run,dv/gls/reset.f $(GLS_NETLIST_LIST),tb_gls_reset,$(GLS_SEED),+reset_cycles=$*,$(GLS_DIR)/reset_$*)
+
+gls-top: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
+	@mkdir -p $(GLS_DIR)/top
+	@echo "gls: top test $(GLS_TEST), seed $(GLS_SEED), log in $(GLS_DIR)/top/run.log"
+	@$(call gls_run,dv/gls/top_small.f $(GLS_PARAMS_LIST) $(GLS_NETLIST_LIST),tb_top,$(GLS_SEED),+test=$(GLS_TEST),$(GLS_DIR)/top)
+
+# Run one netlist simulation, time it and require its pass line
+# $(call gls_run,lists,top,seed,plusargs,folder)
+gls_run = start=$$(date +%s); status=0; \
+	timeout $(GLS_TIMEOUT) $(call gls_sim_cmd,$(1),$(2),$(3),$(4),$(5)) > $(5)/run.log 2>&1 || status=$$?; \
+	echo "gls: $(2) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	[ $$status -ne 124 ] || echo "ERROR: stopped after $(GLS_TIMEOUT) s"; \
+	[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(5)/run.log || \
+		{ tail -30 $(5)/run.log; echo "ERROR: $(2) failed, log in $(5)/run.log"; exit 1; }; \
+	grep -h -e '^TEST PASSED' $(5)/run.log
 
 # Mutants
 mutants:

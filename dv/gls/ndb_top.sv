@@ -1,0 +1,165 @@
+// Netlist of the top under the RTL name
+
+// The synthesized top has no parameters and is renamed when the netlist is
+// prepared, so a testbench can instantiate ndb_top as it does the RTL. The
+// parameters are taken and ignored, because the netlist is fixed to the build
+// it was synthesized from.
+module ndb_top
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 2,
+    parameter int unsigned NUM_JOBS = 64,
+    parameter int unsigned NUM_DIES = 16,
+    parameter int unsigned NUM_READ_CTX = 16,
+    parameter int unsigned NUM_PLANE_BUFS = 16,
+    parameter int unsigned NUM_ESC_ENTRIES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job port
+    input  logic                   job_valid,
+    output logic                   job_ready,
+    input  logic [ HOST_TAG_W-1:0] job_host_tag,
+    input  logic [      DIE_W-1:0] job_die,
+    input  logic [      ROW_W-1:0] job_row,
+    input  logic [ CW_INDEX_W-1:0] job_cw_index,
+    input  logic [PAGE_TYPE_W-1:0] job_page_type,
+    input  logic [      LBA_W-1:0] job_lba,
+    input  logic [  APP_TAG_W-1:0] job_app_tag,
+    input  logic [  APP_TAG_W-1:0] job_app_mask,
+    input  logic [HOST_ADDR_W-1:0] job_data_addr,
+    input  logic [HOST_ADDR_W-1:0] job_meta_addr,
+    input  logic [   STRIPE_W-1:0] job_stripe_mask,
+    input  logic [      DIE_W-1:0] job_parity_die,
+    input  logic                   job_rebuild_en,
+
+    // Read request, credited
+    output logic                   rd_req_valid,
+    output logic [      TAG_W-1:0] rd_req_tag,
+    output logic [      DIE_W-1:0] rd_req_die,
+    output logic [      ROW_W-1:0] rd_req_row,
+    output logic [ CW_INDEX_W-1:0] rd_req_cw_index,
+    output logic [PAGE_TYPE_W-1:0] rd_req_page_type,
+    output logic [   OFFSET_W-1:0] rd_req_offset,
+    output logic [    SENSE_W-1:0] rd_req_sense_count,
+    input  logic                   rd_credit,
+
+    // Read response
+    input  logic             rd_rsp_valid,
+    output logic             rd_rsp_ready,
+    input  logic [TAG_W-1:0] rd_rsp_tag,
+    input  logic [      1:0] rd_rsp_status,
+
+    // Sense data stream
+    input  logic                   sense_tvalid,
+    output logic                   sense_tready,
+    input  logic [AXIS_DATA_W-1:0] sense_tdata,
+    input  logic                   sense_tlast,
+    input  logic [      TAG_W-1:0] sense_tid,
+    input  logic [AXIS_USER_W-1:0] sense_tuser,
+
+    // Host write master
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+
+    // Register bus
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic irq
+);
+
+  ndb_top_netlist netlist (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_host_tag      (job_host_tag),
+      .job_die           (job_die),
+      .job_row           (job_row),
+      .job_cw_index      (job_cw_index),
+      .job_page_type     (job_page_type),
+      .job_lba           (job_lba),
+      .job_app_tag       (job_app_tag),
+      .job_app_mask      (job_app_mask),
+      .job_data_addr     (job_data_addr),
+      .job_meta_addr     (job_meta_addr),
+      .job_stripe_mask   (job_stripe_mask),
+      .job_parity_die    (job_parity_die),
+      .job_rebuild_en    (job_rebuild_en),
+      .rd_req_valid      (rd_req_valid),
+      .rd_req_tag        (rd_req_tag),
+      .rd_req_die        (rd_req_die),
+      .rd_req_row        (rd_req_row),
+      .rd_req_cw_index   (rd_req_cw_index),
+      .rd_req_page_type  (rd_req_page_type),
+      .rd_req_offset     (rd_req_offset),
+      .rd_req_sense_count(rd_req_sense_count),
+      .rd_credit         (rd_credit),
+      .rd_rsp_valid      (rd_rsp_valid),
+      .rd_rsp_ready      (rd_rsp_ready),
+      .rd_rsp_tag        (rd_rsp_tag),
+      .rd_rsp_status     (rd_rsp_status),
+      .sense_tvalid      (sense_tvalid),
+      .sense_tready      (sense_tready),
+      .sense_tdata       (sense_tdata),
+      .sense_tlast       (sense_tlast),
+      .sense_tid         (sense_tid),
+      .sense_tuser       (sense_tuser),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq)
+  );
+
+endmodule

@@ -1,0 +1,9 @@
++define+NDB_GATE_LEVEL
+../../rtl/pkg/ndb_pkg.sv
+../../rtl/pkg/ndb_code_pkg.sv
+ndb_top.sv
+-F ../models/ndb_tb_models.f
+../top/ndb_top_env_pkg.sv
+../top/ndb_top_tests_pkg.sv
+../top/ndb_top_rebuild_tests_pkg.sv
+../top/tb_top.sv
