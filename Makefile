@@ -82,7 +82,7 @@ help:
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
 	@echo "  gls     synthesis of the small build's top, then the netlist in the simulator from"
 	@echo "          an unknown state without timing: the reset check (GLS_RESET_CYCLES) and"
-	@echo "          the top test GLS_TEST (default $(GLS_TEST)), logs in $(BUILD_DIR)/gls"
+	@echo "          the top tests GLS_TESTS (default $(GLS_TESTS)), logs in $(BUILD_DIR)/gls"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
@@ -181,7 +181,7 @@ GLS_SYNTH_DIR = $(GLS_DIR)/synth
 GLS_NETLIST = $(GLS_DIR)/netlist.v
 GLS_NETLIST_LIST = $(GLS_DIR)/netlist.f
 GLS_PARAMS_LIST = $(GLS_DIR)/params.f
-GLS_TEST ?= hard_one
+GLS_TESTS ?= hard_one
 GLS_SEED ?= 2
 GLS_RESET_CYCLES ?= 1 8
 GLS_TIMEOUT ?= 3600
@@ -189,8 +189,9 @@ GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(SDC)
 GLS_RESET_TARGETS = $(addprefix gls-reset-,$(GLS_RESET_CYCLES))
+GLS_TOP_TARGETS = $(addprefix gls-top-,$(GLS_TESTS))
 
-.PHONY: gls-netlist gls-top gls-reset $(GLS_RESET_TARGETS)
+.PHONY: gls-netlist gls-top gls-reset $(GLS_RESET_TARGETS) $(GLS_TOP_TARGETS)
 
 gls: gls-reset gls-top
 	@echo "gls: passed"
@@ -234,10 +235,12 @@ $(GLS_RESET_TARGETS): gls-reset-%: $(GLS_NETLIST_LIST)
 	@echo "gls: reset check, reset held $* cycles, log in $(GLS_DIR)/reset_$*/run.log"
 	@$(call gls_run,dv/gls/reset.f $(GLS_NETLIST_LIST),tb_gls_reset,$(GLS_SEED),+reset_cycles=$*,$(GLS_DIR)/reset_$*)
 
-gls-top: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
-	@mkdir -p $(GLS_DIR)/top
-	@echo "gls: top test $(GLS_TEST), seed $(GLS_SEED), log in $(GLS_DIR)/top/run.log"
-	@$(call gls_run,dv/gls/top_small.f $(GLS_PARAMS_LIST) $(GLS_NETLIST_LIST),tb_top,$(GLS_SEED),+test=$(GLS_TEST),$(GLS_DIR)/top)
+gls-top: $(GLS_TOP_TARGETS)
+
+$(GLS_TOP_TARGETS): gls-top-%: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
+	@mkdir -p $(GLS_DIR)/top_$*
+	@echo "gls: top test $*, seed $(GLS_SEED), log in $(GLS_DIR)/top_$*/run.log"
+	@$(call gls_run,dv/gls/top_small.f $(GLS_PARAMS_LIST) $(GLS_NETLIST_LIST),tb_top,$(GLS_SEED),+test=$*,$(GLS_DIR)/top_$*)
 
 # Run one netlist simulation, time it and require its pass line
 # $(call gls_run,lists,top,seed,plusargs,folder)
