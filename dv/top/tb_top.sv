@@ -180,13 +180,13 @@ module tb_top #(
   else $error("PREADY unknown during an access");
 
   // Fault injection of the rebuild resume test, idle unless that test arms it
-  // It forces a net inside the design, which a netlist does not keep.
+  // Both force nets inside the design, which a netlist does not keep.
 `ifndef NDB_GATE_LEVEL
   tb_rb_fault rb_fault (.clk(clk));
-`endif
 
   // Fault injection of the rebuild buffer error test, idle unless armed
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
+`endif
 
   initial begin : main
     ndb_top_env env;
