@@ -179,12 +179,10 @@ module tb_top #(
   ))
   else $error("PREADY unknown during an access");
 
-  // Fault injection of the rebuild resume test, idle unless that test arms it
-  // Both force nets inside the design, which a netlist does not keep.
+  // Fault injectors of the rebuild tests, idle unless a test arms them
+  // They force nets inside the design, which a netlist does not keep.
 `ifndef NDB_GATE_LEVEL
   tb_rb_fault rb_fault (.clk(clk));
-
-  // Fault injection of the rebuild buffer error test, idle unless armed
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
 `endif
 
