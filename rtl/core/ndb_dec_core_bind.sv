@@ -16,6 +16,8 @@ bind ndb_dec_core ndb_dec_core_checker u_core_checker (
     .fifo_full       (fifo_full),
     .fifo_empty      (fifo_empty),
     .fifo_count      (fifo_count),
+    .rd_push_issue   (rd_issue && !rd_ctl.check),
+    .fifo_committed  (fifo_committed),
     .wr_issue        (wr_issue),
     .wr_phase_start  (wr_phase_start),
     .wr_phase_active (wr_phase_active),

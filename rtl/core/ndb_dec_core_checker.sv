@@ -18,6 +18,8 @@ module ndb_dec_core_checker
     input logic                    fifo_full,
     input logic                    fifo_empty,
     input logic [    FIFO_PTR_W:0] fifo_count,
+    input logic                    rd_push_issue,
+    input logic [    FIFO_PTR_W:0] fifo_committed,
     input logic                    wr_issue,
     input logic                    wr_phase_start,
     input logic                    wr_phase_active,
@@ -35,8 +37,9 @@ module ndb_dec_core_checker
   // Longest span from a layer's last read to its first write
   localparam int MaxReadToWrite = 40;
 
-  logic       gap_running;
-  logic [7:0] gap;
+  logic                  gap_running;
+  logic [           7:0] gap;
+  logic [FIFO_PTR_W+1:0] reads_in_flight;
 
   // v2c FIFO
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
@@ -47,6 +50,22 @@ module ndb_dec_core_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= (FIFO_PTR_W + 1)'(FIFO_DEPTH))
   else $error("ndb_dec_core: v2c FIFO count %0d past its depth", fifo_count);
+
+  // Count reads that will push a FIFO entry, since the FIFO reservation must
+  // cover exactly those and the entries already held
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      reads_in_flight <= '0;
+    end else begin
+      reads_in_flight <= reads_in_flight + (FIFO_PTR_W + 2)'(rd_push_issue)
+                       - (FIFO_PTR_W + 2)'(fifo_push);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || start)
+      (FIFO_PTR_W + 2)'(fifo_committed) == (FIFO_PTR_W + 2)'(fifo_count) + reads_in_flight)
+  else $error("ndb_dec_core: FIFO reservation %0d is not the %0d entries and %0d reads in flight",
+              fifo_committed, fifo_count, reads_in_flight);
 
   // Register copies of one control agree
   assert property (@(posedge clk) disable iff (!rst_n)
