@@ -176,6 +176,9 @@ module ndb_rebuild_owner_checker
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> state == Idle)
   else $error("rebuild owner: grant while the buffer is owned");
 
+  assert property (@(posedge clk) disable iff (!rst_n) state != 2'd3)
+  else $error("rebuild owner: state %0d is not a state", state);
+
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> granted_waiting)
   else $error("rebuild owner: job %0d granted without waiting", grant_job);
 
@@ -223,6 +226,18 @@ module ndb_rebuild_owner_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> in_flight == '0)
   else $error("rebuild owner: reads of the last owner still in flight at a grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(in_flight) <= NUM_DIES)
+  else $error("rebuild owner: %0d member reads in flight", in_flight);
+
+  // What the engine keeps for the owner
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrd_fire |-> state == Active && int'(in_flight) < NUM_DIES)
+  else $error("rebuild owner: member read sent outside a rebuild or past the member count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_fire |-> state == Active && in_flight == '0 && !mrd_fire)
+  else $error("rebuild owner: end reported with member reads not settled");
 `endif
 
 endmodule

@@ -89,6 +89,9 @@ module ndb_job_tracker_checker
 
   assert property (@(posedge clk) !rst_n |-> !job_ready)
   else $error("ndb_job_tracker: ready during reset");
+
+  assert property (@(posedge clk) rst_n && accept |-> int'(alloc_job) < NUM_JOBS)
+  else $error("ndb_job_tracker: slot %0d is past the build's %0d slots", alloc_job, NUM_JOBS);
 `endif
 
 endmodule
