@@ -3,7 +3,7 @@
 # is free, the member mask cleared at a grant and set only by the members
 # combined, and the read count in range. The bench assumes that a member is
 # combined at most once, so the checker's property of that name holds by
-# assumption here and is the engine's to keep.
+# assumption here, and rebuild_engine.sby checks it on the engine.
 
 [options]
 mode prove
