@@ -377,6 +377,12 @@ second read resumes the XOR from that word, so words already combined are
 not combined twice. If the first member's plain write fails, its retry
 writes from word 0.
 
+The unbounded proof of the buffer owner takes it as given that each member is
+combined at most once, that member reads are sent only during an active
+rebuild and that the end waits for every member read to settle. The proof of
+the rebuild engine checks these three for the engine to a depth of 16 cycles
+(*Test plan*, section *Proofs*).
+
 When every member has been combined, the buffer holds the missing member's
 payload. It is checked in full (CRC-32C, guard, reference tag and
 application tag) and, if it passes, written to the host with the rebuilt

@@ -187,3 +187,85 @@ Soft round keeps its plane buffers until its    ``top_refit_buffers``        bui
 refit ends while other jobs wait for buffers
 (review S5)
 ==============================================  ===========================  =======
+
+Proofs
+------
+
+``make formal`` runs the proof jobs of ``formal/`` with SymbiYosys, three at a
+time, and fails on a counterexample, an undecided proof or a proof that passes
+``FORMAL_TIMEOUT``. Each job proves the single-expression forms of the
+properties below at a small size. The same properties are written as
+concurrent assertions in the bound checkers, so every simulation test whose
+file list holds the checker checks them too.
+
+The job tracker and buffer owner jobs are unbounded (PDR). The owner job takes
+the engine's side of the owner's ports as free inputs, under three
+assumptions: member reads are sent only during an active rebuild and never
+more than one per die, the end is reported only once every member read has
+settled, and each member is combined at most once. The rebuild engine job
+checks those three assumptions on the engine itself, with its own member
+table, read slot, passed-member queue and XOR engine driving the owner. The
+engine is too deep for PDR to decide in the time allowed, so that job is a
+bounded proof to depth 16. The proof cuts the buffer RAM, the XOR engine's CRC
+compare results, its word addresses and its pipeline valid flags to free
+values. That keeps every behavior of the engine and adds more, so a pass can
+end after any number of words, and within 16 cycles a rebuild combines its
+first member (cycle 9), combines a member after its three-level retry (cycle
+12) and combines a second member (cycle 13).
+
+=======================================  ===============  ==========  ============================================  =========================
+Property                                 Proof job        Depth       Concurrent assertion (message)                Tests that run it
+=======================================  ===============  ==========  ============================================  =========================
+No slot allocated twice                  job_tracker      unbounded   ``ndb_job_tracker_checker``                   ``job_tracker``, ``seq_*``
+                                                                      (slot allocated twice)                        and ``top_*``
+No free slot released, assumed of the    job_tracker      assumption  ``ndb_job_tracker_checker``                   same
+requester                                                             (slot released while free)
+Allocated set equals the handshakes      job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (allocated set differs from handshakes)
+Lowest free slot first                   job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (slot is not the lowest free)
+Ready exactly while a slot is free       job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (ready with allocated set)
+Slot within the build                    job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (slot is past the build's slots)
+Not ready in reset                       job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (ready during reset)
+Grant only while nobody owns the buffer  rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 ``rebuild``,
+                                                                      (grant while the buffer is owned)             ``rebuild_seed6``,
+                                                                                                                    ``top_*``
+Owner state is one of its three states   rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (state is not a state)
+Grant only to a waiting job              rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (granted without waiting)
+Grants in request order                  rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (granted out of request order)
+A free buffer is granted at once         rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (free buffer not granted)
+Owner changes only at a grant            rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (owner changed without a grant)
+State changes only at a grant, an end    rebuild_owner    unbounded   ``ndb_rebuild_owner_checker`` (owned without  same
+or a free of the owner                                                a grant, active rebuild left without its
+                                                                      end, buffer released without a free)
+Member mask only grows in a rebuild      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask shrank)
+Member mask empty at a grant             rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask not empty)
+Member mask is the members combined      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask differs)
+No result without a read in flight       rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member result with no read in flight)
+Reads in flight never past the dies      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member reads in flight)
+No read of the last owner in flight at   rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+a grant                                                               (reads of the last owner still in flight)
+Each member combined at most once        rebuild_engine   16          ``ndb_rebuild_owner_checker``                 same
+                                                                      (member combined twice)
+Member reads only in an active rebuild,  rebuild_engine   16          ``ndb_rebuild_owner_checker`` (member read    same
+fewer than the dies in flight                                         sent outside a rebuild)
+End only with every member read settled  rebuild_engine   16          ``ndb_rebuild_owner_checker`` (end reported   same
+                                                                      with member reads not settled)
+=======================================  ===============  ==========  ============================================  =========================
+
+The job tracker job runs at four slots, the owner job at four slots and four
+dies, and the engine job at two slots and four dies. In the owner job the last
+three properties hold by assumption, and the engine job is what checks them.
