@@ -379,8 +379,8 @@ writes from word 0.
 
 The unbounded proof of the buffer owner takes it as given that each member is
 combined at most once, that member reads are sent only during an active
-rebuild and that the end waits for every member read to settle. The proof of
-the rebuild engine checks these three for the engine to a depth of 16 cycles
+rebuild and that the end waits for every member read to settle. The unbounded
+proof of the rebuild engine, at three dies, shows these three for the engine
 (*Test plan*, section *Proofs*).
 
 When every member has been combined, the buffer holds the missing member's

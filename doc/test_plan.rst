@@ -198,20 +198,19 @@ properties below at a small size. The same properties are written as
 concurrent assertions in the bound checkers, so every simulation test whose
 file list holds the checker checks them too.
 
-The job tracker and buffer owner jobs are unbounded (PDR). The owner job takes
-the engine's side of the owner's ports as free inputs, under three
-assumptions: member reads are sent only during an active rebuild and never
-more than one per die, the end is reported only once every member read has
-settled, and each member is combined at most once. The rebuild engine job
-checks those three assumptions on the engine itself, with its own member
-table, read slot, passed-member queue and XOR engine driving the owner. The
-engine is too deep for PDR to decide in the time allowed, so that job is a
-bounded proof to depth 16. The proof cuts the buffer RAM, the XOR engine's CRC
-compare results, its word addresses and its pipeline valid flags to free
-values. That keeps every behavior of the engine and adds more, so a pass can
-end after any number of words, and within 16 cycles a rebuild combines its
-first member (cycle 9), combines a member after its three-level retry (cycle
-12) and combines a second member (cycle 13).
+All three jobs are unbounded (PDR). The owner job takes the engine's side of
+the owner's ports as free inputs, under three assumptions: member reads are
+sent only during an active rebuild and never more than one per die, the end
+is reported only once every member read has settled, and each member is
+combined at most once. The rebuild engine job checks those three assumptions
+on the engine itself, with its own member table, read slot, passed-member
+queue and XOR engine driving the owner. It cuts the buffer RAM, the XOR
+engine's CRC compare results, its word addresses and its pipeline valid flags
+to free values, which keeps every behavior of the engine and adds more, so the
+proof holds for any data and passes of any length. It runs at three dies,
+because at four dies PDR did not decide within ten minutes. A copy of the
+engine in which a member that passed cleanly is read again fails this job
+with a member combined twice.
 
 =======================================  ===============  ==========  ============================================  =========================
 Property                                 Proof job        Depth       Concurrent assertion (message)                Tests that run it
@@ -258,14 +257,14 @@ Reads in flight never past the dies      rebuild_owner    unbounded   ``ndb_rebu
                                                                       (member reads in flight)
 No read of the last owner in flight at   rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
 a grant                                                               (reads of the last owner still in flight)
-Each member combined at most once        rebuild_engine   16          ``ndb_rebuild_owner_checker``                 same
+Each member combined at most once        rebuild_engine   unbounded   ``ndb_rebuild_owner_checker``                 same
                                                                       (member combined twice)
-Member reads only in an active rebuild,  rebuild_engine   16          ``ndb_rebuild_owner_checker`` (member read    same
+Member reads only in an active rebuild,  rebuild_engine   unbounded   ``ndb_rebuild_owner_checker`` (member read    same
 fewer than the dies in flight                                         sent outside a rebuild)
-End only with every member read settled  rebuild_engine   16          ``ndb_rebuild_owner_checker`` (end reported   same
+End only with every member read settled  rebuild_engine   unbounded   ``ndb_rebuild_owner_checker`` (end reported   same
                                                                       with member reads not settled)
 =======================================  ===============  ==========  ============================================  =========================
 
 The job tracker job runs at four slots, the owner job at four slots and four
-dies, and the engine job at two slots and four dies. In the owner job the last
+dies, and the engine job at two slots and three dies. In the owner job the last
 three properties hold by assumption, and the engine job is what checks them.

@@ -1,20 +1,19 @@
-# Rebuild engine with two job slots and four dies, bounded to 16 cycles: each
-# member combined at most once, member reads only during an active rebuild and
-# the end only with every read settled, which the owner proof assumes. The
-# buffer RAM, the XOR engine's CRC compare results, word addresses and
-# pipeline valid flags are cut to free values. That only adds behavior, and
-# lets a pass end after any number of words, so that the depth reaches a
-# member's retry and a second member's combine.
+# Rebuild engine with two job slots and three dies: each member combined at
+# most once, member reads only during an active rebuild and the end only with
+# every read settled, which the owner proof assumes. The buffer RAM, the XOR
+# engine's CRC compare results, word addresses and pipeline valid flags are
+# cut to free values. That only adds behavior, so the proof holds for any
+# data, any CRC outcome and passes of any length. At four dies PDR did not
+# decide within ten minutes.
 
 [options]
-mode bmc
-depth 16
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
-read_slang -D FORMAL -G NUM_JOBS=2 --top ndb_rebuild_formal ndb_pkg.sv ndb_hd_rd_if.sv ndb_rb_if.sv ndb_crc_xor_tree.sv ndb_crc32c_word.sv ndb_ram_macro_pkg.sv ndb_ram_sp_macro_blackbox.sv ndb_ram_sp.sv ndb_fifo.sv ndb_arb_rr.sv ndb_rebuild_owner.sv ndb_rebuild_xor.sv ndb_rebuild_buffer.sv ndb_rebuild.sv ndb_rebuild_engine_props.sv ndb_rebuild_formal.sv
+read_slang -D FORMAL -G NUM_JOBS=2 -G NUM_DIES=3 --top ndb_rebuild_formal ndb_pkg.sv ndb_hd_rd_if.sv ndb_rb_if.sv ndb_crc_xor_tree.sv ndb_crc32c_word.sv ndb_ram_macro_pkg.sv ndb_ram_sp_macro_blackbox.sv ndb_ram_sp.sv ndb_fifo.sv ndb_arb_rr.sv ndb_rebuild_owner.sv ndb_rebuild_xor.sv ndb_rebuild_buffer.sv ndb_rebuild.sv ndb_rebuild_engine_props.sv ndb_rebuild_formal.sv
 prep -top ndb_rebuild_formal
 flatten
 cutpoint ndb_rebuild_formal/c:u_engine.u_buffer.*
