@@ -66,7 +66,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
+.PHONY: help lint test elab synth mutants mutants-eqy formal ber-reference accuracy accuracy-quick soft-gain \
 	check-pdk
 
 help:
@@ -80,7 +80,9 @@ help:
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
-	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
+	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test;"
+	@echo "          MUTANTS=\"--id n --unit u\" picks others"
+	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
 	@echo "  ber-reference  the read windows, and the raw error rate at which the"
@@ -169,14 +171,23 @@ check-pdk:
 	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
 
 # Mutants
+# Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
+# recompiles only its own module and takes the rest from ccache.
+MUTANTS ?= --ci
 mutants:
-	@echo "mutants: rows in CI from dv/mutants.csv, work in $(BUILD_DIR)/mutants"
-	@python3 scripts/mutants/run.py --ci --build-dir $(BUILD_DIR) --jobs $(JOBS)
+	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '$(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))' \
+	  --run-cmd '$(VERILATOR_RUN_CMD)'
+
+# Equivalence proofs of the rows said to be equivalent, about 20 minutes each
+mutants-eqy:
+	@python3 scripts/mutants/run.py --eqy $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '' --run-cmd ''
 
 # Formal proofs
 formal:
-	@echo "formal: proofs of formal/, work in $(BUILD_DIR)/formal"
-	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) $(PROOFS)
+	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(JOBS) $(PROOFS)
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
