@@ -172,12 +172,14 @@ check-pdk:
 
 # Mutants
 # Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
-# recompiles only its own module and takes the rest from ccache.
+# recompiles only its own module and takes the rest from ccache. The model is
+# compiled at -O0, because the builds take far longer than the unit tests run.
 MUTANTS ?= --ci
+MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
+	--top-module,$(VERILATOR_BUILD_CMD)))
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
-	  --build-cmd '$(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))' \
-	  --run-cmd '$(VERILATOR_RUN_CMD)'
+	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
 
 # Equivalence proofs of the rows said to be equivalent, about 20 minutes each
 mutants-eqy:

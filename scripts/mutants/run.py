@@ -56,9 +56,10 @@ def mutated_copy(row, folder):
     return copy
 
 
-def shell(command, folder, log, limit):
+def shell(command, folder, log, limit, jobserver=""):
     """Run a command; return its exit code (None after the limit) and output."""
-    environment = dict(os.environ, CCACHE_SLOPPINESS="pch_defines,time_macros")
+    environment = dict(os.environ, CCACHE_SLOPPINESS="pch_defines,time_macros",
+                       MAKEFLAGS=jobserver)
     with open(log, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
@@ -83,7 +84,7 @@ def build_and_run(args, test, folder, replaced=None):
               "plusargs": " ".join(shlex.quote(word) for word in plusargs), "build_dir": folder}
     for step, command in (("build", args.build_cmd), ("run", args.run_cmd)):
         code, text = shell(re.sub(r"\{(\w+)\}", lambda m: values[m[1]], command), folder,
-                           os.path.join(folder, f"{step}.log"), limit)
+                           os.path.join(folder, f"{step}.log"), limit, args.jobserver)
         if code is None:
             return "timeout", f"{step} passed {limit} s"
         if code and step == "build":
@@ -138,10 +139,23 @@ def main():
         print("\n".join(f"row {key}: {PROVED[value]}" for key, value in proved.items()))
         return 0 if proved and all(proved.values()) else 1
 
+    # Share the cores between the C++ compiles through one make job server
+    fifo = os.path.join(out, "jobserver")
+    if os.path.exists(fifo):
+        os.remove(fifo)
+    os.mkfifo(fifo)
+    tokens = os.open(fifo, os.O_RDWR)
+    os.write(tokens, b"+" * max(0, args.jobs - 1))
+    args.jobserver = f"-j{args.jobs} --jobserver-auth=fifo:{fifo}"
+
     # Run each test unmutated first, then its rows, the longest tests first
     times_path = os.path.join(out, "times.json")
     times = json.load(open(times_path)) if os.path.isfile(times_path) else {}
     tests = {row["test"] for row in chosen}
+    for test in tests - set(times):
+        # Guess a second for every 10 kB of source until a run has timed it
+        sources = flatten(os.path.join(ROOT, test_entry(test)[0]))
+        times[test] = sum(os.path.getsize(f) for f in sources if os.path.isfile(f)) / 1e4
     print(f"mutants: {len(chosen)} rows on {len(tests)} tests, {args.jobs} at a time", flush=True)
     started, results, pending, running = time.monotonic(), {}, [("ref", t) for t in tests], {}
 
@@ -157,7 +171,7 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while pending or running:
-            pending.sort(key=lambda e: (-times.get(e[1] if e[0] == "ref" else e[1]["test"], 1e9),
+            pending.sort(key=lambda e: (-times[e[1] if e[0] == "ref" else e[1]["test"]],
                                         e[0] != "ref"))
             while pending and len(running) < args.jobs:
                 kind, item = pending.pop(0)
