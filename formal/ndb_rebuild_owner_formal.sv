@@ -122,8 +122,8 @@ module ndb_rebuild_owner_formal
   // - a member result answers a read sent in an earlier cycle
   // - the end is reported only during an active rebuild, once every read
   //   has settled and none is being sent
-  // - a member is combined at most once a rebuild, which the engine's own
-  //   member table has to ensure
+  // - a member is combined at most once a rebuild, which the engine proof
+  //   checks on the engine's own member table
   // Frees are left unconstrained, stray ones included.
   always_comb begin
     if (first_q) a_reset_first : assume (!rst_n);
