@@ -66,8 +66,8 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth gls mutants formal ber-reference accuracy accuracy-quick \
-	soft-gain check-pdk
+.PHONY: help lint test elab synth gls mutants mutants-eqy formal ber-reference accuracy \
+	accuracy-quick soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -83,7 +83,9 @@ help:
 	@echo "  gls     synthesis of the small build's top, then the netlist in the simulator from"
 	@echo "          an unknown state without timing: the reset check (GLS_RESET_CYCLES) and"
 	@echo "          the top tests GLS_TESTS (default $(GLS_TESTS)), logs in $(BUILD_DIR)/gls"
-	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
+	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test;"
+	@echo "          MUTANTS=\"--id n --unit u\" picks others"
+	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
 	@echo "  ber-reference  the read windows, and the raw error rate at which the"
@@ -253,14 +255,25 @@ gls_run = start=$$(date +%s); status=0; \
 	grep -h -e '^TEST PASSED' $(5)/run.log
 
 # Mutants
+# Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
+# recompiles only its own module and takes the rest from ccache. The model is
+# compiled at -O0, because the builds take far longer than the unit tests run.
+MUTANTS ?= --ci
+MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
+	--top-module,$(VERILATOR_BUILD_CMD)))
 mutants:
-	@echo "mutants: rows in CI from dv/mutants.csv, work in $(BUILD_DIR)/mutants"
-	@python3 scripts/mutants/run.py --ci --build-dir $(BUILD_DIR) --jobs $(JOBS)
+	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
+
+# Equivalence proofs of the rows said to be equivalent, about 20 minutes each
+mutants-eqy:
+	@python3 scripts/mutants/run.py --eqy $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '' --run-cmd ''
 
 # Formal proofs
 formal:
-	@echo "formal: proofs of formal/, work in $(BUILD_DIR)/formal"
-	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) $(PROOFS)
+	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(JOBS) $(PROOFS)
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
