@@ -28,6 +28,9 @@ TESTS ?=
 # The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
 TEST_TIMEOUT ?= 1800
 
+# Coverage of the Verilator runs of the last make test
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+
 # Formal proofs, each limited to FORMAL_TIMEOUT seconds
 PROOFS ?=
 FORMAL_TIMEOUT ?= 1800
@@ -55,19 +58,19 @@ SIM_FIRST_RUN_BUILDS ?= no
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
-	--x-assign unique --x-initial unique $(abspath $(WAIVERS)) -F {list} --top-module {top} \
-	--Mdir {build_dir}/obj && \
+	--coverage-line --coverage-user --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
+	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
 	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
-	+verilator+rand+reset+2 {plusargs}
+	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
 VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 
 # Share compiled Verilator objects between tests through ccache, where present
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
-	check-pdk
+.PHONY: help lint test coverage elab synth mutants formal ber-reference accuracy accuracy-quick \
+	soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -76,6 +79,9 @@ help:
 	@echo "          TESTS=\"a b\" runs a subset, JOBS=n runs n at a time, TEST_TIMEOUT=s"
 	@echo "          limits each build and run (default $(TEST_TIMEOUT) s). After the seed in the"
 	@echo "          list: only=sim or only=verilator, timeout=s, known_issue, and plusargs"
+	@echo "  coverage  line and branch coverage of the shipped RTL in each build, from the"
+	@echo "          Verilator runs of the last make test, at least 90% each, and every"
+	@echo "          cover point hit; exclusions in $(COVERAGE_EXCLUSIONS)"
 	@echo "  elab    synthesis lint of each build: no latch, loop, undriven or multiply"
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
@@ -136,6 +142,13 @@ test:
 		--first-run-builds $(SIM_FIRST_RUN_BUILDS) \
 		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
 		--reject '$(VERILATOR_REJECT)' --first-run-builds no
+
+# Coverage
+coverage:
+	@echo "coverage: Verilator runs in $(BUILD_DIR)/tests, merged in $(BUILD_DIR)/coverage"
+	@python3 dv/coverage.py --list $(TEST_LIST) --runs $(BUILD_DIR)/tests --out $(BUILD_DIR)/coverage \
+		--exclusions $(COVERAGE_EXCLUSIONS) \
+		$(foreach build,$(BUILDS),--build $(build)=$(LIST_$(build)))
 
 # Synthesis lint
 ELAB_TARGETS = $(addprefix elab-,$(BUILDS))

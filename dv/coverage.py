@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point coverage of each build"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+LIMIT = 90.0
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+EXCLUSION = re.compile(r"^(?:only=(\S+)\s+)?(?:module\s+(\w+)|([^\s:]+)(?::(\d+)(?:-(\d+))?)?)"
+                       r"\s+(\S.*)$")
+
+
+def list_files(path, files):
+    """Collect the sources a file list names, through its -F and -f lists."""
+    words = iter(open(path, encoding="utf-8").read().split())
+    for word in words:
+        if word in ("-F", "-f"):
+            base = os.path.dirname(path) if word == "-F" else "."
+            list_files(os.path.join(base, next(words)), files)
+        elif not word.startswith(("-", "+")):
+            files.add(os.path.relpath(os.path.join(os.path.dirname(path), word)))
+    return files
+
+
+def parse_exclusions(path):
+    entries = []
+    for number, raw in enumerate(open(path, encoding="utf-8"), start=1):
+        text = raw.split("#", 1)[0].strip()
+        if not text:
+            continue
+        match = EXCLUSION.match(text)
+        if not match or match.group(3) == "module":
+            sys.exit(f"ERROR: {path}:{number}: needs a file[:line[-line]] or 'module NAME', "
+                     f"then its reason")
+        build, module, file, first, last = match.groups()[:5]
+        first = int(first) if first else None
+        entries.append({"line": number, "text": text, "build": build, "module": module,
+                        "file": file and os.path.normpath(file), "first": first,
+                        "last": int(last) if last else first, "used": 0})
+    return entries
+
+
+def excluded_by(entries, build, point):
+    for entry in entries:
+        if entry["build"] not in (None, build):
+            continue
+        if entry["module"]:
+            hit = point["module"] == entry["module"]
+        else:
+            hit = point["file"] == entry["file"] and (
+                entry["first"] is None or entry["first"] <= point["l"] <= entry["last"])
+        if hit:
+            entry["used"] += 1
+            return entry
+    return None
+
+
+def read_points(path, root):
+    """Sum the merged points over instances, keyed by place and kind."""
+    points = {}
+    for raw in open(path, encoding="utf-8", errors="replace"):
+        match = POINT.match(raw)
+        if not match:
+            if raw.strip() and not raw.startswith("#"):
+                sys.exit(f"ERROR: {path}: unparsed line: {raw.strip()[:80]}")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        file = os.path.relpath(os.path.normpath(os.path.join(root, fields.get("f", ""))), root)
+        key = (file, fields.get("l"), fields.get("n"), fields.get("t"), fields.get("o"),
+               fields.get("bin"))
+        module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
+        point = points.setdefault(key, {"file": file, "l": int(fields.get("l", 0)),
+                                        "t": fields.get("t"), "module": module,
+                                        "name": fields.get("o") or fields.get("bin", ""),
+                                        "count": 0})
+        point["count"] += int(match.group(2))
+    return points
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Merge the Verilator coverage of each build and "
+                                     "check it against the limits.")
+    parser.add_argument("--list", required=True, help="test list")
+    parser.add_argument("--runs", required=True, help="run folders of the test runner")
+    parser.add_argument("--out", required=True, help="folder for the merged databases")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--build", action="append", required=True, metavar="NAME=FILELIST")
+    args = parser.parse_args()
+    root = os.getcwd()
+    os.makedirs(args.out, exist_ok=True)
+    exclusions = parse_exclusions(args.exclusions)
+    failures = []
+
+    # Take each Verilator run of the list
+    tests = []
+    for raw in open(args.list, encoding="utf-8"):
+        words = raw.split("#", 1)[0].split()
+        if len(words) >= 4 and "only=sim" not in words:
+            build = "small" if words[1].endswith("_small.f") else "large"
+            tests.append((words[0], build, "known_issue" in words))
+
+    for pair in args.build:
+        build, flist = pair.split("=", 1)
+        shipped = list_files(flist, set())
+
+        # Gather the run files of this build
+        files = []
+        for name, test_build, known in tests:
+            if test_build != build:
+                continue
+            path = os.path.join(args.runs, name, "verilator", "coverage.dat")
+            if os.path.isfile(path):
+                files.append(path)
+            elif known:
+                print(f"coverage: {build}: no file from known-issue test {name}, left out")
+            else:
+                failures.append(f"{build}: no coverage file from {name} ({path})")
+        if not any(test_build == build for _, test_build, _ in tests):
+            failures.append(f"{build}: no Verilator run counts toward this build")
+        if not files:
+            continue
+
+        # Merge them
+        merged = os.path.join(args.out, f"{build}.dat")
+        print(f"coverage: {build}: merging {len(files)} runs into {merged}", flush=True)
+        done = subprocess.run(["verilator_coverage", "--write", merged] + files,
+                              capture_output=True, text=True)
+        if done.returncode != 0 or not os.path.isfile(merged):
+            failures.append(f"{build}: merge failed: {done.stdout}{done.stderr}".strip())
+            continue
+
+        # Count the shipped lines and branches, and every cover point
+        totals = {"line": [0, 0], "branch": [0, 0]}
+        missed = []
+        for point in read_points(merged, root).values():
+            kind = point["t"]
+            if point["file"].startswith("..") or not (
+                    kind in ("user", "covergroup") or kind in totals and point["file"] in shipped):
+                continue
+            if excluded_by(exclusions, build, point):
+                continue
+            place = f"{point['file']}:{point['l']} {point['module']} {point['name']}"
+            if kind in totals:
+                totals[kind][0] += point["count"] > 0
+                totals[kind][1] += 1
+                if point["count"] == 0:
+                    missed.append(f"{kind} {place}")
+            elif point["count"] == 0:
+                failures.append(f"{build}: cover point never hit: {place}")
+        with open(os.path.join(args.out, f"{build}_missed.txt"), "w", encoding="utf-8") as handle:
+            handle.write("".join(line + "\n" for line in sorted(missed)))
+        for kind, (hit, total) in totals.items():
+            share = 100.0 * hit / total if total else 0.0
+            print(f"coverage: {build}: {kind} points {hit} of {total} hit, {share:.1f}%")
+            if share < LIMIT:
+                failures.append(f"{build}: {kind} points {share:.1f}% hit, under {LIMIT:.0f}%")
+        print(f"coverage: {build}: points never hit listed in {build}_missed.txt")
+
+    for entry in exclusions:
+        state = f"used by {entry['used']} points" if entry["used"] else "matches nothing"
+        print(f"coverage: exclusion line {entry['line']} {state}: {entry['text']}")
+    for failure in failures:
+        print(f"coverage: FAIL {failure}")
+    print("coverage: " + ("failed" if failures else "passed"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
