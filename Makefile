@@ -44,10 +44,6 @@ SDC = syn/ndb.sdc
 include syn/asap7.mk
 include tools/tools.mk
 
-# A simulator without a build command can still share one compile between the
-# runs of a file list and top, if its tool include sets this to yes
-SIM_FIRST_RUN_BUILDS ?= no
-
 # Verilator test build and run, filled in by the test runner
 # Warnings are not fatal here because testbench code may raise them. Any
 # warning on a design file still fails the run, and the lint target holds the
@@ -75,10 +71,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 help:
 	@echo "Targets:"
 	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
-	@echo "  test    every test of $(TEST_LIST) in the simulator and in Verilator"
-	@echo "          TESTS=\"a b\" runs a subset, JOBS=n runs n at a time, TEST_TIMEOUT=s"
-	@echo "          limits each build and run (default $(TEST_TIMEOUT) s). After the seed in the"
-	@echo "          list: only=sim or only=verilator, timeout=s, known_issue, and plusargs"
+	@echo "  test    every test of $(TEST_LIST) in Verilator, and those marked sim in the"
+	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
+	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
+	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
 	@echo "  coverage  line and branch coverage of the shipped RTL in each build, from the"
 	@echo "          Verilator runs of the last make test, at least 90% each, and every"
 	@echo "          cover point hit; exclusions in $(COVERAGE_EXCLUSIONS)"
@@ -137,11 +133,9 @@ lint-code-table:
 test:
 	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
 	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" \
-		--sim sim --build '$(SIM_BUILD_CMD)' --run '$(SIM_RUN_CMD)' --reject '$(SIM_REJECT)' \
-		--first-run-builds $(SIM_FIRST_RUN_BUILDS) \
-		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
-		--reject '$(VERILATOR_REJECT)' --first-run-builds no
+		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" --default verilator \
+		--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
+		--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
 
 # Coverage
 coverage:

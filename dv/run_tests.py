@@ -3,8 +3,10 @@
 
 import argparse
 import hashlib
+import itertools
 import json
 import os
+import queue
 import re
 import shlex
 import shutil
@@ -13,464 +15,291 @@ import subprocess
 import sys
 import threading
 import time
-from collections import deque
-from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
-KNOWN_MARK = "known_issue"
-ONLY_PREFIX = "only="
-TIMEOUT_PREFIX = "timeout="
 
 
-class Entry:
-    def __init__(self, line_number, name):
-        self.line_number = line_number
-        self.name = name
-        self.flist = None
-        self.top = None
-        self.seed = None
-        self.plusargs = []
-        self.only = None
-        self.known = False
-        self.timeout = None
-        self.error = None
+def parse_list(path, sim_names, default_sims):
+    """Read name, file list, top, seed, then marks and plusargs; return tests and errors."""
+    tests, errors, lines = [], [], {}
+    for number, raw in enumerate(open(path, encoding="utf-8"), start=1):
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 4 or not words[3].isdigit():
+            errors.append(f"line {number}: needs name, file list, top module and a numeric seed")
+            continue
+        if words[0] in lines:
+            errors.append(f"line {number}: {words[0]} is also on line {lines[words[0]]}")
+            continue
+        lines[words[0]] = number
+        test = {"name": words[0], "list": os.path.abspath(words[1]), "top": words[2],
+                "seed": words[3], "sims": list(default_sims), "known": False, "timeout": None,
+                "plusargs": []}
+        only = None
+        for word in words[4:]:
+            key, _, value = word.partition("=")
+            if word in sim_names:
+                test["sims"].append(word)
+            elif key == "only" and value in sim_names:
+                only = value
+            elif key == "timeout" and value.isdigit():
+                test["timeout"] = float(value)
+            elif word == "known_issue":
+                test["known"] = True
+            elif word.startswith("+"):
+                test["plusargs"].append(word)
+            else:
+                errors.append(f"line {number}: unknown word '{word}'")
+        test["sims"] = [only] if only else sorted(set(test["sims"]))
+        tests.append(test)
+    return tests, errors
 
 
-class Simulator:
-    def __init__(self, name, build, run, reject, first_run_builds):
-        self.name = name
-        self.build = build
-        self.run = run
-        self.reject = re.compile(reject, re.MULTILINE) if reject else None
-        self.first_run_builds = first_run_builds
-
-    def shares_builds(self):
-        return bool(self.build) or self.first_run_builds
-
-
-class Result:
-    def __init__(self, ok, reason, seconds, log):
-        self.ok = ok
-        self.reason = reason
-        self.seconds = seconds
-        self.log = log
-
-
-def parse_list(path, sim_names):
-    entries = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, start=1):
-            words = raw.split("#", 1)[0].split()
-            if not words:
-                continue
-            entry = Entry(number, words[0])
-            entries.append(entry)
-            if len(words) < 4:
-                entry.error = "needs name, list, top module and seed"
-                continue
-            entry.flist, entry.top = words[1], words[2]
-            if not re.fullmatch(r"\d+", words[3]):
-                entry.error = f"seed '{words[3]}' is not a number"
-                continue
-            entry.seed = int(words[3])
-            for word in words[4:]:
-                if word.startswith(TIMEOUT_PREFIX):
-                    text = word[len(TIMEOUT_PREFIX):]
-                    if re.fullmatch(r"\d+", text):
-                        entry.timeout = float(text)
-                    else:
-                        entry.error = f"bad time limit in '{word}'"
-                elif word.startswith(ONLY_PREFIX):
-                    entry.only = word[len(ONLY_PREFIX):]
-                    if entry.only not in sim_names:
-                        entry.error = f"unknown simulator in '{word}'"
-                elif word == KNOWN_MARK:
-                    entry.known = True
-                else:
-                    entry.plusargs.append(word)
-    return entries
-
-
-def list_bytes(path, seen=None):
-    """Size of the sources a file list names, through its -F and -f lists."""
-    seen = set() if seen is None else seen
-    path = os.path.abspath(path)
-    if path in seen or not os.path.isfile(path):
-        return 0
-    seen.add(path)
-    total = 0
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        words = handle.read().split()
-    for index, word in enumerate(words):
-        if word in ("-F", "-f") and index + 1 < len(words):
-            base = os.path.dirname(path) if word == "-F" else os.getcwd()
-            total += list_bytes(os.path.join(base, words[index + 1]), seen)
-        elif not word.startswith(("-", "+")):
-            source = os.path.abspath(os.path.join(os.path.dirname(path), word))
-            if source not in seen and os.path.isfile(source):
-                seen.add(source)
-                total += os.path.getsize(source)
-    return total
-
-
-def fill(template, values):
-    return re.sub(r"\{(\w+)\}", lambda m: values.get(m.group(1), m.group(0)), template)
-
-
-def open_jobserver(out_dir, tokens):
-    """Make a job server that every make below the runner shares."""
-    path = os.path.abspath(os.path.join(out_dir, "jobserver.fifo"))
-    if os.path.exists(path):
-        os.remove(path)
-    os.mkfifo(path)
-    handle = os.open(path, os.O_RDWR)
-    os.write(handle, b"+" * tokens)
-    return path, handle
-
-
-def run_step(command, folder, log_path, limit, environment):
-    """Run one shell command; return (exit code or None on time-out, output)."""
+def run_step(command, log_path, limit, environment):
+    """Run a shell command into a log; return its exit code (None past the limit), log, wall
+    and CPU seconds."""
+    start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(f"$ {command}\n")
         log.flush()
-        process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=log,
-                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   env=environment, start_new_session=True)
-        try:
-            code = process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-            process.wait()
+        process = subprocess.Popen(["bash", "-c", command], cwd=os.path.dirname(log_path),
+                                   stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=environment,
+                                   start_new_session=True)
+
+    # Wait with wait4, whose usage counts the command's children too
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() - start > limit:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
             code = None
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        return code, log.read()
+            break
+        time.sleep(0.1)
+    process.returncode = code if code is not None else -signal.SIGKILL
+    text = open(log_path, encoding="utf-8", errors="replace").read()
+    return code, text, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
-def fresh_folder(folder):
-    # Start empty, since a killed build can leave broken files
+def judge(step, code, text, limit, reject):
+    """Return the reason a build or run failed, or an empty string."""
+    failed = [line.strip() for line in text.splitlines() if FAIL_LINE in line]
+    found = reject.search(text) if reject else None
+    if code is None:
+        return f"{step} passed the {limit:.0f} s limit"
+    if failed and step == "run":
+        return failed[0]
+    if code != 0:
+        return f"exit {code}" if step == "run" else f"build failed (exit {code})"
+    if found:
+        return f"{step} warning in the design: {found.group(0).strip()}"
+    if step == "run" and PASS_LINE not in text:
+        return f"no '{PASS_LINE}' line"
+    return ""
+
+
+def fresh_folder(*parts):
+    folder = os.path.abspath(os.path.join(*parts))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    return os.path.abspath(folder)
+    return folder
 
 
-def build(sim, list_path, list_name, top, folder, values, limit, environment):
-    start = time.monotonic()
-    if not os.path.isfile(list_path):
-        return Result(False, f"file list {list_name} not found", 0.0, None)
-    log = os.path.join(folder, "build.log")
-    code, text = run_step(fill(sim.build, values), folder, log, limit, environment)
-    seconds = time.monotonic() - start
-    if code is None:
-        return Result(False, f"build passed the {limit:.0f} s limit", seconds, log)
-    if code != 0:
-        return Result(False, f"build failed (exit {code})", seconds, log)
-    found = sim.reject.search(text) if sim.reject else None
-    if found:
-        return Result(False, f"build warning in the design: {found.group(0).strip()}", seconds,
-                      log)
-    return Result(True, "", seconds, log)
+def fill(template, values):
+    return re.sub(r"\{(\w+)\}", lambda match: values.get(match.group(1), match.group(0)), template)
 
 
-def run(sim, entry, list_path, folder, values, limit, environment):
-    start = time.monotonic()
-    if not os.path.isfile(list_path):
-        return Result(False, f"file list {entry.flist} not found", 0.0, None)
-    log = os.path.join(folder, "run.log")
-    code, text = run_step(fill(sim.run, values), folder, log, limit, environment)
-    seconds = time.monotonic() - start
-    failed = [line for line in text.splitlines() if FAIL_LINE in line]
-    if code is None:
-        return Result(False, f"run passed the {limit:.0f} s limit", seconds, log)
-    if failed:
-        return Result(False, failed[0].strip(), seconds, log)
-    if code != 0:
-        return Result(False, f"exit {code}", seconds, log)
-    if PASS_LINE not in text:
-        return Result(False, f"no '{PASS_LINE}' line", seconds, log)
-    return Result(True, "", seconds, log)
+def source_bytes(path, seen):
+    """Size of the sources a file list names, through its -F and -f lists."""
+    if path in seen or not os.path.isfile(path):
+        return 0
+    seen.add(path)
+    words = iter(open(path, encoding="utf-8").read().split())
+    total = 0
+    for word in words:
+        if word in ("-F", "-f"):
+            base = os.path.dirname(path) if word == "-F" else "."
+            total += source_bytes(os.path.abspath(os.path.join(base, next(words, ""))), seen)
+        elif not word.startswith(("-", "+")):
+            source = os.path.join(os.path.dirname(path), word)
+            total += os.path.getsize(source) if os.path.isfile(source) else 0
+    return total
 
 
 def main():
-    parser = argparse.ArgumentParser(
-        description="Run the tests of a test list in each simulator, in parallel. Tests with the "
-        "same file list and top module share one build. Commands are templates in which "
-        "{list}, {top}, {seed}, {plusargs}, {dir} (the run's folder), {build_dir} and {jobs} "
-        "are filled in. A simulator that compiles as it runs can still share one build folder "
-        "per file list and top: its shortest run goes first and fills the folder, and the "
-        "others start when it ends.")
-    parser.add_argument("--list", required=True, help="test list")
-    parser.add_argument("--out", required=True, help="folder for build folders and logs")
+    parser = argparse.ArgumentParser(description="Run a test list in each simulator, in "
+                                     "parallel. The tests of one simulator, file list and top "
+                                     "share one build. In the commands, {list}, {top}, {seed}, "
+                                     "{plusargs}, {dir} and {build_dir} are filled in.")
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--out", required=True, help="folder for builds and logs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=float, default=600.0,
-                        help="wall-clock limit of one build or run, in seconds")
-    parser.add_argument("--tests", default="", help="names of the tests to run, blank-separated")
-    parser.add_argument("--sim", action="append", default=[], help="simulator name")
-    parser.add_argument("--build", action="append", default=[],
-                        help="build command of the simulator before it, or empty")
-    parser.add_argument("--run", action="append", default=[], help="run command")
-    parser.add_argument("--reject", action="append", default=[],
-                        help="regular expression; a build log line that matches fails the build")
-    parser.add_argument("--first-run-builds", action="append", default=[], choices=["yes", "no"],
-                        help="yes or no for the simulator before it; with yes, a simulator "
-                        "without a build command shares {build_dir} among the runs of one file "
-                        "list and top, and the shortest of them fills it first")
+    parser.add_argument("--timeout", type=float, default=1800.0, help="seconds a build or run")
+    parser.add_argument("--tests", default="", help="names of the tests to run")
+    parser.add_argument("--sim", action="append", nargs=4, required=True,
+                        metavar=("NAME", "BUILD", "RUN", "REJECT"),
+                        help="a simulator; an empty BUILD compiles in each run")
+    parser.add_argument("--default", action="append", required=True,
+                        help="a simulator that runs every test, not only those that name it")
     args = parser.parse_args()
+    sims = {name: (build, run, re.compile(reject, re.M) if reject else None)
+            for name, build, run, reject in args.sim}
 
-    if not (len(args.sim) == len(args.build) == len(args.run) == len(args.reject)) or not args.sim:
-        parser.error("give --sim, --build, --run and --reject once for each simulator")
-    if args.first_run_builds and len(args.first_run_builds) != len(args.sim):
-        parser.error("give --first-run-builds once for each simulator or not at all")
-    first_run = [word == "yes" for word in args.first_run_builds] or [False] * len(args.sim)
-    for name, command, flag in zip(args.sim, args.build, first_run):
-        if flag and command:
-            parser.error(f"simulator {name} has a build command, so its first run cannot build")
-    sims = [Simulator(*fields)
-            for fields in zip(args.sim, args.build, args.run, args.reject, first_run)]
-    root = os.getcwd()
-
-    def sim_of(key):
-        return next(sim for sim in sims if sim.name == key[0])
-
-    if not os.path.isfile(args.list):
-        print(f"ERROR: test list {args.list} not found")
-        print("0 passed, 1 failed")
-        return 1
-    entries = parse_list(args.list, [sim.name for sim in sims])
-
-    # Pick the tests that were asked for
+    # Read the list and pick the tests
+    tests, errors = parse_list(args.list, sims, args.default)
     wanted = args.tests.split()
-    if wanted:
-        missing = sorted(set(wanted) - {entry.name for entry in entries})
-        if missing:
-            print(f"ERROR: not in {args.list}: {' '.join(missing)}")
-            print(f"0 passed, {len(missing)} failed")
-            return 1
-        entries = [entry for entry in entries if entry.name in wanted]
-    if not entries:
-        print(f"ERROR: no test to run in {args.list}")
-        print("0 passed, 1 failed")
+    errors += [f"{name} is not in {args.list}" for name in
+               sorted(set(wanted) - {test["name"] for test in tests})]
+    tests = [test for test in tests if not wanted or test["name"] in wanted]
+    if errors or not tests:
+        for error in errors or ["no test to run"]:
+            print(f"ERROR: {args.list}: {error}")
+        print(f"0 passed, {max(1, len(errors))} failed")
         return 1
 
-    first_line = {}
-    for entry in entries:
-        if entry.name in first_line and not entry.error:
-            entry.error = f"name also used on line {first_line[entry.name]}"
-        first_line.setdefault(entry.name, entry.line_number)
-
+    # Group the runs by build, and order them by their last times
     os.makedirs(args.out, exist_ok=True)
     times_path = os.path.join(args.out, "times.json")
     try:
-        with open(times_path, encoding="utf-8") as handle:
-            last_times = json.load(handle)
+        last = json.load(open(times_path, encoding="utf-8"))
     except (OSError, ValueError):
-        last_times = {}
-    new_times = dict(last_times)
+        last = {}
+    times = dict(last)
+    groups = {}
+    for test in tests:
+        for sim in test["sims"]:
+            key = (sim, test["list"], test["top"]) if sims[sim][0] else (sim, test["name"])
+            groups.setdefault(key, []).append((test, sim))
+    runs = sum(len(group) for group in groups.values())
+    print(f"running {runs} runs of {len(tests)} tests with "
+          f"{sum(1 for key in groups if len(key) == 3)} builds, {args.jobs} at a time", flush=True)
 
-    # Group the runs by the build they need
-    runs_of_build = {}
-    plain_runs = []
-    for entry in entries:
-        if entry.error:
-            continue
-        for sim in sims:
-            if entry.only not in (None, sim.name):
-                continue
-            if sim.shares_builds():
-                list_path = os.path.abspath(os.path.join(root, entry.flist))
-                runs_of_build.setdefault((sim.name, list_path, entry.top), []).append((entry, sim))
-            else:
-                plain_runs.append((entry, sim))
-    run_count = len(plain_runs) + sum(len(runs) for runs in runs_of_build.values())
-    build_count = sum(1 for key in runs_of_build if sim_of(key).build)
+    # Share one make job server among the builds, so the last build gets the idle cores
+    fifo = os.path.abspath(os.path.join(args.out, "jobserver.fifo"))
+    if os.path.exists(fifo):
+        os.remove(fifo)
+    os.mkfifo(fifo)
+    fifo_handle = os.open(fifo, os.O_RDWR)
+    os.write(fifo_handle, b"+" * max(0, args.jobs - 1))
+    environment = dict(os.environ, MAKEFLAGS=f"-j{args.jobs} --jobserver-auth=fifo:{fifo}")
 
+    tasks = queue.PriorityQueue()
+    order = itertools.count()
     lock = threading.Lock()
-    outstanding = [build_count + run_count]
-    workers = max(1, min(args.jobs, outstanding[0]))
-
-    # Share the cores among the tasks still to finish
-    def share():
-        with lock:
-            return max(1, args.jobs // max(1, min(workers, outstanding[0])))
-
-    # Let the builds' make share spare cores, so the last large build gets them
-    jobserver, jobserver_handle = open_jobserver(args.out, max(0, args.jobs - 1))
-    environment = dict(os.environ)
-    environment["MAKEFLAGS"] = f"-j{args.jobs} --jobserver-auth=fifo:{jobserver}"
-
-    print(f"running {run_count} runs of {len(entries)} tests with {len(runs_of_build)} builds, "
-          f"{len(runs_of_build) - build_count} of them by their first run, {workers} at a time",
-          flush=True)
+    results = {"passed": 0, "failed": [], "known": [], "fixed": []}
     summary = open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8")
-    passed, failed, known_failed, known_passed = 0, [], [], []
+    left = [runs]
 
-    def report(entry, sim_name, result):
-        nonlocal passed
-        if result.ok:
-            passed += 1
-            status = "PASS"
-            if entry.known:
-                known_passed.append(entry.name)
-        elif entry.known:
-            status = "KNOWN"
-            known_failed.append((entry.name, sim_name, result))
+    def report(test, sim, reason, seconds, cpu, log):
+        status = "FAIL" if reason and not test["known"] else "KNOWN" if reason else "PASS"
+        line = f"{status:<5} {test['name']:<32} {sim:<10} {seconds:7.1f} s  {reason}".rstrip()
+        with lock:
+            left[0] -= 1
+            results["passed"] += not reason
+            if reason:
+                results["failed" if status == "FAIL" else "known"].append(
+                    f"{test['name']} [{sim}] {reason} (log {os.path.relpath(log)})")
+            elif test["known"]:
+                results["fixed"].append(test["name"])
+            print(line, flush=True)
+            summary.write(f"{line}  (cpu {cpu:.1f} s)\n")
+
+    # Longest first. A run not yet timed counts as 300 s, and a build not yet timed by its
+    # source, at about 20 kB a second.
+    def expected_run(test, sim):
+        return last.get(f"{test['name']} {sim}", 300.0)
+
+    def queue_run(test, sim, build_dir):
+        tasks.put((-expected_run(test, sim), next(order), "run", (test, sim, build_dir)))
+
+    def do_run(test, sim, build_dir):
+        folder = fresh_folder(args.out, test["name"], sim)
+        limit = test["timeout"] or args.timeout
+        values = {"list": test["list"], "top": test["top"], "seed": test["seed"], "dir": folder,
+                  "build_dir": build_dir or folder,
+                  "plusargs": " ".join(shlex.quote(word) for word in test["plusargs"])}
+        command = fill(sims[sim][1], values)
+        code, text, seconds, cpu = run_step(command, os.path.join(folder, "run.log"), limit,
+                                            environment)
+        times[f"{test['name']} {sim}"] = round(seconds, 1)
+        times[f"cpu {test['name']} {sim}"] = round(cpu, 1)
+        report(test, sim, judge("run", code, text, limit, sims[sim][2]), seconds, cpu,
+               os.path.join(folder, "run.log"))
+
+    def do_build(key):
+        sim, list_path, top = key
+        name = f"build {sim} {top} {os.path.relpath(list_path)}"
+        folder = fresh_folder(args.out, "builds", sim,
+                              f"{top}-{hashlib.sha1(list_path.encode()).hexdigest()[:8]}")
+        limit = max(test["timeout"] or args.timeout for test, _ in groups[key])
+        command = fill(sims[sim][0], {"list": list_path, "top": top, "build_dir": folder})
+        seconds = cpu = 0.0
+        if os.path.isfile(list_path):
+            code, text, seconds, cpu = run_step(command, os.path.join(folder, "build.log"), limit,
+                                                environment)
+            reason = judge("build", code, text, limit, sims[sim][2])
         else:
-            status = "FAIL"
-            failed.append((entry.name, sim_name, result))
-        detail = f"  {result.reason}" if result.reason else ""
-        line = f"{status:<5} {entry.name:<32} {sim_name:<10} {result.seconds:7.1f} s{detail}"
-        print(line, flush=True)
-        summary.write(line + "\n")
-
-    for entry in entries:
-        if entry.error:
-            report(entry, "-", Result(False, f"line {entry.line_number}: {entry.error}", 0.0,
-                                      None))
-
-    def values_for(entry, run_folder, build_folder):
-        return {
-            "list": os.path.abspath(os.path.join(root, entry.flist)),
-            "top": entry.top,
-            "seed": str(entry.seed),
-            "plusargs": " ".join(shlex.quote(word) for word in entry.plusargs),
-            "dir": run_folder,
-            "build_dir": build_folder,
-            "jobs": str(share()),
-        }
-
-    def start_run(pool, entry, sim, build_folder):
-        folder = fresh_folder(os.path.join(args.out, entry.name, sim.name))
-        values = values_for(entry, folder, build_folder or folder)
-        future = pool.submit(run, sim, entry, values["list"], folder, values,
-                             entry.timeout or args.timeout, environment)
-        return future, ("run", entry, sim)
-
-    def build_folder_of(key):
-        sim_name, list_path, top = key
-        digest = hashlib.sha1(list_path.encode()).hexdigest()[:8]
-        return fresh_folder(os.path.join(args.out, "builds", sim_name, f"{top}-{digest}"))
-
-    def start_build(pool, key):
-        sim_name, list_path, top = key
-        sim = sim_of(key)
-        runs = runs_of_build[key]
-        folder = build_folder_of(key)
-        values = values_for(runs[0][0], folder, folder)
-        limit = max(entry.timeout or args.timeout for entry, _ in runs)
-        future = pool.submit(build, sim, list_path, runs[0][0].flist, top, folder, values, limit,
-                             environment)
-        return future, ("build", key, folder)
-
-    # Order by the last run's times, a time not yet known counting as long
-    def known_time(name):
-        return last_times.get(name, 1e9)
-
-    def run_name(entry, sim):
-        return f"{entry.name} {sim.name}"
-
-    def build_name(key):
-        return f"build {key[0]} {key[2]} {os.path.relpath(key[1], root)}"
-
-    def longest_first(runs):
-        return sorted(runs, key=lambda pair: -known_time(run_name(*pair)))
-
-    # A build and its longest run end no sooner than this. Without times, as in
-    # a fresh build folder, the build with the most source goes first.
-    def chain_time(key):
-        build_part = known_time(build_name(key)) if sim_of(key).build else 0.0
-        return build_part + max(known_time(run_name(*pair)) for pair in runs_of_build[key])
-
-    source_bytes = {key: list_bytes(key[1]) for key in runs_of_build}
-
-    # Let the shortest run of a group fill the build folder for the others
-    def start_first_run(pool, key):
-        runs = runs_of_build[key]
-        first = min(range(len(runs)), key=lambda index: known_time(run_name(*runs[index])))
-        entry, sim = runs.pop(first)
-        folder = build_folder_of(key)
-        future, _ = start_run(pool, entry, sim, folder)
-        return future, ("first run", key, folder, entry, sim)
-
-    # Tasks wait here until a worker is free. The runs that a build or first run
-    # frees go to the front, so a long build's runs do not wait behind every
-    # build queued after it.
-    waiting = deque()
-
-    def queue_group_runs(pool, key, folder):
-        runs = longest_first(runs_of_build[key])
-        waiting.extendleft(reversed([
-            lambda entry=entry, sim=sim: start_run(pool, entry, sim, folder)
-            for entry, sim in runs]))
-
-    # Start the builds and plain runs, the longest first
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        pending = {}
-        for key in sorted(runs_of_build, key=lambda key: (-chain_time(key), -source_bytes[key])):
-            if sim_of(key).build:
-                waiting.append(lambda key=key: start_build(pool, key))
+            reason = f"file list {os.path.relpath(list_path)} not found"
+        times[name] = round(seconds, 1)
+        times[f"cpu {name}"] = round(cpu, 1)
+        print(f"{'built' if not reason else 'build failed'}: {name} {seconds:.1f} s, "
+              f"cpu {cpu:.1f} s", flush=True)
+        for test, sim in groups[key]:
+            if reason:
+                report(test, sim, reason, seconds, cpu,
+                       os.path.join(folder, "build.log"))
             else:
-                waiting.append(lambda key=key: start_first_run(pool, key))
-        for entry, sim in longest_first(plain_runs):
-            waiting.append(lambda entry=entry, sim=sim: start_run(pool, entry, sim, None))
+                queue_run(test, sim, folder)
 
-        while waiting or pending:
-            while waiting and len(pending) < workers:
-                future, task = waiting.popleft()()
-                pending[future] = task
-            done, _ = wait(pending, return_when=FIRST_COMPLETED)
-            for future in done:
-                task = pending.pop(future)
-                try:
-                    result = future.result()
-                except Exception as error:  # a runner fault fails the task too
-                    result = Result(False, f"runner error: {error}", 0.0, None)
-                with lock:
-                    outstanding[0] -= 1
-                if task[0] == "build":
-                    key, folder = task[1], task[2]
-                    new_times[build_name(key)] = round(result.seconds, 1)
-                    state = "built" if result.ok else "build failed"
-                    print(f"{state}: {key[2]} from {os.path.relpath(key[1], root)} [{key[0]}] "
-                          f"{result.seconds:.1f} s", flush=True)
-                    if result.ok:
-                        queue_group_runs(pool, key, folder)
-                    else:
-                        for entry, sim in runs_of_build[key]:
-                            with lock:
-                                outstanding[0] -= 1
-                            report(entry, sim.name, result)
-                elif task[0] == "first run":
-                    # The others compile for themselves if this run left nothing to share
-                    key, folder, entry, sim = task[1], task[2], task[3], task[4]
-                    new_times[run_name(entry, sim)] = round(result.seconds, 1)
-                    report(entry, sim.name, result)
-                    print(f"first run done: {key[2]} from {os.path.relpath(key[1], root)} "
-                          f"[{key[0]}], {len(runs_of_build[key])} runs follow", flush=True)
-                    queue_group_runs(pool, key, folder)
-                else:
-                    entry, sim = task[1], task[2]
-                    new_times[run_name(entry, sim)] = round(result.seconds, 1)
-                    report(entry, sim.name, result)
+    for key, group in groups.items():
+        if len(key) == 3:
+            expected = last.get(f"build {key[0]} {key[2]} {os.path.relpath(key[1])}")
+            if expected is None:
+                expected = source_bytes(key[1], set()) / 20e3
+            expected += max(expected_run(test, sim) for test, sim in group)
+            tasks.put((-expected, next(order), "build", key))
+        else:
+            queue_run(*group[0], None)
 
+    def worker():
+        while True:
+            with lock:
+                if left[0] <= 0:
+                    return
+            try:
+                _, _, kind, item = tasks.get(timeout=1)
+            except queue.Empty:
+                continue
+            try:
+                do_build(item) if kind == "build" else do_run(*item)
+            except Exception as error:  # a fault of the runner fails the task too
+                for test, sim in groups[item] if kind == "build" else [item[:2]]:
+                    report(test, sim, f"runner error: {error}", 0.0, 0.0, "-")
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     summary.close()
-    os.close(jobserver_handle)
-    os.remove(jobserver)
-    with open(times_path, "w", encoding="utf-8") as handle:
-        json.dump(new_times, handle, indent=1, sort_keys=True)
+    os.close(fifo_handle)
+    os.remove(fifo)
+    json.dump(times, open(times_path, "w"), indent=1, sort_keys=True)
 
-    for name, sim_name, result in failed:
-        print(f"failed: {name} [{sim_name}] {result.reason}"
-              + (f" (log {result.log})" if result.log else ""))
-    for name, sim_name, result in known_failed:
-        print(f"known issue, still failing: {name} [{sim_name}] {result.reason}"
-              + (f" (log {result.log})" if result.log else ""))
-    for name in sorted(set(known_passed)):
+    # Sum up
+    for line in results["failed"]:
+        print(f"failed: {line}")
+    for line in results["known"]:
+        print(f"known issue, still failing: {line}")
+    for name in sorted(set(results["fixed"])):
         print(f"known issue now passes: {name}")
-    print(f"{passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    print(f"{results['passed']} passed, {len(results['failed'])} failed")
+    return 1 if results["failed"] else 0
 
 
 if __name__ == "__main__":
