@@ -1,14 +1,10 @@
 # Team tool commands
 
 # Simulator run of one test, filled in by the test runner
-# poppy sim compiles as it runs and keeps the image in --cache, keyed on the
-# sources and options but not on the seed or plusargs. The runner lets the
-# shortest run of each file list and top compile, and the others reuse the
-# image. The thread counts are part of the key, so they are fixed.
+# poppy sim compiles as it runs. A cached image saved under a second of a 9 s
+# top-level run, so each run compiles for itself and no run waits for another.
 SIM_BUILD_CMD =
-SIM_FIRST_RUN_BUILDS = yes
-SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads 1 --build-threads 1 \
-	--cache {build_dir}/cache +seed={seed} {plusargs}
+SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads 1 +seed={seed} {plusargs}
 SIM_REJECT =
 
 # Elaboration check
