@@ -8,13 +8,13 @@ import subprocess
 import sys
 
 LIMIT = 90.0
+HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 EXCLUSION = re.compile(r"^(?:only=(\S+)\s+)?(?:module\s+(\w+)|([^\s:]+)(?::(\d+)(?:-(\d+))?)?)"
                        r"\s+(\S.*)$")
 
 
 def list_files(path, files):
-    """Collect the sources a file list names, through its -F and -f lists."""
     words = iter(open(path, encoding="utf-8").read().split())
     for word in words:
         if word in ("-F", "-f"):
@@ -36,25 +36,17 @@ def parse_exclusions(path):
             sys.exit(f"ERROR: {path}:{number}: needs a file[:line[-line]] or 'module NAME', "
                      f"then its reason")
         build, module, file, first, last = match.groups()[:5]
-        first = int(first) if first else None
         entries.append({"line": number, "text": text, "build": build, "module": module,
-                        "file": file and os.path.normpath(file), "first": first,
-                        "last": int(last) if last else first, "used": 0})
+                        "file": file and os.path.normpath(file), "first": int(first or 0),
+                        "last": int(last or first or 1e9), "used": 0})
     return entries
 
 
-def excluded_by(entries, build, point):
-    for entry in entries:
-        if entry["build"] not in (None, build):
-            continue
-        if entry["module"]:
-            hit = point["module"] == entry["module"]
-        else:
-            hit = point["file"] == entry["file"] and (
-                entry["first"] is None or entry["first"] <= point["l"] <= entry["last"])
-        if hit:
-            entry["used"] += 1
-            return entry
+def unreadable(path):
+    lines = open(path, encoding="utf-8", errors="replace").read().splitlines()
+    bad = [line for line in lines[1:] if line.strip() and not POINT.match(line)]
+    if not lines or lines[0] != HEADER or bad or len(lines) < 2:
+        return f"unparsed line: {bad[0][:80]}" if bad else "no header or no points"
     return None
 
 
@@ -68,14 +60,12 @@ def read_points(path, root):
                 sys.exit(f"ERROR: {path}: unparsed line: {raw.strip()[:80]}")
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        file = os.path.relpath(os.path.normpath(os.path.join(root, fields.get("f", ""))), root)
-        key = (file, fields.get("l"), fields.get("n"), fields.get("t"), fields.get("o"),
-               fields.get("bin"))
-        module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
-        point = points.setdefault(key, {"file": file, "l": int(fields.get("l", 0)),
-                                        "t": fields.get("t"), "module": module,
-                                        "name": fields.get("o") or fields.get("bin", ""),
-                                        "count": 0})
+        file = os.path.relpath(os.path.join(root, fields.get("f", "")), root)
+        key = tuple(fields.get(name) for name in ("l", "n", "t", "o", "bin")) + (file,)
+        point = points.setdefault(key, {
+            "file": file, "l": int(fields.get("l", 0)), "t": fields.get("t"), "count": 0,
+            "module": fields.get("page", "").split("/", 1)[-1].split("__", 1)[0],
+            "name": fields.get("o") or fields.get("bin", "")})
         point["count"] += int(match.group(2))
     return points
 
@@ -83,10 +73,8 @@ def read_points(path, root):
 def main():
     parser = argparse.ArgumentParser(description="Merge the Verilator coverage of each build and "
                                      "check it against the limits.")
-    parser.add_argument("--list", required=True, help="test list")
-    parser.add_argument("--runs", required=True, help="run folders of the test runner")
-    parser.add_argument("--out", required=True, help="folder for the merged databases")
-    parser.add_argument("--exclusions", required=True)
+    for option in ("--list", "--runs", "--out", "--exclusions"):
+        parser.add_argument(option, required=True)
     parser.add_argument("--build", action="append", required=True, metavar="NAME=FILELIST")
     args = parser.parse_args()
     root = os.getcwd()
@@ -112,15 +100,16 @@ def main():
             if test_build != build:
                 continue
             path = os.path.join(args.runs, name, "verilator", "coverage.dat")
-            if os.path.isfile(path):
-                files.append(path)
-            elif known:
+            if not os.path.isfile(path) and known:
                 print(f"coverage: {build}: no file from known-issue test {name}, left out")
-            else:
+            elif not os.path.isfile(path):
                 failures.append(f"{build}: no coverage file from {name} ({path})")
-        if not any(test_build == build for _, test_build, _ in tests):
-            failures.append(f"{build}: no Verilator run counts toward this build")
+            elif problem := unreadable(path):
+                failures.append(f"{build}: coverage file of {name} is unreadable: {problem}")
+            else:
+                files.append(path)
         if not files:
+            failures.append(f"{build}: no coverage file to merge")
             continue
 
         # Merge them
@@ -140,7 +129,11 @@ def main():
             if point["file"].startswith("..") or not (
                     kind in ("user", "covergroup") or kind in totals and point["file"] in shipped):
                 continue
-            if excluded_by(exclusions, build, point):
+            entry = next((entry for entry in exclusions if entry["build"] in (None, build) and (
+                point["module"] == entry["module"] if entry["module"] else point["file"] ==
+                entry["file"] and entry["first"] <= point["l"] <= entry["last"])), None)
+            if entry:
+                entry["used"] += 1
                 continue
             place = f"{point['file']}:{point['l']} {point['module']} {point['name']}"
             if kind in totals:
@@ -150,8 +143,8 @@ def main():
                     missed.append(f"{kind} {place}")
             elif point["count"] == 0:
                 failures.append(f"{build}: cover point never hit: {place}")
-        with open(os.path.join(args.out, f"{build}_missed.txt"), "w", encoding="utf-8") as handle:
-            handle.write("".join(line + "\n" for line in sorted(missed)))
+        open(os.path.join(args.out, f"{build}_missed.txt"), "w", encoding="utf-8").write(
+            "".join(line + "\n" for line in sorted(missed)))
         for kind, (hit, total) in totals.items():
             share = 100.0 * hit / total if total else 0.0
             print(f"coverage: {build}: {kind} points {hit} of {total} hit, {share:.1f}%")
