@@ -210,12 +210,14 @@ def main():
             summary.write(f"{line}  (cpu {cpu:.1f} s)\n")
 
     # Longest first. A run not yet timed counts as 300 s, and a build not yet timed by its
-    # source, at about 20 kB a second.
+    # source, at about 20 kB a second. Of two runs alike, the one whose build is done goes
+    # first, so the runs of a new build do not wait behind every run that builds for itself.
     def expected_run(test, sim):
         return last.get(f"{test['name']} {sim}", 300.0)
 
     def queue_run(test, sim, build_dir):
-        tasks.put((-expected_run(test, sim), next(order), "run", (test, sim, build_dir)))
+        tasks.put((-expected_run(test, sim), build_dir is None, next(order), "run",
+                   (test, sim, build_dir)))
 
     def do_run(test, sim, build_dir):
         folder = fresh_folder(args.out, test["name"], sim)
@@ -262,7 +264,7 @@ def main():
             if expected is None:
                 expected = source_bytes(key[1], set()) / 20e3
             expected += max(expected_run(test, sim) for test, sim in group)
-            tasks.put((-expected, next(order), "build", key))
+            tasks.put((-expected, False, next(order), "build", key))
         else:
             queue_run(*group[0], None)
 
@@ -272,7 +274,7 @@ def main():
                 if left[0] <= 0:
                     return
             try:
-                _, _, kind, item = tasks.get(timeout=1)
+                *_, kind, item = tasks.get(timeout=1)
             except queue.Empty:
                 continue
             try:
