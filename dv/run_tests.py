@@ -209,15 +209,15 @@ def main():
             print(line, flush=True)
             summary.write(f"{line}  (cpu {cpu:.1f} s)\n")
 
-    # Longest first. A run not yet timed counts as 300 s, and a build not yet timed by its
-    # source, at about 20 kB a second. Of two runs alike, the one whose build is done goes
-    # first, so the runs of a new build do not wait behind every run that builds for itself.
-    def expected_run(test, sim):
-        return last.get(f"{test['name']} {sim}", 300.0)
+    # Longest first. A build not yet timed counts by its source, at about 20 kB a second,
+    # and a run not yet timed as 300 s. The untimed runs of a finished build go before
+    # anything else, so that the long top-level runs start as soon as their build is done.
+    def expected_run(test, sim, default=300.0):
+        return last.get(f"{test['name']} {sim}", default)
 
     def queue_run(test, sim, build_dir):
-        tasks.put((-expected_run(test, sim), build_dir is None, next(order), "run",
-                   (test, sim, build_dir)))
+        expected = expected_run(test, sim, 1e6 if build_dir else 300.0)
+        tasks.put((-expected, next(order), "run", (test, sim, build_dir)))
 
     def do_run(test, sim, build_dir):
         folder = fresh_folder(args.out, test["name"], sim)
@@ -264,7 +264,7 @@ def main():
             if expected is None:
                 expected = source_bytes(key[1], set()) / 20e3
             expected += max(expected_run(test, sim) for test, sim in group)
-            tasks.put((-expected, False, next(order), "build", key))
+            tasks.put((-expected, next(order), "build", key))
         else:
             queue_run(*group[0], None)
 
