@@ -53,8 +53,10 @@ include tools/tools.mk
 # runner's job server, at -O1 and its slow paths at -O0, because that built the
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
+# Each test run writes its own coverage file, which make coverage merges.
+VERILATOR_COVERAGE = --coverage-line --coverage-user
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
-	--coverage-line --coverage-user --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
+	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
 	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
@@ -195,6 +197,9 @@ ber-reference:
 GAIN_INPUTS ?= hard 3-level
 ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 	--build-cmd '$(VERILATOR_BUILD_CMD)'
+
+# The accuracy runs count no coverage
+accuracy accuracy-quick soft-gain: VERILATOR_COVERAGE =
 
 accuracy:
 	@$(ACC_RUN) accuracy
