@@ -28,6 +28,9 @@ TESTS ?=
 # The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
 TEST_TIMEOUT ?= 1800
 
+# Coverage of the Verilator runs of the last make test
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+
 # Formal proofs, each limited to FORMAL_TIMEOUT seconds
 PROOFS ?=
 FORMAL_TIMEOUT ?= 1800
@@ -41,10 +44,6 @@ SDC = syn/ndb.sdc
 include syn/asap7.mk
 include tools/tools.mk
 
-# A simulator without a build command can still share one compile between the
-# runs of a file list and top, if its tool include sets this to yes
-SIM_FIRST_RUN_BUILDS ?= no
-
 # Verilator test build and run, filled in by the test runner
 # Warnings are not fatal here because testbench code may raise them. Any
 # warning on a design file still fails the run, and the lint target holds the
@@ -54,28 +53,33 @@ SIM_FIRST_RUN_BUILDS ?= no
 # runner's job server, at -O1 and its slow paths at -O0, because that built the
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
+# Each test run writes its own coverage file, which make coverage merges.
+VERILATOR_COVERAGE = --coverage-line --coverage-user
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
-	--x-assign unique --x-initial unique $(abspath $(WAIVERS)) -F {list} --top-module {top} \
-	--Mdir {build_dir}/obj && \
+	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
+	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
 	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
-	+verilator+rand+reset+2 {plusargs}
+	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
 VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 
 # Share compiled Verilator objects between tests through ccache, where present
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth gls mutants mutants-eqy formal ber-reference accuracy \
+.PHONY: help lint test coverage elab synth gls mutants mutants-eqy formal ber-reference accuracy \
 	accuracy-quick soft-gain check-pdk
 
 help:
 	@echo "Targets:"
 	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
-	@echo "  test    every test of $(TEST_LIST) in the simulator and in Verilator"
-	@echo "          TESTS=\"a b\" runs a subset, JOBS=n runs n at a time, TEST_TIMEOUT=s"
-	@echo "          limits each build and run (default $(TEST_TIMEOUT) s). After the seed in the"
-	@echo "          list: only=sim or only=verilator, timeout=s, known_issue, and plusargs"
+	@echo "  test    every test of $(TEST_LIST) in Verilator, and those marked sim in the"
+	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
+	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
+	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
+	@echo "  coverage  line and branch coverage of the shipped RTL in each build, from the"
+	@echo "          Verilator runs of the last make test, at least 90% each, and every"
+	@echo "          cover point hit; exclusions in $(COVERAGE_EXCLUSIONS)"
 	@echo "  elab    synthesis lint of each build: no latch, loop, undriven or multiply"
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
@@ -136,11 +140,16 @@ lint-code-table:
 test:
 	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
 	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" \
-		--sim sim --build '$(SIM_BUILD_CMD)' --run '$(SIM_RUN_CMD)' --reject '$(SIM_REJECT)' \
-		--first-run-builds $(SIM_FIRST_RUN_BUILDS) \
-		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
-		--reject '$(VERILATOR_REJECT)' --first-run-builds no
+		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" --default verilator \
+		--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
+		--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
+
+# Coverage
+coverage:
+	@echo "coverage: Verilator runs in $(BUILD_DIR)/tests, merged in $(BUILD_DIR)/coverage"
+	@python3 dv/coverage.py --list $(TEST_LIST) --runs $(BUILD_DIR)/tests --out $(BUILD_DIR)/coverage \
+		--exclusions $(COVERAGE_EXCLUSIONS) \
+		$(foreach build,$(BUILDS),--build $(build)=$(LIST_$(build)))
 
 # Synthesis lint
 ELAB_TARGETS = $(addprefix elab-,$(BUILDS))
@@ -285,6 +294,9 @@ ber-reference:
 GAIN_INPUTS ?= hard 3-level
 ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 	--build-cmd '$(VERILATOR_BUILD_CMD)'
+
+# The accuracy runs count no coverage
+accuracy accuracy-quick soft-gain: VERILATOR_COVERAGE =
 
 accuracy:
 	@$(ACC_RUN) accuracy
