@@ -270,6 +270,8 @@ gls_run = start=$$(date +%s); status=0; \
 MUTANTS ?= --ci
 MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
 	--top-module,$(VERILATOR_BUILD_CMD)))
+# Mutant builds leave coverage out, because no figure is taken from them
+mutants: VERILATOR_COVERAGE =
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
