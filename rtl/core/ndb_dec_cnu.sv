@@ -19,21 +19,30 @@ module ndb_dec_cnu
     input  logic       [      BETA_W-1:0]            cfg_beta_c,
     output cn_stored_t [       LANES-1:0]            fin_stored,
     input  logic       [STATE_GROUPS-1:0]            held_set,
-    output cn_state_t  [       LANES-1:0]            held_state
+    output cn_state_t  [       LANES-1:0]            held_state,
+    // Running magnitude past its range, which box-plus never gives
+    output logic                                     fine_overrange
 );
+
+  logic [LANES-1:0] lane_overrange;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int Group = lane / STATE_GROUP_LANES;
 
     mag_t      mag;
+    fine_t     fine_mag;
     mag_t      min1;
     mag_t      min2;
     edge_t     min_idx;
     logic      parity;
+    fine_t     total;
+    fine_t     except_min;
+    logic      except_empty;
     cn_state_t fin_state;
-    cn_state_t held_q    [2];
+    cn_state_t held_q       [2];
 
     assign mag = in_mag[lane];
+    assign fine_mag = to_fine(mag);
 
     // Track the two smallest magnitudes, the first edge at the minimum and the sign parity
     always_ff @(posedge clk) begin
@@ -56,13 +65,32 @@ module ndb_dec_cnu
       end
     end
 
+    // Combine every edge into the total and every edge but the minimum's into the other sum
+    // The other sum starts empty. Its register then holds the largest fine
+    // magnitude, which only a layer of one edge would read.
+    always_ff @(posedge clk) begin
+      if (in_valid[Group]) begin
+        if (in_first[Group]) begin
+          total        <= fine_mag;
+          except_min   <= fine_t'(FINE_MAX);
+          except_empty <= 1'b1;
+        end else begin
+          total <= box_plus(total, fine_mag);
+          if (mag < min1) except_min <= total;
+          else if (except_empty) except_min <= fine_mag;
+          else except_min <= box_plus(except_min, fine_mag);
+          except_empty <= 1'b0;
+        end
+      end
+    end
+
     // Finalize the output magnitudes of the layer
     always_comb begin
       fin_state.idx    = min_idx;
       fin_state.parity = parity;
       if (cfg_mode == CN_CORRECTED) begin
-        fin_state.mag_idx   = sub_floor(min2, cfg_beta_c);
-        fin_state.mag_other = corrected_other(min1, min2, cfg_beta_c);
+        fin_state.mag_idx   = fine_message(except_min, cfg_beta_c);
+        fin_state.mag_other = fine_message(total, cfg_beta_c);
       end else begin
         fin_state.mag_idx   = sub_floor(min2, cfg_beta);
         fin_state.mag_other = sub_floor(min1, cfg_beta);
@@ -81,6 +109,12 @@ module ndb_dec_cnu
     end
 
     assign held_state[lane] = held_q[held_set[Group]];
+
+    // Check the running magnitudes when the finalize reads them
+    assign lane_overrange[lane] = fin_valid[Group] &&
+        ((total > fine_t'(FINE_MAX)) || (except_min > fine_t'(FINE_MAX)));
   end
+
+  assign fine_overrange = |lane_overrange;
 
 endmodule

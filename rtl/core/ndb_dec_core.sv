@@ -441,21 +441,27 @@ module ndb_dec_core
     else fin_valid <= v2c_valid && v2c_ctl.layer_last;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker
+  logic fine_overrange;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ndb_dec_cnu u_cnu (
-      .clk       (clk),
-      .in_valid  (v2c_group_valid),
-      .in_first  (v2c_group_first),
-      .in_edge   (v2c_group_edge),
-      .in_mag    (v2c_mag),
-      .in_sign   (v2c_sign),
-      .fin_valid (group_fin_valid),
-      .fin_set   (group_fin_set),
-      .cfg_mode  (cfg.cn_mode),
-      .cfg_beta  (cfg.beta),
-      .cfg_beta_c(cfg.beta_c),
-      .fin_stored(fin_stored),
-      .held_set  (group_held_set),
-      .held_state(held_state)
+      .clk           (clk),
+      .in_valid      (v2c_group_valid),
+      .in_first      (v2c_group_first),
+      .in_edge       (v2c_group_edge),
+      .in_mag        (v2c_mag),
+      .in_sign       (v2c_sign),
+      .fin_valid     (group_fin_valid),
+      .fin_set       (group_fin_set),
+      .cfg_mode      (cfg.cn_mode),
+      .cfg_beta      (cfg.beta),
+      .cfg_beta_c    (cfg.beta_c),
+      .fin_stored    (fin_stored),
+      .held_set      (group_held_set),
+      .held_state    (held_state),
+      .fine_overrange(fine_overrange)
   );
 
   // v2c FIFO between the phases

@@ -25,6 +25,7 @@ bind ndb_dec_core ndb_dec_core_checker u_core_checker (
     .pending_hit     (pending_hit),
     .v2c_overrange   (v2c_overrange),
     .post_overrange  (post_overrange),
+    .fine_overrange  (fine_overrange),
     .llr_expected    (llr_expected),
     .llr_rsp_valid   (llr_rd.rsp_valid[CORE_INDEX]),
     .hd_valid        (hd_valid)

@@ -27,6 +27,7 @@ module ndb_dec_core_checker
     input logic                    pending_hit,
     input logic                    v2c_overrange,
     input logic                    post_overrange,
+    input logic                    fine_overrange,
     input logic                    llr_expected,
     input logic                    llr_rsp_valid,
     input logic                    hd_valid
@@ -82,6 +83,9 @@ module ndb_dec_core_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) !post_overrange)
   else $error("ndb_dec_core: posterior saturated");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !fine_overrange)
+  else $error("ndb_dec_core: corrected-mode running magnitude past its range");
 
   // LLR bank latency
   assert property (@(posedge clk) disable iff (!rst_n) llr_expected |-> llr_rsp_valid)

@@ -44,11 +44,23 @@ package ndb_dec_core_pkg;
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;
   localparam int unsigned V2C_SAT = (1 << (V2C_W - 1)) - 1;
 
+  // Fine bits of the corrected mode's running magnitudes, and the width of the
+  // Jacobian table, whose largest entry is J(0)
+  localparam int unsigned FINE_W = 2;
+  localparam int unsigned FINE_MAG_W = MAG_W + FINE_W;
+  localparam int unsigned FINE_SUM_W = FINE_MAG_W + 1;
+  localparam int unsigned FINE_HALF = (FINE_W == 0) ? 0 : 1 << (FINE_W - 1);
+  localparam int unsigned FINE_MAX = MSG_MAX << FINE_W;
+  localparam int unsigned JACOBIAN_W = 4;
+
   typedef logic signed [POST_W-1:0] post_t;
   typedef logic signed [V2C_W-1:0] v2c_t;
   typedef logic signed [MSG_W-1:0] msg_t;
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [EDGE_W-1:0] edge_t;
+  typedef logic [FINE_MAG_W-1:0] fine_t;
+  typedef logic [FINE_SUM_W-1:0] fine_sum_t;
+  typedef logic [JACOBIAN_W-1:0] jacobian_t;
 
   // Held check-node state of one lane
   typedef struct packed {
@@ -114,29 +126,54 @@ package ndb_dec_core_pkg;
     return post_t'(value);
   endfunction
 
-  // Correction table J(x) = round(4 ln(1 + exp(-x / 4))) in message units
-  function automatic logic [1:0] jacobian(logic [MAG_W:0] x);
-    case (x)
-      5'd0: return 2'd3;
-      5'd1, 5'd2, 5'd3: return 2'd2;
-      5'd4, 5'd5, 5'd6, 5'd7, 5'd8: return 2'd1;
-      default: return 2'd0;
-    endcase
-  endfunction
-
   // Offset subtraction clamped at zero
   function automatic mag_t sub_floor(mag_t value, logic [BETA_W-1:0] offset);
     return (value > mag_t'(offset)) ? value - mag_t'(offset) : '0;
   endfunction
 
-  // Corrected magnitude of the edges off the minimum
-  function automatic mag_t corrected_other(mag_t min1, mag_t min2, logic [BETA_W-1:0] beta_c);
-    logic signed [MAG_W+2:0] sum;
-    sum = $signed({3'b000, min1}) + $signed({5'b00000, jacobian({1'b0, min1} + {1'b0, min2})}) -
-        $signed({5'b00000, jacobian({1'b0, min2} - {1'b0, min1})}) - $signed({3'b000, beta_c});
-    if (sum < 0) return '0;
-    if (sum > $signed((MAG_W + 3)'(MSG_MAX))) return mag_t'(MSG_MAX);
-    return mag_t'(sum);
+  // Jacobian correction in fine units, J(x) = round(2^F / u ln(1 + exp(-x u / 2^F)))
+  // The entries are for F = 2 and u = 0.5 nat, so x = 22 and above give zero.
+  function automatic jacobian_t jacobian(fine_sum_t x);
+    case (x)
+      FINE_SUM_W'(0): return JACOBIAN_W'(6);
+      FINE_SUM_W'(1), FINE_SUM_W'(2): return JACOBIAN_W'(5);
+      FINE_SUM_W'(3), FINE_SUM_W'(4): return JACOBIAN_W'(4);
+      FINE_SUM_W'(5), FINE_SUM_W'(6), FINE_SUM_W'(7), FINE_SUM_W'(8): return JACOBIAN_W'(3);
+      FINE_SUM_W'(9), FINE_SUM_W'(10), FINE_SUM_W'(11), FINE_SUM_W'(12): return JACOBIAN_W'(2);
+      FINE_SUM_W'(13), FINE_SUM_W'(14), FINE_SUM_W'(15), FINE_SUM_W'(16), FINE_SUM_W'(17),
+      FINE_SUM_W'(18), FINE_SUM_W'(19), FINE_SUM_W'(20), FINE_SUM_W'(21):
+      return JACOBIAN_W'(1);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Box-plus of two fine magnitudes, min(x, y) + J(x + y) - J(|x - y|) clamped at zero
+  // J never rises with its argument, so the result never exceeds min(x, y).
+  function automatic fine_t box_plus(fine_t x, fine_t y);
+    logic                         x_smaller;
+    fine_t                        smaller;
+    fine_t                        difference;
+    logic signed [FINE_MAG_W+1:0] result;
+    x_smaller = x < y;
+    smaller = x_smaller ? x : y;
+    difference = x_smaller ? y - x : x - y;
+    result = $signed({2'b00, smaller}) +
+        $signed({{(FINE_MAG_W + 2 - JACOBIAN_W) {1'b0}}, jacobian({1'b0, x} + {1'b0, y})}) -
+        $signed({{(FINE_MAG_W + 2 - JACOBIAN_W) {1'b0}}, jacobian({1'b0, difference})});
+    return (result < 0) ? '0 : fine_t'(result);
+  endfunction
+
+  // Fine magnitude of a message magnitude
+  function automatic fine_t to_fine(mag_t value);
+    return fine_t'(value) << FINE_W;
+  endfunction
+
+  // Round a fine magnitude to message units, halves up, then subtract the offset
+  function automatic mag_t fine_message(fine_t value, logic [BETA_W-1:0] offset);
+    logic [FINE_MAG_W:0] rounded;
+    rounded = ({1'b0, value} + (FINE_MAG_W + 1)'(FINE_HALF)) >> FINE_W;
+    if (rounded > (FINE_MAG_W + 1)'(MSG_MAX)) rounded = (FINE_MAG_W + 1)'(MSG_MAX);
+    return sub_floor(mag_t'(rounded), offset);
   endfunction
 
 endpackage
