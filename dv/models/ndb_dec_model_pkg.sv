@@ -20,7 +20,13 @@ package ndb_dec_model_pkg;
   localparam int V2C_LIMIT = 60;
   localparam int STOP_LAYERS = 13;
   localparam int MAX_CAP = 32;
-  localparam int J_ENTRIES = 32;
+
+  // Number scaling: one LLR unit in nats, and the fine bits of the corrected mode
+  localparam real LLR_UNIT = 0.5;
+  localparam int FINE_BITS = 2;
+  localparam int FINE_SCALE = 1 << FINE_BITS;
+  localparam int FINE_LIMIT = MSG_LIMIT * FINE_SCALE;
+  localparam int J_ENTRIES = 2 * FINE_LIMIT + 1;
 
   typedef logic [Z-1:0] hd_word_t;
 
@@ -59,6 +65,17 @@ package ndb_dec_model_pkg;
     int        check_weight    [      LAYERS];
     int        saturations;
     int        v2c_overflows;
+
+    // Largest values reached, for the saturation tests
+    int        v2c_high;
+    int        v2c_low;
+    int        msg_high;
+    int        msg_low;
+    int        post_high;
+    int        post_low;
+    int        total_peak;
+    int        except_peak;
+    int        offset_floors;
 
     // Per-layer records, indexed by iteration, then edge or layer, then lane
     byte       msg_rec         [          ];
@@ -113,24 +130,27 @@ package ndb_dec_model_pkg;
       e++;
     endfunction
 
-    // J(x) = round(4 ln(1 + exp(-x / 4))), halves up
+    // J(x) = round(2^F / u ln(1 + exp(-x u / 2^F))), halves up
     function void build_j_table();
       for (int x = 0; x < J_ENTRIES; x++) begin
-        real value = 4.0 * $ln(1.0 + $exp(-real'(x) / 4.0));
+        real step = LLR_UNIT / real'(FINE_SCALE);
+        real value = $ln(1.0 + $exp(-real'(x) * step)) / step;
         j_table[x] = int'($floor(value + 0.5));
       end
     endfunction
 
-    // Compare the table against the documented values and the schedule ROM
+    // Compare the table against its defining properties and the schedule ROM
     function int self_check();
       int errors = 0;
-      int expected_j [9] = '{3, 2, 2, 2, 1, 1, 1, 1, 1};
       for (int x = 0; x < J_ENTRIES; x++) begin
-        int want = (x < 9) ? expected_j[x] : 0;
-        if (j_table[x] != want) begin
-          $display("ndb_dec_model: J(%0d) = %0d, expected %0d", x, j_table[x], want);
+        if (j_table[x] < 0 || (x > 0 && j_table[x] > j_table[x-1])) begin
+          $display("ndb_dec_model: J(%0d) = %0d is negative or above J(%0d)", x, j_table[x], x - 1);
           errors++;
         end
+      end
+      if (j_table[J_ENTRIES-1] != 0) begin
+        $display("ndb_dec_model: J(%0d) = %0d, expected 0", J_ENTRIES - 1, j_table[J_ENTRIES-1]);
+        errors++;
       end
       for (int l = 0; l < LAYERS; l++) begin
         if (layer_start[l] != int'(LAYER_START[l]) || layer_weight[l] != int'(LAYER_WEIGHT[l])) begin
@@ -228,6 +248,15 @@ package ndb_dec_model_pkg;
       check_pass_ran = 0;
       saturations = 0;
       v2c_overflows = 0;
+      v2c_high = 0;
+      v2c_low = 0;
+      msg_high = 0;
+      msg_low = 0;
+      post_high = 0;
+      post_low = 0;
+      total_peak = 0;
+      except_peak = 0;
+      offset_floors = 0;
       msg_rec = new[cap * EDGES * Z];
       post_rec = new[cap * EDGES * Z];
       layer_synd = new[cap * LAYERS];
@@ -278,21 +307,43 @@ package ndb_dec_model_pkg;
           v2c[k][r] = p - int'(c2v[e][r]);
           old_hd[k][r] = p < 0;
           if (v2c[k][r] > V2C_LIMIT || v2c[k][r] < -V2C_LIMIT) v2c_overflows++;
+          if (v2c[k][r] > v2c_high) v2c_high = v2c[k][r];
+          if (v2c[k][r] < v2c_low) v2c_low = v2c[k][r];
         end
       end
 
-      // Update the check nodes lane by lane
+      // Update the check nodes lane by lane, the edges in schedule order
       for (int r = 0; r < Z; r++) begin
         int min1 = MSG_LIMIT + 1;
         int min2 = MSG_LIMIT + 1;
         int index = 0;
         bit parity = 0;
+        int total = 0;
+        int except = 0;
+        bit except_empty = 1;
         int out_min;
         int out_other;
         for (int k = 0; k < count; k++) begin
           int magnitude = v2c[k][r] < 0 ? -v2c[k][r] : v2c[k][r];
+          int fine;
           if (magnitude > MSG_LIMIT) magnitude = MSG_LIMIT;
+          fine = magnitude * FINE_SCALE;
           parity ^= v2c[k][r] < 0;
+
+          // Running sums of every edge and of every edge but the minimum's
+          if (k == 0) begin
+            total = fine;
+          end else begin
+            if (magnitude < min1) except = total;
+            else if (except_empty) except = fine;
+            else except = box_plus(except, fine);
+            except_empty = 0;
+            total = box_plus(total, fine);
+          end
+          if (total > total_peak) total_peak = total;
+          if (!except_empty && except > except_peak) except_peak = except;
+
+          // Two smallest magnitudes, the first edge at the minimum
           if (magnitude < min1) begin
             min2  = min1;
             min1  = magnitude;
@@ -301,12 +352,16 @@ package ndb_dec_model_pkg;
             min2 = magnitude;
           end
         end
+        if (except_empty) begin
+          $display("ndb_dec_model: layer %0d has a single edge", l);
+          except = FINE_LIMIT;
+        end
         if (corrected_mode) begin
-          out_min   = clamp_magnitude(min2 - beta_c);
-          out_other = clamp_magnitude(min1 + j_table[min1+min2] - j_table[min2-min1] - beta_c);
+          out_min   = offset_magnitude(fine_round(except), beta_c);
+          out_other = offset_magnitude(fine_round(total), beta_c);
         end else begin
-          out_min   = clamp_magnitude(min2 - beta);
-          out_other = clamp_magnitude(min1 - beta);
+          out_min   = offset_magnitude(min2, beta);
+          out_other = offset_magnitude(min1, beta);
         end
         for (int k = 0; k < count; k++) begin
           int magnitude = (k == index) ? out_min : out_other;
@@ -324,6 +379,10 @@ package ndb_dec_model_pkg;
         for (int r = 0; r < Z; r++) begin
           int p = sat(v2c[k][r] + new_msg[k][r], POST_LIMIT);
           bit hd = p < 0;
+          if (p > post_high) post_high = p;
+          if (p < post_low) post_low = p;
+          if (new_msg[k][r] > msg_high) msg_high = new_msg[k][r];
+          if (new_msg[k][r] < msg_low) msg_low = new_msg[k][r];
           posterior[c][(r+s)%Z] = p;
           c2v[e][r] = byte'(new_msg[k][r]);
           msg_rec[rec_index(it, e, r)] = byte'(new_msg[k][r]);
@@ -356,6 +415,26 @@ package ndb_dec_model_pkg;
       if (value < 0) return 0;
       if (value > MSG_LIMIT) return MSG_LIMIT;
       return value;
+    endfunction
+
+    // A magnitude less the offset, counting the times the offset is the larger
+    function int offset_magnitude(int magnitude, int offset);
+      if (offset > magnitude) offset_floors++;
+      return clamp_magnitude(magnitude - offset);
+    endfunction
+
+    // x boxplus y = max(min(x, y) + J(x + y) - J(|x - y|), 0), in fine units
+    function int box_plus(int x, int y);
+      int smaller = (x < y) ? x : y;
+      int distance = (x < y) ? y - x : x - y;
+      int value = smaller + j_table[x+y] - j_table[distance];
+      return (value < 0) ? 0 : value;
+    endfunction
+
+    // R(z) = floor((z + 2^(F-1)) / 2^F), or z when F = 0
+    function int fine_round(int value);
+      if (FINE_BITS == 0) return value;
+      return (value + FINE_SCALE / 2) / FINE_SCALE;
     endfunction
 
     // Syndromes of the stored hard decisions after the last iteration
