@@ -11,6 +11,9 @@ module tb_dec_core;
 
   localparam int DecodeMargin = 2000;
 
+  // Largest posterior, a channel LLR and four messages of the same sign
+  localparam int PostPeak = LLR_LIMIT + 4 * MSG_LIMIT;
+
   // Noise deviations of raw error rates 0.008, 0.012 and 0.0156
   localparam real SigmaEasy = 0.4151;
   localparam real SigmaMiddle = 0.4430;
@@ -25,6 +28,7 @@ module tb_dec_core;
   bit   notrace = 0;
   bit   long_run = 0;
   int   soft_levels = 0;
+  bit   saturation = 0;
 
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -500,6 +504,47 @@ module tb_dec_core;
     run_case($sformatf("%s reference rate mode 1", prefix), word, 32, 1, 1, 0, 1, model);
   endtask
 
+  // Messages, posteriors and running magnitudes at their limits, in both modes
+  task automatic run_saturation_cases();
+    ndb_dec_model model;
+    automatic tb_word word = new();
+    longint unsigned base = longint'(seed) * 1000 + 700;
+
+    // Take channel LLRs of +-15 with a few errors, so that a second iteration runs
+    word.build_hard(base + 1, 8, LLR_LIMIT);
+    run_case("saturated offset beta 0", word, 16, 0, 0, 0, 0, model);
+    require(model.v2c_high == V2C_LIMIT && model.v2c_low == -V2C_LIMIT, "v2c messages reach +-60");
+    require(model.msg_high == MSG_LIMIT && model.msg_low == -MSG_LIMIT, "new messages reach +-15");
+    require(model.post_high == PostPeak && model.post_low == -PostPeak, "posteriors reach +-75");
+    $display("  v2c %0d to %0d, messages %0d to %0d, posteriors %0d to %0d", model.v2c_low,
+             model.v2c_high, model.msg_low, model.msg_high, model.post_low, model.post_high);
+
+    word.build_hard(base + 2, 8, LLR_LIMIT);
+    run_case("saturated corrected beta_c 0", word, 16, 1, 0, 0, 1, model);
+    require(model.total_peak == FINE_LIMIT && model.except_peak == FINE_LIMIT,
+            "both running magnitudes reach their maximum");
+    $display("  running magnitudes up to %0d and %0d, v2c %0d to %0d", model.total_peak,
+             model.except_peak, model.v2c_low, model.v2c_high);
+
+    // Check that offsets above every magnitude give zero messages
+    word.build_hard(base + 3, 8, LLR_LIMIT);
+    run_case("corrected beta_c 15", word, 2, 1, 0, 15, 0, model);
+    require(model.offset_floors > 0 && model.msg_high == 0 && model.msg_low == 0,
+            "beta_c 15 zeroes every message");
+    word.build_hard(base + 4, 8, LLR_LIMIT - 3);
+    run_case("offset beta 15", word, 2, 0, 15, 0, 1, model);
+    require(model.offset_floors > 0 && model.msg_high == 0 && model.msg_low == 0,
+            "beta 15 zeroes every message");
+
+    // Take offsets above some magnitudes only, on a 3-level read at the reference rate
+    word.build_read(base + 5, SigmaReference, 3, REFERENCE_TABLE);
+    run_case("corrected beta_c 3", word, 8, 1, 0, 3, 1, model);
+    require(model.offset_floors > 0 && model.msg_high > 0, "beta_c 3 floors some messages only");
+    word.build_read(base + 6, SigmaReference, 3, REFERENCE_TABLE);
+    run_case("offset beta 3", word, 8, 0, 3, 0, 0, model);
+    require(model.offset_floors > 0 && model.msg_high > 0, "beta 3 floors some messages only");
+  endtask
+
   initial begin
     ndb_dec_model model;
     automatic tb_word word = new();
@@ -509,12 +554,14 @@ module tb_dec_core;
     notrace  = $test$plusargs("notrace");
     long_run = $test$plusargs("long");
     if (!$value$plusargs("soft=%d", soft_levels)) soft_levels = 0;
+    saturation = $test$plusargs("saturation");
     $display("tb_dec_core: seed %0d", seed);
     if (soft_levels != 0) $display("tb_dec_core: %0d-level soft reads only", soft_levels);
     if (soft_levels != 0 && soft_levels != 2 && soft_levels != 3) begin
       $display("TEST FAILED: +soft=%0d, expected 2 or 3", soft_levels);
       $fatal(1);
     end
+    if (saturation) $display("tb_dec_core: saturation cases only");
     if (notrace) $display("tb_dec_core: run without the core trace");
     if (long_run) $display("tb_dec_core: long run");
 
@@ -531,12 +578,28 @@ module tb_dec_core;
       $fatal(1);
     end
 
+    // Compare the core's Jacobian table and fine bits with the model's
+    if (ndb_dec_core_pkg::FINE_W != FINE_BITS) begin
+      $display("TEST FAILED: the core has %0d fine bits, the model %0d", ndb_dec_core_pkg::FINE_W,
+               FINE_BITS);
+      $fatal(1);
+    end
+    for (int x = 0; x < J_ENTRIES; x++) begin
+      automatic int entry = int'(ndb_dec_core_pkg::jacobian(ndb_dec_core_pkg::fine_sum_t'(x)));
+      if (entry != model.j_table[x]) begin
+        $display("  FAIL: core J(%0d) = %0d, model %0d", x, entry, model.j_table[x]);
+        failures++;
+      end
+    end
+    $display("tb_dec_core: J(0) = %0d, last nonzero entry below %0d", model.j_table[0], J_ENTRIES);
+
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
     if (soft_levels != 0) run_soft_cases(soft_levels);
+    else if (saturation) run_saturation_cases();
     else begin
       // Clean and correctable words in both modes
       word.build(longint'(seed) * 1000 + 1, CHANNEL_BSC, 0, 0.0, 0.0);

@@ -8,6 +8,9 @@ module tb_dec_model;
   import tb_dec_stim_pkg::*;
   import tb_dec_check_pkg::*;
 
+  // Noise deviation of the raw error rate 0.008
+  localparam real EasySigma = 0.4151;
+
   int failures = 0;
 
   task automatic expect_equal(input int seen, input int expected, input string what);
@@ -87,11 +90,11 @@ module tb_dec_model;
     expect_equal(model.synd(0, 0), 0, "offset beta 1 layer 0 syndrome");
     expect_equal(model.flip(0, 0), 0, "offset beta 1 layer 0 flip");
     model.decode(1, 1, 1, 0);
-    check_edge(model, 0, -3, -6, "corrected beta_c 0");
-    check_edge(model, 1, 1, 6, "corrected beta_c 0");
-    check_edge(model, 2, 1, 4, "corrected beta_c 0");
-    check_edge(model, 3, -1, -8, "corrected beta_c 0");
-    check_edge(model, 20, 1, 11, "corrected beta_c 0");
+    check_edge(model, 0, -2, -5, "corrected beta_c 0");
+    check_edge(model, 1, 2, 7, "corrected beta_c 0");
+    check_edge(model, 2, 2, 5, "corrected beta_c 0");
+    check_edge(model, 3, -2, -9, "corrected beta_c 0");
+    check_edge(model, 20, 2, 12, "corrected beta_c 0");
 
     $display("hand case 2: minimum -2 at position 5, second minimum 4 at position 9");
     for (int cc = 0; cc < CODE_COLUMNS; cc++)
@@ -99,7 +102,7 @@ module tb_dec_model;
     set_edge(model, 5, -2);
     set_edge(model, 9, 4);
     model.decode(1, 1, 0, 1);
-    check_edge(model, 5, 3, 1, "corrected beta_c 1");
+    check_edge(model, 5, 2, 0, "corrected beta_c 1");
     check_edge(model, 9, 0, 4, "corrected beta_c 1");
     check_edge(model, 0, 0, 10, "corrected beta_c 1");
     expect_equal(model.flip(0, 0), 1, "corrected beta_c 1 layer 0 flip");
@@ -109,6 +112,24 @@ module tb_dec_model;
     check_edge(model, 9, -2, 2, "offset beta 0");
     check_edge(model, 0, -2, 8, "offset beta 0");
     expect_equal(model.flip(0, 0), 1, "offset beta 0 layer 0 flip");
+
+    $display("hand case 3: four magnitudes of 4, one negative, combined past the minimum");
+    for (int cc = 0; cc < CODE_COLUMNS; cc++)
+      for (int i = 0; i < CODE_Z; i++) model.set_llr(cc, i, 10);
+    set_edge(model, 0, 4);
+    set_edge(model, 1, -4);
+    set_edge(model, 2, 4);
+    set_edge(model, 3, 4);
+    model.decode(1, 1, 0, 0);
+    check_edge(model, 0, -2, 2, "corrected four edges");
+    check_edge(model, 1, 1, -3, "corrected four edges");
+    check_edge(model, 2, -1, 3, "corrected four edges");
+    check_edge(model, 3, -1, 3, "corrected four edges");
+    check_edge(model, 20, -1, 9, "corrected four edges");
+    model.decode(1, 0, 0, 0);
+    check_edge(model, 0, -4, 0, "offset four edges");
+    check_edge(model, 1, 4, 0, "offset four edges");
+    check_edge(model, 20, -4, 6, "offset four edges");
   endtask
 
   // A capture that a faithful core would give, built from the model
@@ -355,11 +376,11 @@ module tb_dec_model;
         expect_equal(model.saturations, 0, "posteriors never saturate");
         check_stop_rule(model, "correctable word");
       end
-      word.build(longint'(200 + mode), CHANNEL_SOFT, 0, 6.0, 2.5);
+      word.build_read(longint'(200 + mode), EasySigma, 3, REFERENCE_TABLE);
       load(model, word);
-      model.decode(32, mode, 1, 1);
+      model.decode(32, mode, 1, 0);
       $display(
-          "model: mode %0d, soft word with %0d hard errors: converged %0d after %0d iterations",
+          "model: mode %0d, 3-level read with %0d hard errors: converged %0d after %0d iterations",
           mode, word.errors, model.converged, model.iterations);
       expect_equal(model.converged, 1, "soft word converged");
       expect_equal(wrong_columns(model, word), 0, "soft word columns");

@@ -15,6 +15,10 @@ package tb_dec_stim_pkg;
   // LLR magnitude by soft bits {s2, s1}
   typedef int soft_table_t[4];
 
+  // Exact 3-level LLRs at the reference rate in LLR units, which the corrected
+  // mode needs to combine 43 edges without losing them
+  localparam soft_table_t REFERENCE_TABLE = '{2, 7, 15, 15};
+
   typedef byte llr_block_t[CODE_COLUMNS][CODE_Z];
 
   // Kinds of channel
@@ -136,6 +140,12 @@ package tb_dec_stim_pkg;
       tb_rng rng = new(seed);
       make_codeword(rng, 0);
       make_read(rng, sigma, levels, magnitudes);
+    endfunction
+
+    function void build_hard(longint unsigned seed, int flips, int magnitude);
+      tb_rng rng = new(seed);
+      make_codeword(rng, 0);
+      make_bsc(rng, flips, magnitude);
     endfunction
 
     function void build(longint unsigned seed, channel_e channel, int flips, real mean, real sigma);
