@@ -10,4 +10,6 @@
 ../../rtl/common/ndb_crc32c_word.sv
 -F ../../rtl/core/core.f
 -F ../../rtl/core/core_sva.f
+../models/ndb_tb_crc_pkg.sv
+../unit/dec_core/tb_dec_bench.sv
 tb_acc_core.sv

@@ -18,60 +18,19 @@ module tb_acc_core;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  ndb_dec_if #(.NUM_CORES(1)) dec_if ();
-  ndb_llr_rd_if #(.NUM_CORES(1)) llr_rd_if ();
-  ndb_hd_wr_if #(.NUM_CORES(1)) hd_wr_if ();
-
-  ndb_dec_core #(
-      .CORE_INDEX(0),
-      .NUM_CORES (1)
-  ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .dec   (dec_if.core),
-      .llr_rd(llr_rd_if.core),
-      .hd_wr (hd_wr_if.core)
+  tb_dec_bench bench (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
-  // CRC-32C of a stored word, bit by bit, bytes least significant bit first
-  function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
-    logic [31:0] state = 32'hFFFF_FFFF;
-    for (int i = 0; i < bits; i++) begin
-      logic feedback = state[0] ^ data[i];
-      state = state >> 1;
-      if (feedback) state = state ^ 32'h82F6_3B78;
-    end
-    return state ^ 32'hFFFF_FFFF;
-  endfunction
-
-  // LLR bank 0, answered exactly two cycles after each request
-  logic [LLR_WORD_W-1:0] llr_mem[CW_COLUMNS];
-  crc_t llr_crc[CW_COLUMNS];
-  logic rsp_valid_1, rsp_valid_2;
-  logic [LLR_WORD_W-1:0] rsp_data_1, rsp_data_2;
-  crc_t rsp_crc_1, rsp_crc_2;
+  // Count LLR reads outside bank 0
   int stray_reads = 0;
 
   always @(posedge clk) begin
-    rsp_valid_1 <= rst_n && llr_rd_if.req_valid[0];
-    rsp_data_1  <= '0;
-    rsp_crc_1   <= '0;
-    if (rst_n && llr_rd_if.req_valid[0]) begin
-      if (llr_rd_if.req_bank[0] == '0 && int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) begin
-        rsp_data_1 <= llr_mem[llr_rd_if.req_addr[0]];
-        rsp_crc_1  <= llr_crc[llr_rd_if.req_addr[0]];
-      end else begin
-        stray_reads++;
-      end
-    end
-    rsp_valid_2 <= rsp_valid_1;
-    rsp_data_2  <= rsp_data_1;
-    rsp_crc_2   <= rsp_crc_1;
+    if (rst_n && bench.llr_rd_if.req_valid[0] &&
+        (bench.llr_rd_if.req_bank[0] != '0 || int'(bench.llr_rd_if.req_addr[0]) >= CW_COLUMNS))
+      stray_reads++;
   end
-
-  assign llr_rd_if.rsp_valid[0] = rsp_valid_2;
-  assign llr_rd_if.rsp_data[0]  = rsp_data_2;
-  assign llr_rd_if.rsp_crc[0]   = rsp_crc_2;
 
   // Hard-decision bank 0
   logic [HD_WORD_W-1:0] hd_mem[INFO_COLUMNS];
@@ -79,14 +38,14 @@ module tb_acc_core;
   int bad_writes = 0;
 
   always @(posedge clk) begin
-    if (rst_n && hd_wr_if.valid[0]) begin
-      if (hd_wr_if.bank[0] != '0 || int'(hd_wr_if.addr[0]) >= INFO_COLUMNS || crc32c(
-              LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W
-          ) != hd_wr_if.crc[0]) begin
+    if (rst_n && bench.hd_wr_if.valid[0]) begin
+      if (bench.hd_wr_if.bank[0] != '0 || int'(bench.hd_wr_if.addr[0]) >= INFO_COLUMNS || bench.crc32c(
+              LLR_WORD_W'(bench.hd_wr_if.data[0]), HD_WORD_W
+          ) != bench.hd_wr_if.crc[0]) begin
         bad_writes++;
       end else begin
-        hd_mem[hd_wr_if.addr[0]] <= hd_wr_if.data[0];
-        hd_written[hd_wr_if.addr[0]] <= 1'b1;
+        hd_mem[bench.hd_wr_if.addr[0]] <= bench.hd_wr_if.data[0];
+        hd_written[bench.hd_wr_if.addr[0]] <= 1'b1;
       end
     end
   end
@@ -97,11 +56,11 @@ module tb_acc_core;
   dec_result_t result;
 
   always @(posedge clk) begin
-    if (rst_n && dec_if.start_valid[0] && dec_if.start_ready[0])
+    if (rst_n && bench.dec_if.start_valid[0] && bench.dec_if.start_ready[0])
       accepted_starts <= accepted_starts + 1;
-    if (rst_n && dec_if.done_valid[0]) begin
+    if (rst_n && bench.dec_if.done_valid[0]) begin
       results_seen <= results_seen + 1;
-      result <= dec_if.done_result[0];
+      result <= bench.dec_if.done_result[0];
     end
   end
 
@@ -173,8 +132,7 @@ module tb_acc_core;
       logic [LLR_WORD_W-1:0] data;
       for (int lane = 0; lane < LANES; lane++)
       data[lane*LLR_W+:LLR_W] = LLR_W'(table_llr[cell_bins[c][lane]]);
-      llr_mem[c] = data;
-      llr_crc[c] = crc32c(data, LLR_WORD_W);
+      bench.write_llr(0, c, data);
     end
   endtask
 
@@ -196,11 +154,11 @@ module tb_acc_core;
     cfg.beta = BETA_W'(beta);
     cfg.beta_c = BETA_W'(beta_c);
     @(negedge clk);
-    dec_if.start_valid[0] = 1'b1;
-    dec_if.start_llr_bank[0] = '0;
-    dec_if.start_hd_bank[0] = '0;
-    dec_if.start_cfg[0] = cfg;
-    dec_if.start_job[0] = job_id_t'(index);
+    bench.dec_if.start_valid[0] = 1'b1;
+    bench.dec_if.start_llr_bank[0] = '0;
+    bench.dec_if.start_hd_bank[0] = '0;
+    bench.dec_if.start_cfg[0] = cfg;
+    bench.dec_if.start_job[0] = job_id_t'(index);
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       if (++waited > limit) begin
@@ -209,7 +167,7 @@ module tb_acc_core;
         $fatal(1);
       end
     end
-    dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_valid[0] = 1'b0;
 
     // Wait for the result under the cycle watchdog
     while (results_seen == results_before) begin
@@ -287,11 +245,11 @@ module tb_acc_core;
       end
     end
 
-    dec_if.start_valid[0] = 1'b0;
-    dec_if.start_llr_bank[0] = '0;
-    dec_if.start_hd_bank[0] = '0;
-    dec_if.start_cfg[0] = '0;
-    dec_if.start_job[0] = '0;
+    bench.dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_llr_bank[0] = '0;
+    bench.dec_if.start_hd_bank[0] = '0;
+    bench.dec_if.start_cfg[0] = '0;
+    bench.dec_if.start_job[0] = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -16,4 +16,5 @@
 ../../models/ndb_dec_model_pkg.sv
 tb_dec_stim_pkg.sv
 tb_dec_check_pkg.sv
+tb_dec_bench.sv
 tb_dec_core.sv

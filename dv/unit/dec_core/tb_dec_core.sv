@@ -33,51 +33,10 @@ module tb_dec_core;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  ndb_dec_if #(.NUM_CORES(1)) dec_if ();
-  ndb_llr_rd_if #(.NUM_CORES(1)) llr_rd_if ();
-  ndb_hd_wr_if #(.NUM_CORES(1)) hd_wr_if ();
-
-  ndb_dec_core #(
-      .CORE_INDEX(0),
-      .NUM_CORES (1)
-  ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .dec   (dec_if.core),
-      .llr_rd(llr_rd_if.core),
-      .hd_wr (hd_wr_if.core)
+  tb_dec_bench bench (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
-
-  // CRC-32C of a stored word of the given width
-  function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
-    return crc32c_word(crc_word_t'(data), bits / 8);
-  endfunction
-
-  // LLR banks
-  logic [LLR_WORD_W-1:0] llr_mem[BANKS_PER_CORE][CW_COLUMNS];
-  crc_t llr_crc[BANKS_PER_CORE][CW_COLUMNS];
-  logic rsp_valid_1, rsp_valid_2;
-  logic [LLR_WORD_W-1:0] rsp_data_1, rsp_data_2;
-  crc_t rsp_crc_1, rsp_crc_2;
-
-  // Answer every request exactly two cycles later
-  always @(posedge clk) begin
-    rsp_valid_1 <= rst_n && llr_rd_if.req_valid[0];
-    if (llr_rd_if.req_valid[0] && int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) begin
-      rsp_data_1 <= llr_mem[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
-      rsp_crc_1  <= llr_crc[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
-    end else begin
-      rsp_data_1 <= 'x;
-      rsp_crc_1  <= 'x;
-    end
-    rsp_valid_2 <= rsp_valid_1;
-    rsp_data_2  <= rsp_data_1;
-    rsp_crc_2   <= rsp_crc_1;
-  end
-
-  assign llr_rd_if.rsp_valid[0] = rsp_valid_2;
-  assign llr_rd_if.rsp_data[0]  = rsp_data_2;
-  assign llr_rd_if.rsp_crc[0]   = rsp_crc_2;
 
   // Model comparison, with the trace where the core has it
 `ifdef NDB_CORE_TRACE
@@ -108,8 +67,8 @@ module tb_dec_core;
   always @(posedge clk) begin
     // Outputs stay quiet in reset, and a decode cut by reset never reports
     if (!rst_n) begin
-      if (dec_if.start_ready[0] || dec_if.done_valid[0] || dec_if.llr_done[0] || llr_rd_if.req_valid[0]
-          || hd_wr_if.valid[0]) begin
+      if (bench.dec_if.start_ready[0] || bench.dec_if.done_valid[0] || bench.dec_if.llr_done[0] || bench.llr_rd_if.req_valid[0]
+          || bench.hd_wr_if.valid[0]) begin
         $display("  FAIL: ready or valid output high in reset at cycle %0d", cycle);
         stray_events++;
       end
@@ -120,30 +79,31 @@ module tb_dec_core;
     if (rst_n) begin
       automatic capture oldest = active.size() != 0 ? active[0] : null;
 
-      if (dec_if.start_valid[0] && dec_if.start_ready[0]) begin
+      if (bench.dec_if.start_valid[0] && bench.dec_if.start_ready[0]) begin
         automatic capture started = new();
         accepted_starts++;
         started.start_cycle = cycle;
-        started.job = dec_if.start_job[0];
-        started.llr_bank = int'(dec_if.start_llr_bank[0]);
-        started.hd_bank = int'(dec_if.start_hd_bank[0]);
+        started.job = bench.dec_if.start_job[0];
+        started.llr_bank = int'(bench.dec_if.start_llr_bank[0]);
+        started.hd_bank = int'(bench.dec_if.start_hd_bank[0]);
         active.push_back(started);
       end
 
-      if (llr_rd_if.req_valid[0]) begin
-        automatic capture reader = reader_of(int'(llr_rd_if.req_bank[0]));
+      if (bench.llr_rd_if.req_valid[0]) begin
+        automatic capture reader = reader_of(int'(bench.llr_rd_if.req_bank[0]));
         if (reader == null) begin
           $display("  FAIL: LLR read of bank %0d column %0d at cycle %0d with no decode on it",
-                   llr_rd_if.req_bank[0], llr_rd_if.req_addr[0], cycle);
+                   bench.llr_rd_if.req_bank[0], bench.llr_rd_if.req_addr[0], cycle);
           stray_events++;
         end else begin
           if (reader.first_read_cycle < 0) reader.first_read_cycle = cycle;
-          if (int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) reader.reads[llr_rd_if.req_addr[0]]++;
+          if (int'(bench.llr_rd_if.req_addr[0]) < CW_COLUMNS)
+            reader.reads[bench.llr_rd_if.req_addr[0]]++;
           else reader.stray_reads++;
         end
       end
 
-      if (dec_if.llr_done[0]) begin
+      if (bench.dec_if.llr_done[0]) begin
         automatic capture releaser = null;
         foreach (active[k])
         if (releaser == null && active[k].llr_done_count == 0) releaser = active[k];
@@ -157,15 +117,16 @@ module tb_dec_core;
         end
       end
 
-      if (hd_wr_if.valid[0]) begin
+      if (bench.hd_wr_if.valid[0]) begin
         automatic hd_event write = new();
-        write.cycle  = cycle;
-        write.bank   = int'(hd_wr_if.bank[0]);
-        write.column = int'(hd_wr_if.addr[0]);
-        write.data   = hd_wr_if.data[0];
-        write.crc_ok = crc32c(LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W) == hd_wr_if.crc[0];
-        if (int'(hd_wr_if.addr[0]) < HD_WORDS)
-          hd_mem[hd_wr_if.bank[0]][hd_wr_if.addr[0]] <= hd_wr_if.data[0];
+        write.cycle = cycle;
+        write.bank = int'(bench.hd_wr_if.bank[0]);
+        write.column = int'(bench.hd_wr_if.addr[0]);
+        write.data = bench.hd_wr_if.data[0];
+        write.crc_ok = bench.crc32c(LLR_WORD_W'(bench.hd_wr_if.data[0]), HD_WORD_W) ==
+            bench.hd_wr_if.crc[0];
+        if (int'(bench.hd_wr_if.addr[0]) < HD_WORDS)
+          hd_mem[bench.hd_wr_if.bank[0]][bench.hd_wr_if.addr[0]] <= bench.hd_wr_if.data[0];
         if (oldest == null) begin
           $display("  FAIL: hard-decision write of column %0d at cycle %0d with no decode running",
                    write.column, cycle);
@@ -174,50 +135,51 @@ module tb_dec_core;
       end
 
 `ifdef NDB_CORE_TRACE
-      if (oldest == null && (dut.u_trace.post_valid || dut.u_trace.msg_valid || dut.u_trace.synd_valid)) begin
+      if (oldest == null && (bench.dut.u_trace.post_valid || bench.dut.u_trace.msg_valid || bench.dut.u_trace.synd_valid)) begin
         $display("  FAIL: trace record at cycle %0d with no decode running", cycle);
         stray_events++;
       end
-      if (oldest != null && dut.u_trace.post_valid) begin
+      if (oldest != null && bench.dut.u_trace.post_valid) begin
         automatic trace_event post_record = new();
         post_record.cycle = cycle;
-        post_record.iteration = int'(dut.u_trace.post_iter);
-        post_record.layer = int'(dut.u_trace.post_layer);
-        post_record.column = int'(dut.u_trace.post_column);
-        for (int i = 0; i < CODE_Z; i++) post_record.value[i] = int'(dut.u_trace.post_value[i]);
+        post_record.iteration = int'(bench.dut.u_trace.post_iter);
+        post_record.layer = int'(bench.dut.u_trace.post_layer);
+        post_record.column = int'(bench.dut.u_trace.post_column);
+        for (int i = 0; i < CODE_Z; i++)
+        post_record.value[i] = int'(bench.dut.u_trace.post_value[i]);
         oldest.posts.push_back(post_record);
       end
-      if (oldest != null && dut.u_trace.msg_valid) begin
+      if (oldest != null && bench.dut.u_trace.msg_valid) begin
         automatic trace_event msg_record = new();
         msg_record.cycle = cycle;
-        msg_record.iteration = int'(dut.u_trace.msg_iter);
-        msg_record.layer = int'(dut.u_trace.msg_layer);
-        msg_record.column = int'(dut.u_trace.msg_column);
-        for (int i = 0; i < CODE_Z; i++) msg_record.value[i] = int'(dut.u_trace.msg_value[i]);
+        msg_record.iteration = int'(bench.dut.u_trace.msg_iter);
+        msg_record.layer = int'(bench.dut.u_trace.msg_layer);
+        msg_record.column = int'(bench.dut.u_trace.msg_column);
+        for (int i = 0; i < CODE_Z; i++) msg_record.value[i] = int'(bench.dut.u_trace.msg_value[i]);
         oldest.msgs.push_back(msg_record);
       end
-      if (oldest != null && dut.u_trace.synd_valid) begin
+      if (oldest != null && bench.dut.u_trace.synd_valid) begin
         automatic synd_event synd_record = new();
         synd_record.cycle = cycle;
-        synd_record.iteration = int'(dut.u_trace.synd_iter);
-        synd_record.layer = int'(dut.u_trace.synd_layer);
-        synd_record.weight = int'(dut.u_trace.synd_weight);
-        synd_record.flip = dut.u_trace.synd_flip;
+        synd_record.iteration = int'(bench.dut.u_trace.synd_iter);
+        synd_record.layer = int'(bench.dut.u_trace.synd_layer);
+        synd_record.weight = int'(bench.dut.u_trace.synd_weight);
+        synd_record.flip = bench.dut.u_trace.synd_flip;
         oldest.synds.push_back(synd_record);
       end
 `endif
 
       // Close the oldest record at its result
-      if (dec_if.done_valid[0]) begin
+      if (bench.dec_if.done_valid[0]) begin
         if (oldest == null) begin
           $display("  FAIL: result at cycle %0d with no decode running", cycle);
           stray_events++;
         end else begin
           oldest.done_cycle = cycle;
-          oldest.result = dec_if.done_result[0];
-          if (dec_if.done_job[0] != oldest.job) begin
-            $display("  FAIL: result for job %0d, oldest started job %0d", dec_if.done_job[0],
-                     oldest.job);
+          oldest.result = bench.dec_if.done_result[0];
+          if (bench.dec_if.done_job[0] != oldest.job) begin
+            $display("  FAIL: result for job %0d, oldest started job %0d",
+                     bench.dec_if.done_job[0], oldest.job);
             stray_events++;
           end
           finished.push_back(active.pop_front());
@@ -231,9 +193,8 @@ module tb_dec_core;
     for (int c = 0; c < CW_COLUMNS; c++) begin
       logic [LLR_WORD_W-1:0] data;
       for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
-      llr_mem[bank][c] = data;
-      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
-      if (c == corrupt_column) llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
+      bench.write_llr(bank, c, data);
+      if (c == corrupt_column) bench.llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
     end
   endtask
 
@@ -243,8 +204,7 @@ module tb_dec_core;
       logic [LLR_WORD_W-1:0] data;
       repeat (3) @(negedge clk);
       for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
-      llr_mem[bank][c] = data;
-      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
+      bench.write_llr(bank, c, data);
     end
   endtask
 
@@ -268,11 +228,11 @@ module tb_dec_core;
     int accepted_before = accepted_starts;
     int waited = 0;
     @(negedge clk);
-    dec_if.start_valid[0]    = 1'b1;
-    dec_if.start_llr_bank[0] = bank_id_t'(llr_bank);
-    dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
-    dec_if.start_cfg[0]      = cfg;
-    dec_if.start_job[0]      = job;
+    bench.dec_if.start_valid[0]    = 1'b1;
+    bench.dec_if.start_llr_bank[0] = bank_id_t'(llr_bank);
+    bench.dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
+    bench.dec_if.start_cfg[0]      = cfg;
+    bench.dec_if.start_job[0]      = job;
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       waited++;
@@ -282,7 +242,7 @@ module tb_dec_core;
         $fatal(1);
       end
     end
-    dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_valid[0] = 1'b0;
   endtask
 
   // Wait for the next result, with a cycle watchdog
@@ -388,8 +348,8 @@ module tb_dec_core;
       hd_mem[1][c] = 'x;
     end
     for (int c = 0; c < CW_COLUMNS; c++) begin
-      llr_mem[1][c] = 'x;
-      llr_crc[1][c] = 'x;
+      bench.llr_mem[1][c] = 'x;
+      bench.llr_crc[1][c] = 'x;
     end
     start_decode(0, 0, make_cfg(16, 0, 1, 1), job_id_t'(40));
     fill_bank_slowly(1, words[1]);
@@ -428,14 +388,14 @@ module tb_dec_core;
     model.decode(16, 1, 1, 1);
     fill_bank(1, word);
     for (int c = 0; c < HD_WORDS; c++) hd_mem[1][c] = 'x;
-    accepted_before          = accepted_starts;
-    dec_if.start_valid[0]    = 1'b1;
-    dec_if.start_llr_bank[0] = 1'b1;
-    dec_if.start_hd_bank[0]  = 1'b1;
-    dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
-    dec_if.start_job[0]      = job_id_t'(51);
-    rst_n                    = 1'b1;
-    release_cycle            = cycle;
+    accepted_before                = accepted_starts;
+    bench.dec_if.start_valid[0]    = 1'b1;
+    bench.dec_if.start_llr_bank[0] = 1'b1;
+    bench.dec_if.start_hd_bank[0]  = 1'b1;
+    bench.dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
+    bench.dec_if.start_job[0]      = job_id_t'(51);
+    rst_n                          = 1'b1;
+    release_cycle                  = cycle;
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       if (++waited > 100) begin
@@ -443,7 +403,7 @@ module tb_dec_core;
         $fatal(1);
       end
     end
-    dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_valid[0] = 1'b0;
     errors = 0;
     if (aborted_decodes != 1) begin
       $display("  FAIL reset: %0d decodes cut by reset, expected 1", aborted_decodes);
@@ -565,11 +525,11 @@ module tb_dec_core;
     if (notrace) $display("tb_dec_core: run without the core trace");
     if (long_run) $display("tb_dec_core: long run");
 
-    dec_if.start_valid[0] = 1'b0;
-    dec_if.start_llr_bank[0] = '0;
-    dec_if.start_hd_bank[0] = '0;
-    dec_if.start_cfg[0] = '0;
-    dec_if.start_job[0] = '0;
+    bench.dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_llr_bank[0] = '0;
+    bench.dec_if.start_hd_bank[0] = '0;
+    bench.dec_if.start_cfg[0] = '0;
+    bench.dec_if.start_job[0] = '0;
 
     // Check the model before trusting it
     model = new();
