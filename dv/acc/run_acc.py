@@ -95,11 +95,11 @@ def words_file(args, p, count):
     """Generate the codewords and bins of rate p once, and again when the generator changes."""
     folder = args.build_dir / "words"
     folder.mkdir(parents=True, exist_ok=True)
-    path = folder / f"seed{SEED}_p{p:.4f}_n{count}.txt"
+    path = folder / f"seed{args.seed}_p{p:.4f}_n{count}.txt"
     if path.exists() and path.stat().st_mtime >= GENERATOR.stat().st_mtime:
         return path
     command = [sys.executable, str(GENERATOR), "--write-words", f"{p:.4f}", "--codewords", str(count),
-               "--seed", str(SEED), "--out", str(path)]
+               "--seed", str(args.seed), "--out", str(path)]
     status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(status.stdout.rstrip().replace("write-words:", f"{args.name}: words:"), flush=True)
     if status.returncode != 0:
@@ -209,7 +209,7 @@ def accuracy(args, binary, count, compare_modes):
     p = yardstick.REFERENCE_BER
     table = yardstick.llr_table(p, 3).tolist()
     need = math.ceil(ACCURACY_SHARE * count - 1e-9)
-    print(f"{args.name}: {count} codewords of seed {SEED} at the reference raw BER {p:.4f}, cap {CAP}, "
+    print(f"{args.name}: {count} codewords of seed {args.seed} at the reference raw BER {p:.4f}, cap {CAP}, "
           f"beta {BETA}, beta_c {BETA_C}", flush=True)
     print(f"{args.name}: 3-level table {' '.join(str(v) for v in table)} (bins 0 to 7)", flush=True)
     results = {}
@@ -281,7 +281,7 @@ def largest_passing(args, binary, name, table):
 def soft_gain(args, binary):
     soft_table = yardstick.llr_table(yardstick.REFERENCE_BER, 3).tolist()
     tables = {"hard": HARD_TABLE, "3-level": soft_table}
-    print(f"{args.name}: {CODEWORDS} codewords of seed {SEED}, offset min-sum, beta {BETA}, cap {CAP}, "
+    print(f"{args.name}: {CODEWORDS} codewords of seed {args.seed}, offset min-sum, beta {BETA}, cap {CAP}, "
           f"grid {yardstick.BER_GRID[0]} to {yardstick.BER_GRID[-1]} bisected", flush=True)
     print(f"{args.name}: hard table {' '.join(str(v) for v in HARD_TABLE)}, "
           f"3-level table {' '.join(str(v) for v in soft_table)}", flush=True)
@@ -304,6 +304,7 @@ def main():
     parser.add_argument("--build-dir", type=Path, required=True)
     parser.add_argument("--build-cmd", required=True, help="build command with {list}, {top} and {build_dir}")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=SEED, help="seed of the codewords (the targets use seed 1)")
     parser.add_argument("--inputs", nargs="+", choices=["hard", "3-level"], default=["hard", "3-level"],
                         help="inputs that soft-gain measures")
     args = parser.parse_args()
