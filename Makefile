@@ -67,7 +67,7 @@ export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
-	check-pdk
+	accuracy-crosscheck accuracy-study check-pdk
 
 help:
 	@echo "Targets:"
@@ -197,3 +197,10 @@ accuracy-quick:
 
 soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
+
+# Decoder core against the fixed-point model on codewords of seed 4
+# ARITHMETIC=study checks the arithmetic chosen by the accuracy study
+ARITHMETIC ?= before-study
+accuracy-crosscheck:
+	@python3 dv/acc/crosscheck_model.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
+		--build-cmd '$(VERILATOR_BUILD_CMD)' --arithmetic $(ARITHMETIC)
