@@ -90,17 +90,23 @@ LLR convention and quantization
 
 An LLR is a signed value whose sign is the hard decision: zero and above
 means bit 0, below zero means bit 1. One unit of an LLR, message or posterior
-is 0.25 in natural-log units. Channel LLRs and check-to-variable messages are
-5-bit (−15 to +15), posteriors are 8-bit (−127 to +127). Every addition
-saturates to its range, and −16 and −128 are never produced.
+is *u* = 0.5 in natural-log units, the unit chosen by the accuracy study (see
+*Accuracy reference*). Channel LLRs and check-to-variable messages are 5-bit
+(−15 to +15), so they reach ±7.5 nat, and posteriors are 8-bit (−127 to
++127). Every addition saturates to its range, and −16 and −128 are never
+produced.
 
 Layered decoding
 ----------------
 
 The decoder processes layers 0 to 12 in order, and each layer reads all of
-its columns before it writes them. The order of the circulants inside a
-layer changes no value. For each lane *r* of layer *l* and each edge *e* of
-the layer:
+its columns before it writes them. The edges of a layer are taken in schedule
+order, as *Code table* defines it under *Conventions*: the parity column that
+the layer shares with the next layer first, the one it shares with the
+previous layer last, and the other columns between them in ascending order.
+In offset min-sum mode this order changes no value, but the corrected mode
+combines the edges in exactly this order. For each lane *r* of layer *l* and
+each edge *e* of the layer, in schedule order:
 
 1. The old check-to-variable message c(e) comes from the layer's stored
    state. In the first iteration of a decode every old message is 0.
@@ -113,20 +119,46 @@ the layer:
 4. min1 is the smallest magnitude and *idx* the first edge, in schedule
    order, that holds it. min2 is the smallest magnitude of the other edges
    and can equal min1.
-5. The new magnitude is, in offset min-sum mode, max(min2 − β, 0) for
-   *idx* and max(min1 − β, 0) for every other edge. In the corrected mode it
-   is max(min2 − βc, 0) for *idx* and max(min1 + J(min1 + min2) −
-   J(min2 − min1) − βc, 0) for every other edge.
-6. The new message c'(e) has that magnitude and is negative when the parity
+5. In offset min-sum mode the new magnitude is max(min2 − β, 0) for *idx*
+   and max(min1 − β, 0) for every other edge.
+6. In the corrected mode the lane keeps two running magnitudes, *T* and
+   *U*, in fine units of 2\ :sup:`−F` message units, with F = 2 fine bits.
+   Let a(e) = 2\ :sup:`F` m(e). At the layer's first edge *T* = a(e) and *U*
+   is empty. At every later edge, with min1 the smallest magnitude of the
+   edges before it:
+
+   - *T* becomes *T* ⊞ a(e);
+   - *U* becomes the old *T* when m(e) < min1, a(e) when *U* is empty, and
+     *U* ⊞ a(e) otherwise.
+
+   *T* therefore combines every edge of the layer, and *U* every edge except
+   *idx*. The operation is x ⊞ y = max(min(x, y) + J(x + y) − J(|x − y|), 0).
+   With R(z) = ⌊(z + 2\ :sup:`F−1`) / 2\ :sup:`F`⌋, the new magnitude is
+   min(max(R(U) − βc, 0), 15) for *idx* and min(max(R(T) − βc, 0), 15) for
+   every other edge.
+7. The new message c'(e) has that magnitude and is negative when the parity
    XOR s(e) is 1.
-7. The new posterior is P'(e) = v(e) + c'(e), and its hard decision is 1
+8. The new posterior is P'(e) = v(e) + c'(e), and its hard decision is 1
    when P'(e) < 0.
 
-J(*x*) is the Jacobian correction ln(1 + exp(−*x*)) in message units,
-rounded to the nearest integer with halves rounded up:
-J(*x*) = round(4 ln(1 + exp(−*x* / 4))). That gives 3, 2, 2, 2, 1, 1, 1, 1, 1
-for *x* = 0 to 8 and 0 from 9 on. β and βc come from the ``OFFSETS``
-register and the mode from ``CTRL``, sampled when the decode starts.
+J(*x*) is the Jacobian correction ln(1 + exp(−*x*)) in fine units, rounded
+to the nearest integer with halves rounded up:
+
+    J(*x*) = round(2\ :sup:`F` / *u* · ln(1 + exp(−*x* *u* / 2\ :sup:`F`)))
+
+for *x* from 0 to 30 · 2\ :sup:`F`. With *u* = 0.5 and F = 2 that gives 6,
+5, 5, 4, 4, 3, 3, 3, 3, 2, 2, 2 and 2 for *x* = 0 to 12, 1 for *x* = 13 to
+21 and 0 from 22 on. Because J never increases, x ⊞ y never exceeds
+min(x, y), so *T* and *U* stay between 0 and 15 · 2\ :sup:`F` (6 bits).
+Empty is a state of its own, held in a flag, and not a value of *U*. Note
+that the rounding of J makes ⊞ depend on the order of its operands over a
+layer, and that R(T) is not always below R(U).
+
+β and βc come from the ``OFFSETS`` register and the mode from ``CTRL``,
+sampled when the decode starts. *T*, *U*, min1, min2, *idx* and the parity
+are held per lane, and each edge updates them in one cycle, so the corrected
+mode keeps one circulant a cycle. The stored compressed state is unchanged:
+two magnitudes, *idx* and the message signs.
 
 The layer syndrome is the XOR, lane by lane, of the new hard decisions of the
 layer's columns, and its weight is the number of lanes that are 1. A layer
