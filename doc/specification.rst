@@ -113,8 +113,8 @@ each edge *e* of the layer, in schedule order:
 2. The variable-to-check message is v(e) = P(e) − c(e), where P(e) is the
    posterior of the edge's column in the layer's alignment. In the first
    iteration, a column's first layer reads the channel LLR as its posterior.
-   |v(e)| never exceeds 60.
-3. The magnitude is m(e) = min(|v(e)|, 15) and the sign bit s(e) is 1 when
+   \|v(e)\| never exceeds 60.
+3. The magnitude is m(e) = min(\|v(e)\|, 15) and the sign bit s(e) is 1 when
    v(e) < 0. The parity is the XOR of s(e) over the layer.
 4. min1 is the smallest magnitude and *idx* the first edge, in schedule
    order, that holds it. min2 is the smallest magnitude of the other edges
@@ -132,8 +132,8 @@ each edge *e* of the layer, in schedule order:
      *U* ⊞ a(e) otherwise.
 
    *T* therefore combines every edge of the layer, and *U* every edge except
-   *idx*. The operation is x ⊞ y = max(min(x, y) + J(x + y) − J(|x − y|), 0).
-   With R(z) = ⌊(z + 2\ :sup:`F−1`) / 2\ :sup:`F`⌋, the new magnitude is
+   *idx*. The operation is x ⊞ y = max(min(x, y) + J(x + y) − J(\|x − y\|), 0).
+   With R(z) = ⌊(z + 2\ :sup:`F−1`) / 2\ :sup:`F`\ ⌋, the new magnitude is
    min(max(R(U) − βc, 0), 15) for *idx* and min(max(R(T) − βc, 0), 15) for
    every other edge.
 7. The new message c'(e) has that magnitude and is negative when the parity
