@@ -351,13 +351,17 @@ two tables. If a commit from ``LLR_COMMIT`` and a refit of the same table
 land in the same cycle, the refit is applied first and the commit last.
 
 Both copies are loaded with defaults after reset. The sign is + for a hard
-bit of 0 and − for a hard bit of 1, and the magnitudes are:
+bit of 0 and − for a hard bit of 1. The magnitudes are the exact channel LLRs
+at the reference raw bit error rate of *Decoding and recovery specification*
+(section *Accuracy reference*), in LLR units of 0.5 nat. The table below
+covers every entry, including the bins that a read of that sense count
+cannot produce:
 
 ===========  =========================================================
 Sense count  Magnitude by soft bits {s2, s1}
 ===========  =========================================================
-1            12 for every entry
-2            4 for s1 = 0, 14 for s1 = 1
+1            8 for every entry
+2            2 for s1 = 0, 11 for s1 = 1
 3            2 for 00, 7 for 01, 15 for 11 and 10
 ===========  =========================================================
 

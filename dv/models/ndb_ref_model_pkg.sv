@@ -62,7 +62,7 @@ package ndb_ref_model_pkg;
   // Estimator constants
   localparam int unsigned HALF_CELLS = 18560;
   localparam int unsigned REFIT_MIN_COUNT = 1024;
-  localparam int REFIT_SCALE = 710;
+  localparam int REFIT_SCALE = 355;
   localparam int unsigned RETRY_ENTRIES = 16;
 
   // Register values that the recovery depends on, as firmware wrote them
@@ -109,8 +109,8 @@ package ndb_ref_model_pkg;
       int magnitude;
       bit hard = bin[0];
       bit [1:0] soft_bits = 2'(bin >> 1);
-      if (sense_count == 1) magnitude = 12;
-      else if (sense_count == 2) magnitude = soft_bits[0] ? 14 : 4;
+      if (sense_count == 1) magnitude = 8;
+      else if (sense_count == 2) magnitude = soft_bits[0] ? 11 : 2;
       else magnitude = (soft_bits == 2'b00) ? 2 : (soft_bits == 2'b01) ? 7 : 15;
       return hard ? -magnitude : magnitude;
     endfunction

@@ -203,7 +203,7 @@ module ndb_est_llr
         + DiffW'(total_one_log_q);
   end
 
-  // Scale by 4 ln 2
+  // Scale by ln 2 / u
   always_ff @(posedge clk) begin
     product_bin_q <= diff_bin_q;
     product_q     <= ProductW'(diff_q) * ProductW'(Scale);

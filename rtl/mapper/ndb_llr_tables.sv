@@ -52,8 +52,8 @@ module ndb_llr_tables
     for (int e = 0; e < LLR_TABLE_ENTRIES; e++) begin
       int magnitude;
       case (phase)
-        2'd0: magnitude = 12;
-        2'd1: magnitude = (((e >> 1) & 1) != 0) ? 14 : 4;
+        2'd0: magnitude = 8;
+        2'd1: magnitude = (((e >> 1) & 1) != 0) ? 11 : 2;
         default: begin
           case ((e >> 1) & 3)
             0: magnitude = 2;

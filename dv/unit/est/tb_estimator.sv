@@ -140,7 +140,7 @@ module tb_estimator;
     int scaled;
     difference = model_log(n0 + 1) - model_log(n1 + 1) - model_log(total0 + 1) +
         model_log(total1 + 1);
-    scaled = int'($floor((real'(710 * difference) + 32768.0) / 65536.0));
+    scaled = int'($floor((real'(355 * difference) + 32768.0) / 65536.0));
     if (scaled > 15) scaled = 15;
     if (scaled < -15) scaled = -15;
     return scaled;
