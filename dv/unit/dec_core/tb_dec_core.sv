@@ -422,23 +422,16 @@ module tb_dec_core;
   endtask
 
   // Soft reads of the given sense count in both modes, through the default
-  // table and the table of the accuracy reference
+  // table, which holds the channel's LLRs at the reference rate
   task automatic run_soft_cases(input int levels);
     ndb_dec_model model;
     automatic tb_word word = new();
     soft_table_t default_table;
-    soft_table_t reference_table;
     string prefix = $sformatf("%0d-level", levels);
     longint unsigned base = longint'(seed) * 1000 + 100 * longint'(levels);
 
-    // Take the register defaults and the channel's table at the reference rate
-    if (levels == 2) begin
-      default_table   = '{4, 14, 14, 14};
-      reference_table = '{4, 15, 15, 15};
-    end else begin
-      default_table   = '{2, 7, 15, 15};
-      reference_table = '{4, 13, 15, 15};
-    end
+    // Take the register defaults
+    default_table = (levels == 2) ? TWO_LEVEL_TABLE : REFERENCE_TABLE;
 
     // Converging words in each mode
     for (int mode = 0; mode < 2; mode++) begin
@@ -446,8 +439,8 @@ module tb_dec_core;
       run_case($sformatf("%s default table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0, mode,
                model);
       require(model.converged, "easy soft word converges");
-      word.build_read(base + 10 * longint'(mode) + 2, SigmaMiddle, levels, reference_table);
-      run_case($sformatf("%s reference table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0,
+      word.build_read(base + 10 * longint'(mode) + 2, SigmaMiddle, levels, default_table);
+      run_case($sformatf("%s middle rate mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0,
                1 - mode, model);
       word.build_read(base + 10 * longint'(mode) + 3, SigmaMiddle, levels, default_table);
       run_case($sformatf("%s beta 2 beta_c 1 mode %0d", prefix, mode), word, 32, 1'(mode), 2, 1,
@@ -456,11 +449,11 @@ module tb_dec_core;
 
     // Check passes at a small cap and after 32 iterations
     for (int mode = 0; mode < 2; mode++) begin
-      word.build_read(base + 10 * longint'(mode) + 4, SigmaMiddle, levels, reference_table);
+      word.build_read(base + 10 * longint'(mode) + 4, SigmaMiddle, levels, default_table);
       run_case($sformatf("%s cap 3 mode %0d", prefix, mode), word, 3, 1'(mode), 1, 0, mode, model);
       require(model.check_pass_ran, "soft word at cap 3 ends in the check pass");
     end
-    word.build_read(base + 5, SigmaReference, levels, reference_table);
+    word.build_read(base + 5, SigmaReference, levels, default_table);
     run_case($sformatf("%s reference rate mode 1", prefix), word, 32, 1, 1, 0, 1, model);
   endtask
 
@@ -576,7 +569,7 @@ module tb_dec_core;
       run_case("soft corrected", word, 32, 1, 0, 1, 1, model);
 
       // Design review R10: a word corrected in one iteration, at cap 1
-      word.build(64'd1, CHANNEL_BSC, 8, 0.0, 0.0);
+      word.build(64'd3, CHANNEL_BSC, 8, 0.0, 0.0);
       run_case("one-iteration word at cap 1", word, 1, 1, 1, 1, 1, model);
       require(model.check_pass_ran && model.converged,
               "one-iteration word converges at cap 1 by the check pass");

@@ -308,7 +308,7 @@ module tb_dec_model;
                  s, mode, clean_synd, model.layers_run - 1);
       end
 
-      // A cap one below the stop that converges through the check pass
+      // A cap one below the stop that converges through the check pass, and a cap of one
       if (model.converged && !model.check_pass_ran && model.iterations > 1) begin
         int stop_iterations = model.iterations;
         model.decode(stop_iterations - 1, mode, 1, 1);
@@ -316,6 +316,12 @@ module tb_dec_model;
           $display(
               "search: HIT S3 seed %0d mode %0d: stops after %0d iterations, converges at cap %0d",
               s, mode, stop_iterations, model.cap);
+        end
+        model.decode(1, mode, 1, 1);
+        if (model.converged && model.check_pass_ran) begin
+          $display(
+              "search: HIT R10 seed %0d mode %0d: stops after %0d iterations, converges at cap 1",
+              s, mode, stop_iterations);
         end
       end
     end

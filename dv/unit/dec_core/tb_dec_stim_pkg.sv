@@ -4,7 +4,8 @@ package tb_dec_stim_pkg;
   import ndb_code_pkg::*;
   import ndb_encoder_pkg::*;
 
-  localparam int HARD_MAGNITUDE = 12;
+  // Hard LLR of the default table of sense count 1
+  localparam int HARD_MAGNITUDE = 8;
   localparam int LLR_LIMIT = 15;
 
   // Read windows of the accuracy channel, in units of the signal amplitude
@@ -15,9 +16,10 @@ package tb_dec_stim_pkg;
   // LLR magnitude by soft bits {s2, s1}
   typedef int soft_table_t[4];
 
-  // Exact 3-level LLRs at the reference rate in LLR units, which the corrected
-  // mode needs to combine 43 edges without losing them
+  // Exact LLRs at the reference rate in LLR units, the defaults of sense counts 3 and 2
+  // The corrected mode needs LLRs on this scale to combine 43 edges without losing them.
   localparam soft_table_t REFERENCE_TABLE = '{2, 7, 15, 15};
+  localparam soft_table_t TWO_LEVEL_TABLE = '{2, 11, 11, 11};
 
   typedef byte llr_block_t[CODE_COLUMNS][CODE_Z];
 

@@ -8,6 +8,11 @@ module tb_dec_core_smoke;
   localparam int Z = 256;
   localparam int Watchdog = 200000;
 
+  // Hard LLR of the default table of sense count 1
+  // The corrected mode combines every edge of a check, so hard LLRs well below
+  // the channel's own reliability give messages that round to zero.
+  localparam int HardLlr = 8;
+
   typedef logic [Z-1:0] column_t;
 
   logic clk = 1'b0;
@@ -538,7 +543,7 @@ module tb_dec_core_smoke;
         failures++;
       end
       $display("case 3.%0d: random codeword, 60 flipped bits, mode %s", trial, mode.name());
-      load_llrs(trial % 2, 6, 60, 6);
+      load_llrs(trial % 2, HardLlr, 60, HardLlr);
       clear_hd(trial % 2);
       run_decode(trial % 2, trial % 2, make_cfg(20, mode, 1, 1), job_id_t'(10 + trial), result);
       expect_true(result.converged && !result.dp_error, "random word converges");
@@ -566,7 +571,7 @@ module tb_dec_core_smoke;
     // Corrupted LLR word
     $display("case 6: LLR word with a bad CRC");
     encode(1'b0);
-    load_llrs(0, 7, 10, 7);
+    load_llrs(0, HardLlr, 10, HardLlr);
     llr_crc[0][77] ^= 32'h0000_0100;
     run_decode(0, 0, make_cfg(8, CN_OFFSET_MIN_SUM, 1, 1), 6'd30, result);
     expect_true(result.dp_error && !result.converged, "bad LLR CRC ends with dp_error");
