@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work against the requirements
 alone, by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
-second review of the plan added the cases S1 to S6. Each finding below was
+second review of the plan added the cases S1 to S6, and a review of the LLR
+unit and the corrected mode added A1 to A7. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -27,7 +28,7 @@ not covered yet.
      - Lanes with old posteriors +3 and −7 can have equal v2c and new message, yet only one flips, and no read port is free to fetch the old sign.
      - Serious
      - The v2c FIFO entry carries the old hard decision beside the 7-bit message.
-     - ``dec_core`` seed 13: the zero-syndrome run ends at layer 18 because of a flip, and the stop comes at layer 30 as the model predicts.
+     - ``dec_core`` seed 13: the zero-syndrome run ends at layer 24 because of a flip, and the stop comes at layer 30 as the model predicts.
    * - R3
      - The rebuild buffer is XORed into before it is ever written, so a rebuild after reset or after another rebuild fails.
      - Serious
@@ -67,7 +68,7 @@ not covered yet.
      - Convergence needs 13 flip-free layers after the last correction, so a cap of 1 never converges.
      - Serious
      - At the cap, a check pass over every circulant reports convergence when every layer syndrome is zero.
-     - ``dec_core`` seed 1 at cap 1, and ``dec_core_smoke``
+     - ``dec_core`` seed 3 at cap 1, and ``dec_core_smoke``
    * - R11
      - Information columns two layers apart stall the read phase by up to 78 cycles an iteration.
      - Serious
@@ -78,6 +79,11 @@ not covered yet.
      - Minor
      - Nine layers of 43 and four of 42.
      - ``code_table`` and the generator's own checks
+   * - R13
+     - At the reference rate the core corrected 3.4% of the codewords in offset min-sum and 6.4% in the corrected mode, against 98%. The LLR unit of 0.25 nat clamps the strongest 3-level bin, near 7.45 nat, to 3.75 nat, barely above the middle bin, and caps every message at 3.75 nat, and the corrected mode combined only min1 and min2 on checks of about 43 edges.
+     - Serious
+     - The unit, the default tables, β and βc are chosen by the accuracy study on training seeds (one unit is now 0.5 nat), and the corrected mode combines every edge of a check with the Jacobian table in two running box-plus sums.
+     - ``make accuracy`` and ``make soft-gain`` on seed 1. ``dec_core_sat``: messages, posteriors and both running sums at their limits, and offsets above the magnitudes, bit-exact with the model. ``dec_core*`` check the new arithmetic bit-exactly on every layer.
    * - S1
      - A refit after a soft read of a block of zeros inverts the weak-bin LLRs, and no later success repairs the table.
      - Serious
@@ -108,3 +114,38 @@ not covered yet.
      - Serious
      - The failing word index is kept and the retry resumes there; a failed first write restarts from word 0.
      - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared. ``top_rebuild_resume``: a CRC bit of one word of a member's bank, flipped by the testbench halfway through its XOR, and the host data still correct.
+   * - A1
+     - Sections other than *LLR convention and quantization* still fixed the unit at 0.25 nat: the accuracy reference converted its table to units of 0.25, and the refit used 710 "because one LLR unit is 0.25". With a unit of 0.5 nat the core would read the listed 13 and 15 as 6.5 and 7.5 nat, and the refit would write tables at twice the scale.
+     - Serious
+     - Every section that uses the unit states its numbers in the chosen unit of 0.5 nat: the refit constant is round(256 ln 2 / *u*) = 355, and the reset tables of *Interface specification* are the exact LLRs in that unit.
+     - ``est_refit`` and ``est_refit_seed7`` check every refit against the testbench's formula with 355; ``llr_mapper`` checks the reset tables.
+   * - A2
+     - The reset defaults (12; 4 and 14; 2, 7 and 15) matched the rule "exact channel LLRs in units of *u*" at no single *u*, and the rule gave no value for bins that a read cannot produce.
+     - Serious
+     - The defaults are the exact LLRs at the reference rate in units of 0.5 nat (8; 2 and 11; 2, 7 and 15), and *Interface specification* lists every entry, including the bins that a read cannot produce.
+     - ``llr_mapper`` (reset tables against the testbench's rule) and the ``top_*`` tests, whose reference model holds the same defaults.
+   * - A3
+     - β and βc were to be chosen by the study and also fixed by the targets at the ``OFFSETS`` reset value.
+     - Serious
+     - The study's choice, β = 1 and βc = 0, is the ``OFFSETS`` reset value 0x0000_0001, and the targets are measured at the reset value.
+     - ``regs`` (reset value) and ``make accuracy``.
+   * - A4
+     - The study's grid, ranges, codeword counts, rates, objective and tie-break were open, so it could be run again after a seed-1 measurement until seed 1 passed.
+     - Serious
+     - *Accuracy reference* fixes the candidates, the training seeds 2 and 3 and the choice, and the study is run once before any seed-1 measurement.
+     - The study's own run on seeds 2 and 3.
+   * - A5
+     - The order in which the corrected mode folds the edges was undefined, and ⊞ depends on it: with *u* = 0.5 and F = 0, magnitudes 2, 2, 1 give *T* = 1 but 1, 2, 2 give *T* = 0.
+     - Serious
+     - *Layered decoding* takes the edges in schedule order as *Code table* defines it under *Conventions*, and the model folds in that order.
+     - ``dec_core*`` bit-exact with the model, whose schedule is built from the documented order and checked against the schedule ROM; ``make accuracy-crosscheck`` against the study's fixed-point model.
+   * - A6
+     - The draft said that an edge's own magnitude can only lower the message of the edges other than *idx*, but the rounding of J makes ⊞ non-monotone: 2 ⊞ 1 = 0 while 1 ⊞ 1 = 1 (*u* = 0.5, F = 0).
+     - Minor
+     - The claim is dropped. Only x ⊞ y ≤ min(x, y) is stated, and no assertion relies on an order between R(T) and R(U).
+     - None needed, since no behaviour depends on the claim.
+   * - A7
+     - The widths of *T* and *U* and the empty state of *U* were unstated, and encoding empty as the largest value is wrong, because 60 ⊞ 60 is not 60.
+     - Minor
+     - *Layered decoding* states that both sums stay within 15 · 2\ :sup:`F` (6 bits at F = 2) and that empty is a flag of its own, and each check-node lane holds such a flag.
+     - ``dec_core_sat`` (both sums reach 60), the core checker's assertion that neither sum passes 60 when a layer is finalized, and the ``dec_model`` hand cases.
