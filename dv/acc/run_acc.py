@@ -40,7 +40,7 @@ CORRECTED = 1
 MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected mode"}
 
 # Default table of sense count 1
-HARD_TABLE = [12, -12] * 4
+HARD_TABLE = [8, -8] * 4
 
 WORD_LINE = re.compile(r"^word (\d+): converged (\d) iterations (\d+) synd_weight (\d+) "
                        r"wrong_columns (\d+) corrected (\d)")

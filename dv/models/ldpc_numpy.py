@@ -35,7 +35,7 @@ WINDOW_ROUNDING = 0.01
 
 # Bins of a read: bit 0 hard, bit 1 first soft bit, bit 2 second soft bit
 BINS = 8
-LLR_UNITS_PER_NAT = 4
+LLR_UNITS_PER_NAT = 2
 LLR_LIMIT = 15
 
 # Keep phi finite: inputs below PHI_MIN would give infinity
@@ -249,7 +249,7 @@ def bin_llr(sigma, levels):
 
 
 def quantize_llr(table):
-    """Round natural-log LLRs to units of 0.25, halves away from zero, and clamp to +/-15."""
+    """Round natural-log LLRs to units of 0.5, halves away from zero, and clamp to +/-15."""
     scaled = np.asarray(table) * LLR_UNITS_PER_NAT
     rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
     return np.clip(rounded, -LLR_LIMIT, LLR_LIMIT).astype(np.int64)
