@@ -361,7 +361,7 @@ cannot produce:
 Sense count  Magnitude by soft bits {s2, s1}
 ===========  =========================================================
 1            8 for every entry
-2            2 for s1 = 0, 11 for s1 = 1
+2            2 for 00, 11 for 01, 11 and 10
 3            2 for 00, 7 for 01, 15 for 11 and 10
 ===========  =========================================================
 

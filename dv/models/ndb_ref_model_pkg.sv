@@ -110,7 +110,7 @@ package ndb_ref_model_pkg;
       bit hard = bin[0];
       bit [1:0] soft_bits = 2'(bin >> 1);
       if (sense_count == 1) magnitude = 8;
-      else if (sense_count == 2) magnitude = soft_bits[0] ? 11 : 2;
+      else if (sense_count == 2) magnitude = (soft_bits != 2'b00) ? 11 : 2;
       else magnitude = (soft_bits == 2'b00) ? 2 : (soft_bits == 2'b01) ? 7 : 15;
       return hard ? -magnitude : magnitude;
     endfunction

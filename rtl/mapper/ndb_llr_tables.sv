@@ -53,7 +53,7 @@ module ndb_llr_tables
       int magnitude;
       case (phase)
         2'd0: magnitude = 8;
-        2'd1: magnitude = (((e >> 1) & 1) != 0) ? 11 : 2;
+        2'd1: magnitude = (((e >> 1) & 3) != 0) ? 11 : 2;
         default: begin
           case ((e >> 1) & 3)
             0: magnitude = 2;

@@ -102,7 +102,7 @@ module tb_llr_mapper;
       s1 = (e >> 1) & 1;
       s2 = (e >> 2) & 1;
       if (sense == 1) magnitude = 8;
-      else if (sense == 2) magnitude = s1 ? 11 : 2;
+      else if (sense == 2) magnitude = (s1 || s2) ? 11 : 2;
       else if (s2 == 0 && s1 == 0) magnitude = 2;
       else if (s2 == 0 && s1 == 1) magnitude = 7;
       else magnitude = 15;
