@@ -94,6 +94,12 @@ help:
 	@echo "          hard and for 3-level input, against the soft-gain target; each bisection"
 	@echo "          step decodes up to 500 codewords. GAIN_INPUTS=hard or 3-level measures"
 	@echo "          one input only and then fails, since no ratio is known"
+	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
+	@echo "          on 50 codewords of seed 4 at two rates in both modes, every word's"
+	@echo "          result compared (ARITHMETIC=before-study or study)"
+	@echo "  accuracy-study  the fixed-point finalists of the accuracy study on 500 codewords"
+	@echo "          of each training seed at three rates, the choice and the soft-gain"
+	@echo "          rates (STUDY_SWEEP=yes first prunes every candidate again)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -204,3 +210,10 @@ ARITHMETIC ?= before-study
 accuracy-crosscheck:
 	@python3 dv/acc/crosscheck_model.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 		--build-cmd '$(VERILATOR_BUILD_CMD)' --arithmetic $(ARITHMETIC)
+
+# Fixed-point candidates compared on the training seeds 2 and 3
+# STUDY_SWEEP=yes prunes every candidate again before the final comparison
+STUDY_SWEEP ?= no
+accuracy-study:
+	@python3 dv/models/accuracy_study.py --out $(BUILD_DIR)/study --jobs $(JOBS) \
+		$(if $(filter yes,$(STUDY_SWEEP)),--sweep)

@@ -55,6 +55,17 @@ BEFORE_STUDY = {
 }
 
 
+# Finalists of the accuracy study, kept from its pruning sweep on the training seeds
+STUDY_FINALISTS = (
+    Arithmetic(0.5, 0, OFFSET_MIN_SUM, 1),
+    Arithmetic(0.5, 0, CORRECTED_RUNNING, 0),
+    Arithmetic(0.5, 1, CORRECTED_RUNNING, 0),
+    Arithmetic(0.5, 2, CORRECTED_RUNNING, 0),
+    Arithmetic(0.625, 0, OFFSET_MIN_SUM, 1),
+    Arithmetic(0.625, 2, CORRECTED_RUNNING, 0),
+)
+
+
 def jacobian_table(unit, fine):
     """J(x) = round(2^F / u ln(1 + exp(-x u / 2^F))), halves up, for x from 0 to 30 2^F."""
     scale = 1 << fine
