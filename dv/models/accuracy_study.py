@@ -26,8 +26,9 @@ PRUNE_ROUNDS = [10, 20, 20, 50, 100]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
 SIDE_RATES = [0.0150, 0.0162]
-HARD_RATES = [0.0060, 0.0070, 0.0080, 0.0090, 0.0100, 0.0110]
-SOFT_GAIN_RATES = [0.0140, 0.0145, 0.0150, 0.0156, 0.0160, 0.0165, 0.0170]
+HARD_RATES = [0.0080, 0.0090, 0.0100, 0.0110]
+SOFT_GAIN_RATES = [0.0150, 0.0156, 0.0162, 0.0168]
+GAIN_CODEWORDS = 100
 ACCURACY_SHARE = 0.98
 GAIN_SHARE = 0.95
 
@@ -195,32 +196,58 @@ def choose(records):
     return best[(unit, model.OFFSET_MIN_SUM)], best[(unit, model.CORRECTED_RUNNING)]
 
 
-def largest_share(args, pool, arithmetic, kind, rates):
-    """Corrected counts of one input over a list of rates, OMS, on the prune word count."""
-    out = {}
-    for p in rates:
-        results = measure(pool, [(arithmetic, kind)], args.gain_codewords, p, False, args.name)
-        out[f"{p:.4f}"] = results[(arithmetic, kind)]
+def rate_counts(args, pool, arithmetic, kind, rates):
+    """Corrected counts of one input at every rate of a list, on the gain word count of each seed."""
+    tasks = [(arithmetic, kind, seed, first, count, p) for p in rates
+             for seed, first, count in rounds(args.gain_codewords)]
+    out = {f"{p:.4f}": [0, 0] for p in rates}
+    begin = time.monotonic()
+    for task, (good, decoded, _) in zip(tasks, pool.imap(_decode, tasks, chunksize=1)):
+        counts = out[f"{task[5]:.4f}"]
+        counts[0] += good
+        counts[1] += decoded
+        print(f"{args.name}: {kind} input, {arithmetic.label()}, p {task[5]:.4f} seed {task[2]}: {good} of {decoded}, "
+              f"{time.monotonic() - begin:.0f} s", flush=True)
     return out
 
 
-def report(args, oms, running, gain):
+def largest_share(counts):
+    """Largest listed rate with the gain share corrected, when every lower listed rate has it too."""
+    largest = None
+    for p, (good, decoded) in sorted(counts.items()):
+        if good < GAIN_SHARE * decoded:
+            break
+        largest = float(p)
+    return largest
+
+
+def report(args, records, oms, running, gain):
     unit = oms["unit"]
     fine = running["fine"]
     jacobian = model.jacobian_table(unit, fine)
     last = int(np.flatnonzero(jacobian)[-1]) if jacobian.any() else -1
-    lines = [f"u {unit:g}, F {fine}, beta {oms['offset']}, beta_c {running['offset']}",
-             f"J (x = 0 to {last}): {' '.join(str(v) for v in jacobian[:last + 1])}",
-             f"3-level: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 3))}",
-             f"2-level: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 2))}",
-             f"hard: {' '.join(str(v) for v in model.hard_table(REFERENCE, unit))}",
-             f"refit constant {model.refit_constant(unit)}"]
-    for name, record in (("offset min-sum", oms), ("corrected mode", running)):
-        rates = ", ".join(f"p {p}: {c} of {n}" for p, (c, n) in sorted(record["rates"].items()))
-        lines.append(f"{name}: {rates}")
+    rates = [f"{p:.4f}" for p in [REFERENCE] + SIDE_RATES]
+    lines = [f"finalists, corrected of {2 * args.final_codewords} training codewords at "
+             f"{', '.join(rates)}:"]
+    for record in records:
+        counts = ", ".join(str(record["rates"][p][0]) for p in rates)
+        lines.append(f"  {entry_text((from_record(record), '3-level')):36s} {counts}")
+    lines += [f"choice: u {unit:g}, F {fine}, beta {oms['offset']}, beta_c {running['offset']}",
+              f"J (x = 0 to {last}): {' '.join(str(v) for v in jacobian[:last + 1])}",
+              f"3-level table: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 3))}",
+              f"2-level table: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 2))}",
+              f"hard table: {' '.join(str(v) for v in model.hard_table(REFERENCE, unit))}",
+              f"refit constant {model.refit_constant(unit)}"]
+    largest = {}
     for kind, counts in gain.items():
-        rates = ", ".join(f"p {p}: {c} of {n}" for p, (c, n) in sorted(counts.items()))
-        lines.append(f"{kind} input, offset min-sum: {rates}")
+        text = ", ".join(f"p {p}: {c} of {n}" for p, (c, n) in sorted(counts.items()))
+        largest[kind] = largest_share(counts)
+        lines.append(f"{kind} input, offset min-sum: {text}; largest listed rate with "
+                     f"{100 * GAIN_SHARE:.0f}% corrected: {largest[kind]}")
+    if largest["3-level"] and largest["hard"]:
+        lines.append(f"soft gain on the listed rates: {largest['3-level'] / largest['hard']:.3f}")
+    else:
+        lines.append("soft gain not known: an input misses the share at its lowest listed rate")
     for line in lines:
         print(f"{args.name}: {line}")
     return lines
@@ -233,7 +260,9 @@ def main():
     parser.add_argument("--sweep", action="store_true", help="rerun the whole sweep to pick the finalists")
     parser.add_argument("--prune-codewords", type=int, default=PRUNE_CODEWORDS)
     parser.add_argument("--final-codewords", type=int, default=FINAL_CODEWORDS)
-    parser.add_argument("--gain-codewords", type=int, default=PRUNE_CODEWORDS)
+    parser.add_argument("--gain-codewords", type=int, default=GAIN_CODEWORDS)
+    parser.add_argument("--gain-only", action="store_true",
+                        help="take the final comparison from the result folder and measure the gain rates only")
     parser.add_argument("--finalists", type=int, default=3, help="finalists per mode after pruning")
     parser.add_argument("--prune-only", action="store_true", help="stop after the pruning sweep")
     args = parser.parse_args()
@@ -241,7 +270,10 @@ def main():
     begin = time.monotonic()
     context = multiprocessing.get_context("fork")
     with context.Pool(args.jobs, initializer=_init) as pool:
-        if args.sweep:
+        if args.gain_only:
+            records = json.loads((args.out / "final.json").read_text())
+            print(f"{args.name}: final comparison taken from {args.out / 'final.json'}", flush=True)
+        elif args.sweep:
             records = prune_sweep(args, pool)
             if args.prune_only:
                 return 0
@@ -250,16 +282,17 @@ def main():
             finalists = list(model.STUDY_FINALISTS)
             print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py; --sweep reruns "
                   f"the pruning of every candidate", flush=True)
-        records = final_comparison(args, pool, finalists)
+        if not args.gain_only:
+            records = final_comparison(args, pool, finalists)
         chosen = choose(records)
         if chosen is None:
             print(f"{args.name}: FAIL: no unit has finalists of both modes")
             return 1
         oms, running = chosen
         oms_arithmetic = from_record(oms)
-        gain = {"3-level": largest_share(args, pool, oms_arithmetic, "3-level", SOFT_GAIN_RATES),
-                "hard": largest_share(args, pool, oms_arithmetic, "hard", HARD_RATES)}
-    lines = report(args, oms, running, gain)
+        gain = {"3-level": rate_counts(args, pool, oms_arithmetic, "3-level", SOFT_GAIN_RATES),
+                "hard": rate_counts(args, pool, oms_arithmetic, "hard", HARD_RATES)}
+    lines = report(args, records, oms, running, gain)
     (args.out / "choice.txt").write_text("\n".join(lines) + "\n")
     print(f"{args.name}: finished in {time.monotonic() - begin:.0f} s")
     return 0

@@ -256,9 +256,76 @@ def corrected(code, hard, converged, sent):
     return converged & (hard[:, : code.k] == sent[:, : code.k]).all(axis=1)
 
 
+def lane_magnitudes(magnitudes, arithmetic, jacobian):
+    """New magnitudes of one lane, edge by edge in schedule order, as the specification lists the steps."""
+    scale = 1 << arithmetic.fine
+    offset = arithmetic.offset
+    index = magnitudes.index(min(magnitudes))
+    min1 = magnitudes[index]
+    min2 = min(m for e, m in enumerate(magnitudes) if e != index)
+    if arithmetic.mode == OFFSET_MIN_SUM:
+        return [max((min2 if e == index else min1) - offset, 0) for e in range(len(magnitudes))]
+    if arithmetic.mode == CORRECTED_MINIMA:
+        other = max(min1 + int(jacobian[min1 + min2]) - int(jacobian[min2 - min1]) - offset, 0)
+        return [max(min2 - offset, 0) if e == index else other for e in range(len(magnitudes))]
+
+    def box(x, y):
+        return max(min(x, y) + int(jacobian[x + y]) - int(jacobian[abs(x - y)]), 0)
+
+    def rounded(z):
+        return z if arithmetic.fine == 0 else (z + scale // 2) // scale
+
+    total = scale * magnitudes[0]
+    others = None
+    smallest = magnitudes[0]
+    for m in magnitudes[1:]:
+        a = scale * m
+        if m < smallest:
+            others = total
+        elif others is None:
+            others = a
+        else:
+            others = box(others, a)
+        total = box(total, a)
+        smallest = min(smallest, m)
+    at_index = min(max(rounded(others) - offset, 0), MESSAGE_LIMIT)
+    elsewhere = min(max(rounded(total) - offset, 0), MESSAGE_LIMIT)
+    return [at_index if e == index else elsewhere for e in range(len(magnitudes))]
+
+
+def selftest():
+    """Compare the batched check node with the lane-by-lane steps on random and tied magnitudes."""
+    code = yardstick.Code(yardstick.load_base_matrix())
+    decoder = FixedDecoder(code, load_schedule())
+    rng = np.random.default_rng(7)
+    failures = 0
+    settings = [Arithmetic(u, f, OFFSET_MIN_SUM, b) for u in (0.25, 0.5) for f in (0,) for b in (0, 1, 3)]
+    settings += [Arithmetic(0.25, 0, CORRECTED_MINIMA, b) for b in (0, 2)]
+    settings += [Arithmetic(u, f, CORRECTED_RUNNING, b) for u in (0.25, 0.5, 1.0) for f in (0, 1, 2) for b in (0, 1)]
+    for arithmetic in settings:
+        jacobian = jacobian_table(arithmetic.unit, arithmetic.fine)
+        v = rng.integers(-20, 21, size=(6, 43, Z))
+        v[:3] = np.clip(v[:3], -4, 4)
+        batched = decoder._check_node(v, arithmetic)
+        wrong = 0
+        for word in range(v.shape[0]):
+            for lane in range(0, Z, 5):
+                magnitudes = [min(abs(int(x)), MESSAGE_LIMIT) for x in v[word, :, lane]]
+                if lane_magnitudes(magnitudes, arithmetic, jacobian) != batched[word, :, lane].tolist():
+                    wrong += 1
+        print(f"ldpc_fixed: selftest: {arithmetic.label()}: {wrong} lanes differ from the lane-by-lane steps")
+        failures += wrong != 0
+    if failures:
+        print(f"ldpc_fixed: selftest: FAILED: {failures} settings")
+        return 1
+    print("ldpc_fixed: selftest: PASSED")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Decode codewords of a seed with the fixed-point core model.")
-    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--selftest", action="store_true", help="check the batched check node lane by lane")
+    parser.add_argument("--seed", type=int, default=4)
     parser.add_argument("--ber", type=float, default=yardstick.REFERENCE_BER)
     parser.add_argument("--codewords", type=int, default=50)
     parser.add_argument("--unit", type=float, default=0.25)
@@ -270,6 +337,8 @@ def main():
     parser.add_argument("--cap", type=int, default=MAX_CAP)
     parser.add_argument("--batch", type=int, default=100)
     args = parser.parse_args()
+    if args.selftest:
+        return selftest()
     if args.seed == 1:
         print("ldpc_fixed: seed 1 holds the measured codewords, which the model does not decode")
         return 1
