@@ -215,5 +215,6 @@ accuracy-crosscheck:
 # STUDY_SWEEP=yes prunes every candidate again before the final comparison
 STUDY_SWEEP ?= no
 accuracy-study:
+	@python3 dv/models/ldpc_fixed.py --selftest
 	@python3 dv/models/accuracy_study.py --out $(BUILD_DIR)/study --jobs $(JOBS) \
 		$(if $(filter yes,$(STUDY_SWEEP)),--sweep)
