@@ -161,6 +161,8 @@ def final_comparison(args, pool, finalists):
         results = measure(pool, entries, args.final_codewords, p, False, args.name)
         for entry in entries:
             table.setdefault(entry, {})[f"{p:.4f}"] = results[entry]
+            print(f"{args.name}: p {p:.4f}: {entry_text(entry):36s} {results[entry][0]} of {results[entry][1]}",
+                  flush=True)
     records = []
     for entry in entries:
         record = to_record(entry, table[entry][f"{REFERENCE:.4f}"])
