@@ -66,6 +66,13 @@ STUDY_FINALISTS = (
 )
 
 
+# Arithmetic chosen by the accuracy study, with beta and beta_c as the OFFSETS reset value
+STUDY_CHOICE = {
+    OFFSET_MIN_SUM: Arithmetic(0.5, 0, OFFSET_MIN_SUM, 1),
+    "corrected": Arithmetic(0.5, 2, CORRECTED_RUNNING, 0),
+}
+
+
 def jacobian_table(unit, fine):
     """J(x) = round(2^F / u ln(1 + exp(-x u / 2^F))), halves up, for x from 0 to 30 2^F."""
     scale = 1 << fine
