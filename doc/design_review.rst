@@ -132,8 +132,8 @@ not covered yet.
    * - A4
      - The study's grid, ranges, codeword counts, rates, objective and tie-break were open, so it could be run again after a seed-1 measurement until seed 1 passed.
      - Serious
-     - *Accuracy reference* fixes the candidates, the training seeds 2 and 3 and the choice, and the study is run once before any seed-1 measurement.
-     - The study's own run on seeds 2 and 3.
+     - The study fixes its grid (*u* from 0.25 to 1.0 in six steps, β and βc from 0 to 3, F from 0 to 2), trains on seeds 2 and 3 only, takes one *u* for both modes from the weaker mode and, in each mode, the candidate that corrects the most training codewords at the reference rate (ties broken at 0.0162), and is run once before any seed-1 measurement.
+     - ``make accuracy-study`` on seeds 2 and 3.
    * - A5
      - The order in which the corrected mode folds the edges was undefined, and ⊞ depends on it: with *u* = 0.5 and F = 0, magnitudes 2, 2, 1 give *T* = 1 but 1, 2, 2 give *T* = 0.
      - Serious
