@@ -68,7 +68,7 @@ export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: help lint test coverage elab synth gls mutants mutants-eqy formal ber-reference accuracy \
-	accuracy-quick soft-gain check-pdk
+	accuracy-quick accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -103,6 +103,12 @@ help:
 	@echo "          hard and for 3-level input, against the soft-gain target; each bisection"
 	@echo "          step decodes up to 500 codewords. GAIN_INPUTS=hard or 3-level measures"
 	@echo "          one input only and then fails, since no ratio is known"
+	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
+	@echo "          on 50 codewords of seed 4 at two rates in both modes, every word's"
+	@echo "          result compared (ARITHMETIC=before-study or study)"
+	@echo "  accuracy-study  the fixed-point finalists of the accuracy study on 500 codewords"
+	@echo "          of each training seed at three rates, the choice and the soft-gain"
+	@echo "          rates (STUDY_SWEEP=yes first prunes every candidate again)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -308,3 +314,18 @@ accuracy-quick:
 
 soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
+
+# Decoder core against the fixed-point model on codewords of seed 4
+# ARITHMETIC=study checks the arithmetic chosen by the accuracy study
+ARITHMETIC ?= before-study
+accuracy-crosscheck:
+	@python3 dv/acc/crosscheck_model.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
+		--build-cmd '$(VERILATOR_BUILD_CMD)' --arithmetic $(ARITHMETIC)
+
+# Fixed-point candidates compared on the training seeds 2 and 3
+# STUDY_SWEEP=yes prunes every candidate again before the final comparison
+STUDY_SWEEP ?= no
+accuracy-study:
+	@python3 dv/models/ldpc_fixed.py --selftest
+	@python3 dv/models/accuracy_study.py --out $(BUILD_DIR)/study --jobs $(JOBS) \
+		$(if $(filter yes,$(STUDY_SWEEP)),--sweep)
