@@ -269,56 +269,56 @@ Register map
 Access types: RO read-only, RW read-write, W1C write 1 to clear, WO
 write-only (reads return 0).
 
-=======  ===================  ======  ============  ===========================================================
-Offset   Name                 Access  Reset         Fields
-=======  ===================  ======  ============  ===========================================================
-0x000    ``ID``               RO      0x4E44_4201   block identifier
-0x004    ``BUILD``            RO      per build     [1:0] cores, [14:8] job slots, [20:16] dies,
-                                                    [28:24] escalation entries
-0x008    ``CTRL``             RW      0x0000_0006   [0] check-node mode (0 offset min-sum, 1 corrected),
-                                                    [1] soft steps enabled, [2] stripe rebuild enabled
-0x00C    ``ITER_CAP``         RW      0x0000_001F   [4:0] iteration cap minus 1 (cap 1 to 32)
-0x010    ``OFFSETS``          RW      0x0000_0001   [3:0] β for offset min-sum, [11:8] βc for the corrected mode
-0x014    ``ERASED_THRESHOLD`` RW      0x0000_0040   [15:0] largest zeros count of an erased page
-0x018    ``ROUND_TIMEOUT``    RW      0x0004_0000   [31:0] round time-out in cycles
-0x01C    ``RETRY_CTRL``       RW      0x0000_0009   [3:0] hard retries after entry 0, writes above 9 store 9,
-                                                    [31:16] ones-count margin
-0x020    ``CPL_BASE_LO``      RW      0             [31:4] completion ring base address bits 31:4
-0x024    ``CPL_BASE_HI``      RW      0             [31:0] completion ring base address bits 63:32
-0x028    ``CPL_SIZE``         RW      0x0000_0010   [15:0] completion ring entries, 2 to 65,535
-0x02C    ``CPL_TAIL``         RO      0             [15:0] next record index, [16] wrap parity
-0x030    ``CPL_HEAD``         RW      0             [15:0] first record not yet consumed
-0x034    ``ESC_TAIL``         RO      0             [4:0] escalation reports written, modulo 2 × entries
-0x038    ``ESC_HEAD``         RW      0             [4:0] escalation reports freed, modulo 2 × entries
-0x03C    ``LLR_COMMIT``       WO      0             [7:0] table index to commit
-0x040    ``IRQ_STATUS``       W1C     0             see below
-0x044    ``IRQ_ENABLE``       RW      0             same bits as ``IRQ_STATUS``
-0x048    ``CNT_CLEAR``        WO      0             [0] write 1 to clear every counter
-0x100    ``JOBS_ACCEPTED``    RO      0             counter
-0x104    ``JOBS_COMPLETED``   RO      0             counter
-0x108    ``JOBS_ESCALATED``   RO      0             counter
-0x10C    ``MISCORRECTIONS``   RO      0             counter
-0x110    ``XFER_ERRORS``      RO      0             counter
-0x114    ``NAND_ERRORS``      RO      0             counter
-0x118    ``TIMEOUTS``         RO      0             counter
-0x11C    ``STALE_BEATS``      RO      0             counter
-0x120    ``STALE_RSP``        RO      0             counter
-0x124    ``DP_ERRORS``        RO      0             counter, every data-path error source
-0x128    ``ERASED_PAGES``     RO      0             counter
-0x12C    ``ROUNDS``           RO      0             counter of read requests sent
-0x130    ``REBUILDS``         RO      0             counter of rebuilds that combined every member
-0x134    ``REBUILD_FAILURES`` RO      0             counter of rebuilds that ended before every member was
-                                                    combined
-0x138    ``REFITS``           RO      0             counter of refitted tables applied
-0x13C    ``REFIT_SKIPS``      RO      0             counter of refits skipped for too few cells
-0x140    ``DECODES0``         RO      0             decodes finished by core 0
-0x144    ``ITERATIONS0``      RO      0             iterations run by core 0
-0x148    ``DECODES1``         RO      0             core 1, large build only
-0x14C    ``ITERATIONS1``      RO      0             core 1, large build only
-0x400    ``RETRY_TABLE``      RW      see below     48 signed offsets, 12 registers
-0x800    ``LLR_TABLE``        RW      see below     shadow LLR tables, 2 registers each
-0x1000   ``ESC_RING``         RO      0             escalation report window
-=======  ===================  ======  ============  ===========================================================
+=======  ====================  ======  ============  ===========================================================
+Offset   Name                  Access  Reset         Fields
+=======  ====================  ======  ============  ===========================================================
+0x000    ``ID``                RO      0x4E44_4201   block identifier
+0x004    ``BUILD``             RO      per build     [1:0] cores, [14:8] job slots, [20:16] dies,
+                                                     [28:24] escalation entries
+0x008    ``CTRL``              RW      0x0000_0006   [0] check-node mode (0 offset min-sum, 1 corrected),
+                                                     [1] soft steps enabled, [2] stripe rebuild enabled
+0x00C    ``ITER_CAP``          RW      0x0000_001F   [4:0] iteration cap minus 1 (cap 1 to 32)
+0x010    ``OFFSETS``           RW      0x0000_0001   [3:0] β for offset min-sum, [11:8] βc for the corrected mode
+0x014    ``ERASED_THRESHOLD``  RW      0x0000_0040   [15:0] largest zeros count of an erased page
+0x018    ``ROUND_TIMEOUT``     RW      0x0004_0000   [31:0] round time-out in cycles
+0x01C    ``RETRY_CTRL``        RW      0x0000_0009   [3:0] hard retries after entry 0, writes above 9 store 9,
+                                                     [31:16] ones-count margin
+0x020    ``CPL_BASE_LO``       RW      0             [31:4] completion ring base address bits 31:4
+0x024    ``CPL_BASE_HI``       RW      0             [31:0] completion ring base address bits 63:32
+0x028    ``CPL_SIZE``          RW      0x0000_0010   [15:0] completion ring entries, 2 to 65,535
+0x02C    ``CPL_TAIL``          RO      0             [15:0] next record index, [16] wrap parity
+0x030    ``CPL_HEAD``          RW      0             [15:0] first record not yet consumed
+0x034    ``ESC_TAIL``          RO      0             [4:0] escalation reports written, modulo 2 × entries
+0x038    ``ESC_HEAD``          RW      0             [4:0] escalation reports freed, modulo 2 × entries
+0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit
+0x040    ``IRQ_STATUS``        W1C     0             see below
+0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
+0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
+0x100    ``JOBS_ACCEPTED``     RO      0             counter
+0x104    ``JOBS_COMPLETED``    RO      0             counter
+0x108    ``JOBS_ESCALATED``    RO      0             counter
+0x10C    ``MISCORRECTIONS``    RO      0             counter
+0x110    ``XFER_ERRORS``       RO      0             counter
+0x114    ``NAND_ERRORS``       RO      0             counter
+0x118    ``TIMEOUTS``          RO      0             counter
+0x11C    ``STALE_BEATS``       RO      0             counter
+0x120    ``STALE_RSP``         RO      0             counter
+0x124    ``DP_ERRORS``         RO      0             counter, every data-path error source
+0x128    ``ERASED_PAGES``      RO      0             counter
+0x12C    ``ROUNDS``            RO      0             counter of read requests sent
+0x130    ``REBUILDS``          RO      0             counter of rebuilds that combined every member
+0x134    ``REBUILD_FAILURES``  RO      0             counter of rebuilds that ended before every member was
+                                                     combined
+0x138    ``REFITS``            RO      0             counter of refitted tables applied
+0x13C    ``REFIT_SKIPS``       RO      0             counter of refits skipped for too few cells
+0x140    ``DECODES0``          RO      0             decodes finished by core 0
+0x144    ``ITERATIONS0``       RO      0             iterations run by core 0
+0x148    ``DECODES1``          RO      0             core 1, large build only
+0x14C    ``ITERATIONS1``       RO      0             core 1, large build only
+0x400    ``RETRY_TABLE``       RW      see below     48 signed offsets, 12 registers
+0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables, 2 registers each
+0x1000   ``ESC_RING``          RO      0             escalation report window
+=======  ====================  ======  ============  ===========================================================
 
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
 from the second cycle after it on. When ``CNT_CLEAR`` is written in the same
