@@ -52,6 +52,67 @@ synth_report_cmd = gatesyn tools/synth_report.tcl $(1) $(2) $(SDC) $(SLOW_LIBS) 
 	> $(2)/report.log 2>&1 && \
 	sed -n 's/^Note: \[FLOW-040\] /estimate           /p' $(2)/synth.log >> $(2)/summary.txt
 
+# Layout of one unit
+# Synthesis for layout runs as in make synth but keeps its inner stages, which
+# guide the equivalence checker, and uses PNR_THREADS threads beside the
+# router's runs.
+PNR_THREADS ?= 3
+PNR_CORES ?= 3
+PNR_TOOL = $(shell command -v laypnr)
+
+# $(call pnr_synth_cmd,top,list,parameters,folder)
+pnr_synth_cmd = gatesyn --run-record $(4)/record.json --top $(1) \
+	$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
+	$(foreach cell,$(DONT_USE_CELLS),--dont-use '$(cell)') \
+	--sdc $(SDC) --same-polarity --threads $(PNR_THREADS) --stages $(4)/eq/stages \
+	--stat $(4)/cells.txt -o $(4)/eq/netlist.v -F $(2) $(3) > $(4)/synth.log 2>&1 && \
+	{ ! grep '\[SDC-002\]' $(4)/synth.log || { echo "ERROR: constraints not applied"; false; }; }
+
+# The stock flow runs on laypnr from the synthesized netlist. The netlist and
+# constraints are put in place by hand and named old, so that the flow does
+# not synthesize again.
+# $(call pnr_layout_cmd,top,folder)
+pnr_results = $(abspath $(2))/flow/results/asap7/$(1)/base
+pnr_layout_cmd = mkdir -p $(call pnr_results,$(1),$(2)) && \
+	cp $(2)/eq/netlist.v $(call pnr_results,$(1),$(2))/1_2_yosys.v && \
+	cp $(LAYOUT_CONFIG:config.mk=layout.sdc) $(call pnr_results,$(1),$(2))/1_2_yosys.sdc && \
+	/usr/bin/time -f 'layout wall time %e s' -o $(2)/layout_time.txt \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(abspath $(2))/flow \
+	DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2))/eq/netlist.v \
+	OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
+	-o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
+	finish > $(2)/layout.log 2>&1
+
+# Equivalence of the routed netlist with the RTL
+# The checker refuses inputs in its working folder and paths through links, so
+# it runs in the real unit folder with its inputs in eq/ below it. Only exit
+# status 0 is a proof. Where the reference holds an unknown value (the findings
+# name x, undriven, full_case or parallel_case), synthesis was free to choose
+# it, so the job lets it take any value.
+# $(call pnr_equiv_cmd,top,list,parameters,folder)
+PNR_EQUIV_WALL ?= 3600
+pnr_equiv_cmd = gatesyn ref --top $(1) $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
+	--findings $(4)/eq/ref.findings -o $(4)/eq/ref.v -F $(2) $(3) > $(4)/ref.log 2>&1 && \
+	cp $(call pnr_results,$(1),$(4))/6_final.v $(4)/eq/routed.v && \
+	{ echo "input_paths:"; \
+	  echo "  - ['eq/ref.v', 'eq/ref.v.boxes']"; \
+	  echo "  - ['eq/routed.v', 'eq/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  libs=$$(printf "'%s', " $(SLOW_LIBS) $(MACRO_LIBS)); echo "liberty_files: [$${libs%, }]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(4)/eq/ref.findings && \
+	    echo dont_care || echo free)"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['eq/stages']"; \
+	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "report_json: 'eq/report.json'"; } > $(4)/equiv.yaml && \
+	cd $$(realpath $(4)) && /usr/bin/time -f 'equivalence wall time %e s' -o equiv_time.txt \
+	eqcheck --config equiv.yaml > equiv.log 2>&1
+
 # Team tools that come with the machine and cannot be installed by the CI script
 TEAM_TOOLS = poppy gatesyn
 
