@@ -66,7 +66,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
+.PHONY: help lint test elab synth pnr mutants formal ber-reference accuracy accuracy-quick soft-gain \
 	check-pdk
 
 help:
@@ -80,6 +80,8 @@ help:
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
+	@echo "  pnr     synthesis, layout and equivalence of UNIT, or of every unit of PNR_UNITS"
+	@echo "          when UNIT is the top, reports in $(BUILD_DIR)/pnr/UNIT"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
@@ -167,6 +169,42 @@ check-pdk:
 	@[ -d "$(ASAP7_LIB_DIR)" ] || \
 		{ echo "ERROR: ASAP7 libraries not found in '$(ASAP7_LIB_DIR)' (set FLOW_HOME or ASAP7_DIR)"; exit 1; }
 	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
+
+# Layout of one unit at a time
+# The whole build is far too large to place at once, so every unit is laid
+# out on its own from syn/config.mk and syn/layout.sdc. The decoder core and
+# the estimator are laid out by their submodules.
+PNR_UNITS ?= ndb_ingress ndb_llr_mapper ndb_dec_sched ndb_sequencer \
+	ndb_est_stats ndb_est_llr ndb_checker ndb_rebuild ndb_out_writer ndb_regs ndb_escalation \
+	ndb_dec_rotator ndb_dec_read_path ndb_dec_write_path ndb_dec_rd_seq ndb_dec_wr_seq \
+	ndb_dec_v2c_fifo ndb_dec_syndrome ndb_dec_ctrl ndb_dec_hd_out
+PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
+LAYOUT_CONFIG = syn/config.mk
+LAYOUT_CHECK = python3 syn/check_layout.py
+
+ifeq ($(UNIT),$(TOP))
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || status=1; \
+	done; \
+	exit $${status:-0}
+else
+pnr: | check-pdk
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/eq
+	@echo "pnr: synthesis of $(UNIT), log in $(PNR_DIR)/synth.log"
+	@$(call pnr_synth_cmd,$(UNIT),$(FILES),$(SYNTH_PARAMS),$(PNR_DIR)) || \
+		{ tail -20 $(PNR_DIR)/synth.log; exit 1; }
+	@echo "pnr: layout of $(UNIT), log in $(PNR_DIR)/layout.log"
+	@$(call pnr_layout_cmd,$(UNIT),$(PNR_DIR)) || \
+		{ tail -30 $(PNR_DIR)/layout.log; exit 1; }
+	@echo "pnr: checking the layout reports"
+	@$(LAYOUT_CHECK) --design $(UNIT) --flow $(PNR_DIR)/flow --out $(PNR_DIR)/layout_summary.txt
+	@echo "pnr: equivalence of the routed netlist, log in $(PNR_DIR)/equiv.log"
+	@$(call pnr_equiv_cmd,$(UNIT),$(FILES),$(SYNTH_PARAMS),$(PNR_DIR)) || \
+		{ tail -30 $(PNR_DIR)/equiv.log; exit 1; }
+	@echo "pnr: $(UNIT) passed"
+endif
 
 # Mutants
 mutants:

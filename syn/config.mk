@@ -1,0 +1,39 @@
+# Layout of one unit on ASAP7
+
+# The Makefile's pnr rule gives DESIGN_NAME, SYNTH_NETLIST_FILES and WORK_HOME.
+LAYOUT_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(LAYOUT_CONFIG_DIR)layout.sdc
+
+# RAM macros of the wrappers, both corners
+# The macros' Liberty has one corner only, so the same files serve WC and BC.
+MACRO_DIR = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(sort $(wildcard $(MACRO_DIR)/lef/fakeram7_*.lef $(MACRO_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(MACRO_DIR)/lib/NLDM/fakeram7_*.lib $(MACRO_DIR)/lib/NLDM/fakeregfile_*.lib))
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Keep macros close, since their pins face the rows
+# The platform's halo of 10 um wastes a large share of a small unit's die.
+export MACRO_PLACE_HALO = 2 2
+
+# Macros have no GDS in the platform
+export GDS_ALLOW_EMPTY = fake.*
+
+# Die size and placement density
+# Utilization stays at half so that the router has room around the wide
+# buses, and the density sits a little above it so that placement spreads
+# the cells instead of packing them against the timing repairs.
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY ?= 0.60
+
+# Hold margin at the fast corner
+# A small margin keeps the hold repair from ending exactly at zero, which the
+# extracted parasitics after routing can then push negative.
+export HOLD_SLACK_MARGIN ?= 10
+
+# Report slack, unrouted nets and area for each corner after the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
