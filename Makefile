@@ -175,9 +175,11 @@ check-pdk:
 # out on its own from syn/config.mk and syn/layout.sdc. The decoder core and
 # the estimator are laid out by their submodules.
 PNR_UNITS ?= ndb_ingress ndb_llr_mapper ndb_dec_sched ndb_sequencer \
-	ndb_est_stats ndb_est_llr ndb_checker ndb_rebuild ndb_out_writer ndb_regs ndb_escalation \
-	ndb_dec_rotator ndb_dec_read_path ndb_dec_write_path ndb_dec_rd_seq ndb_dec_wr_seq \
-	ndb_dec_v2c_fifo ndb_dec_syndrome ndb_dec_ctrl ndb_dec_hd_out
+	ndb_est_stats ndb_est_count ndb_est_llr \
+	ndb_checker ndb_rebuild ndb_out_writer ndb_regs ndb_escalation \
+	ndb_dec_ctrl ndb_dec_rd_seq ndb_dec_wr_seq ndb_dec_llr_check ndb_dec_read_path \
+	ndb_dec_v2c_fifo ndb_dec_write_path ndb_dec_syndrome ndb_dec_popcount ndb_dec_hd_out \
+	ndb_dec_cnu
 PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
 LAYOUT_CONFIG = syn/config.mk
 LAYOUT_CHECK = python3 syn/check_layout.py
