@@ -48,10 +48,14 @@ foreach net [$block getNets] {
 puts $out "signal_nets $signal_nets"
 puts $out "unrouted_nets $unrouted"
 
-# Count the router's remaining rule violations
+# Count the detailed router's remaining rule violations
+# Global route also leaves congestion markers in the database, which are not
+# rule violations, so only the category DRC is counted.
 set drc_count 0
 foreach marker_category [$block getMarkerCategories] {
-  set drc_count [expr {$drc_count + [$marker_category getMarkerCount]}]
+  if {[$marker_category getName] == "DRC"} {
+    set drc_count [expr {$drc_count + [$marker_category getMarkerCount]}]
+  }
 }
 puts $out "drc_markers $drc_count"
 puts $out "end"
