@@ -30,6 +30,20 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 
+# Pack the RAM-bound decode scheduler tighter
+# Its die is nearly all macros. At half utilization the registers between them
+# lie so far apart that the clock tree reaches 660 ps of latency, and its wide
+# input buses then miss hold by more than the hold repair may buffer.
+ifeq ($(DESIGN_NAME),ndb_dec_sched)
+export CORE_UTILIZATION = 70
+endif
+
+# Repair hold again after the clock tree in RAM-bound units
+RAM_BOUND_UNITS = ndb_dec_sched ndb_dec_v2c_fifo
+ifneq ($(filter $(DESIGN_NAME),$(RAM_BOUND_UNITS)),)
+export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
+endif
+
 # Hold margin at the fast corner
 # A small margin keeps the hold repair from ending exactly at zero, which the
 # extracted parasitics after routing can then push negative.
