@@ -38,9 +38,24 @@ ifeq ($(DESIGN_NAME),ndb_dec_sched)
 export CORE_UTILIZATION = 70
 endif
 
-# Repair hold again after the clock tree in RAM-bound units
-RAM_BOUND_UNITS = ndb_dec_sched ndb_dec_v2c_fifo
-ifneq ($(filter $(DESIGN_NAME),$(RAM_BOUND_UNITS)),)
+# Give the decoder core's datapaths room for their pins
+# Their ports carry whole lane vectors, over 10,000 pins, which the edge of a
+# die sized by cell area cannot hold at every second track.
+PIN_BOUND_UNITS = ndb_dec_read_path ndb_dec_write_path
+ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),ndb_dec_read_path)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(DESIGN_NAME),ndb_dec_write_path)
+export CORE_UTILIZATION = 12
+endif
+
+# Repair hold again after the clock tree where inputs feed macros or wide
+# registers directly
+HOLD_BOUND_UNITS = ndb_dec_sched ndb_dec_v2c_fifo $(PIN_BOUND_UNITS)
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_BOUND_UNITS)),)
 export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
 endif
 
