@@ -32,5 +32,8 @@ set_load 2.0 [all_outputs]
 # that one net of tens of thousands of loads would hide every real path, so the
 # paths from the reset port are false in synthesis. Layout must remove this
 # exception once the reset tree is buffered (unset_path_exceptions -from
-# [get_ports rst_n]) and time the reset like any other input.
-set_false_path -from [get_ports rst_n]
+# [get_ports rst_n]) and time the reset like any other input. A unit without
+# a reset port, such as the check-node unit, has no such paths.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
