@@ -41,7 +41,7 @@ endif
 # Give the decoder core's datapaths room for their pins
 # Their ports carry whole lane vectors, over 10,000 pins, which the edge of a
 # die sized by cell area cannot hold at every second track.
-PIN_BOUND_UNITS = ndb_dec_read_path ndb_dec_write_path
+PIN_BOUND_UNITS = ndb_dec_read_path ndb_dec_write_path ndb_dec_cnu
 ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
