@@ -31,16 +31,19 @@ export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 
 # Pack the RAM-bound decode scheduler tighter
-# Its die is nearly all macros. At half utilization the registers between them
-# lie so far apart that the clock tree reaches 660 ps of latency, and its wide
-# input buses then miss hold by more than the hold repair may buffer.
+# Its die is nearly all macros, and at half utilization its clock tree reached
+# 660 ps of latency, so its wide input buses missed hold by up to 250 ps. At
+# 70 % the latency stayed about the same, and the hold repair below is what
+# closes these inputs.
 ifeq ($(DESIGN_NAME),ndb_dec_sched)
 export CORE_UTILIZATION = 70
 endif
 
 # Give the decoder core's datapaths room for their pins
-# Their ports carry whole lane vectors, over 10,000 pins, which the edge of a
-# die sized by cell area cannot hold at every second track.
+# Their ports carry whole lane vectors, 8,000 to 11,000 pins, which the edge
+# of a die sized by cell area cannot hold at every second track. Pins take
+# every track, and the two paths get a lower utilization, which widens the die
+# until its edge holds them.
 PIN_BOUND_UNITS = ndb_dec_read_path ndb_dec_write_path ndb_dec_cnu
 ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -59,7 +62,7 @@ ifneq ($(filter $(DESIGN_NAME),$(HOLD_BOUND_UNITS)),)
 export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
 endif
 
-# Hold margin at the fast corner
+# Hold margin
 # A small margin keeps the hold repair from ending exactly at zero, which the
 # extracted parasitics after routing can then push negative.
 export HOLD_SLACK_MARGIN ?= 10
