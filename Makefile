@@ -67,8 +67,8 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test coverage elab synth gls mutants mutants-eqy formal ber-reference accuracy \
-	accuracy-quick accuracy-crosscheck accuracy-study soft-gain check-pdk
+.PHONY: help lint test coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
+	accuracy accuracy-quick accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -87,6 +87,8 @@ help:
 	@echo "  gls     synthesis of the small build's top, then the netlist in the simulator from"
 	@echo "          an unknown state without timing: the reset check (GLS_RESET_CYCLES) and"
 	@echo "          the top tests GLS_TESTS (default $(GLS_TESTS)), logs in $(BUILD_DIR)/gls"
+	@echo "  pnr     synthesis, layout and equivalence of UNIT, or of every unit of PNR_UNITS"
+	@echo "          when UNIT is the top, reports in $(BUILD_DIR)/pnr/UNIT"
 	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test;"
 	@echo "          MUTANTS=\"--id n --unit u\" picks others"
 	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
@@ -268,6 +270,44 @@ gls_run = start=$$(date +%s); status=0; \
 	[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(5)/run.log || \
 		{ tail -30 $(5)/run.log; echo "ERROR: $(2) failed, log in $(5)/run.log"; exit 1; }; \
 	grep -h -e '^TEST PASSED' $(5)/run.log
+
+# Layout of one unit at a time
+# The whole build is far too large to place at once, so every unit is laid
+# out on its own from syn/config.mk and syn/layout.sdc. The decoder core and
+# the estimator are laid out by their submodules.
+PNR_UNITS ?= ndb_ingress ndb_llr_mapper ndb_dec_sched ndb_sequencer \
+	ndb_est_stats ndb_est_count ndb_est_llr \
+	ndb_checker ndb_rebuild ndb_out_writer ndb_regs ndb_escalation \
+	ndb_dec_ctrl ndb_dec_rd_seq ndb_dec_wr_seq ndb_dec_llr_check ndb_dec_read_path \
+	ndb_dec_v2c_fifo ndb_dec_write_path ndb_dec_syndrome ndb_dec_popcount ndb_dec_hd_out \
+	ndb_dec_cnu
+PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
+LAYOUT_CONFIG = syn/config.mk
+LAYOUT_CHECK = python3 syn/check_layout.py
+
+ifeq ($(UNIT),$(TOP))
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || status=1; \
+	done; \
+	exit $${status:-0}
+else
+pnr: | check-pdk
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/eq
+	@echo "pnr: synthesis of $(UNIT), log in $(PNR_DIR)/synth.log"
+	@$(call pnr_synth_cmd,$(UNIT),$(FILES),$(SYNTH_PARAMS),$(PNR_DIR)) || \
+		{ tail -20 $(PNR_DIR)/synth.log; exit 1; }
+	@echo "pnr: layout of $(UNIT), log in $(PNR_DIR)/layout.log"
+	@$(call pnr_layout_cmd,$(UNIT),$(PNR_DIR)) || \
+		{ tail -30 $(PNR_DIR)/layout.log; exit 1; }
+	@echo "pnr: checking the layout reports"
+	@$(LAYOUT_CHECK) --design $(UNIT) --flow $(PNR_DIR)/flow --out $(PNR_DIR)/layout_summary.txt
+	@echo "pnr: equivalence of the routed netlist, log in $(PNR_DIR)/equiv.log"
+	@$(call pnr_equiv_cmd,$(UNIT),$(FILES),$(SYNTH_PARAMS),$(PNR_DIR)) || \
+		{ tail -30 $(PNR_DIR)/equiv.log; exit 1; }
+	@echo "pnr: $(UNIT) passed"
+endif
 
 # Mutants
 # Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
