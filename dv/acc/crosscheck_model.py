@@ -20,7 +20,7 @@ import run_acc  # noqa: E402
 # Seed 1 holds the measured codewords and seeds 2 and 3 train the study
 SEED = 4
 CODEWORDS = 50
-RATES = [0.0156, 0.0140]
+POINTS = ["0.0156:3-level", "0.0140:3-level", "0.0040:hard"]
 HARNESS_MODES = {model.OFFSET_MIN_SUM: 0, "corrected": 1}
 
 
@@ -79,7 +79,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--codewords", type=int, default=CODEWORDS)
-    parser.add_argument("--rates", type=float, nargs="+", default=RATES)
+    parser.add_argument("--points", nargs="+", default=POINTS, help="raw BER and input, as 0.0156:3-level or 0.0040:hard")
     parser.add_argument("--arithmetic", choices=["before-study", "study"], default="before-study",
                         help="arithmetic of the core: before the accuracy study, or the study's choice")
     args = parser.parse_args()
@@ -92,30 +92,40 @@ def main():
 
     settings = model.BEFORE_STUDY if args.arithmetic == "before-study" else model.STUDY_CHOICE
     unit = settings[model.OFFSET_MIN_SUM].unit
-    table = model.soft_table(yardstick.REFERENCE_BER, unit)
+    tables = {"3-level": model.soft_table(yardstick.REFERENCE_BER, unit).tolist(),
+              "hard": model.hard_table(yardstick.REFERENCE_BER, unit).tolist()}
+    points = []
+    for point in args.points:
+        rate, _, kind = point.partition(":")
+        if kind not in tables:
+            parser.error(f"point {point}: input must be 3-level or hard")
+        points.append((float(rate), kind))
     code = yardstick.Code(yardstick.load_base_matrix())
     decoder = model.FixedDecoder(code, model.load_schedule())
     begin = time.monotonic()
-    print(f"{args.name}: {args.codewords} codewords of seed {args.seed} at raw BER "
-          f"{' and '.join(f'{p:.4f}' for p in args.rates)}, cap {model.MAX_CAP}, arithmetic {args.arithmetic}, "
-          f"3-level table {' '.join(str(v) for v in table)}", flush=True)
+    print(f"{args.name}: {args.codewords} codewords of seed {args.seed} at "
+          f"{', '.join(f'{p:.4f} with {kind} input' for p, kind in points)}, cap {model.MAX_CAP}, "
+          f"arithmetic {args.arithmetic}", flush=True)
+    for kind, table in tables.items():
+        print(f"{args.name}: {kind} table {' '.join(str(v) for v in table)}", flush=True)
 
     mismatches = 0
     try:
         binary = run_acc.build(args)
-        for p in args.rates:
+        for p, kind in points:
+            table = tables[kind]
             path = run_acc.words_file(args, p, args.codewords)
             for mode, arithmetic in settings.items():
-                tag = f"{args.name}_p{p:.4f}_{mode}"
+                tag = f"{args.name}_p{p:.4f}_{kind}_{mode}"
                 start = time.monotonic()
                 core = harness_results(args, binary, path, args.codewords, table, mode, arithmetic.offset, tag)
-                expected = model_results(code, decoder, args.seed, p, args.codewords, table, arithmetic)
+                expected = model_results(code, decoder, args.seed, p, args.codewords, np.array(table), arithmetic)
                 differ = [i for i in range(args.codewords) if core[i] != expected[i]]
                 for i in differ[:10]:
                     print(f"{args.name}:   word {i}: core converged/iterations/weight/corrected {core[i]}, "
                           f"model {expected[i]}")
                 mismatches += len(differ)
-                print(f"{args.name}: p {p:.4f} {arithmetic.label()}: {len(differ)} of {args.codewords} words differ, "
+                print(f"{args.name}: p {p:.4f} {kind} {arithmetic.label()}: {len(differ)} of {args.codewords} words differ, "
                       f"core corrects {sum(r[3] for r in core.values())}, model "
                       f"{sum(r[3] for r in expected.values())}, {time.monotonic() - start:.0f} s", flush=True)
     except run_acc.RunError as error:
