@@ -188,18 +188,23 @@ by bisection on a grid of 0.0001 from 0.0001 to 0.0300. It replaces the
 earlier reference of 0.0055, found with hard input on a binary symmetric
 channel, which is no longer a target.
 
-The decoder core is measured at the reference rate with one fixed 3-level
-table, derived from the channel and never from decoder results. The exact
-bin LLRs at the reference rate are converted to units of 0.25, rounded to the
-nearest integer with halves away from zero and clamped to ±15. Bins with
-s2 = 1 and s1 = 0, which a read cannot produce, take the entry of
-s2 = s1 = 1. Hard input uses the default table of sense count 1.
+The decoder core is measured with fixed tables that follow from the channel
+at the reference rate. The exact bin LLRs at that rate are converted to units
+of *u* = 0.5 nat, rounded to the nearest integer with halves away from zero
+and clamped to ±15. Only the unit was chosen from decoder results, on training
+codewords (see *Accuracy study*). A bin that a read cannot produce takes the
+entry of the outermost cell on its side: in a 3-level read the bins with
+s2 = 1 and s1 = 0 take the entry of s2 = s1 = 1, in a 2-level read every bin
+with s2 = 1 takes the entry of s1 = 1, and the hard table holds the hard LLR
+for every bin. Hard input uses the hard table. The three tables are also the
+reset defaults of the LLR tables.
 
 =============  ====  ====  ====  ====  ====  ====  ====  ====
 Bin {s2 s1 h}  000   001   010   011   100   101   110   111
 =============  ====  ====  ====  ====  ====  ====  ====  ====
-3-level        4     −4    13    −13   15    −15   15    −15
-Hard           12    −12   12    −12   12    −12   12    −12
+3-level        2     −2    7     −7    15    −15   15    −15
+2-level        2     −2    11    −11   11    −11   11    −11
+Hard           8     −8    8     −8    8     −8    8     −8
 =============  ====  ====  ====  ====  ====  ====  ====  ====
 
 The targets apply to the first 500 codewords of seed 1, at an iteration cap of
@@ -223,6 +228,87 @@ The floating-point yardstick is ``dv/models/ldpc_numpy.py``. ``make
 accuracy`` and ``make soft-gain`` measure the decoder core against these
 targets, and ``make accuracy-quick`` checks the 98% target on the first 50
 codewords only.
+
+The fixed-point model ``dv/models/ldpc_fixed.py`` decodes exactly as *Layered
+decoding* and *Stop rule and the check pass* specify, on many codewords at
+once. ``make accuracy-crosscheck`` runs the decoder core and the model on the
+first 50 codewords of seed 4 at 0.0156 and 0.0140, in both modes, and
+requires every codeword's converged flag, iteration count, syndrome weight
+and correction to agree. Seed 4 serves neither the targets nor the study.
+
+Accuracy study
+~~~~~~~~~~~~~~
+
+The unit *u*, the fine bits F of the corrected mode, β and βc were chosen by
+decoding candidates with the fixed-point model on training codewords of
+seeds 2 and 3 only. The codewords of seed 1, which the targets are measured
+on, were not decoded by the study. Every candidate used the 3-level table of
+its own unit at the reference rate and an iteration cap of 32.
+
+The candidates were every *u* of 0.25, 0.375, 0.5, 0.625, 0.75 and 1.0 nat,
+with β from 0 to 3 in offset min-sum mode and with F from 0 to 2 and βc from
+0 to 3 in the corrected mode, 96 in all. They were first decoded at the
+reference rate on the first 200 codewords of each training seed, in rounds of
+10, 20, 20, 50 and 100 codewords that alternate between the seeds. After
+every round a candidate was dropped when its failures exceeded twice the
+fewest failures plus four, so a dropped candidate has a partial count. The
+candidate of each unit and mode that lasted longest is listed below, as
+codewords corrected of those decoded.
+
+=====  ==========================  ==============================
+*u*    Offset min-sum              Corrected mode
+=====  ==========================  ==============================
+0.25   every β, 0 of 10            every F and βc, 0 of 10
+0.375  β = 2, 51 of 60             F = 0, βc = 0, 139 of 150
+0.5    β = 1, 377 of 400           F = 2, βc = 0, 393 of 400
+0.625  β = 1, 282 of 300           F = 2, βc = 0, 392 of 400
+0.75   β = 1, 29 of 40             F = 2, βc = 0, 387 of 400
+1.0    every β, 0 of 10            F = 2, βc = 0, 382 of 400
+=====  ==========================  ==============================
+
+Every candidate with βc above 0 was dropped by 40 codewords. The finalists
+were then decoded on the first 500 codewords of each training seed (1,000
+in all) at three rates.
+
+==============================  ======  ======  ======
+Finalist                        0.0150  0.0156  0.0162
+==============================  ======  ======  ======
+*u* = 0.5, β = 1                994     927     711
+*u* = 0.5, F = 0, βc = 0        999     974     863
+*u* = 0.5, F = 1, βc = 0        991     969     876
+*u* = 0.5, F = 2, βc = 0        990     978     905
+*u* = 0.625, β = 1              993     922     703
+*u* = 0.625, F = 2, βc = 0      997     976     859
+==============================  ======  ======  ======
+
+One unit serves both modes because the tables are shared. In each mode the
+candidate of a unit that corrects the most finalist codewords at the
+reference rate is taken, and a tie is broken at 0.0162. The unit is the one
+whose weaker mode corrects more, and then the one with the larger sum of both
+modes. Offset min-sum is the weaker mode at both units, with 927 at 0.5 and
+922 at 0.625, so the choice is *u* = 0.5 nat, F = 2, β = 1 and βc = 0. β and
+βc are the ``OFFSETS`` reset value. No candidate reached 98% of the training
+codewords at the reference rate. The best corrected-mode candidate reached
+97.8% and the best offset min-sum candidate 92.7%. Note that at 0.0150 the corrected mode with F = 1 or 2 fails
+about ten codewords in 1,000, where F = 0 fails one.
+
+With F = 2 a fine unit is 0.125 nat, and J(*x*) for *x* from 0 to 21 is 6, 5,
+5, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1. It is 0 from 22 to
+120. The refit's scale constant round(256 ln 2 / *u*) is 355.
+
+At the choice, offset min-sum was also run on the first 200 codewords of
+each training seed (400 in all) at a few rates. With 3-level input it
+corrects 397 at 0.0150, 390 at 0.0153 and 377 at 0.0156. With hard input it
+corrects every codeword at 0.0025 and 0.0030, 381 at 0.0035, 346 at 0.0040
+and 290 at 0.0045. On these rates the 95% points are 0.0153 and 0.0035, a
+ratio of 4.4. That is an estimate only, because the soft gain is defined on
+the grid and on seed 1.
+
+``make accuracy-study`` reruns the final comparison and the soft-gain rates
+from the finalists that the model keeps, and ``make accuracy-study
+STUDY_SWEEP=yes`` reruns the pruning of every candidate first. The study is
+not run again after a measurement on seed 1, and its candidates, counts,
+rates and rule stay as written here.
 
 Recovery ladder
 ---------------
