@@ -232,9 +232,9 @@ codewords only.
 The fixed-point model ``dv/models/ldpc_fixed.py`` decodes exactly as *Layered
 decoding* and *Stop rule and the check pass* specify, on many codewords at
 once. ``make accuracy-crosscheck`` runs the decoder core and the model on the
-first 50 codewords of seed 4 at 0.0156 and 0.0140, in both modes, and
-requires every codeword's converged flag, iteration count, syndrome weight
-and correction to agree. Seed 4 serves neither the targets nor the study.
+first 50 codewords of seed 4, with 3-level input at 0.0156 and 0.0140 and
+with hard input at 0.0040, in both modes. It requires every codeword's
+converged flag, iteration count, syndrome weight and correction to agree. Seed 4 serves neither the targets nor the study.
 
 Accuracy study
 ~~~~~~~~~~~~~~
