@@ -99,8 +99,9 @@ help:
 	@echo "          0.0140, hard input at 0.0040) in both modes, every word's"
 	@echo "          result compared (ARITHMETIC=before-study or study)"
 	@echo "  accuracy-study  the fixed-point finalists of the accuracy study on 500 codewords"
-	@echo "          of each training seed at three rates, the choice and the soft-gain"
-	@echo "          rates (STUDY_SWEEP=yes first prunes every candidate again)"
+	@echo "          of each training seed at three rates, the choice, the soft-gain rates and"
+	@echo "          the corrected finalists at 0.0120 (STUDY_SWEEP=yes first prunes every"
+	@echo "          candidate again)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 

@@ -289,8 +289,12 @@ modes. Offset min-sum is the weaker mode at both units, with 927 at 0.5 and
 922 at 0.625, so the choice is *u* = 0.5 nat, F = 2, β = 1 and βc = 0. β and
 βc are the ``OFFSETS`` reset value. No candidate reached 98% of the training
 codewords at the reference rate. The best corrected-mode candidate reached
-97.8% and the best offset min-sum candidate 92.7%. Note that at 0.0150 the corrected mode with F = 1 or 2 fails
-about ten codewords in 1,000, where F = 0 fails one.
+97.8% and the best offset min-sum candidate 92.7%.
+
+Note that the corrected mode with F = 1 or 2 fails nine or ten codewords in
+1,000 at 0.0150 and five at 0.0120, where F = 0 fails one and none. That
+points to an error floor at F = 1 and 2 which F = 0 does not show on these
+codewords, and which the rule above does not weigh.
 
 With F = 2 a fine unit is 0.125 nat, and J(*x*) for *x* from 0 to 21 is 6, 5,
 5, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1. It is 0 from 22 to
@@ -304,11 +308,11 @@ and 290 at 0.0045. On these rates the 95% points are 0.0153 and 0.0035, a
 ratio of 4.4. That is an estimate only, because the soft gain is defined on
 the grid and on seed 1.
 
-``make accuracy-study`` reruns the final comparison and the soft-gain rates
-from the finalists that the model keeps, and ``make accuracy-study
-STUDY_SWEEP=yes`` reruns the pruning of every candidate first. The study is
-not run again after a measurement on seed 1, and its candidates, counts,
-rates and rule stay as written here.
+``make accuracy-study`` reruns, from the finalists that the model keeps, the
+final comparison, the soft-gain rates and the corrected finalists at 0.0120.
+``make accuracy-study STUDY_SWEEP=yes`` reruns the pruning of every candidate
+first. The study is not run again after a measurement on seed 1, and its
+candidates, counts, rates and rule stay as written here.
 
 Recovery ladder
 ---------------

@@ -26,10 +26,12 @@ PRUNE_ROUNDS = [10, 20, 20, 50, 100]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
 SIDE_RATES = [0.0150, 0.0162]
-HARD_RATES = [0.0080, 0.0090, 0.0100, 0.0110]
-SOFT_GAIN_RATES = [0.0150, 0.0156, 0.0162, 0.0168]
-GAIN_CODEWORDS = 100
-ACCURACY_SHARE = 0.98
+HARD_RATES = [0.0025, 0.0030, 0.0035, 0.0040, 0.0045]
+SOFT_GAIN_RATES = [0.0150, 0.0153, 0.0156]
+GAIN_CODEWORDS = 200
+
+# Rate below the reference where the corrected finalists of the chosen unit are run again
+FLOOR_RATE = 0.0120
 GAIN_SHARE = 0.95
 
 _worker = {}
@@ -294,7 +296,14 @@ def main():
         oms_arithmetic = from_record(oms)
         gain = {"3-level": rate_counts(args, pool, oms_arithmetic, "3-level", SOFT_GAIN_RATES),
                 "hard": rate_counts(args, pool, oms_arithmetic, "hard", HARD_RATES)}
+        floor_entries = [(from_record(r), "3-level") for r in records
+                         if r["unit"] == oms["unit"] and r["mode"] == model.CORRECTED_RUNNING]
+        print(f"{args.name}: corrected finalists of u {oms['unit']:g} at p {FLOOR_RATE:.4f}", flush=True)
+        floor = measure(pool, floor_entries, args.final_codewords, FLOOR_RATE, False, args.name)
     lines = report(args, records, oms, running, gain)
+    for entry in floor_entries:
+        lines.append(f"p {FLOOR_RATE:.4f}: {entry_text(entry)} corrects {floor[entry][0]} of {floor[entry][1]}")
+        print(f"{args.name}: {lines[-1]}")
     (args.out / "choice.txt").write_text("\n".join(lines) + "\n")
     print(f"{args.name}: finished in {time.monotonic() - begin:.0f} s")
     return 0
