@@ -234,7 +234,8 @@ decoding* and *Stop rule and the check pass* specify, on many codewords at
 once. ``make accuracy-crosscheck`` runs the decoder core and the model on the
 first 50 codewords of seed 4, with 3-level input at 0.0156 and 0.0140 and
 with hard input at 0.0040, in both modes. It requires every codeword's
-converged flag, iteration count, syndrome weight and correction to agree. Seed 4 serves neither the targets nor the study.
+converged flag, iteration count, syndrome weight and correction to agree.
+Seed 4 serves neither the targets nor the study.
 
 Accuracy study
 ~~~~~~~~~~~~~~
