@@ -28,6 +28,9 @@ TESTS ?=
 # The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
 TEST_TIMEOUT ?= 1800
 
+# Coverage of the Verilator runs of the last make test
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+
 # Formal proofs, each limited to FORMAL_TIMEOUT seconds
 PROOFS ?=
 FORMAL_TIMEOUT ?= 1800
@@ -41,10 +44,6 @@ SDC = syn/ndb.sdc
 include syn/asap7.mk
 include tools/tools.mk
 
-# A simulator without a build command can still share one compile between the
-# runs of a file list and top, if its tool include sets this to yes
-SIM_FIRST_RUN_BUILDS ?= no
-
 # Verilator test build and run, filled in by the test runner
 # Warnings are not fatal here because testbench code may raise them. Any
 # warning on a design file still fails the run, and the lint target holds the
@@ -54,33 +53,43 @@ SIM_FIRST_RUN_BUILDS ?= no
 # runner's job server, at -O1 and its slow paths at -O0, because that built the
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
+# Each test run writes its own coverage file, which make coverage merges.
+VERILATOR_COVERAGE = --coverage-line --coverage-user
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
-	--x-assign unique --x-initial unique $(abspath $(WAIVERS)) -F {list} --top-module {top} \
-	--Mdir {build_dir}/obj && \
+	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
+	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
 	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
-	+verilator+rand+reset+2 {plusargs}
+	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
 VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 
 # Share compiled Verilator objects between tests through ccache, where present
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: help lint test elab synth mutants formal ber-reference accuracy accuracy-quick soft-gain \
-	accuracy-crosscheck accuracy-study check-pdk
+.PHONY: help lint test coverage elab synth gls mutants mutants-eqy formal ber-reference accuracy \
+	accuracy-quick accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
 	@echo "Targets:"
 	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
-	@echo "  test    every test of $(TEST_LIST) in the simulator and in Verilator"
-	@echo "          TESTS=\"a b\" runs a subset, JOBS=n runs n at a time, TEST_TIMEOUT=s"
-	@echo "          limits each build and run (default $(TEST_TIMEOUT) s). After the seed in the"
-	@echo "          list: only=sim or only=verilator, timeout=s, known_issue, and plusargs"
+	@echo "  test    every test of $(TEST_LIST) in Verilator, and those marked sim in the"
+	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
+	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
+	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
+	@echo "  coverage  line and branch coverage of the shipped RTL in each build, from the"
+	@echo "          Verilator runs of the last make test, at least 90% each, and every"
+	@echo "          cover point hit; exclusions in $(COVERAGE_EXCLUSIONS)"
 	@echo "  elab    synthesis lint of each build: no latch, loop, undriven or multiply"
 	@echo "          driven net"
 	@echo "  synth   synthesis of UNIT (default $(TOP)) from FILES (default $(LIST_large))"
 	@echo "          at the slow corner, report in $(BUILD_DIR)/synth/UNIT"
-	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test"
+	@echo "  gls     synthesis of the small build's top, then the netlist in the simulator from"
+	@echo "          an unknown state without timing: the reset check (GLS_RESET_CYCLES) and"
+	@echo "          the top tests GLS_TESTS (default $(GLS_TESTS)), logs in $(BUILD_DIR)/gls"
+	@echo "  mutants one-line RTL faults of the units in CI, each on a copy against its test;"
+	@echo "          MUTANTS=\"--id n --unit u\" picks others"
+	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
 	@echo "  ber-reference  the read windows, and the raw error rate at which the"
@@ -139,11 +148,16 @@ lint-code-table:
 test:
 	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
 	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" \
-		--sim sim --build '$(SIM_BUILD_CMD)' --run '$(SIM_RUN_CMD)' --reject '$(SIM_REJECT)' \
-		--first-run-builds $(SIM_FIRST_RUN_BUILDS) \
-		--sim verilator --build '$(VERILATOR_BUILD_CMD)' --run '$(VERILATOR_RUN_CMD)' \
-		--reject '$(VERILATOR_REJECT)' --first-run-builds no
+		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" --default verilator \
+		--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
+		--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
+
+# Coverage
+coverage:
+	@echo "coverage: Verilator runs in $(BUILD_DIR)/tests, merged in $(BUILD_DIR)/coverage"
+	@python3 dv/coverage.py --list $(TEST_LIST) --runs $(BUILD_DIR)/tests --out $(BUILD_DIR)/coverage \
+		--exclusions $(COVERAGE_EXCLUSIONS) \
+		$(foreach build,$(BUILDS),--build $(build)=$(LIST_$(build)))
 
 # Synthesis lint
 ELAB_TARGETS = $(addprefix elab-,$(BUILDS))
@@ -176,15 +190,109 @@ check-pdk:
 		{ echo "ERROR: ASAP7 libraries not found in '$(ASAP7_LIB_DIR)' (set FLOW_HOME or ASAP7_DIR)"; exit 1; }
 	@[ -n "$(MACRO_LIBS)" ] || { echo "ERROR: no RAM macro Liberty in $(ASAP7_LIB_DIR)"; exit 1; }
 
+# Gate-level simulation of the small build
+# The netlist comes from the same synthesis as make synth, and is simulated
+# with the cell models and the RAM macro models, without timing, from an
+# unknown state. The top is renamed so that dv/gls/ndb_top.sv can stand in
+# for the RTL top under its own name.
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_SYNTH_DIR = $(GLS_DIR)/synth
+GLS_NETLIST = $(GLS_DIR)/netlist.v
+GLS_NETLIST_LIST = $(GLS_DIR)/netlist.f
+GLS_PARAMS_LIST = $(GLS_DIR)/params.f
+GLS_TESTS ?= hard_one
+GLS_SEED ?= 2
+GLS_RESET_CYCLES ?= 1 8
+GLS_TIMEOUT ?= 3600
+GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(SDC)
+GLS_RESET_TARGETS = $(addprefix gls-reset-,$(GLS_RESET_CYCLES))
+GLS_TOP_TARGETS = $(addprefix gls-top-,$(GLS_TESTS))
+
+.PHONY: gls-netlist gls-top gls-reset $(GLS_RESET_TARGETS) $(GLS_TOP_TARGETS)
+
+gls: gls-reset gls-top
+	@echo "gls: passed"
+
+gls-netlist: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
+
+$(GLS_NETLIST): $(GLS_SOURCES) | check-pdk
+	@rm -rf $(GLS_SYNTH_DIR)
+	@mkdir -p $(GLS_SYNTH_DIR)
+	@echo "gls: synthesis of $(TOP) from $(LIST_small), log in $(GLS_SYNTH_DIR)/synth.log"
+	@start=$$(date +%s); \
+	$(call synth_cmd,$(TOP),$(LIST_small),$(PARAMS_small),$(GLS_SYNTH_DIR)) || \
+		{ tail -20 $(GLS_SYNTH_DIR)/synth.log; exit 1; }; \
+	echo "gls: synthesis took $$(( $$(date +%s) - start )) s"
+	@cells=$$($(call synth_cell_count,$(GLS_SYNTH_DIR))); \
+	[ -n "$$cells" ] || { echo "ERROR: no cell count in $(GLS_SYNTH_DIR)"; exit 1; }; \
+	echo "gls: $$cells cells"
+	@sed 's/^\(module[[:space:]]\+\)$(TOP)\([[:space:]]*(\)/\1$(TOP)_netlist\2/' \
+		$(GLS_SYNTH_DIR)/netlist.v > $@.tmp
+	@[ "$$(grep -c '^module[[:space:]]\+$(TOP)_netlist[[:space:]]*(' $@.tmp)" = 1 ] || \
+		{ echo "ERROR: no single module $(TOP) in $(GLS_SYNTH_DIR)/netlist.v"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+	@echo "gls: netlist in $@"
+
+$(GLS_NETLIST_LIST): $(GLS_NETLIST)
+	@[ -n "$(GLS_CELL_MODELS)" ] && ls $(GLS_CELL_MODELS) > /dev/null || \
+		{ echo "ERROR: cell models not found in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@{ echo $(abspath $(GLS_NETLIST)); \
+	  for model in $(GLS_CELL_MODELS); do echo $$model; done; \
+	  echo -F $(abspath rtl/ndb_sim_macros.f); } > $@
+
+# The top test takes the small build's parameters as the RTL run does
+$(GLS_PARAMS_LIST): $(LIST_small)
+	@mkdir -p $(@D)
+	@grep -e '^-G' $< > $@ || { echo "ERROR: no parameters in $<"; exit 1; }
+
+gls-reset: $(GLS_RESET_TARGETS)
+
+$(GLS_RESET_TARGETS): gls-reset-%: $(GLS_NETLIST_LIST)
+	@mkdir -p $(GLS_DIR)/reset_$*
+	@echo "gls: reset check, reset held $* cycles, log in $(GLS_DIR)/reset_$*/run.log"
+	@$(call gls_run,dv/gls/reset.f $(GLS_NETLIST_LIST),tb_gls_reset,$(GLS_SEED),+reset_cycles=$*,$(GLS_DIR)/reset_$*)
+
+gls-top: $(GLS_TOP_TARGETS)
+
+$(GLS_TOP_TARGETS): gls-top-%: $(GLS_NETLIST_LIST) $(GLS_PARAMS_LIST)
+	@mkdir -p $(GLS_DIR)/top_$*
+	@echo "gls: top test $*, seed $(GLS_SEED), log in $(GLS_DIR)/top_$*/run.log"
+	@$(call gls_run,dv/gls/top_small.f $(GLS_PARAMS_LIST) $(GLS_NETLIST_LIST),tb_top,$(GLS_SEED),+test=$*,$(GLS_DIR)/top_$*)
+
+# Run one netlist simulation, time it and require its pass line
+# $(call gls_run,lists,top,seed,plusargs,folder)
+gls_run = start=$$(date +%s); status=0; \
+	timeout $(GLS_TIMEOUT) $(call gls_sim_cmd,$(1),$(2),$(3),$(4),$(5)) > $(5)/run.log 2>&1 || status=$$?; \
+	echo "gls: $(2) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	[ $$status -ne 124 ] || echo "ERROR: stopped after $(GLS_TIMEOUT) s"; \
+	[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(5)/run.log || \
+		{ tail -30 $(5)/run.log; echo "ERROR: $(2) failed, log in $(5)/run.log"; exit 1; }; \
+	grep -h -e '^TEST PASSED' $(5)/run.log
+
 # Mutants
+# Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
+# recompiles only its own module and takes the rest from ccache. The model is
+# compiled at -O0, because the builds take far longer than the unit tests run.
+MUTANTS ?= --ci
+MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
+	--top-module,$(VERILATOR_BUILD_CMD)))
+# Mutant builds leave coverage out, because no figure is taken from them
+mutants: VERILATOR_COVERAGE =
 mutants:
-	@echo "mutants: rows in CI from dv/mutants.csv, work in $(BUILD_DIR)/mutants"
-	@python3 scripts/mutants/run.py --ci --build-dir $(BUILD_DIR) --jobs $(JOBS)
+	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
+
+# Equivalence proofs of the rows said to be equivalent, about 20 minutes each
+mutants-eqy:
+	@python3 scripts/mutants/run.py --eqy $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --build-cmd '' --run-cmd ''
 
 # Formal proofs
 formal:
-	@echo "formal: proofs of formal/, work in $(BUILD_DIR)/formal"
-	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) $(PROOFS)
+	@python3 formal/run_proofs.py --out $(BUILD_DIR)/formal --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(JOBS) $(PROOFS)
 
 # Floating-point yardstick for the accuracy targets
 ber-reference:
@@ -196,6 +304,9 @@ ber-reference:
 GAIN_INPUTS ?= hard 3-level
 ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 	--build-cmd '$(VERILATOR_BUILD_CMD)'
+
+# The accuracy runs count no coverage
+accuracy accuracy-quick soft-gain: VERILATOR_COVERAGE =
 
 accuracy:
 	@$(ACC_RUN) accuracy

@@ -6,7 +6,9 @@ behavioral models of the devices around it, and compare everything that
 leaves the block with a transaction-level reference model written from
 *Interface specification* and *Decoding and recovery specification*. The
 unit testbenches under ``dv/unit`` cover the arithmetic and the protocols of
-single units. This page covers the top level and lists, for every rule that
+single units. Each of them, except those of the decoder core, takes its clock,
+cycle count, cycle watchdog, error count and verdict from the harness module
+``ndb_tb_harness`` in ``dv/models``. This page covers the top level and lists, for every rule that
 can be seen at the ports, the test that checks it.
 
 Testbench
@@ -57,11 +59,16 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round, and the block's next action on the job
 decides which table was used.
 
-The rebuild resume test is the one test that reaches inside the block. It
-flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
+The rebuild resume test and the rebuild buffer error test are the two tests
+that reach inside the block, each with a deliberate fault injection. The
+resume test flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
 (``rb_hd_if`` in ``ndb_top``) for one response, word 66 of a chosen member's
-pass, which is a deliberate fault injection (``dv/top/tb_rb_fault.sv``). It
-finds that pass by the member's first word on ``rsp_data``.
+pass (``dv/top/tb_rb_fault.sv``). It finds that pass by the member's first
+word on ``rsp_data``. The buffer error test flips bit 0 of the CRC of one word
+read from the rebuild buffer (``dv/top/tb_rb_buffer_fault.sv``): the 67th
+read of the checker's buffer port (``chk_buf_if``), or the 67th read of the
+XOR engine's buffer port (``xor_rd_crc`` of ``u_rebuild.u_buffer``) after the
+chosen member's pass has started on ``rb_hd_if``.
 
 Invariants checked in every test:
 
@@ -146,7 +153,7 @@ Data-path error injection (job table, history,  none at the top level: the   pla
 ring, buffers)                                  ports cannot reach the RAMs
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built
 best offset, soft bins from the die array's δ1
-and δ2 windows, full ladder order to escalation
+and δ2 windows, ladder order to escalation
 Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
 Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
 count and margin, best offset by syndrome       ``top_hard_random``
@@ -156,6 +163,9 @@ LLR refit after a soft success, skipped below   ``top_refit_zeros``,         bui
 Firmware table write while jobs map with the    ``top_refit_commit``         built
 old table, firmware commits around a refit of
 the same table
+Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,  built
+table (the commit lands last) and of two        the ports cannot force the
+tables                                          cycle)
 Reset in a soft round and in a refit, access    ``top_soft_reset``           built
 in the first cycle after reset
 Three-plane read whose first plane fails while  ``top_soft_late_items``      planned
@@ -181,9 +191,99 @@ Two jobs asking for the rebuild buffer among    ``top_rb_contention``        bui
 ordinary traffic on every die
 Reset during a rebuild, access in the first     ``top_rb_reset``             built
 cycle after
+Rebuild end 3: a CRC error on a rebuild buffer  ``top_rb_buffer_error``      built
+word read by the checker or by a member's XOR,
+reason 4, one data-path error, no host data
+Rebuild end 4: a rebuilt codeword that fails    ``top_rb_check_fail``        built
+its reference tag, or its application tag
+under a mask, reason 4, no host data
+Member whose hard plane looks erased: decoded,  ``top_rb_erased_member``     built
+counted in ``ERASED_PAGES`` and read again, or
+read twice and the rebuild ends with end 2
 Refit after a soft read of a block of zeros     ``top_refit_zeros``          built
 keeps the weak-bin signs (review S1)
 Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
 refit ends while other jobs wait for buffers
 (review S5)
 ==============================================  ===========================  =======
+
+Proofs
+------
+
+``make formal`` runs the proof jobs of ``formal/`` with SymbiYosys, three at a
+time, and fails on a counterexample, an undecided proof or a proof that passes
+``FORMAL_TIMEOUT``. Each job proves the single-expression forms of the
+properties below at a small size. The same properties are written as
+concurrent assertions in the bound checkers, so every simulation test whose
+file list holds the checker checks them too.
+
+All three jobs are unbounded (PDR). The owner job takes the engine's side of
+the owner's ports as free inputs, under three assumptions: member reads are
+sent only during an active rebuild and never more than one per die, the end
+is reported only once every member read has settled, and each member is
+combined at most once. The rebuild engine job checks those three assumptions
+on the engine itself, with its own member table, read slot, passed-member
+queue and XOR engine driving the owner. It cuts the buffer RAM, the XOR
+engine's CRC compare results, its word addresses and its pipeline valid flags
+to free values, which keeps every behavior of the engine and adds more, so the
+proof holds for any data and passes of any length. It runs at three dies,
+because at four dies PDR did not decide within ten minutes. A copy of the
+engine in which a member that passed cleanly is read again fails this job
+with a member combined twice.
+
+=======================================  ===============  ==========  ============================================  =========================
+Property                                 Proof job        Depth       Concurrent assertion (message)                Tests that run it
+=======================================  ===============  ==========  ============================================  =========================
+No slot allocated twice                  job_tracker      unbounded   ``ndb_job_tracker_checker``                   ``job_tracker``, ``seq_*``
+                                                                      (slot allocated twice)                        and ``top_*``
+No free slot released, assumed of the    job_tracker      assumption  ``ndb_job_tracker_checker``                   same
+requester                                                             (slot released while free)
+Allocated set equals the handshakes      job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (allocated set differs from handshakes)
+Lowest free slot first                   job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (slot is not the lowest free)
+Ready exactly while a slot is free       job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (ready with allocated set)
+Slot within the build                    job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (slot is past the build's slots)
+Not ready in reset                       job_tracker      unbounded   ``ndb_job_tracker_checker``                   same
+                                                                      (ready during reset)
+Grant only while nobody owns the buffer  rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 ``rebuild``,
+                                                                      (grant while the buffer is owned)             ``rebuild_seed6``,
+                                                                                                                    ``top_*``
+Owner state is one of its three states   rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (state is not a state)
+Grant only to a waiting job              rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (granted without waiting)
+Grants in request order                  rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (granted out of request order)
+A free buffer is granted at once         rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (free buffer not granted)
+Owner changes only at a grant            rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (owner changed without a grant)
+State changes only at a grant, an end    rebuild_owner    unbounded   ``ndb_rebuild_owner_checker`` (owned without  same
+or a free of the owner                                                a grant, active rebuild left without its
+                                                                      end, buffer released without a free)
+Member mask only grows in a rebuild      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask shrank)
+Member mask empty at a grant             rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask not empty)
+Member mask is the members combined      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member mask differs)
+No result without a read in flight       rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member result with no read in flight)
+Reads in flight never past the dies      rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member reads in flight)
+No read of the last owner in flight at   rebuild_owner    unbounded   ``ndb_rebuild_owner_checker``                 same
+a grant                                                               (reads of the last owner still in flight)
+Each member combined at most once        rebuild_engine   unbounded   ``ndb_rebuild_owner_checker``                 same
+                                                                      (member combined twice)
+Member reads only in an active rebuild,  rebuild_engine   unbounded   ``ndb_rebuild_owner_checker`` (member read    same
+fewer than the dies in flight                                         sent outside a rebuild)
+End only with every member read settled  rebuild_engine   unbounded   ``ndb_rebuild_owner_checker`` (end reported   same
+                                                                      with member reads not settled)
+=======================================  ===============  ==========  ============================================  =========================
+
+The job tracker job runs at four slots, the owner job at four slots and four
+dies, and the engine job at two slots and three dies. In the owner job the last
+three properties hold by assumption, and the engine job is what checks them.

@@ -1,14 +1,10 @@
 # Team tool commands
 
 # Simulator run of one test, filled in by the test runner
-# poppy sim compiles as it runs and keeps the image in --cache, keyed on the
-# sources and options but not on the seed or plusargs. The runner lets the
-# shortest run of each file list and top compile, and the others reuse the
-# image. The thread counts are part of the key, so they are fixed.
+# poppy sim compiles as it runs. A cached image saved under a second of a 9 s
+# top-level run, so each run compiles for itself and no run waits for another.
 SIM_BUILD_CMD =
-SIM_FIRST_RUN_BUILDS = yes
-SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads 1 --build-threads 1 \
-	--cache {build_dir}/cache +seed={seed} {plusargs}
+SIM_RUN_CMD = poppy sim -F {list} --top {top} --seed {seed} --threads 1 +seed={seed} {plusargs}
 SIM_REJECT =
 
 # Elaboration check
@@ -61,3 +57,15 @@ check-tools:
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
 	done
 	@echo "check-tools: $(TEAM_TOOLS) found"
+
+# Gate-level simulation of a netlist
+# Timing is off (-nospecify), so the cells switch at zero delay. Registers and
+# RAM words start unknown, as four-state simulation leaves them.
+GLS_THREADS ?= 1
+# $(call gls_sim_cmd,lists,top,seed,plusargs,folder)
+gls_sim_cmd = poppy sim $(foreach list,$(1),-F $(list)) --top $(2) --seed $(3) -nospecify \
+	--threads $(GLS_THREADS) --build-threads $(GLS_THREADS) --cache $(5)/cache +seed=$(3) $(4)
+
+# Cell count of a netlist, read from the synthesis statistics
+# $(call synth_cell_count,folder)
+synth_cell_count = awk '$$NF == "cells" { print $$1; exit }' $(1)/cells.txt

@@ -11,6 +11,9 @@ module tb_dec_core;
 
   localparam int DecodeMargin = 2000;
 
+  // Largest posterior, a channel LLR and four messages of the same sign
+  localparam int PostPeak = LLR_LIMIT + 4 * MSG_LIMIT;
+
   // Noise deviations of raw error rates 0.008, 0.012 and 0.0156
   localparam real SigmaEasy = 0.4151;
   localparam real SigmaMiddle = 0.4430;
@@ -25,55 +28,15 @@ module tb_dec_core;
   bit   notrace = 0;
   bit   long_run = 0;
   int   soft_levels = 0;
+  bit   saturation = 0;
 
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  ndb_dec_if #(.NUM_CORES(1)) dec_if ();
-  ndb_llr_rd_if #(.NUM_CORES(1)) llr_rd_if ();
-  ndb_hd_wr_if #(.NUM_CORES(1)) hd_wr_if ();
-
-  ndb_dec_core #(
-      .CORE_INDEX(0),
-      .NUM_CORES (1)
-  ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .dec   (dec_if.core),
-      .llr_rd(llr_rd_if.core),
-      .hd_wr (hd_wr_if.core)
+  tb_dec_bench bench (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
-
-  // CRC-32C of a stored word of the given width
-  function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] data, input int bits);
-    return crc32c_word(crc_word_t'(data), bits / 8);
-  endfunction
-
-  // LLR banks
-  logic [LLR_WORD_W-1:0] llr_mem[BANKS_PER_CORE][CW_COLUMNS];
-  crc_t llr_crc[BANKS_PER_CORE][CW_COLUMNS];
-  logic rsp_valid_1, rsp_valid_2;
-  logic [LLR_WORD_W-1:0] rsp_data_1, rsp_data_2;
-  crc_t rsp_crc_1, rsp_crc_2;
-
-  // Answer every request exactly two cycles later
-  always @(posedge clk) begin
-    rsp_valid_1 <= rst_n && llr_rd_if.req_valid[0];
-    if (llr_rd_if.req_valid[0] && int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) begin
-      rsp_data_1 <= llr_mem[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
-      rsp_crc_1  <= llr_crc[llr_rd_if.req_bank[0]][llr_rd_if.req_addr[0]];
-    end else begin
-      rsp_data_1 <= 'x;
-      rsp_crc_1  <= 'x;
-    end
-    rsp_valid_2 <= rsp_valid_1;
-    rsp_data_2  <= rsp_data_1;
-    rsp_crc_2   <= rsp_crc_1;
-  end
-
-  assign llr_rd_if.rsp_valid[0] = rsp_valid_2;
-  assign llr_rd_if.rsp_data[0]  = rsp_data_2;
-  assign llr_rd_if.rsp_crc[0]   = rsp_crc_2;
 
   // Model comparison, with the trace where the core has it
 `ifdef NDB_CORE_TRACE
@@ -104,8 +67,8 @@ module tb_dec_core;
   always @(posedge clk) begin
     // Outputs stay quiet in reset, and a decode cut by reset never reports
     if (!rst_n) begin
-      if (dec_if.start_ready[0] || dec_if.done_valid[0] || dec_if.llr_done[0] || llr_rd_if.req_valid[0]
-          || hd_wr_if.valid[0]) begin
+      if (bench.dec_if.start_ready[0] || bench.dec_if.done_valid[0] || bench.dec_if.llr_done[0] || bench.llr_rd_if.req_valid[0]
+          || bench.hd_wr_if.valid[0]) begin
         $display("  FAIL: ready or valid output high in reset at cycle %0d", cycle);
         stray_events++;
       end
@@ -116,30 +79,31 @@ module tb_dec_core;
     if (rst_n) begin
       automatic capture oldest = active.size() != 0 ? active[0] : null;
 
-      if (dec_if.start_valid[0] && dec_if.start_ready[0]) begin
+      if (bench.dec_if.start_valid[0] && bench.dec_if.start_ready[0]) begin
         automatic capture started = new();
         accepted_starts++;
         started.start_cycle = cycle;
-        started.job = dec_if.start_job[0];
-        started.llr_bank = int'(dec_if.start_llr_bank[0]);
-        started.hd_bank = int'(dec_if.start_hd_bank[0]);
+        started.job = bench.dec_if.start_job[0];
+        started.llr_bank = int'(bench.dec_if.start_llr_bank[0]);
+        started.hd_bank = int'(bench.dec_if.start_hd_bank[0]);
         active.push_back(started);
       end
 
-      if (llr_rd_if.req_valid[0]) begin
-        automatic capture reader = reader_of(int'(llr_rd_if.req_bank[0]));
+      if (bench.llr_rd_if.req_valid[0]) begin
+        automatic capture reader = reader_of(int'(bench.llr_rd_if.req_bank[0]));
         if (reader == null) begin
           $display("  FAIL: LLR read of bank %0d column %0d at cycle %0d with no decode on it",
-                   llr_rd_if.req_bank[0], llr_rd_if.req_addr[0], cycle);
+                   bench.llr_rd_if.req_bank[0], bench.llr_rd_if.req_addr[0], cycle);
           stray_events++;
         end else begin
           if (reader.first_read_cycle < 0) reader.first_read_cycle = cycle;
-          if (int'(llr_rd_if.req_addr[0]) < CW_COLUMNS) reader.reads[llr_rd_if.req_addr[0]]++;
+          if (int'(bench.llr_rd_if.req_addr[0]) < CW_COLUMNS)
+            reader.reads[bench.llr_rd_if.req_addr[0]]++;
           else reader.stray_reads++;
         end
       end
 
-      if (dec_if.llr_done[0]) begin
+      if (bench.dec_if.llr_done[0]) begin
         automatic capture releaser = null;
         foreach (active[k])
         if (releaser == null && active[k].llr_done_count == 0) releaser = active[k];
@@ -153,15 +117,16 @@ module tb_dec_core;
         end
       end
 
-      if (hd_wr_if.valid[0]) begin
+      if (bench.hd_wr_if.valid[0]) begin
         automatic hd_event write = new();
-        write.cycle  = cycle;
-        write.bank   = int'(hd_wr_if.bank[0]);
-        write.column = int'(hd_wr_if.addr[0]);
-        write.data   = hd_wr_if.data[0];
-        write.crc_ok = crc32c(LLR_WORD_W'(hd_wr_if.data[0]), HD_WORD_W) == hd_wr_if.crc[0];
-        if (int'(hd_wr_if.addr[0]) < HD_WORDS)
-          hd_mem[hd_wr_if.bank[0]][hd_wr_if.addr[0]] <= hd_wr_if.data[0];
+        write.cycle = cycle;
+        write.bank = int'(bench.hd_wr_if.bank[0]);
+        write.column = int'(bench.hd_wr_if.addr[0]);
+        write.data = bench.hd_wr_if.data[0];
+        write.crc_ok = bench.crc32c(LLR_WORD_W'(bench.hd_wr_if.data[0]), HD_WORD_W) ==
+            bench.hd_wr_if.crc[0];
+        if (int'(bench.hd_wr_if.addr[0]) < HD_WORDS)
+          hd_mem[bench.hd_wr_if.bank[0]][bench.hd_wr_if.addr[0]] <= bench.hd_wr_if.data[0];
         if (oldest == null) begin
           $display("  FAIL: hard-decision write of column %0d at cycle %0d with no decode running",
                    write.column, cycle);
@@ -170,50 +135,51 @@ module tb_dec_core;
       end
 
 `ifdef NDB_CORE_TRACE
-      if (oldest == null && (dut.u_trace.post_valid || dut.u_trace.msg_valid || dut.u_trace.synd_valid)) begin
+      if (oldest == null && (bench.dut.u_trace.post_valid || bench.dut.u_trace.msg_valid || bench.dut.u_trace.synd_valid)) begin
         $display("  FAIL: trace record at cycle %0d with no decode running", cycle);
         stray_events++;
       end
-      if (oldest != null && dut.u_trace.post_valid) begin
+      if (oldest != null && bench.dut.u_trace.post_valid) begin
         automatic trace_event post_record = new();
         post_record.cycle = cycle;
-        post_record.iteration = int'(dut.u_trace.post_iter);
-        post_record.layer = int'(dut.u_trace.post_layer);
-        post_record.column = int'(dut.u_trace.post_column);
-        for (int i = 0; i < CODE_Z; i++) post_record.value[i] = int'(dut.u_trace.post_value[i]);
+        post_record.iteration = int'(bench.dut.u_trace.post_iter);
+        post_record.layer = int'(bench.dut.u_trace.post_layer);
+        post_record.column = int'(bench.dut.u_trace.post_column);
+        for (int i = 0; i < CODE_Z; i++)
+        post_record.value[i] = int'(bench.dut.u_trace.post_value[i]);
         oldest.posts.push_back(post_record);
       end
-      if (oldest != null && dut.u_trace.msg_valid) begin
+      if (oldest != null && bench.dut.u_trace.msg_valid) begin
         automatic trace_event msg_record = new();
         msg_record.cycle = cycle;
-        msg_record.iteration = int'(dut.u_trace.msg_iter);
-        msg_record.layer = int'(dut.u_trace.msg_layer);
-        msg_record.column = int'(dut.u_trace.msg_column);
-        for (int i = 0; i < CODE_Z; i++) msg_record.value[i] = int'(dut.u_trace.msg_value[i]);
+        msg_record.iteration = int'(bench.dut.u_trace.msg_iter);
+        msg_record.layer = int'(bench.dut.u_trace.msg_layer);
+        msg_record.column = int'(bench.dut.u_trace.msg_column);
+        for (int i = 0; i < CODE_Z; i++) msg_record.value[i] = int'(bench.dut.u_trace.msg_value[i]);
         oldest.msgs.push_back(msg_record);
       end
-      if (oldest != null && dut.u_trace.synd_valid) begin
+      if (oldest != null && bench.dut.u_trace.synd_valid) begin
         automatic synd_event synd_record = new();
         synd_record.cycle = cycle;
-        synd_record.iteration = int'(dut.u_trace.synd_iter);
-        synd_record.layer = int'(dut.u_trace.synd_layer);
-        synd_record.weight = int'(dut.u_trace.synd_weight);
-        synd_record.flip = dut.u_trace.synd_flip;
+        synd_record.iteration = int'(bench.dut.u_trace.synd_iter);
+        synd_record.layer = int'(bench.dut.u_trace.synd_layer);
+        synd_record.weight = int'(bench.dut.u_trace.synd_weight);
+        synd_record.flip = bench.dut.u_trace.synd_flip;
         oldest.synds.push_back(synd_record);
       end
 `endif
 
       // Close the oldest record at its result
-      if (dec_if.done_valid[0]) begin
+      if (bench.dec_if.done_valid[0]) begin
         if (oldest == null) begin
           $display("  FAIL: result at cycle %0d with no decode running", cycle);
           stray_events++;
         end else begin
           oldest.done_cycle = cycle;
-          oldest.result = dec_if.done_result[0];
-          if (dec_if.done_job[0] != oldest.job) begin
-            $display("  FAIL: result for job %0d, oldest started job %0d", dec_if.done_job[0],
-                     oldest.job);
+          oldest.result = bench.dec_if.done_result[0];
+          if (bench.dec_if.done_job[0] != oldest.job) begin
+            $display("  FAIL: result for job %0d, oldest started job %0d",
+                     bench.dec_if.done_job[0], oldest.job);
             stray_events++;
           end
           finished.push_back(active.pop_front());
@@ -227,9 +193,8 @@ module tb_dec_core;
     for (int c = 0; c < CW_COLUMNS; c++) begin
       logic [LLR_WORD_W-1:0] data;
       for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
-      llr_mem[bank][c] = data;
-      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
-      if (c == corrupt_column) llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
+      bench.write_llr(bank, c, data);
+      if (c == corrupt_column) bench.llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
     end
   endtask
 
@@ -239,8 +204,7 @@ module tb_dec_core;
       logic [LLR_WORD_W-1:0] data;
       repeat (3) @(negedge clk);
       for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
-      llr_mem[bank][c] = data;
-      llr_crc[bank][c] = crc32c(data, LLR_WORD_W);
+      bench.write_llr(bank, c, data);
     end
   endtask
 
@@ -264,11 +228,11 @@ module tb_dec_core;
     int accepted_before = accepted_starts;
     int waited = 0;
     @(negedge clk);
-    dec_if.start_valid[0]    = 1'b1;
-    dec_if.start_llr_bank[0] = bank_id_t'(llr_bank);
-    dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
-    dec_if.start_cfg[0]      = cfg;
-    dec_if.start_job[0]      = job;
+    bench.dec_if.start_valid[0]    = 1'b1;
+    bench.dec_if.start_llr_bank[0] = bank_id_t'(llr_bank);
+    bench.dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
+    bench.dec_if.start_cfg[0]      = cfg;
+    bench.dec_if.start_job[0]      = job;
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       waited++;
@@ -278,7 +242,7 @@ module tb_dec_core;
         $fatal(1);
       end
     end
-    dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_valid[0] = 1'b0;
   endtask
 
   // Wait for the next result, with a cycle watchdog
@@ -384,8 +348,8 @@ module tb_dec_core;
       hd_mem[1][c] = 'x;
     end
     for (int c = 0; c < CW_COLUMNS; c++) begin
-      llr_mem[1][c] = 'x;
-      llr_crc[1][c] = 'x;
+      bench.llr_mem[1][c] = 'x;
+      bench.llr_crc[1][c] = 'x;
     end
     start_decode(0, 0, make_cfg(16, 0, 1, 1), job_id_t'(40));
     fill_bank_slowly(1, words[1]);
@@ -424,14 +388,14 @@ module tb_dec_core;
     model.decode(16, 1, 1, 1);
     fill_bank(1, word);
     for (int c = 0; c < HD_WORDS; c++) hd_mem[1][c] = 'x;
-    accepted_before          = accepted_starts;
-    dec_if.start_valid[0]    = 1'b1;
-    dec_if.start_llr_bank[0] = 1'b1;
-    dec_if.start_hd_bank[0]  = 1'b1;
-    dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
-    dec_if.start_job[0]      = job_id_t'(51);
-    rst_n                    = 1'b1;
-    release_cycle            = cycle;
+    accepted_before                = accepted_starts;
+    bench.dec_if.start_valid[0]    = 1'b1;
+    bench.dec_if.start_llr_bank[0] = 1'b1;
+    bench.dec_if.start_hd_bank[0]  = 1'b1;
+    bench.dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
+    bench.dec_if.start_job[0]      = job_id_t'(51);
+    rst_n                          = 1'b1;
+    release_cycle                  = cycle;
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       if (++waited > 100) begin
@@ -439,7 +403,7 @@ module tb_dec_core;
         $fatal(1);
       end
     end
-    dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_valid[0] = 1'b0;
     errors = 0;
     if (aborted_decodes != 1) begin
       $display("  FAIL reset: %0d decodes cut by reset, expected 1", aborted_decodes);
@@ -458,23 +422,16 @@ module tb_dec_core;
   endtask
 
   // Soft reads of the given sense count in both modes, through the default
-  // table and the table of the accuracy reference
+  // table, which holds the channel's LLRs at the reference rate
   task automatic run_soft_cases(input int levels);
     ndb_dec_model model;
     automatic tb_word word = new();
     soft_table_t default_table;
-    soft_table_t reference_table;
     string prefix = $sformatf("%0d-level", levels);
     longint unsigned base = longint'(seed) * 1000 + 100 * longint'(levels);
 
-    // Take the register defaults and the channel's table at the reference rate
-    if (levels == 2) begin
-      default_table   = '{4, 14, 14, 14};
-      reference_table = '{4, 15, 15, 15};
-    end else begin
-      default_table   = '{2, 7, 15, 15};
-      reference_table = '{4, 13, 15, 15};
-    end
+    // Take the register defaults
+    default_table = (levels == 2) ? TWO_LEVEL_TABLE : REFERENCE_TABLE;
 
     // Converging words in each mode
     for (int mode = 0; mode < 2; mode++) begin
@@ -482,8 +439,8 @@ module tb_dec_core;
       run_case($sformatf("%s default table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0, mode,
                model);
       require(model.converged, "easy soft word converges");
-      word.build_read(base + 10 * longint'(mode) + 2, SigmaMiddle, levels, reference_table);
-      run_case($sformatf("%s reference table mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0,
+      word.build_read(base + 10 * longint'(mode) + 2, SigmaMiddle, levels, default_table);
+      run_case($sformatf("%s middle rate mode %0d", prefix, mode), word, 32, 1'(mode), 1, 0,
                1 - mode, model);
       word.build_read(base + 10 * longint'(mode) + 3, SigmaMiddle, levels, default_table);
       run_case($sformatf("%s beta 2 beta_c 1 mode %0d", prefix, mode), word, 32, 1'(mode), 2, 1,
@@ -492,12 +449,53 @@ module tb_dec_core;
 
     // Check passes at a small cap and after 32 iterations
     for (int mode = 0; mode < 2; mode++) begin
-      word.build_read(base + 10 * longint'(mode) + 4, SigmaMiddle, levels, reference_table);
+      word.build_read(base + 10 * longint'(mode) + 4, SigmaMiddle, levels, default_table);
       run_case($sformatf("%s cap 3 mode %0d", prefix, mode), word, 3, 1'(mode), 1, 0, mode, model);
       require(model.check_pass_ran, "soft word at cap 3 ends in the check pass");
     end
-    word.build_read(base + 5, SigmaReference, levels, reference_table);
+    word.build_read(base + 5, SigmaReference, levels, default_table);
     run_case($sformatf("%s reference rate mode 1", prefix), word, 32, 1, 1, 0, 1, model);
+  endtask
+
+  // Messages, posteriors and running magnitudes at their limits, in both modes
+  task automatic run_saturation_cases();
+    ndb_dec_model model;
+    automatic tb_word word = new();
+    longint unsigned base = longint'(seed) * 1000 + 700;
+
+    // Take channel LLRs of +-15 with a few errors, so that a second iteration runs
+    word.build_hard(base + 1, 8, LLR_LIMIT);
+    run_case("saturated offset beta 0", word, 16, 0, 0, 0, 0, model);
+    require(model.v2c_high == V2C_LIMIT && model.v2c_low == -V2C_LIMIT, "v2c messages reach +-60");
+    require(model.msg_high == MSG_LIMIT && model.msg_low == -MSG_LIMIT, "new messages reach +-15");
+    require(model.post_high == PostPeak && model.post_low == -PostPeak, "posteriors reach +-75");
+    $display("  v2c %0d to %0d, messages %0d to %0d, posteriors %0d to %0d", model.v2c_low,
+             model.v2c_high, model.msg_low, model.msg_high, model.post_low, model.post_high);
+
+    word.build_hard(base + 2, 8, LLR_LIMIT);
+    run_case("saturated corrected beta_c 0", word, 16, 1, 0, 0, 1, model);
+    require(model.total_peak == FINE_LIMIT && model.except_peak == FINE_LIMIT,
+            "both running magnitudes reach their maximum");
+    $display("  running magnitudes up to %0d and %0d, v2c %0d to %0d", model.total_peak,
+             model.except_peak, model.v2c_low, model.v2c_high);
+
+    // Check that offsets above every magnitude give zero messages
+    word.build_hard(base + 3, 8, LLR_LIMIT);
+    run_case("corrected beta_c 15", word, 2, 1, 0, 15, 0, model);
+    require(model.offset_floors > 0 && model.msg_high == 0 && model.msg_low == 0,
+            "beta_c 15 zeroes every message");
+    word.build_hard(base + 4, 8, LLR_LIMIT - 3);
+    run_case("offset beta 15", word, 2, 0, 15, 0, 1, model);
+    require(model.offset_floors > 0 && model.msg_high == 0 && model.msg_low == 0,
+            "beta 15 zeroes every message");
+
+    // Take offsets above some magnitudes only, on a 3-level read at the reference rate
+    word.build_read(base + 5, SigmaReference, 3, REFERENCE_TABLE);
+    run_case("corrected beta_c 3", word, 8, 1, 0, 3, 1, model);
+    require(model.offset_floors > 0 && model.msg_high > 0, "beta_c 3 floors some messages only");
+    word.build_read(base + 6, SigmaReference, 3, REFERENCE_TABLE);
+    run_case("offset beta 3", word, 8, 0, 3, 0, 0, model);
+    require(model.offset_floors > 0 && model.msg_high > 0, "beta 3 floors some messages only");
   endtask
 
   initial begin
@@ -509,20 +507,22 @@ module tb_dec_core;
     notrace  = $test$plusargs("notrace");
     long_run = $test$plusargs("long");
     if (!$value$plusargs("soft=%d", soft_levels)) soft_levels = 0;
+    saturation = $test$plusargs("saturation");
     $display("tb_dec_core: seed %0d", seed);
     if (soft_levels != 0) $display("tb_dec_core: %0d-level soft reads only", soft_levels);
     if (soft_levels != 0 && soft_levels != 2 && soft_levels != 3) begin
       $display("TEST FAILED: +soft=%0d, expected 2 or 3", soft_levels);
       $fatal(1);
     end
+    if (saturation) $display("tb_dec_core: saturation cases only");
     if (notrace) $display("tb_dec_core: run without the core trace");
     if (long_run) $display("tb_dec_core: long run");
 
-    dec_if.start_valid[0] = 1'b0;
-    dec_if.start_llr_bank[0] = '0;
-    dec_if.start_hd_bank[0] = '0;
-    dec_if.start_cfg[0] = '0;
-    dec_if.start_job[0] = '0;
+    bench.dec_if.start_valid[0] = 1'b0;
+    bench.dec_if.start_llr_bank[0] = '0;
+    bench.dec_if.start_hd_bank[0] = '0;
+    bench.dec_if.start_cfg[0] = '0;
+    bench.dec_if.start_job[0] = '0;
 
     // Check the model before trusting it
     model = new();
@@ -531,12 +531,28 @@ module tb_dec_core;
       $fatal(1);
     end
 
+    // Compare the core's Jacobian table and fine bits with the model's
+    if (ndb_dec_core_pkg::FINE_W != FINE_BITS) begin
+      $display("TEST FAILED: the core has %0d fine bits, the model %0d", ndb_dec_core_pkg::FINE_W,
+               FINE_BITS);
+      $fatal(1);
+    end
+    for (int x = 0; x < J_ENTRIES; x++) begin
+      automatic int entry = int'(ndb_dec_core_pkg::jacobian(ndb_dec_core_pkg::fine_sum_t'(x)));
+      if (entry != model.j_table[x]) begin
+        $display("  FAIL: core J(%0d) = %0d, model %0d", x, entry, model.j_table[x]);
+        failures++;
+      end
+    end
+    $display("tb_dec_core: J(0) = %0d, last nonzero entry below %0d", model.j_table[0], J_ENTRIES);
+
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
     if (soft_levels != 0) run_soft_cases(soft_levels);
+    else if (saturation) run_saturation_cases();
     else begin
       // Clean and correctable words in both modes
       word.build(longint'(seed) * 1000 + 1, CHANNEL_BSC, 0, 0.0, 0.0);
@@ -553,7 +569,7 @@ module tb_dec_core;
       run_case("soft corrected", word, 32, 1, 0, 1, 1, model);
 
       // Design review R10: a word corrected in one iteration, at cap 1
-      word.build(64'd1, CHANNEL_BSC, 8, 0.0, 0.0);
+      word.build(64'd3, CHANNEL_BSC, 8, 0.0, 0.0);
       run_case("one-iteration word at cap 1", word, 1, 1, 1, 1, 1, model);
       require(model.check_pass_ran && model.converged,
               "one-iteration word converges at cap 1 by the check pass");

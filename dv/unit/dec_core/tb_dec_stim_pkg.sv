@@ -4,7 +4,8 @@ package tb_dec_stim_pkg;
   import ndb_code_pkg::*;
   import ndb_encoder_pkg::*;
 
-  localparam int HARD_MAGNITUDE = 12;
+  // Hard LLR of the default table of sense count 1
+  localparam int HARD_MAGNITUDE = 8;
   localparam int LLR_LIMIT = 15;
 
   // Read windows of the accuracy channel, in units of the signal amplitude
@@ -14,6 +15,11 @@ package tb_dec_stim_pkg;
 
   // LLR magnitude by soft bits {s2, s1}
   typedef int soft_table_t[4];
+
+  // Exact LLRs at the reference rate in LLR units, the defaults of sense counts 3 and 2
+  // The corrected mode needs LLRs on this scale to combine 43 edges without losing them.
+  localparam soft_table_t REFERENCE_TABLE = '{2, 7, 15, 15};
+  localparam soft_table_t TWO_LEVEL_TABLE = '{2, 11, 11, 11};
 
   typedef byte llr_block_t[CODE_COLUMNS][CODE_Z];
 
@@ -136,6 +142,12 @@ package tb_dec_stim_pkg;
       tb_rng rng = new(seed);
       make_codeword(rng, 0);
       make_read(rng, sigma, levels, magnitudes);
+    endfunction
+
+    function void build_hard(longint unsigned seed, int flips, int magnitude);
+      tb_rng rng = new(seed);
+      make_codeword(rng, 0);
+      make_bsc(rng, flips, magnitude);
     endfunction
 
     function void build(longint unsigned seed, channel_e channel, int flips, real mean, real sigma);
