@@ -106,7 +106,7 @@ help:
 	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
 	@echo "          on 50 codewords of seed 4 at three points (3-level input at 0.0156 and"
 	@echo "          0.0140, hard input at 0.0040) in both modes, every word's"
-	@echo "          result compared (ARITHMETIC=before-study or study)"
+	@echo "          result compared (ARITHMETIC=study, the default, or before-study)"
 	@echo "  accuracy-study  the fixed-point finalists of the accuracy study on 500 codewords"
 	@echo "          of each training seed at three rates, the choice, the soft-gain rates and"
 	@echo "          the corrected finalists at 0.0120 (STUDY_SWEEP=yes first prunes every"
@@ -318,8 +318,8 @@ soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
 
 # Decoder core against the fixed-point model on codewords of seed 4
-# ARITHMETIC=study checks the arithmetic chosen by the accuracy study
-ARITHMETIC ?= before-study
+# ARITHMETIC=before-study checks a core built before the accuracy study
+ARITHMETIC ?= study
 accuracy-crosscheck:
 	@python3 dv/acc/crosscheck_model.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 		--build-cmd '$(VERILATOR_BUILD_CMD)' --arithmetic $(ARITHMETIC)

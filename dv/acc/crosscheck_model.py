@@ -80,7 +80,7 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--codewords", type=int, default=CODEWORDS)
     parser.add_argument("--points", nargs="+", default=POINTS, help="raw BER and input, as 0.0156:3-level or 0.0040:hard")
-    parser.add_argument("--arithmetic", choices=["before-study", "study"], default="before-study",
+    parser.add_argument("--arithmetic", choices=["before-study", "study"], default="study",
                         help="arithmetic of the core: before the accuracy study, or the study's choice")
     args = parser.parse_args()
     args.name = "accuracy-crosscheck"
