@@ -335,8 +335,8 @@ def main():
     parser.add_argument("--seed", type=int, default=4)
     parser.add_argument("--ber", type=float, default=yardstick.REFERENCE_BER)
     parser.add_argument("--codewords", type=int, default=50)
-    parser.add_argument("--unit", type=float, default=0.25)
-    parser.add_argument("--fine", type=int, default=0)
+    parser.add_argument("--unit", type=float, default=STUDY_CHOICE[OFFSET_MIN_SUM].unit)
+    parser.add_argument("--fine", type=int, default=STUDY_CHOICE["corrected"].fine)
     parser.add_argument("--mode", choices=[OFFSET_MIN_SUM, CORRECTED_MINIMA, CORRECTED_RUNNING],
                         default=OFFSET_MIN_SUM)
     parser.add_argument("--offset", type=int, default=1, help="beta or beta_c")
