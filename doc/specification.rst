@@ -342,7 +342,8 @@ ratio of 4.4. That is an estimate only, because the soft gain is defined on
 the grid and on seed 1.
 
 ``make accuracy-study`` reruns, from the finalists that the model keeps, the
-final comparison, the soft-gain rates and the corrected finalists at 0.0120.
+final comparison, the soft-gain rates and the corrected finalists at 0.0120,
+in about ten minutes with three processes (``JOBS=3``).
 ``make accuracy-study STUDY_SWEEP=yes`` reruns the pruning of every candidate
 first. The study is not run again after a measurement on seed 1, and its
 candidates, counts, rates and rule stay as written here.
