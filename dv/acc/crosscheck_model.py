@@ -28,6 +28,7 @@ def harness_results(args, binary, path, count, table, mode, offset, tag):
     """Per-word converged flag, iteration count, syndrome weight and corrected flag of the core."""
     jobs = max(1, min(args.jobs, count))
     beta, beta_c = (offset, 0) if mode == model.OFFSET_MIN_SUM else (0, offset)
+    # Run in the log folder, where a harness built with coverage leaves its data
     logs = args.build_dir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     processes = []
@@ -38,7 +39,7 @@ def harness_results(args, binary, path, count, table, mode, offset, tag):
                    f"+cap={model.MAX_CAP}", f"+mode={HARNESS_MODES[mode]}", f"+beta={beta}",
                    f"+beta_c={beta_c}"] + [f"+llr{b}={value}" for b, value in enumerate(table)]
         log = open(logs / f"{tag}_{k}.log", "w")
-        processes.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log))
+        processes.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=logs), log))
 
     results = {}
     try:
