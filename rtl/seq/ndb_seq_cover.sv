@@ -1,0 +1,134 @@
+// Recovery sequencer cover points
+module ndb_seq_cover
+  import ndb_pkg::*;
+  import ndb_seq_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS       = 64,
+    parameter int unsigned NUM_PLANE_BUFS = 16
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Whole records are passed, and only a few of their fields are sampled
+    input seq_event_t                             p3_event,
+    input job_ctrl_t                              p3_ctrl,
+    input logic                                   p3_ctrl_ok,
+    input logic                                   p3_desc_ok,
+    input job_ctrl_t                              new_ctrl,
+    input seq_action_t                            act,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                   rb_owned,
+    input logic              [      NUM_JOBS-1:0] jobs_allocated,
+    input logic              [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input logic                                   grant_waiting,
+    input logic              [      CREDIT_W-1:0] credits
+);
+
+  logic job_event;
+  logic escalate;
+  logic summary_written;
+
+  assign job_event = fire && !p3_event.member.valid;
+  assign escalate = job_event && act.esc_push;
+  assign summary_written = fire && act.sum_wr;
+
+  // Ladder steps
+  cov_step_hard_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_HARD) && (p3_ctrl.retry == '0));
+
+  cov_step_hard_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_HARD) && (p3_ctrl.retry != '0));
+
+  cov_step_soft2_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_SOFT2));
+
+  cov_step_soft3_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_SOFT3));
+
+  cov_step_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) job_event && act.rb_push);
+
+  cov_step_escalation :
+  cover property (@(posedge clk) disable iff (!rst_n) escalate);
+
+  // Escalation reasons
+  cov_esc_ladder_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_LADDER_DONE));
+
+  cov_esc_host_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_HOST_WRITE_ERR));
+
+  cov_esc_output_data_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_OUT_DP_ERR));
+
+  cov_esc_rebuild_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_REBUILD_FAILED));
+
+  cov_esc_descriptor_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_DESC_ERR));
+
+  // Rebuild ends, the first as the rebuilt codeword goes to its check
+  cov_rebuild_end_rebuilt :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire && act.rb_sum_load && (p3_event.rb_sum.end_reason == RB_END_REBUILT));
+
+  cov_rebuild_end_member_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_written && (act.sum_data.end_reason == RB_END_MEMBER_FAILED));
+
+  cov_rebuild_end_buffer_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_written && (act.sum_data.end_reason == RB_END_BUFFER_ERROR));
+
+  cov_rebuild_end_check_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_written && (act.sum_data.end_reason == RB_END_CHECK_FAILED));
+
+  cov_rebuild_end_no_members :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_written && (act.sum_data.end_reason == RB_END_NO_MEMBERS));
+
+  // Refit outcomes
+  cov_refit_applied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind == EV_REFIT) && (p3_event.refit_status == REFIT_APPLIED));
+
+  cov_refit_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind == EV_REFIT) && (p3_event.refit_status == REFIT_SKIPPED));
+
+  // Data-path errors seen by the sequencer
+  cov_dp_error_job_table :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (!p3_desc_ok || (!p3_ctrl_ok && (p3_event.kind != EV_ACCEPT))));
+
+  cov_dp_error_hd_bank_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire && (p3_event.kind == EV_CHECK) && (p3_event.check == CHK_DP_ERR)
+      && (p3_event.member.valid || !rb_owned));
+
+  cov_dp_error_rebuild_buffer_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind == EV_CHECK) && (p3_event.check == CHK_DP_ERR) && rb_owned);
+
+  // Full resources and credit exhaustion
+  cov_job_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &jobs_allocated);
+
+  cov_plane_buffers_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &pbuf_busy);
+
+  cov_read_credits_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_waiting && (credits == '0));
+
+endmodule

@@ -1,0 +1,21 @@
+// Cover point bind for the recovery sequencer
+
+bind ndb_sequencer ndb_seq_cover #(
+    .NUM_JOBS      (NUM_JOBS),
+    .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+) u_seq_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fire          (fire),
+    .p3_event      (p3_event),
+    .p3_ctrl       (p3_ctrl),
+    .p3_ctrl_ok    (p3_ctrl_ok),
+    .p3_desc_ok    (p3_desc_ok),
+    .new_ctrl      (new_ctrl),
+    .act           (act),
+    .rb_owned      (rb_owned),
+    .jobs_allocated(u_tracker.allocated_q),
+    .pbuf_busy     (u_grant.busy_q),
+    .grant_waiting (!u_grant.fifo_empty),
+    .credits       (u_grant.credits_q)
+);
