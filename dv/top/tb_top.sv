@@ -11,6 +11,7 @@ module tb_top #(
   import ndb_top_env_pkg::*;
   import ndb_top_tests_pkg::*;
   import ndb_top_rebuild_tests_pkg::*;
+  import ndb_top_cover_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -186,6 +187,7 @@ module tb_top #(
     ndb_top_env env;
     ndb_top_tests tests;
     ndb_top_rebuild_tests rebuild_tests;
+    ndb_top_cover_tests cover_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -208,7 +210,10 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_rebuild_tests::handles(test_name)) begin
+    if (ndb_top_cover_tests::handles(test_name)) begin
+      cover_tests = new(env);
+      cover_tests.run_test(test_name);
+    end else if (ndb_top_rebuild_tests::handles(test_name)) begin
       rebuild_tests = new(env);
       rebuild_tests.run_test(test_name);
     end else begin

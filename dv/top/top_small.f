@@ -4,5 +4,6 @@
 ndb_top_env_pkg.sv
 ndb_top_tests_pkg.sv
 ndb_top_rebuild_tests_pkg.sv
+ndb_top_cover_tests_pkg.sv
 tb_rb_fault.sv
 tb_top.sv
