@@ -63,15 +63,24 @@ package ndb_top_cover_tests_pkg;
       bit [31:0] tail;
       int unsigned want = env.num_esc + 4;
       int unsigned submitted = 0;
+      int unsigned tried = 0;
       longint start_cycle;
       start(2, 2, 32'h0004_0000, 16, CTRL_HARD);
       env.fw.stop_service();
       for (int d = 0; d < env.num_dies; d++) set_profile(d, DEAD_SIGMA, DEAD_RETENTION);
       $display("[%0t] esc_full: %0d undecodable jobs with the ring not drained", $time, want);
+
+      // Take only upper pages that the model escalates, so every job reports
       for (int d = 0; submitted < want; d = (d + 1) % env.num_dies) begin
         ndb_job jobs[$];
-        env.add_page_jobs(d, 3'b001, jobs);
+        string order;
+        env.add_page_jobs(d, 3'b100, jobs);
         jobs[0].rebuild_en = 0;
+        if (++tried > 10 * want) begin
+          env.sb.error($sformatf("only %0d of %0d pages escalate in the model", submitted, tried));
+          env.finish();
+        end
+        if (dry_run(jobs[0], order).kind != O_ESCALATE) continue;
         env.submit(jobs[0]);
         submitted++;
       end
@@ -81,7 +90,7 @@ package ndb_top_cover_tests_pkg;
       do begin
         env.wait_cycles(200);
         env.fw.read(R_ESC_TAIL, tail);
-        if (env.clock.now - start_cycle > 2000000) begin
+        if (env.clock.now - start_cycle > 400000) begin
           env.sb.error($sformatf("escalation ring not full: ESC_TAIL %0d", tail));
           env.finish();
         end
