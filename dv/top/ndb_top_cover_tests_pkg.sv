@@ -66,6 +66,9 @@ package ndb_top_cover_tests_pkg;
       int unsigned tried = 0;
       longint start_cycle;
       start(2, 2, 32'h0004_0000, 16, CTRL_HARD);
+
+      // Stop the firmware only once its service loop runs, or the stop is lost
+      wait (env.fw.running);
       env.fw.stop_service();
       for (int d = 0; d < env.num_dies; d++) set_profile(d, DEAD_SIGMA, DEAD_RETENTION);
       $display("[%0t] esc_full: %0d undecodable jobs with the ring not drained", $time, want);
