@@ -208,90 +208,103 @@ it converges before its iteration cap. The ladder steps are sampled as the
 request of each step is sent.
 
 The last column names the tests that were seen to hit each point in a
-Verilator run with the cover modules. A point with no test there has not
-been seen hit.
+Verilator run with the cover modules, at most three of them. A point with no
+test there has not been seen hit. In ``dec_sched`` the decoder core is a
+testbench model, so the decode results behind its hits come from that model.
 
 ======================================  ==========================================  =================================
 Cover point                             What it covers                              Hit by
 ======================================  ==========================================  =================================
 ``cov_step_hard_read``                  request of a hard read at retry-table       ``top_host_errors``,
                                         entry 0                                     ``top_ladder_end``,
-                                                                                    ``top_rb_two_fail``
+                                                                                    ``top_rb_recover``
 ``cov_step_hard_retry``                 request of a hard retry at an estimator     ``top_ladder_end``,
-                                        offset                                      ``top_rb_two_fail``,
-                                                                                    ``top_refit_zeros``
-``cov_step_soft2_read``                 request of a two-level soft read            ``top_refit_zeros``,
+                                        offset                                      ``top_rb_recover``,
+                                                                                    ``top_rb_two_fail``
+``cov_step_soft2_read``                 request of a two-level soft read            ``top_refit_commit``,
+                                                                                    ``top_refit_zeros``,
                                                                                     ``top_soft_corrected``
-``cov_step_soft3_read``                 request of a three-level soft read          ``top_soft_corrected``
-``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_two_fail``,
+``cov_step_soft3_read``                 request of a three-level soft read          ``top_refit_commit``,
+                                                                                    ``top_soft_corrected``,
+                                                                                    ``top_soft_ladder``
+``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_recover``,
+                                                                                    ``top_rb_two_fail``,
                                                                                     ``top_rebuild_resume``
 ``cov_step_escalation``                 job queued for escalation                   ``top_host_errors``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_rb_two_fail``
 ``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_ladder_end``,
+                                                                                    ``top_refit_commit``,
                                                                                     ``top_soft_corrected``
 ``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``
 ``cov_esc_output_data_error``           job escalated on a data-path error in the
                                         output writer
 ``cov_esc_rebuild_failed``              job escalated after a failed rebuild        ``top_rb_two_fail``
 ``cov_esc_descriptor_error``            job escalated on a job table error
-``cov_rebuild_end_rebuilt``             rebuild end 1, codeword rebuilt and sent    ``top_rebuild_resume``
-                                        to its check
+``cov_rebuild_end_rebuilt``             rebuild end 1, codeword rebuilt and sent    ``top_rb_recover``,
+                                        to its check                                ``top_rebuild_resume``
 ``cov_rebuild_end_member_failed``       rebuild end 2, a member failed both reads   ``top_rb_two_fail``
 ``cov_rebuild_end_buffer_error``        rebuild end 3, data-path error in the
                                         rebuild buffer
 ``cov_rebuild_end_check_failed``        rebuild end 4, rebuilt codeword failed its
                                         checks
 ``cov_rebuild_end_no_members``          rebuild end 5, no member to combine         ``top_rb_two_fail``
-``cov_refit_applied``                   refit result written to the active table    ``top_refit_zeros``,
+``cov_refit_applied``                   refit result written to the active table    ``top_refit_commit``,
+                                                                                    ``top_refit_zeros``,
                                                                                     ``top_soft_corrected``
 ``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``
 ``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_host_errors``,
                                                                                     ``top_ladder_end``,
-                                                                                    ``top_rb_two_fail``
+                                                                                    ``top_rb_recover``
 ``cov_decode_hard_corrected``           decode start, hard input, corrected mode    ``top_soft_corrected``
-``cov_decode_soft2_offset_min_sum``     decode start, two-level input, offset min-  ``top_refit_zeros``
-                                        sum
+``cov_decode_soft2_offset_min_sum``     decode start, two-level input, offset       ``top_refit_commit``,
+                                        min-sum                                     ``top_refit_zeros``,
+                                                                                    ``top_soft_ladder``
 ``cov_decode_soft2_corrected``          decode start, two-level input, corrected    ``top_soft_corrected``
                                         mode
 ``cov_decode_soft3_offset_min_sum``     decode start, three-level input, offset     ``top_rb_two_fail``,
-                                        min-sum                                     ``top_rebuild_resume``
+                                        min-sum                                     ``top_rebuild_resume``,
+                                                                                    ``top_refit_commit``
 ``cov_decode_soft3_corrected``          decode start, three-level input, corrected  ``top_soft_corrected``
                                         mode
 ``cov_decode_stop_early``               decode converged before its cap             ``top_host_errors``,
                                                                                     ``top_ladder_end``,
-                                                                                    ``top_rb_two_fail``
-``cov_decode_stop_cap_converged``       decode converged at its cap by the check
+                                                                                    ``top_rb_recover``
+``cov_decode_stop_cap_converged``       decode converged at its cap by the check    ``dec_sched``
                                         pass
 ``cov_decode_stop_cap_not_converged``   decode at its cap, not converged            ``top_ladder_end``,
-                                                                                    ``top_rb_two_fail``,
-                                                                                    ``top_rebuild_resume``
-``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the
+                                                                                    ``top_rb_recover``,
+                                                                                    ``top_rb_two_fail``
+``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the     ``llr_mapper``
                                         mapper
-``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core
+``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core    ``dec_sched``
 ``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in
                                         the checker
-``cov_dp_error_rebuild_hd_bank``        hard-decision bank word failed its CRC in   ``top_rebuild_resume``
-                                        the rebuild engine
-``cov_dp_error_rebuild_buffer``         rebuild buffer word failed its CRC in the
+``cov_dp_error_rebuild_hd_bank``        hard-decision bank word failed its CRC in   ``top_rebuild_resume``,
+                                        the rebuild engine                          ``rebuild``
+``cov_dp_error_rebuild_buffer``         rebuild buffer word failed its CRC in the   ``rebuild``
                                         rebuild engine
 ``cov_dp_error_rebuild_buffer_check``   rebuild buffer word failed its CRC in the
                                         checker
 ``cov_dp_error_job_table``              job table word failed its CRC in the
                                         sequencer
-``cov_dp_error_history``                history word failed its CRC
-``cov_dp_error_llr_table_fetch``        LLR table failed its CRC at a pass fetch
+``cov_dp_error_history``                history word failed its CRC                 ``escalation``
+``cov_dp_error_llr_table_fetch``        LLR table failed its CRC at a pass fetch    ``llr_mapper``
 ``cov_dp_error_llr_table_register``     LLR table failed its CRC at a register
                                         access
-``cov_dp_error_esc_ring``               escalation ring word failed its CRC
-``cov_dp_error_out_writer``             bank word failed the output writer's check
-``cov_job_table_full``                  every job slot taken                        ``top_stress``
-``cov_plane_buffers_full``              every plane buffer taken                    ``top_soft_corrected``,
+``cov_dp_error_esc_ring``               escalation ring word failed its CRC         ``escalation``
+``cov_dp_error_out_writer``             bank word failed the output writer's check  ``out_writer``
+``cov_job_table_full``                  every job slot taken                        ``top_reset_full``,
                                                                                     ``top_stress``
-``cov_esc_ring_full``                   escalation ring full with a job waiting
+``cov_plane_buffers_full``              every plane buffer taken                    ``top_reset_full``,
+                                                                                    ``top_soft_corrected``,
+                                                                                    ``top_soft_ladder``
+``cov_esc_ring_full``                   escalation ring full with a job waiting     ``escalation``
 ``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``
-``cov_axi_write_slave_error``           write response SLVERR                       ``top_host_errors``
-``cov_axi_write_decode_error``          write response DECERR                       ``top_host_errors``
-``cov_commit_while_mapping_old_table``  table commit while a pass maps with the
+``cov_axi_write_slave_error``           write response SLVERR                       ``top_host_errors``,
+                                                                                    ``out_writer``
+``cov_axi_write_decode_error``          write response DECERR                       ``top_host_errors``,
+                                                                                    ``out_writer``
+``cov_commit_while_mapping_old_table``  table commit while a pass maps with the     ``llr_mapper``
                                         old table
 ======================================  ==========================================  =================================
