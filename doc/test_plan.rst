@@ -236,23 +236,30 @@ Cover point                             What it covers                          
 ``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_ladder_end``,
                                                                                     ``top_refit_commit``,
                                                                                     ``top_soft_corrected``
-``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``
-``cov_esc_output_data_error``           job escalated on a data-path error in the
-                                        output writer
-``cov_esc_rebuild_failed``              job escalated after a failed rebuild        ``top_rb_two_fail``
-``cov_esc_descriptor_error``            job escalated on a job table error
+``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``, ``seq_b2b``,
+                                                                                    ``seq_bound12``
+``cov_esc_output_data_error``           job escalated on a data-path error in the   ``seq_bound12``, ``seq_credits``,
+                                        output writer                               ``seq_random``
+``cov_esc_rebuild_failed``              job escalated after a failed rebuild        ``top_rb_two_fail``,
+                                                                                    ``seq_rb_early``, ``seq_rb_fail``
+``cov_esc_descriptor_error``            job escalated on a job table error          ``seq_desc_err``
 ``cov_rebuild_end_rebuilt``             rebuild end 1, codeword rebuilt and sent    ``top_rb_recover``,
-                                        to its check                                ``top_rebuild_resume``
-``cov_rebuild_end_member_failed``       rebuild end 2, a member failed both reads   ``top_rb_two_fail``
-``cov_rebuild_end_buffer_error``        rebuild end 3, data-path error in the
+                                        to its check                                ``top_rebuild_resume``,
+                                                                                    ``seq_rb_fail``
+``cov_rebuild_end_member_failed``       rebuild end 2, a member failed both reads   ``top_rb_two_fail``,
+                                                                                    ``seq_rb_early``, ``seq_rb_fail``
+``cov_rebuild_end_buffer_error``        rebuild end 3, data-path error in the       ``seq_rb_fail``
                                         rebuild buffer
-``cov_rebuild_end_check_failed``        rebuild end 4, rebuilt codeword failed its
+``cov_rebuild_end_check_failed``        rebuild end 4, rebuilt codeword failed its  ``seq_rb_fail``
                                         checks
-``cov_rebuild_end_no_members``          rebuild end 5, no member to combine         ``top_rb_two_fail``
+``cov_rebuild_end_no_members``          rebuild end 5, no member to combine         ``top_rb_two_fail``,
+                                                                                    ``seq_rb_fail``
 ``cov_refit_applied``                   refit result written to the active table    ``top_refit_commit``,
                                                                                     ``top_refit_zeros``,
                                                                                     ``top_soft_corrected``
-``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``
+``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``,
+                                                                                    ``seq_rb_mixed``,
+                                                                                    ``seq_soft_reset``
 ``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_host_errors``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_rb_recover``
@@ -278,15 +285,15 @@ Cover point                             What it covers                          
 ``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the     ``llr_mapper``
                                         mapper
 ``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core    ``dec_sched``
-``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in
-                                        the checker
+``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in   ``seq_bound12``, ``seq_credits``,
+                                        the checker                                 ``seq_rb_fail``
 ``cov_dp_error_rebuild_hd_bank``        hard-decision bank word failed its CRC in   ``top_rebuild_resume``,
                                         the rebuild engine                          ``rebuild``
 ``cov_dp_error_rebuild_buffer``         rebuild buffer word failed its CRC in the   ``rebuild``
                                         rebuild engine
-``cov_dp_error_rebuild_buffer_check``   rebuild buffer word failed its CRC in the
+``cov_dp_error_rebuild_buffer_check``   rebuild buffer word failed its CRC in the   ``seq_rb_fail``
                                         checker
-``cov_dp_error_job_table``              job table word failed its CRC in the
+``cov_dp_error_job_table``              job table word failed its CRC in the        ``seq_desc_err``
                                         sequencer
 ``cov_dp_error_history``                history word failed its CRC                 ``escalation``
 ``cov_dp_error_llr_table_fetch``        LLR table failed its CRC at a pass fetch    ``llr_mapper``
@@ -295,12 +302,13 @@ Cover point                             What it covers                          
 ``cov_dp_error_esc_ring``               escalation ring word failed its CRC         ``escalation``
 ``cov_dp_error_out_writer``             bank word failed the output writer's check  ``out_writer``
 ``cov_job_table_full``                  every job slot taken                        ``top_reset_full``,
-                                                                                    ``top_stress``
+                                                                                    ``top_stress``, ``seq_b2b``
 ``cov_plane_buffers_full``              every plane buffer taken                    ``top_reset_full``,
                                                                                     ``top_soft_corrected``,
                                                                                     ``top_soft_ladder``
 ``cov_esc_ring_full``                   escalation ring full with a job waiting     ``escalation``
-``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``
+``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
+                                                                                    ``seq_full``
 ``cov_axi_write_slave_error``           write response SLVERR                       ``top_host_errors``,
                                                                                     ``out_writer``
 ``cov_axi_write_decode_error``          write response DECERR                       ``top_host_errors``,
