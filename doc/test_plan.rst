@@ -215,12 +215,12 @@ testbench model, so the decode results behind its hits come from that model.
 ======================================  ==========================================  =================================
 Cover point                             What it covers                              Hit by
 ======================================  ==========================================  =================================
-``cov_step_hard_read``                  request of a hard read at retry-table       ``top_host_errors``,
-                                        entry 0                                     ``top_ladder_end``,
+``cov_step_hard_read``                  request of a hard read at retry-table       ``top_esc_full``,
+                                        entry 0                                     ``top_host_errors``,
+                                                                                    ``top_ladder_end``
+``cov_step_hard_retry``                 request of a hard retry at an estimator     ``top_esc_full``,
+                                        offset                                      ``top_ladder_end``,
                                                                                     ``top_rb_recover``
-``cov_step_hard_retry``                 request of a hard retry at an estimator     ``top_ladder_end``,
-                                        offset                                      ``top_rb_recover``,
-                                                                                    ``top_rb_two_fail``
 ``cov_step_soft2_read``                 request of a two-level soft read            ``top_refit_commit``,
                                                                                     ``top_refit_zeros``,
                                                                                     ``top_soft_corrected``
@@ -230,12 +230,12 @@ Cover point                             What it covers                          
 ``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_recover``,
                                                                                     ``top_rb_two_fail``,
                                                                                     ``top_rebuild_resume``
-``cov_step_escalation``                 job queued for escalation                   ``top_host_errors``,
+``cov_step_escalation``                 job queued for escalation                   ``top_esc_full``,
+                                                                                    ``top_host_errors``,
+                                                                                    ``top_ladder_end``
+``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_esc_full``,
                                                                                     ``top_ladder_end``,
-                                                                                    ``top_rb_two_fail``
-``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_ladder_end``,
-                                                                                    ``top_refit_commit``,
-                                                                                    ``top_soft_corrected``
+                                                                                    ``top_refit_commit``
 ``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``, ``seq_b2b``,
                                                                                     ``seq_bound12``
 ``cov_esc_output_data_error``           job escalated on a data-path error in the   ``seq_bound12``, ``seq_credits``,
@@ -260,9 +260,9 @@ Cover point                             What it covers                          
 ``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``,
                                                                                     ``seq_rb_mixed``,
                                                                                     ``seq_soft_reset``
-``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_host_errors``,
-                                                                                    ``top_ladder_end``,
-                                                                                    ``top_rb_recover``
+``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_esc_full``,
+                                                                                    ``top_host_errors``,
+                                                                                    ``top_ladder_end``
 ``cov_decode_hard_corrected``           decode start, hard input, corrected mode    ``top_soft_corrected``
 ``cov_decode_soft2_offset_min_sum``     decode start, two-level input, offset       ``top_refit_commit``,
                                         min-sum                                     ``top_refit_zeros``,
@@ -279,9 +279,9 @@ Cover point                             What it covers                          
                                                                                     ``top_rb_recover``
 ``cov_decode_stop_cap_converged``       decode converged at its cap by the check    ``dec_sched``
                                         pass
-``cov_decode_stop_cap_not_converged``   decode at its cap, not converged            ``top_ladder_end``,
-                                                                                    ``top_rb_recover``,
-                                                                                    ``top_rb_two_fail``
+``cov_decode_stop_cap_not_converged``   decode at its cap, not converged            ``top_esc_full``,
+                                                                                    ``top_ladder_end``,
+                                                                                    ``top_rb_recover``
 ``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the     ``llr_mapper``
                                         mapper
 ``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core    ``dec_sched``
@@ -303,10 +303,10 @@ Cover point                             What it covers                          
 ``cov_dp_error_out_writer``             bank word failed the output writer's check  ``out_writer``
 ``cov_job_table_full``                  every job slot taken                        ``top_reset_full``,
                                                                                     ``top_stress``, ``seq_b2b``
-``cov_plane_buffers_full``              every plane buffer taken                    ``top_reset_full``,
-                                                                                    ``top_soft_corrected``,
-                                                                                    ``top_soft_ladder``
-``cov_esc_ring_full``                   escalation ring full with a job waiting     ``escalation``
+``cov_plane_buffers_full``              every plane buffer taken                    ``top_esc_full``,
+                                                                                    ``top_reset_full``,
+                                                                                    ``top_soft_corrected``
+``cov_esc_ring_full``                   escalation ring full with a job waiting     ``top_esc_full``, ``escalation``
 ``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
                                                                                     ``seq_full``
 ``cov_axi_write_slave_error``           write response SLVERR                       ``top_host_errors``,
