@@ -304,8 +304,8 @@ Cover point                             What it covers                          
 ``cov_job_table_full``                  every job slot taken                        ``top_reset_full``,
                                                                                     ``top_stress``, ``seq_b2b``
 ``cov_plane_buffers_full``              every plane buffer taken                    ``top_esc_full``,
-                                                                                    ``top_reset_full``,
-                                                                                    ``top_soft_corrected``
+                                                                                    ``top_rb_two_fail``,
+                                                                                    ``top_reset_full``
 ``cov_esc_ring_full``                   escalation ring full with a job waiting     ``top_esc_full``, ``escalation``
 ``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
                                                                                     ``seq_full``
