@@ -41,8 +41,8 @@ package ndb_top_cover_tests_pkg;
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT_CORRECTED);
       for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d % 4);
       env.chan.credit_per_mille = 400;
-      $display("[%0t] soft_corrected: %0d dies, one lower-page job each, corrected mode",
-               $time, env.num_dies);
+      $display("[%0t] soft_corrected: %0d dies, one lower-page job each, corrected mode", $time,
+               env.num_dies);
       for (int d = 0; d < env.num_dies; d++) begin
         ndb_job jobs[$];
         env.add_page_jobs(d, 3'b001, jobs);
@@ -75,8 +75,8 @@ package ndb_top_cover_tests_pkg;
 
       // Take only upper pages that the model escalates, so every job reports
       for (int d = 0; submitted < want; d = (d + 1) % env.num_dies) begin
-        ndb_job jobs[$];
-        string order;
+        ndb_job jobs  [$];
+        string  order;
         env.add_page_jobs(d, 3'b100, jobs);
         jobs[0].rebuild_en = 0;
         if (++tried > 10 * want) begin
@@ -101,8 +101,9 @@ package ndb_top_cover_tests_pkg;
       $display("[%0t] esc_full: ring full at ESC_TAIL %0d, %0d jobs live", $time, tail[4:0],
                env.sb.live_jobs());
       if (env.sb.live_jobs() != want)
-        env.sb.error($sformatf("%0d jobs live before any report was read, expected %0d",
-                               env.sb.live_jobs(), want));
+        env.sb.error(
+            $sformatf(
+            "%0d jobs live before any report was read, expected %0d", env.sb.live_jobs(), want));
 
       // Hold the ring full, then drain it and let the waiting jobs report
       env.wait_cycles(RING_HOLD_CYCLES);

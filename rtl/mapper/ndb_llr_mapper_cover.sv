@@ -3,16 +3,16 @@
 module ndb_llr_mapper_cover
   import ndb_pkg::*;
 #(
-    parameter  int unsigned SLOTS        = 2,
-    localparam int unsigned TableIndexW  = 8
+    parameter  int unsigned SLOTS       = 2,
+    localparam int unsigned TableIndexW = 8
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   commit_take,
     input logic [TableIndexW-1:0] commit_table,
-    input logic                   slot_busy   [SLOTS],
-    input logic                   slot_fetched[SLOTS],
-    input logic [TableIndexW-1:0] slot_table  [SLOTS],
+    input logic                   slot_busy     [SLOTS],
+    input logic                   slot_fetched  [SLOTS],
+    input logic [TableIndexW-1:0] slot_table    [SLOTS],
     input logic                   plane_error,
     input logic                   fetch_error,
     input logic                   register_error

@@ -30,24 +30,24 @@ module ndb_dec_sched_cover
     logic [ITER_W-1:0] cap;
   } start_rec_t;
 
-  sense_count_e             bank_sense_q[NUM_CORES][Banks];
-  start_rec_t               started_q   [NUM_CORES][Banks];
-  logic                     write_ptr_q [NUM_CORES];
-  logic                     read_ptr_q  [NUM_CORES];
-  start_rec_t               start_rec   [NUM_CORES];
-  start_rec_t               done_rec    [NUM_CORES];
-  logic       [NUM_CORES-1:0] start_fire;
-  logic       [NUM_CORES-1:0] result_valid;
-  logic       [NUM_CORES-1:0] stop_early;
-  logic       [NUM_CORES-1:0] stop_cap_converged;
-  logic       [NUM_CORES-1:0] stop_cap_failed;
-  logic       [NUM_CORES-1:0] llr_bank_error;
-  logic       [NUM_CORES-1:0] start_soft2_offset;
-  logic       [NUM_CORES-1:0] start_soft3_offset;
-  logic       [NUM_CORES-1:0] start_soft2_corrected;
-  logic       [NUM_CORES-1:0] start_soft3_corrected;
-  logic       [NUM_CORES-1:0] start_hard_offset;
-  logic       [NUM_CORES-1:0] start_hard_corrected;
+  sense_count_e                 bank_sense_q          [NUM_CORES] [Banks];
+  start_rec_t                   started_q             [NUM_CORES] [Banks];
+  logic                         write_ptr_q           [NUM_CORES];
+  logic                         read_ptr_q            [NUM_CORES];
+  start_rec_t                   start_rec             [NUM_CORES];
+  start_rec_t                   done_rec              [NUM_CORES];
+  logic         [NUM_CORES-1:0] start_fire;
+  logic         [NUM_CORES-1:0] result_valid;
+  logic         [NUM_CORES-1:0] stop_early;
+  logic         [NUM_CORES-1:0] stop_cap_converged;
+  logic         [NUM_CORES-1:0] stop_cap_failed;
+  logic         [NUM_CORES-1:0] llr_bank_error;
+  logic         [NUM_CORES-1:0] start_soft2_offset;
+  logic         [NUM_CORES-1:0] start_soft3_offset;
+  logic         [NUM_CORES-1:0] start_soft2_corrected;
+  logic         [NUM_CORES-1:0] start_soft3_corrected;
+  logic         [NUM_CORES-1:0] start_hard_offset;
+  logic         [NUM_CORES-1:0] start_hard_corrected;
 
   // Track the sense count that each LLR bank was mapped with
   always_ff @(posedge clk) begin
@@ -78,11 +78,11 @@ module ndb_dec_sched_cover
   // Classify starts and results
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      start_fire[c]     = start_valid[c] && start_ready[c];
+      start_fire[c] = start_valid[c] && start_ready[c];
       start_rec[c].mode = start_cfg[c].cn_mode;
       start_rec[c].sense = bank_sense_q[c][start_llr_bank[c]];
-      start_rec[c].cap  = start_cfg[c].iter_cap;
-      done_rec[c]       = started_q[c][read_ptr_q[c]];
+      start_rec[c].cap = start_cfg[c].iter_cap;
+      done_rec[c] = started_q[c][read_ptr_q[c]];
 
       start_hard_offset[c] = start_fire[c] && (start_rec[c].mode == CN_OFFSET_MIN_SUM)
           && (start_rec[c].sense == SENSE_HARD);

@@ -6,23 +6,23 @@ module ndb_seq_cover
     parameter int unsigned NUM_JOBS       = 64,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   fire,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             fire,
     /* verilator lint_off UNUSEDSIGNAL */
     // Whole records are passed, and only a few of their fields are sampled
-    input seq_event_t                             p3_event,
-    input job_ctrl_t                              p3_ctrl,
-    input logic                                   p3_ctrl_ok,
-    input logic                                   p3_desc_ok,
-    input job_ctrl_t                              new_ctrl,
-    input seq_action_t                            act,
+    input seq_event_t                       p3_event,
+    input job_ctrl_t                        p3_ctrl,
+    input logic                             p3_ctrl_ok,
+    input logic                             p3_desc_ok,
+    input job_ctrl_t                        new_ctrl,
+    input seq_action_t                      act,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                   rb_owned,
-    input logic              [      NUM_JOBS-1:0] jobs_allocated,
-    input logic              [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input logic                                   grant_waiting,
-    input logic              [      CREDIT_W-1:0] credits
+    input logic                             rb_owned,
+    input logic        [      NUM_JOBS-1:0] jobs_allocated,
+    input logic        [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input logic                             grant_waiting,
+    input logic        [      CREDIT_W-1:0] credits
 );
 
   logic job_event;
