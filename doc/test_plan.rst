@@ -146,7 +146,7 @@ Escalation ring read through the window,        every test with escalations  bui
 Interrupt status, enable and ``irq``            every test                   built
 Counter saturation and ``CNT_CLEAR`` against    ``top_counters``             planned
 an event
-Escalation ring full, job waits holding its     ``top_esc_full``             planned
+Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
 Decode settings written during traffic          ``top_cfg_traffic``          planned
 Data-path error injection (job table, history,  none at the top level: the   planned
@@ -155,6 +155,8 @@ Two-level and three-level soft reads at the     ``top_soft_ladder``          bui
 best offset, soft bins from the die array's δ1
 and δ2 windows, ladder order to escalation
 Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
+Hard, two-level and three-level decodes in the  ``top_soft_corrected``       built
+corrected check-node mode
 Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
 count and margin, best offset by syndrome       ``top_hard_random``
 weight
@@ -287,3 +289,129 @@ End only with every member read settled  rebuild_engine   unbounded   ``ndb_rebu
 The job tracker job runs at four slots, the owner job at four slots and four
 dies, and the engine job at two slots and three dies. In the owner job the last
 three properties hold by assumption, and the engine job is what checks them.
+
+Cover points
+------------
+
+The cover points are cover properties in cover modules bound beside the
+assertion checkers (``ndb_seq_cover``, ``ndb_dec_sched_cover``,
+``ndb_llr_mapper_cover``, ``ndb_escalation_cover``, ``ndb_rebuild_cover`` and
+``ndb_out_writer_cover``), listed in the units' assertion file lists. They
+sample the design's own signals, so they count in the unit tests as well as
+in the top-level tests. ``make coverage`` fails when a cover point has not
+been hit by the Verilator runs of a build.
+
+The mode and the input of a decode are sampled as the scheduler starts it,
+with the sense count that the bank was mapped with. A decode stops early when
+it converges before its iteration cap. The ladder steps are sampled as the
+request of each step is sent.
+
+The last column names the tests that were seen to hit each point in a
+Verilator run with the cover modules, at most three of them. A point with no
+test there has not been seen hit. In ``dec_sched`` the decoder core is a
+testbench model, so the decode results behind its hits come from that model.
+
+======================================  ==========================================  =================================
+Cover point                             What it covers                              Hit by
+======================================  ==========================================  =================================
+``cov_step_hard_read``                  request of a hard read at retry-table       ``top_esc_full``,
+                                        entry 0                                     ``top_host_errors``,
+                                                                                    ``top_ladder_end``
+``cov_step_hard_retry``                 request of a hard retry at an estimator     ``top_esc_full``,
+                                        offset                                      ``top_ladder_end``,
+                                                                                    ``top_rb_recover``
+``cov_step_soft2_read``                 request of a two-level soft read            ``top_refit_commit``,
+                                                                                    ``top_refit_zeros``,
+                                                                                    ``top_soft_corrected``
+``cov_step_soft3_read``                 request of a three-level soft read          ``top_refit_commit``,
+                                                                                    ``top_soft_corrected``,
+                                                                                    ``top_soft_ladder``
+``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_recover``,
+                                                                                    ``top_rb_two_fail``,
+                                                                                    ``top_rebuild_resume``
+``cov_step_escalation``                 job queued for escalation                   ``top_esc_full``,
+                                                                                    ``top_host_errors``,
+                                                                                    ``top_ladder_end``
+``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_esc_full``,
+                                                                                    ``top_ladder_end``,
+                                                                                    ``top_refit_commit``
+``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``, ``seq_b2b``,
+                                                                                    ``seq_bound12``
+``cov_esc_output_data_error``           job escalated on a data-path error in the   ``seq_bound12``, ``seq_credits``,
+                                        output writer                               ``seq_random``
+``cov_esc_rebuild_failed``              job escalated after a failed rebuild        ``top_rb_two_fail``,
+                                                                                    ``seq_rb_early``, ``seq_rb_fail``
+``cov_esc_descriptor_error``            job escalated on a job table error          ``seq_desc_err``
+``cov_rebuild_end_rebuilt``             rebuild end 1, codeword rebuilt and sent    ``top_rb_recover``,
+                                        to its check                                ``top_rebuild_resume``,
+                                                                                    ``seq_rb_fail``
+``cov_rebuild_end_member_failed``       rebuild end 2, a member failed both reads   ``top_rb_two_fail``,
+                                                                                    ``seq_rb_early``, ``seq_rb_fail``
+``cov_rebuild_end_buffer_error``        rebuild end 3, data-path error in the       ``seq_rb_fail``
+                                        rebuild buffer
+``cov_rebuild_end_check_failed``        rebuild end 4, rebuilt codeword failed its  ``seq_rb_fail``
+                                        checks
+``cov_rebuild_end_no_members``          rebuild end 5, no member to combine         ``top_rb_two_fail``,
+                                                                                    ``seq_rb_fail``
+``cov_refit_applied``                   refit result written to the active table    ``top_refit_commit``,
+                                                                                    ``top_refit_zeros``,
+                                                                                    ``top_soft_corrected``
+``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``,
+                                                                                    ``seq_rb_mixed``,
+                                                                                    ``seq_soft_reset``
+``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_esc_full``,
+                                                                                    ``top_host_errors``,
+                                                                                    ``top_ladder_end``
+``cov_decode_hard_corrected``           decode start, hard input, corrected mode    ``top_soft_corrected``
+``cov_decode_soft2_offset_min_sum``     decode start, two-level input, offset       ``top_refit_commit``,
+                                        min-sum                                     ``top_refit_zeros``,
+                                                                                    ``top_soft_ladder``
+``cov_decode_soft2_corrected``          decode start, two-level input, corrected    ``top_soft_corrected``
+                                        mode
+``cov_decode_soft3_offset_min_sum``     decode start, three-level input, offset     ``top_rb_two_fail``,
+                                        min-sum                                     ``top_rebuild_resume``,
+                                                                                    ``top_refit_commit``
+``cov_decode_soft3_corrected``          decode start, three-level input, corrected  ``top_soft_corrected``
+                                        mode
+``cov_decode_stop_early``               decode converged before its cap             ``top_host_errors``,
+                                                                                    ``top_ladder_end``,
+                                                                                    ``top_rb_recover``
+``cov_decode_stop_cap_converged``       decode converged at its cap by the check    ``dec_sched``
+                                        pass
+``cov_decode_stop_cap_not_converged``   decode at its cap, not converged            ``top_esc_full``,
+                                                                                    ``top_ladder_end``,
+                                                                                    ``top_rb_recover``
+``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the     ``llr_mapper``
+                                        mapper
+``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core    ``dec_sched``
+``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in   ``seq_bound12``, ``seq_credits``,
+                                        the checker                                 ``seq_rb_fail``
+``cov_dp_error_rebuild_hd_bank``        hard-decision bank word failed its CRC in   ``top_rebuild_resume``,
+                                        the rebuild engine                          ``rebuild``
+``cov_dp_error_rebuild_buffer``         rebuild buffer word failed its CRC in the   ``rebuild``
+                                        rebuild engine
+``cov_dp_error_rebuild_buffer_check``   rebuild buffer word failed its CRC in the   ``seq_rb_fail``
+                                        checker
+``cov_dp_error_job_table``              job table word failed its CRC in the        ``seq_desc_err``
+                                        sequencer
+``cov_dp_error_history``                history word failed its CRC                 ``escalation``
+``cov_dp_error_llr_table_fetch``        LLR table failed its CRC at a pass fetch    ``llr_mapper``
+``cov_dp_error_llr_table_register``     LLR table failed its CRC at a register
+                                        access
+``cov_dp_error_esc_ring``               escalation ring word failed its CRC         ``escalation``
+``cov_dp_error_out_writer``             bank word failed the output writer's check  ``out_writer``
+``cov_job_table_full``                  every job slot taken                        ``top_reset_full``,
+                                                                                    ``top_stress``, ``seq_b2b``
+``cov_plane_buffers_full``              every plane buffer taken                    ``top_esc_full``,
+                                                                                    ``top_rb_two_fail``,
+                                                                                    ``top_reset_full``
+``cov_esc_ring_full``                   escalation ring full with a job waiting     ``top_esc_full``, ``escalation``
+``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
+                                                                                    ``seq_full``
+``cov_axi_write_slave_error``           write response SLVERR                       ``top_host_errors``,
+                                                                                    ``out_writer``
+``cov_axi_write_decode_error``          write response DECERR                       ``top_host_errors``,
+                                                                                    ``out_writer``
+``cov_commit_while_mapping_old_table``  table commit while a pass maps with the     ``llr_mapper``
+                                        old table
+======================================  ==========================================  =================================
