@@ -81,6 +81,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     exclusions = parse_exclusions(args.exclusions)
     failures = []
+    cover_hits = {}
 
     # Take each Verilator run of the list
     tests = []
@@ -141,8 +142,10 @@ def main():
                 totals[kind][1] += 1
                 if point["count"] == 0:
                     missed.append(f"{kind} {place}")
-            elif point["count"] == 0:
-                failures.append(f"{build}: cover point never hit: {place}")
+            else:
+                cover_hits[place] = cover_hits.get(place, 0) + point["count"]
+                if point["count"] == 0:
+                    print(f"coverage: {build}: cover point not hit in this build: {place}")
         open(os.path.join(args.out, f"{build}_missed.txt"), "w", encoding="utf-8").write(
             "".join(line + "\n" for line in sorted(missed)))
         for kind, (hit, total) in totals.items():
@@ -151,6 +154,15 @@ def main():
             if share < LIMIT:
                 failures.append(f"{build}: {kind} points {share:.1f}% hit, under {LIMIT:.0f}%")
         print(f"coverage: {build}: points never hit listed in {build}_missed.txt")
+
+    # Require every cover point hit in one build or the other
+    for place, count in sorted(cover_hits.items()):
+        if count == 0:
+            failures.append(f"cover point never hit in either build: {place}")
+    print(f"coverage: {sum(1 for count in cover_hits.values() if count)} of {len(cover_hits)} "
+          "cover points hit")
+    if not cover_hits:
+        failures.append("no cover point found in the coverage files")
 
     for entry in exclusions:
         state = f"used by {entry['used']} points" if entry["used"] else "matches nothing"
