@@ -396,7 +396,7 @@ Cover point                             What it covers                          
                                         sequencer
 ``cov_dp_error_history``                history word failed its CRC                 ``escalation``
 ``cov_dp_error_llr_table_fetch``        LLR table failed its CRC at a pass fetch    ``llr_mapper``
-``cov_dp_error_llr_table_register``     LLR table failed its CRC at a register
+``cov_dp_error_llr_table_register``     LLR table failed its CRC at a register      ``llr_mapper``
                                         access
 ``cov_dp_error_esc_ring``               escalation ring word failed its CRC         ``escalation``
 ``cov_dp_error_out_writer``             bank word failed the output writer's check  ``out_writer``

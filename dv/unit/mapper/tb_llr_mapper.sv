@@ -594,6 +594,51 @@ module tb_llr_mapper;
       wait_idle();
     end
 
+    // A flipped bit in a shadow table word, found by a register read
+    $display("[%0d] shadow table word error", cycle);
+    begin
+      int unsigned t;
+      int unsigned flip;
+      int unsigned word;
+      int unsigned errors_before;
+      logic [31:0] rdata;
+      t = $urandom_range(Tables - 1);
+      flip = $urandom_range(71);
+      word = $urandom_range(1);
+      dut.u_tables.u_shadow.g_flop.mem[t][flip] = !dut.u_tables.u_shadow.g_flop.mem[t][flip];
+
+      // Register read of the corrupted table
+      errors_before = seen_table_errors;
+      exp_table_errors++;
+      tbl_access(1'b0, t, word[0], '0, rdata);
+      repeat (8) step();
+      if (seen_table_errors != errors_before + 1) begin
+        harness.fail($sformatf(
+                     "table %0d bit %0d flipped: register read counted %0d data-path errors, expected 1",
+                     t,
+                     flip,
+                     seen_table_errors - errors_before
+                     ));
+      end
+
+      // The active table stays in use
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+
+      // A commit of the corrupted table fails the next pass
+      commit(t);
+      active_bad[t] = 1'b1;
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+
+      // Repair the stored word and make it active again
+      dut.u_tables.u_shadow.g_flop.mem[t][flip] = !dut.u_tables.u_shadow.g_flop.mem[t][flip];
+      commit(t);
+      check_shadow(t);
+      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      wait_idle();
+    end
+
     // Random mix
     $display("[%0d] random mix", cycle);
     for (int n = 0; n < 60; n++) begin
