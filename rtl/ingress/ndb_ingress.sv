@@ -224,6 +224,9 @@ module ndb_ingress
           rec1.gen   = in_tag_q.gen;
           rec1.level = in_level_q;
           rec1.beat  = '0;
+          // Count from every first beat, because only an accepted transfer reads the count and
+          // the tag checks would otherwise sit in front of the counter
+          beat_next  = BeatW'(1);
           if (!first_known || first_stale) begin
             stale_beat = 1'b1;
             mode_next  = in_last_q ? MODE_IDLE : MODE_STALE;
@@ -243,7 +246,6 @@ module ndb_ingress
             end else begin
               rec1.data  = 1'b1;
               rec1.first = 1'b1;
-              beat_next  = BeatW'(1);
               mode_next  = MODE_ACCEPT;
             end
           end
