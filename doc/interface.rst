@@ -82,7 +82,8 @@ Port                        Dir    Width  Description
 Reset
 -----
 
-``rst_n`` is synchronous and active low. While it is low every valid and
+``rst_n`` is synchronous and active low, and one rising edge of ``clk``
+with ``rst_n`` low is a complete reset. While it is low every valid and
 ready output (``job_ready``, ``rd_req_valid``, ``rd_rsp_ready``,
 ``sense_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
 ``pready``) is low and ``irq`` is low, so no port accepts or offers a
