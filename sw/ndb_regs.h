@@ -178,6 +178,17 @@
 #define NDB_LLR_SHIFT(entry)      (8u * ((uint32_t)(entry) % 4u))
 #define NDB_LLR_MASK              0x1Fu
 
+/* LLR scale and reset magnitudes: one unit is 0.5 in natural-log units,
+ * the sign is + for a hard bit of 0, and the magnitude takes the soft bits
+ * {s2, s1} of the entry */
+#define NDB_LLR_MILLINATS_PER_UNIT 500u
+#define NDB_LLR_RESET_MAG(sense, soft) \
+  ((sense) == 1u ? 8u : \
+   (sense) == 2u ? (((soft) != 0u) ? 11u : 2u) : \
+   ((soft) == 0u ? 2u : (soft) == 1u ? 7u : 15u))
+#define NDB_LLR_RESET(sense, entry) \
+  ((int8_t)((((entry) & 1u) ? -1 : 1) * (int)NDB_LLR_RESET_MAG((sense), ((uint32_t)(entry) >> 1))))
+
 /* Escalation ring: 64 words an entry, words 36 to 63 read 0 */
 #define NDB_ESC_ENTRY_BYTES       256u
 #define NDB_ESC_WORDS             36u
