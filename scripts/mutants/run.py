@@ -81,7 +81,8 @@ def build_and_run(args, test, folder, replaced=None):
              for line in flatten(os.path.join(ROOT, flist))]
     open(os.path.join(folder, "files.f"), "w", encoding="utf-8").write("\n".join(lines) + "\n")
     values = {"list": os.path.join(folder, "files.f"), "top": top, "seed": seed,
-              "plusargs": " ".join(shlex.quote(word) for word in plusargs), "build_dir": folder}
+              "plusargs": " ".join(shlex.quote(word) for word in plusargs), "build_dir": folder,
+              "dir": folder}
     for step, command in (("build", args.build_cmd), ("run", args.run_cmd)):
         code, text = shell(re.sub(r"\{(\w+)\}", lambda m: values[m[1]], command), folder,
                            os.path.join(folder, f"{step}.log"), limit, args.jobserver)
