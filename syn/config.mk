@@ -62,6 +62,14 @@ ifneq ($(filter $(DESIGN_NAME),$(HOLD_BOUND_UNITS)),)
 export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
 endif
 
+# Passes of that hold repair
+# The decode scheduler takes one, because at 70 % utilization the buffers of
+# further passes left global routing too congested to finish.
+export HOLD_REPAIR_PASSES ?= 4
+ifeq ($(DESIGN_NAME),ndb_dec_sched)
+export HOLD_REPAIR_PASSES = 1
+endif
+
 # Hold margin
 # A small margin keeps the hold repair from ending exactly at zero, which the
 # extracted parasitics after routing can then push negative.
