@@ -60,7 +60,7 @@ Port                        Dir    Width  Description
 ``rd_req_cw_index``         out    2      codeword within the page
 ``rd_req_page_type``        out    2      page type
 ``rd_req_offset``           out    8      read voltage offset, signed DAC steps
-``rd_req_sense_count``      out    2      planes to return, 1 to 3
+``rd_req_sense_count``      out    3      planes to return, 1 to 4
 ``rd_credit``               in     1      one request credit returned
 ``rd_rsp_valid``            in     1      read response valid
 ``rd_rsp_ready``            out    1      read response ready
@@ -71,7 +71,7 @@ Port                        Dir    Width  Description
 ``sense_tdata``             in     128    sense data
 ``sense_tlast``             in     1      last beat of a transfer
 ``sense_tid``               in     8      read tag
-``sense_tuser``             in     2      sense level, 0 hard, 1 and 2 soft
+``sense_tuser``             in     2      sense level, 0 hard, 1 to 3 soft
 ``m_axi_aw*``               out           write address channel, see below
 ``m_axi_w*``                out           write data channel
 ``m_axi_b*``                in            write response channel
@@ -97,8 +97,8 @@ In the first cycle after ``rst_n`` rises, ``job_ready``, ``rd_rsp_ready``
 and ``sense_tready`` are high and a job, a response or a beat offered in
 that cycle is accepted. The register bus accepts an access in that cycle as
 well. Accesses to the LLR tables are extended with wait states until the
-tables hold their reset defaults, which takes ``NUM_DIES`` × 9 cycles plus a
-few. Mapping passes wait for the same walk.
+tables hold their reset defaults, which takes ``NUM_DIES`` × 12 cycles plus
+a few. Mapping passes wait for the same walk.
 
 Job port
 --------
@@ -128,9 +128,10 @@ more than 32 credits outstanding.
 ``rd_req_tag`` names the read context (bits 3:0) and that context's
 generation (bits 7:4). The tag comes back on the response and on ``TID`` of
 every transfer of the round. ``rd_req_sense_count`` is 1 for a hard read, 2
-for a two-level soft read and 3 for a three-level soft read. It is also the
-number of transfers (planes) that the round returns, at sense levels 0 to
-count − 1.
+for a two-level soft read, 3 for a three-level soft read and 4 for a
+four-level soft read. It is also the number of transfers (planes) that the
+round returns, at sense levels 0 to count − 1. The block never sends 0 or a
+value above 4.
 
 Read responses
 --------------
@@ -167,9 +168,10 @@ transfers of different rounds may come in any order. ``sense_tready`` is high
 whenever the block is out of reset. The block never applies backpressure to
 this port.
 
-A sense level of 0 carries the hard bit, level 1 the first soft bit and level
-2 the second soft bit of every cell (see *Decoding and recovery
-specification, Soft bins*). The outcome of a transfer is decided as follows,
+A sense level of 0 carries the hard bit, and levels 1, 2 and 3 the first,
+second and third soft bit of every cell (see *Decoding and recovery
+specification, Soft bins*). Level 3 is legal only in a round of sense count
+4. The outcome of a transfer is decided as follows,
 in this order.
 
 ============================================  =========================================
@@ -239,7 +241,8 @@ Bytes       Field   Content
 5           flags   bit 0 data from a soft decode of the job's own die, bit 1 rebuilt,
                     bit 7 phase
 6           slot    job slot
-7           zero    0
+7           sense   sense count of the final decode of the job's own die, 1 to 4
+                    (0 for an erased page or a rebuilt codeword)
 8 to 15     lba     LBA, little-endian
 ==========  ======  ==========================================================
 
@@ -262,7 +265,8 @@ not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
 entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
 register. An address that is not a multiple of 4 is not mapped. Reads of
 write-only fields return 0. A write of ``LLR_COMMIT`` with a table index at or
-above ``NUM_DIES`` × 9 is ignored.
+above ``NUM_DIES`` × 9 (bit 8 clear) or ``NUM_DIES`` × 3 (bit 8 set) is
+ignored.
 
 Register map
 ~~~~~~~~~~~~
@@ -277,7 +281,8 @@ Offset   Name                  Access  Reset         Fields
 0x004    ``BUILD``             RO      per build     [1:0] cores, [14:8] job slots, [20:16] dies,
                                                      [28:24] escalation entries
 0x008    ``CTRL``              RW      0x0000_0006   [0] check-node mode (0 offset min-sum, 1 corrected),
-                                                     [1] soft steps enabled, [2] stripe rebuild enabled
+                                                     [1] soft steps enabled, [2] stripe rebuild enabled,
+                                                     [3] deepest soft read (0 three-level, 1 four-level)
 0x00C    ``ITER_CAP``          RW      0x0000_001F   [4:0] iteration cap minus 1 (cap 1 to 32)
 0x010    ``OFFSETS``           RW      0x0000_0001   [3:0] β for offset min-sum, [11:8] βc for the corrected mode
 0x014    ``ERASED_THRESHOLD``  RW      0x0000_0040   [15:0] largest zeros count of an erased page
@@ -291,7 +296,7 @@ Offset   Name                  Access  Reset         Fields
 0x030    ``CPL_HEAD``          RW      0             [15:0] first record not yet consumed
 0x034    ``ESC_TAIL``          RO      0             [4:0] escalation reports written, modulo 2 × entries
 0x038    ``ESC_HEAD``          RW      0             [4:0] escalation reports freed, modulo 2 × entries
-0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit
+0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit, [8] wide table
 0x040    ``IRQ_STATUS``        W1C     0             see below
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
@@ -317,7 +322,9 @@ Offset   Name                  Access  Reset         Fields
 0x148    ``DECODES1``          RO      0             core 1, large build only
 0x14C    ``ITERATIONS1``       RO      0             core 1, large build only
 0x400    ``RETRY_TABLE``       RW      see below     48 signed offsets, 12 registers
-0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables, 2 registers each
+0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables of sense counts 1 to 3, 2 registers
+                                                     each
+0xC00    ``LLR_TABLE4``        RW      see below     shadow LLR tables of sense count 4, 4 registers each
 0x1000   ``ESC_RING``          RO      0             escalation report window
 =======  ====================  ======  ============  ===========================================================
 
@@ -337,34 +344,45 @@ and so on.
 LLR tables
 ~~~~~~~~~~
 
-Each die, page type and sense count has a table of 8 signed 5-bit LLRs,
-indexed by the soft bin. Table *t* = (die × 3 + page type) × 3 + sense
-count − 1 occupies the registers at 0x800 + 8 *t* (entries 0 to 3) and
-0x804 + 8 *t* (entries 4 to 7). Entry *e* sits in bits 4:0 of byte *e* mod 4.
-The other bits read 0 and are ignored on write, and a written value of
-−16 is stored as −15.
+Each die, page type and sense count has a table of signed 5-bit LLRs,
+indexed by the soft bin (see *Decoding and recovery specification, Soft
+bins*). Tables of sense counts 1 to 3 have 8 entries and are called short,
+tables of sense count 4 have 16 and are called wide.
+
+Short table *t* = (die × 3 + page type) × 3 + sense count − 1 occupies the
+registers at 0x800 + 8 *t* (entries 0 to 3) and 0x804 + 8 *t* (entries 4 to
+7). Wide table *w* = die × 3 + page type occupies the four registers at
+0xC00 + 16 *w* + 4 *k*, register *k* holding entries 4 *k* to 4 *k* + 3.
+In every table register, entry *e* sits in bits 4:0 of byte *e* mod 4. The
+other bits read 0 and are ignored on write, and a written value of −16 is
+stored as −15.
 
 These registers are the shadow copy. Writing them changes nothing in use.
-Writing *t* to ``LLR_COMMIT`` copies shadow table *t* into the active set.
-A mapping pass reads its active table once, when it starts, so a commit
+Writing *t* to ``LLR_COMMIT`` with bit 8 clear copies short shadow table *t*
+into the active set, and writing *w* with bit 8 set copies wide shadow table
+*w*. A mapping pass reads its active table once, when it starts, so a commit
 takes effect from the next codeword on and a codeword is never mapped with
 two tables. If a commit from ``LLR_COMMIT`` and a refit of the same table
 land in the same cycle, the refit is applied first and the commit last.
 
-Both copies are loaded with defaults after reset. The sign is + for a hard
-bit of 0 and − for a hard bit of 1. The magnitudes are the exact channel LLRs
-at the reference raw bit error rate of *Decoding and recovery specification*
-(section *Accuracy reference*), in LLR units of 0.5 nat. The table below
-covers every entry, including the bins that a read of that sense count
-cannot produce:
+Each table, shadow or active, is stored as one word with a CRC-32C. A
+register read of a shadow table that fails its CRC-32C ends with
+``PSLVERR``, returns 0 and counts a data-path error. A register write never
+merges new entries into a stored table that fails its CRC-32C: it stores
+the written entries, sets every other entry of that table to 0, writes a
+fresh CRC-32C and counts a data-path error. You can therefore always repair
+a table by writing all of its registers again. A commit checks every shadow word that
+it copies: if one fails its CRC-32C, nothing of that table is installed, the
+active table stays as it was, and a data-path error is counted and raised in
+``IRQ_STATUS.DP_ERROR``. A mapping pass that finds an active word failing
+its CRC-32C fails its round with a data-path error.
 
-===========  =========================================================
-Sense count  Magnitude by soft bits {s2, s1}
-===========  =========================================================
-1            8 for every entry
-2            2 for 00, 11 for 01, 11 and 10
-3            2 for 00, 7 for 01, 15 for 11 and 10
-===========  =========================================================
+Both copies are loaded with defaults after reset. The sign is + for a hard
+bit of 0 and − for a hard bit of 1. The defaults are the exact channel LLRs
+at the reference raw bit error rate, in LLR units, as *Decoding and recovery
+specification, Accuracy reference* gives them for every sense count. Every
+entry has a default, including the bins that a read of that sense count
+cannot produce.
 
 Interrupts
 ~~~~~~~~~~
@@ -422,19 +440,19 @@ Round records that the job did not use read 0. A round record holds:
 Bits     Field
 =======  ==================================================================
 7:0      read offset, signed
-9:8      sense count
-13:10    transfer status: 1 OK, 2 CRC error, 3 framing error, 4 level error,
+10:8     sense count, 1 to 4
+14:11    transfer status: 1 OK, 2 CRC error, 3 framing error, 4 level error,
          5 duplicate plane, 6 NAND error, 7 time-out, 8 data-path error,
          9 erased
-29:14    ones count of the hard plane
-35:30    iterations
-47:36    syndrome weight of the last iteration
-48       converged
-51:49    check result: 0 not checked, 1 pass, 2 data-path error, 3 CRC-32C,
+30:15    ones count of the hard plane
+36:31    iterations
+48:37    syndrome weight of the last iteration
+49       converged
+52:50    check result: 0 not checked, 1 pass, 2 data-path error, 3 CRC-32C,
          4 guard, 5 reference tag, 6 application tag
-52       erased
-53       valid
-63:54    zero
+53       erased
+54       valid
+63:55    zero
 =======  ==================================================================
 
 A member passed when its last read was decoded, checked and combined
@@ -466,8 +484,8 @@ Several jobs waiting for a read context,       granted strictly in the order in 
 plane buffers and a credit                     started waiting (a request starts waiting when its job
                                                is accepted, when the job's previous outcome is decided,
                                                or when the rebuild engine asks for a member read);
-                                               a waiting three-plane request holds back every younger
-                                               one-plane request, even one whose buffers are free
+                                               a waiting request for three or four planes holds back
+                                               every younger request, even one whose buffers are free
 Two jobs on the same die                       requests are sent in the order above; the order of their
                                                responses and transfers is free
 Response and transfers of one round            any order
@@ -479,6 +497,8 @@ Completion ring full                           the output stage waits; later job
 Escalation ring full                           the job waits holding its slot; other jobs continue
 Register write of a decode or mapping setting  sampled when a decode or mapping pass starts; passes
 during traffic                                 already running are not affected
+``CTRL`` bit 3 written while jobs are in       sampled when a job is accepted; jobs already accepted
+flight                                         keep the depth they were accepted with
 Shadow table write during a pass               no effect until the table is committed
 Commit during a pass                           takes effect from the next pass
 Firmware commit and refit of one table         refit first, commit last

@@ -73,17 +73,24 @@ the application tag with the job's expected tag under its mask (bits that are
 Soft bins
 ---------
 
-A read of sense count *c* returns *c* planes. Plane 0 is the hard bit of each
-cell, 1 meaning that the cell was read as a 1. Plane 1 is the first soft bit,
-plane 2 the second. A soft bit is 1 when the cell lies outside the read
-window of its level, δ1 around each read threshold for level 1 and δ2 > δ1
-for level 2, so a soft bit of 1 marks a reliable cell. The NAND model of the
-testbench implements exactly this, with a sense count of 3 using five sense
-levels per threshold.
+A read of sense count *c* returns *c* planes, at sense levels 0 to *c* − 1.
+Plane 0 is the hard bit of each cell, 1 meaning that the cell was read as a
+1. Planes 1, 2 and 3 are the soft bits s1, s2 and s3. A soft bit is 1 when
+the cell lies outside the read window of its level around each read
+threshold, so a soft bit of 1 marks a reliable cell. Each sense count has
+windows of its own, widening with the level: reads of sense counts 2 and 3
+use δ1 for level 1 and δ2 > δ1 for level 2, and a read of sense count 4 has
+three windows δ′1 < δ′2 < δ′3 of its own, chosen together from the channel
+(see *Accuracy reference*). A three-level read senses each threshold at five
+levels and a four-level read at seven. The NAND model of the testbench
+implements exactly this.
 
-The bin of a cell is the 3-bit value {s2, s1, h}, with 0 for the planes that
-the round does not have. The mapper turns bin *b* into the LLR of entry *b*
-of the table of the job's die, page type and sense count.
+The bin of a cell is the 4-bit value {s3, s2, s1, h}, bin *b* = h + 2 s1 +
+4 s2 + 8 s3, with 0 for the planes that the round does not have, so the bins
+of reads of sense counts 1 to 3 lie below 8. The mapper turns bin *b* into
+the LLR of entry *b* of the table of the job's die, page type and sense
+count. Tables of sense counts 1 to 3 have 8 entries and the table of sense
+count 4 has 16, because noisy sensing can give any of the 16 codes.
 
 LLR convention and quantization
 -------------------------------
@@ -356,25 +363,34 @@ Every job on its own die follows the same ladder:
 1. A hard read at retry-table entry 0 with hard decode, then hard retries at
    offsets chosen by the estimator, up to ``RETRY_CTRL`` retries.
 2. When ``CTRL`` bit 1 is set, a two-level soft read, then a three-level
-   soft read, both at the best offset so far, with soft decode.
+   soft read and, when the job's deepest soft read is four-level, a
+   four-level soft read, all at the best offset so far, each with soft
+   decode. The step ends at the first soft read that succeeds.
 3. Stripe rebuild, when the job and ``CTRL`` bit 2 enable it.
 4. Escalation with reason 1 (ladder used up) or 4 (rebuild failed).
 
 ``CTRL`` bits 1 and 2 are sampled when a job leaves step 1 and step 2. A
-step that is disabled is passed over.
+step that is disabled is passed over. ``CTRL`` bit 3 sets the deepest soft
+read, three-level (0, the reset value) or four-level (1). It is sampled when
+the job is accepted and holds for the whole job, its rebuild member reads
+included, so a write of the bit changes only the jobs accepted after it.
+With the bit at 0 the ladder is exactly that of a block without four-level
+reads.
 
 A round that failed on the channel or the data path (a transfer error, a
 NAND error status, a time-out, or a data-path error in mapping or decoding)
 is retried at the same step and offset. A decode that does not converge and
 a converged codeword that fails a check (a miscorrection) move the job on to
-its next read: the next hard retry, the three-level read after the two-level
-one, or the next step. Every request on the job's own die counts as a round, and a job
-never issues a 13th. Two rounds are kept for step 2 until it has run, even
-when step 2 is disabled: a new
-hard retry offset is started only while at most 9 rounds have been used, but
-a retry of a failed transfer may use rounds 11 and 12. When step 2 has too
-few rounds left for its next read, or a failed transfer finds every round
-used, the job goes on to the next step that is enabled. Member reads of
+its next read: the next hard retry, the next deeper soft read, or the next
+step. Every request on the job's own die counts as a round, and a job never
+issues a 13th. One round is kept for every soft read of step 2, two for a
+job whose deepest soft read is three-level and three for four-level, until
+step 2 has run, even when step 2 is disabled. A new hard retry offset is
+therefore started only while at most 9 rounds (three-level) or 8 rounds
+(four-level) have been used, so hard retries are cut short as needed, but a
+retry of a failed transfer may use the kept rounds. When step 2 has too few
+rounds left for its next read, or a failed transfer finds every round used,
+the job goes on to the next step that is enabled. Member reads of
 a stripe rebuild are not rounds of the job's own die.
 
 An erased hard plane, in any round of the job's own die, ends the job at
@@ -412,13 +428,15 @@ The best offset is the offset of the round whose decode had the lowest
 syndrome weight, the earlier round on a tie. A decode that converged has
 weight 0 for this purpose, whatever its check found. When no round has been decoded, the best offset
 is that of entry 0. Soft reads are sent at the best offset when step 2
-starts, and the three-level read reuses the offset of the two-level read.
+starts, and the three-level and four-level reads reuse the offset of the
+two-level read.
 
 Refit
 ~~~~~
 
 After a soft decode that converged and passed its checks, the estimator
-refits the LLR table of the job's die, page type and sense count. Over the
+refits the LLR table of the job's die, page type and sense count, with 8
+bins for a two-level or three-level read and 16 for a four-level read. Over the
 information columns (bits 0 to 33,791) it counts, for every bin *b*, the
 cells that decoded to 0 (n0(*b*)) and to 1 (n1(*b*)), and the totals N0 and
 N1 of decoded zeros and ones. The refit is skipped, and the table left as it
@@ -440,7 +458,7 @@ For every bin,
 where 355 = round(256 ln 2 / *u*) is ln 2 / *u* in units of 1/256, which
 turns a base-2 logarithm into LLR units of *u* = 0.5 nat. Subtracting the totals removes the share of zeros and
 ones in the data, so a block of zeros does not turn weak ones into zeros.
-Every one of the eight entries is written, including bins that the sense
+Every entry of the table, 8 or 16, is written, including bins that the sense
 count cannot produce.
 
 The refitted table is written into the active copy, at a point between two
@@ -457,11 +475,12 @@ Buffer and bank ownership
 Every plane buffer, LLR bank, hard-decision bank and the rebuild buffer is
 owned by one round or job at a time.
 
-- A plane buffer is reserved before its read is sent. A hard round releases
-  it when its mapping pass ends, and so does every member read of a stripe
-  rebuild, which is never refitted. A soft round keeps it until its refit ends,
-  or until its decode or check fails, because the refit counts bins against
-  the decoded bits. A failed round releases it when the round ends.
+- A round of sense count *c* reserves *c* plane buffers before its read is
+  sent, granted in request age order like every round's. A hard round releases
+  them when its mapping pass ends, and so does every member read of a stripe
+  rebuild, which is never refitted. A soft round keeps them until its refit
+  ends, or until its decode or check fails, because the refit counts bins
+  against the decoded bits. A failed round releases them when the round ends.
 - An LLR bank is filled by one mapping pass and released when its decode has
   read every column.
 - A hard-decision bank belongs to a job from the end of its decode until the
@@ -479,8 +498,9 @@ codeword index and page type, and the offset of retry-table entry 0.
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
 buffer are granted it in the order in which they asked, and a waiting job
 holds no plane buffer, LLR bank or hard-decision bank. Only then are the
-members read, each with a hard read and, if that fails, one three-level soft
-read. A member's channel, data-path or decode failure, or a failed check,
+members read, each with a hard read and, if that fails, one soft read at the
+job's deepest sense count (three-level, or four-level when the job's
+``CTRL`` bit 3 was set). A member's channel, data-path or decode failure, or a failed check,
 uses up that attempt, so a member gets two reads at most. A data member
 passes when its CRC-32C and guard match and a parity member when its
 syndrome is zero. Member reads share the read contexts, plane buffers and

@@ -14,6 +14,7 @@ interface ndb_out_if;
   bank_id_t                       cmd_bank;
   logic                           cmd_erased;
   logic                           cmd_soft;
+  sense_count_e                   cmd_sense;
   logic                           cmd_rebuilt;
   round_t                         cmd_rounds;
   logic         [     ITER_W-1:0] cmd_iterations;
@@ -25,14 +26,14 @@ interface ndb_out_if;
 
   modport seq(
       output cmd_valid, cmd_job, cmd_host_tag, cmd_data_addr, cmd_meta_addr, cmd_lba, cmd_source, cmd_core,
-      output cmd_bank, cmd_erased, cmd_soft, cmd_rebuilt, cmd_rounds, cmd_iterations,
+      output cmd_bank, cmd_erased, cmd_soft, cmd_sense, cmd_rebuilt, cmd_rounds, cmd_iterations,
       input cmd_ready,
       input done_valid, done_job, done_status,
       output done_ready
   );
   modport writer(
       input cmd_valid, cmd_job, cmd_host_tag, cmd_data_addr, cmd_meta_addr, cmd_lba, cmd_source, cmd_core,
-      input cmd_bank, cmd_erased, cmd_soft, cmd_rebuilt, cmd_rounds, cmd_iterations,
+      input cmd_bank, cmd_erased, cmd_soft, cmd_sense, cmd_rebuilt, cmd_rounds, cmd_iterations,
       output cmd_ready,
       output done_valid, done_job, done_status,
       input done_ready

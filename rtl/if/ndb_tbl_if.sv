@@ -1,30 +1,33 @@
 // LLR table access from the register block
 interface ndb_tbl_if;
   import ndb_pkg::*;
-
   localparam int unsigned TABLE_INDEX_W = 8;
-
-  // Shadow table word access, two words a table
+  localparam int unsigned TABLE_WORD_W = 2;
+  // Shadow table register access
+  // A short table (sense counts 1 to 3) has two registers, a wide table
+  // (sense count 4) four.
   logic                     req_valid;
   logic                     req_ready;
   logic                     req_write;
+  logic                     req_wide;
   logic [TABLE_INDEX_W-1:0] req_table;
-  logic                     req_word;
+  logic [ TABLE_WORD_W-1:0] req_word;
   logic [   APB_DATA_W-1:0] req_wdata;
-
   logic                     rsp_valid;
+  logic                     rsp_error;
   logic [   APB_DATA_W-1:0] rsp_rdata;
-
   // Copy a shadow table into the active set
   logic                     commit_valid;
+  logic                     commit_wide;
   logic [TABLE_INDEX_W-1:0] commit_table;
-
   modport regs(
-      output req_valid, req_write, req_table, req_word, req_wdata, commit_valid, commit_table,
-      input req_ready, rsp_valid, rsp_rdata
+      output req_valid, req_write, req_wide, req_table, req_word, req_wdata,
+      output commit_valid, commit_wide, commit_table,
+      input req_ready, rsp_valid, rsp_error, rsp_rdata
   );
   modport mapper(
-      input req_valid, req_write, req_table, req_word, req_wdata, commit_valid, commit_table,
-      output req_ready, rsp_valid, rsp_rdata
+      input req_valid, req_write, req_wide, req_table, req_word, req_wdata,
+      input commit_valid, commit_wide, commit_table,
+      output req_ready, rsp_valid, rsp_error, rsp_rdata
   );
 endinterface

@@ -44,13 +44,17 @@ package ndb_pkg;
   localparam int unsigned MSG_W = 5;
   localparam int unsigned POST_W = 8;
   localparam int unsigned V2C_W = 7;
-  localparam int unsigned BIN_W = 3;
+  localparam int unsigned BIN_W = 4;
   localparam int unsigned LLR_MAX = 15;
   localparam int unsigned MSG_MAX = 15;
   localparam int unsigned POST_MAX = 127;
   localparam int unsigned BETA_W = 4;
-  localparam int unsigned MAX_LEVELS = 3;
-  localparam int unsigned LLR_TABLE_ENTRIES = 8;
+  localparam int unsigned MAX_LEVELS = 4;
+
+  // LLR tables: 8 entries for sense counts 1 to 3, 16 for sense count 4
+  localparam int unsigned SHORT_TABLE_SENSES = 3;
+  localparam int unsigned SHORT_TABLE_ENTRIES = 8;
+  localparam int unsigned LLR_TABLE_ENTRIES = 16;
 
   // Stored word formats, each word followed by its CRC-32C
   localparam int unsigned CRC_W = 32;
@@ -98,7 +102,7 @@ package ndb_pkg;
 
   // Read round fields
   localparam int unsigned OFFSET_W = 8;
-  localparam int unsigned SENSE_W = 2;
+  localparam int unsigned SENSE_W = 3;
   localparam int unsigned LEVEL_W = 2;
   localparam int unsigned MAX_ROUNDS = 12;
   localparam int unsigned ROUND_W = 4;
@@ -163,10 +167,11 @@ package ndb_pkg;
   } page_type_e;
 
   typedef enum logic [SENSE_W-1:0] {
-    SENSE_NONE  = 2'd0,
-    SENSE_HARD  = 2'd1,
-    SENSE_SOFT2 = 2'd2,
-    SENSE_SOFT3 = 2'd3
+    SENSE_NONE  = 3'd0,
+    SENSE_HARD  = 3'd1,
+    SENSE_SOFT2 = 3'd2,
+    SENSE_SOFT3 = 3'd3,
+    SENSE_SOFT4 = 3'd4
   } sense_count_e;
 
   typedef enum logic [1:0] {
@@ -272,7 +277,7 @@ package ndb_pkg;
 
   // One history record a read round, 64 bits
   typedef struct packed {
-    logic [7:0]        reserved;
+    logic [6:0]        reserved;
     logic              valid;
     logic              erased;
     check_result_e     check;
@@ -328,6 +333,7 @@ package ndb_pkg;
   typedef struct packed {
     dec_cfg_t                 dec;
     logic                     soft_en;
+    logic                     soft4_en;
     logic                     rebuild_en;
     logic [ONES_W-1:0]        erased_threshold;
     logic [TIMEOUT_W-1:0]     round_timeout;
