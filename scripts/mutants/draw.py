@@ -68,9 +68,26 @@ def classify(text):
     return "control" if compare or names & CONTROL_WORDS else "datapath"
 
 
-def lines_of(unit):
+def changed_lines(revision, folder):
+    """Line numbers per file of the folder added or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", folder], cwd=table.ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed, path = {}, None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text).groups()
+            first, length = int(start), int(count) if count is not None else 1
+            changed.setdefault(path, set()).update(range(first, first + length))
+    return changed
+
+
+def lines_of(unit, since=None, test=None):
     """(file, line number, text) of every logic line in the unit's own test."""
-    folder, test, _ = UNITS[unit]
+    folder, own_test, _ = UNITS[unit]
+    test = test or own_test
+    changed = changed_lines(since, folder) if since else None
     used = set(flatten(os.path.join(table.ROOT, test_entry(test)[0])))
     found = []
     for name in sorted(os.listdir(os.path.join(table.ROOT, folder))):
@@ -80,6 +97,8 @@ def lines_of(unit):
             continue
         for number, text in enumerate(open(path, encoding="utf-8").read().split("\n"), 1):
             code = text.split("//", 1)[0].rstrip()
+            if changed is not None and number not in changed.get(os.path.join(folder, name), ()):
+                continue
             if LOGIC.match(code) and not SKIP.match(code):
                 found.append((os.path.join(folder, name), number, text))
     return found
@@ -102,16 +121,24 @@ def main():
     parser.add_argument("--unit", required=True, choices=sorted(UNITS))
     parser.add_argument("--refill", action="store_true",
                         help="replace the unit's rows that left the table")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw further rows from the lines added or changed since REV")
+    parser.add_argument("--control", type=int, default=1, help="control rows of a --since draw")
+    parser.add_argument("--datapath", type=int, default=1, help="datapath rows of a --since draw")
+    parser.add_argument("--test", help="test that runs a --since draw's rows (the unit's own)")
     args = parser.parse_args()
 
     rows = table.read()
     own = [row for row in rows if row["unit"] == args.unit]
-    if bool(own) != args.refill:
+    if args.since:
+        wanted = {"control": args.control, "datapath": args.datapath}
+    elif bool(own) != args.refill:
         print(f"ERROR: {args.unit} {'was' if own else 'was not'} drawn before")
         return 1
-    wanted = {"control": UNITS[args.unit][2], "datapath": 3 - UNITS[args.unit][2]}
-    for row in own:
-        wanted[row["class"]] -= row["result"] not in table.REMOVED
+    else:
+        wanted = {"control": UNITS[args.unit][2], "datapath": 3 - UNITS[args.unit][2]}
+        for row in own:
+            wanted[row["class"]] -= row["result"] not in table.REMOVED
     taken = {(row["file"], row["old"]) for row in own}
     next_id = max(row["id"] for row in rows) + 1
     print(f"draw: {args.unit}, wanted {wanted}")
@@ -119,16 +146,18 @@ def main():
     # Draw each class from the shuffled logic lines
     new_rows = []
     for group in ("control", "datapath"):
-        pool = [item for item in lines_of(args.unit) if (item[0], item[2]) not in taken
-                and classify(item[2]) == group]
-        for file, number, text in shuffled(pool, f"{args.unit}:{group}"):
+        pool = [item for item in lines_of(args.unit, args.since, args.test)
+                if (item[0], item[2]) not in taken and classify(item[2]) == group]
+        label = f"{args.unit}:{group}" + (f":since:{args.since}" if args.since else "")
+        for file, number, text in shuffled(pool, label):
             if wanted[group] <= 0:
                 break
             change = mutate(text.split("//", 1)[0].rstrip(), next_id)
             if change:
                 new_rows.append(dict(
                     id=next_id, unit=args.unit, file=file, line=number, **{"class": group},
-                    operator=change[0], old=text, new=change[1], test=UNITS[args.unit][1],
+                    operator=change[0], old=text, new=change[1],
+                    test=args.test or UNITS[args.unit][1],
                     ci="yes", result="", disposition=""))
                 print(f"draw: row {next_id} {file}:{number} {change[0]}")
                 next_id += 1
