@@ -97,8 +97,8 @@ In the first cycle after ``rst_n`` rises, ``job_ready``, ``rd_rsp_ready``
 and ``sense_tready`` are high and a job, a response or a beat offered in
 that cycle is accepted. The register bus accepts an access in that cycle as
 well. Accesses to the LLR tables are extended with wait states until the
-tables hold their reset defaults, which takes ``NUM_DIES`` × 12 cycles plus
-a few. Mapping passes wait for the same walk.
+tables hold their reset defaults, which takes ``NUM_DIES`` × 12 + 1
+cycles. Mapping passes wait for the same walk.
 
 Job port
 --------
@@ -296,7 +296,8 @@ Offset   Name                  Access  Reset         Fields
 0x030    ``CPL_HEAD``          RW      0             [15:0] first record not yet consumed
 0x034    ``ESC_TAIL``          RO      0             [4:0] escalation reports written, modulo 2 × entries
 0x038    ``ESC_HEAD``          RW      0             [4:0] escalation reports freed, modulo 2 × entries
-0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit, [8] wide table
+0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit, [8] wide table,
+                                                     [31:9] ignored
 0x040    ``IRQ_STATUS``        W1C     0             see below
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
@@ -324,8 +325,8 @@ Offset   Name                  Access  Reset         Fields
 0x400    ``RETRY_TABLE``       RW      see below     48 signed offsets, 12 registers
 0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables of sense counts 1 to 3, 2 registers
                                                      each
-0xC00    ``LLR_TABLE4``        RW      see below     shadow LLR tables of sense count 4, 4 registers each
 0x1000   ``ESC_RING``          RO      0             escalation report window
+0x2000   ``LLR_TABLE4``        RW      see below     shadow LLR tables of sense count 4, 4 registers each
 =======  ====================  ======  ============  ===========================================================
 
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
@@ -352,7 +353,7 @@ tables of sense count 4 have 16 and are called wide.
 Short table *t* = (die × 3 + page type) × 3 + sense count − 1 occupies the
 registers at 0x800 + 8 *t* (entries 0 to 3) and 0x804 + 8 *t* (entries 4 to
 7). Wide table *w* = die × 3 + page type occupies the four registers at
-0xC00 + 16 *w* + 4 *k*, register *k* holding entries 4 *k* to 4 *k* + 3.
+0x2000 + 16 *w* + 4 *k*, register *k* holding entries 4 *k* to 4 *k* + 3.
 In every table register, entry *e* sits in bits 4:0 of byte *e* mod 4. The
 other bits read 0 and are ignored on write, and a written value of −16 is
 stored as −15.
@@ -370,7 +371,8 @@ register read of a shadow table that fails its CRC-32C ends with
 ``PSLVERR``, returns 0 and counts a data-path error. A register write never
 merges new entries into a stored table that fails its CRC-32C: it stores
 the written entries, sets every other entry of that table to 0, writes a
-fresh CRC-32C and counts a data-path error. You can therefore always repair
+fresh CRC-32C and counts a data-path error. The write itself completes
+without ``PSLVERR``. You can therefore always repair
 a table by writing all of its registers again. A commit checks every shadow word that
 it copies: if one fails its CRC-32C, nothing of that table is installed, the
 active table stays as it was, and a data-path error is counted and raised in
