@@ -38,6 +38,7 @@ module ndb_llr_mapper
   bank_id_t                                       slot_bank_q       [Slots];
   logic       [ MAX_LEVELS-1:0]                   slot_levels_q     [Slots];
   pbuf_id_t   [ MAX_LEVELS-1:0]                   slot_pbuf_q       [Slots];
+  logic                                           slot_wide_q       [Slots];
   logic       [TableIndexW-1:0]                   slot_table_q      [Slots];
   logic                                           slot_fetched_q    [Slots];
   logic                                           slot_ready_q      [Slots];
@@ -82,18 +83,22 @@ module ndb_llr_mapper
 
   function automatic logic [MAX_LEVELS-1:0] levels_of(input sense_count_e sense);
     case (sense)
-      SENSE_HARD:  return 3'b001;
-      SENSE_SOFT2: return 3'b011;
-      SENSE_SOFT3: return 3'b111;
-      default:     return 3'b000;
+      SENSE_HARD:  return 4'b0001;
+      SENSE_SOFT2: return 4'b0011;
+      SENSE_SOFT3: return 4'b0111;
+      SENSE_SOFT4: return 4'b1111;
+      default:     return 4'b0000;
     endcase
   endfunction
 
-  // Table t = (die * 3 + page type) * 3 + sense count - 1
+  // Short table t = (die * 3 + page type) * 3 + sense count - 1, wide table
+  // w = die * 3 + page type
   function automatic logic [TableIndexW-1:0] table_of(
       input logic [DIE_W-1:0] die, input page_type_e page, input sense_count_e sense);
-    return (TableIndexW'(die) << 3) + TableIndexW'(die) + (TableIndexW'(page) << 1) + TableIndexW'(page)
-         + TableIndexW'(sense) - 1'b1;
+    logic [TableIndexW-1:0] die_page;
+    die_page = (TableIndexW'(die) << 1) + TableIndexW'(die) + TableIndexW'(page);
+    if (sense == SENSE_SOFT4) return die_page;
+    return (die_page << 1) + die_page + TableIndexW'(sense) - 1'b1;
   endfunction
 
   ndb_llr_tables #(
@@ -106,6 +111,7 @@ module ndb_llr_mapper
       .init_done      (init_done),
       .fetch_valid    (fetch_valid),
       .fetch_ready    (fetch_ready),
+      .fetch_wide     (slot_wide_q[fetch_ptr_q]),
       .fetch_table    (slot_table_q[fetch_ptr_q]),
       .fetch_rsp_valid(fetch_rsp_valid),
       .fetch_entries  (fetch_entries),
@@ -195,6 +201,7 @@ module ndb_llr_mapper
       slot_bank_q[load_ptr_q]   <= map.cmd_bank;
       slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense);
       slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
+      slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
       slot_table_q[load_ptr_q]  <= table_of(map.cmd_die, map.cmd_page_type, map.cmd_sense);
     end
     if (fetch_rsp_valid) slot_entries_q[fetch_slot_q] <= fetch_entries;
@@ -231,7 +238,8 @@ module ndb_llr_mapper
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [BIN_W-1:0] bin;
-      bin = {planes[2][lane], planes[1][lane], planes[0][lane]} & {slot_levels_q[rec_q[3].slot][2:1], 1'b1};
+      bin = {planes[3][lane], planes[2][lane], planes[1][lane], planes[0][lane]}
+          & {slot_levels_q[rec_q[3].slot][MAX_LEVELS-1:1], 1'b1};
       llr_word[LLR_W*lane+:LLR_W] = slot_entries_q[rec_q[3].slot][bin];
     end
   end

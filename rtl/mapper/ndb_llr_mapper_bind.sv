@@ -19,6 +19,8 @@ bind ndb_llr_mapper ndb_llr_mapper_checker #(
     .tbl_req_valid    (tbl.req_valid),
     .tbl_req_ready    (tbl.req_ready),
     .tbl_rsp_valid    (tbl.rsp_valid),
+    .tbl_rsp_error    (tbl.rsp_error),
+    .tbl_req_write    (tbl.req_write),
     .refit_valid      (refit.valid),
     .refit_ready      (refit.ready),
     .refit_die        (refit.die),

@@ -24,6 +24,8 @@ module ndb_llr_mapper_checker
     input logic tbl_req_valid,
     input logic tbl_req_ready,
     input logic tbl_rsp_valid,
+    input logic tbl_rsp_error,
+    input logic tbl_req_write,
 
     input logic                     refit_valid,
     input logic                     refit_ready,
@@ -47,12 +49,28 @@ module ndb_llr_mapper_checker
 
   // Commands name a real table
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> (cmd_sense != SENSE_NONE) && (cmd_page_type != 2'd3) && (int'(cmd_die) < NUM_DIES))
+      cmd_valid |-> (cmd_sense != SENSE_NONE) && (int'(cmd_sense) <= int'(SENSE_SOFT4))
+                    && (cmd_page_type != 2'd3) && (int'(cmd_die) < NUM_DIES))
   else $error("ndb_llr_mapper: command names no table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      refit_valid |-> (refit_sense != SENSE_NONE) && (refit_page_type != 2'd3) && (int'(refit_die) < NUM_DIES))
+      refit_valid |-> (refit_sense != SENSE_NONE) && (int'(refit_sense) <= int'(SENSE_SOFT4))
+                      && (refit_page_type != 2'd3) && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
+
+  // A refit waits for its turn, which the same-cycle rule with commits needs
+  assert property (@(posedge clk) disable iff (!rst_n) refit_valid && !refit_ready |=> refit_valid)
+  else $error("ndb_llr_mapper: refit withdrawn before it was taken");
+
+  // Only a register read answers with an error
+  logic tbl_write_q;
+
+  always_ff @(posedge clk) begin
+    if (tbl_req_valid && tbl_req_ready) tbl_write_q <= tbl_req_write;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_error |-> tbl_rsp_valid && !tbl_write_q)
+  else $error("ndb_llr_mapper: table error on a response that is not a read");
 
   // Every read asks for at least the hard plane
   assert property (@(posedge clk) disable iff (!rst_n) pbuf_req_valid |-> pbuf_req_level_en[0])

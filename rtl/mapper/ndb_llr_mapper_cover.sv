@@ -8,11 +8,21 @@ module ndb_llr_mapper_cover
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   commit_take,
+    input logic                   commit_install,
+    input logic                   commit_refused,
+    input logic                   commit_wide,
     input logic [TableIndexW-1:0] commit_table,
     input logic                   slot_busy     [SLOTS],
     input logic                   slot_fetched  [SLOTS],
+    input logic                   slot_wide     [SLOTS],
     input logic [TableIndexW-1:0] slot_table    [SLOTS],
+    input logic                   pass_end,
+    input logic                   pass_wide,
+    input logic                   pass_error,
+    input logic                   refit_install,
+    input logic                   refit_wide,
+    input logic                   read_refused,
+    input logic                   write_repair,
     input logic                   plane_error,
     input logic                   fetch_error,
     input logic                   register_error
@@ -24,14 +34,36 @@ module ndb_llr_mapper_cover
   always_comb begin
     old_table_in_use = 1'b0;
     for (int s = 0; s < int'(SLOTS); s++) begin
-      if (slot_busy[s] && slot_fetched[s] && (slot_table[s] == commit_table)) begin
+      if (slot_busy[s] && slot_fetched[s] && (slot_wide[s] == commit_wide)
+          && (slot_table[s] == commit_table)) begin
         old_table_in_use = 1'b1;
       end
     end
   end
 
   cov_commit_while_mapping_old_table :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_take && old_table_in_use);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_install && old_table_in_use);
+
+  cov_tbl_commit_wide_while_mapping :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_install && commit_wide && old_table_in_use);
+
+  // Wide tables in use
+  cov_map_wide_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_end && pass_wide && !pass_error);
+
+  cov_refit_wide_installed :
+  cover property (@(posedge clk) disable iff (!rst_n) refit_install && refit_wide);
+
+  // Shadow words that fail their CRC
+  cov_tbl_commit_crc_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_refused);
+
+  cov_tbl_read_crc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) read_refused);
+
+  cov_tbl_write_repair :
+  cover property (@(posedge clk) disable iff (!rst_n) write_repair);
 
   // Data-path errors of the plane buffers and the LLR tables
   cov_dp_error_plane_buffer :

@@ -18,24 +18,38 @@ module ndb_llr_tables
     // Active table read at the start of a pass
     input  logic                         fetch_valid,
     output logic                         fetch_ready,
+    input  logic                         fetch_wide,
     input  logic [      TableIndexW-1:0] fetch_table,
     output logic                         fetch_rsp_valid,
     output llr_t [LLR_TABLE_ENTRIES-1:0] fetch_entries,
     output logic                         fetch_error,
 
-    // Stored CRC mismatch on a register access
+    // Register access or commit that found a shadow word failing its CRC
     output logic table_error
 );
 
-  localparam int unsigned Tables = NUM_DIES * PAGE_TYPES * MAX_LEVELS;
-  localparam int unsigned AddrW = $clog2(Tables);
-  localparam int unsigned EntriesW = LLR_TABLE_ENTRIES * LLR_W;
+  localparam int unsigned WideTables = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned ShortTables = WideTables * SHORT_TABLE_SENSES;
+  localparam int unsigned ShortAddrW = $clog2(ShortTables);
+  localparam int unsigned WideAddrW = (WideTables > 1) ? $clog2(WideTables) : 1;
+  localparam int unsigned WalkW = (ShortAddrW > WideAddrW) ? ShortAddrW : WideAddrW;
+  localparam int unsigned ShortEntriesW = SHORT_TABLE_ENTRIES * LLR_W;
+  localparam int unsigned WideEntriesW = LLR_TABLE_ENTRIES * LLR_W;
+  localparam int unsigned ShortWordW = ShortEntriesW + CRC_W;
+  localparam int unsigned WideWordW = WideEntriesW + CRC_W;
   localparam int unsigned ImageW = LLR_TABLE_ENTRIES * 8;
-  localparam int unsigned WordW = EntriesW + CRC_W;
+  localparam int unsigned EntriesPerReg = 4;
   localparam int unsigned CommitDepth = 4;
-  localparam int unsigned EntriesPerReg = LLR_TABLE_ENTRIES / 2;
+  localparam int unsigned CommitW = TableIndexW + 1;
+  localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
 
   typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+
+  // Every table as the engine sees it, a short one with entries 8 to 15 at 0
+  typedef struct packed {
+    crc_t   crc;
+    table_t entries;
+  } word_t;
 
   typedef enum logic [2:0] {
     OP_NONE,
@@ -46,26 +60,37 @@ module ndb_llr_tables
     OP_FW_WRITE
   } op_e;
 
-  // Default table of a sense count, entry index {soft2, soft1, hard}
-  function automatic table_t default_table(input logic [1:0] phase);
+  // Reset magnitudes by sense count and soft bits {s3, s2, s1}
+  // The wide (sense count 4) defaults repeat the three-level ones for now, so
+  // that entry b of a wide table equals entry b mod 8 of the three-level one.
+  function automatic int unsigned reset_magnitude(input int unsigned sense,
+                                                  input int unsigned soft_bits);
+    case (sense)
+      1: return 8;
+      2: return (soft_bits % 4 == 0) ? 2 : 11;
+      3: return (soft_bits % 4 == 0) ? 2 : ((soft_bits % 4 == 1) ? 7 : 15);
+      default: return (soft_bits % 4 == 0) ? 2 : ((soft_bits % 4 == 1) ? 7 : 15);
+    endcase
+  endfunction
+
+  // Build the reset table of a sense count, + for a hard bit of 0
+  function automatic table_t reset_table(input int unsigned sense);
     table_t entries;
-    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) begin
+    int unsigned count;
+    entries = '0;
+    count   = (sense == 4) ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES;
+    for (int unsigned bin = 0; bin < count; bin++) begin
       int magnitude;
-      case (phase)
-        2'd0: magnitude = 8;
-        2'd1: magnitude = (((e >> 1) & 3) != 0) ? 11 : 2;
-        default: begin
-          case ((e >> 1) & 3)
-            0: magnitude = 2;
-            1: magnitude = 7;
-            default: magnitude = 15;
-          endcase
-        end
-      endcase
-      entries[e] = ((e & 1) != 0) ? llr_t'(-magnitude) : llr_t'(magnitude);
+      magnitude    = int'(reset_magnitude(sense, bin >> 1));
+      entries[bin] = ((bin & 1) != 0) ? llr_t'(-magnitude) : llr_t'(magnitude);
     end
     return entries;
   endfunction
+
+  localparam table_t ResetHard = reset_table(1);
+  localparam table_t ResetSoft2 = reset_table(2);
+  localparam table_t ResetSoft3 = reset_table(3);
+  localparam table_t ResetSoft4 = reset_table(4);
 
   // Byte e of the CRC image holds entry e
   function automatic logic [ImageW-1:0] image(input table_t entries);
@@ -78,86 +103,130 @@ module ndb_llr_tables
     return (value == llr_t'(-16)) ? llr_t'(-15) : value;
   endfunction
 
-  // Reset walk
-  logic                               walking_q;
-  logic   [                AddrW-1:0] walk_ptr_q;
-  logic   [                      1:0] walk_phase_q;
-  logic                               walk_write_q;
-  logic   [                AddrW-1:0] walk_addr_q;
-  table_t                             walk_entries_q;
+  // Keep the entries that a table of its size holds
+  function automatic table_t trim(input logic wide, input table_t entries);
+    table_t kept;
+    kept = entries;
+    if (!wide) kept[LLR_TABLE_ENTRIES-1:SHORT_TABLE_ENTRIES] = '0;
+    return kept;
+  endfunction
 
-  // Commits queue behind each other
-  logic                               commit_push;
-  logic                               commit_pop;
-  logic                               commit_empty;
-  logic   [          TableIndexW-1:0] commit_head;
-
-  // Engine
-  op_e                                op_q;
-  logic   [                      1:0] step_q;
-  logic                               idle;
-  logic   [          TableIndexW-1:0] op_table_q;
-  logic                               op_in_range_q;
-  logic                               fw_word_q;
-  logic   [           APB_DATA_W-1:0] fw_wdata_q;
-  table_t                             refit_entries_q;
-  logic                               fw_pending_q;
-  logic                               fw_write_q;
-  logic   [          TableIndexW-1:0] fw_table_q;
-  logic                               refit_take;
-  logic                               fetch_take;
-  logic                               fw_take;
-  logic                               commit_take;
-
-  // RAM ports
-  logic                               shadow_en;
-  logic                               shadow_we;
-  logic   [                AddrW-1:0] shadow_addr;
-  logic   [                WordW-1:0] shadow_wdata;
-  logic   [                WordW-1:0] shadow_rdata;
-  logic                               active_en;
-  logic                               active_we;
-  logic   [                AddrW-1:0] active_addr;
-  logic   [                WordW-1:0] active_wdata;
-  logic   [                WordW-1:0] active_rdata;
-
-  // CRC units
-  logic                               write_crc_in;
-  table_t                             write_crc_entries;
-  crc_t                               write_crc;
-  logic                               check_crc_in;
-  logic   [                WordW-1:0] check_word;
-  logic   [                WordW-1:0] check_word_q;
-  crc_t                               check_crc;
-  table_t                             merged_q;
-  logic                               merged_bad_q;
-  logic                               rsp_valid_q;
-  logic   [           APB_DATA_W-1:0] rsp_rdata_q;
-  logic                               fetch_rsp_q;
-  logic                               table_error_q;
-  logic                               fw_check_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Commits arrive at register-bus pace, far below one each two cycles
-  logic                               commit_full;
-  logic                               commit_almost_full;
-  logic   [$clog2(CommitDepth+1)-1:0] commit_count;
-  // The CRC units follow the engine steps exactly
-  logic                               write_crc_valid;
-  logic                               check_crc_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  function automatic logic in_range(input logic wide, input logic [TableIndexW-1:0] index);
+    return wide ? (int'(index) < WideTables) : (int'(index) < ShortTables);
+  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Indexes past the table count are refused before any access uses them
-  function automatic logic [AddrW-1:0] address(input logic [TableIndexW-1:0] index);
-    return AddrW'(index);
+  function automatic logic [ShortAddrW-1:0] short_address(input logic [TableIndexW-1:0] index);
+    return ShortAddrW'(index);
+  endfunction
+
+  function automatic logic [WideAddrW-1:0] wide_address(input logic [TableIndexW-1:0] index);
+    return WideAddrW'(index);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Walk every table after reset
+  // Reset walk
+  logic                      walking_q;
+  logic                      walk_wide_q;
+  logic   [       WalkW-1:0] walk_ptr_q;
+  logic   [             1:0] walk_phase_q;
+  table_t                    walk_default;
+  logic                      walk_write_q;
+  logic                      walk_write_wide_q;
+  logic   [       WalkW-1:0] walk_addr_q;
+  table_t                    walk_entries_q;
+
+  // Commits queue behind each other
+  logic                      commit_push;
+  logic                      commit_pop;
+  logic                      commit_empty;
+  logic   [     CommitW-1:0] commit_head;
+  logic                      commit_head_wide;
+  logic   [ TableIndexW-1:0] commit_head_table;
+  logic   [CommitCountW-1:0] commit_count;
+  logic   [CommitCountW-1:0] commit_count_next;
+  logic   [CommitCountW-1:0] commits_early_q;
+
+  // Engine
+  op_e                       op_q;
+  logic   [             1:0] step_q;
+  logic                      op_done;
+  logic                      idle;
+  logic                      op_wide_q;
+  logic   [ TableIndexW-1:0] op_table_q;
+  logic                      op_in_range_q;
+  logic                      refit_wide;
+  logic   [ TableIndexW-1:0] refit_table;
+  table_t                    refit_entries;
+  table_t                    refit_entries_q;
+  logic                      fw_pending_q;
+  logic                      fw_write_q;
+  logic                      fw_wide_q;
+  logic   [ TableIndexW-1:0] fw_table_q;
+  logic   [             1:0] fw_word_q;
+  logic   [  APB_DATA_W-1:0] fw_wdata_q;
+  logic                      refit_take;
+  logic                      fetch_take;
+  logic                      fw_take;
+  logic                      commit_take;
+
+  // RAM ports
+  logic                      shadow_en;
+  logic                      shadow_we;
+  logic                      shadow_wide;
+  logic   [ TableIndexW-1:0] shadow_index;
+  word_t                     shadow_wdata;
+  logic                      active_en;
+  logic                      active_we;
+  logic                      active_wide;
+  logic   [ TableIndexW-1:0] active_index;
+  word_t                     active_wdata;
+  logic   [  ShortWordW-1:0] shadow_short_rdata;
+  logic   [   WideWordW-1:0] shadow_wide_rdata;
+  logic   [  ShortWordW-1:0] active_short_rdata;
+  logic   [   WideWordW-1:0] active_wide_rdata;
+  word_t                     shadow_rdata;
+  word_t                     active_rdata;
+
+  // CRC units and results
+  logic                      write_crc_in;
+  table_t                    write_crc_entries;
+  crc_t                      write_crc;
+  logic                      check_crc_in;
+  word_t                     check_word;
+  word_t                     check_word_q;
+  crc_t                      check_crc;
+  logic                      check_bad;
+  table_t                    merged;
+  table_t                    merged_q;
+  logic                      rsp_valid_q;
+  logic                      rsp_error_q;
+  logic   [  APB_DATA_W-1:0] rsp_rdata_q;
+  logic                      fetch_rsp_q;
+  logic                      fetch_bad_q;
+  table_t                    fetch_entries_q;
+  logic                      commit_install;
+  logic                      commit_refused;
+  logic                      read_refused;
+  logic                      write_repair;
+  logic                      refit_install;
+  logic                      table_error_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Commits arrive at register-bus pace, far below one each two cycles
+  logic                      commit_full;
+  logic                      commit_almost_full;
+  // The CRC units follow the engine steps exactly
+  logic                      write_crc_valid;
+  logic                      check_crc_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk every short table, then every wide one, one table a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walking_q    <= 1'b1;
+      walk_wide_q  <= 1'b0;
       walk_ptr_q   <= '0;
       walk_phase_q <= '0;
       walk_write_q <= 1'b0;
@@ -166,14 +235,30 @@ module ndb_llr_tables
       if (walking_q) begin
         walk_ptr_q   <= walk_ptr_q + 1'b1;
         walk_phase_q <= (walk_phase_q == 2'd2) ? 2'd0 : walk_phase_q + 1'b1;
-        if (walk_ptr_q == AddrW'(Tables - 1)) walking_q <= 1'b0;
+        if (!walk_wide_q && (walk_ptr_q == WalkW'(ShortTables - 1))) begin
+          walk_wide_q <= 1'b1;
+          walk_ptr_q  <= '0;
+        end
+        if (walk_wide_q && (walk_ptr_q == WalkW'(WideTables - 1))) walking_q <= 1'b0;
       end
     end
   end
 
+  always_comb begin
+    case ({
+      walk_wide_q, walk_phase_q
+    })
+      3'b000:  walk_default = ResetHard;
+      3'b001:  walk_default = ResetSoft2;
+      3'b010:  walk_default = ResetSoft3;
+      default: walk_default = ResetSoft4;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
-    walk_addr_q    <= walk_ptr_q;
-    walk_entries_q <= default_table(walk_phase_q);
+    walk_write_wide_q <= walk_wide_q;
+    walk_addr_q       <= walk_ptr_q;
+    walk_entries_q    <= walk_default;
   end
 
   assign init_done   = !walking_q && !walk_write_q && rst_n;
@@ -182,13 +267,13 @@ module ndb_llr_tables
   assign commit_push = tbl.commit_valid && rst_n;
 
   ndb_fifo #(
-      .WIDTH(TableIndexW),
+      .WIDTH(CommitW),
       .DEPTH(CommitDepth)
   ) u_commits (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (commit_push),
-      .push_data  (tbl.commit_table),
+      .push_data  ({tbl.commit_wide, tbl.commit_table}),
       .full       (commit_full),
       .almost_full(commit_almost_full),
       .pop        (commit_pop),
@@ -197,12 +282,31 @@ module ndb_llr_tables
       .count      (commit_count)
   );
 
-  // Pick the next operation: commits, then refits, then pass reads, then registers
+  assign commit_head_wide  = commit_head[TableIndexW];
+  assign commit_head_table = commit_head[TableIndexW-1:0];
+
+  // Count the queued commits that came before the waiting refit
+  // A commit that arrives while a refit waits, or in the cycle it is taken,
+  // is applied after that refit, so the refit lands first when both come in
+  // one cycle even if the engine is busy then.
+  assign commit_count_next = commit_count + CommitCountW'(commit_push) - CommitCountW'(commit_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commits_early_q <= '0;
+    end else if (refit_take || !refit.valid) begin
+      commits_early_q <= commit_count_next;
+    end else begin
+      commits_early_q <= commits_early_q - CommitCountW'(commit_pop);
+    end
+  end
+
+  // Pick the next operation: earlier commits, the refit, pass reads, registers
   assign idle = (op_q == OP_NONE) && init_done;
-  assign commit_take = idle && !commit_empty;
-  assign refit_take = idle && commit_empty && refit.valid;
-  assign fetch_take = idle && commit_empty && !refit.valid && fetch_valid;
-  assign fw_take = idle && commit_empty && !refit.valid && !fetch_valid && fw_pending_q;
+  assign commit_take = idle && !commit_empty && (!refit.valid || (commits_early_q != '0));
+  assign refit_take = idle && refit.valid && (commits_early_q == '0);
+  assign fetch_take = idle && !commit_take && !refit_take && fetch_valid;
+  assign fw_take = idle && !commit_take && !refit_take && !fetch_valid && fw_pending_q;
   assign commit_pop = commit_take;
 
   assign refit.ready = refit_take;
@@ -224,13 +328,23 @@ module ndb_llr_tables
   always_ff @(posedge clk) begin
     if (tbl.req_valid && tbl.req_ready) begin
       fw_write_q <= tbl.req_write;
+      fw_wide_q  <= tbl.req_wide;
       fw_table_q <= tbl.req_table;
       fw_word_q  <= tbl.req_word;
       fw_wdata_q <= tbl.req_wdata;
     end
   end
 
-  // Step the engine
+  // Step the engine: a refit writes at step 0, a read checks its word at
+  // step 1 and a register write stores the merged word at step 2
+  always_comb begin
+    case (op_q)
+      OP_REFIT:    op_done = 1'b1;
+      OP_FW_WRITE: op_done = (step_q == 2'd2);
+      default:     op_done = (step_q == 2'd1);
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_q   <= OP_NONE;
@@ -243,45 +357,65 @@ module ndb_llr_tables
       else if (fw_take) op_q <= fw_write_q ? OP_FW_WRITE : OP_FW_READ;
     end else begin
       step_q <= step_q + 1'b1;
-      if ((op_q == OP_FW_WRITE) ? (step_q == 2'd1) : (step_q == 2'd0)) op_q <= OP_NONE;
+      if (op_done) op_q <= OP_NONE;
     end
+  end
+
+  // Name the refitted table: t = (die * 3 + page type) * 3 + sense - 1 for a
+  // short table, w = die * 3 + page type for a wide one
+  always_comb begin
+    logic [TableIndexW-1:0] die_page;
+    die_page = (TableIndexW'(refit.die) << 1) + TableIndexW'(refit.die) + TableIndexW'(refit.page_type);
+    refit_wide = (refit.sense == SENSE_SOFT4);
+    refit_table = refit_wide ? die_page
+                : (die_page << 1) + die_page + TableIndexW'(refit.sense) - 1'b1;
+    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) refit_entries[e] = clamp(refit.entries[e]);
+    refit_entries = trim(refit_wide, refit_entries);
   end
 
   always_ff @(posedge clk) begin
     if (op_q == OP_NONE) begin
-      if (commit_take) op_table_q <= commit_head;
-      else if (refit_take) begin
-        op_table_q <= TableIndexW'((TableIndexW'(refit.die) << 3) + TableIndexW'(refit.die)
-                    + (TableIndexW'(refit.page_type) << 1) + TableIndexW'(refit.page_type)
-                    + TableIndexW'(refit.sense) - 1'b1);
-      end else if (fetch_take) op_table_q <= fetch_table;
-      else op_table_q <= fw_table_q;
+      if (commit_take) begin
+        op_wide_q  <= commit_head_wide;
+        op_table_q <= commit_head_table;
+      end else if (refit_take) begin
+        op_wide_q  <= refit_wide;
+        op_table_q <= refit_table;
+      end else if (fetch_take) begin
+        op_wide_q  <= fetch_wide;
+        op_table_q <= fetch_table;
+      end else begin
+        op_wide_q  <= fw_wide_q;
+        op_table_q <= fw_table_q;
+      end
     end
-    if (refit_take) begin
-      for (int e = 0; e < LLR_TABLE_ENTRIES; e++) refit_entries_q[e] <= clamp(refit.entries[e]);
-    end
+    if (refit_take) refit_entries_q <= refit_entries;
   end
 
-  assign op_in_range_q = (int'(op_table_q) < Tables);
+  assign op_in_range_q = in_range(op_wide_q, op_table_q);
 
   // Shadow port: walk, commit read, register read and write-back
   always_comb begin
     shadow_en    = 1'b0;
     shadow_we    = 1'b0;
-    shadow_addr  = address(op_table_q);
-    shadow_wdata = {write_crc ^ (merged_bad_q ? '1 : '0), merged_q};
+    shadow_wide  = op_wide_q;
+    shadow_index = op_table_q;
+    shadow_wdata = '{crc: write_crc, entries: merged_q};
     if (walk_write_q) begin
       shadow_en    = 1'b1;
       shadow_we    = 1'b1;
-      shadow_addr  = walk_addr_q;
-      shadow_wdata = {write_crc, walk_entries_q};
+      shadow_wide  = walk_write_wide_q;
+      shadow_index = TableIndexW'(walk_addr_q);
+      shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_take) begin
-      shadow_en   = (int'(commit_head) < Tables);
-      shadow_addr = address(commit_head);
+      shadow_en    = in_range(commit_head_wide, commit_head_table);
+      shadow_wide  = commit_head_wide;
+      shadow_index = commit_head_table;
     end else if (fw_take) begin
-      shadow_en   = (int'(fw_table_q) < Tables);
-      shadow_addr = address(fw_table_q);
-    end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd1)) begin
+      shadow_en    = in_range(fw_wide_q, fw_table_q);
+      shadow_wide  = fw_wide_q;
+      shadow_index = fw_table_q;
+    end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd2)) begin
       shadow_en = op_in_range_q;
       shadow_we = 1'b1;
     end
@@ -291,65 +425,105 @@ module ndb_llr_tables
   always_comb begin
     active_en    = 1'b0;
     active_we    = 1'b0;
-    active_addr  = address(op_table_q);
-    active_wdata = shadow_rdata;
+    active_wide  = op_wide_q;
+    active_index = op_table_q;
+    active_wdata = check_word_q;
     if (walk_write_q) begin
       active_en    = 1'b1;
       active_we    = 1'b1;
-      active_addr  = walk_addr_q;
-      active_wdata = {write_crc, walk_entries_q};
-    end else if (op_q == OP_COMMIT) begin
-      active_en = op_in_range_q;
+      active_wide  = walk_write_wide_q;
+      active_index = TableIndexW'(walk_addr_q);
+      active_wdata = '{crc: write_crc, entries: walk_entries_q};
+    end else if (commit_install) begin
+      active_en = 1'b1;
       active_we = 1'b1;
     end else if (op_q == OP_REFIT) begin
-      active_en    = op_in_range_q;
+      active_en    = refit_install;
       active_we    = 1'b1;
-      active_wdata = {write_crc, refit_entries_q};
+      active_wdata = '{crc: write_crc, entries: refit_entries_q};
     end else if (fetch_take) begin
-      active_en   = (int'(fetch_table) < Tables);
-      active_addr = address(fetch_table);
+      active_en    = in_range(fetch_wide, fetch_table);
+      active_wide  = fetch_wide;
+      active_index = fetch_table;
     end
   end
 
+  // Short and wide copies
   ndb_ram_sp #(
-      .WIDTH(WordW),
-      .DEPTH(Tables)
-  ) u_shadow (
+      .WIDTH(ShortWordW),
+      .DEPTH(ShortTables)
+  ) u_shadow_short (
       .clk  (clk),
-      .en   (shadow_en),
+      .en   (shadow_en && !shadow_wide),
       .we   (shadow_we),
-      .addr (shadow_addr),
-      .wdata(shadow_wdata),
-      .rdata(shadow_rdata)
+      .addr (short_address(shadow_index)),
+      .wdata({shadow_wdata.crc, shadow_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
+      .rdata(shadow_short_rdata)
   );
 
   ndb_ram_sp #(
-      .WIDTH(WordW),
-      .DEPTH(Tables)
-  ) u_active (
+      .WIDTH(WideWordW),
+      .DEPTH(WideTables)
+  ) u_shadow_wide (
       .clk  (clk),
-      .en   (active_en),
-      .we   (active_we),
-      .addr (active_addr),
-      .wdata(active_wdata),
-      .rdata(active_rdata)
+      .en   (shadow_en && shadow_wide),
+      .we   (shadow_we),
+      .addr (wide_address(shadow_index)),
+      .wdata(shadow_wdata),
+      .rdata(shadow_wide_rdata)
   );
+
+  ndb_ram_sp #(
+      .WIDTH(ShortWordW),
+      .DEPTH(ShortTables)
+  ) u_active_short (
+      .clk  (clk),
+      .en   (active_en && !active_wide),
+      .we   (active_we),
+      .addr (short_address(active_index)),
+      .wdata({active_wdata.crc, active_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
+      .rdata(active_short_rdata)
+  );
+
+  ndb_ram_sp #(
+      .WIDTH(WideWordW),
+      .DEPTH(WideTables)
+  ) u_active_wide (
+      .clk  (clk),
+      .en   (active_en && active_wide),
+      .we   (active_we),
+      .addr (wide_address(active_index)),
+      .wdata(active_wdata),
+      .rdata(active_wide_rdata)
+  );
+
+  // Widen the word read, for the table the engine works on
+  assign shadow_rdata = op_wide_q ? word_t'(shadow_wide_rdata)
+                      : word_t'({shadow_short_rdata[ShortWordW-1-:CRC_W],
+                                 (WideEntriesW - ShortEntriesW)'(0),
+                                 shadow_short_rdata[ShortEntriesW-1:0]});
+  assign active_rdata = op_wide_q ? word_t'(active_wide_rdata)
+                      : word_t'({active_short_rdata[ShortWordW-1-:CRC_W],
+                                 (WideEntriesW - ShortEntriesW)'(0),
+                                 active_short_rdata[ShortEntriesW-1:0]});
+
+  // Merge a register write into the stored table, or into zeros when the
+  // stored table failed its check, so a full rewrite always repairs it
+  always_comb begin
+    merged = check_bad ? '0 : check_word_q.entries;
+    for (int e = 0; e < EntriesPerReg; e++) begin
+      merged[EntriesPerReg*fw_word_q+e] = clamp(fw_wdata_q[8*e+:LLR_W]);
+    end
+    merged = trim(op_wide_q, merged);
+  end
 
   // Make the CRC of a word about to be written
   always_comb begin
     write_crc_in      = walking_q;
-    write_crc_entries = default_table(walk_phase_q);
+    write_crc_entries = walk_default;
     if (!walking_q) begin
-      write_crc_in      = refit_take || ((op_q == OP_FW_WRITE) && (step_q == 2'd0));
-      write_crc_entries = '0;
-      if (refit_take) begin
-        for (int e = 0; e < LLR_TABLE_ENTRIES; e++) write_crc_entries[e] = clamp(refit.entries[e]);
-      end else begin
-        write_crc_entries = shadow_rdata[EntriesW-1:0];
-        for (int e = 0; e < EntriesPerReg; e++) begin
-          write_crc_entries[EntriesPerReg*fw_word_q+e] = clamp(fw_wdata_q[8*e+:LLR_W]);
-        end
-      end
+      write_crc_in      = refit_take || ((op_q == OP_FW_WRITE) && (step_q == 2'd1));
+      write_crc_entries = refit_take ? refit_entries : merged;
     end
   end
 
@@ -366,13 +540,13 @@ module ndb_llr_tables
   );
 
   always_ff @(posedge clk) begin
-    merged_q <= write_crc_entries;
+    merged_q <= merged;
   end
 
-  // Check the stored CRC of every word read
+  // Check the stored CRC of every word read, one cycle after the read
   always_comb begin
-    check_crc_in = (op_q == OP_FETCH) || (op_q == OP_FW_READ) || ((op_q == OP_FW_WRITE) && (step_q == 2'd0));
-    check_word = (op_q == OP_FETCH) ? active_rdata : shadow_rdata;
+    check_crc_in = (op_q != OP_NONE) && (op_q != OP_REFIT) && (step_q == 2'd0);
+    check_word   = (op_q == OP_FETCH) ? active_rdata : shadow_rdata;
   end
 
   ndb_crc32c_word #(
@@ -382,49 +556,59 @@ module ndb_llr_tables
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (check_crc_in),
-      .in_data  (image(check_word[EntriesW-1:0])),
+      .in_data  (image(check_word.entries)),
       .out_valid(check_crc_valid),
       .out_crc  (check_crc)
   );
 
   always_ff @(posedge clk) begin
-    check_word_q <= check_word;
+    if (step_q == 2'd0) check_word_q <= check_word;
   end
 
-  // A write-back over a word that failed its check keeps a failing CRC
-  always_comb begin
-    merged_bad_q = (check_crc != check_word_q[WordW-1:EntriesW]);
-  end
+  assign check_bad = (check_crc != check_word_q.crc) || !op_in_range_q;
 
-  // Answer register accesses and pass reads
+  // Outcomes of the check
+  assign commit_install = (op_q == OP_COMMIT) && (step_q == 2'd1) && !check_bad;
+  assign commit_refused = (op_q == OP_COMMIT) && (step_q == 2'd1) && check_bad;
+  assign read_refused = (op_q == OP_FW_READ) && (step_q == 2'd1) && check_bad;
+  assign write_repair = (op_q == OP_FW_WRITE) && (step_q == 2'd1) && check_bad;
+  assign refit_install = (op_q == OP_REFIT) && op_in_range_q;
+
+  // Answer register accesses and pass reads after the check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_q   <= 1'b0;
+      rsp_error_q   <= 1'b0;
       fetch_rsp_q   <= 1'b0;
       table_error_q <= 1'b0;
-      fw_check_q    <= 1'b0;
     end else begin
-      rsp_valid_q   <= ((op_q == OP_FW_READ) && (step_q == 2'd0)) || ((op_q == OP_FW_WRITE) && (step_q == 2'd1));
-      fetch_rsp_q <= (op_q == OP_FETCH);
-      fw_check_q    <= op_in_range_q && ((op_q == OP_FW_READ) || ((op_q == OP_FW_WRITE) && (step_q == 2'd0)));
-      table_error_q <= fw_check_q && merged_bad_q;
+      rsp_valid_q   <= ((op_q == OP_FW_READ) && (step_q == 2'd1))
+                     || ((op_q == OP_FW_WRITE) && (step_q == 2'd2));
+      rsp_error_q <= read_refused;
+      fetch_rsp_q <= (op_q == OP_FETCH) && (step_q == 2'd1);
+      table_error_q <= commit_refused || read_refused || write_repair;
     end
   end
 
   always_ff @(posedge clk) begin
     rsp_rdata_q <= '0;
-    if (op_in_range_q) begin
+    if ((op_q == OP_FW_READ) && !check_bad) begin
       for (int e = 0; e < EntriesPerReg; e++) begin
-        rsp_rdata_q[8*e+:LLR_W] <= shadow_rdata[LLR_W*(EntriesPerReg*fw_word_q+e)+:LLR_W];
+        rsp_rdata_q[8*e+:LLR_W] <= check_word_q.entries[EntriesPerReg*fw_word_q+e];
       end
+    end
+    if (op_q == OP_FETCH) begin
+      fetch_entries_q <= check_word_q.entries;
+      fetch_bad_q     <= check_bad;
     end
   end
 
   assign tbl.rsp_valid   = rsp_valid_q && rst_n;
+  assign tbl.rsp_error   = rsp_error_q;
   assign tbl.rsp_rdata   = rsp_rdata_q;
   assign fetch_rsp_valid = fetch_rsp_q && rst_n;
-  assign fetch_entries   = check_word_q[EntriesW-1:0];
-  assign fetch_error     = merged_bad_q || !op_in_range_q;
+  assign fetch_entries   = fetch_entries_q;
+  assign fetch_error     = fetch_bad_q;
   assign table_error     = table_error_q;
 
 endmodule
