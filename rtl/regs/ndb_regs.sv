@@ -70,6 +70,9 @@ module ndb_regs
   localparam logic [APB_ADDR_W-1:0] AddrIrqEnable = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 16'h0048;
 
+  // Wide LLR tables, 16 bytes a table from this base
+  localparam logic [APB_ADDR_W-1:0] AddrLlrTable4 = 16'h2000;
+
   // Window bases, as the address bits above each window
   localparam logic [9:0] CounterPage = 10'h004;
   localparam logic [11:0] CorePage = 12'h014;
@@ -79,7 +82,8 @@ module ndb_regs
 
   // Reset values
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
-  localparam logic [2:0] CtrlReset = 3'b110;
+  localparam int CtrlW = 4;
+  localparam logic [CtrlW-1:0] CtrlReset = 4'b0110;
   localparam logic [4:0] IterCapReset = 5'd31;
   localparam logic [BETA_W-1:0] BetaReset = 4'd1;
   localparam logic [BETA_W-1:0] BetaCReset = 4'd0;
@@ -97,7 +101,9 @@ module ndb_regs
   localparam int NumCounters = NumEventCounters + 2 * NUM_CORES;
   localparam int CounterW = 32;
   localparam int AmountW = ITER_W;
-  localparam int NumTables = NUM_DIES * PAGE_TYPES * MAX_LEVELS;
+  localparam int NumWideTables = NUM_DIES * PAGE_TYPES;
+  localparam int NumTables = NumWideTables * SHORT_TABLE_SENSES;
+  localparam int CommitWideBit = 8;
   localparam int IrqBits = 7;
   localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
 
@@ -146,6 +152,8 @@ module ndb_regs
   logic                                   core_hit;
   logic                                   retry_hit;
   logic                                   table_hit;
+  logic         [         APB_ADDR_W-1:2] table4_offset;
+  logic                                   table4_hit;
   logic                                   ring_hit;
   logic         [           CounterW-1:0] event_read;
   logic         [           CounterW-1:0] core_read;
@@ -153,7 +161,7 @@ module ndb_regs
   logic         [         APB_DATA_W-1:0] retry_value;
   logic         [                    1:0] retry_word;
 
-  logic         [                    2:0] ctrl_q;
+  logic         [              CtrlW-1:0] ctrl_q;
   logic         [                    4:0] iter_cap_q;
   logic         [             BETA_W-1:0] beta_q;
   logic         [             BETA_W-1:0] beta_c_q;
@@ -186,9 +194,12 @@ module ndb_regs
 
   logic                                   tbl_req_valid_q;
   logic         [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
-  logic                                   tbl_word_q;
+  logic                                   tbl_wide_q;
+  logic         [   tbl.TABLE_WORD_W-1:0] tbl_word_q;
   logic         [         APB_DATA_W-1:0] tbl_wdata_q;
   logic                                   commit_valid_q;
+  logic                                   commit_wide_q;
+  logic                                   commit_in_range;
   logic         [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
 
   logic                                   esc_req_valid_q;
@@ -224,7 +235,9 @@ module ndb_regs
     end
   end
   assign table_hit = (paddr[15:11] == TablePage) && (int'(paddr[10:3]) < NumTables);
-  assign ring_hit  = (paddr[15:12] == RingPage) && (int'(paddr[11:8]) < NUM_ESC_ENTRIES);
+  assign table4_offset = paddr[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
+  assign table4_hit = (paddr >= AddrLlrTable4) && (int'(table4_offset[APB_ADDR_W-1:4]) < NumWideTables);
+  assign ring_hit = (paddr[15:12] == RingPage) && (int'(paddr[11:8]) < NUM_ESC_ENTRIES);
 
   // Decode the access and gather read data
   always_comb begin
@@ -274,7 +287,7 @@ module ndb_regs
             read_value = core_read;
           end else if (retry_hit) begin
             read_value = retry_value;
-          end else if (table_hit) begin
+          end else if (table4_hit || table_hit) begin
             target = TARGET_TABLE;
           end else if (ring_hit) begin
             target    = TARGET_RING;
@@ -331,7 +344,8 @@ module ndb_regs
           if (tbl.rsp_valid) begin
             bus_state_q <= BUS_DONE;
             pready_q    <= 1'b1;
-            prdata_q    <= write_q ? '0 : tbl.rsp_rdata;
+            pslverr_q   <= tbl.rsp_error;
+            prdata_q    <= (write_q || tbl.rsp_error) ? '0 : tbl.rsp_rdata;
           end
         end
         BUS_RING_RSP: begin
@@ -350,8 +364,9 @@ module ndb_regs
   // Latch the window request fields in the setup phase
   always_ff @(posedge clk) begin
     if (bus_state_q == BUS_IDLE && psel && !penable) begin
-      tbl_table_q <= paddr[10:3];
-      tbl_word_q  <= paddr[2];
+      tbl_wide_q  <= table4_hit;
+      tbl_table_q <= table4_hit ? table4_offset[11:4] : paddr[10:3];
+      tbl_word_q  <= table4_hit ? table4_offset[3:2] : {1'b0, paddr[2]};
       tbl_wdata_q <= pwdata;
       esc_entry_q <= paddr[8+:ESC_ID_W];
       esc_word_q  <= paddr[7:2];
@@ -385,7 +400,7 @@ module ndb_regs
       irq_enable_q       <= '0;
     end else if (reg_write) begin
       case (paddr)
-        AddrCtrl: ctrl_q <= pwdata[2:0];
+        AddrCtrl: ctrl_q <= pwdata[CtrlW-1:0];
         AddrIterCap: iter_cap_q <= pwdata[4:0];
         AddrOffsets: begin
           beta_q   <= pwdata[3:0];
@@ -420,12 +435,17 @@ module ndb_regs
   end
 
   // Send a commit of a table in range
+  assign commit_in_range = pwdata[CommitWideBit] ? (int'(pwdata[7:0]) < NumWideTables)
+                                                 : (int'(pwdata[7:0]) < NumTables);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_q <= 1'b0;
+      commit_wide_q  <= 1'b0;
       commit_table_q <= '0;
     end else begin
-      commit_valid_q <= reg_write && (paddr == AddrLlrCommit) && (int'(pwdata[7:0]) < NumTables);
+      commit_valid_q <= reg_write && (paddr == AddrLlrCommit) && commit_in_range;
+      commit_wide_q  <= pwdata[CommitWideBit];
       commit_table_q <= pwdata[7:0];
     end
   end
@@ -433,10 +453,12 @@ module ndb_regs
   // Drive the table window
   assign tbl.req_valid    = tbl_req_valid_q;
   assign tbl.req_write    = write_q;
+  assign tbl.req_wide     = tbl_wide_q;
   assign tbl.req_table    = tbl_table_q;
   assign tbl.req_word     = tbl_word_q;
   assign tbl.req_wdata    = tbl_wdata_q;
   assign tbl.commit_valid = commit_valid_q;
+  assign tbl.commit_wide  = commit_wide_q;
   assign tbl.commit_table = commit_table_q;
 
   // Drive the ring window
@@ -544,6 +566,7 @@ module ndb_regs
   assign cfg.dec.beta = beta_q;
   assign cfg.dec.beta_c = beta_c_q;
   assign cfg.soft_en = ctrl_q[1];
+  assign cfg.soft4_en = ctrl_q[3];
   assign cfg.rebuild_en = ctrl_q[2];
   assign cfg.erased_threshold = erased_threshold_q;
   assign cfg.round_timeout = round_timeout_q;

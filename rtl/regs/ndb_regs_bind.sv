@@ -15,6 +15,7 @@ bind ndb_regs ndb_regs_checker u_regs_checker (
     .tbl_req_ready(tbl.req_ready),
     .tbl_req_write(tbl.req_write),
     .tbl_req_table(tbl.req_table),
+    .tbl_req_wide (tbl.req_wide),
     .tbl_req_word (tbl.req_word),
     .tbl_req_wdata(tbl.req_wdata),
     .esc_req_valid(esc_rd.req_valid)

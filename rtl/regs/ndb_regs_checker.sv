@@ -17,7 +17,8 @@ module ndb_regs_checker
     input logic                     tbl_req_ready,
     input logic                     tbl_req_write,
     input logic [              7:0] tbl_req_table,
-    input logic                     tbl_req_word,
+    input logic                     tbl_req_wide,
+    input logic [              1:0] tbl_req_word,
     input logic [   APB_DATA_W-1:0] tbl_req_wdata,
     input logic                     esc_req_valid
 );
@@ -39,7 +40,7 @@ module ndb_regs_checker
   // Table requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid && !tbl_req_ready |=>
       tbl_req_valid && $stable(
-      {tbl_req_write, tbl_req_table, tbl_req_word, tbl_req_wdata}
+      {tbl_req_write, tbl_req_wide, tbl_req_table, tbl_req_word, tbl_req_wdata}
   ))
   else $error("ndb_regs: table request dropped or changed before it was taken");
 
