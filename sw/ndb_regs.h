@@ -49,6 +49,7 @@
 /* Windows */
 #define NDB_RETRY_TABLE_BASE      0x400u
 #define NDB_LLR_TABLE_BASE        0x800u
+#define NDB_LLR_TABLE4_BASE       0x2000u
 #define NDB_ESC_RING_BASE         0x1000u
 
 /* Reset values */
@@ -86,6 +87,8 @@
 #define NDB_CTRL_SOFT_EN_MASK     0x00000002u
 #define NDB_CTRL_REBUILD_EN_SHIFT 2
 #define NDB_CTRL_REBUILD_EN_MASK  0x00000004u
+#define NDB_CTRL_SOFT4_EN_SHIFT   3
+#define NDB_CTRL_SOFT4_EN_MASK    0x00000008u
 #define NDB_CN_OFFSET_MIN_SUM     0u
 #define NDB_CN_CORRECTED          1u
 
@@ -130,6 +133,7 @@
 #define NDB_CPL_REC_ITER          4u
 #define NDB_CPL_REC_FLAGS         5u
 #define NDB_CPL_REC_SLOT          6u
+#define NDB_CPL_REC_SENSE         7u
 #define NDB_CPL_REC_LBA           8u
 #define NDB_CPL_STATUS_OK         0u
 #define NDB_CPL_STATUS_ERASED     1u
@@ -144,6 +148,7 @@
 /* LLR_COMMIT */
 #define NDB_LLR_COMMIT_SHIFT      0
 #define NDB_LLR_COMMIT_MASK       0x000000FFu
+#define NDB_LLR_COMMIT_WIDE       0x00000100u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NDB_IRQ_CPL               0x00000001u
@@ -169,7 +174,8 @@
 #define NDB_RETRY_RESET(entry) \
   ((int8_t)(((entry) % 2u) ? -(int)(4u * (((entry) + 1u) / 2u)) : (int)(4u * ((entry) / 2u))))
 
-/* LLR tables: 8 signed 5-bit entries, indexed by the soft bin */
+/* Short LLR tables (sense counts 1 to 3): 8 signed 5-bit entries, indexed by
+ * the soft bin, committed with bit 8 of LLR_COMMIT clear */
 #define NDB_LLR_ENTRIES           8u
 #define NDB_LLR_TABLE(die, page, sense) \
   (((uint32_t)(die) * 3u + (uint32_t)(page)) * 3u + (uint32_t)(sense) - 1u)
@@ -178,14 +184,23 @@
 #define NDB_LLR_SHIFT(entry)      (8u * ((uint32_t)(entry) % 4u))
 #define NDB_LLR_MASK              0x1Fu
 
+/* Wide LLR tables (sense count 4): 16 entries, four registers a table,
+ * committed with bit 8 of LLR_COMMIT set */
+#define NDB_LLR4_ENTRIES          16u
+#define NDB_LLR4_TABLE(die, page) ((uint32_t)(die) * 3u + (uint32_t)(page))
+#define NDB_LLR4_REG(table, entry) \
+  (NDB_LLR_TABLE4_BASE + 16u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_LLR4_COMMIT(table)    (NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
+
 /* LLR scale and reset magnitudes: one unit is 0.5 in natural-log units,
  * the sign is + for a hard bit of 0, and the magnitude takes the soft bits
- * {s2, s1} of the entry */
+ * {s3, s2, s1} of the entry. A wide table's reset entries repeat those of
+ * the three-level table, entry e holding the value of entry e mod 8. */
 #define NDB_LLR_MILLINATS_PER_UNIT 500u
 #define NDB_LLR_RESET_MAG(sense, soft) \
   ((sense) == 1u ? 8u : \
-   (sense) == 2u ? (((soft) != 0u) ? 11u : 2u) : \
-   ((soft) == 0u ? 2u : (soft) == 1u ? 7u : 15u))
+   (sense) == 2u ? ((((soft) % 4u) != 0u) ? 11u : 2u) : \
+   (((soft) % 4u) == 0u ? 2u : ((soft) % 4u) == 1u ? 7u : 15u))
 #define NDB_LLR_RESET(sense, entry) \
   ((int8_t)((((entry) & 1u) ? -1 : 1) * (int)NDB_LLR_RESET_MAG((sense), ((uint32_t)(entry) >> 1))))
 
@@ -267,23 +282,23 @@
 #define NDB_REC_OFFSET_SHIFT      0
 #define NDB_REC_OFFSET_MASK       0x00000000000000FFull
 #define NDB_REC_SENSE_SHIFT       8
-#define NDB_REC_SENSE_MASK        0x0000000000000300ull
-#define NDB_REC_XFER_SHIFT        10
-#define NDB_REC_XFER_MASK         0x0000000000003C00ull
-#define NDB_REC_ONES_SHIFT        14
-#define NDB_REC_ONES_MASK         0x000000003FFFC000ull
-#define NDB_REC_ITER_SHIFT        30
-#define NDB_REC_ITER_MASK         0x0000000FC0000000ull
-#define NDB_REC_SYND_SHIFT        36
-#define NDB_REC_SYND_MASK         0x0000FFF000000000ull
-#define NDB_REC_CONVERGED_SHIFT   48
-#define NDB_REC_CONVERGED_MASK    0x0001000000000000ull
-#define NDB_REC_CHECK_SHIFT       49
-#define NDB_REC_CHECK_MASK        0x000E000000000000ull
-#define NDB_REC_ERASED_SHIFT      52
-#define NDB_REC_ERASED_MASK       0x0010000000000000ull
-#define NDB_REC_VALID_SHIFT       53
-#define NDB_REC_VALID_MASK        0x0020000000000000ull
+#define NDB_REC_SENSE_MASK        0x0000000000000700ull
+#define NDB_REC_XFER_SHIFT        11
+#define NDB_REC_XFER_MASK         0x0000000000007800ull
+#define NDB_REC_ONES_SHIFT        15
+#define NDB_REC_ONES_MASK         0x000000007FFF8000ull
+#define NDB_REC_ITER_SHIFT        31
+#define NDB_REC_ITER_MASK         0x0000001F80000000ull
+#define NDB_REC_SYND_SHIFT        37
+#define NDB_REC_SYND_MASK         0x0001FFE000000000ull
+#define NDB_REC_CONVERGED_SHIFT   49
+#define NDB_REC_CONVERGED_MASK    0x0002000000000000ull
+#define NDB_REC_CHECK_SHIFT       50
+#define NDB_REC_CHECK_MASK        0x001C000000000000ull
+#define NDB_REC_ERASED_SHIFT      53
+#define NDB_REC_ERASED_MASK       0x0020000000000000ull
+#define NDB_REC_VALID_SHIFT       54
+#define NDB_REC_VALID_MASK        0x0040000000000000ull
 
 /* Transfer status of a round record */
 #define NDB_XFER_OK               1u
