@@ -6,6 +6,10 @@ module tb_llr_mapper;
 
   localparam int unsigned NumDies = 16;
   localparam int unsigned Tables = NumDies * 9;
+  localparam int unsigned WideTables = NumDies * 3;
+  localparam int unsigned Keys = Tables + WideTables;
+  localparam int unsigned ShortWordW = 8 * LLR_W + 32;
+  localparam int unsigned WideWordW = 16 * LLR_W + 32;
   localparam int unsigned NumBufs = 16;
   localparam int unsigned MaxVersions = 64;
 
@@ -60,10 +64,10 @@ module tb_llr_mapper;
   logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
   logic bad_word[NumBufs][PLANE_WORDS];
 
-  // Table model
-  table_t shadow[Tables];
-  version_t versions[Tables][$];
-  logic active_bad[Tables];
+  // Table model, short table t at key t and wide table w at key Tables + w
+  table_t shadow[Keys];
+  version_t versions[Keys][$];
+  logic active_bad[Keys];
 
   // Pass bookkeeping
   pass_t passes[$];
@@ -80,15 +84,20 @@ module tb_llr_mapper;
   int unsigned exp_table_errors;
   int unsigned last_write_cycle;
   int unsigned longest_gap;
+  int unsigned wide_passes;
+  logic [31:0] side_rdata;
+  logic side_error;
 
   function automatic crc_t crc32c(input logic [LLR_WORD_W-1:0] word, input int unsigned bytes);
     return crc32c_word(crc_word_t'(word), bytes);
   endfunction
 
-  // Defaults as the rules give them
+  // Defaults as the rules give them; a wide table repeats the three-level
+  // table, entry e holding the value of entry e mod 8
   function automatic table_t default_table(input int unsigned sense);
     table_t entries;
-    for (int e = 0; e < 8; e++) begin
+    entries = '0;
+    for (int e = 0; e < ((sense == 4) ? 16 : 8); e++) begin
       int magnitude;
       int s1;
       int s2;
@@ -108,9 +117,61 @@ module tb_llr_mapper;
     return (value == llr_t'(-16)) ? llr_t'(-15) : value;
   endfunction
 
+  // Keys of the table model
   function automatic int unsigned table_of(input int unsigned die, input int unsigned page,
                                            input int unsigned sense);
-    return (die * 3 + page) * 3 + sense - 1;
+    return (sense == 4) ? Tables + die * 3 + page : (die * 3 + page) * 3 + sense - 1;
+  endfunction
+
+  function automatic logic key_wide(input int unsigned k);
+    return k >= Tables;
+  endfunction
+
+  function automatic int unsigned key_index(input int unsigned k);
+    return (k >= Tables) ? k - Tables : k;
+  endfunction
+
+  function automatic int unsigned key_die(input int unsigned k);
+    return (k >= Tables) ? (k - Tables) / 3 : k / 9;
+  endfunction
+
+  function automatic int unsigned key_page(input int unsigned k);
+    return (k >= Tables) ? (k - Tables) % 3 : (k / 3) % 3;
+  endfunction
+
+  function automatic int unsigned key_sense(input int unsigned k);
+    return (k >= Tables) ? 4 : k % 3 + 1;
+  endfunction
+
+  function automatic int unsigned key_entries(input int unsigned k);
+    return (k >= Tables) ? 16 : 8;
+  endfunction
+
+  function automatic int unsigned random_key();
+    return $urandom_range(Keys - 1);
+  endfunction
+
+  function automatic int unsigned random_wide_key();
+    return Tables + $urandom_range(WideTables - 1);
+  endfunction
+
+  // Flip one stored bit of a table word
+  function automatic void flip_word(input logic active, input int unsigned k,
+                                    input int unsigned flip);
+    int unsigned i;
+    i = key_index(k);
+    if (active && key_wide(k))
+      dut.u_tables.u_active_wide.g_flop.mem[i][flip] = !dut.u_tables.u_active_wide.g_flop.mem[i][flip];
+    else if (active)
+      dut.u_tables.u_active_short.g_flop.mem[i][flip] = !dut.u_tables.u_active_short.g_flop.mem[i][flip];
+    else if (key_wide(k))
+      dut.u_tables.u_shadow_wide.g_flop.mem[i][flip] = !dut.u_tables.u_shadow_wide.g_flop.mem[i][flip];
+    else
+      dut.u_tables.u_shadow_short.g_flop.mem[i][flip] = !dut.u_tables.u_shadow_short.g_flop.mem[i][flip];
+  endfunction
+
+  function automatic int unsigned random_bit(input int unsigned k);
+    return $urandom_range((key_wide(k) ? WideWordW : ShortWordW) - 1);
   endfunction
 
   // Apply a new active version from this cycle on
@@ -135,8 +196,12 @@ module tb_llr_mapper;
   // Random start state of the table RAMs
   initial begin
     for (int t = 0; t < Tables; t++) begin
-      dut.u_tables.u_shadow.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
-      dut.u_tables.u_active.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_shadow_short.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_active_short.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
+    end
+    for (int w = 0; w < WideTables; w++) begin
+      dut.u_tables.u_shadow_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_active_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
   end
 
@@ -175,7 +240,8 @@ module tb_llr_mapper;
       int unsigned bin;
       bin = planes[pass.pbuf[0]][column][lane];
       if (pass.sense >= SENSE_SOFT2) bin += 2 * planes[pass.pbuf[1]][column][lane];
-      if (pass.sense == SENSE_SOFT3) bin += 4 * planes[pass.pbuf[2]][column][lane];
+      if (pass.sense >= SENSE_SOFT3) bin += 4 * planes[pass.pbuf[2]][column][lane];
+      if (pass.sense == SENSE_SOFT4) bin += 8 * planes[pass.pbuf[3]][column][lane];
       word[LLR_W*lane+:LLR_W] = entries[bin];
     end
     return word;
@@ -240,6 +306,7 @@ module tb_llr_mapper;
           end
           check_pass(pass, map_if.done_dp_error, cycle);
           if (map_if.done_dp_error) dp_passes++;
+          else if (pass.sense == SENSE_SOFT4) wide_passes++;
           passes_done++;
           pass_open = 1'b0;
         end
@@ -324,13 +391,15 @@ module tb_llr_mapper;
     repeat (4) step();
   endtask
 
-  // Register access, one at a time
-  task automatic tbl_access(input logic write, input int unsigned t, input logic word,
-                            input logic [31:0] wdata, output logic [31:0] rdata);
+  // Register access, one at a time, that updates the shadow model on a write
+  task automatic tbl_access(input logic write, input int unsigned k, input int unsigned word,
+                            input logic [31:0] wdata, output logic [31:0] rdata,
+                            output logic error);
     tbl.req_valid = 1'b1;
     tbl.req_write = write;
-    tbl.req_table = 8'(t);
-    tbl.req_word  = word;
+    tbl.req_wide  = key_wide(k);
+    tbl.req_table = 8'(key_index(k));
+    tbl.req_word  = 2'(word);
     tbl.req_wdata = wdata;
     #4;
     while (!tbl.req_ready) begin
@@ -340,18 +409,24 @@ module tb_llr_mapper;
     step();
     tbl.req_valid = 1'b0;
     if (write) begin
-      for (int e = 0; e < 4; e++) shadow[t][4*word+e] = clamp(llr_t'(wdata[8*e+:5]));
+      for (int e = 0; e < 4; e++) shadow[k][4*word+e] = clamp(llr_t'(wdata[8*e+:5]));
     end
     while (!tbl.rsp_valid) step();
     rdata = tbl.rsp_rdata;
+    error = tbl.rsp_error;
   endtask
 
-  task automatic commit(input int unsigned t);
+  task automatic present_commit(input int unsigned k);
     tbl.commit_valid = 1'b1;
-    tbl.commit_table = 8'(t);
+    tbl.commit_wide  = key_wide(k);
+    tbl.commit_table = 8'(key_index(k));
+  endtask
+
+  task automatic commit(input int unsigned k);
+    present_commit(k);
     step();
     tbl.commit_valid = 1'b0;
-    activate(t, shadow[t]);
+    activate(k, shadow[k]);
   endtask
 
   function automatic logic [31:0] random_word();
@@ -362,46 +437,69 @@ module tb_llr_mapper;
     return value;
   endfunction
 
-  task automatic write_table(input int unsigned t);
+  task automatic write_table(input int unsigned k);
     logic [31:0] rdata;
-    tbl_access(1'b1, t, 1'b0, random_word(), rdata);
-    tbl_access(1'b1, t, 1'b1, random_word(), rdata);
-  endtask
-
-  task automatic check_shadow(input int unsigned t);
-    for (int w = 0; w < 2; w++) begin
-      logic [31:0] rdata;
-      logic [31:0] want;
-      tbl_access(1'b0, t, w[0], '0, rdata);
-      want = '0;
-      for (int e = 0; e < 4; e++) want[8*e+:5] = shadow[t][4*w+e];
-      if (rdata !== want)
-        harness.fail($sformatf("table %0d word %0d reads %h, expected %h", t, w, rdata, want));
+    logic error;
+    for (int w = 0; w < key_entries(k) / 4; w++) begin
+      tbl_access(1'b1, k, w, random_word(), rdata, error);
+      if (error) harness.fail($sformatf("table %0d word %0d write answered with an error", k, w));
     end
   endtask
 
-  task automatic send_refit(input int unsigned t, input table_t entries);
+  task automatic check_shadow(input int unsigned k);
+    for (int w = 0; w < key_entries(k) / 4; w++) begin
+      logic [31:0] rdata;
+      logic [31:0] want;
+      logic error;
+      tbl_access(1'b0, k, w, '0, rdata, error);
+      want = '0;
+      for (int e = 0; e < 4; e++) want[8*e+:5] = shadow[k][4*w+e];
+      if (rdata !== want || error !== 1'b0) begin
+        harness.fail($sformatf(
+                     "table %0d word %0d reads %h error %b, expected %h", k, w, rdata, error, want
+                     ));
+      end
+    end
+  endtask
+
+  // Keep the entries that the table's size holds, with -16 stored as -15
+  function automatic table_t stored(input int unsigned k, input table_t entries);
+    table_t kept;
+    kept = '0;
+    for (int e = 0; e < key_entries(k); e++) kept[e] = clamp(entries[e]);
+    return kept;
+  endfunction
+
+  task automatic present_refit(input int unsigned k, input table_t entries);
     refit.valid     = 1'b1;
-    refit.die       = DIE_W'(t / 9);
-    refit.page_type = page_type_e'((t / 3) % 3);
-    refit.sense     = sense_count_e'(t % 3 + 1);
+    refit.die       = DIE_W'(key_die(k));
+    refit.page_type = page_type_e'(key_page(k));
+    refit.sense     = sense_count_e'(key_sense(k));
     refit.entries   = entries;
+  endtask
+
+  task automatic send_refit(input int unsigned k, input table_t entries);
+    present_refit(k, entries);
     #4;
     while (!refit.ready) begin
       step();
       #4;
     end
-    for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
-    activate(t, entries);
+    activate(k, stored(k, entries));
     step();
     refit.valid = 1'b0;
   endtask
 
+  // Every entry random, with -16 now and then
   function automatic table_t random_table();
     table_t entries;
-    for (int e = 0; e < 8; e++) entries[e] = llr_t'($urandom());
+    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) entries[e] = llr_t'($urandom());
     return entries;
   endfunction
+
+  task automatic send_key_pass(input int unsigned k, input int bad_column);
+    send_pass(key_die(k), key_page(k), key_sense(k), bad_column);
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -410,6 +508,7 @@ module tb_llr_mapper;
     pass_open = 1'b0;
     passes_done = 0;
     dp_passes = 0;
+    wide_passes = 0;
     seen_mapper_errors = 0;
     seen_table_errors = 0;
     exp_mapper_errors = 0;
@@ -422,10 +521,10 @@ module tb_llr_mapper;
         bad_word[b][w] = 1'b0;
       end
     end
-    for (int t = 0; t < Tables; t++) begin
-      shadow[t] = default_table(t % 3 + 1);
-      active_bad[t] = 1'b0;
-      versions[t].push_back('{shadow[t], 0, 32'hFFFF_FFFF});
+    for (int k = 0; k < Keys; k++) begin
+      shadow[k] = default_table(key_sense(k));
+      active_bad[k] = 1'b0;
+      versions[k].push_back('{shadow[k], 0, 32'hFFFF_FFFF});
     end
     map_if.cmd_valid = 1'b0;
     tbl.req_valid = 1'b0;
@@ -438,19 +537,29 @@ module tb_llr_mapper;
     repeat (5) step();
     rst_n = 1'b1;
 
+    // The reset walk fills every table within NUM_DIES x 12 cycles plus a few
+    begin
+      int unsigned start;
+      start = cycle;
+      while (!tbl.req_ready) step();
+      $display("[%0d] tables ready %0d cycles after reset, %0d tables", cycle, cycle - start, Keys);
+      if (cycle - start > NumDies * 12 + 4)
+        harness.fail($sformatf("reset walk took %0d cycles", cycle - start));
+    end
+
     // Defaults after reset, every table
     $display("[%0d] default tables", cycle);
-    for (int t = 0; t < Tables; t++) check_shadow(t);
-    for (int p = 0; p < 6; p++)
-    send_pass($urandom_range(NumDies - 1), $urandom_range(2), p % 3 + 1, -1);
+    for (int k = 0; k < Keys; k++) check_shadow(k);
+    for (int p = 0; p < 8; p++)
+    send_pass($urandom_range(NumDies - 1), $urandom_range(2), p % 4 + 1, -1);
     wait_idle();
 
     // Firmware writes, read-back and commit of every table
     $display("[%0d] write, read and commit every table", cycle);
-    for (int t = 0; t < Tables; t++) begin
-      write_table(t);
-      check_shadow(t);
-      commit(t);
+    for (int k = 0; k < Keys; k++) begin
+      write_table(k);
+      check_shadow(k);
+      commit(k);
     end
 
     // A pass on every table, back to back
@@ -458,199 +567,235 @@ module tb_llr_mapper;
     begin
       int unsigned start;
       start = cycle;
-      for (int t = 0; t < Tables; t++) send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      for (int k = 0; k < Keys; k++) send_key_pass(k, -1);
       wait_idle();
-      $display("[%0d] %0d passes in %0d cycles, longest gap between writes %0d", cycle, Tables,
+      $display("[%0d] %0d passes in %0d cycles, longest gap between writes %0d", cycle, Keys,
                cycle - start, longest_gap);
-      if (cycle - start > Tables * LLR_WORDS + 40)
+      if (cycle - start > Keys * LLR_WORDS + 40)
         harness.fail("back-to-back passes left idle cycles");
     end
 
-    // Commits landing before, during and after passes of one table
+    // Commits landing before, during and after passes of one table, short or wide
     $display("[%0d] commits around passes", cycle);
-    for (int n = 0; n < 30; n++) begin
-      int unsigned t;
+    for (int n = 0; n < 40; n++) begin
+      int unsigned k;
       int unsigned delay;
-      t = $urandom_range(3);
-      write_table(t);
+      k = (n % 2 == 0) ? $urandom_range(3) : random_wide_key();
+      write_table(k);
       delay = $urandom_range(0, 320);
       fork
         begin
           repeat (delay) step();
-          commit(t);
+          commit(k);
         end
         begin
-          send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
-          send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+          send_key_pass(k, -1);
+          send_key_pass(k, -1);
         end
       join
       if ($urandom_range(1) == 0) wait_idle();
     end
     wait_idle();
 
-    // Refits, and a refit meeting a firmware commit of the same table
+    // Refits of both sizes, and a refit meeting a firmware commit of the same table
     $display("[%0d] refits", cycle);
-    for (int n = 0; n < 12; n++) begin
-      int unsigned t;
-      t = $urandom_range(Tables - 1);
+    for (int n = 0; n < 16; n++) begin
+      int unsigned k;
+      k = (n % 4 < 2) ? random_wide_key() : random_key();
       if (n % 2 == 0) begin
-        send_refit(t, random_table());
+        send_refit(k, random_table());
       end else begin
-        write_table(t);
-        refit.valid      = 1'b1;
-        refit.die        = DIE_W'(t / 9);
-        refit.page_type  = page_type_e'((t / 3) % 3);
-        refit.sense      = sense_count_e'(t % 3 + 1);
-        refit.entries    = random_table();
-        tbl.commit_valid = 1'b1;
-        tbl.commit_table = 8'(t);
+        table_t entries;
+        write_table(k);
+        entries = random_table();
+        present_refit(k, entries);
+        present_commit(k);
         #4;
         if (!refit.ready) harness.fail("refit not taken beside a commit");
-        begin
-          table_t entries;
-          entries = refit.entries;
-          for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
-          activate(t, entries);
-        end
+        activate(k, stored(k, entries));
         step();
         refit.valid = 1'b0;
         tbl.commit_valid = 1'b0;
-        activate(t, shadow[t]);
-        versions[t][$-1].end_cycle = versions[t][$-1].start_cycle;
+        activate(k, shadow[k]);
+        versions[k][$-1].end_cycle = versions[k][$-1].start_cycle;
       end
       repeat (4) step();
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      send_key_pass(k, -1);
     end
     wait_idle();
 
     // A refit and a firmware commit in one cycle: of one table, where the
     // commit lands last and the shadow table ends up active, and of two tables
-    // of one die or of two dies, where each takes effect
+    // of one die or of two dies, where each takes effect. Every third round
+    // keeps the table engine busy with a register read in that cycle.
     $display("[%0d] refit and commit in one cycle", cycle);
-    for (int n = 0; n < 18; n++) begin
-      int unsigned t_refit;
-      int unsigned t_commit;
+    for (int n = 0; n < 30; n++) begin
+      int unsigned k_refit;
+      int unsigned k_commit;
+      logic busy;
+      logic taken;
       table_t entries;
-      t_refit = $urandom_range(Tables - 1);
+      k_refit = (n % 2 == 0) ? random_wide_key() : random_key();
       case (n % 3)
-        0: t_commit = t_refit;
-        1: t_commit = (t_refit / 9) * 9 + (t_refit % 9 + $urandom_range(1, 8)) % 9;
-        default: t_commit = (t_refit + 9 * $urandom_range(1, NumDies - 1)) % Tables;
+        0: k_commit = k_refit;
+        1: k_commit = random_key();
+        default: k_commit = random_wide_key();
       endcase
-      write_table(t_commit);
-      entries = random_table();
-      for (int e = 0; e < 8; e++) entries[e] = clamp(entries[e]);
+      busy = ((n / 3) % 3 == 2);
+      write_table(k_commit);
+      entries = stored(k_refit, random_table());
 
       // Make the refit differ from the shadow, so that the order shows
-      if (entries == shadow[t_commit]) entries[0] = (entries[0] == 5'sd3) ? 5'sd4 : 5'sd3;
-      refit.valid      = 1'b1;
-      refit.die        = DIE_W'(t_refit / 9);
-      refit.page_type  = page_type_e'((t_refit / 3) % 3);
-      refit.sense      = sense_count_e'(t_refit % 3 + 1);
-      refit.entries    = entries;
-      tbl.commit_valid = 1'b1;
-      tbl.commit_table = 8'(t_commit);
+      if (entries == shadow[k_commit]) entries[0] = (entries[0] == 5'sd3) ? 5'sd4 : 5'sd3;
+      if (busy) begin
+        fork
+          tbl_access(1'b0, random_key(), 0, '0, side_rdata, side_error);
+        join_none
+        #4;
+        while (!(tbl.req_valid && tbl.req_ready)) begin
+          step();
+          #4;
+        end
+
+        // The engine takes the read in the next cycle and runs it in the one after
+        step();
+        step();
+      end
+      present_refit(k_refit, entries);
+      present_commit(k_commit);
       #4;
-      if (!refit.ready)
-        harness.fail($sformatf("refit of table %0d not taken beside a commit", t_refit));
-      activate(t_refit, entries);
+      if (!busy && !refit.ready)
+        harness.fail($sformatf("refit of table %0d not taken beside a commit", k_refit));
+      if (busy && refit.ready) harness.fail("refit taken while a register access ran");
+      taken = refit.ready;
       step();
-      refit.valid = 1'b0;
       tbl.commit_valid = 1'b0;
-      activate(t_commit, shadow[t_commit]);
+
+      // Hold the refit until the engine takes it
+      if (!taken) begin
+        #4;
+        while (!refit.ready) begin
+          step();
+          #4;
+        end
+        step();
+      end
+      refit.valid = 1'b0;
+      activate(k_refit, entries);
+      activate(k_commit, shadow[k_commit]);
 
       // The refit of a committed table is never in force on its own
-      if (t_commit == t_refit)
-        versions[t_refit][$-1].end_cycle = versions[t_refit][$-1].start_cycle;
-      check_shadow(t_commit);
-      check_shadow(t_refit);
+      if (k_commit == k_refit)
+        versions[k_refit][$-1].end_cycle = versions[k_refit][$-1].start_cycle;
+      wait_idle();
+      check_shadow(k_commit);
+      check_shadow(k_refit);
       repeat (4) step();
-      send_pass(t_commit / 9, (t_commit / 3) % 3, t_commit % 3 + 1, -1);
-      if (t_commit != t_refit) send_pass(t_refit / 9, (t_refit / 3) % 3, t_refit % 3 + 1, -1);
+      send_key_pass(k_commit, -1);
+      if (k_commit != k_refit) send_key_pass(k_refit, -1);
       wait_idle();
     end
 
-    // Plane words that fail their CRC
+    // Plane words that fail their CRC, on every sense count
     $display("[%0d] plane word errors", cycle);
-    for (int n = 0; n < 6; n++) begin
-      int unsigned t;
-      t = $urandom_range(Tables - 1);
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, $urandom_range(LLR_WORDS - 1));
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned k;
+      k = (n % 2 == 0) ? random_wide_key() : random_key();
+      send_key_pass(k, $urandom_range(LLR_WORDS - 1));
+      send_key_pass(k, -1);
       wait_idle();
       for (int b = 0; b < NumBufs; b++) for (int w = 0; w < PLANE_WORDS; w++) bad_word[b][w] = 1'b0;
     end
 
-    // A flipped bit in an active table word
-    $display("[%0d] table word error", cycle);
-    begin
-      int unsigned t;
-      int unsigned flip;
-      t = $urandom_range(Tables - 1);
-      flip = $urandom_range(71);
-      dut.u_tables.u_active.g_flop.mem[t][flip] = !dut.u_tables.u_active.g_flop.mem[t][flip];
-      active_bad[t] = 1'b1;
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+    // A flipped bit in an active table word fails the pass
+    $display("[%0d] active table word errors", cycle);
+    for (int n = 0; n < 4; n++) begin
+      int unsigned k;
+      k = (n % 2 == 0) ? random_wide_key() : random_key();
+      flip_word(1'b1, k, random_bit(k));
+      active_bad[k] = 1'b1;
+      send_key_pass(k, -1);
+      wait_idle();
+      commit(k);
+      send_key_pass(k, -1);
       wait_idle();
     end
 
-    // A flipped bit in a shadow table word, found by a register read
-    $display("[%0d] shadow table word error", cycle);
-    begin
-      int unsigned t;
-      int unsigned flip;
+    // A flipped bit in a shadow table word: a register read answers with an
+    // error and 0, a commit installs nothing, and a register write stores
+    // the written entries over zeros with a fresh CRC
+    $display("[%0d] shadow table word errors", cycle);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned k;
       int unsigned word;
       int unsigned errors_before;
       logic [31:0] rdata;
-      t = $urandom_range(Tables - 1);
-      flip = $urandom_range(71);
-      word = $urandom_range(1);
-      dut.u_tables.u_shadow.g_flop.mem[t][flip] = !dut.u_tables.u_shadow.g_flop.mem[t][flip];
+      logic [31:0] wdata;
+      logic error;
+      k = (n % 2 == 0) ? random_wide_key() : random_key();
+      word = $urandom_range(key_entries(k) / 4 - 1);
+      write_table(k);
+      flip_word(1'b0, k, random_bit(k));
 
       // Register read of the corrupted table
       errors_before = seen_table_errors;
       exp_table_errors++;
-      tbl_access(1'b0, t, word[0], '0, rdata);
+      tbl_access(1'b0, k, word, '0, rdata, error);
+      if (error !== 1'b1 || rdata !== '0)
+        harness.fail($sformatf("table %0d read of a bad word: error %b data %h", k, error, rdata));
       repeat (8) step();
       if (seen_table_errors != errors_before + 1) begin
         harness.fail($sformatf(
-                     "table %0d bit %0d flipped: register read counted %0d data-path errors, expected 1",
-                     t,
-                     flip,
+                     "table %0d: register read counted %0d data-path errors, expected 1",
+                     k,
                      seen_table_errors - errors_before
                      ));
       end
 
-      // The active table stays in use
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      // A commit of the corrupted table installs nothing
+      errors_before = seen_table_errors;
+      exp_table_errors++;
+      present_commit(k);
+      step();
+      tbl.commit_valid = 1'b0;
+      repeat (8) step();
+      if (seen_table_errors != errors_before + 1)
+        harness.fail(
+            $sformatf(
+            "table %0d: refused commit counted %0d errors", k, seen_table_errors - errors_before));
+      send_key_pass(k, -1);
       wait_idle();
 
-      // A commit of the corrupted table fails the next pass
-      commit(t);
-      active_bad[t] = 1'b1;
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
-      wait_idle();
-
-      // Repair the stored word and make it active again
-      dut.u_tables.u_shadow.g_flop.mem[t][flip] = !dut.u_tables.u_shadow.g_flop.mem[t][flip];
-      commit(t);
-      check_shadow(t);
-      send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+      // A register write repairs the word, with the other entries at 0
+      errors_before = seen_table_errors;
+      exp_table_errors++;
+      wdata = random_word();
+      for (int e = 0; e < LLR_TABLE_ENTRIES; e++) shadow[k][e] = '0;
+      tbl_access(1'b1, k, word, wdata, rdata, error);
+      if (error !== 1'b0) harness.fail("register write answered with an error");
+      repeat (8) step();
+      if (seen_table_errors != errors_before + 1)
+        harness.fail(
+            $sformatf(
+            "table %0d: repairing write counted %0d errors", k, seen_table_errors - errors_before));
+      check_shadow(k);
+      commit(k);
+      send_key_pass(k, -1);
       wait_idle();
     end
 
     // Random mix
     $display("[%0d] random mix", cycle);
-    for (int n = 0; n < 60; n++) begin
-      int unsigned t;
+    for (int n = 0; n < 80; n++) begin
+      int unsigned k;
       int unsigned kind;
-      t = $urandom_range(Tables - 1);
+      k = random_key();
       kind = $urandom_range(5);
       case (kind)
-        0: write_table(t);
-        1: commit(t);
-        2: send_refit(t, random_table());
-        default: send_pass(t / 9, (t / 3) % 3, t % 3 + 1, -1);
+        0: write_table(k);
+        1: commit(k);
+        2: send_refit(k, random_table());
+        default: send_key_pass(k, -1);
       endcase
       repeat ($urandom_range(0, 20)) step();
     end
@@ -665,7 +810,9 @@ module tb_llr_mapper;
     if (seen_table_errors != exp_table_errors)
       harness.fail($sformatf(
                    "%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors));
-    $display("[%0d] %0d passes, %0d with data-path errors", cycle, passes_done, dp_passes);
+    if (wide_passes == 0) harness.fail("no pass of sense count 4 finished");
+    $display("[%0d] %0d passes, %0d with data-path errors, %0d wide passes", cycle, passes_done,
+             dp_passes, wide_passes);
     harness.finish("mismatches");
   end
 
