@@ -8,6 +8,8 @@ module tb_regs;
   parameter int NUM_DIES = 16;
   parameter int NUM_ESC_ENTRIES = 16;
   localparam int NUM_TABLES = NUM_DIES * 9;
+  localparam int NUM_WIDE_TABLES = NUM_DIES * 3;
+  localparam logic [15:0] TABLE4_BASE = 16'h2000;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int JobCounters = 16;
   localparam int IrqBits = 7;
@@ -137,7 +139,7 @@ module tb_regs;
                          32'(NUM_ESC_ENTRIES) << 24
                          ),
                          32'h0});
-    regs_model.push_back('{"CTRL", 16'h008, ACC_RW, 32'h6, 32'h7});
+    regs_model.push_back('{"CTRL", 16'h008, ACC_RW, 32'h6, 32'hF});
     regs_model.push_back('{"ITER_CAP", 16'h00C, ACC_RW, 32'h1F, 32'h1F});
     regs_model.push_back('{"OFFSETS", 16'h010, ACC_RW, 32'h1, 32'h0F0F});
     regs_model.push_back('{"ERASED_THRESHOLD", 16'h014, ACC_RW, 32'h40, 32'hFFFF});
@@ -230,12 +232,16 @@ module tb_regs;
     if (error) harness.fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
   endtask
 
-  // Table window stand-in for the mapper: shadow words, wait states, late responses
+  // Table window stand-in for the mapper: shadow words, wait states, late
+  // responses, and an error answer on the words marked bad
   logic [31:0] table_mem[NUM_TABLES*2];
+  logic [31:0] wide_mem[NUM_WIDE_TABLES*4];
+  bit bad_mem[int];
   int table_requests = 0;
   int table_commits = 0;
   int last_commit = -1;
-  int table_walk_cycles = NUM_TABLES + 3;
+  bit last_commit_wide = 0;
+  int table_walk_cycles = NUM_DIES * 12 + 1;
   int walk_left = 0;
 
   // Hold the window off while the stand-in walks its defaults after reset
@@ -247,29 +253,47 @@ module tb_regs;
   initial begin
     tbl.req_ready = 1'b0;
     tbl.rsp_valid = 1'b0;
+    tbl.rsp_error = 1'b0;
     tbl.rsp_rdata = '0;
     for (int i = 0; i < NUM_TABLES * 2; i++) table_mem[i] = 32'hA500_0000 | 32'(i);
+    for (int i = 0; i < NUM_WIDE_TABLES * 4; i++) wide_mem[i] = 32'hC400_0000 | 32'(i);
     forever begin
       @(negedge clk);
       if (tbl.req_valid && walk_left == 0) begin
         int index;
+        int key;
         logic [31:0] rdata;
         bit write;
+        bit bad;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         tbl.req_ready = 1'b1;
-        index = 2 * int'(tbl.req_table) + int'(tbl.req_word);
         write = tbl.req_write;
-        if (index >= NUM_TABLES * 2) harness.fail($sformatf("table request for index %0d", index));
-        if (write) table_mem[index] = tbl.req_wdata;
-        rdata = write ? 32'hDEAD_BEEF : table_mem[index];
+        if (tbl.req_wide) begin
+          index = 4 * int'(tbl.req_table) + int'(tbl.req_word);
+          key   = NUM_TABLES * 2 + index;
+          if (index >= NUM_WIDE_TABLES * 4)
+            harness.fail($sformatf("wide table request for index %0d", index));
+          else if (write) wide_mem[index] = tbl.req_wdata;
+          rdata = (write || index >= NUM_WIDE_TABLES * 4) ? 32'hDEAD_BEEF : wide_mem[index];
+        end else begin
+          index = 2 * int'(tbl.req_table) + int'(tbl.req_word);
+          key   = index;
+          if (index >= NUM_TABLES * 2 || tbl.req_word > 1)
+            harness.fail($sformatf("table request for index %0d", index));
+          else if (write) table_mem[index] = tbl.req_wdata;
+          rdata = (write || index >= NUM_TABLES * 2) ? 32'hDEAD_BEEF : table_mem[index];
+        end
+        bad = !write && bad_mem.exists(key);
         table_requests++;
         @(negedge clk);
         tbl.req_ready = 1'b0;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         tbl.rsp_valid = 1'b1;
-        tbl.rsp_rdata = rdata;
+        tbl.rsp_error = bad;
+        tbl.rsp_rdata = bad ? 32'h1F1F_1F1F : rdata;
         @(negedge clk);
         tbl.rsp_valid = 1'b0;
+        tbl.rsp_error = 1'b0;
         tbl.rsp_rdata = '0;
       end
     end
@@ -277,8 +301,9 @@ module tb_regs;
 
   always @(posedge clk) begin
     if (rst_n && tbl.commit_valid) begin
-      table_commits <= table_commits + 1;
-      last_commit   <= int'(tbl.commit_table);
+      table_commits    <= table_commits + 1;
+      last_commit      <= int'(tbl.commit_table);
+      last_commit_wide <= tbl.commit_wide;
     end
   end
 
@@ -391,8 +416,16 @@ module tb_regs;
     end
     expect_write_ok(16'h00C, 32'd31, "ITER_CAP");
     expect_write_ok(16'h008, 32'h1, "CTRL");
-    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en) harness.fail("cfg ctrl");
+    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en || cfg.soft4_en)
+      harness.fail("cfg ctrl");
+    expect_write_ok(16'h008, 32'h8, "CTRL");
+    if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.soft_en || cfg.rebuild_en || !cfg.soft4_en)
+      harness.fail("cfg ctrl deepest soft read");
+    expect_write_ok(16'h008, 32'hFFFF_FFFE, "CTRL");
+    if (!cfg.soft_en || !cfg.rebuild_en || !cfg.soft4_en) harness.fail("cfg ctrl all set");
+    expect_read(16'h008, 32'hE, "CTRL upper bits");
     expect_write_ok(16'h008, 32'h6, "CTRL");
+    if (cfg.soft4_en) harness.fail("cfg ctrl deepest soft read after clear");
     expect_write_ok(16'h010, 32'h0000_0A05, "OFFSETS");
     if (cfg.dec.beta !== 4'd5 || cfg.dec.beta_c !== 4'hA) harness.fail("cfg offsets");
     expect_write_ok(16'h020, 32'h1234_5678, "CPL_BASE_LO");
@@ -434,8 +467,12 @@ module tb_regs;
         16'h43C,
         16'h7FC,
         16'(16'h800 + 8 * NUM_TABLES),
+        16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES),
+        16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES + 12),
+        16'(TABLE4_BASE + 16'h0FFC),
+        16'(TABLE4_BASE + 16'h1000),
+        16'(TABLE4_BASE + 2),
         16'h0FFC,
-        16'(16'h1000 + 256 * NUM_ESC_ENTRIES),
         16'hFFFC,
         16'h0001,
         16'h0402,
@@ -446,6 +483,8 @@ module tb_regs;
     bit error;
     int table_before;
     int ring_before;
+    // The ring window ends at 0x1FFF, where the wide tables start
+    if (NUM_ESC_ENTRIES < 16) holes.push_back(16'(16'h1000 + 256 * NUM_ESC_ENTRIES));
     if (NUM_CORES == 1) begin
       holes.push_back(16'h148);
       holes.push_back(16'h14C);
@@ -491,10 +530,73 @@ module tb_regs;
     end
     expect_write_ok(16'h03C, 32'(NUM_TABLES - 1), "LLR_COMMIT");
     repeat (2) @(posedge clk);
-    if (table_commits != 1 || last_commit != NUM_TABLES - 1) harness.fail("commit not sent");
+    if (table_commits != 1 || last_commit != NUM_TABLES - 1 || last_commit_wide)
+      harness.fail("commit not sent");
     expect_write_ok(16'h03C, 32'(NUM_TABLES), "LLR_COMMIT out of range");
     repeat (2) @(posedge clk);
     if (table_commits != 1) harness.fail("commit of a table out of range was sent");
+
+    // Wide tables: four registers a table from their own base
+    $display("[table] wide table window");
+    expected.delete();
+    for (int i = 0; i < 40; i++) begin
+      int w = (i == 0) ? NUM_WIDE_TABLES - 1 : $urandom_range(0, NUM_WIDE_TABLES - 1);
+      int k = (i == 0) ? 3 : $urandom_range(0, 3);
+      logic [31:0] value = $urandom();
+      apb(1'b1, 16'(TABLE4_BASE + 16 * w + 4 * k), value, data, error, waits);
+      if (error) harness.fail("wide table write PSLVERR");
+      if (waits < 2) harness.fail($sformatf("wide table write with only %0d wait states", waits));
+      expected[4*w+k] = value;
+    end
+    foreach (expected[index]) begin
+      apb(1'b0, 16'(TABLE4_BASE + 4 * index), '0, data, error, waits);
+      if (error || data !== expected[index]) begin
+        harness.fail(
+            $sformatf(
+            "wide table word %0d read 0x%08h, expected 0x%08h", index, data, expected[index]));
+      end
+    end
+
+    // A wide table above NUM_DIES x 3 is not mapped
+    for (int k = 0; k < 4; k++) begin
+      apb(1'b0, 16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES + 4 * k), '0, data, error, waits);
+      if (!error || data !== '0) harness.fail("read above the last wide table without PSLVERR");
+    end
+
+    // Wide commits, checked against NUM_DIES x 3
+    expect_write_ok(16'h03C, 32'h100 | 32'(NUM_WIDE_TABLES - 1), "LLR_COMMIT wide");
+    repeat (2) @(posedge clk);
+    if (table_commits != 2 || last_commit != NUM_WIDE_TABLES - 1 || !last_commit_wide)
+      harness.fail("wide commit not sent");
+    expect_write_ok(16'h03C, 32'h100 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT wide out of range");
+    repeat (2) @(posedge clk);
+    if (table_commits != 2) harness.fail("commit of a wide table out of range was sent");
+    expect_write_ok(16'h03C, 32'hFFFF_FE00 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT short, upper bits");
+    repeat (2) @(posedge clk);
+    if (table_commits != 3 || last_commit != NUM_WIDE_TABLES || last_commit_wide)
+      harness.fail("short commit with upper bits set not sent");
+
+    // A table word failing its CRC answers with PSLVERR and 0, on both windows
+    $display("[table] table word errors");
+    begin
+      int t = $urandom_range(0, NUM_TABLES - 1);
+      int w = $urandom_range(0, NUM_WIDE_TABLES - 1);
+      int errors_before = table_requests;
+      bad_mem[2*t+1] = 1;
+      bad_mem[NUM_TABLES*2+4*w+2] = 1;
+      apb(1'b0, 16'(16'h800 + 8 * t + 4), '0, data, error, waits);
+      if (!error || data !== '0)
+        harness.fail("bad short table word read without PSLVERR or with data");
+      apb(1'b0, 16'(TABLE4_BASE + 16 * w + 8), '0, data, error, waits);
+      if (!error || data !== '0)
+        harness.fail("bad wide table word read without PSLVERR or with data");
+      apb(1'b0, 16'(TABLE4_BASE + 16 * w + 4), '0, data, error, waits);
+      if (error || data !== wide_mem[4*w+1]) harness.fail("good wide table word beside a bad one");
+      apb(1'b1, 16'(16'h800 + 8 * t + 4), 32'h0102_0304, data, error, waits);
+      if (error) harness.fail("write of a bad table word answered with PSLVERR");
+      if (table_requests != errors_before + 4) harness.fail("table error accesses not all sent");
+      bad_mem.delete();
+    end
   endtask
 
   // Test: ring window with wait states, errors and read-only writes
