@@ -167,7 +167,21 @@ old table, firmware commits around a refit of
 the same table
 Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,  built
 table (the commit lands last) and of two        the ports cannot force the
-tables                                          cycle)
+tables, short or wide, also while the table     cycle)
+store is busy with a register access
+Mapping passes of sense count 4 with wide       ``llr_mapper``,              built
+tables, commits of a wide table while a pass    ``llr_mapper_seed5`` (unit
+maps with the old one, refits of wide tables    level)
+Shadow table failing its CRC-32C: register      ``llr_mapper``,              built
+read ends with ``PSLVERR`` and 0, a register    ``llr_mapper_seed5``,
+write stores its entries over zeros with a      ``regs``, ``regs_small``
+fresh CRC, a commit installs nothing; each      (unit level)
+counts a data-path error
+Reset walk of every table within ``NUM_DIES``   ``llr_mapper`` (unit level)  built
+× 12 cycles plus a few
+``CTRL`` bit 3, ``LLR_COMMIT`` bit 8 and its    ``regs``, ``regs_small``     built
+index check, the wide table window and          (unit level)
+``PSLVERR`` above ``NUM_DIES`` × 3
 Reset in a soft round and in a refit, access    ``top_soft_reset``           built
 in the first cycle after reset
 Three-plane read whose first plane fails while  ``top_soft_late_items``      planned
@@ -414,4 +428,16 @@ Cover point                             What it covers                          
                                                                                     ``out_writer``
 ``cov_commit_while_mapping_old_table``  table commit while a pass maps with the     ``llr_mapper``
                                         old table
+``cov_map_wide_pass``                   mapping pass of sense count 4 finished      ``llr_mapper``
+                                        without a data-path error
+``cov_tbl_commit_wide_while_mapping``   wide table commit installed while a pass    ``llr_mapper``
+                                        maps with the old wide table
+``cov_tbl_commit_crc_refused``          commit refused, its shadow table failed     ``llr_mapper``
+                                        its CRC
+``cov_tbl_write_repair``                register write into a shadow table that     ``llr_mapper``
+                                        failed its CRC
+``cov_tbl_read_crc_error``              register read of a shadow table that        ``llr_mapper``
+                                        failed its CRC
+``cov_refit_wide_installed``            refit of a wide table written into the      ``llr_mapper``
+                                        active copy
 ======================================  ==========================================  =================================
