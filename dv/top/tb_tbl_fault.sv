@@ -48,8 +48,7 @@ module tb_tbl_fault (
                   : tb_top.dut.u_llr_mapper.u_tables.ShortTables;
     width = wide ? WideWordW : ShortWordW;
     if (index >= tables || bit_index >= width) begin
-      $error("tb_tbl_fault: no bit %0d in %s table %0d", bit_index, wide ? "wide" : "short",
-             index);
+      $error("tb_tbl_fault: no bit %0d in %s table %0d", bit_index, wide ? "wide" : "short", index);
       return;
     end
     if (wide) begin
