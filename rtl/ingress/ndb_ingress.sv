@@ -189,7 +189,7 @@ module ndb_ingress
       if (in_tag_q.ctx == ctx_id_t'(c)) begin
         first_known = ctx_open_q[c];
         first_stale = (ctx_gen_q[c] != in_tag_q.gen);
-        level_bad   = ({1'b0, in_level_q} >= {1'b0, ctx_sense_q[c]});
+        level_bad   = (SENSE_W'(in_level_q) >= ctx_sense_q[c]);
         for (int l = 0; l < MAX_LEVELS; l++) begin
           if (in_level_q == LEVEL_W'(l)) begin
             plane_dup  = ctx_seen_q[c][l];

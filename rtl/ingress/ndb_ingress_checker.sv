@@ -14,12 +14,14 @@ module ndb_ingress_checker
 
     input logic                          open_valid,
     input ctx_id_t                       open_ctx,
+    input gen_t                          open_gen,
     input sense_count_e                  open_sense,
     input pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf,
     input logic                          close_valid,
     input ctx_id_t                       close_ctx,
     input logic                          evt_valid,
     input ctx_id_t                       evt_ctx,
+    input gen_t                          evt_gen,
     input logic         [   LEVEL_W-1:0] evt_level,
     input xfer_status_e                  evt_status,
     input logic         [    ONES_W-1:0] evt_ones,
@@ -59,8 +61,10 @@ module ndb_ingress_checker
 
   // Shadow of the events each open round has produced
   // Sized for every tag value so a context number indexes them exactly
-  logic                  error_sent[2**CTX_ID_W];
-  logic [MAX_LEVELS-1:0] ok_sent   [2**CTX_ID_W];
+  logic                          error_sent  [2**CTX_ID_W];
+  logic         [MAX_LEVELS-1:0] ok_sent     [2**CTX_ID_W];
+  gen_t                          open_gen_q  [2**CTX_ID_W];
+  sense_count_e                  open_sense_q[2**CTX_ID_W];
 
   function automatic logic touches(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
                                    input pbuf_id_t [MAX_LEVELS-1:0] pbufs, input pbuf_id_t pbuf);
@@ -184,6 +188,44 @@ module ndb_ingress_checker
       end
     end
   end
+
+  // Keep the generation and sense count of each open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 2 ** CTX_ID_W; c++) begin
+        open_gen_q[c]   <= '0;
+        open_sense_q[c] <= SENSE_NONE;
+      end
+    end else if (open_valid) begin
+      open_gen_q[open_ctx]   <= open_gen;
+      open_sense_q[open_ctx] <= open_sense;
+    end
+  end
+
+  // Store only levels below the round's sense count, and fail the others
+  // An event of the previous generation can leave in the cycle after a reopen, so only events of
+  // the current generation are compared.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_OK)
+      |-> SENSE_W'(evt_level) < open_sense_q[evt_ctx])
+  else
+    $error(
+        "ndb_ingress: level %0d stored for context %0d of sense count %0d",
+        evt_level,
+        evt_ctx,
+        open_sense_q[evt_ctx]
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_LEVEL_ERR)
+      |-> SENSE_W'(evt_level) >= open_sense_q[evt_ctx])
+  else
+    $error(
+        "ndb_ingress: level error for level %0d of context %0d of sense count %0d",
+        evt_level,
+        evt_ctx,
+        open_sense_q[evt_ctx]
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status != XFER_OK) |-> !error_sent[evt_ctx])
