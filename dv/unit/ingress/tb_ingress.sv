@@ -77,6 +77,8 @@ module tb_ingress;
   int unsigned seen_stale;
   int unsigned seen_xfer_errors;
   int unsigned seen_erased;
+  int unsigned seen_top_ok;
+  int unsigned seen_top_level_err;
 
   // Buffer contents the model trusts
   logic buf_known[NumBufs];
@@ -157,6 +159,10 @@ module tb_ingress;
   always @(negedge clk) begin
     if (rst_n) begin
       if (ctx_if.evt_valid) begin
+        if (ctx_if.evt_level == LEVEL_W'(MAX_LEVELS - 1)) begin
+          if (ctx_if.evt_status == XFER_OK) seen_top_ok++;
+          if (ctx_if.evt_status == XFER_LEVEL_ERR) seen_top_level_err++;
+        end
         observed.push_back('{ctx_if.evt_ctx, ctx_if.evt_gen, ctx_if.evt_level, ctx_if.evt_status,
                            ctx_if.evt_ones, ctx_if.evt_zeros, ctx_if.evt_erased});
       end
@@ -326,6 +332,19 @@ module tb_ingress;
     m_failed[c] = 1'b1;
   endfunction
 
+  // Put the levels in a random order
+  function automatic void shuffle_levels(output int unsigned order[MAX_LEVELS]);
+    foreach (order[l]) order[l] = l;
+    for (int l = MAX_LEVELS - 1; l > 0; l--) begin
+      int unsigned other;
+      int unsigned held;
+      other = $urandom_range(l);
+      held = order[l];
+      order[l] = order[other];
+      order[other] = held;
+    end
+  endfunction
+
   task automatic send_random(input int unsigned c, input int unsigned level);
     plane_t plane;
     make_plane(plane, -1);
@@ -407,8 +426,8 @@ module tb_ingress;
     poke_valid = 1'b0;
     step();
     map_rd.req_valid    = 1'b1;
-    map_rd.req_level_en = 3'b001;
-    map_rd.req_pbuf     = {pbuf_id_t'(0), pbuf_id_t'(0), pbuf_id_t'(b)};
+    map_rd.req_level_en = MAX_LEVELS'(1);
+    map_rd.req_pbuf     = {pbuf_id_t'(0), pbuf_id_t'(0), pbuf_id_t'(0), pbuf_id_t'(b)};
     map_rd.req_addr     = word_addr_t'(w);
     step();
     map_rd.req_valid = 1'b0;
@@ -434,6 +453,8 @@ module tb_ingress;
     seen_stale = 0;
     seen_xfer_errors = 0;
     seen_erased = 0;
+    seen_top_ok = 0;
+    seen_top_level_err = 0;
     for (int c = 0; c < 16; c++) begin
       m_open[c] = 1'b0;
       m_failed[c] = 1'b0;
@@ -472,16 +493,16 @@ module tb_ingress;
 
     // Hard read, back to back with no gaps
     $display("[%0d] hard planes back to back", cycle);
-    open_ctx(0, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd0});
-    open_ctx(1, 4'd7, SENSE_HARD, {4'd0, 4'd0, 4'd1});
+    open_ctx(0, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd0});
+    open_ctx(1, 4'd7, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd1});
     send_random(0, 0);
     send_random(1, 0);
 
     // Soft reads of two rounds interleaved by transfer, with gaps
     $display("[%0d] soft rounds interleaved", cycle);
     gap_percent = 10;
-    open_ctx(2, 4'd1, SENSE_SOFT3, {4'd4, 4'd3, 4'd2});
-    open_ctx(3, 4'd9, SENSE_SOFT2, {4'd0, 4'd6, 4'd5});
+    open_ctx(2, 4'd1, SENSE_SOFT3, {4'd0, 4'd4, 4'd3, 4'd2});
+    open_ctx(3, 4'd9, SENSE_SOFT2, {4'd0, 4'd0, 4'd6, 4'd5});
     send_random(2, 1);
     send_random(3, 0);
     send_random(2, 0);
@@ -493,27 +514,64 @@ module tb_ingress;
     // Transfer errors
     $display("[%0d] transfer errors", cycle);
     gap_percent = 5;
-    open_ctx(4, 4'd2, SENSE_SOFT3, {4'd9, 4'd8, 4'd7});
+    open_ctx(4, 4'd2, SENSE_SOFT3, {4'd0, 4'd9, 4'd8, 4'd7});
     make_plane(plane, -1);
     send_plane(4, 4'd2, 0, plane, 1'b1, -1, 0, -1);
     send_random(4, 1);
-    open_ctx(5, 4'd5, SENSE_HARD, {4'd0, 4'd0, 4'd10});
+    open_ctx(5, 4'd5, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd10});
     make_plane(plane, -1);
     send_plane(5, 4'd5, 0, plane, 1'b0, $urandom_range(DataBeats - 1), 0, -1);
-    open_ctx(6, 4'd6, SENSE_HARD, {4'd0, 4'd0, 4'd11});
+    open_ctx(6, 4'd6, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd11});
     make_plane(plane, -1);
     send_plane(6, 4'd6, 0, plane, 1'b0, -1, $urandom_range(1, 4), -1);
-    open_ctx(7, 4'd7, SENSE_SOFT2, {4'd0, 4'd13, 4'd12});
+    open_ctx(7, 4'd7, SENSE_SOFT2, {4'd0, 4'd0, 4'd13, 4'd12});
     send_random(7, 2);
-    open_ctx(8, 4'd8, SENSE_HARD, {4'd0, 4'd0, 4'd14});
+    open_ctx(8, 4'd8, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd14});
     send_random(8, 3);
-    open_ctx(9, 4'd4, SENSE_SOFT2, {4'd0, 4'd1, 4'd15});
+    open_ctx(9, 4'd4, SENSE_SOFT2, {4'd0, 4'd0, 4'd1, 4'd15});
     send_random(9, 1);
     send_random(9, 1);
     send_random(9, 0);
-    open_ctx(10, 4'd0, SENSE_HARD, {4'd0, 4'd0, 4'd0});
+    open_ctx(10, 4'd0, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd0});
     make_plane(plane, -1);
     send_plane(10, 4'd0, 0, plane, 1'b0, 0, 0, -1);
+
+    // Four-level rounds, planes in a random order, two rounds interleaved
+    $display("[%0d] four-level rounds", cycle);
+    gap_percent = 10;
+    close_ctx(2);
+    close_ctx(3);
+    open_ctx(2, 4'd2, SENSE_SOFT4, {4'd1, 4'd6, 4'd3, 4'd2});
+    open_ctx(3, 4'd10, SENSE_SOFT4, {4'd0, 4'd5, 4'd4, 4'd9});
+    begin
+      int unsigned order2[MAX_LEVELS];
+      int unsigned order3[MAX_LEVELS];
+      shuffle_levels(order2);
+      shuffle_levels(order3);
+      $display("[%0d] plane order %p and %p", cycle, order2, order3);
+      for (int l = 0; l < MAX_LEVELS; l++) begin
+        send_random(2, order2[l]);
+        send_random(3, order3[l]);
+      end
+    end
+    settle();
+    read_back(2);
+
+    // Level 3 in rounds of sense counts 1 to 3, and a second level 3 in a four-level round
+    $display("[%0d] level 3 outside four-level rounds", cycle);
+    close_ctx(2);
+    close_ctx(3);
+    close_ctx(4);
+    open_ctx(2, 4'd3, SENSE_SOFT3, {4'd0, 4'd1, 4'd6, 4'd3});
+    open_ctx(3, 4'd11, SENSE_SOFT2, {4'd0, 4'd0, 4'd5, 4'd4});
+    open_ctx(4, 4'd3, SENSE_SOFT4, {4'd8, 4'd7, 4'd9, 4'd2});
+    send_random(2, 3);
+    send_random(2, 0);
+    send_random(3, 0);
+    send_random(3, 3);
+    send_random(4, 3);
+    send_random(4, 3);
+    send_random(4, 0);
 
     // Unknown tags: closed context, context past the table
     $display("[%0d] unknown and stale tags", cycle);
@@ -526,11 +584,11 @@ module tb_ingress;
 
     // A round closed early while its late planes still arrive
     $display("[%0d] round closed early, context reopened", cycle);
-    open_ctx(5, 4'd1, SENSE_SOFT3, {4'd12, 4'd11, 4'd10});
+    open_ctx(5, 4'd1, SENSE_SOFT3, {4'd0, 4'd12, 4'd11, 4'd10});
     make_plane(plane, -1);
     send_plane(5, 4'd1, 0, plane, 1'b1, -1, 0, -1);
     close_ctx(5);
-    open_ctx(5, 4'd2, SENSE_HARD, {4'd0, 4'd0, 4'd13});
+    open_ctx(5, 4'd2, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd13});
     make_plane(plane, -1);
     send_plane(5, 4'd1, 1, plane, 1'b0, -1, 0, -1);
     send_random(5, 0);
@@ -539,19 +597,19 @@ module tb_ingress;
 
     // Context closed under a transfer
     $display("[%0d] context closed mid-transfer", cycle);
-    open_ctx(6, 4'd11, SENSE_HARD, {4'd0, 4'd0, 4'd14});
+    open_ctx(6, 4'd11, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd14});
     make_plane(plane, -1);
     send_plane(6, 4'd11, 0, plane, 1'b0, -1, 0, $urandom_range(1, DataBeats - 1));
 
     // Erased pages at 0, threshold and threshold + 1 zeros
     $display("[%0d] erased pages", cycle);
     gap_percent = 0;
-    open_ctx(7, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd7});
+    open_ctx(7, 4'd3, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd7});
     make_plane(plane, 0);
     send_plane(7, 4'd3, 0, plane, 1'b0, -1, 0, -1);
     close_ctx(7);
-    open_ctx(7, 4'd4, SENSE_HARD, {4'd0, 4'd0, 4'd8});
-    open_ctx(8, 4'd9, SENSE_SOFT2, {4'd0, 4'd3, 4'd9});
+    open_ctx(7, 4'd4, SENSE_HARD, {4'd0, 4'd0, 4'd0, 4'd8});
+    open_ctx(8, 4'd9, SENSE_SOFT2, {4'd0, 4'd0, 4'd3, 4'd9});
     make_plane(plane, ErasedThreshold);
     send_plane(7, 4'd4, 0, plane, 1'b0, -1, 0, -1);
     make_plane(plane, ErasedThreshold + 1);
@@ -566,7 +624,7 @@ module tb_ingress;
     ctx_if.open_ctx    = ctx_id_t'(9);
     ctx_if.open_gen    = 4'd5;
     ctx_if.open_sense  = SENSE_HARD;
-    ctx_if.open_pbuf   = {4'd0, 4'd0, 4'd6};
+    ctx_if.open_pbuf   = {4'd0, 4'd0, 4'd0, 4'd6};
     ctx_if.close_valid = 1'b1;
     ctx_if.close_ctx   = ctx_id_t'(8);
     step();
@@ -576,7 +634,7 @@ module tb_ingress;
     m_open[9]   = 1'b1;
     m_gen[9]    = 4'd5;
     m_sense[9]  = SENSE_HARD;
-    m_pbuf[9]   = {4'd0, 4'd0, 4'd6};
+    m_pbuf[9]   = {4'd0, 4'd0, 4'd0, 4'd6};
     m_seen[9]   = '0;
     m_failed[9] = 1'b0;
     send_random(9, 0);
@@ -594,7 +652,7 @@ module tb_ingress;
         sense_count_e sense;
         pbuf_id_t [MAX_LEVELS-1:0] pbufs;
         if (m_open[c]) close_ctx(c);
-        sense = sense_count_e'($urandom_range(1, 3));
+        sense = sense_count_e'($urandom_range(1, MAX_LEVELS));
         for (int l = 0; l < MAX_LEVELS; l++) pbufs[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
         open_ctx(c, m_gen[c] + 1'b1, sense, pbufs);
       end
@@ -642,6 +700,10 @@ module tb_ingress;
     end
     if (seen_erased != exp_erased)
       harness.fail($sformatf("%0d erased pages, expected %0d", seen_erased, exp_erased));
+    $display("[%0d] level 3: %0d planes stored, %0d level errors", cycle, seen_top_ok,
+             seen_top_level_err);
+    if (seen_top_ok == 0 || seen_top_level_err == 0)
+      harness.fail("a level-3 plane or a level-3 level error was never seen");
     $display("[%0d] %0d events, %0d stale beats, %0d transfer errors, %0d erased", cycle,
              observed.size(), seen_stale, seen_xfer_errors, seen_erased);
     harness.finish("mismatches");
