@@ -31,11 +31,9 @@ module ndb_est_count
     for (int b = 0; b < Bins; b++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic [BIN_W-1:0] bin;
-        bin[2] = in_levels[2] & in_planes[2][lane];
-        bin[1] = in_levels[1] & in_planes[1][lane];
-        bin[0] = in_levels[0] & in_planes[0][lane];
+        for (int l = 0; l < BIN_W; l++) bin[l] = in_levels[l] & in_planes[l][lane];
         zero_mask[b][lane] = (bin == BIN_W'(b)) && !in_decoded[lane];
-        one_mask[b][lane] = (bin == BIN_W'(b)) && in_decoded[lane];
+        one_mask[b][lane]  = (bin == BIN_W'(b)) && in_decoded[lane];
       end
     end
   end

@@ -7,6 +7,7 @@ module ndb_est_llr
     input logic rst_n,
 
     input logic              start,
+    input logic              wide,
     input logic [ONES_W-1:0] zeros[LLR_TABLE_ENTRIES],
     input logic [ONES_W-1:0] ones [LLR_TABLE_ENTRIES],
 
@@ -16,7 +17,9 @@ module ndb_est_llr
 );
 
   localparam int unsigned Bins = LLR_TABLE_ENTRIES;
+  localparam int unsigned ShortBins = SHORT_TABLE_ENTRIES;
   localparam int unsigned Logs = 2 * Bins + 2;
+  localparam int unsigned ShortLogs = 2 * ShortBins + 2;
   localparam int unsigned IndexW = $clog2(Logs);
   localparam int unsigned BinIndexW = $clog2(Bins);
   localparam int unsigned LogW = $clog2(ONES_W) + LOG2_FRAC_W;
@@ -33,16 +36,22 @@ module ndb_est_llr
   typedef enum logic [2:0] {
     PHASE_IDLE   = 3'd0,
     PHASE_PAIRS  = 3'd1,
-    PHASE_TOTALS = 3'd2,
-    PHASE_LOGS   = 3'd3,
-    PHASE_BINS   = 3'd4
+    PHASE_QUADS  = 3'd2,
+    PHASE_TOTALS = 3'd3,
+    PHASE_LOGS   = 3'd4,
+    PHASE_BINS   = 3'd5
   } phase_e;
 
   phase_e phase_q;
+  logic wide_q;
+  logic [IndexW-1:0] last_log;
+  logic [BinIndexW-1:0] last_bin;
 
   // Totals
   logic [ONES_W-1:0] zero_pair_q[Bins/2];
   logic [ONES_W-1:0] one_pair_q[Bins/2];
+  logic [ONES_W-1:0] zero_quad_q[Bins/4];
+  logic [ONES_W-1:0] one_quad_q[Bins/4];
   logic [ONES_W-1:0] total_zeros_q;
   logic [ONES_W-1:0] total_ones_q;
   logic [ONES_W-1:0] total_zeros;
@@ -50,7 +59,11 @@ module ndb_est_llr
 
   // Logarithms
   logic [IndexW-1:0] feed_index_q;
+  logic [IndexW-1:0] feed_next;
   logic [IndexW-1:0] logs_seen_q;
+  logic pick_valid_q;
+  logic [ONES_W-1:0] pick_count_q;
+  logic [IndexW-1:0] pick_tag_q;
   logic feed_valid_q;
   logic [ONES_W-1:0] feed_value_q;
   logic [IndexW-1:0] feed_tag_q;
@@ -66,6 +79,10 @@ module ndb_est_llr
   // Bin arithmetic
   logic [BinIndexW-1:0] bin_q;
   logic bins_running_q;
+  logic select_valid_q;
+  logic [BinIndexW-1:0] select_bin_q;
+  logic [LogW-1:0] zero_select_q;
+  logic [LogW-1:0] one_select_q;
   logic diff_valid_q;
   logic [BinIndexW-1:0] diff_bin_q;
   logic signed [DiffW-1:0] diff_q;
@@ -78,20 +95,30 @@ module ndb_est_llr
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ProductW-ShiftW-1:0] scaled;
 
+  // Take the table size at the start
+  always_ff @(posedge clk) begin
+    if (!rst_n) wide_q <= 1'b0;
+    else if (start) wide_q <= wide;
+  end
+
+  assign last_log = wide_q ? IndexW'(Logs - 1) : IndexW'(ShortLogs - 1);
+  assign last_bin = wide_q ? BinIndexW'(Bins - 1) : BinIndexW'(ShortBins - 1);
+
   // Step through the phases
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q        <= PHASE_IDLE;
       feed_index_q   <= '0;
       logs_seen_q    <= '0;
-      feed_valid_q   <= 1'b0;
+      pick_valid_q   <= 1'b0;
       bin_q          <= '0;
       bins_running_q <= 1'b0;
     end else begin
-      feed_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
       case (phase_q)
         PHASE_IDLE:  if (start) phase_q <= PHASE_PAIRS;
-        PHASE_PAIRS: phase_q <= PHASE_TOTALS;
+        PHASE_PAIRS: phase_q <= PHASE_QUADS;
+        PHASE_QUADS: phase_q <= PHASE_TOTALS;
         PHASE_TOTALS: begin
           phase_q      <= skip ? PHASE_IDLE : PHASE_LOGS;
           feed_index_q <= '0;
@@ -99,11 +126,11 @@ module ndb_est_llr
         end
         PHASE_LOGS: begin
           if (feed_index_q != IndexW'(Logs)) begin
-            feed_valid_q <= 1'b1;
-            feed_index_q <= feed_index_q + 1'b1;
+            pick_valid_q <= 1'b1;
+            feed_index_q <= feed_next;
           end
           if (log_valid) logs_seen_q <= logs_seen_q + 1'b1;
-          if (log_valid && (logs_seen_q == IndexW'(Logs - 1))) begin
+          if (log_valid && (logs_seen_q == last_log)) begin
             phase_q        <= PHASE_BINS;
             bin_q          <= '0;
             bins_running_q <= 1'b1;
@@ -112,7 +139,7 @@ module ndb_est_llr
         PHASE_BINS: begin
           if (bins_running_q) begin
             bin_q <= bin_q + 1'b1;
-            if (bin_q == BinIndexW'(Bins - 1)) bins_running_q <= 1'b0;
+            if (bin_q == last_bin) bins_running_q <= 1'b0;
           end
           if (done) phase_q <= PHASE_IDLE;
         end
@@ -121,25 +148,29 @@ module ndb_est_llr
     end
   end
 
-  // Add the bins in pairs, then the pairs
+  // Add the bins in pairs, the pairs in quads, then the quads
   always_ff @(posedge clk) begin
     for (int p = 0; p < Bins / 2; p++) begin
       zero_pair_q[p] <= zeros[2*p] + zeros[2*p+1];
       one_pair_q[p]  <= ones[2*p] + ones[2*p+1];
+    end
+    for (int q = 0; q < Bins / 4; q++) begin
+      zero_quad_q[q] <= zero_pair_q[2*q] + zero_pair_q[2*q+1];
+      one_quad_q[q]  <= one_pair_q[2*q] + one_pair_q[2*q+1];
     end
   end
 
   always_comb begin
     total_zeros = '0;
     total_ones  = '0;
-    for (int p = 0; p < Bins / 2; p++) begin
-      total_zeros = total_zeros + zero_pair_q[p];
-      total_ones  = total_ones + one_pair_q[p];
+    for (int q = 0; q < Bins / 4; q++) begin
+      total_zeros = total_zeros + zero_quad_q[q];
+      total_ones  = total_ones + one_quad_q[q];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PHASE_PAIRS) begin
+    if (phase_q == PHASE_QUADS) begin
       total_zeros_q <= total_zeros;
       total_ones_q  <= total_ones;
     end
@@ -149,6 +180,13 @@ module ndb_est_llr
   assign skip = (total_zeros_q < ONES_W'(REFIT_MIN_COUNT)) || (total_ones_q < ONES_W'(REFIT_MIN_COUNT));
 
   // Feed each count plus one to the log unit
+  // A short table skips the bins above its own, so its refit takes the 18 logarithms of before.
+  always_comb begin
+    feed_next = feed_index_q + 1'b1;
+    if (!wide_q && (feed_index_q == IndexW'(ShortBins - 1))) feed_next = IndexW'(Bins);
+    if (!wide_q && (feed_index_q == IndexW'(Bins + ShortBins - 1))) feed_next = IndexW'(N0Index);
+  end
+
   always_comb begin
     if (feed_index_q < IndexW'(Bins)) feed_count = zeros[feed_index_q[BinIndexW-1:0]];
     else if (feed_index_q < IndexW'(N0Index)) feed_count = ones[feed_index_q[BinIndexW-1:0]];
@@ -157,8 +195,15 @@ module ndb_est_llr
   end
 
   always_ff @(posedge clk) begin
-    feed_value_q <= feed_count + 1'b1;
-    feed_tag_q   <= feed_index_q;
+    if (!rst_n) feed_valid_q <= 1'b0;
+    else feed_valid_q <= pick_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    pick_count_q <= feed_count;
+    pick_tag_q   <= feed_index_q;
+    feed_value_q <= pick_count_q + 1'b1;
+    feed_tag_q   <= pick_tag_q;
   end
 
   ndb_est_log2 #(
@@ -183,23 +228,31 @@ module ndb_est_llr
     end
   end
 
-  // Difference of the logs, D(b)
+  // Pick the logs of one bin, then take their difference, D(b)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      select_valid_q  <= 1'b0;
       diff_valid_q    <= 1'b0;
       product_valid_q <= 1'b0;
       done            <= 1'b0;
     end else begin
-      diff_valid_q <= bins_running_q;
+      select_valid_q <= bins_running_q;
+      diff_valid_q <= select_valid_q;
       product_valid_q <= diff_valid_q;
       done            <= ((phase_q == PHASE_TOTALS) && skip)
-                         || (product_valid_q && (product_bin_q == BinIndexW'(Bins - 1)));
+                         || (product_valid_q && (product_bin_q == last_bin));
     end
   end
 
   always_ff @(posedge clk) begin
-    diff_bin_q <= bin_q;
-    diff_q <= DiffW'(zero_log_q[bin_q]) - DiffW'(one_log_q[bin_q]) - DiffW'(total_zero_log_q)
+    select_bin_q  <= bin_q;
+    zero_select_q <= zero_log_q[bin_q];
+    one_select_q  <= one_log_q[bin_q];
+  end
+
+  always_ff @(posedge clk) begin
+    diff_bin_q <= select_bin_q;
+    diff_q <= DiffW'(zero_select_q) - DiffW'(one_select_q) - DiffW'(total_zero_log_q)
         + DiffW'(total_one_log_q);
   end
 
@@ -213,8 +266,11 @@ module ndb_est_llr
   assign rounded = (product_q + Half) >>> ShiftW;
   assign scaled  = rounded[ProductW-ShiftW-1:0];
 
+  // Clear the table at the start, so a short table leaves entries 8 to 15 at 0
   always_ff @(posedge clk) begin
-    if (product_valid_q) begin
+    if (start) begin
+      entries <= '0;
+    end else if (product_valid_q) begin
       if (scaled > LlrHigh) entries[product_bin_q] <= llr_t'(LLR_MAX);
       else if (scaled < LlrLow) entries[product_bin_q] <= -llr_t'(LLR_MAX);
       else entries[product_bin_q] <= llr_t'(scaled);

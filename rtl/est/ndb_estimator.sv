@@ -42,6 +42,7 @@ module ndb_estimator
   core_id_t                              core_q;
   bank_id_t                              bank_q;
   logic          [       MAX_LEVELS-1:0] levels_q;
+  logic                                  wide_q;
   refit_status_e                         status_q;
   logic                                  accept;
 
@@ -82,13 +83,11 @@ module ndb_estimator
   logic                                  skipped_q;
   logic                                  dp_error_q;
 
+  // Read planes 0 to sense count - 1
   function automatic logic [MAX_LEVELS-1:0] levels_of(input sense_count_e sense);
-    case (sense)
-      SENSE_HARD:  return 3'b001;
-      SENSE_SOFT2: return 3'b011;
-      SENSE_SOFT3: return 3'b111;
-      default:     return 3'b000;
-    endcase
+    logic [MAX_LEVELS-1:0] levels;
+    for (int l = 0; l < MAX_LEVELS; l++) levels[l] = (SENSE_W'(l) < sense);
+    return levels;
   endfunction
 
   // Statistics and choices
@@ -130,6 +129,7 @@ module ndb_estimator
       core_q      <= est.refit_core;
       bank_q      <= est.refit_bank;
       levels_q    <= levels_of(est.refit_sense);
+      wide_q      <= (est.refit_sense == SENSE_SOFT4);
     end
   end
 
@@ -250,6 +250,7 @@ module ndb_estimator
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (llr_start),
+      .wide   (wide_q),
       .zeros  (zeros),
       .ones   (ones),
       .done   (llr_done),

@@ -132,6 +132,13 @@ module ndb_estimator_checker
     else $error("ndb_estimator: bin %0d LLR %0d out of range", b, table_entries[b]);
   end
 
+  // A short table leaves the entries above its own at 0
+  for (genvar b = SHORT_TABLE_ENTRIES; b < LLR_TABLE_ENTRIES; b++) begin : g_short_entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid && (table_sense != SENSE_SOFT4) |-> table_entries[b] == '0)
+    else $error("ndb_estimator: short table with bin %0d LLR %0d", b, table_entries[b]);
+  end
+
   // Read only the information words, with the hard plane, inside a refit
   assert property (@(posedge clk) disable iff (!rst_n)
       hd_req_valid |-> refit_open_q && (int'(hd_req_addr) < HD_WORDS))

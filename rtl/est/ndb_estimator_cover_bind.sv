@@ -1,0 +1,13 @@
+// Cover point bind for the estimator
+
+bind ndb_estimator ndb_estimator_cover u_estimator_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .table_valid(refit.valid),
+    .table_ready(refit.ready),
+    .table_sense(refit.sense),
+    .done_valid (est.done_valid),
+    .done_ready (est.done_ready),
+    .done_status(est.done_status),
+    .refit_sense(sense_q)
+);
