@@ -103,6 +103,9 @@ module tb_estimator;
   int unsigned seen_dp_errors;
   int unsigned status_count[3];
   int unsigned clamped_entries;
+  int unsigned wide_applied;
+  int unsigned wide_skipped;
+  int unsigned wide_empty_bins;
 
   function automatic crc_t crc32c(input logic [PLANE_WORD_W-1:0] word);
     crc_t state;
@@ -128,13 +131,15 @@ module tb_estimator;
   endfunction
 
   // LLR of one bin as the refit formula gives it
+  // The scale is the specification's ln 2 / u in units of 1/256, taken from the package because
+  // the accuracy study may change the LLR unit.
   function automatic int model_llr(input int unsigned n0, input int unsigned n1,
                                    input int unsigned total0, input int unsigned total1);
     int difference;
     int scaled;
     difference = model_log(n0 + 1) - model_log(n1 + 1) - model_log(total0 + 1) +
         model_log(total1 + 1);
-    scaled = int'($floor((real'(355 * difference) + 32768.0) / 65536.0));
+    scaled = int'($floor((real'(int'(REFIT_K) * difference) + 32768.0) / 65536.0));
     if (scaled > 15) scaled = 15;
     if (scaled < -15) scaled = -15;
     return scaled;
@@ -427,8 +432,10 @@ module tb_estimator;
     end
   endtask
 
-  // Fill the buffers and the bank of one refit and give the expected result
-  function automatic void prepare_refit(inout refit_model_t refit_cmd, input int unsigned shape);
+  // Fill the buffers and the bank of one refit and give the expected result. With holes set, a
+  // four-level read leaves some bins without a cell.
+  function automatic void prepare_refit(inout refit_model_t refit_cmd, input int unsigned shape,
+                                        input bit holes);
     int unsigned n0[LLR_TABLE_ENTRIES];
     int unsigned n1[LLR_TABLE_ENTRIES];
     int unsigned total0;
@@ -440,7 +447,16 @@ module tb_estimator;
     int unsigned levels;
     int bad_level;
     int bad_word;
-    levels = (refit_cmd.sense == SENSE_SOFT3) ? 3 : (refit_cmd.sense == SENSE_SOFT2) ? 2 : 1;
+    int unsigned entries;
+    logic [LLR_TABLE_ENTRIES-1:0] empty;
+    levels  = int'(refit_cmd.sense);
+    entries = (levels > 3) ? 16 : 8;
+    // Keep bins 0 and 1 open, where a cell of an empty bin is moved
+    empty   = '0;
+    if (holes) begin
+      for (int b = 2; b < LLR_TABLE_ENTRIES; b++) empty[b] = ($urandom_range(0, 3) == 0);
+      if (empty == '0) empty[$urandom_range(2, LLR_TABLE_ENTRIES-1)] = 1'b1;
+    end
     p_one = $urandom_range(5, 95);
     p_flip = $urandom_range(1, 40);
     p_soft = $urandom_range(10, 90);
@@ -469,10 +485,15 @@ module tb_estimator;
         h = d ^ flipped;
         word[0][lane] = h;
         // A flipped cell is more often inside the read windows
-        word[1][lane] = $urandom_range(1, 100) <= (flipped ? 100 - p_soft : p_soft);
-        word[2][lane] = $urandom_range(1, 100) <= (flipped ? 100 - p_soft : p_soft);
+        for (int l = 1; l < MAX_LEVELS; l++)
+        word[l][lane] = $urandom_range(1, 100) <= (flipped ? 100 - p_soft : p_soft);
+        bin = h + ((levels >= 2) ? 2 * word[1][lane] : 0) + ((levels >= 3) ? 4 * word[2][lane] : 0)
+            + ((levels >= 4) ? 8 * word[3][lane] : 0);
+        if (empty[bin]) begin
+          for (int l = 1; l < MAX_LEVELS; l++) word[l][lane] = 1'b0;
+          bin = h;
+        end
         decoded[lane] = d;
-        bin = h + ((levels >= 2) ? 2 * word[1][lane] : 0) + ((levels >= 3) ? 4 * word[2][lane] : 0);
         if (d) n1[bin]++;
         else n0[bin]++;
       end
@@ -510,10 +531,13 @@ module tb_estimator;
       refit_cmd.status = REFIT_SKIPPED;
     end else begin
       refit_cmd.status = REFIT_APPLIED;
+      // A short table carries 0 above its eight entries
       foreach (n0[b]) begin
-        refit_cmd.entries[b] = llr_t'(model_llr(n0[b], n1[b], total0, total1));
+        if (b < entries) refit_cmd.entries[b] = llr_t'(model_llr(n0[b], n1[b], total0, total1));
+        else refit_cmd.entries[b] = '0;
         if (refit_cmd.entries[b] == llr_t'(15) || refit_cmd.entries[b] == llr_t'(-15))
           clamped_entries++;
+        if ((entries == 16) && (n0[b] + n1[b] == 0)) wide_empty_bins++;
       end
     end
   endfunction
@@ -539,19 +563,22 @@ module tb_estimator;
     est_if.refit_valid = 1'b0;
   endtask
 
-  function automatic refit_model_t random_refit(input int unsigned shape);
+  // A random refit, of the given sense count or of any when it is SENSE_NONE
+  function automatic refit_model_t random_refit(input int unsigned shape, input sense_count_e sense,
+                                                input bit holes);
     refit_model_t refit_cmd;
     int unsigned  first;
     refit_cmd.job = job_id_t'($urandom_range(0, NumJobs - 1));
     refit_cmd.die = DIE_W'($urandom());
     refit_cmd.page = page_type_e'($urandom_range(0, PAGE_TYPES - 1));
     refit_cmd.sense = sense_count_e
-        '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT3));
+        '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT4));
+    if (sense != SENSE_NONE) refit_cmd.sense = sense;
     refit_cmd.core = core_id_t'($urandom_range(0, NumCores - 1));
     refit_cmd.bank = bank_id_t'($urandom_range(0, BANKS_PER_CORE - 1));
     first = $urandom_range(0, NumBufs - 1);
     for (int l = 0; l < MAX_LEVELS; l++) refit_cmd.pbuf[l] = pbuf_id_t'((first + 5 * l) % NumBufs);
-    prepare_refit(refit_cmd, shape);
+    prepare_refit(refit_cmd, shape, holes);
     return refit_cmd;
   endfunction
 
@@ -597,6 +624,8 @@ module tb_estimator;
           expected = pending.pop_front();
           refits_done++;
           status_count[expected.status]++;
+          if (expected.sense == SENSE_SOFT4 && expected.status == REFIT_APPLIED) wide_applied++;
+          if (expected.sense == SENSE_SOFT4 && expected.status == REFIT_SKIPPED) wide_skipped++;
           if (est_if.done_job !== expected.job || est_if.done_status !== expected.status)
             harness.fail($sformatf(
                          "refit done for job %0d status %0d, expected job %0d status %0d",
@@ -625,6 +654,8 @@ module tb_estimator;
     for (int i = 0; i < count; i++) begin
       refit_model_t refit_cmd;
       int unsigned  shape;
+      sense_count_e sense;
+      bit           holes;
       // Shapes: random, all zeros, near the 1,024 limit, bad CRC
       case (i % 8)
         1: shape = 1;
@@ -632,7 +663,10 @@ module tb_estimator;
         5, 6: shape = 3;
         default: shape = 0;
       endcase
-      refit_cmd = random_refit(shape);
+      // Make every other pass of the shapes four-level, half of its random ones with empty bins
+      sense = ((i / 8) % 2 == 1) ? SENSE_SOFT4 : SENSE_NONE;
+      holes = (i % 8 == 2) || (i % 8 == 7 && sense == SENSE_SOFT4);
+      refit_cmd = random_refit(shape, sense, holes);
       hd_ready_percent = $urandom_range(30, 100);
       refit_ready_percent = $urandom_range(20, 100);
       done_ready_percent = $urandom_range(20, 100);
@@ -669,7 +703,7 @@ module tb_estimator;
   task automatic run_reset_case();
     refit_model_t refit_cmd;
     for (int round = 0; round < 6; round++) begin
-      refit_cmd = random_refit(0);
+      refit_cmd = random_refit(0, SENSE_NONE, 1'b0);
       hd_ready_percent = 100;
       refit_ready_percent = 100;
       done_ready_percent = 100;
@@ -680,7 +714,7 @@ module tb_estimator;
       est_if.upd_valid = 1'b0;
       reset_for($urandom_range(1, 4));
       // First cycle after reset: a refit and a job start
-      refit_cmd = random_refit($urandom_range(0, 1));
+      refit_cmd = random_refit($urandom_range(0, 1), SENSE_NONE, 1'b0);
       if (refit_cmd.status == REFIT_APPLIED) exp_applied++;
       if (refit_cmd.status == REFIT_SKIPPED) exp_skipped++;
       pending.push_back(refit_cmd);
@@ -758,13 +792,17 @@ module tb_estimator;
       end
       "refit": begin
         updates_on = 1'b1;
-        run_refits(40);
+        run_refits(48);
         $display(
             "tb_estimator: %0d refits, %0d applied, %0d skipped, %0d data-path errors, %0d clamped entries",
             refits_done, status_count[REFIT_APPLIED], status_count[REFIT_SKIPPED],
             status_count[REFIT_DP_ERROR], clamped_entries);
+        $display("tb_estimator: four-level refits %0d applied, %0d skipped, %0d empty bins",
+                 wide_applied, wide_skipped, wide_empty_bins);
         if (status_count[REFIT_APPLIED] == 0 || status_count[REFIT_SKIPPED] == 0 || status_count[REFIT_DP_ERROR] == 0)
           harness.fail("an outcome was never seen");
+        if (wide_applied == 0 || wide_skipped == 0 || wide_empty_bins == 0)
+          harness.fail("a four-level refit outcome or an empty bin was never seen");
       end
       "reset": begin
         updates_on = 1'b1;
