@@ -295,8 +295,9 @@ Cover points
 
 The cover points are cover properties in cover modules bound beside the
 assertion checkers (``ndb_seq_cover``, ``ndb_dec_sched_cover``,
-``ndb_llr_mapper_cover``, ``ndb_escalation_cover``, ``ndb_rebuild_cover`` and
-``ndb_out_writer_cover``), listed in the units' assertion file lists. They
+``ndb_llr_mapper_cover``, ``ndb_escalation_cover``, ``ndb_rebuild_cover``,
+``ndb_out_writer_cover``, ``ndb_ingress_cover`` and ``ndb_estimator_cover``),
+listed in the units' assertion file lists. They
 sample the design's own signals, so they count in the unit tests as well as
 in the top-level tests. ``make coverage`` fails when a cover point has not
 been hit by the Verilator runs of a build.
@@ -359,6 +360,14 @@ Cover point                             What it covers                          
 ``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``,
                                                                                     ``seq_rb_mixed``,
                                                                                     ``seq_soft_reset``
+``cov_refit_wide_applied``              sixteen-entry table of a four-level refit   ``est_refit``,
+                                        sent to the mapper                          ``est_refit_seed7``
+``cov_refit_wide_skipped``              four-level refit skipped below 1,024 cells  ``est_refit``,
+                                                                                    ``est_refit_seed7``
+``cov_ingress_level3_plane``            level-3 plane of a four-level round         ``ingress``, ``ingress_seed5``
+                                        received intact
+``cov_ingress_level3_error``            level-3 transfer in a round of sense count  ``ingress``, ``ingress_seed5``
+                                        1 to 3, failed with a level error
 ``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_esc_full``,
                                                                                     ``top_host_errors``,
                                                                                     ``top_ladder_end``
