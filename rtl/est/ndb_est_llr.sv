@@ -179,14 +179,14 @@ module ndb_est_llr
   // Too few zeros or ones leave the table as it is
   assign skip = (total_zeros_q < ONES_W'(REFIT_MIN_COUNT)) || (total_ones_q < ONES_W'(REFIT_MIN_COUNT));
 
-  // Feed each count plus one to the log unit
-  // A short table skips the bins above its own, so its refit takes the 18 logarithms of before.
+  // Step over the upper bins of a short table
   always_comb begin
     feed_next = feed_index_q + 1'b1;
     if (!wide_q && (feed_index_q == IndexW'(ShortBins - 1))) feed_next = IndexW'(Bins);
     if (!wide_q && (feed_index_q == IndexW'(Bins + ShortBins - 1))) feed_next = IndexW'(N0Index);
   end
 
+  // Feed each count plus one to the log unit
   always_comb begin
     if (feed_index_q < IndexW'(Bins)) feed_count = zeros[feed_index_q[BinIndexW-1:0]];
     else if (feed_index_q < IndexW'(N0Index)) feed_count = ones[feed_index_q[BinIndexW-1:0]];
@@ -266,7 +266,7 @@ module ndb_est_llr
   assign rounded = (product_q + Half) >>> ShiftW;
   assign scaled  = rounded[ProductW-ShiftW-1:0];
 
-  // Clear the table at the start, so a short table leaves entries 8 to 15 at 0
+  // Clear the table at the start, which leaves the upper entries of a short table at 0
   always_ff @(posedge clk) begin
     if (start) begin
       entries <= '0;
