@@ -487,7 +487,7 @@ module ndb_ingress
     end else begin
       evt_valid_q <= evt_report;
       stale_q <= stale_beat;
-      xfer_error_q <= rec3_valid_q && rec3_q.event_valid && evt_is_error;
+      xfer_error_q <= evt_report && evt_is_error;
       erased_q      <= evt_report && !evt_is_error && (rec3_q.level == '0)
                      && (evt_zeros <= cfg.erased_threshold);
     end
