@@ -326,9 +326,11 @@ module tb_ingress;
 
   function automatic void report_error(input int unsigned c, input gen_t gen,
                                        input int unsigned level, input xfer_status_e status);
-    exp_xfer_errors++;
-    if (!m_failed[c])
+    // Count a failed round once, at its first failing transfer
+    if (!m_failed[c]) begin
+      exp_xfer_errors++;
       expected.push_back('{ctx_id_t'(c), gen, LEVEL_W'(level), status, '0, '0, 1'b0});
+    end
     m_failed[c] = 1'b1;
   endfunction
 
@@ -557,7 +559,8 @@ module tb_ingress;
     settle();
     read_back(2);
 
-    // Level 3 in rounds of sense counts 1 to 3, and a second level 3 in a four-level round
+    // Level 3 in rounds of sense counts 1 to 3, twice in one of them, and a second level 3 in a
+    // four-level round
     $display("[%0d] level 3 outside four-level rounds", cycle);
     close_ctx(2);
     close_ctx(3);
@@ -567,6 +570,7 @@ module tb_ingress;
     open_ctx(4, 4'd3, SENSE_SOFT4, {4'd8, 4'd7, 4'd9, 4'd2});
     send_random(2, 3);
     send_random(2, 0);
+    send_random(2, 3);
     send_random(3, 0);
     send_random(3, 3);
     send_random(4, 3);
