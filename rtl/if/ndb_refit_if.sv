@@ -7,6 +7,7 @@ interface ndb_refit_if;
   logic         [            DIE_W-1:0] die;
   page_type_e                           page_type;
   sense_count_e                         sense;
+  // A table of sense count 1 to 3 fills entries 0 to 7, and entries 8 to 15 are 0
   llr_t         [LLR_TABLE_ENTRIES-1:0] entries;
 
   modport estimator(output valid, die, page_type, sense, entries, input ready);
