@@ -192,15 +192,16 @@
   (NDB_LLR_TABLE4_BASE + 16u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
 #define NDB_LLR4_COMMIT(table)    (NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
 
-/* LLR scale and reset magnitudes: one unit is 0.5 in natural-log units,
+/* LLR scale and reset magnitudes: one unit is 0.625 in natural-log units,
  * the sign is + for a hard bit of 0, and the magnitude takes the soft bits
- * {s3, s2, s1} of the entry. A wide table's reset entries repeat those of
- * the three-level table, entry e holding the value of entry e mod 8. */
-#define NDB_LLR_MILLINATS_PER_UNIT 500u
+ * {s3, s2, s1} of the entry. A combination that the read cannot produce
+ * takes the magnitude of the outermost cell. */
+#define NDB_LLR_MILLINATS_PER_UNIT 625u
 #define NDB_LLR_RESET_MAG(sense, soft) \
-  ((sense) == 1u ? 8u : \
-   (sense) == 2u ? ((((soft) % 4u) != 0u) ? 11u : 2u) : \
-   (((soft) % 4u) == 0u ? 2u : ((soft) % 4u) == 1u ? 7u : 15u))
+  ((sense) == 1u ? 7u : \
+   (sense) == 2u ? ((((soft) % 4u) != 0u) ? 9u : 2u) : \
+   (sense) == 3u ? (((soft) % 4u) == 0u ? 2u : ((soft) % 4u) == 1u ? 5u : 12u) : \
+   ((soft) == 0u ? 1u : (soft) == 1u ? 4u : (soft) == 3u ? 7u : 13u))
 #define NDB_LLR_RESET(sense, entry) \
   ((int8_t)((((entry) & 1u) ? -1 : 1) * (int)NDB_LLR_RESET_MAG((sense), ((uint32_t)(entry) >> 1))))
 

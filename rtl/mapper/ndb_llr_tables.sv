@@ -61,15 +61,22 @@ module ndb_llr_tables
   } op_e;
 
   // Reset magnitudes by sense count and soft bits {s3, s2, s1}
-  // The wide (sense count 4) defaults repeat the three-level ones for now, so
-  // that entry b of a wide table equals entry b mod 8 of the three-level one.
+  // A combination that the read cannot produce takes the outermost cell's
+  // magnitude.
   function automatic int unsigned reset_magnitude(input int unsigned sense,
                                                   input int unsigned soft_bits);
     case (sense)
-      1: return 8;
-      2: return (soft_bits % 4 == 0) ? 2 : 11;
-      3: return (soft_bits % 4 == 0) ? 2 : ((soft_bits % 4 == 1) ? 7 : 15);
-      default: return (soft_bits % 4 == 0) ? 2 : ((soft_bits % 4 == 1) ? 7 : 15);
+      1: return 7;
+      2: return (soft_bits % 4 == 0) ? 2 : 9;
+      3: return (soft_bits % 4 == 0) ? 2 : ((soft_bits % 4 == 1) ? 5 : 12);
+      default: begin
+        case (soft_bits)
+          0: return 1;
+          1: return 4;
+          3: return 7;
+          default: return 13;
+        endcase
+      end
     endcase
   endfunction
 

@@ -123,7 +123,7 @@ package ndb_pkg;
   localparam int unsigned REFIT_MIN_COUNT = 1024;
   localparam int unsigned LOG2_FRAC_W = 8;
   localparam int unsigned LOG2_TABLE_BITS = 6;
-  localparam int unsigned REFIT_K = 355;
+  localparam int unsigned REFIT_K = 284;
   localparam int unsigned REFIT_K_FRAC_W = 8;
 
   // Completion ring

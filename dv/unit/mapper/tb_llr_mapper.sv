@@ -92,22 +92,19 @@ module tb_llr_mapper;
     return crc32c_word(crc_word_t'(word), bytes);
   endfunction
 
-  // Defaults as the rules give them; a wide table repeats the three-level
-  // table, entry e holding the value of entry e mod 8
+  // Defaults as the interface tables list them, by sense count and bin
   function automatic table_t default_table(input int unsigned sense);
+    int magnitudes[4][16] = '{
+        '{7, 7, 7, 7, 7, 7, 7, 7, 0, 0, 0, 0, 0, 0, 0, 0},
+        '{2, 2, 9, 9, 9, 9, 9, 9, 0, 0, 0, 0, 0, 0, 0, 0},
+        '{2, 2, 5, 5, 12, 12, 12, 12, 0, 0, 0, 0, 0, 0, 0, 0},
+        '{1, 1, 4, 4, 13, 13, 7, 7, 13, 13, 13, 13, 13, 13, 13, 13}
+    };
     table_t entries;
     entries = '0;
     for (int e = 0; e < ((sense == 4) ? 16 : 8); e++) begin
       int magnitude;
-      int s1;
-      int s2;
-      s1 = (e >> 1) & 1;
-      s2 = (e >> 2) & 1;
-      if (sense == 1) magnitude = 8;
-      else if (sense == 2) magnitude = (s1 || s2) ? 11 : 2;
-      else if (s2 == 0 && s1 == 0) magnitude = 2;
-      else if (s2 == 0 && s1 == 1) magnitude = 7;
-      else magnitude = 15;
+      magnitude  = magnitudes[sense-1][e];
       entries[e] = (e % 2 == 1) ? llr_t'(-magnitude) : llr_t'(magnitude);
     end
     return entries;
