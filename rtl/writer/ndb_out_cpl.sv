@@ -191,7 +191,7 @@ module ndb_out_cpl
       low_sum <= {1'b0, cpl_base[OffsetW-1:0]} + {1'b0, tail, 4'b0000};
       record_q <= {
         info.lba,
-        8'h00,
+        8'(info.sense),
         8'(info.job),
         flags,
         8'(info.iterations),

@@ -49,6 +49,7 @@ package ndb_out_pkg;
     logic [LBA_W-1:0]       lba;
     logic                   erased;
     logic                   soft_read;
+    sense_count_e           sense;
     logic                   rebuilt;
     round_t                 rounds;
     logic [ITER_W-1:0]      iterations;

@@ -123,6 +123,7 @@ module ndb_out_writer
           lba: out.cmd_lba,
           erased: out.cmd_erased,
           soft_read: out.cmd_soft,
+          sense: out.cmd_sense,
           rebuilt: out.cmd_rebuilt,
           rounds: out.cmd_rounds,
           iterations: out.cmd_iterations,

@@ -11,6 +11,7 @@ bind ndb_out_writer ndb_out_writer_sva u_out_writer_sva (
     .cmd_lba      (out.cmd_lba),
     .cmd_source   (out.cmd_source),
     .cmd_erased   (out.cmd_erased),
+    .cmd_sense    (out.cmd_sense),
     .done_valid   (out.done_valid),
     .done_ready   (out.done_ready),
     .done_job     (out.done_job),

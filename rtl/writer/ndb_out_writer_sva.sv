@@ -17,6 +17,7 @@ module ndb_out_writer_sva
     input logic         [      LBA_W-1:0] cmd_lba,
     input data_source_e                   cmd_source,
     input logic                           cmd_erased,
+    input sense_count_e                   cmd_sense,
     input logic                           done_valid,
     input logic                           done_ready,
     input job_id_t                        done_job,
@@ -189,8 +190,15 @@ module ndb_out_writer_sva
       cmd_lba
   ) && $stable(
       cmd_erased
+  ) && $stable(
+      cmd_sense
   ))
   else $error("out_writer: output command changed before it was taken");
+
+  // An erased page has no decode, so no sense count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> (cmd_sense <= SENSE_SOFT4) && (!cmd_erased || (cmd_sense == SENSE_NONE)))
+  else $error("out_writer: sense count %0d with erased %0b", cmd_sense, cmd_erased);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && !done_ready |=> done_valid && $stable(

@@ -99,6 +99,8 @@ module tb_out_writer;
   job_id_t job_slot[Jobs];
   logic job_erased[Jobs];
   logic job_soft[Jobs];
+  sense_count_e job_sense[Jobs];
+  int unsigned sense_records[MAX_LEVELS+1];
   logic job_rebuilt[Jobs];
   round_t job_rounds[Jobs];
   logic [ITER_W-1:0] job_iterations[Jobs];
@@ -382,6 +384,7 @@ module tb_out_writer;
     out_if.cmd_bank = bank_id_t'(j % 2);
     out_if.cmd_erased = job_erased[j];
     out_if.cmd_soft = job_soft[j];
+    out_if.cmd_sense = job_sense[j];
     out_if.cmd_rebuilt = job_rebuilt[j];
     out_if.cmd_rounds = job_rounds[j];
     out_if.cmd_iterations = job_iterations[j];
@@ -515,6 +518,12 @@ module tb_out_writer;
     end
     $display("overlapping bursts %0d, ring-full cycles %0d, records %0d, data-path events %0d",
              overlap_count, full_wait_cycles, records_ok, dp_events);
+
+    // Every sense count reaches byte 7 of some record
+    for (int c = 0; c <= int'(MAX_LEVELS); c++) begin
+      $display("records with sense count %0d: %0d", c, sense_records[c]);
+      if (sense_records[c] == 0) harness.fail($sformatf("no record with sense count %0d", c));
+    end
 
     harness.finish("errors");
   end

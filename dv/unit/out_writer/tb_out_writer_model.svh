@@ -29,6 +29,11 @@ task automatic build_jobs();
     job_erased[j] = (j == 3) || (j == 17) || (j == 33);
     job_soft[j] = roll(gen_state, 2) == 1;
     job_rebuilt[j] = roll(gen_state, 2) == 1;
+
+    // Sense count of the final own-die decode, none for an erased page or a rebuilt codeword
+    if (job_erased[j] || job_rebuilt[j]) job_sense[j] = SENSE_NONE;
+    else if (job_soft[j]) job_sense[j] = sense_count_e'(SENSE_SOFT2 + roll(gen_state, 3));
+    else job_sense[j] = SENSE_HARD;
     job_rounds[j] = round_t'(1 + roll(gen_state, 12));
     job_iterations[j] = ITER_W'(1 + roll(gen_state, 32));
 
@@ -101,7 +106,7 @@ function automatic logic [127:0] expected_record(input int unsigned j);
   flags = {job_record_phase[j], 5'b0, job_rebuilt[j], job_soft[j]};
   return {
     job_lba[j],
-    8'h00,
+    8'(job_sense[j]),
     8'(job_slot[j]),
     flags,
     8'(job_iterations[j]),
@@ -196,6 +201,7 @@ function automatic int record_beat(input logic [63:0] addr, input logic [127:0] 
   end
   for (int b = 0; b < RecordBytes; b++) host_mem[addr+64'(b)] = data[8*b+:8];
   record_writes[k]++;
+  sense_records[job_sense[k]]++;
   return int'(k);
 endfunction
 
