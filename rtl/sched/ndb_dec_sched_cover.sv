@@ -46,6 +46,8 @@ module ndb_dec_sched_cover
   logic         [NUM_CORES-1:0] start_soft3_offset;
   logic         [NUM_CORES-1:0] start_soft2_corrected;
   logic         [NUM_CORES-1:0] start_soft3_corrected;
+  logic         [NUM_CORES-1:0] start_soft4_offset;
+  logic         [NUM_CORES-1:0] start_soft4_corrected;
   logic         [NUM_CORES-1:0] start_hard_offset;
   logic         [NUM_CORES-1:0] start_hard_corrected;
 
@@ -96,6 +98,10 @@ module ndb_dec_sched_cover
           && (start_rec[c].sense == SENSE_SOFT3);
       start_soft3_corrected[c] = start_fire[c] && (start_rec[c].mode == CN_CORRECTED)
           && (start_rec[c].sense == SENSE_SOFT3);
+      start_soft4_offset[c] = start_fire[c] && (start_rec[c].mode == CN_OFFSET_MIN_SUM)
+          && (start_rec[c].sense == SENSE_SOFT4);
+      start_soft4_corrected[c] = start_fire[c] && (start_rec[c].mode == CN_CORRECTED)
+          && (start_rec[c].sense == SENSE_SOFT4);
 
       result_valid[c] = done_valid[c] && !done_result[c].dp_error;
       stop_early[c] = result_valid[c] && done_result[c].converged
@@ -126,6 +132,12 @@ module ndb_dec_sched_cover
 
   cov_decode_soft3_corrected :
   cover property (@(posedge clk) disable iff (!rst_n) |start_soft3_corrected);
+
+  cov_decode_soft4_offset_min_sum :
+  cover property (@(posedge clk) disable iff (!rst_n) |start_soft4_offset);
+
+  cov_decode_soft4_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) |start_soft4_corrected);
 
   // How a decode stops
   cov_decode_stop_early :

@@ -6,32 +6,57 @@ module ndb_seq_cover
     parameter int unsigned NUM_JOBS       = 64,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             fire,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              fire,
     /* verilator lint_off UNUSEDSIGNAL */
     // Whole records are passed, and only a few of their fields are sampled
-    input seq_event_t                       p3_event,
-    input job_ctrl_t                        p3_ctrl,
-    input logic                             p3_ctrl_ok,
-    input logic                             p3_desc_ok,
-    input job_ctrl_t                        new_ctrl,
-    input seq_action_t                      act,
+    input seq_event_t                        p3_event,
+    input job_ctrl_t                         p3_ctrl,
+    input logic                              p3_ctrl_ok,
+    input logic                              p3_desc_ok,
+    input job_ctrl_t                         new_ctrl,
+    input seq_action_t                       act,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             rb_owned,
-    input logic        [      NUM_JOBS-1:0] jobs_allocated,
-    input logic        [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input logic                             grant_waiting,
-    input logic        [      CREDIT_W-1:0] credits
+    input logic                              rb_owned,
+    input logic                              p3_soft4,
+    input logic                              accept,
+    input job_id_t                           accept_job,
+    input logic                              accept_soft4,
+    input logic         [      NUM_JOBS-1:0] jobs_allocated,
+    input logic         [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input logic                              grant_waiting,
+    input sense_count_e                      grant_head_sense,
+    input logic                              grant_head_enough,
+    input logic                              grant_younger,
+    input logic         [      CREDIT_W-1:0] credits
 );
 
   logic job_event;
   logic escalate;
   logic summary_written;
+  logic decode_failed;
+  logic ladder_done;
+  logic [NUM_JOBS-1:0] depth4_q;
 
   assign job_event = fire && !p3_event.member.valid;
   assign escalate = job_event && act.esc_push;
   assign summary_written = fire && act.sum_wr;
+
+  // A decode that did not converge, or a converged codeword that failed its check
+  assign decode_failed = ((p3_event.kind == EV_DEC) && !p3_event.result.dp_error
+      && !p3_event.result.converged) || ((p3_event.kind == EV_CHECK) && !rb_owned
+      && (p3_event.check != CHK_PASS) && (p3_event.check != CHK_DP_ERR));
+  assign ladder_done = act.rb_push || (act.esc_push && (new_ctrl.reason == ESC_LADDER_DONE));
+
+  // Deepest soft read of every slot, as sampled at acceptance
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depth4_q <= '0;
+    end else if (accept) begin
+      depth4_q[accept_job] <= accept_soft4;
+    end
+  end
 
   // Ladder steps
   cov_step_hard_read :
@@ -50,11 +75,44 @@ module ndb_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       job_event && act.req_send && (p3_ctrl.step == STEP_SOFT3));
 
+  cov_step_soft4_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_SOFT4));
+
   cov_step_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n) job_event && act.rb_push);
 
   cov_step_escalation :
   cover property (@(posedge clk) disable iff (!rst_n) escalate);
+
+  // Four-level reads
+  cov_ladder_soft4_success :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.refit_push && (p3_ctrl.sense == SENSE_SOFT4));
+
+  cov_ladder_soft4_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_ctrl.step == STEP_SOFT4) && decode_failed && ladder_done);
+
+  cov_soft4_xfer_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind != EV_ACCEPT) && (p3_ctrl.step == STEP_SOFT4) && act.req_push);
+
+  cov_soft4_round_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && p3_soft4 && (p3_ctrl.rounds == round_t'(MAX_ROUNDS - 1)));
+
+  cov_grant_four_plane_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_waiting && (grant_head_sense == SENSE_SOFT4) && !grant_head_enough && grant_younger);
+
+  cov_member_soft4_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid && act.req_send && (p3_event.sense == SENSE_SOFT4));
+
+  cov_soft4_depth_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ((jobs_allocated & depth4_q) != '0) && ((jobs_allocated & ~depth4_q) != '0));
 
   // Escalation reasons
   cov_esc_ladder_done :

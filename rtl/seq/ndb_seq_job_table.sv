@@ -12,6 +12,7 @@ module ndb_seq_job_table
     input  logic      accept_valid,
     input  job_id_t   accept_job,
     input  job_desc_t accept_desc,
+    input  logic      accept_soft4,
     output logic      stored_valid,
     output job_id_t   stored_job,
 
@@ -26,6 +27,7 @@ module ndb_seq_job_table
     output logic       p3_valid,
     output seq_event_t p3_event,
     output job_desc_t  p3_desc,
+    output logic       p3_soft4,
     output logic       p3_desc_ok,
     output job_ctrl_t  p3_ctrl,
     output logic       p3_ctrl_ok,
@@ -62,7 +64,9 @@ module ndb_seq_job_table
   crc_t                         p2_ctrl_crc;
   desc_crcs_t                   check_desc_crc;
   crc_t                         check_ctrl_crc;
+  job_entry_t                   p2_entry;
   job_desc_t                    p3_desc_q;
+  logic                         p3_soft4_q;
   logic                         p3_desc_ok_q;
   job_ctrl_t                    p3_ctrl_raw;
   logic                         p3_ctrl_ok_q;
@@ -88,7 +92,7 @@ module ndb_seq_job_table
   always_ff @(posedge clk) begin
     if (accept_valid) begin
       store_job_q   <= accept_job;
-      store_words_q <= desc_words_t'(DESC_PAD_W'(accept_desc));
+      store_words_q <= desc_words_t'(DESC_PAD_W'({accept_soft4, accept_desc}));
     end
   end
 
@@ -198,8 +202,11 @@ module ndb_seq_job_table
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign p2_entry = job_entry_t'(DESC_W'(p2_desc_words));
+
   always_ff @(posedge clk) begin
-    p3_desc_q    <= job_desc_t'(DESC_W'(p2_desc_words));
+    p3_desc_q    <= p2_entry.desc;
+    p3_soft4_q   <= p2_entry.soft4;
     p3_desc_ok_q <= (p2_desc_crc == check_desc_crc);
     p3_ctrl_raw  <= job_ctrl_t'(p2_ctrl_bits);
     p3_ctrl_ok_q <= (p2_ctrl_crc == check_ctrl_crc);
@@ -225,6 +232,7 @@ module ndb_seq_job_table
   assign p3_valid   = p3_valid_q;
   assign p3_event   = p3_event_q;
   assign p3_desc    = p3_desc_q;
+  assign p3_soft4   = p3_soft4_q;
   assign p3_desc_ok = p3_desc_ok_q;
 
   // Write back the new control word

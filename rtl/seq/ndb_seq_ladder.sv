@@ -16,6 +16,7 @@ module ndb_seq_ladder
     input logic                             rb_owned,
     input rebuild_sum_t                     rb_sum,
     input logic                             desc_rebuild_en,
+    input logic                             soft4,
     input logic         [        DIE_W-1:0] parity_die,
     input logic                             soft_en,
     input logic                             rebuild_en,
@@ -36,6 +37,7 @@ module ndb_seq_ladder
   logic                             table_bad;
   logic                             soft_round;
   logic         [RETRY_INDEX_W-1:0] retry_limit;
+  round_t                           hard_rounds;
   logic         [  PAGE_TYPE_W-1:0] page;
   logic         [       SYND_W-1:0] decode_synd;
   read_offset_t                     best_offset;
@@ -76,6 +78,9 @@ module ndb_seq_ladder
   assign soft_round = (ctrl.sense != SENSE_HARD);
   assign retry_limit = (retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_count;
+
+  // Most rounds used before a new hard offset, one round kept for every soft read
+  assign hard_rounds = soft4 ? round_t'(MAX_ROUNDS - 4) : round_t'(MAX_ROUNDS - 3);
   assign page = (page_type == PAGE_LOWER || page_type == PAGE_MIDDLE || page_type == PAGE_UPPER) ?
       page_type : PAGE_LOWER;
   assign page_table = page_table_t'(retry_table);
@@ -101,7 +106,11 @@ module ndb_seq_ladder
     // Member reads of a rebuild leave the job's control word alone
     if (valid && ev.member.valid) begin
       unique case (ev.kind)
-        EV_MRD: act.req_push = 1'b1;
+        // A member's soft read goes out at the job's deepest sense count
+        EV_MRD: begin
+          act.req_push  = 1'b1;
+          act.req_sense = (soft4 && (ev.sense == SENSE_SOFT3)) ? SENSE_SOFT4 : ev.sense;
+        end
 
         EV_REQ_SEND: begin
           if (!desc_ok) begin
@@ -448,11 +457,11 @@ module ndb_seq_ladder
       else do_escalate = 1'b1;
     end
 
-    // Start a new offset only while two rounds stay free for the soft step
+    // Start a new offset only while the soft step keeps its rounds
     if (do_next) begin
       unique case (ctrl.step)
         STEP_HARD: begin
-          act.next_used = (ctrl.retry < retry_limit) && (new_ctrl.rounds <= round_t'(MAX_ROUNDS - 3));
+          act.next_used = (ctrl.retry < retry_limit) && (new_ctrl.rounds <= hard_rounds);
           if (act.next_used && est.next_valid) begin
             new_ctrl.retry         = ctrl.retry + 1'b1;
             new_ctrl.entry         = est.next_retry;
@@ -467,6 +476,15 @@ module ndb_seq_ladder
           if (new_ctrl.rounds < round_t'(MAX_ROUNDS)) begin
             new_ctrl.step  = STEP_SOFT3;
             new_ctrl.sense = SENSE_SOFT3;
+            do_start       = 1'b1;
+          end else begin
+            do_escalate = 1'b1;
+          end
+        end
+        STEP_SOFT3: begin
+          if (soft4 && (new_ctrl.rounds < round_t'(MAX_ROUNDS))) begin
+            new_ctrl.step  = STEP_SOFT4;
+            new_ctrl.sense = SENSE_SOFT4;
             do_start       = 1'b1;
           end else begin
             do_escalate = 1'b1;
@@ -499,6 +517,7 @@ module ndb_seq_ladder
       new_ctrl.converged   = 1'b0;
       new_ctrl.check       = CHK_NONE;
       act.req_push         = 1'b1;
+      act.req_sense        = new_ctrl.sense;
     end
 
     // Go on to the stripe rebuild when the job and the control register allow it

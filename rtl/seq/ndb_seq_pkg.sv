@@ -21,12 +21,19 @@ package ndb_seq_pkg;
   } phase_e;
 
   // Ladder step of the job
-  typedef enum logic [1:0] {
-    STEP_HARD    = 2'd0,
-    STEP_SOFT2   = 2'd1,
-    STEP_SOFT3   = 2'd2,
-    STEP_REBUILD = 2'd3
+  typedef enum logic [2:0] {
+    STEP_HARD    = 3'd0,
+    STEP_SOFT2   = 3'd1,
+    STEP_SOFT3   = 3'd2,
+    STEP_REBUILD = 3'd3,
+    STEP_SOFT4   = 3'd4
   } step_e;
+
+  // Descriptor as stored, with the deepest soft read sampled at acceptance
+  typedef struct packed {
+    logic      soft4;
+    job_desc_t desc;
+  } job_entry_t;
 
   // Control word kept per job slot in the job table
   typedef struct packed {
@@ -52,7 +59,7 @@ package ndb_seq_pkg;
   } job_ctrl_t;
 
   localparam int unsigned CTRL_W = $bits(job_ctrl_t);
-  localparam int unsigned DESC_W = $bits(job_desc_t);
+  localparam int unsigned DESC_W = $bits(job_entry_t);
   localparam int unsigned DESC_WORD_W = 64;
   localparam int unsigned DESC_WORDS = (DESC_W + DESC_WORD_W - 1) / DESC_WORD_W;
   localparam int unsigned DESC_PAD_W = DESC_WORDS * DESC_WORD_W;
@@ -154,6 +161,7 @@ package ndb_seq_pkg;
     logic                     mres;
     logic                     mres_pass;
     logic                     bank_give;
+    sense_count_e             req_sense;
   } seq_action_t;
 
   // Estimator answers for the job in the ladder stage
@@ -190,6 +198,7 @@ package ndb_seq_pkg;
     bank_id_t               bank;
     logic                   erased;
     logic                   soft_decode;
+    sense_count_e           sense;
     logic                   rebuilt;
     round_t                 rounds;
     logic [ITER_W-1:0]      iterations;

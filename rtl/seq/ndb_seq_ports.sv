@@ -302,6 +302,7 @@ module ndb_seq_ports
     out_build.bank        = bank_index[BANK_ID_W-1:0];
     out_build.erased      = p3_ctrl.erased && !rb_owned;
     out_build.soft_decode = !p3_ctrl.erased && (p3_ctrl.sense != SENSE_HARD) && !rb_owned;
+    out_build.sense       = (p3_ctrl.erased || rb_owned) ? SENSE_NONE : p3_ctrl.sense;
     out_build.rebuilt     = rb_owned;
     out_build.rounds      = p3_ctrl.rounds;
     out_build.iterations  = rb_owned ? '0 : p3_ctrl.iterations;
@@ -465,6 +466,7 @@ module ndb_seq_ports
   assign out.cmd_bank       = out_cmd.bank;
   assign out.cmd_erased     = out_cmd.erased;
   assign out.cmd_soft       = out_cmd.soft_decode;
+  assign out.cmd_sense      = out_cmd.sense;
   assign out.cmd_rebuilt    = out_cmd.rebuilt;
   assign out.cmd_rounds     = out_cmd.rounds;
   assign out.cmd_iterations = out_cmd.iterations;

@@ -92,10 +92,11 @@ module ndb_seq_read_ctx
 
   function automatic logic [MAX_LEVELS-1:0] level_mask(sense_count_e sense);
     case (sense)
-      SENSE_HARD:  return 3'b001;
-      SENSE_SOFT2: return 3'b011;
-      SENSE_SOFT3: return 3'b111;
-      default:     return 3'b000;
+      SENSE_HARD:  return 4'b0001;
+      SENSE_SOFT2: return 4'b0011;
+      SENSE_SOFT3: return 4'b0111;
+      SENSE_SOFT4: return 4'b1111;
+      default:     return 4'b0000;
     endcase
   endfunction
 
@@ -219,7 +220,7 @@ module ndb_seq_read_ctx
       hit_rsp[c]     = rsp_valid && rsp_known && (rsp_tag.ctx == CTX_ID_W'(c));
       planes_next[c] = planes_q[c];
       if (hit_evt[c] && (evt_status == XFER_OK)) begin
-        planes_next[c] = planes_q[c] | (level_mask(sense_q[c]) & (3'b001 << evt_level));
+        planes_next[c] = planes_q[c] | (level_mask(sense_q[c]) & (MAX_LEVELS'(1) << evt_level));
       end
       rsp_next[c] = rsp_got_q[c] || (hit_rsp[c] && (rsp_status == RSP_OK));
       done[c] = (planes_next[c] == level_mask(sense_q[c])) && rsp_next[c];

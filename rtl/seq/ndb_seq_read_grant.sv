@@ -100,7 +100,7 @@ module ndb_seq_read_grant
   assign {head_job, head_member, head_sense} = head;
   assign head_owner = owner_of(head_job, head_member);
 
-  // Find the lowest free context and up to three free buffers
+  // Find the lowest free context and up to four free buffers
   assign pick_ctx_onehot = ctx_free & (~ctx_free + 1'b1);
 
   always_comb begin
@@ -131,6 +131,7 @@ module ndb_seq_read_grant
     case (head_sense)
       SENSE_SOFT2: enough = pick_found[1];
       SENSE_SOFT3: enough = pick_found[2];
+      SENSE_SOFT4: enough = pick_found[3];
       default:     enough = pick_found[0];
     endcase
   end

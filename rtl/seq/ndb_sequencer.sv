@@ -74,6 +74,7 @@ module ndb_sequencer
   logic                              p3_valid;
   seq_event_t                        p3_event;
   job_desc_t                         p3_desc;
+  logic                              p3_soft4;
   logic                              p3_desc_ok;
   job_ctrl_t                         p3_ctrl;
   logic                              p3_ctrl_ok;
@@ -126,6 +127,7 @@ module ndb_sequencer
       .accept_valid(accept),
       .accept_job  (alloc_job),
       .accept_desc (job_desc),
+      .accept_soft4(cfg.soft4_en),
       .stored_valid(stored_valid),
       .stored_job  (stored_job),
       .ev_valid    (ev_valid),
@@ -134,6 +136,7 @@ module ndb_sequencer
       .p3_valid    (p3_valid),
       .p3_event    (p3_event),
       .p3_desc     (p3_desc),
+      .p3_soft4    (p3_soft4),
       .p3_desc_ok  (p3_desc_ok),
       .p3_ctrl     (p3_ctrl),
       .p3_ctrl_ok  (p3_ctrl_ok),
@@ -213,6 +216,7 @@ module ndb_sequencer
       .rb_owned       (rb_owned),
       .rb_sum         (rb_sum),
       .desc_rebuild_en(p3_desc.rebuild_en),
+      .soft4          (p3_soft4),
       .parity_die     (p3_desc.parity_die),
       .soft_en        (cfg.soft_en),
       .rebuild_en     (cfg.rebuild_en),
@@ -307,7 +311,7 @@ module ndb_sequencer
       .push_valid   (fire && act.req_push),
       .push_job     (p3_event.job),
       .push_member  (p3_event.member),
-      .push_sense   (p3_event.member.valid ? p3_event.sense : new_ctrl.sense),
+      .push_sense   (act.req_sense),
       .ctx_free     (ctx_free),
       .ctx_gen      (ctx_gen),
       .reserve_valid(reserve_valid),
