@@ -47,6 +47,7 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .p3_event    (p3_event),
     .p3_ctrl_ok  (p3_ctrl_ok),
     .p3_ctrl     (p3_ctrl),
+    .p3_soft4    (p3_soft4),
     .act         (act),
     .bank_owned  (bank_owned),
     .est_upd     (est.upd_valid),

@@ -17,6 +17,7 @@ module ndb_sequencer_checker
     input seq_event_t                        p3_event,
     input logic                              p3_ctrl_ok,
     input job_ctrl_t                         p3_ctrl,
+    input logic                              p3_soft4,
     input seq_action_t                       act,
     input logic                              bank_owned,
     input logic                              est_upd,
@@ -219,6 +220,11 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && act.req_send && !p3_event.member.valid |-> (p3_ctrl.rounds < round_t'(MAX_ROUNDS)))
   else $error("ndb_sequencer: job %0d sends round %0d", p3_event.job, p3_ctrl.rounds + 1);
+
+  // Only a job accepted with four-level reads sends one, on its own die or a member's
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && act.req_send && (p3_event.sense == SENSE_SOFT4) |-> p3_soft4)
+  else $error("ndb_sequencer: job %0d sends a four-level read at depth 3", p3_event.job);
 
   // The next offset was asked one cycle before the ladder stage, once it had settled
   assert property (@(posedge clk) disable iff (!rst_n)
