@@ -93,6 +93,8 @@ module tb_seq;
   logic         [      TAG_W-1:0] rd_rsp_tag;
   logic         [            1:0] rd_rsp_status;
   cfg_t                           cfg;
+  cfg_t                           cfg_dut;
+  logic                           soft4_drive;
   retry_table_t                   retry_table;
   events_t                        events;
 
@@ -137,10 +139,16 @@ module tb_seq;
       .hist              (hist_if.seq),
       .est               (est_if.seq),
       .rb                (rb_if.seq),
-      .cfg               (cfg),
+      .cfg               (cfg_dut),
       .retry_table       (retry_table),
       .events            (events)
   );
+
+  // CTRL bit 3 as the job port offers each job, everything else from the test
+  always_comb begin
+    cfg_dut          = cfg;
+    cfg_dut.soft4_en = soft4_drive;
+  end
 
   // Test settings
   string         test_name;
@@ -150,60 +158,62 @@ module tb_seq;
   int unsigned   credit_limit;
   bit            credits_on;
   bit            unfiltered;
-  bit            map_hold           [ MaxInst];
+  bit            depth_toggle;
+  bit            map_hold             [     MaxInst];
 
   // Job instances and their expected ends
-  job_desc_t     inst_desc          [ MaxInst];
-  scen_t         inst_scen          [ MaxInst] [   MAX_ROUNDS];
-  out_status_e   inst_out           [ MaxInst];
-  int            inst_slot          [ MaxInst];
-  int            inst_reqs          [ MaxInst];
-  int            inst_records       [ MaxInst];
-  end_kind_e     inst_end           [ MaxInst];
-  bit            inst_dead          [ MaxInst];
-  bit            inst_accepted      [ MaxInst];
-  bit            inst_desc_err      [ MaxInst];
-  int            inst_forced_sense  [ MaxInst];
-  end_kind_e     exp_end            [ MaxInst];
-  esc_reason_e   exp_reason         [ MaxInst];
-  int            exp_rounds         [ MaxInst];
-  int            exp_offset         [ MaxInst] [   MAX_ROUNDS];
-  int            exp_sense          [ MaxInst] [   MAX_ROUNDS];
-  bit            exp_soft           [ MaxInst];
-  int            inst_pbuf          [ MaxInst] [   MAX_LEVELS];
-  int            inst_refits        [ MaxInst];
-  int            sent_offset        [ MaxInst] [   MAX_ROUNDS];
-  int            sent_sense         [ MaxInst] [   MAX_ROUNDS];
-  bit            inst_refit_done    [ MaxInst];
+  job_desc_t     inst_desc            [     MaxInst];
+  scen_t         inst_scen            [     MaxInst] [   MAX_ROUNDS];
+  out_status_e   inst_out             [     MaxInst];
+  int            inst_slot            [     MaxInst];
+  int            inst_reqs            [     MaxInst];
+  int            inst_records         [     MaxInst];
+  end_kind_e     inst_end             [     MaxInst];
+  bit            inst_dead            [     MaxInst];
+  bit            inst_accepted        [     MaxInst];
+  bit            inst_desc_err        [     MaxInst];
+  int            inst_forced_sense    [     MaxInst];
+  bit            inst_soft4           [     MaxInst];
+  end_kind_e     exp_end              [     MaxInst];
+  esc_reason_e   exp_reason           [     MaxInst];
+  int            exp_rounds           [     MaxInst];
+  int            exp_offset           [     MaxInst] [   MAX_ROUNDS];
+  int            exp_sense            [     MaxInst] [   MAX_ROUNDS];
+  bit            exp_soft             [     MaxInst];
+  int            inst_pbuf            [     MaxInst] [   MAX_LEVELS];
+  int            inst_refits          [     MaxInst];
+  int            sent_offset          [     MaxInst] [   MAX_ROUNDS];
+  int            sent_sense           [     MaxInst] [   MAX_ROUNDS];
+  bit            inst_refit_done      [     MaxInst];
   int            num_inst;
-  int            submit_queue       [       $];
-  int            slot_inst          [ NumJobs];
+  int            submit_queue         [           $];
+  int            slot_inst            [     NumJobs];
 
   // Stripe rebuild: member scripts, expected outcome and what the engine model sent
-  bit            inst_is_member     [ MaxInst];
-  int            inst_parent        [ MaxInst];
-  scen_t         member_scen        [ MaxInst] [      NumDies] [2];
-  check_result_e inst_rb_check      [ MaxInst];
-  bit            exp_rb             [ MaxInst];
-  bit            rb_done_seen       [ MaxInst];
-  bit            rb_ok_sent         [ MaxInst];
-  rebuild_sum_t  rb_sum_sent        [ MaxInst];
-  longint        inst_accept_cycle  [ MaxInst];
-  longint        inst_end_cycle     [ MaxInst];
-  int            member_inst        [ NumDies];
+  bit            inst_is_member       [     MaxInst];
+  int            inst_parent          [     MaxInst];
+  scen_t         member_scen          [     MaxInst] [      NumDies] [2];
+  check_result_e inst_rb_check        [     MaxInst];
+  bit            exp_rb               [     MaxInst];
+  bit            rb_done_seen         [     MaxInst];
+  bit            rb_ok_sent           [     MaxInst];
+  rebuild_sum_t  rb_sum_sent          [     MaxInst];
+  longint        inst_accept_cycle    [     MaxInst];
+  longint        inst_end_cycle       [     MaxInst];
+  int            member_inst          [     NumDies];
 
   // Model state
-  plane_t        planes             [       $];
-  rsp_t          rsps               [       $];
-  item_t         maps               [       $];
-  item_t         decs               [       $];
-  item_t         checks             [       $];
-  item_t         outs               [       $];
-  item_t         escs               [       $];
-  int            bank_owner         [NumBanks];
-  bit            ctx_open           [  NumCtx];
-  int            ctx_gen            [  NumCtx];
-  int            ctx_inst           [  NumCtx];
+  plane_t        planes               [           $];
+  rsp_t          rsps                 [           $];
+  item_t         maps                 [           $];
+  item_t         decs                 [           $];
+  item_t         checks               [           $];
+  item_t         outs                 [           $];
+  item_t         escs                 [           $];
+  int            bank_owner           [    NumBanks];
+  bit            ctx_open             [      NumCtx];
+  int            ctx_gen              [      NumCtx];
+  int            ctx_inst             [      NumCtx];
   int            credit_balance;
   int            reads_in_channel;
   int unsigned   cycle;
@@ -216,45 +226,49 @@ module tb_seq;
   int unsigned   nand_expected;
   int unsigned   forward_hits;
   int unsigned   ready_low_full;
-  int unsigned   issue_order        [       $];
+  int unsigned   issue_order          [           $];
+  int unsigned   soft4_rounds_sent;
+  int unsigned   member_reads_by_sense[MAX_LEVELS+1];
+  int unsigned   both_depths_cycles;
+  int unsigned   four_plane_waits;
 
   // Estimator model, per job slot, written from the estimator rules
-  bit            est_tried          [JobSlots] [RETRY_ENTRIES];
-  int            est_page           [JobSlots];
-  int            est_ones           [JobSlots];
-  int            est_last_offset    [JobSlots];
-  bit            est_best_valid     [JobSlots];
-  int            est_best_offset    [JobSlots];
-  int            est_best_synd      [JobSlots];
-  longint        est_settle_due     [JobSlots];
-  bit            ans_next_valid     [JobSlots];
-  int            ans_next_retry     [JobSlots];
-  int            ans_next_offset    [JobSlots];
-  item_t         refits             [       $];
-  bit            refit_hold         [ NumBufs];
+  bit            est_tried            [    JobSlots] [RETRY_ENTRIES];
+  int            est_page             [    JobSlots];
+  int            est_ones             [    JobSlots];
+  int            est_last_offset      [    JobSlots];
+  bit            est_best_valid       [    JobSlots];
+  int            est_best_offset      [    JobSlots];
+  int            est_best_synd        [    JobSlots];
+  longint        est_settle_due       [    JobSlots];
+  bit            ans_next_valid       [    JobSlots];
+  int            ans_next_retry       [    JobSlots];
+  int            ans_next_offset      [    JobSlots];
+  item_t         refits               [           $];
+  bit            refit_hold           [     NumBufs];
   int unsigned   refit_delay;
   int unsigned   refits_done;
   int unsigned   reads_during_hold;
-  int unsigned   refit_status_seen  [       3];
+  int unsigned   refit_status_seen    [           3];
 
   // Rebuild engine model, written from the rebuild port's rules
-  int            rb_wait            [       $];
+  int            rb_wait              [           $];
   int            rb_owner;
   int            rb_state;
-  bit            rb_is_member       [ NumDies];
-  int            rb_tries           [ NumDies];
-  bit            rb_need            [ NumDies];
-  bit            rb_flight          [ NumDies];
-  longint        rb_flight_since    [ NumDies];
-  int            rb_issue_seq       [ NumDies];
-  bit            rb_passed          [ NumDies];
-  bit            rb_last_failed     [ NumDies];
-  bit            rb_retried         [ NumDies];
-  bit            rb_late            [ NumDies];
+  bit            rb_is_member         [     NumDies];
+  int            rb_tries             [     NumDies];
+  bit            rb_need              [     NumDies];
+  bit            rb_flight            [     NumDies];
+  longint        rb_flight_since      [     NumDies];
+  int            rb_issue_seq         [     NumDies];
+  bit            rb_passed            [     NumDies];
+  bit            rb_last_failed       [     NumDies];
+  bit            rb_retried           [     NumDies];
+  bit            rb_late              [     NumDies];
   bit            rb_ended;
   rebuild_end_e  rb_end;
-  item_t         rb_banks           [       $];
-  bit            engine_released    [NumBanks];
+  item_t         rb_banks             [           $];
+  bit            engine_released      [    NumBanks];
   int            rb_pending_rel;
   int            rb_issue_count;
   int unsigned   rb_max_member_wait;
@@ -365,8 +379,9 @@ module tb_seq;
       end else if (step == 1) begin
         int pick;
         pick = -1;
+        // One round is kept for each soft read of step 2
         if (retry < int'(cfg.retry_count) && retry < int'(MAX_HARD_RETRIES)
-            && rounds <= MAX_ROUNDS - 3) begin
+            && rounds <= MAX_ROUNDS - 1 - (inst_soft4[i] ? 3 : 2)) begin
           pick = pick_entry(page, tried, last_ones, last_offset);
         end
         if (pick >= 0) begin
@@ -378,6 +393,8 @@ module tb_seq;
         end
       end else if (step == 2 && rounds < MAX_ROUNDS) begin
         step = 3;
+      end else if (step == 3 && inst_soft4[i] && rounds < MAX_ROUNDS) begin
+        step = 4;
       end else begin
         exp_end[i] = END_ESCALATE;
         exp_reason[i] = ESC_LADDER_DONE;
@@ -491,6 +508,7 @@ module tb_seq;
     inst_accepted[i] = 1'b0;
     inst_desc_err[i] = 1'b0;
     inst_forced_sense[i] = 0;
+    inst_soft4[i] = 1'b0;
     inst_refits[i] = 0;
     inst_refit_done[i] = 1'b0;
     for (int l = 0; l < MAX_LEVELS; l++) inst_pbuf[i][l] = -1;
@@ -714,9 +732,14 @@ module tb_seq;
       inst_accept_cycle[submit_queue[0]] = cycle;
       inst_accepted[submit_queue.pop_front()] = 1'b1;
       job_valid <= 1'b0;
+      if (depth_toggle) soft4_drive <= 1'($urandom());
     end else if (!job_valid && submit_queue.size() > 0 && $urandom_range(99) < 50) begin
-      job_valid <= 1'b1;
-      job_desc  <= inst_desc[submit_queue[0]];
+      job_valid   <= 1'b1;
+      job_desc    <= inst_desc[submit_queue[0]];
+      soft4_drive <= inst_soft4[submit_queue[0]];
+    end else if (!job_valid && depth_toggle) begin
+      // Only the value at acceptance counts, so the bit may change at any other time
+      soft4_drive <= 1'($urandom());
     end
 
     // Credits and requests
@@ -798,6 +821,7 @@ module tb_seq;
           sent_offset[i][k] = int'($signed(rd_req_offset));
           sent_sense[i][k]  = int'(rd_req_sense_count);
         end
+        if (rd_req_sense_count == SENSE_SOFT4) soft4_rounds_sent++;
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
           harness.fail("request tag and context differ");
         if (ctx_open[ctx_if.open_ctx]) harness.fail("context opened twice");
@@ -1049,6 +1073,9 @@ module tb_seq;
         if (inst_forced_sense[i] == 0 && out_if.cmd_soft != exp_soft[i])
           harness.fail($sformatf("job %0d soft flag %0b", i, out_if.cmd_soft));
         if (out_if.cmd_rebuilt != exp_rb[i]) harness.fail($sformatf("job %0d rebuilt flag", i));
+        if (inst_forced_sense[i] == 0 && int'(out_if.cmd_sense)
+            != ((erased || exp_rb[i]) ? 0 : exp_sense[i][inst_reqs[i]-1]))
+          harness.fail($sformatf("job %0d output sense count %0d", i, out_if.cmd_sense));
         if (exp_rb[i]) begin
           if (out_if.cmd_source != SRC_REBUILD || out_if.cmd_iterations != 0 || out_if.cmd_soft)
             harness.fail($sformatf("job %0d rebuilt output fields", i));
@@ -1337,8 +1364,10 @@ module tb_seq;
     end
     a = rb_tries[d] - 1;
     page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
-    if (int'(rd_req_sense_count) != ((a == 0) ? 1 : 3))
+    // The second read is at the job's deepest sense count
+    if (int'(rd_req_sense_count) != ((a == 0) ? 1 : (inst_soft4[i] ? 4 : 3)))
       harness.fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
+    if (rd_req_sense_count <= MAX_LEVELS) member_reads_by_sense[rd_req_sense_count]++;
     if (int'($signed(rd_req_offset)) != int'($signed(retry_table[page][0])))
       harness.fail($sformatf("member %0d offset %0d", d, $signed(rd_req_offset)));
     if (rd_req_cw_index != inst_desc[i].cw_index || rd_req_page_type != inst_desc[i].page_type)
@@ -1648,7 +1677,32 @@ module tb_seq;
     $display(
         "tb_seq: %0d results out of issue order, %0d after an early end, longest member read %0d cycles",
         rb_out_of_order, rb_late_results, rb_max_member_wait);
+    $display("tb_seq: %0d four-level rounds, member reads by sense count %0d/%0d/%0d/%0d",
+             soft4_rounds_sent, member_reads_by_sense[1], member_reads_by_sense[2],
+             member_reads_by_sense[3], member_reads_by_sense[4]);
+    $display("tb_seq: %0d cycles with both depths in flight, %0d with a four-plane request waiting",
+             both_depths_cycles, four_plane_waits);
   endtask
+
+  // Jobs of both depths in flight, and a four-plane request that holds back a younger one
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit shallow;
+      bit deep;
+      shallow = 1'b0;
+      deep = 1'b0;
+      for (int i = 0; i < num_inst; i++) begin
+        if (inst_accepted[i] && inst_end[i] == END_NONE && !inst_dead[i] && !inst_is_member[i]) begin
+          if (inst_soft4[i]) deep = 1'b1;
+          else shallow = 1'b1;
+        end
+      end
+      if (shallow && deep) both_depths_cycles++;
+      if (!dut.u_grant.fifo_empty && dut.u_grant.head_sense == SENSE_SOFT4 && !dut.u_grant.enough
+          && dut.u_grant.u_queue.count > 1)
+        four_plane_waits++;
+    end
+  end
 
   `include "tb_seq_tests.svh"
 

@@ -429,6 +429,7 @@ task automatic reset_with_job(output int first_new);
   submit_queue.push_back(i);
   job_valid = 1'b1;
   job_desc = inst_desc[i];
+  soft4_drive = inst_soft4[i];
   rst_n = 1'b1;
   @(negedge clk);
   if (!inst_accepted[i]) harness.fail("job not accepted in the first cycle after reset");
@@ -678,6 +679,255 @@ task automatic test_rb_reset();
   check_ends(first_new);
 endtask
 
+// Job whose deepest soft read is four-level
+function automatic int new_job4(bit mixed);
+  int i;
+  i = new_job(mixed);
+  inst_soft4[i] = 1'b1;
+  return i;
+endfunction
+
+// Sense counts, and offsets when given, against a list worked out by hand
+task automatic expect_list(int i, int offsets[$], int senses[$]);
+  string got;
+  got = "";
+  for (int k = 0; k < inst_reqs[i]; k++)
+    got = {got, $sformatf(" %0d/%0d", sent_offset[i][k], sent_sense[i][k])};
+  $display("tb_seq: job %0d (depth %0d) offset/sense per round:%s", i, inst_soft4[i] ? 4 : 3, got);
+  if (inst_reqs[i] != senses.size() || exp_rounds[i] != senses.size())
+    harness.fail($sformatf(
+                 "job %0d sent %0d rounds, reference %0d, worked out %0d",
+                 i,
+                 inst_reqs[i],
+                 exp_rounds[i],
+                 senses.size()
+                 ));
+  foreach (senses[k]) begin
+    if (k >= inst_reqs[i] || k >= int'(MAX_ROUNDS)) break;
+    if (sent_sense[i][k] != senses[k] || exp_sense[i][k] != senses[k])
+      harness.fail($sformatf(
+                   "job %0d round %0d sense %0d, reference %0d, worked out %0d",
+                   i,
+                   k,
+                   sent_sense[i][k],
+                   exp_sense[i][k],
+                   senses[k]
+                   ));
+    if (offsets.size() > 0 && (sent_offset[i][k] != offsets[k] || exp_offset[i][k] != offsets[k]))
+      harness.fail($sformatf(
+                   "job %0d round %0d offset %0d, reference %0d, worked out %0d",
+                   i,
+                   k,
+                   sent_offset[i][k],
+                   exp_offset[i][k],
+                   offsets[k]
+                   ));
+  end
+endtask
+
+// Check a job's end against the one worked out by hand
+task automatic expect_end(int i, end_kind_e kind);
+  if (inst_end[i] != kind || exp_end[i] != kind)
+    harness.fail($sformatf(
+                 "job %0d ended %0d, reference %0d, worked out %0d", i, inst_end[i], exp_end[i], kind
+                 ));
+endtask
+
+// Depth 4: hard retries, then the two-, three- and four-level reads at one offset
+task automatic test_soft4_ladder();
+  int jobs[8];
+  int ones[5] = '{30000, 30000, 5000, 18560, 18560};
+  int synd[5] = '{300, 120, 500, 120, 200};
+  default_retry_table();
+  cfg.ones_margin = 1000;
+  cfg.retry_count = 4;
+  for (int n = 0; n < 8; n++) begin
+    int i;
+    i = new_job4(1'b0);
+    inst_desc[i].page_type = page_type_e'(n % PAGE_TYPES);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      set_round(i, k, X_OK, 1'b0, CHK_NONE);
+      inst_scen[i][k].ones = (k < 5) ? ones[k] : $urandom_range(65535);
+      inst_scen[i][k].synd = (k < 5) ? synd[k] : 900;
+    end
+    case (n)
+      // Success at each soft read
+      1: set_round(i, 5, X_OK, 1'b1, CHK_PASS);
+      2: set_round(i, 6, X_OK, 1'b1, CHK_PASS);
+      3: set_round(i, 7, X_OK, 1'b1, CHK_PASS);
+      // A miscorrection at the four-level read uses up the ladder
+      4: set_round(i, 7, X_OK, 1'b1, CHK_GUARD_FAIL);
+      // Failed four-level transfers are retried at the same step and offset
+      5: begin
+        set_round(i, 7, X_CRC, 1'b1, CHK_PASS);
+        set_round(i, 8, X_LOST_PLANE, 1'b1, CHK_PASS);
+        set_round(i, 9, X_OK, 1'b1, CHK_PASS);
+      end
+      // A data-path error in the four-level decode, then exhaustion
+      6: inst_scen[i][7].dec_dp = 1'b1;
+      // The last hard decode is the best
+      7: inst_scen[i][4].synd = 50;
+      default: ;
+    endcase
+    jobs[n] = i;
+    finish_job(i);
+  end
+  // Random ones counts against the reference ladder
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_job4(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      set_round(i, k, X_OK, 1'b0, CHK_NONE);
+      inst_scen[i][k].ones = int'(HalfCells) + $urandom_range(6000) - 3000;
+    end
+    if (n % 3 == 1) set_round(i, 7, X_OK, 1'b1, CHK_PASS);
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+
+  expect_list(jobs[0], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[0], END_ESCALATE);
+  expect_list(jobs[1], '{0, -4, -8, 4, 8, -4}, '{1, 1, 1, 1, 1, 2});
+  expect_end(jobs[1], END_COMPLETE);
+  expect_list(jobs[2], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
+  expect_end(jobs[2], END_COMPLETE);
+  expect_list(jobs[3], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[3], END_COMPLETE);
+  expect_list(jobs[4], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[4], END_ESCALATE);
+  expect_list(jobs[5], '{0, -4, -8, 4, 8, -4, -4, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4, 4, 4});
+  expect_end(jobs[5], END_COMPLETE);
+  expect_list(jobs[6], '{0, -4, -8, 4, 8, -4, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4, 4});
+  expect_end(jobs[6], END_ESCALATE);
+  expect_list(jobs[7], '{0, -4, -8, 4, 8, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[7], END_ESCALATE);
+endtask
+
+// Depth 4 with the largest retry count: three rounds kept, never a 13th
+task automatic test_soft4_bound12();
+  int jobs[7];
+  int none[$];
+  cfg.retry_count = 9;
+  for (int n = 0; n < 7; n++) begin
+    int i;
+    i = (n == 1) ? new_job(1'b0) : new_job4(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+    case (n)
+      // A failed two-level transfer takes a kept round, so the four-level read is left out
+      2: set_round(i, 9, X_NAND, 1'b1, CHK_PASS);
+      // A failed hard transfer takes a round from the hard retries
+      3: set_round(i, 0, X_CRC, 1'b1, CHK_PASS);
+      // The four-level read in the twelfth round fails on the channel with every round used
+      4: set_round(i, 11, X_LOST_RSP, 1'b1, CHK_PASS);
+      // The four-level read in the twelfth round passes
+      5: set_round(i, 11, X_OK, 1'b1, CHK_PASS);
+      // A failed three-level transfer leaves no round for the four-level read
+      6: inst_scen[i][10].map_dp = 1'b1;
+      default: ;
+    endcase
+    jobs[n] = i;
+    finish_job(i);
+  end
+  submit_mixed(8);
+  for (int n = 0; n < 8; n++) finish_job(new_job4(1'b1));
+  wait_all_done(400_000);
+
+  expect_list(jobs[0], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[0], END_ESCALATE);
+  expect_list(jobs[1], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3});
+  expect_end(jobs[1], END_ESCALATE);
+  expect_list(jobs[2], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 3});
+  expect_end(jobs[2], END_ESCALATE);
+  expect_list(jobs[3], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[3], END_ESCALATE);
+  expect_list(jobs[4], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[4], END_ESCALATE);
+  expect_list(jobs[5], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4});
+  expect_end(jobs[5], END_COMPLETE);
+  expect_list(jobs[6], none, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 3});
+  expect_end(jobs[6], END_ESCALATE);
+endtask
+
+// CTRL bit 3 changes while jobs of both depths are in flight
+task automatic test_soft4_mixed();
+  depth_toggle = 1'b1;
+  delay_max = 30;
+  ready_pct = 60;
+  credit_limit = 4;
+  for (int n = 0; n < 60; n++) begin
+    int i;
+    i = new_job(1'b1);
+    inst_soft4[i] = 1'($urandom());
+    // Every other job fails its hard decodes, so that it reaches the soft reads
+    if (n % 2 == 0) for (int k = 0; k < 5; k++) inst_scen[i][k].converge = 1'b0;
+    finish_job(i);
+  end
+  wait_all_done(600_000);
+  if (both_depths_cycles == 0) harness.fail("jobs of both depths were never in flight together");
+  if (soft4_rounds_sent == 0) harness.fail("no four-level round was sent");
+endtask
+
+// Member soft reads at the job's deepest sense count
+task automatic test_soft4_rb();
+  rb_setup();
+  depth_toggle = 1'b1;
+  for (int n = 0; n < 12; n++) begin
+    int i;
+    i = new_rb_job($urandom_range(2, NumDies - 1));
+    inst_soft4[i] = (n % 2 == 0);
+    for (int m = 0; m < 2; m++) fail_member(i, member_die(i, m), 0);
+    finish_job(i);
+    submit_mixed(1);
+  end
+  wait_all_done(600_000);
+  if (member_reads_by_sense[4] == 0) harness.fail("no member read at sense count 4");
+  if (member_reads_by_sense[3] == 0) harness.fail("no member read at sense count 3");
+endtask
+
+// A four-plane request waits for every buffer and holds back younger requests
+task automatic test_grant4();
+  int holders[NumBufs];
+  int wide;
+  int younger[3];
+  int wide_pos;
+  for (int b = 0; b < NumBufs; b++) begin
+    holders[b] = new_job(1'b0);
+    map_hold[holders[b]] = 1'b1;
+    finish_job(holders[b]);
+  end
+  wait (issue_order.size() == NumBufs);
+  repeat (100) @(negedge clk);
+
+  // The sense count is forced while only this job queues its request
+  wide = new_job4(1'b0);
+  inst_forced_sense[wide] = 4;
+  force dut.u_grant.push_sense = SENSE_SOFT4;
+  finish_job(wide);
+  wait (inst_accepted[wide]);
+  repeat (30) @(negedge clk);
+  release dut.u_grant.push_sense;
+  for (int n = 0; n < 3; n++) begin
+    younger[n] = new_job(1'b0);
+    finish_job(younger[n]);
+    wait (inst_accepted[younger[n]]);
+    repeat (30) @(negedge clk);
+  end
+
+  // Free buffers one at a time, the last one lets the four-plane read go
+  for (int b = 0; b < NumBufs; b++) begin
+    map_hold[holders[b]] = 1'b0;
+    repeat (200) @(negedge clk);
+    if (b < NumBufs - 1 && issue_order.size() != NumBufs)
+      harness.fail("a younger read passed the four-plane read");
+  end
+  wait_all_done(200_000);
+  wide_pos = -1;
+  foreach (issue_order[n]) if (issue_order[n] == wide && wide_pos < 0) wide_pos = n;
+  $display("tb_seq: four-plane read issued at position %0d", wide_pos);
+  if (wide_pos != int'(NumBufs)) harness.fail("four-plane read not granted first");
+  if (four_plane_waits == 0) harness.fail("no four-plane request waited with a younger one behind");
+endtask
+
 task automatic test_random();
   delay_max = 30;
   ready_pct = 60;
@@ -697,6 +947,8 @@ initial begin
   credit_limit      = 32;
   credits_on        = 1'b1;
   unfiltered        = 1'b0;
+  depth_toggle      = 1'b0;
+  soft4_drive       = 1'b0;
   cfg               = '0;
   cfg.round_timeout = Timeout;
   cfg.retry_count   = 4;
@@ -734,6 +986,11 @@ initial begin
     "soft_bound12": test_soft_bound12();
     "soft_reset":   test_soft_reset();
     "random":       test_random();
+    "soft4_ladder": test_soft4_ladder();
+    "soft4_bound12": test_soft4_bound12();
+    "soft4_mixed":  test_soft4_mixed();
+    "soft4_rb":     test_soft4_rb();
+    "grant4":       test_grant4();
     "rb_ok":        test_rb_ok();
     "rb_retry":     test_rb_retry();
     "rb_fail":      test_rb_fail();
