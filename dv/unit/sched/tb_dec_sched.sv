@@ -108,6 +108,9 @@ module tb_dec_sched;
 
   // Flow bookkeeping
   logic job_busy[NumJobs];
+  sense_count_e job_sense[NumJobs];
+  pbuf_id_t [MAX_LEVELS-1:0] job_pbuf[NumJobs];
+  int unsigned maps_by_sense[MAX_LEVELS+1];
   job_id_t req_order[$];
   job_id_t map_done_order[$];
   dec_note_t dec_done_order[$];
@@ -282,8 +285,10 @@ module tb_dec_sched;
       dec_req.req_valid = 1'b1;
       dec_req.req_job = job;
       dec_req.req_round = round_t'($urandom_range(11));
-      dec_req.req_sense = sense_count_e'($urandom_range(1, 3));
-      dec_req.req_pbuf = {pbuf_id_t'($urandom()), pbuf_id_t'($urandom()), pbuf_id_t'($urandom())};
+      dec_req.req_sense = sense_count_e'($urandom_range(1, MAX_LEVELS));
+      for (int l = 0; l < MAX_LEVELS; l++) dec_req.req_pbuf[l] = pbuf_id_t'($urandom());
+      job_sense[job] = dec_req.req_sense;
+      job_pbuf[job] = dec_req.req_pbuf;
       dec_req.req_die = DIE_W'($urandom());
       dec_req.req_page_type = page_type_e'($urandom_range(2));
       step();
@@ -493,6 +498,15 @@ module tb_dec_sched;
         bank = map_if.cmd_bank;
         if (map_if.cmd_job !== want)
           harness.fail($sformatf("mapping job %0d, oldest waiting is %0d", map_if.cmd_job, want));
+        // The pass reads the planes of its request
+        if (map_if.cmd_sense !== job_sense[want] || map_if.cmd_pbuf !== job_pbuf[want])
+          harness.fail($sformatf(
+                       "mapping of job %0d with sense count %0d, requested %0d",
+                       want,
+                       map_if.cmd_sense,
+                       job_sense[want]
+                       ));
+        if (int'(map_if.cmd_sense) <= MAX_LEVELS) maps_by_sense[map_if.cmd_sense]++;
         if (m_llr[core][bank] != M_FREE)
           harness.fail($sformatf("mapping into core %0d bank %0d that is not free", core, bank));
         m_llr[core][bank] = M_MAPPING;
@@ -964,6 +978,10 @@ module tb_dec_sched;
     if (choice_checked != map_events)
       harness.fail("a mapping command escaped the core choice check");
     $display("[%0d] %0d history reads", cycle, hist_reads);
+    $display("[%0d] mapping passes by sense count: %0d/%0d/%0d/%0d", cycle, maps_by_sense[1],
+             maps_by_sense[2], maps_by_sense[3], maps_by_sense[4]);
+    for (int c = 1; c <= MAX_LEVELS; c++)
+    if (maps_by_sense[c] == 0) harness.fail($sformatf("no mapping pass of sense count %0d", c));
     harness.finish("mismatches");
   end
 
