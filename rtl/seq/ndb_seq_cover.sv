@@ -32,6 +32,8 @@ module ndb_seq_cover
     input logic         [      CREDIT_W-1:0] credits
 );
 
+  localparam int unsigned SlotW = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
+
   logic job_event;
   logic escalate;
   logic summary_written;
@@ -54,7 +56,7 @@ module ndb_seq_cover
     if (!rst_n) begin
       depth4_q <= '0;
     end else if (accept) begin
-      depth4_q[accept_job] <= accept_soft4;
+      depth4_q[SlotW'(accept_job)] <= accept_soft4;
     end
   end
 
