@@ -304,7 +304,8 @@ been hit by the Verilator runs of a build.
 The mode and the input of a decode are sampled as the scheduler starts it,
 with the sense count that the bank was mapped with. A decode stops early when
 it converges before its iteration cap. The ladder steps are sampled as the
-request of each step is sent.
+request of each step is sent. The depth of a job is its deepest soft read, as
+``CTRL`` bit 3 set it when the job was accepted.
 
 The last column names the tests that were seen to hit each point in a
 Verilator run with the cover modules, at most three of them. A point with no
@@ -326,12 +327,29 @@ Cover point                             What it covers                          
 ``cov_step_soft3_read``                 request of a three-level soft read          ``top_refit_commit``,
                                                                                     ``top_soft_corrected``,
                                                                                     ``top_soft_ladder``
+``cov_step_soft4_read``                 request of a four-level soft read           ``seq_soft4_ladder``,
+                                                                                    ``seq_soft4_bound12``,
+                                                                                    ``seq_soft4_mixed``
 ``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_recover``,
                                                                                     ``top_rb_two_fail``,
                                                                                     ``top_rebuild_resume``
 ``cov_step_escalation``                 job queued for escalation                   ``top_esc_full``,
                                                                                     ``top_host_errors``,
                                                                                     ``top_ladder_end``
+``cov_ladder_soft4_success``            four-level decode of the job's own die      ``seq_soft4_ladder``,
+                                        converged and passed its checks             ``seq_soft4_bound12``,
+                                                                                    ``seq_soft4_mixed``
+``cov_ladder_soft4_exhausted``          four-level decode not converged or          ``seq_soft4_ladder``,
+                                        miscorrected, job goes on to the rebuild    ``seq_soft4_bound12``
+                                        or to escalation
+``cov_soft4_xfer_retry``                failed four-level round retried at the      ``seq_soft4_ladder``
+                                        same step
+``cov_soft4_round_bound``               twelfth request of a job with four-level    ``seq_soft4_bound12``,
+                                        reads                                       ``seq_soft4_mixed``
+``cov_member_soft4_read``               member read sent at sense count 4           ``seq_soft4_rb``
+``cov_soft4_depth_mixed``               jobs of both depths in flight               ``seq_soft4_mixed``,
+                                                                                    ``seq_soft4_rb``,
+                                                                                    ``seq_soft4_bound12``
 ``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_esc_full``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_refit_commit``
@@ -373,6 +391,10 @@ Cover point                             What it covers                          
                                                                                     ``top_refit_commit``
 ``cov_decode_soft3_corrected``          decode start, three-level input, corrected  ``top_soft_corrected``
                                         mode
+``cov_decode_soft4_offset_min_sum``     decode start, four-level input, offset      ``dec_sched``
+                                        min-sum
+``cov_decode_soft4_corrected``          decode start, four-level input, corrected
+                                        mode
 ``cov_decode_stop_early``               decode converged before its cap             ``top_host_errors``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_rb_recover``
@@ -405,6 +427,9 @@ Cover point                             What it covers                          
 ``cov_plane_buffers_full``              every plane buffer taken                    ``top_esc_full``,
                                                                                     ``top_rb_two_fail``,
                                                                                     ``top_reset_full``
+``cov_grant_four_plane_wait``           oldest read request waits for four plane    ``seq_grant4``,
+                                        buffers with a younger one behind it        ``seq_soft4_ladder``,
+                                                                                    ``seq_soft4_rb``
 ``cov_esc_ring_full``                   escalation ring full with a job waiting     ``top_esc_full``, ``escalation``
 ``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
                                                                                     ``seq_full``
