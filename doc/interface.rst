@@ -29,6 +29,8 @@ Parameter              Large build  Small build  Meaning
 =====================  ===========  ===========  ============================
 
 The file lists ``rtl/ndb_large.f`` and ``rtl/ndb_small.f`` select the build.
+Every build has at least four plane buffers, because a round of sense count
+4 reserves four, and a build with fewer is refused at elaboration.
 
 Ports
 -----
@@ -486,8 +488,10 @@ Several jobs waiting for a read context,       granted strictly in the order in 
 plane buffers and a credit                     started waiting (a request starts waiting when its job
                                                is accepted, when the job's previous outcome is decided,
                                                or when the rebuild engine asks for a member read);
-                                               a waiting request for three or four planes holds back
-                                               every younger request, even one whose buffers are free
+                                               the oldest waiting request holds back every younger
+                                               request, even one whose context, buffers and credit
+                                               are free, so a request for three or four planes is
+                                               never overtaken while buffers come free one at a time
 Two jobs on the same die                       requests are sent in the order above; the order of their
                                                responses and transfers is free
 Response and transfers of one round            any order

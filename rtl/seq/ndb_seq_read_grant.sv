@@ -63,6 +63,16 @@ module ndb_seq_read_grant
   logic         [NUM_PLANE_BUFS-1:0] free_mask;
   logic         [      CREDIT_W-1:0] credits_q;
 
+  // Refuse a build whose buffers cannot hold one four-level round, which would
+  // wait for ever
+  if (NUM_PLANE_BUFS < MAX_LEVELS) begin : g_too_few_buffers
+    $error(
+        "NUM_PLANE_BUFS (%0d) is below the %0d planes of a four-level round",
+        NUM_PLANE_BUFS,
+        MAX_LEVELS
+    );
+  end
+
   // Register the push, because the ladder's decision arrives late and the queue's
   // write enable fans out to every entry
   always_ff @(posedge clk) begin
