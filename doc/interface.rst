@@ -173,7 +173,7 @@ this port.
 A sense level of 0 carries the hard bit, and levels 1, 2 and 3 the first,
 second and third soft bit of every cell (see *Decoding and recovery
 specification, Soft bins*). Level 3 is legal only in a round of sense count
-4. The outcome of a transfer is decided as follows,
+4, and in such a round every level is legal. The outcome of a transfer is decided as follows,
 in this order.
 
 ============================================  =========================================
@@ -504,7 +504,9 @@ Escalation ring full                           the job waits holding its slot; o
 Register write of a decode or mapping setting  sampled when a decode or mapping pass starts; passes
 during traffic                                 already running are not affected
 ``CTRL`` bit 3 written while jobs are in       sampled when a job is accepted; jobs already accepted
-flight                                         keep the depth they were accepted with
+flight                                         keep the depth they were accepted with, and a job
+                                               accepted in the cycle in which the write completes
+                                               (``PREADY`` high) takes the value before the write
 Shadow table write during a pass               no effect until the table is committed
 Commit during a pass                           takes effect from the next pass
 Firmware commit and refit of one table         refit first, commit last

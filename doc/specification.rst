@@ -83,7 +83,7 @@ use δ1 for level 1 and δ2 > δ1 for level 2, and a read of sense count 4 has
 three windows δ′1 < δ′2 < δ′3 of its own, chosen together from the channel
 (see *Accuracy reference*). A three-level read senses each threshold at five
 levels and a four-level read at seven. The NAND model of the testbench
-implements exactly this.
+implements this rule, with windows of its own in read-offset steps.
 
 The bin of a cell is the 4-bit value {s3, s2, s1, h}, bin *b* = h + 2 s1 +
 4 s2 + 8 s3, with 0 for the planes that the round does not have, so the bins
