@@ -7,6 +7,14 @@ package ndb_nand_model_pkg;
   localparam int VT_SCALE = 8;
   localparam int STATES = 8;
 
+  // Half the spacing of two state means, in DAC steps: the signal amplitude
+  // that the read windows are given in
+  localparam int AMPLITUDE_STEPS = 40;
+
+  // Windows of the four-level read, in units of the signal amplitude, as the
+  // accuracy study chose them
+  localparam real WINDOWS4[3] = '{0.16, 0.35, 0.64};
+
   // Noise and drift of one die
   class ndb_die_profile;
     real sigma;  // programmed states, DAC steps
@@ -48,6 +56,7 @@ package ndb_nand_model_pkg;
     int                   threshold      [   1:7];
     int                   delta1;
     int                   delta2;
+    int                   delta4         [   1:3];
     int unsigned          reads;
 
     // Gray code: state by {lower, middle, upper} bits
@@ -62,7 +71,11 @@ package ndb_nand_model_pkg;
       for (int k = 1; k <= 7; k++) threshold[k] = 80 * k - 80;
       delta1 = 8;
       delta2 = 16;
-      reads  = 0;
+
+      // Keep the four-level windows in eighths of a step, since they fall between steps
+      for (int k = 1; k <= 3; k++)
+        delta4[k] = $rtoi(WINDOWS4[k-1] * AMPLITUDE_STEPS * VT_SCALE + 0.5);
+      reads = 0;
       for (int b = 0; b < 8; b++) bits_of_state[state_of_bits[b]] = 3'(b);
     endfunction
 
@@ -190,10 +203,11 @@ package ndb_nand_model_pkg;
 
     // Sense one page at an offset, returning sense_count planes
     function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page, int offset,
-                      int sense_count, ref plane_t planes[3]);
+                      int sense_count, ref plane_t planes[MAX_PLANES]);
       ndb_wordline wl;
       int levels[$];
       int shift[STATES];
+      int window[1:3];
       bit [19:0] block_key = {die, row[23:8]};
       if (!has_line(die, row, cw_index)) return 0;
       wl = lines[key(die, row, cw_index)];
@@ -201,29 +215,28 @@ package ndb_nand_model_pkg;
       if (page == 0) levels = '{4};
       else if (page == 1) levels = '{2, 6};
       else levels = '{1, 3, 5, 7};
+
+      // Pick the windows of the sense count, in eighths of a step
+      if (sense_count == 4) window = delta4;
+      else window = '{delta1 * VT_SCALE, delta2 * VT_SCALE, 0};
       for (int w = 0; w < COLUMNS; w++) begin
-        col_t hard, soft1, soft2;
+        col_t bits[MAX_PLANES];
         for (int i = 0; i < Z; i++) begin
           int n = w * Z + i;
           int v = wl.vt[n] + shift[wl.state[n]];
           bit h = 1;
-          bit s1 = 1;
-          bit s2 = 1;
+          bit soft_bit[1:3] = '{1, 1, 1};
           foreach (levels[k]) begin
             int edge_vt = (threshold[levels[k]] + offset) * VT_SCALE;
             int distance = v - edge_vt;
             if (distance >= 0) h = !h;
             if (distance < 0) distance = -distance;
-            if (distance <= delta1 * VT_SCALE) s1 = 0;
-            if (distance <= delta2 * VT_SCALE) s2 = 0;
+            for (int l = 1; l <= 3; l++) if (distance <= window[l]) soft_bit[l] = 0;
           end
-          hard[i]  = h;
-          soft1[i] = s1;
-          soft2[i] = s2;
+          bits[0][i] = h;
+          for (int l = 1; l <= 3; l++) bits[l][i] = soft_bit[l];
         end
-        planes[0][w] = hard;
-        planes[1][w] = (sense_count >= 2) ? soft1 : '0;
-        planes[2][w] = (sense_count >= 3) ? soft2 : '0;
+        for (int l = 0; l < MAX_PLANES; l++) planes[l][w] = (l < sense_count) ? bits[l] : '0;
       end
       if (block_reads.exists(block_key)) block_reads[block_key]++;
       else block_reads[block_key] = 1;

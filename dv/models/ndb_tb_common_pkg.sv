@@ -19,6 +19,9 @@ package ndb_tb_common_pkg;
   localparam int unsigned XFER_BYTES = 4640;
   localparam int unsigned MAX_ROUNDS = 12;
 
+  // Planes of the deepest read, at sense levels 0 to 3
+  localparam int unsigned MAX_PLANES = 4;
+
   // Round transfer status, as in the round record
   localparam int unsigned ST_NONE = 0;
   localparam int unsigned ST_OK = 1;
@@ -207,6 +210,16 @@ package ndb_tb_common_pkg;
     end
   endfunction
 
+  // Soft bin of one cell, h + 2 s1 + 4 s2 + 8 s3, with 0 for the planes a round lacks
+  function automatic int unsigned bin_of(const ref plane_t planes[MAX_PLANES],
+                                         input int sense_count, input int column, input int lane);
+    int unsigned bin = 0;
+    for (int level = 0; level < MAX_PLANES; level++) begin
+      if (level < sense_count && planes[level][column][lane]) bin += 1 << level;
+    end
+    return bin;
+  endfunction
+
   function automatic int unsigned plane_ones(const ref plane_t plane);
     int unsigned count = 0;
     for (int w = 0; w < COLUMNS; w++) count += $countones(plane[w]);
@@ -274,7 +287,7 @@ package ndb_tb_common_pkg;
   class ndb_round_log;
     ndb_read_req req;
     int unsigned status;  // ST_OK or the failure the block must report
-    plane_t      planes                                                            [3];
+    plane_t      planes                                                            [MAX_PLANES];
     int unsigned planes_ok;  // planes delivered intact before the round ended
     longint      planes_done;  // cycle of the last plane of a clean round
     longint      time_settled;  // last item of a clean round, or the failing event
