@@ -33,6 +33,8 @@ package ndb_channel_model_pkg;
     int            count;
     longint        late_delay;  // extra cycles before a late response of a failed round
     int            sense_count;  // only requests of this sense count, 0 for any
+    int            level;  // plane that a transfer fault hits
+    int            wrong_tuser;  // level sent by a wrong-level fault, -1 for a random one
   endclass
 
   // One transfer or the response of a round
@@ -79,6 +81,8 @@ package ndb_channel_model_pkg;
     int unsigned stall_per_mille;
     int unsigned rsp_stall_per_mille;
     int unsigned fault_per_mille[F_KINDS];
+    bit random_fault_level;  // random transfer faults hit any plane, not only the hard one
+    int unsigned level_stall_per_mille[MAX_PLANES];  // extra stalls of the planes of a level
     int unsigned latency_min;
     int unsigned latency_max;
     longint round_timeout;
@@ -127,6 +131,8 @@ package ndb_channel_model_pkg;
       stall_per_mille = 0;
       rsp_stall_per_mille = 0;
       foreach (fault_per_mille[k]) fault_per_mille[k] = 0;
+      random_fault_level = 0;
+      foreach (level_stall_per_mille[k]) level_stall_per_mille[k] = 0;
       foreach (faults_applied[k]) faults_applied[k] = 0;
       latency_min = 20;
       latency_max = 200;
@@ -163,7 +169,7 @@ package ndb_channel_model_pkg;
 
     function void add_fault(fault_e kind, bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
                             bit [1:0] page_type, int count = 1, longint late_delay = 0,
-                            int sense_count = 0);
+                            int sense_count = 0, int level = 0, int wrong_tuser = -1);
       ndb_fault_cmd cmd = new();
       cmd.kind = kind;
       cmd.any_page = 0;
@@ -174,6 +180,8 @@ package ndb_channel_model_pkg;
       cmd.count = count;
       cmd.late_delay = late_delay;
       cmd.sense_count = sense_count;
+      cmd.level = level;
+      cmd.wrong_tuser = wrong_tuser;
       commands.push_back(cmd);
     endfunction
 
@@ -181,9 +189,12 @@ package ndb_channel_model_pkg;
       return rounds.size() == 0 && streaming == null && responding == null;
     endfunction
 
-    // Pick the fault of a new request
-    function fault_e choose_fault(ndb_read_req req, output longint late_delay);
+    // Pick the fault of a new request, the plane it hits and the level a wrong level sends
+    function fault_e choose_fault(ndb_read_req req, output longint late_delay, output int level,
+                                  output int wrong_tuser);
       late_delay = 0;
+      level = 0;
+      wrong_tuser = -1;
       foreach (commands[i]) begin
         ndb_fault_cmd cmd = commands[i];
         if (cmd.sense_count != 0 && cmd.sense_count != req.sense_count) continue;
@@ -191,13 +202,33 @@ package ndb_channel_model_pkg;
                              cmd.page_type == req.page_type)) begin
           fault_e kind = cmd.kind;
           late_delay = cmd.late_delay;
+          level = cmd.level;
+          wrong_tuser = cmd.wrong_tuser;
           cmd.count--;
           if (cmd.count <= 0) commands.delete(i);
+          if (level >= req.sense_count) begin
+            error($sformatf(
+                  "fault %s asked for plane %0d of a round of sense count %0d",
+                  kind.name(),
+                  level,
+                  req.sense_count
+                  ));
+            level = 0;
+          end
+          if (kind == F_WRONG_LEVEL && req.sense_count == MAX_PLANES && wrong_tuser < 0) begin
+            error("a wrong level asked for in a four-level round, where every level is legal");
+            kind = F_NONE;
+          end
           return kind;
         end
       end
       for (int k = 1; k < F_KINDS; k++) begin
-        if (fault_per_mille[k] != 0 && rng.chance(fault_per_mille[k])) return fault_e'(k);
+        // Every level is legal in a four-level round, so it gets no wrong level
+        if (k == F_WRONG_LEVEL && req.sense_count == MAX_PLANES) continue;
+        if (fault_per_mille[k] != 0 && rng.chance(fault_per_mille[k])) begin
+          if (random_fault_level && k <= F_WRONG_LEVEL) level = rng.range(0, req.sense_count - 1);
+          return fault_e'(k);
+        end
       end
       return F_NONE;
     endfunction
@@ -222,6 +253,9 @@ package ndb_channel_model_pkg;
       longint ready = now + rng.range(latency_min, latency_max);
       longint late_delay;
       ndb_chan_item response;
+      ndb_chan_item target;
+      int level;
+      int wrong_tuser;
       round.id = next_id++;
       round.req = req;
       round.log = new();
@@ -251,7 +285,7 @@ package ndb_channel_model_pkg;
               req.cw_index
               ));
       end
-      round.fault = choose_fault(req, late_delay);
+      round.fault = choose_fault(req, late_delay, level, wrong_tuser);
       round.late_delay = late_delay;
       faults_applied[round.fault]++;
       round.log.fault = round.fault.name();
@@ -260,18 +294,20 @@ package ndb_channel_model_pkg;
       end
       response = new_item(1, 0, ready + rng.range(0, 600));
       round.items.push_back(response);
+      target = round.items[level];
 
-      // Apply the fault to the first plane or to the response
+      // Apply the fault to the chosen plane or to the response
       case (round.fault)
         F_CORRUPT_BEAT, F_CORRUPT_CRC, F_TRUNCATE, F_NO_TLAST, F_WRONG_LEVEL: begin
-          round.items[0].fault   = round.fault;
-          round.items[0].failing = 1;
-          if (round.fault == F_WRONG_LEVEL) round.items[0].tuser = rng.range(req.sense_count, 3);
-          // Hold the soft planes too, so that all of them arrive late
+          target.fault   = round.fault;
+          target.failing = 1;
+          if (round.fault == F_WRONG_LEVEL)
+            target.tuser = (wrong_tuser >= 0) ? wrong_tuser : rng.range(req.sense_count, 3);
+          // Hold the other planes too, so that all of them arrive late
           if (late_delay > 0) begin
             response.ready_time = AFTER_FAILURE;
-            for (int level = 1; level < req.sense_count; level++)
-            round.items[level].ready_time = AFTER_FAILURE;
+            for (int other = 0; other < req.sense_count; other++)
+            if (other != level) round.items[other].ready_time = AFTER_FAILURE;
           end
         end
         F_DUP_PLANE: begin
@@ -464,7 +500,7 @@ package ndb_channel_model_pkg;
         requests_seen++;
         if (unused_credits == 0) error("read request sent without a credit");
         else unused_credits--;
-        if (req.sense_count < 1 || req.sense_count > 3)
+        if (req.sense_count < 1 || req.sense_count > MAX_PLANES)
           error($sformatf("sense count %0d", req.sense_count));
         else start_round(req, now);
         requests.push_back(req);
@@ -588,7 +624,11 @@ package ndb_channel_model_pkg;
             junk_beat = {rng.u32(), rng.u32(), rng.u32(), rng.u32()};
           end
         end
-        if (streaming != null && !rng.chance(stall_per_mille)) begin
+        if (streaming != null && !rng.chance(
+                stall_per_mille
+            ) && !(level_stall_per_mille[stream_item.level] != 0 && rng.chance(
+                level_stall_per_mille[stream_item.level]
+            ))) begin
           bit [127:0] data;
           bit last;
           beat_of(data, last);
