@@ -31,6 +31,8 @@ package ndb_apb_fw_pkg;
     int unsigned reports_read;
     int unsigned records_read;
     int unsigned accesses;
+    int unsigned table_errors;
+    int unsigned refused_commits;
 
     function new(virtual ndb_tb_apb_if apb_vif, ndb_reg_mirror mirror, ndb_scoreboard scoreboard,
                  ndb_axi_mem mem, ndb_clock clk_count, int unsigned seed);
@@ -48,6 +50,8 @@ package ndb_apb_fw_pkg;
       stop = 0;
       running = 0;
       accesses = 0;
+      table_errors = 0;
+      refused_commits = 0;
       reset_state();
     endfunction
 
@@ -95,11 +99,25 @@ package ndb_apb_fw_pkg;
       access_now(write, addr, wdata, rdata, slverr);
       // Keep the mirror in step with a write that the block took
       if (write && !slverr) begin
-        regs.write(addr, wdata, clock.now);
-        if (addr == R_LLR_COMMIT && wdata[7:0] < regs.num_dies * 9) sb.on_commit(wdata[7:0]);
+        int target = (addr == R_LLR_COMMIT) ? regs.commit_target(wdata) : -1;
+        bit bad_commit = target >= 0 && regs.shadow_bad[target];
+        if (regs.write(addr, wdata, clock.now)) table_error(addr, bad_commit);
+        if (target >= 0 && !bad_commit) sb.on_commit(target);
       end
+
+      // A read of a table that fails its CRC-32C counts a data-path error
+      if (!write && slverr && regs.mapped(addr, 0) && regs.access_error(addr, 0))
+        table_error(addr, 0);
       bus.put(1);
     endtask
+
+    // A table access that found a stored word failing its CRC-32C
+    function void table_error(bit [15:0] addr, bit refused_commit);
+      sb.expected[CNT_DP_ERRORS]++;
+      table_errors++;
+      if (refused_commit) refused_commits++;
+      sb.note($sformatf("table access at %h found a bad CRC-32C", addr));
+    endfunction
 
     // Write and check PSLVERR against the register map
     task write(bit [15:0] addr, bit [31:0] data);
@@ -114,9 +132,10 @@ package ndb_apb_fw_pkg;
     task read(bit [15:0] addr, output bit [31:0] data);
       bit slverr;
       access (0, addr, 0, data, slverr);
-      if (slverr != !regs.mapped(addr, 0))
+      if (slverr != regs.access_error(addr, 0))
         sb.error($sformatf(
-                 "read of %h: PSLVERR %0d, expected %0d", addr, slverr, !regs.mapped(addr, 0)));
+                 "read of %h: PSLVERR %0d, expected %0d", addr, slverr, regs.access_error(addr, 0)
+                 ));
     endtask
 
     // Read a configuration register and compare it with the mirror
@@ -150,6 +169,20 @@ package ndb_apb_fw_pkg;
         for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(entries[4*half+k]);
         write(R_LLR_TABLE + 16'(8 * table_index + 4 * half), value);
       end
+    endtask
+
+    // Write one wide LLR shadow table of die x 3 + page type, entries by bin
+    task write_llr_table4(int unsigned wide_index, int entries[WIDE_ENTRIES]);
+      for (int k = 0; k < WIDE_ENTRIES / 4; k++) begin
+        bit [31:0] value = 0;
+        for (int e = 0; e < 4; e++) value[8*e+:5] = 5'(entries[4*k+e]);
+        write(R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * wide_index + 4 * k), value);
+      end
+    endtask
+
+    // Commit a wide table
+    task commit_wide(int unsigned wide_index);
+      write(R_LLR_COMMIT, (32'(1) << COMMIT_WIDE_BIT) | 32'(wide_index));
     endtask
 
     // Consume completion records up to CPL_TAIL

@@ -28,6 +28,7 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_DECODES0 = 16'h140;
   localparam bit [15:0] R_RETRY_TABLE = 16'h400;
   localparam bit [15:0] R_LLR_TABLE = 16'h800;
+  localparam bit [15:0] R_LLR_TABLE4 = 16'hC00;
   localparam bit [15:0] R_ESC_RING = 16'h1000;
 
   // Counter order from 0x100
@@ -65,6 +66,34 @@ package ndb_ref_model_pkg;
   localparam int REFIT_SCALE = 355;
   localparam int unsigned RETRY_ENTRIES = 16;
 
+  // LLR tables: short ones for sense counts 1 to 3, wide ones for sense count 4
+  localparam int unsigned SHORT_ENTRIES = 8;
+  localparam int unsigned WIDE_ENTRIES = 16;
+  localparam int unsigned SHORT_TABLE_BYTES = 8;
+  localparam int unsigned WIDE_TABLE_BYTES = 16;
+  localparam int unsigned WIDE_SENSE = 4;
+  localparam int unsigned COMMIT_WIDE_BIT = 8;
+
+  // Soft reads kept for step 2 by the deepest soft read of a job
+  function automatic int unsigned soft_reads_kept(int deepest);
+    return deepest - 1;
+  endfunction
+
+  // Round record layout
+  localparam int unsigned REC_SENSE_LSB = 8;
+  localparam int unsigned REC_STATUS_LSB = 11;
+  localparam int unsigned REC_ONES_LSB = 15;
+  localparam int unsigned REC_ITER_LSB = 31;
+  localparam int unsigned REC_SYND_LSB = 37;
+  localparam int unsigned REC_CONVERGED = 49;
+  localparam int unsigned REC_CHECK_LSB = 50;
+  localparam int unsigned REC_ERASED = 53;
+  localparam int unsigned REC_VALID = 54;
+
+  // Fields of a round record that a failed transfer fixes: offset, sense,
+  // status, and the erased, valid and zero bits
+  localparam bit [63:0] REC_FAILED_MASK = 64'hFFE0_0000_0000_7FFF;
+
   // Register values that the recovery depends on, as firmware wrote them
   class ndb_reg_mirror;
     int unsigned        num_cores;
@@ -83,12 +112,17 @@ package ndb_ref_model_pkg;
     bit          [31:0] cpl_head;
     bit          [31:0] esc_head;
     bit          [31:0] irq_enable;
-    byte                retry_table      [ 3][16];
-    int                 llr_shadow       [ ] [ 8];
-    int                 llr_active       [ ] [ 8];
-    int                 llr_previous     [ ] [ 8];
+    byte                retry_table      [ 3][          16];
+    // Short tables 0 to NUM_DIES x 9 - 1, then the wide tables
+    int                 llr_shadow       [ ] [WIDE_ENTRIES];
+    int                 llr_active       [ ] [WIDE_ENTRIES];
+    int                 llr_previous     [ ] [WIDE_ENTRIES];
     longint             commit_time      [];
     bit                 refit_open       [];
+
+    // Stored table words that fail their CRC-32C, set by a fault injection
+    bit                 shadow_bad       [];
+    bit                 active_bad       [];
 
     function new(int unsigned cores, int unsigned jobs, int unsigned dies,
                  int unsigned esc_entries);
@@ -96,23 +130,46 @@ package ndb_ref_model_pkg;
       num_jobs = jobs;
       num_dies = dies;
       num_esc = esc_entries;
-      llr_shadow = new[dies * 9];
-      llr_active = new[dies * 9];
-      llr_previous = new[dies * 9];
-      commit_time = new[dies * 9];
-      refit_open = new[dies * 9];
+      llr_shadow = new[table_count()];
+      llr_active = new[table_count()];
+      llr_previous = new[table_count()];
+      commit_time = new[table_count()];
+      refit_open = new[table_count()];
+      shadow_bad = new[table_count()];
+      active_bad = new[table_count()];
       reset();
     endfunction
 
-    // Default LLR of a bin for a sense count
+    function int unsigned short_count();
+      return num_dies * 9;
+    endfunction
+
+    function int unsigned table_count();
+      return num_dies * 12;
+    endfunction
+
+    // Reset LLR of a bin for a sense count. A wide entry takes the three-level
+    // default of its bin modulo 8, until the accuracy reference gives the
+    // four-level defaults.
     static function int default_llr(int sense_count, int bin);
       int magnitude;
       bit hard = bin[0];
       bit [1:0] soft_bits = 2'(bin >> 1);
+      if (sense_count == WIDE_SENSE) return default_llr(3, bin % SHORT_ENTRIES);
+      if (bin >= SHORT_ENTRIES) return 0;
       if (sense_count == 1) magnitude = 8;
       else if (sense_count == 2) magnitude = (soft_bits != 2'b00) ? 11 : 2;
       else magnitude = (soft_bits == 2'b00) ? 2 : (soft_bits == 2'b01) ? 7 : 15;
       return hard ? -magnitude : magnitude;
+    endfunction
+
+    // Sense count of a table
+    function int sense_of(int unsigned table_id);
+      return (table_id >= short_count()) ? WIDE_SENSE : table_id % 3 + 1;
+    endfunction
+
+    function int unsigned entries_of(int unsigned table_id);
+      return (table_id >= short_count()) ? WIDE_ENTRIES : SHORT_ENTRIES;
     endfunction
 
     function void reset();
@@ -134,14 +191,16 @@ package ndb_ref_model_pkg;
           retry_table[p][e] = byte'((e % 2) ? -magnitude : magnitude);
         end
       end
-      for (int t = 0; t < num_dies * 9; t++) begin
-        for (int b = 0; b < 8; b++) begin
-          llr_shadow[t][b]   = default_llr(t % 3 + 1, b);
+      for (int t = 0; t < table_count(); t++) begin
+        for (int b = 0; b < WIDE_ENTRIES; b++) begin
+          llr_shadow[t][b]   = (b < entries_of(t)) ? default_llr(sense_of(t), b) : 0;
           llr_active[t][b]   = llr_shadow[t][b];
           llr_previous[t][b] = llr_shadow[t][b];
         end
         commit_time[t] = -1000000;
         refit_open[t]  = 0;
+        shadow_bad[t]  = 0;
+        active_bad[t]  = 0;
       end
     endfunction
 
@@ -158,14 +217,62 @@ package ndb_ref_model_pkg;
     endfunction
 
     function int unsigned table_index(int die, int page_type, int sense_count);
+      if (sense_count == WIDE_SENSE) return short_count() + die * 3 + page_type;
       return (die * 3 + page_type) * 3 + sense_count - 1;
+    endfunction
+
+    // Table and first entry of a table register, or -1 outside both windows.
+    // In a build of 16 dies the short window reaches past 0xC00 into the wide
+    // one; there the short table is named and ambiguous is set.
+    function int table_of_addr(bit [15:0] addr, output int first, output bit ambiguous);
+      bit in_short = addr >= R_LLR_TABLE && addr < R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * short_count());
+      bit in_wide = addr >= R_LLR_TABLE4 && addr < R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * 3 * num_dies);
+      ambiguous = in_short && in_wide;
+      first = 0;
+      if (in_short) begin
+        first = ((addr - R_LLR_TABLE) % SHORT_TABLE_BYTES) / 4 * 4;
+        return (addr - R_LLR_TABLE) / SHORT_TABLE_BYTES;
+      end
+      if (in_wide) begin
+        first = ((addr - R_LLR_TABLE4) % WIDE_TABLE_BYTES) / 4 * 4;
+        return short_count() + (addr - R_LLR_TABLE4) / WIDE_TABLE_BYTES;
+      end
+      return -1;
+    endfunction
+
+    // Register address of the entries of a table from first on
+    function bit [15:0] table_addr(int unsigned table_id, int first);
+      if (table_id >= short_count())
+        return R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * (table_id - short_count()) + first);
+      return R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * table_id + first);
+    endfunction
+
+    // Table that an LLR_COMMIT value copies, or -1 when the write is ignored
+    function int commit_target(bit [31:0] data);
+      int unsigned index = data[7:0];
+      if (data[COMMIT_WIDE_BIT]) return (index < 3 * num_dies) ? int'(short_count() + index) : -1;
+      return (index < short_count()) ? int'(index) : -1;
+    endfunction
+
+    // PSLVERR of an accepted address: unmapped, or a read of a table that fails its CRC
+    function bit access_error(bit [15:0] addr, bit write);
+      int first;
+      bit ambiguous;
+      int t;
+      if (!mapped(addr, write)) return 1;
+      t = table_of_addr(addr, first, ambiguous);
+      return !write && t >= 0 && !ambiguous && shadow_bad[t];
     endfunction
 
     // Mapped or not, and for a write whether it is writable
     function bit mapped(bit [15:0] addr, bit write);
       if (addr[1:0] != 0) return 0;
       if (addr >= R_ESC_RING) return !write && addr < R_ESC_RING + 16'(256 * num_esc);
-      if (addr >= R_LLR_TABLE) return addr < R_LLR_TABLE + 16'(8 * 9 * num_dies);
+      if (addr >= R_LLR_TABLE) begin
+        int first;
+        bit ambiguous;
+        return table_of_addr(addr, first, ambiguous) >= 0;
+      end
       if (addr >= R_RETRY_TABLE) return addr < R_RETRY_TABLE + 16'h30;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
       if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
@@ -182,10 +289,16 @@ package ndb_ref_model_pkg;
     // Expected read value of a configuration register, or 0 with known = 0
     function bit [31:0] read_value(bit [15:0] addr, output bit known);
       known = 1;
-      if (addr >= R_LLR_TABLE && addr < R_LLR_TABLE + 16'(8 * 9 * num_dies)) begin
-        int t = (addr - R_LLR_TABLE) / 8;
-        int first = ((addr - R_LLR_TABLE) % 8) / 4 * 4;
+      if (addr >= R_LLR_TABLE && addr < R_ESC_RING) begin
+        int first;
+        bit ambiguous;
+        int t = table_of_addr(addr, first, ambiguous);
         bit [31:0] value = 0;
+        if (t < 0 || ambiguous) begin
+          known = 0;
+          return 0;
+        end
+        if (shadow_bad[t]) return 0;
         for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(llr_shadow[t][first+k]);
         return value;
       end
@@ -199,7 +312,7 @@ package ndb_ref_model_pkg;
       case (addr)
         R_ID: return 32'h4E44_4201;
         R_BUILD: return build_value();
-        R_CTRL: return ctrl & 32'h7;
+        R_CTRL: return ctrl & 32'hF;
         R_ITER_CAP: return iter_cap & 32'h1F;
         R_OFFSETS: return offsets & 32'hF0F;
         R_ERASED_THRESHOLD: return erased_threshold & 32'hFFFF;
@@ -219,25 +332,36 @@ package ndb_ref_model_pkg;
       endcase
     endfunction
 
-    // Apply a firmware write that the block accepted
-    function void write(bit [15:0] addr, bit [31:0] data, longint now);
-      if (addr >= R_LLR_TABLE && addr < R_LLR_TABLE + 16'(8 * 9 * num_dies)) begin
-        int t = (addr - R_LLR_TABLE) / 8;
-        int first = ((addr - R_LLR_TABLE) % 8) / 4 * 4;
+    // Apply a firmware write that the block accepted; 1 when it wrote into a
+    // table that failed its CRC-32C, which counts a data-path error
+    function bit write(bit [15:0] addr, bit [31:0] data, longint now);
+      if (addr >= R_LLR_TABLE && addr < R_ESC_RING) begin
+        int first;
+        bit ambiguous;
+        int t = table_of_addr(addr, first, ambiguous);
+        bit repaired = 0;
+        if (t < 0) return 0;
+
+        // A bad table keeps only the entries written, every other entry reads 0
+        if (shadow_bad[t]) begin
+          foreach (llr_shadow[t][b]) llr_shadow[t][b] = 0;
+          shadow_bad[t] = 0;
+          repaired = 1;
+        end
         for (int k = 0; k < 4; k++) begin
           int value = int'($signed(data[8*k+:5]));
           llr_shadow[t][first+k] = (value == -16) ? -15 : value;
         end
-        return;
+        return repaired;
       end
       if (addr >= R_RETRY_TABLE && addr < R_RETRY_TABLE + 16'h30) begin
         int p = (addr - R_RETRY_TABLE) / 16;
         int first = ((addr - R_RETRY_TABLE) % 16) / 4 * 4;
         for (int k = 0; k < 4; k++) retry_table[p][first+k] = byte'(data[8*k+:8]);
-        return;
+        return 0;
       end
       case (addr)
-        R_CTRL: ctrl = data & 32'h7;
+        R_CTRL: ctrl = data & 32'hF;
         R_ITER_CAP: iter_cap = data & 32'h1F;
         R_OFFSETS: offsets = data & 32'hF0F;
         R_ERASED_THRESHOLD: erased_threshold = data & 32'hFFFF;
@@ -250,15 +374,23 @@ package ndb_ref_model_pkg;
         R_ESC_HEAD: esc_head = data & 32'h1F;
         R_IRQ_ENABLE: irq_enable = data & 32'h7F;
         R_LLR_COMMIT: begin
-          int t = data[7:0];
-          if (t < num_dies * 9) begin
+          int t = commit_target(data);
+          if (t >= 0 && !shadow_bad[t]) begin
             llr_previous[t] = llr_active[t];
             llr_active[t]   = llr_shadow[t];
+            active_bad[t]   = 0;
             commit_time[t]  = now;
           end
+          return t >= 0 && shadow_bad[t];
         end
         default: ;
       endcase
+      return 0;
+    endfunction
+
+    // Deepest soft read of a job accepted now
+    function int deepest_read();
+      return ctrl[3] ? WIDE_SENSE : 3;
     endfunction
   endclass
 
@@ -282,11 +414,13 @@ package ndb_ref_model_pkg;
     bit                 converged;
     bit                 miscorrection;
     bit                 erased;
+    bit                 dp_error;
     int unsigned        iterations;
     int unsigned        synd_weight;
     int unsigned        check;
+    int                 sense;
     string              table_name;
-    int                 table_used      [8];
+    int                 table_used      [WIDE_ENTRIES];
     payload_t           decoded_payload;
 
     // Estimator state after the round
@@ -298,7 +432,7 @@ package ndb_ref_model_pkg;
     bit                 soft_decode;
     bit                 refit_skip;
     int unsigned        refit_table;
-    int                 refit_entries   [8];
+    int                 refit_entries   [WIDE_ENTRIES];
   endclass
 
   typedef enum int {
@@ -319,6 +453,7 @@ package ndb_ref_model_pkg;
     int unsigned         rounds_used;
     int unsigned         retry_index;
     int unsigned         reason;
+    int                  deepest;
     bit           [63:0] rec                 [   MAX_ROUNDS];
     bit           [63:0] rec_mask            [   MAX_ROUNDS];
     ndb_outcome          candidates          [            $];
@@ -353,7 +488,7 @@ package ndb_ref_model_pkg;
     // Refit put into the active table ahead of the job's output
     bit                  refit_held;
     int unsigned         refit_held_table;
-    int                  refit_saved         [            8];
+    int                  refit_saved         [ WIDE_ENTRIES];
 
     // Every request the job sent, in order
     string               order               [            $];
@@ -368,6 +503,7 @@ package ndb_ref_model_pkg;
       best_synd = 0;
       next_offset = 0;
       next_sense = 1;
+      deepest = 3;
       retry_index = 0;
       refit_held = 0;
       first_data_aw = -1;
@@ -403,15 +539,15 @@ package ndb_ref_model_pkg;
                                           bit erased);
       bit [63:0] value = 0;
       value[7:0] = 8'(offset);
-      value[9:8] = 2'(sense);
-      value[13:10] = 4'(status);
-      value[29:14] = 16'(ones);
-      value[35:30] = 6'(iterations);
-      value[47:36] = 12'(synd);
-      value[48] = converged;
-      value[51:49] = 3'(check);
-      value[52] = erased;
-      value[53] = 1;
+      value[REC_SENSE_LSB+:3] = 3'(sense);
+      value[REC_STATUS_LSB+:4] = 4'(status);
+      value[REC_ONES_LSB+:16] = 16'(ones);
+      value[REC_ITER_LSB+:6] = 6'(iterations);
+      value[REC_SYND_LSB+:12] = 12'(synd);
+      value[REC_CONVERGED] = converged;
+      value[REC_CHECK_LSB+:3] = 3'(check);
+      value[REC_ERASED] = erased;
+      value[REC_VALID] = 1;
       return value;
     endfunction
 
@@ -436,10 +572,11 @@ package ndb_ref_model_pkg;
     endfunction
 
     // Refitted table from the bins of a soft round and the decoded bits
-    function bit refit(const ref plane_t planes[3], input int sense_count,
-                       const ref col_t decoded[INFO_COLUMNS], output int entries[8]);
-      int unsigned count0[8];
-      int unsigned count1[8];
+    function bit refit(const ref plane_t planes[MAX_PLANES], input int sense_count,
+                       const ref col_t decoded[INFO_COLUMNS], output int entries[WIDE_ENTRIES]);
+      int unsigned count0[WIDE_ENTRIES];
+      int unsigned count1[WIDE_ENTRIES];
+      int unsigned bin_limit = (sense_count == WIDE_SENSE) ? WIDE_ENTRIES : SHORT_ENTRIES;
       int unsigned total0 = 0;
       int unsigned total1 = 0;
       foreach (count0[b]) begin
@@ -449,11 +586,7 @@ package ndb_ref_model_pkg;
       end
       for (int c = 0; c < INFO_COLUMNS; c++) begin
         for (int i = 0; i < Z; i++) begin
-          int bin = {
-            sense_count >= 3 ? planes[2][c][i] : 1'b0,
-            sense_count >= 2 ? planes[1][c][i] : 1'b0,
-            planes[0][c][i]
-          };
+          int bin = bin_of(planes, sense_count, c, i);
           if (decoded[c][i]) count1[bin]++;
           else count0[bin]++;
         end
@@ -463,7 +596,7 @@ package ndb_ref_model_pkg;
         total1 += count1[b];
       end
       if (total0 < REFIT_MIN_COUNT || total1 < REFIT_MIN_COUNT) return 1;
-      foreach (entries[b]) begin
+      for (int b = 0; b < bin_limit; b++) begin
         longint distance = longint'(log_fixed(
             count0[b] + 1
         )) - log_fixed(
@@ -525,7 +658,12 @@ package ndb_ref_model_pkg;
       end
       if (sense == 1) begin
         int entry = choose_entry(p);
-        if (entry >= 0 && retries_used(p) < regs.retry_count() && p.rounds_used <= 9) begin
+        // A new hard retry leaves a round for every soft read still to come
+        if (entry >= 0 && retries_used(
+                p
+            ) < regs.retry_count() && p.rounds_used + 1 + soft_reads_kept(
+                p.deepest
+            ) <= MAX_ROUNDS) begin
           o.kind = O_NEXT;
           o.next_index = entry;
           o.next_offset = offset_of(p, entry);
@@ -541,29 +679,32 @@ package ndb_ref_model_pkg;
         after_soft(p, o);
         return;
       end
-      if (sense == 2 && p.rounds_used < MAX_ROUNDS) begin
+      if (sense >= 2 && sense < p.deepest && p.rounds_used < MAX_ROUNDS) begin
         o.kind = O_NEXT;
         o.next_offset = offset;
-        o.next_sense = 3;
+        o.next_sense = sense + 1;
         return;
       end
       after_soft(p, o);
     endfunction
 
     // Decode a settled round with one LLR table
-    function ndb_outcome decode_round(ndb_job_pred p, ndb_round_log log, const ref int llr_table[8],
-                                      input string table_name);
+    function ndb_outcome decode_round(ndb_job_pred p, ndb_round_log log,
+                                      const ref int llr_table[WIDE_ENTRIES],
+                                      input string table_name, input bit table_bad = 0);
       ndb_outcome o = new();
       int unsigned ones = plane_ones(log.planes[0]);
       int unsigned zeros = CW_BITS - ones;
       int offset = int'(log.req.offset);
       int sense = log.req.sense_count;
+      o.sense = sense;
       o.table_name = table_name;
       o.table_used = llr_table;
       o.decoded = 0;
       o.converged = 0;
       o.miscorrection = 0;
       o.erased = 0;
+      o.dp_error = 0;
       o.iterations = 0;
       o.synd_weight = 0;
       o.check = CHK_NONE;
@@ -576,7 +717,15 @@ package ndb_ref_model_pkg;
       if (log.status != ST_OK) begin
         // Fields after the transfer status are not fixed for a failed transfer
         o.rec = rec_fields(offset, sense, log.status, 0, 0, 0, 0, 0, 0);
-        o.rec_mask = 64'hFFF0_0000_0000_3FFF;
+        o.rec_mask = REC_FAILED_MASK;
+        next_step(p, o, sense, offset, 1);
+        return o;
+      end
+      if (zeros > regs.erased_threshold && table_bad) begin
+        // The mapping pass finds its active table failing its CRC-32C
+        o.dp_error = 1;
+        o.rec = rec_fields(offset, sense, ST_DP, 0, 0, 0, 0, 0, 0);
+        o.rec_mask = REC_FAILED_MASK;
         next_step(p, o, sense, offset, 1);
         return o;
       end
@@ -590,12 +739,7 @@ package ndb_ref_model_pkg;
       // Map every plane by bin and decode
       for (int c = 0; c < COLUMNS; c++) begin
         for (int i = 0; i < Z; i++) begin
-          int bin = {
-            sense >= 3 ? log.planes[2][c][i] : 1'b0,
-            sense >= 2 ? log.planes[1][c][i] : 1'b0,
-            log.planes[0][c][i]
-          };
-          dec.llr[c][i] = byte'(llr_table[bin]);
+          dec.llr[c][i] = byte'(llr_table[bin_of(log.planes, sense, c, i)]);
         end
       end
       dec.decode(regs.iter_cap[4:0] + 1, regs.ctrl[0], regs.offsets[3:0], regs.offsets[11:8]);
@@ -636,7 +780,7 @@ package ndb_ref_model_pkg;
     // Candidate outcomes of a settled round, one for each table that the mapping pass could have used
     function void settle(ndb_job_pred p, ndb_round_log log, longint now);
       int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count);
-      int llr_table[8];
+      int llr_table[WIDE_ENTRIES];
       p.candidates.delete();
       p.last_log = log;
       if (log.status == ST_OK) begin
@@ -645,7 +789,7 @@ package ndb_ref_model_pkg;
         p.last_offset = int'(log.req.offset);
       end
       llr_table = regs.llr_active[t];
-      p.candidates.push_back(decode_round(p, log, llr_table, "active"));
+      p.candidates.push_back(decode_round(p, log, llr_table, "active", regs.active_bad[t]));
       if (log.status == ST_OK && (now - regs.commit_time[t] < commit_window || regs.refit_open[t]))
       begin
         llr_table = regs.llr_previous[t];
@@ -657,7 +801,7 @@ package ndb_ref_model_pkg;
     // A table change while a job's outcome is still open adds the new table as a candidate
     function void table_committed(ndb_job_pred p);
       int unsigned t;
-      int llr_table[8];
+      int llr_table[WIDE_ENTRIES];
       if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK) return;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
       llr_table = regs.llr_active[t];

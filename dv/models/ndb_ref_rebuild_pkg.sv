@@ -25,7 +25,7 @@ package ndb_ref_rebuild_pkg;
     M_IDLE,     // no read yet
     M_READING,  // a read is out
     M_PASSED,   // decoded, checked and due for the buffer
-    M_RETRY,    // first read failed, the three-level read is due
+    M_RETRY,    // first read failed, the soft read is due
     M_FAILED,   // both reads failed
     M_STOPPED   // passed, but its XOR stopped on a rebuild buffer error
   } member_state_e;
@@ -82,6 +82,7 @@ package ndb_ref_rebuild_pkg;
     longint               rebuild_failures;
     int unsigned          member_reads;
     int unsigned          second_reads;
+    int unsigned          wide_member_reads;
     int unsigned          late_results;
     int unsigned          ended_with_reads_out;
     int unsigned          max_members;
@@ -106,6 +107,7 @@ package ndb_ref_rebuild_pkg;
       rebuild_failures = 0;
       member_reads = 0;
       second_reads = 0;
+      wide_member_reads = 0;
       late_results = 0;
       ended_with_reads_out = 0;
       max_members = 0;
@@ -231,7 +233,7 @@ package ndb_ref_rebuild_pkg;
       end
       if (rb.first_request < 0) rb.first_request = now;
 
-      // Two reads at most: hard first, then three-level after a failed first
+      // Two reads at most: hard first, then one at the job's deepest sense count
       want_offset = int'(regs.retry_table[rb.p.job.page_type][0]);
       if (int'(req.offset) != want_offset)
         error($sformatf(
@@ -255,16 +257,17 @@ package ndb_ref_rebuild_pkg;
               req.die,
               m.state == M_READING ? "still out" : "passed"
               ));
-      if (req.sense_count != (m.requests == 0 ? 1 : 3))
+      if (req.sense_count != (m.requests == 0 ? 1 : rb.p.deepest))
         error($sformatf(
               "%s: read %0d of member die %0d with sense count %0d, expected %0d",
               rb.p.job.describe(),
               m.requests + 1,
               req.die,
               req.sense_count,
-              m.requests == 0 ? 1 : 3
+              m.requests == 0 ? 1 : rb.p.deepest
               ));
       if (m.requests == 1) second_reads++;
+      if (m.requests == 1 && req.sense_count == WIDE_SENSE) wide_member_reads++;
       m.req[m.requests] = req;
       m.requests++;
       m.state = M_READING;
@@ -280,17 +283,12 @@ package ndb_ref_rebuild_pkg;
     function bit member_decode(ndb_rb_member m, ndb_rb_pred rb, ndb_round_log log,
                                output int unsigned iterations, output bit miscorrection);
       int unsigned t = regs.table_index(m.die, rb.p.job.page_type, log.req.sense_count);
-      int llr_table[8] = regs.llr_active[t];
+      int llr_table[WIDE_ENTRIES] = regs.llr_active[t];
       ndb_dec_model_pkg::ndb_dec_model dec = regs_model.dec;
       int unsigned check;
       for (int c = 0; c < COLUMNS; c++) begin
-        for (int i = 0; i < Z; i++) begin
-          bit [2:0] bin;
-          bin[0] = log.planes[0][c][i];
-          bin[1] = (log.req.sense_count >= 2) ? log.planes[1][c][i] : 1'b0;
-          bin[2] = (log.req.sense_count >= 3) ? log.planes[2][c][i] : 1'b0;
-          dec.llr[c][i] = byte'(llr_table[bin]);
-        end
+        for (int i = 0; i < Z; i++)
+        dec.llr[c][i] = byte'(llr_table[bin_of(log.planes, log.req.sense_count, c, i)]);
       end
       dec.decode(regs.iter_cap[4:0] + 1, regs.ctrl[0], regs.offsets[3:0], regs.offsets[11:8]);
       regs_model.decodes_run++;

@@ -146,6 +146,7 @@ package ndb_scoreboard_pkg;
       p.rounds_used = 0;
       p.retry_index = 0;
       p.reason = 0;
+      p.deepest = regs.deepest_read();
       p.host_error = 0;
       p.slot = (live_jobs() == 0 && now - last_end > 500) ? 0 : -1;
       p.last_activity = now;
@@ -188,6 +189,7 @@ package ndb_scoreboard_pkg;
         miscorrections_seen++;
       end
       if (o.erased) expected[CNT_ERASED_PAGES]++;
+      if (o.dp_error) expected[CNT_DP_ERRORS]++;
       outcome_kinds[o.kind]++;
       ref_model.release_refit(p, o, cycle);
       if (o.kind == O_OUTPUT && o.soft_decode) begin
@@ -612,6 +614,12 @@ package ndb_scoreboard_pkg;
       end
     endfunction
 
+    // Sense count of the final decode of a job's own die, 0 for an erased page or a rebuilt codeword
+    function int unsigned record_sense(ndb_job_pred p);
+      if (p.state != J_OUTPUT || rebuild.rebuilt(p) || p.final_outcome == null) return 0;
+      return p.final_outcome.sense;
+    endfunction
+
     // A completion record written into the ring
     function void on_record(ndb_axi_burst burst, longint now);
       bit [127:0] rec = burst.data[0];
@@ -713,8 +721,15 @@ package ndb_scoreboard_pkg;
                 )
                 ));
       end
-      if (rec[63:56] != 0)
-        error($sformatf("%s: completion byte 7 is %h", p.job.describe(), rec[63:56]));
+      if (rec[63:56] != record_sense(p))
+        error($sformatf(
+              "%s: completion byte 7 is %h, expected sense count %0d",
+              p.job.describe(),
+              rec[63:56],
+              record_sense(
+                  p
+              )
+              ));
       if (rec[127:64] != p.job.lba)
         error($sformatf("%s: completion LBA %h", p.job.describe(), rec[127:64]));
       if (burst.resp > RESP_EXOKAY) begin
