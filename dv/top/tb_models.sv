@@ -53,7 +53,7 @@ module tb_models;
   task automatic run_all();
     payload_t pages[3];
     bit [63:0] lba[3];
-    plane_t planes[3];
+    plane_t planes[MAX_PLANES];
     bit [31:0] words[PAYLOAD_BYTES/4];
     errors = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -107,6 +107,60 @@ module tb_models;
       end
     end
 
+    // Four-level reads: nested windows, exact on a noiseless die, and the same
+    // hard plane as a hard read
+    $display("checking four-level reads");
+    begin
+      plane_t hard_planes[MAX_PLANES];
+      int unsigned bin_count[16];
+      for (int k = 1; k <= 3; k++) begin
+        if (flash.delta4[k] <= 0 || (k > 1 && flash.delta4[k] <= flash.delta4[k-1]))
+          fail($sformatf("four-level window %0d of %0d eighths is out of order", k, flash.delta4[k]
+               ));
+        if (flash.delta4[k] >= AMPLITUDE_STEPS * VT_SCALE)
+          fail($sformatf("four-level window %0d reaches a state mean", k));
+      end
+      void'(flash.read(0, 24'h000100, 1, 1, 0, 4, planes));
+      if (plane_ones(planes[3]) != CW_BITS)
+        fail("a noiseless cell fell inside a four-level window");
+      flash.profile[2] = new(14.0, 8.0, 0.0);
+      flash.write_page(2, 24'h000300, 0, pages[0], pages[1], pages[2]);
+      void'(flash.read(2, 24'h000300, 0, 1, -4, 4, planes));
+      void'(flash.read(2, 24'h000300, 0, 1, -4, 1, hard_planes));
+      foreach (bin_count[b]) bin_count[b] = 0;
+      for (int w = 0; w < COLUMNS; w++) begin
+        if (planes[0][w] != hard_planes[0][w]) begin
+          fail($sformatf("four-level hard plane differs from a hard read in column %0d", w));
+          break;
+        end
+        if (hard_planes[1][w] != 0 || hard_planes[3][w] != 0)
+          fail("a hard read left a soft plane set");
+        for (int i = 0; i < Z; i++) bin_count[bin_of(planes, 4, w, i)]++;
+      end
+
+      // A wider window flags more cells, so s3 implies s2 and s2 implies s1
+      foreach (bin_count[b]) begin
+        bit [3:0] code = 4'(b);
+        bit nested = (!code[3] || code[2]) && (!code[2] || code[1]);
+        if (!nested && bin_count[b] != 0)
+          fail($sformatf("%0d cells in bin %0d of nested windows", bin_count[b], b));
+      end
+      $display(
+          "  four-level bins, hard 0 then 1 by soft level 0 to 3: %0d %0d, %0d %0d, %0d %0d, %0d %0d",
+          bin_count[0], bin_count[1], bin_count[2], bin_count[3], bin_count[6], bin_count[7],
+          bin_count[14], bin_count[15]);
+      if (bin_count[14] == 0 || bin_count[15] == 0 || bin_count[0] == 0 || bin_count[6] == 0)
+        fail("a noisy four-level read left a level of bin_count empty");
+    end
+
+    // Wide reset tables repeat the three-level table in both halves
+    $display("checking the wide reset tables");
+    for (int b = 0; b < 16; b++) begin
+      int t = regs.table_index(5, 2, 4);
+      if (regs.llr_active[t][b] != ndb_reg_mirror::default_llr(3, b % 8))
+        fail($sformatf("wide default entry %0d is %0d", b, regs.llr_active[t][b]));
+    end
+
     // The transfer CRC over the plane bytes matches a plain byte CRC
     $display("checking the transfer CRC");
     begin
@@ -121,7 +175,7 @@ module tb_models;
       ndb_job_pred p = pred_for(0, 24'h000100, 1, 1, lba[1], payload_app_tag(pages[1]), 16'hFFFF);
       ndb_round_log log = read_log(0, 24'h000100, 1, 1, 0);
       ndb_outcome o;
-      int llr_table[8];
+      int llr_table[WIDE_ENTRIES];
       llr_table = regs.llr_active[regs.table_index(0, 1, 1)];
       o = model.decode_round(p, log, llr_table, "active");
       $display("  clean page: %s, iterations %0d, check %0d", o.kind.name(), o.iterations, o.check);
@@ -138,7 +192,7 @@ module tb_models;
       ndb_job_pred p;
       ndb_round_log log;
       ndb_outcome o;
-      int llr_table[8];
+      int llr_table[WIDE_ENTRIES];
       for (int k = 0; k < 4; k++) other[REF_TAG_OFFSET+k] = wrong[8*(3-k)+:8];
       crc = crc32c_payload(other, CRC_OFFSET);
       for (int k = 0; k < 4; k++) other[CRC_OFFSET+k] = crc[8*k+:8];
@@ -158,7 +212,7 @@ module tb_models;
       ndb_job_pred p;
       ndb_round_log log;
       ndb_outcome o;
-      int llr_table[8];
+      int llr_table[WIDE_ENTRIES];
       flash.erase(3, 24'(stray), 0, 1, stray);
       p = pred_for(3, 24'(stray), 0, 1, 0, 0, 0);
       log = read_log(3, 24'(stray), 0, 1, rng.range(-24, 24));
@@ -192,7 +246,7 @@ module tb_models;
               );
               ndb_round_log log = read_log(5, row, 0, page, offsets[k]);
               ndb_outcome o;
-              int llr_table[8];
+              int llr_table[WIDE_ENTRIES];
               llr_table = regs.llr_active[regs.table_index(5, page, 1)];
               o = model.decode_round(p, log, llr_table, "active");
               line = {
