@@ -50,6 +50,73 @@ module tb_models;
     return log;
   endfunction
 
+  // Ladder of a job on the model alone, as the order of offset/sense reads
+  function automatic ndb_outcome dry_ladder(ndb_job_pred p, output string order);
+    ndb_outcome o;
+    order = "";
+    forever begin
+      ndb_round_log log = new();
+      log.req = new();
+      log.req.die = p.job.die;
+      log.req.row = p.job.row;
+      log.req.cw_index = p.job.cw_index;
+      log.req.page_type = p.job.page_type;
+      log.req.offset = byte'(p.next_offset);
+      log.req.sense_count = p.next_sense;
+      log.status = ST_OK;
+      void'(flash.read(
+          p.job.die,
+          p.job.row,
+          p.job.cw_index,
+          p.job.page_type,
+          p.next_offset,
+          p.next_sense,
+          log.planes
+      ));
+      order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
+      p.rounds_used++;
+      model.settle(p, log, 64'd1_000_000_000);
+      o = p.candidates[0];
+      model.apply(p, o);
+      if (o.kind != O_NEXT) return o;
+    end
+  endfunction
+
+  // Outcomes of four-level ladders on lower pages of drifted dies
+  task automatic calibrate4(const ref payload_t pages[3], input bit [63:0] lba[3]);
+    real sigmas[4] = '{18.0, 19.0, 20.0, 21.0};
+    real retention[1] = '{40.0};
+    regs.ctrl = 32'hA;
+    regs.retry_ctrl = 32'h2;
+
+    // Give the two-level and three-level reads the hard table, as a test does
+    for (int sense = 2; sense <= 3; sense++) begin
+      for (int b = 0; b < 8; b++)
+      regs.llr_active[regs.table_index(6, 0, sense)][b] = ndb_reg_mirror::default_llr(1, b);
+    end
+    foreach (retention[r]) begin
+      foreach (sigmas[s]) begin
+        int unsigned tally[6] = '{0, 0, 0, 0, 0, 0};
+        flash.profile[6] = new(sigmas[s], retention[r], 0.0);
+        for (int n = 0; n < 6; n++) begin
+          bit [23:0] row = 24'(5000 + 100 * n + 10 * s + 1000 * r);
+          ndb_job_pred p = pred_for(6, row, 0, 0, lba[0], payload_app_tag(pages[0]), 16'hFFFF);
+          ndb_outcome o;
+          string order;
+          p.rounds_used = 0;
+          p.deepest = 4;
+          flash.write_page(6, row, 0, pages[0], pages[1], pages[2]);
+          o = dry_ladder(p, order);
+          if (o.kind == O_OUTPUT) tally[o.sense]++;
+          else tally[5]++;
+          if (o.kind == O_OUTPUT && o.sense == 4) $display("    soft4 ladder:%s", order);
+        end
+        $display("sigma %4.1f retention %4.1f: hard %0d soft2 %0d soft3 %0d soft4 %0d failed %0d",
+                 sigmas[s], retention[r], tally[1], tally[2], tally[3], tally[4], tally[5]);
+      end
+    end
+  endtask
+
   task automatic run_all();
     payload_t pages[3];
     bit [63:0] lba[3];
@@ -267,6 +334,8 @@ module tb_models;
         end
       end
     end
+
+    if ($test$plusargs("ladder4")) calibrate4(pages, lba);
 
     if (errors == 0) begin
       $display("TEST PASSED");
