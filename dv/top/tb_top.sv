@@ -12,6 +12,7 @@ module tb_top #(
   import ndb_top_tests_pkg::*;
   import ndb_top_rebuild_tests_pkg::*;
   import ndb_top_cover_tests_pkg::*;
+  import ndb_top_soft4_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -192,6 +193,7 @@ module tb_top #(
     ndb_top_tests tests;
     ndb_top_rebuild_tests rebuild_tests;
     ndb_top_cover_tests cover_tests;
+    ndb_top_soft4_tests soft4_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -214,7 +216,10 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_cover_tests::handles(test_name)) begin
+    if (ndb_top_soft4_tests::handles(test_name)) begin
+      soft4_tests = new(env);
+      soft4_tests.run_test(test_name);
+    end else if (ndb_top_cover_tests::handles(test_name)) begin
       cover_tests = new(env);
       cover_tests.run_test(test_name);
     end else if (ndb_top_rebuild_tests::handles(test_name)) begin
