@@ -32,13 +32,16 @@ die array              TLC cells with Gaussian threshold voltages per state, ret
                        pages of random payload (user data, guard, application tag, reference
                        tag, metadata, CRC-32C) through the systematic encoder. It reads at any
                        offset and sense count and returns the hard plane and the soft planes
-                       of the windows δ1 and δ2. Positions can be left erased with a chosen
-                       number of cells that read as 0.
+                       of the windows δ1 and δ2, or for a four-level read of the windows
+                       δ′1, δ′2 and δ′3 (0.16, 0.35 and 0.64 of the 40-step signal amplitude).
+                       Positions can be left erased with a chosen number of cells that read
+                       as 0.
 channel controller     Grants credits (never more than 32 outstanding), reads the die array
                        for each request, and returns the planes as 291-beat transfers and one
                        response in random order. On command or at random it stalls, truncates,
                        drops ``TLAST``, corrupts a beat or the CRC, sends a wrong level or a
-                       duplicate plane, drops or delays a plane or the response, or returns a
+                       duplicate plane (each on any plane of the round, a level-3 plane in a
+                       round of fewer than four planes included), drops or delays a plane or the response, or returns a
                        NAND error or abort. It keeps late items of a failed round at least
                        128 cycles behind the failure, so the stale counts are exact.
 host memory            AXI4 write-only slave with random AW, W and B backpressure and error
@@ -95,7 +98,9 @@ Features and tests
 
 Status *built* means that the test exists and targets a feature that the RTL
 has. Status *planned* means that the feature is not built yet, and the test
-will be written with it.
+will be written with it. Status *known issue* means that the test exists and
+fails against the current RTL, and its lines in ``dv/tests.list`` carry
+``known_issue``.
 
 ==============================================  ===========================  =======
 Feature or rule                                 Test                         Status
@@ -207,6 +212,25 @@ keeps the weak-bin signs (review S1)
 Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
 refit ends while other jobs wait for buffers
 (review S5)
+Four-level read after failed two-level and      ``top_soft4_recover``        known issue
+three-level reads, wide table refit, wide
+shadow write, read-back and commit
+(``LLR_COMMIT`` bit 8)
+Every soft read failing at depth 4, then        ``top_soft4_exhausted``      known issue
+escalation with all round records, or stripe
+rebuild
+CRC error and truncation on any plane of a      ``top_soft4_xfer_retry``     known issue
+four-level read, a level-3 plane in a
+three-level read, each retried at the same
+step
+``CTRL`` bit 3 written with jobs in flight,     ``top_soft4_depth_change``   known issue
+each job keeps the depth it was accepted with
+Depth 4 with ``RETRY_CTRL`` 9: hard retries     ``top_soft4_bound12``        known issue
+cut to 8, every soft read runs, no 13th round,
+a failed transfer in step 2 leaves no round
+for the four-level read
+Rebuild member whose hard read fails, soft      ``top_soft4_member``         known issue
+read at sense count 4
 ==============================================  ===========================  =======
 
 Proofs
