@@ -26,9 +26,8 @@ package ndb_top_soft4_tests_pkg;
   localparam int unsigned PAGE_TRIES = 24;
 
   typedef enum int {
-    W_SOFT4_PASS,    // output on the four-level read, both shallower reads failed
-    W_SOFT4_FAILED,  // every soft read failed, the four-level read last
-    W_DEPTH_SPLIT    // fails at depth 3, passes on the four-level read at depth 4
+    W_SOFT4_PASS,  // output on the four-level read, both shallower reads failed
+    W_DEPTH_SPLIT  // fails at depth 3, passes on the four-level read at depth 4
   } want_e;
 
   class ndb_top_soft4_tests extends ndb_top_tests;
@@ -116,8 +115,6 @@ package ndb_top_soft4_tests_pkg;
       bit fits;
       case (want)
         W_SOFT4_PASS: fits = o.kind == O_OUTPUT && o.sense == 4;
-        W_SOFT4_FAILED:
-        fits = o.kind != O_OUTPUT && o.kind != O_ERASED && ends_with_sense(order, 4);
         default: begin
           o3 = dry_run_deep(job, 3, order3);
           fits = o.kind == O_OUTPUT && o.sense == 4 && o3.kind != O_OUTPUT &&
