@@ -28,7 +28,7 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_DECODES0 = 16'h140;
   localparam bit [15:0] R_RETRY_TABLE = 16'h400;
   localparam bit [15:0] R_LLR_TABLE = 16'h800;
-  localparam bit [15:0] R_LLR_TABLE4 = 16'hC00;
+  localparam bit [15:0] R_LLR_TABLE4 = 16'h2000;
   localparam bit [15:0] R_ESC_RING = 16'h1000;
 
   // Counter order from 0x100
@@ -63,7 +63,7 @@ package ndb_ref_model_pkg;
   // Estimator constants
   localparam int unsigned HALF_CELLS = 18560;
   localparam int unsigned REFIT_MIN_COUNT = 1024;
-  localparam int REFIT_SCALE = 355;
+  localparam int REFIT_SCALE = 284;
   localparam int unsigned RETRY_ENTRIES = 16;
 
   // LLR tables: short ones for sense counts 1 to 3, wide ones for sense count 4
@@ -154,12 +154,14 @@ package ndb_ref_model_pkg;
     static function int default_llr(int sense_count, int bin);
       int magnitude;
       bit hard = bin[0];
-      bit [1:0] soft_bits = 2'(bin >> 1);
-      if (sense_count == WIDE_SENSE) return default_llr(3, bin % SHORT_ENTRIES);
-      if (bin >= SHORT_ENTRIES) return 0;
-      if (sense_count == 1) magnitude = 8;
-      else if (sense_count == 2) magnitude = (soft_bits != 2'b00) ? 11 : 2;
-      else magnitude = (soft_bits == 2'b00) ? 2 : (soft_bits == 2'b01) ? 7 : 15;
+      bit [2:0] soft_bits = 3'(bin >> 1);
+      if (sense_count != WIDE_SENSE && bin >= SHORT_ENTRIES) return 0;
+      if (sense_count == 1) magnitude = 7;
+      else if (sense_count == 2) magnitude = (soft_bits[1:0] != 2'b00) ? 9 : 2;
+      else if (sense_count == 3)
+        magnitude = (soft_bits[1:0] == 2'b00) ? 2 : (soft_bits[1:0] == 2'b01) ? 5 : 12;
+      else magnitude = (soft_bits == 3'b000) ? 1 : (soft_bits == 3'b001) ? 4 :
+                       (soft_bits == 3'b011) ? 7 : 13;
       return hard ? -magnitude : magnitude;
     endfunction
 
@@ -222,8 +224,7 @@ package ndb_ref_model_pkg;
     endfunction
 
     // Table and first entry of a table register, or -1 outside both windows.
-    // In a build of 16 dies the short window reaches past 0xC00 into the wide
-    // one; there the short table is named and ambiguous is set.
+    // The windows never overlap, so ambiguous stays clear.
     function int table_of_addr(bit [15:0] addr, output int first, output bit ambiguous);
       bit in_short = addr >= R_LLR_TABLE && addr < R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * short_count());
       bit in_wide = addr >= R_LLR_TABLE4 && addr < R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * 3 * num_dies);
