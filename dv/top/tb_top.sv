@@ -186,6 +186,7 @@ module tb_top #(
 `ifndef NDB_GATE_LEVEL
   tb_rb_fault rb_fault (.clk(clk));
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
+  tb_tbl_fault tbl_fault (.clk(clk));
 `endif
 
   initial begin : main

@@ -1,6 +1,7 @@
 -F ../../rtl/ndb_small.f
 -F ../../rtl/ndb_sva.f
 -F ../models/ndb_tb_models.f
+tb_tbl_fault.sv
 ndb_top_env_pkg.sv
 ndb_top_tests_pkg.sv
 ndb_top_rebuild_tests_pkg.sv
