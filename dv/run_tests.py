@@ -8,13 +8,14 @@ import json
 import os
 import queue
 import re
-import shlex
 import shutil
 import signal
 import subprocess
 import sys
 import threading
 import time
+
+from runner_command import fill_command
 
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
@@ -108,10 +109,6 @@ def fresh_folder(*parts):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     return folder
-
-
-def fill(template, values):
-    return re.sub(r"\{(\w+)\}", lambda match: values.get(match.group(1), match.group(0)), template)
 
 
 def source_bytes(path, seen):
@@ -222,10 +219,9 @@ def main():
     def do_run(test, sim, build_dir):
         folder = fresh_folder(args.out, test["name"], sim)
         limit = test["timeout"] or args.timeout
-        values = {"list": test["list"], "top": test["top"], "seed": test["seed"], "dir": folder,
-                  "build_dir": build_dir or folder,
-                  "plusargs": " ".join(shlex.quote(word) for word in test["plusargs"])}
-        command = fill(sims[sim][1], values)
+        command = fill_command(sims[sim][1], list=test["list"], top=test["top"],
+                               seed=test["seed"], dir=folder, build_dir=build_dir or folder,
+                               plusargs=test["plusargs"])
         code, text, seconds, cpu = run_step(command, os.path.join(folder, "run.log"), limit,
                                             environment)
         times[f"{test['name']} {sim}"] = round(seconds, 1)
@@ -239,7 +235,7 @@ def main():
         folder = fresh_folder(args.out, "builds", sim,
                               f"{top}-{hashlib.sha1(list_path.encode()).hexdigest()[:8]}")
         limit = max(test["timeout"] or args.timeout for test, _ in groups[key])
-        command = fill(sims[sim][0], {"list": list_path, "top": top, "build_dir": folder})
+        command = fill_command(sims[sim][0], list=list_path, top=top, build_dir=folder)
         seconds = cpu = 0.0
         if os.path.isfile(list_path):
             code, text, seconds, cpu = run_step(command, os.path.join(folder, "build.log"), limit,

@@ -5,7 +5,6 @@ import argparse
 import json
 import os
 import re
-import shlex
 import subprocess
 import sys
 import time
@@ -15,6 +14,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import table  # noqa: E402
 
 ROOT = table.ROOT
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from runner_command import fill_command  # noqa: E402
 KILL = re.compile(r"TEST FAILED|Assertion failed|%Error|%Fatal|watchdog", re.IGNORECASE)
 PROVED = {True: "equivalent", False: "not proved equivalent"}
 
@@ -81,10 +82,9 @@ def build_and_run(args, test, folder, replaced=None):
              for line in flatten(os.path.join(ROOT, flist))]
     open(os.path.join(folder, "files.f"), "w", encoding="utf-8").write("\n".join(lines) + "\n")
     values = {"list": os.path.join(folder, "files.f"), "top": top, "seed": seed,
-              "plusargs": " ".join(shlex.quote(word) for word in plusargs), "build_dir": folder,
-              "dir": folder}
+              "plusargs": plusargs, "build_dir": folder, "dir": folder}
     for step, command in (("build", args.build_cmd), ("run", args.run_cmd)):
-        code, text = shell(re.sub(r"\{(\w+)\}", lambda m: values[m[1]], command), folder,
+        code, text = shell(fill_command(command, **values), folder,
                            os.path.join(folder, f"{step}.log"), limit, args.jobserver)
         if code is None:
             return "timeout", f"{step} passed {limit} s"
