@@ -42,6 +42,15 @@ def parse_exclusions(path):
     return entries
 
 
+def excludes(entry, build, point):
+    """Whether an exclusion entry names a point of a build."""
+    if entry["build"] not in (None, build):
+        return False
+    if entry["module"]:
+        return point["module"] == entry["module"]
+    return point["file"] == entry["file"] and entry["first"] <= point["l"] <= entry["last"]
+
+
 def unreadable(path):
     lines = open(path, encoding="utf-8", errors="replace").read().splitlines()
     bad = [line for line in lines[1:] if line.strip() and not POINT.match(line)]
@@ -130,13 +139,18 @@ def main():
             if point["file"].startswith("..") or not (
                     kind in ("user", "covergroup") or kind in totals and point["file"] in shipped):
                 continue
-            entry = next((entry for entry in exclusions if entry["build"] in (None, build) and (
-                point["module"] == entry["module"] if entry["module"] else point["file"] ==
-                entry["file"] and entry["first"] <= point["l"] <= entry["last"])), None)
-            if entry:
+            place = f"{point['file']}:{point['l']} {point['module']} {point['name']}"
+            entry = next((entry for entry in exclusions if excludes(entry, build, point)), None)
+
+            # Keep every cover point, and fail an exclusion that would have taken one
+            if entry and kind not in totals:
+                failures.append(f"{build}: exclusion line {entry['line']} matches cover point "
+                                f"{place}, and cover points cannot be excluded")
+                print(f"coverage: ERROR: {build}: exclusion line {entry['line']} matches cover "
+                      f"point {place}", flush=True)
+            elif entry:
                 entry["used"] += 1
                 continue
-            place = f"{point['file']}:{point['l']} {point['module']} {point['name']}"
             if kind in totals:
                 totals[kind][0] += point["count"] > 0
                 totals[kind][1] += 1
