@@ -227,8 +227,12 @@ package ndb_apb_fw_pkg;
       running = 0;
     endtask
 
+    // Stop the service loop, also one forked in this cycle that has not started yet
     task stop_service();
       stop = 1;
+
+      // Wait one edge so that a loop forked just before this call starts and sees the stop
+      if (!running) @(posedge vif.clk);
       while (running) @(posedge vif.clk);
       stop = 0;
     endtask
