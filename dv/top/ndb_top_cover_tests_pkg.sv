@@ -13,6 +13,10 @@ package ndb_top_cover_tests_pkg;
   // Cycles that a full escalation ring is held before firmware drains it
   localparam int unsigned RING_HOLD_CYCLES = 4000;
 
+  // Jobs of the iteration cap test, and the pages tried for each
+  localparam int unsigned CAP_JOBS = 6;
+  localparam int unsigned CAP_TRIES = 20;
+
   class ndb_top_cover_tests extends ndb_top_tests;
 
     function new(ndb_top_env environment);
@@ -21,7 +25,7 @@ package ndb_top_cover_tests_pkg;
 
     static function bit handles(string name);
       case (name)
-        "soft_corrected", "esc_full": return 1;
+        "soft_corrected", "esc_full", "cap_converged": return 1;
         default: return 0;
       endcase
     endfunction
@@ -67,8 +71,7 @@ package ndb_top_cover_tests_pkg;
       longint start_cycle;
       start(2, 2, 32'h0004_0000, 16, CTRL_HARD);
 
-      // Stop the firmware only once its service loop runs, or the stop is lost
-      wait (env.fw.running);
+      // Keep the firmware away from the ring
       env.fw.stop_service();
       for (int d = 0; d < env.num_dies; d++) set_profile(d, DEAD_SIGMA, DEAD_RETENTION);
       $display("[%0t] esc_full: %0d undecodable jobs with the ring not drained", $time, want);
@@ -116,11 +119,45 @@ package ndb_top_cover_tests_pkg;
       finish_test(2000000);
     endtask
 
+    // R10 at the top: at a cap of 1 no decode can stop on its 13 clean layers after a
+    // correction, so a corrected codeword converges only in the check pass
+    task cap_converged();
+      int unsigned submitted = 0;
+      int unsigned tried = 0;
+      start(1, 9, 32'h0004_0000, 16);
+      for (int d = 0; d < env.num_dies; d++) set_profile(d, NOISY_SIGMA, 0.0);
+      $display("[%0t] cap_converged: %0d hard jobs at an iteration cap of 1", $time, CAP_JOBS);
+
+      // Take only pages that the model corrects on the first read through the check pass
+      for (int d = 0; submitted < CAP_JOBS; d = (d + 1) % env.num_dies) begin
+        ndb_job jobs[$];
+        ndb_outcome o;
+        string order;
+        env.add_page_jobs(d, 1 << env.rng.range(0, 2), jobs);
+        jobs[0].rebuild_en = 0;
+        if (++tried > CAP_TRIES * CAP_JOBS) begin
+          env.sb.error($sformatf(
+                       "only %0d of %0d pages converge in the model's check pass", submitted, tried
+                       ));
+          env.finish();
+        end
+        o = dry_run(jobs[0], order);
+        if (o.kind != O_OUTPUT || order != " 0/1" || !env.ref_model.dec.check_pass_ran) continue;
+        $display("[%0t] %s: model ladder%s -> %s, %0d iteration, check pass converged", $time,
+                 jobs[0].describe(), order, o.kind.name(), o.iterations);
+        env.submit(jobs[0]);
+        submitted++;
+      end
+      $display("[%0t] cap_converged: %0d of %0d pages taken", $time, submitted, tried);
+      finish_test(1000000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
         "soft_corrected": soft_corrected();
         "esc_full": esc_full();
+        "cap_converged": cap_converged();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
