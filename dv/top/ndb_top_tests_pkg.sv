@@ -655,8 +655,7 @@ package ndb_top_tests_pkg;
     endfunction
 
     // Drifted dies: hard retries in the estimator's order, soft2, soft3, escalation
-    task soft_ladder();
-      int jobs_per_die = 2;
+    task soft_ladder(int unsigned count);
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT);
       for (int d = 0; d < env.num_dies; d++) set_soft_profile(d, d % 4);
       env.chan.stall_per_mille = 150;
@@ -666,10 +665,9 @@ package ndb_top_tests_pkg;
       env.axi.w_stall_per_mille = 200;
       env.axi.b_stall_per_mille = 200;
       env.job_per_mille = 600;
-      $display("[%0t] soft_ladder: %0d dies, %0d lower-page jobs each", $time, env.num_dies,
-               jobs_per_die);
-      for (int n = 0; n < jobs_per_die; n++) begin
-        for (int d = 0; d < env.num_dies; d++) begin
+      $display("[%0t] soft_ladder: %0d lower-page jobs on %0d dies", $time, count, env.num_dies);
+      for (int first = 0; first < count; first += env.num_dies) begin
+        for (int d = 0; d < env.num_dies && first + d < count; d++) begin
           // One live job per table, so that no two refits race for it
           ndb_job jobs[$];
           env.add_page_jobs(d, 3'b001, jobs);
@@ -1120,13 +1118,21 @@ package ndb_top_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Job count of a random test, which +jobs=N sets in place of its full length
+    function int unsigned job_count(int unsigned full);
+      int unsigned count;
+      if (!$value$plusargs("jobs=%d", count)) return full;
+      $display("tb_top: %0d jobs from +jobs, %0d at full length", count, full);
+      return count;
+    endfunction
+
     task run_test(string name);
       env.test_name = name;
       case (name)
         "hard_one": hard_one();
         "regs": regs();
-        "hard_random": hard_random(env.num_jobs == 64 ? 160 : 60);
-        "stress": stress(env.num_jobs == 64 ? 80 : 40);
+        "hard_random": hard_random(job_count(env.num_jobs == 64 ? 160 : 60));
+        "stress": stress(job_count(env.num_jobs == 64 ? 80 : 40));
         "miscorrect": miscorrect();
         "erased": erased();
         "table_commit": table_commit(env.num_jobs == 64 ? 16 : 8);
@@ -1135,7 +1141,7 @@ package ndb_top_tests_pkg;
         "lost_plane": lost_plane();
         "ladder_end": ladder_end();
         "host_errors": host_errors();
-        "soft_ladder": soft_ladder();
+        "soft_ladder": soft_ladder(job_count(2 * env.num_dies));
         "refit_zeros": refit_zeros();
         "refit_buffers": refit_buffers();
         "refit_commit": refit_commit();
