@@ -20,7 +20,10 @@ build, and ``+test=NAME`` selects the test. Every test runs from a fixed seed
 (``+seed=N``), prints its progress and ends with ``TEST PASSED`` or
 ``TEST FAILED`` and a reason. A cycle watchdog ends a hung test as a failure.
 Each test has one line per build in ``dv/tests.list``, named with the suffix
-``_large`` or ``_small``.
+``_large`` or ``_small``. The random tests ``hard_random``, ``stress`` and
+``soft_ladder`` take ``+jobs=N``, the number of jobs they submit, and run at
+full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
+in the small one).
 
 The models sit in ``dv/models``:
 
@@ -157,6 +160,8 @@ and δ2 windows, ladder order to escalation
 Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
 Hard, two-level and three-level decodes in the  ``top_soft_corrected``       built
 corrected check-node mode
+Decode at an iteration cap of 1 that converges  ``top_cap_converged``        built
+in the check pass (review R10)
 Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
 count and margin, best offset by syndrome       ``top_hard_random``
 weight
@@ -376,8 +381,9 @@ Cover point                             What it covers                          
 ``cov_decode_stop_early``               decode converged before its cap             ``top_host_errors``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_rb_recover``
-``cov_decode_stop_cap_converged``       decode converged at its cap by the check    ``dec_sched``
-                                        pass
+``cov_decode_stop_cap_converged``       decode converged at its cap by the check    ``top_cap_converged``,
+                                        pass                                        ``top_hard_random``,
+                                                                                    ``dec_sched``
 ``cov_decode_stop_cap_not_converged``   decode at its cap, not converged            ``top_esc_full``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_rb_recover``
