@@ -16,6 +16,7 @@ import table  # noqa: E402
 ROOT = table.ROOT
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from runner_command import fill_command  # noqa: E402
+
 KILL = re.compile(r"TEST FAILED|Assertion failed|%Error|%Fatal|watchdog", re.IGNORECASE)
 PROVED = {True: "equivalent", False: "not proved equivalent"}
 
