@@ -68,7 +68,7 @@ not covered yet.
      - Convergence needs 13 flip-free layers after the last correction, so a cap of 1 never converges.
      - Serious
      - At the cap, a check pass over every circulant reports convergence when every layer syndrome is zero.
-     - ``dec_core`` seed 3 at cap 1, and ``dec_core_smoke``
+     - ``dec_core`` seed 3 at cap 1, ``dec_core_smoke``, and ``top_cap_converged`` in each build
    * - R11
      - Information columns two layers apart stall the read phase by up to 78 cycles an iteration.
      - Serious

@@ -268,6 +268,11 @@ package ndb_ref_model_pkg;
     // Mapped or not, and for a write whether it is writable
     function bit mapped(bit [15:0] addr, bit write);
       if (addr[1:0] != 0) return 0;
+      if (addr >= R_LLR_TABLE4) begin
+        int first;
+        bit ambiguous;
+        return table_of_addr(addr, first, ambiguous) >= 0;
+      end
       if (addr >= R_ESC_RING) return !write && addr < R_ESC_RING + 16'(256 * num_esc);
       if (addr >= R_LLR_TABLE) begin
         int first;

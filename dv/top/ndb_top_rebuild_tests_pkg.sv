@@ -393,8 +393,7 @@ package ndb_top_rebuild_tests_pkg;
     endtask
 
     // R3: a rebuild right after reset, right after another, and after a reset that
-    // follows a rebuild, each from whatever the buffer held. The service loop is
-    // stopped only once it runs, because a stop before it starts leaves two loops.
+    // follows a rebuild, each from whatever the buffer held.
     task rb_back_to_back();
       ndb_stripe s;
       start(8, 0, 32'h0004_0000, 16);
