@@ -92,7 +92,7 @@ def lines_of(unit, since=None, test=None):
     found = []
     for name in sorted(os.listdir(os.path.join(table.ROOT, folder))):
         path = os.path.join(table.ROOT, folder, name)
-        if not name.endswith(".sv") or re.search(r"_(checker|bind|sva)\.sv$", name) \
+        if not name.endswith(".sv") or re.search(r"_(checker|bind|sva|cover|cover_bind)\.sv$", name) \
                 or path not in used:
             continue
         for number, text in enumerate(open(path, encoding="utf-8").read().split("\n"), 1):
