@@ -65,8 +65,9 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round, and the block's next action on the job
 decides which table was used.
 
-The rebuild resume test and the rebuild buffer error test are the two tests
-that reach inside the block, each with a deliberate fault injection. The
+The rebuild resume test, the rebuild buffer error test and the table CRC
+test are the three tests that reach inside the block, each with a deliberate
+fault injection. The
 resume test flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
 (``rb_hd_if`` in ``ndb_top``) for one response, word 66 of a chosen member's
 pass (``dv/top/tb_rb_fault.sv``). It finds that pass by the member's first
@@ -74,7 +75,9 @@ word on ``rsp_data``. The buffer error test flips bit 0 of the CRC of one word
 read from the rebuild buffer (``dv/top/tb_rb_buffer_fault.sv``): the 67th
 read of the checker's buffer port (``chk_buf_if``), or the 67th read of the
 XOR engine's buffer port (``xor_rd_crc`` of ``u_rebuild.u_buffer``) after the
-chosen member's pass has started on ``rb_hd_if``.
+chosen member's pass has started on ``rb_hd_if``. The table CRC test flips one
+stored bit of a chosen short or wide shadow table (``dv/top/tb_tbl_fault.sv``),
+which stays flipped until the table is written again.
 
 Invariants checked in every test:
 
@@ -250,6 +253,25 @@ a failed transfer in step 2 leaves no round
 for the four-level read
 Rebuild member whose hard read fails, soft      ``top_soft4_member``         known issue
 read at sense count 4
+Level-3 plane in a hard, a two-level and a      ``top_level3_in_soft3``      known issue
+three-level round: level error, one
+``XFER_ERRORS`` count, the round sent again at
+the same step, also for a job whose deepest
+read is four-level
+Four-level rounds holding every plane buffer    ``top_soft4_buffers``        known issue
+while one-plane requests wait, requests sent
+in the order in which they started waiting
+Wide table committed while a four-level         ``top_soft4_table_commit``   known issue
+codeword maps with the old one, which decodes
+it, and the next codeword maps with the new
+Refit of a wide table after a four-level        ``top_soft4_refit``          known issue
+success, counted in ``REFITS`` and used by the
+next four-level codeword, shadow unchanged
+Short and wide shadow table failing its         ``top_tbl_crc_repair``       known issue
+CRC-32C: reads end with ``PSLVERR``, the
+commit is refused, a register write zeroes the
+rest of the table, and a full rewrite and a
+commit repair it
 ==============================================  ===========================  =======
 
 Proofs
