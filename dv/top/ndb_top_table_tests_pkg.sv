@@ -25,7 +25,7 @@ package ndb_top_table_tests_pkg;
   localparam int unsigned PAGE_TRIES = 12;
 
   // Cycles from the end of a round to a commit that must land in its mapping pass
-  localparam longint COMMIT_DELAY = 24;
+  localparam longint COMMIT_DELAY = 48;
   localparam longint COMMIT_LATEST = 100;
 
   // Cycles allowed for the fault injector, and for the firmware to see an interrupt
@@ -64,7 +64,7 @@ package ndb_top_table_tests_pkg;
     return {3'b000, 5'(e3), 3'b000, 5'(e2), 3'b000, 5'(e1), 3'b000, 5'(e0)};
   endfunction
 
-  // Wide table that firmware commits in the refit test: the three-level defaults by bin mod 8
+  // Wide table that firmware writes: the three-level defaults of bin mod 8
   function automatic int firmware_wide_entry(int bin);
     return ndb_reg_mirror::default_llr(3, bin % 8);
   endfunction
@@ -546,7 +546,7 @@ package ndb_top_table_tests_pkg;
       ndb_job job;
       ndb_job_pred p;
       ndb_round_log log;
-      int die = 2;
+      int die = 6;
       int unsigned w = die * 3;
       int zeros[WIDE_ENTRIES];
       longint commit_at;
@@ -554,12 +554,13 @@ package ndb_top_table_tests_pkg;
       foreach (zeros[b]) zeros[b] = 0;
 
       // The mapped codeword is a block of zeros, whose refit is skipped, so the
-      // committed table stays in use for the next codeword
+      // committed table stays in use for the next codeword. Firmware stays off
+      // the bus until the commit, so that the commit lands on time.
       soft4_job(die, 0, job, 1);
+      env.fw.stop_service();
       env.submit(job);
       wait_sense(job, 4, 2_000_000);
       write_wide_table(w, zeros);
-      env.fw.stop_service();
       wait_four_level(job, 2_000_000, log);
       while (env.clock.now < log.time_settled + COMMIT_DELAY) env.wait_cycles(1);
       env.fw.write(R_LLR_COMMIT, COMMIT_WIDE | w);
@@ -828,8 +829,6 @@ package ndb_top_table_tests_pkg;
         access_direct(1, short_reg(t, 0), pack_entries(repair[0], repair[1], repair[2], repair[3]),
                       unused, slverr);
         if (slverr) env.sb.error("PSLVERR on a write into a short table failing its CRC");
-        for (int e = 0; e < 8; e++)
-        env.regs.llr_shadow[t][e] = (e < 4) ? stored_entry(repair[e]) : 0;
       end
       expect_dp_errors(1, "short repair write");
       expect_dp_irq("short repair write");
