@@ -19,8 +19,8 @@ package ndb_top_table_tests_pkg;
   localparam bit [31:0] CTRL_SOFT4 = 32'hA;
 
   // Lower-page noise tried in turn for pages that reach the four-level read
-  localparam real SOFT4_BASE_SIGMA = 20.0;
-  localparam real SOFT4_SIGMA_STEP = 2.0;
+  localparam real SOFT4_BASE_SIGMA = 16.0;
+  localparam real SOFT4_SIGMA_STEP = 1.0;
   localparam int unsigned SOFT4_SIGMA_STEPS = 4;
   localparam int unsigned PAGE_TRIES = 12;
 
@@ -146,6 +146,18 @@ package ndb_top_table_tests_pkg;
       job.rebuild_en = 0;
       return job;
     endfunction
+
+    // The hard table in the two-level and three-level tables of a die's lower
+    // page, so that those reads fail to decode where the four-level read decodes
+    task blunt_soft_tables(int die);
+      int entries[8];
+      foreach (entries[b]) entries[b] = ndb_reg_mirror::default_llr(1, b);
+      for (int sense = 2; sense <= 3; sense++) begin
+        int unsigned t = env.regs.table_index(die, 0, sense);
+        env.fw.write_llr_table(t, entries);
+        env.fw.write(R_LLR_COMMIT, t);
+      end
+    endtask
 
     // A lower-page job whose model ladder reaches the four-level read: want 0
     // ends on a soft output of that read, 1 ends in any way, 2 ends in escalation
@@ -344,6 +356,7 @@ package ndb_top_table_tests_pkg;
 
       // A job of depth four whose three-level round gets the level-3 plane
       env.fw.write(R_CTRL, CTRL_SOFT4);
+      blunt_soft_tables(4);
       soft4_job(4, 1, job);
       env.chan.add_fault(F_WRONG_LEVEL, job.die, job.row, job.cw_index, job.page_type, 1, 0, 3);
       faulted.push_back(job);
@@ -490,6 +503,7 @@ package ndb_top_table_tests_pkg;
       env.watchdog = 6_000_000;
       env.sb.keep_requests = 1;
       for (int d = soft_count; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
+      for (int d = 0; d < soft_count; d++) blunt_soft_tables(d);
 
       // Slow, even reads keep the four-level rounds of one wave in flight together
       env.chan.latency_min = 3000;
@@ -552,6 +566,7 @@ package ndb_top_table_tests_pkg;
       longint commit_at;
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT4);
       foreach (zeros[b]) zeros[b] = 0;
+      blunt_soft_tables(die);
 
       // The mapped codeword is a block of zeros, whose refit is skipped, so the
       // committed table stays in use for the next codeword. Firmware stays off
@@ -713,6 +728,7 @@ package ndb_top_table_tests_pkg;
       start(32, 2, 32'h0004_0000, 16, CTRL_SOFT4);
 
       // Firmware commits a wide table of its own, so the table before the refit is known
+      blunt_soft_tables(die);
       foreach (written[b]) written[b] = firmware_wide_entry(b);
       write_wide_table(w, written);
       env.fw.write(R_LLR_COMMIT, COMMIT_WIDE | w);
@@ -871,6 +887,7 @@ package ndb_top_table_tests_pkg;
       ndb_job job;
       ndb_job_pred p;
       foreach (inverted[b]) inverted[b] = -firmware_wide_entry(b);
+      blunt_soft_tables(die);
       write_wide_table(w, inverted);
       corrupt_shadow(1, w);
       for (int k = 0; k < WIDE_REGS; k++) expect_read(wide_reg(w, k), 0, 1, "wide read");
