@@ -22,7 +22,13 @@ package ndb_top_table_tests_pkg;
   localparam real SOFT4_BASE_SIGMA = 16.0;
   localparam real SOFT4_SIGMA_STEP = 1.0;
   localparam int unsigned SOFT4_SIGMA_STEPS = 4;
-  localparam int unsigned PAGE_TRIES = 12;
+  localparam int unsigned PAGE_TRIES = 24;
+
+  // Blocks of zeros send the hard retries the wrong way on a drifted die, so
+  // they are tried with little or no drift
+  localparam real ZEROS_BASE_SIGMA = 17.0;
+  localparam int unsigned ZEROS_SIGMA_STEPS = 6;
+  localparam real ZEROS_RETENTION = 20.0;
 
   // Cycles from the end of a round to a commit that must land in its mapping pass
   localparam longint COMMIT_DELAY = 48;
@@ -165,8 +171,12 @@ package ndb_top_table_tests_pkg;
       for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
         ndb_outcome o;
         string order;
-        set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
-                    SOFT_RETENTION);
+        if (zero_fill)
+          set_profile(die, ZEROS_BASE_SIGMA + (attempt / 2) % ZEROS_SIGMA_STEPS,
+                      (attempt % 2) ? 0.0 : ZEROS_RETENTION);
+        else
+          set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
+                      SOFT_RETENTION);
         job = fresh_job(die, 0, zero_fill);
         o   = dry_run(job, order);
         $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
@@ -948,11 +958,9 @@ package ndb_top_table_tests_pkg;
       p = pred(job);
       $display("[%0t] tbl_crc_repair: four-level job on the inverted wide table%s -> %s", $time,
                order_of(p), p.final_outcome.kind.name());
-      if (!has_sense(
-              order_of(p), 4
-          ) || (p.final_outcome.kind == O_OUTPUT && last_sense(
-              order_of(p)
-          ) == 4))
+      if (!has_sense(order_of(p), 4))
+        env.sb.error($sformatf("%s never read at four levels", job.describe()));
+      else if (p.final_outcome.kind == O_OUTPUT && last_sense(order_of(p)) == 4)
         env.sb.error($sformatf(
                      "%s decoded its four-level read on the inverted wide table", job.describe()));
     endtask
