@@ -42,16 +42,6 @@ package ndb_top_table_tests_pkg;
   localparam int unsigned BUFFER_WAVES = 3;
   localparam int unsigned BUFFERS_CAP = 12;
 
-  // Request to the table fault injector, which a hook in tb_top serves
-  typedef struct {
-    bit          pending;
-    bit          wide;
-    int          index;
-    int unsigned served;
-  } shadow_fault_t;
-
-  shadow_fault_t shadow_fault = '{pending: 0, wide: 0, index: 0, served: 0};
-
   // One request with the earliest and latest cycle at which it can have started waiting
   typedef struct {
     longint      sent;
@@ -76,6 +66,9 @@ package ndb_top_table_tests_pkg;
   endfunction
 
   class ndb_top_table_tests extends ndb_top_tests;
+
+    // Set once the fault injector has flipped the bit asked for
+    bit            flipped;
 
     // Rounds of level3_in_soft3 with a level fault, by channel round number
     bit            level_rounds[int unsigned];
@@ -153,6 +146,36 @@ package ndb_top_table_tests_pkg;
       return job;
     endfunction
 
+    // Ladder of a job on the model alone, at the depth and with the tables now set
+    function ndb_outcome model_ladder(ndb_job job, output string order);
+      ndb_job_pred p = new();
+      ndb_outcome  o;
+      p.job = job;
+      p.deepest = env.regs.deepest_read();
+      p.rounds_used = 0;
+      order = "";
+      forever begin
+        ndb_round_log log = new();
+        log.req = new();
+        log.req.die = job.die;
+        log.req.row = job.row;
+        log.req.cw_index = job.cw_index;
+        log.req.page_type = job.page_type;
+        log.req.offset = byte'(p.next_offset);
+        log.req.sense_count = p.next_sense;
+        log.status = ST_OK;
+        void'(env.flash.read(
+            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
+        ));
+        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
+        p.rounds_used++;
+        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
+        o = p.candidates[0];
+        env.ref_model.apply(p, o);
+        if (o.kind != O_NEXT) return o;
+      end
+    endfunction
+
     // The hard table in the two-level and three-level tables of a die's lower
     // page, so that those reads fail to decode where the four-level read decodes
     task blunt_soft_tables(int die);
@@ -178,7 +201,7 @@ package ndb_top_table_tests_pkg;
           set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                       SOFT_RETENTION);
         job = fresh_job(die, 0, zero_fill);
-        o   = dry_run(job, order);
+        o   = model_ladder(job, order);
         $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
                  o.soft_decode ? " soft" : "");
         if (!has_sense(order, 4)) continue;
@@ -254,15 +277,16 @@ package ndb_top_table_tests_pkg;
 
     // Flip a stored bit of shadow table index (wide or short) through the fault injector
     task corrupt_shadow(bit wide, int index);
-      int unsigned served = shadow_fault.served;
-      shadow_fault.wide = wide;
-      shadow_fault.index = index;
-      shadow_fault.pending = 1;
-      for (int c = 0; c < FAULT_ANSWER_CYCLES && shadow_fault.served == served; c++)
-        env.wait_cycles(1);
-      if (shadow_fault.served == served) begin
-        shadow_fault.pending = 0;
-        env.sb.error("the table fault injector did not answer: tbl_fault is not wired in tb_top");
+      flipped = 0;
+      fork
+        begin
+          tb_tbl_fault_pkg::flip_shadow(wide, index);
+          flipped = 1;
+        end
+      join_none
+      for (int c = 0; c < FAULT_ANSWER_CYCLES && !flipped; c++) env.wait_cycles(1);
+      if (!flipped) begin
+        env.sb.error("the table fault injector did not answer: tbl_fault is not in tb_top");
         env.finish();
       end
       $display("[%0t] %s: stored bit flipped in %s shadow table %0d", $time, env.test_name,
@@ -417,7 +441,7 @@ package ndb_top_table_tests_pkg;
         string order;
         set_soft_profile(die, 2);
         job = fresh_job(die, 0);
-        o   = dry_run(job, order);
+        o   = model_ladder(job, order);
         $display("[%0t] %s: model ladder%s -> %s", $time, job.describe(), order, o.kind.name());
         if (o.kind == O_ESCALATE && last_sense(order) == 3) return;
       end
@@ -780,7 +804,7 @@ package ndb_top_table_tests_pkg;
         set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                     SOFT_RETENTION);
         job = fresh_job(die, 0);
-        o   = dry_run(job, order);
+        o   = model_ladder(job, order);
         if (!has_sense(order, 4)) continue;
         log = read_four_level(job, four_level_offset(order));
         decode_with(log, refitted, converged_refit, iterations_refit, synd_refit);
