@@ -9,7 +9,7 @@ package ndb_top_table_tests_pkg;
   import ndb_top_tests_pkg::*;
 
   // Wide table window, register count of each table and the wide commit flag
-  localparam bit [15:0] R_LLR_TABLE4 = 16'hC00;
+  localparam bit [15:0] R_LLR_TABLE4 = 16'h2000;
   localparam int unsigned SHORT_REGS = 2;
   localparam int unsigned WIDE_REGS = 4;
   localparam int unsigned WIDE_ENTRIES = 16;
