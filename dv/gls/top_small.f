@@ -6,4 +6,8 @@ ndb_top.sv
 ../top/ndb_top_env_pkg.sv
 ../top/ndb_top_tests_pkg.sv
 ../top/ndb_top_rebuild_tests_pkg.sv
+../top/ndb_top_cover_tests_pkg.sv
+../top/ndb_top_soft4_tests_pkg.sv
+../top/tb_tbl_fault.sv
+../top/ndb_top_table_tests_pkg.sv
 ../top/tb_top.sv
