@@ -374,7 +374,9 @@ register read of a shadow table that fails its CRC-32C ends with
 merges new entries into a stored table that fails its CRC-32C: it stores
 the written entries, sets every other entry of that table to 0, writes a
 fresh CRC-32C and counts a data-path error. The write itself completes
-without ``PSLVERR``. You can therefore always repair
+without ``PSLVERR``. Each read, write or commit that finds a table failing
+its CRC-32C counts one data-path error in ``DP_ERRORS`` and sets
+``IRQ_STATUS.DP_ERROR``. You can therefore always repair
 a table by writing all of its registers again. A commit checks every shadow word that
 it copies: if one fails its CRC-32C, nothing of that table is installed, the
 active table stays as it was, and a data-path error is counted and raised in
