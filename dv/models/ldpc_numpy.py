@@ -33,8 +33,12 @@ WINDOW_2 = 0.53
 WINDOW_STEP = 0.005
 WINDOW_ROUNDING = 0.01
 
-# Bins of a read: bit 0 hard, bit 1 first soft bit, bit 2 second soft bit
+# Windows of a 4-level read, chosen together from the channel
+WINDOWS_4 = (0.16, 0.35, 0.64)
+
+# Bins of a read: bit 0 hard, bits 1 to 3 the soft bits of levels 1 to 3
 BINS = 8
+BINS_4 = 16
 LLR_UNITS_PER_NAT = 2
 LLR_LIMIT = 15
 
@@ -203,14 +207,21 @@ def noise_sigma(p):
     return 1.0 / NormalDist().inv_cdf(1.0 - p)
 
 
-def window_edges(levels, window_1=WINDOW_1, window_2=WINDOW_2):
+def read_windows(levels):
+    """Windows of the soft levels of a read with the given sense count, innermost first."""
+    if levels == 4:
+        return list(WINDOWS_4)
+    return [WINDOW_1, WINDOW_2][: levels - 1]
+
+
+def window_edges(levels):
     """Non-negative edges of the read cells of a read with the given sense count."""
-    return [0.0, window_1, window_2][:levels] + [math.inf]
+    return [0.0] + read_windows(levels) + [math.inf]
 
 
-def cell_probabilities(sigma, levels, window_1=WINDOW_1, window_2=WINDOW_2):
+def cell_probabilities(sigma, levels):
     """Probabilities of the cells on the bit-0 side for a sent 0 and for a sent 1."""
-    edges = window_edges(levels, window_1, window_2)
+    edges = window_edges(levels)
     normal = NormalDist()
     sent_zero = []
     sent_one = []
@@ -221,26 +232,25 @@ def cell_probabilities(sigma, levels, window_1=WINDOW_1, window_2=WINDOW_2):
 
 
 def cell_soft_bits(levels):
-    """Soft bits {s2, s1} of each cell on one side, innermost first."""
-    return [0b00, 0b01, 0b11][:levels]
+    """Soft bits {s3, s2, s1} of each cell on one side, innermost first."""
+    return [0b000, 0b001, 0b011, 0b111][:levels]
 
 
 def bin_llr(sigma, levels):
-    """Exact natural-log LLR of each of the 8 bins.
+    """Exact natural-log LLR of each bin, 8 bins up to sense count 3 and 16 at sense count 4.
 
-    The cells of a side are, from the threshold out, {s2, s1} = 00, 01, 11.
-    Bins that the read cannot produce take the LLR of the cell with the same
-    s2, or of the outermost cell, as the register defaults do.
+    The cells of a side are, from the threshold out, {s3, s2, s1} = 000, 001,
+    011 and 111. A bin that the read cannot produce takes the LLR of the
+    outermost cell on its side, as the register defaults do.
     """
     sent_zero, sent_one = cell_probabilities(sigma, levels)
     cell_llr = np.log(sent_zero / sent_one)
     soft_bits = cell_soft_bits(levels)
-    table = np.zeros(BINS)
-    for soft in range(BINS // 2):
+    bins = BINS_4 if levels == 4 else BINS
+    table = np.zeros(bins)
+    for soft in range(bins // 2):
         if soft in soft_bits:
             magnitude = cell_llr[soft_bits.index(soft)]
-        elif soft & 0b10 and 0b11 in soft_bits:
-            magnitude = cell_llr[soft_bits.index(0b11)]
         else:
             magnitude = cell_llr[-1]
         table[soft << 1] = magnitude
@@ -260,10 +270,8 @@ def read_bins(sent, noise, sigma, levels=3):
     received = 1.0 - 2.0 * sent.astype(np.float64) + sigma * noise
     magnitude = np.abs(received)
     bins = (received < 0).astype(np.uint8)
-    if levels >= 2:
-        bins |= (magnitude > WINDOW_1).astype(np.uint8) << 1
-    if levels >= 3:
-        bins |= (magnitude > WINDOW_2).astype(np.uint8) << 2
+    for level, window in enumerate(read_windows(levels), 1):
+        bins |= (magnitude > window).astype(np.uint8) << level
     return bins
 
 
@@ -294,6 +302,25 @@ def best_windows(sigma):
     information[np.tril_indices(len(grid))] = -1.0
     first, second = np.unravel_index(np.argmax(information), information.shape)
     return float(information[first, second]), float(grid[first]), float(grid[second])
+
+
+def best_windows_4(sigma):
+    """Three windows that together maximize the mutual information of a 4-level read, on a grid of 0.005."""
+    grid = np.arange(1, int(round(1.0 / WINDOW_STEP))) * WINDOW_STEP
+    normal = NormalDist()
+    zero_cdf = np.array([normal.cdf((w - 1.0) / sigma) for w in grid])
+    one_cdf = np.array([normal.cdf((w + 1.0) / sigma) for w in grid])
+
+    # Sum the four cells for every ordered triple of windows
+    inner = _information_terms(zero_cdf - normal.cdf(-1.0 / sigma), one_cdf - normal.cdf(1.0 / sigma))
+    between = _information_terms(zero_cdf[None, :] - zero_cdf[:, None], one_cdf[None, :] - one_cdf[:, None])
+    outer = _information_terms(1.0 - zero_cdf, 1.0 - one_cdf)
+    information = (inner[:, None, None] + between[:, :, None] + between[None, :, :] + outer[None, None, :])
+    index = np.arange(len(grid))
+    ordered = (index[:, None, None] < index[None, :, None]) & (index[None, :, None] < index[None, None, :])
+    information[~ordered] = -1.0
+    first, second, third = np.unravel_index(np.argmax(information), information.shape)
+    return float(information[first, second, third]), [float(grid[k]) for k in (first, second, third)]
 
 
 def codeword_stream(code, index, seed):
@@ -420,11 +447,24 @@ def find_windows(args):
     print(f"windows: code rate {code.k}/{code.n} = {rate:.5f}, reached by the best 3-level read at raw BER "
           f"{p:.5f} (sigma {noise_sigma(p):.4f}), mutual information {information:.5f} bits")
     print(f"windows: best windows {window_1:.3f} and {window_2:.3f}, rounded {rounded[0]:.2f} and {rounded[1]:.2f}")
+    failures = 0
     if abs(rounded[0] - WINDOW_1) > 1e-9 or abs(rounded[1] - WINDOW_2) > 1e-9:
         print(f"windows: FAILED: the model uses {WINDOW_1} and {WINDOW_2}")
-        return 1
-    print(f"windows: PASSED: the model uses {WINDOW_1} and {WINDOW_2}")
-    return 0
+        failures += 1
+    else:
+        print(f"windows: PASSED: the model uses {WINDOW_1} and {WINDOW_2}")
+
+    # Choose the three windows of a 4-level read at the same noise
+    information_4, windows_4 = best_windows_4(noise_sigma(p))
+    rounded_4 = [round(w / WINDOW_ROUNDING) * WINDOW_ROUNDING for w in windows_4]
+    print(f"windows: best 4-level windows at raw BER {p:.5f}: {' '.join(f'{w:.3f}' for w in windows_4)}, "
+          f"mutual information {information_4:.5f} bits, rounded {' '.join(f'{w:.2f}' for w in rounded_4)}")
+    if any(abs(a - b) > 1e-9 for a, b in zip(rounded_4, WINDOWS_4)):
+        print(f"windows: FAILED: the model uses {' '.join(str(w) for w in WINDOWS_4)} for 4-level reads")
+        failures += 1
+    else:
+        print(f"windows: PASSED: the model uses {' '.join(str(w) for w in WINDOWS_4)} for 4-level reads")
+    return 1 if failures else 0
 
 
 def llr_table(p, levels):
@@ -434,7 +474,7 @@ def llr_table(p, levels):
 
 def print_table(args):
     sigma = noise_sigma(args.table)
-    for levels in (1, 2, 3):
+    for levels in (1, 2, 3, 4):
         exact = bin_llr(sigma, levels) if levels > 1 else np.tile([channel_llr(args.table), -channel_llr(args.table)], 4)
         table = quantize_llr(exact)
         print(f"table: p {args.table:.4f} sigma {sigma:.4f} sense count {levels}: "
@@ -446,7 +486,7 @@ HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 
 def write_words(args):
-    """Write the sent information bits and 3-level bins of each codeword at one raw error rate.
+    """Write the sent information bits and bins of each codeword at one raw error rate.
 
     A codeword is 145 lines of 256 bins (lane 255 first, one hex digit each)
     followed by 132 lines of sent information bits (lane 255 first, 64 hex
@@ -457,13 +497,13 @@ def write_words(args):
     begin = time.monotonic()
     flips = 0
     with open(args.out, "wb") as handle:
-        handle.write(f"# bins of {args.codewords} codewords of seed {args.seed} at raw BER {args.write_words:.4f} "
-                     f"(sigma {sigma:.6f}), written by ldpc_numpy.py --write-words\n".encode())
+        handle.write(f"# {args.levels}-level bins of {args.codewords} codewords of seed {args.seed} at raw BER "
+                     f"{args.write_words:.4f} (sigma {sigma:.6f}), written by ldpc_numpy.py --write-words\n".encode())
         for first in range(0, args.codewords, BATCH_WORDS):
             indices = list(range(first, min(first + BATCH_WORDS, args.codewords)))
             streams = [codeword_stream(code, i, args.seed) for i in indices]
             sent = code.encode(np.stack([stream[0] for stream in streams]))
-            bins = read_bins(sent, np.stack([stream[1] for stream in streams]), sigma)
+            bins = read_bins(sent, np.stack([stream[1] for stream in streams]), sigma, args.levels)
             flips += int(((bins & 1) != sent).sum())
             for word, word_bins in zip(sent, bins):
                 lanes = word_bins.reshape(code.columns, Z)[:, ::-1]
@@ -545,6 +585,7 @@ def main():
     parser.add_argument("--matrix", type=Path, default=DEFAULT_MATRIX, help="base matrix text file")
     parser.add_argument("--codewords", type=int, default=FIND_CODEWORDS)
     parser.add_argument("--seed", type=int, default=FIND_SEED)
+    parser.add_argument("--levels", type=int, choices=[1, 2, 3, 4], default=3, help="sense count of --write-words")
     parser.add_argument("--iterations", type=int, default=MAX_ITERATIONS)
     parser.add_argument("--jobs", type=int, default=0, help="worker processes (default: up to 8)")
     args = parser.parse_args()
