@@ -19,6 +19,8 @@ ROOT = Path(__file__).resolve().parents[2]
 CODE_PACKAGE = ROOT / "rtl" / "pkg" / "ndb_code_pkg.sv"
 
 MESSAGE_LIMIT = 15
+# Largest |v| that the corrected mode's running sums take
+RUNNING_LIMIT = 31
 POSTERIOR_LIMIT = 127
 STOP_LAYERS = 13
 MAX_CAP = 32
@@ -28,24 +30,37 @@ OFFSET_MIN_SUM = "oms"
 CORRECTED_MINIMA = "minima"
 CORRECTED_RUNNING = "running"
 
+# Rounding of the Jacobian table
+NEAREST = "nearest"
+FLOOR = "floor"
+
 SCHEDULE_ENTRY = re.compile(r"'\{8'd(\d+),\s*8'd(\d+),\s*8'd(\d+),\s*8'd(\d+),\s*1'b([01]),\s*1'b([01]),\s*1'b([01])\}")
 
 
 @dataclass(frozen=True)
 class Arithmetic:
-    """Settings of one decode: unit in nats, fine bits, check-node mode and offset."""
+    """Settings of one decode.
+
+    The unit is in nats. The fine bits, the rounding of the Jacobian table and
+    the input limit of the running sums apply to the corrected mode only, and
+    the offset is beta or beta_c.
+    """
 
     unit: float = 0.25
     fine: int = 0
     mode: str = OFFSET_MIN_SUM
     offset: int = 1
+    rounding: str = NEAREST
+    limit: int = MESSAGE_LIMIT
 
     def label(self):
         if self.mode == OFFSET_MIN_SUM:
             return f"u {self.unit:g} oms beta {self.offset}"
         if self.mode == CORRECTED_MINIMA:
             return f"u {self.unit:g} minima beta_c {self.offset}"
-        return f"u {self.unit:g} running F {self.fine} beta_c {self.offset}"
+        extra = "" if self.rounding == NEAREST else f" J {self.rounding}"
+        extra += "" if self.limit == MESSAGE_LIMIT else f" input {self.limit}"
+        return f"u {self.unit:g} running F {self.fine} beta_c {self.offset}{extra}"
 
 
 # Arithmetic of the core before the accuracy study, with the OFFSETS reset value
@@ -73,11 +88,13 @@ STUDY_CHOICE = {
 }
 
 
-def jacobian_table(unit, fine):
-    """J(x) = round(2^F / u ln(1 + exp(-x u / 2^F))), halves up, for x from 0 to 30 2^F."""
+def jacobian_table(unit, fine, rounding=NEAREST, limit=MESSAGE_LIMIT):
+    """J(x) = 2^F / u ln(1 + exp(-x u / 2^F)) for x from 0 to 2 limit 2^F, rounded halves up or down."""
     scale = 1 << fine
-    x = np.arange(2 * MESSAGE_LIMIT * scale + 1, dtype=np.float64)
+    x = np.arange(2 * limit * scale + 1, dtype=np.float64)
     exact = scale / unit * np.log1p(np.exp(-x * unit / scale))
+    if rounding == FLOOR:
+        return np.floor(exact).astype(np.int32)
     return np.floor(exact + 0.5).astype(np.int32)
 
 
@@ -132,7 +149,7 @@ class FixedDecoder:
         self._tables = {}
 
     def _jacobian(self, arithmetic):
-        key = (arithmetic.unit, arithmetic.fine)
+        key = (arithmetic.unit, arithmetic.fine, arithmetic.rounding, arithmetic.limit)
         if key not in self._tables:
             self._tables[key] = jacobian_table(*key)
         return self._tables[key]
@@ -154,19 +171,23 @@ class FixedDecoder:
             at_index = np.maximum(min2 - offset, 0)
             elsewhere = np.maximum(min1 + jacobian[min1 + min2] - jacobian[min2 - min1] - offset, 0)
         else:
-            total, others = self._running(magnitude, arithmetic)
+            wide = np.minimum(np.abs(v), arithmetic.limit).astype(np.int32)
+            total, others = self._running(magnitude, wide, arithmetic)
             at_index = np.clip(self._round(others, arithmetic.fine) - offset, 0, MESSAGE_LIMIT)
             elsewhere = np.clip(self._round(total, arithmetic.fine) - offset, 0, MESSAGE_LIMIT)
         return np.where(is_index, at_index[:, None, :], elsewhere[:, None, :])
 
-    def _running(self, magnitude, arithmetic):
-        """Box-plus of every edge (T) and of every edge but idx (U), in schedule order, in fine units."""
+    def _running(self, magnitude, wide, arithmetic):
+        """Box-plus of every edge (T) and of every edge but idx (U), in schedule order, in fine units.
+
+        The minimum and idx follow the clamped magnitudes, the sums the wide ones.
+        """
         jacobian = self._jacobian(arithmetic)
 
         def box(x, y):
             return np.maximum(np.minimum(x, y) + jacobian[x + y] - jacobian[np.abs(x - y)], 0)
 
-        fine = magnitude << arithmetic.fine
+        fine = wide << arithmetic.fine
         total = fine[:, 0, :]
         smallest = magnitude[:, 0, :]
         others = None
@@ -263,10 +284,12 @@ def corrected(code, hard, converged, sent):
     return converged & (hard[:, : code.k] == sent[:, : code.k]).all(axis=1)
 
 
-def lane_magnitudes(magnitudes, arithmetic, jacobian):
-    """New magnitudes of one lane, edge by edge in schedule order, as the specification lists the steps."""
+def lane_magnitudes(values, arithmetic, jacobian):
+    """New magnitudes of one lane from its |v(e)|, edge by edge in schedule order, as the specification lists."""
     scale = 1 << arithmetic.fine
     offset = arithmetic.offset
+    magnitudes = [min(x, MESSAGE_LIMIT) for x in values]
+    wide = [min(x, arithmetic.limit) for x in values]
     index = magnitudes.index(min(magnitudes))
     min1 = magnitudes[index]
     min2 = min(m for e, m in enumerate(magnitudes) if e != index)
@@ -282,11 +305,11 @@ def lane_magnitudes(magnitudes, arithmetic, jacobian):
     def rounded(z):
         return z if arithmetic.fine == 0 else (z + scale // 2) // scale
 
-    total = scale * magnitudes[0]
+    total = scale * wide[0]
     others = None
     smallest = magnitudes[0]
-    for m in magnitudes[1:]:
-        a = scale * m
+    for m, w in zip(magnitudes[1:], wide[1:]):
+        a = scale * w
         if m < smallest:
             others = total
         elif others is None:
@@ -309,16 +332,18 @@ def selftest():
     settings = [Arithmetic(u, f, OFFSET_MIN_SUM, b) for u in (0.25, 0.5) for f in (0,) for b in (0, 1, 3)]
     settings += [Arithmetic(0.25, 0, CORRECTED_MINIMA, b) for b in (0, 2)]
     settings += [Arithmetic(u, f, CORRECTED_RUNNING, b) for u in (0.25, 0.5, 1.0) for f in (0, 1, 2) for b in (0, 1)]
+    settings += [Arithmetic(0.5, f, CORRECTED_RUNNING, b, r, w) for f in (1, 2) for b in (0, 1)
+                 for r in (NEAREST, FLOOR) for w in (MESSAGE_LIMIT, 31)]
     for arithmetic in settings:
-        jacobian = jacobian_table(arithmetic.unit, arithmetic.fine)
-        v = rng.integers(-20, 21, size=(6, 43, Z))
+        jacobian = jacobian_table(arithmetic.unit, arithmetic.fine, arithmetic.rounding, arithmetic.limit)
+        v = rng.integers(-40, 41, size=(6, 43, Z))
         v[:3] = np.clip(v[:3], -4, 4)
         batched = decoder._check_node(v, arithmetic)
         wrong = 0
         for word in range(v.shape[0]):
             for lane in range(0, Z, 5):
-                magnitudes = [min(abs(int(x)), MESSAGE_LIMIT) for x in v[word, :, lane]]
-                if lane_magnitudes(magnitudes, arithmetic, jacobian) != batched[word, :, lane].tolist():
+                values = [abs(int(x)) for x in v[word, :, lane]]
+                if lane_magnitudes(values, arithmetic, jacobian) != batched[word, :, lane].tolist():
                     wrong += 1
         print(f"ldpc_fixed: selftest: {arithmetic.label()}: {wrong} lanes differ from the lane-by-lane steps")
         failures += wrong != 0
