@@ -16,23 +16,23 @@ import ldpc_numpy as yardstick  # noqa: E402
 
 # Training seeds; seed 1 holds the codewords that the targets are measured on
 TRAINING_SEEDS = [2, 3]
-UNITS = [0.25, 0.375, 0.5, 0.625, 0.75, 1.0]
+UNITS = [0.375, 0.5, 0.625, 0.75, 1.0]
 OFFSETS = [0, 1, 2, 3]
+CORRECTED_OFFSETS = [0, 1]
 FINE_BITS = [0, 1, 2]
+ROUNDINGS = [model.NEAREST, model.FLOOR]
+INPUTS = ["3-level", "4-level"]
 PRUNE_CODEWORDS = 200
 FINAL_CODEWORDS = 500
 # Prune after small rounds first, so that a hopeless candidate costs little
 PRUNE_ROUNDS = [10, 20, 20, 50, 100]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
-SIDE_RATES = [0.0150, 0.0162]
-HARD_RATES = [0.0025, 0.0030, 0.0035, 0.0040, 0.0045]
-SOFT_GAIN_RATES = [0.0150, 0.0153, 0.0156]
-GAIN_CODEWORDS = 200
+TIE_RATE = 0.0162
+FINAL_RATES = [REFERENCE, TIE_RATE]
 
-# Rate below the reference where the corrected finalists of the chosen unit are run again
-FLOOR_RATE = 0.0120
-GAIN_SHARE = 0.95
+# Rates below the reference where the corrected mode must correct every training codeword
+FLOOR_RATES = [0.0120, 0.0100]
 
 _worker = {}
 
@@ -44,22 +44,28 @@ def _init():
     _worker["words"] = {}
 
 
+def input_table(arithmetic, kind):
+    """Table of an input at the candidate's unit, from the exact bin LLRs at the reference rate."""
+    if kind == "hard":
+        return model.hard_table(REFERENCE, arithmetic.unit)
+    return model.soft_table(REFERENCE, arithmetic.unit, int(kind[0]))
+
+
 def _decode(task):
-    """Decode one round of codewords of a seed with one candidate and input."""
-    arithmetic, input_kind, seed, first, count, p = task
+    """Decode one round of codewords of a seed with one candidate, once for each input."""
+    arithmetic, inputs, seed, first, count, p = task
     code = _worker["code"]
     key = (seed, first, count)
     if key not in _worker["words"]:
         _worker["words"] = {key: model.codewords(code, seed, list(range(first, first + count)))}
     sent, noise = _worker["words"][key]
-    if input_kind == "hard":
-        table = model.hard_table(REFERENCE, arithmetic.unit)
-    else:
-        table = model.soft_table(REFERENCE, arithmetic.unit)
-    llr = table[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p))]
-    hard, converged, iterations, _ = _worker["decoder"].decode(llr, arithmetic, model.MAX_CAP)
-    good = model.corrected(code, hard, converged, sent)
-    return int(good.sum()), count, int(iterations[good].max()) if good.any() else 0
+    out = {}
+    for kind in inputs:
+        levels = 1 if kind == "hard" else int(kind[0])
+        llr = input_table(arithmetic, kind)[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p), levels)]
+        hard, converged, _, _ = _worker["decoder"].decode(llr, arithmetic, model.MAX_CAP)
+        out[kind] = int(model.corrected(code, hard, converged, sent).sum())
+    return out, count
 
 
 def candidates():
@@ -68,8 +74,11 @@ def candidates():
         for offset in OFFSETS:
             found.append(model.Arithmetic(unit, 0, model.OFFSET_MIN_SUM, offset))
         for fine in FINE_BITS:
-            for offset in OFFSETS:
-                found.append(model.Arithmetic(unit, fine, model.CORRECTED_RUNNING, offset))
+            for offset in CORRECTED_OFFSETS:
+                # At F = 0 the table has a few entries of 1 at most, so only nearest rounding is tried
+                for rounding in ROUNDINGS if fine else ROUNDINGS[:1]:
+                    found.append(model.Arithmetic(unit, fine, model.CORRECTED_RUNNING, offset, rounding,
+                                                  model.RUNNING_LIMIT))
     return found
 
 
@@ -86,51 +95,66 @@ def rounds(codewords, sizes=()):
     return out
 
 
-def measure(pool, entries, codewords, p, prune, name):
-    """Corrected counts of every (arithmetic, input) entry over the training rounds at p.
+def empty_result():
+    return {"corrected": {kind: 0 for kind in INPUTS}, "decoded": 0}
 
-    With prune, an entry whose failures exceed twice the best entry's plus four
-    is dropped after a round, and its count stays partial. Without it, every
-    round is decoded in one pass over the pool.
+
+def add_result(result, good, decoded):
+    for kind, value in good.items():
+        result["corrected"][kind] += value
+    result["decoded"] += decoded
+
+
+def failures(result):
+    """Failures summed over both inputs."""
+    return sum(result["decoded"] - value for value in result["corrected"].values())
+
+
+def measure(pool, entries, codewords, p, prune, name):
+    """Corrected counts of every candidate, with both inputs, over the training rounds at p.
+
+    With prune, a candidate whose failures over both inputs exceed twice the
+    best candidate's plus four is dropped after a round, and its count stays
+    partial. Without it, every round is decoded in one pass over the pool.
     """
-    results = {entry: [0, 0] for entry in entries}
+    results = {entry: empty_result() for entry in entries}
     begin = time.monotonic()
     if not prune:
-        tasks = [(a, kind, seed, first, count, p) for seed, first, count in rounds(codewords)
-                 for a, kind in entries]
-        for done, ((a, kind, seed, first, count, _), (good, decoded, _)) in enumerate(
-                zip(tasks, pool.imap(_decode, tasks, chunksize=1)), 1):
-            results[(a, kind)][0] += good
-            results[(a, kind)][1] += decoded
+        tasks = [(a, INPUTS, seed, first, count, p) for seed, first, count in rounds(codewords) for a in entries]
+        for done, (task, (good, decoded)) in enumerate(zip(tasks, pool.imap(_decode, tasks, chunksize=1)), 1):
+            add_result(results[task[0]], good, decoded)
             if done % len(entries) == 0:
-                print(f"{name}: p {p:.4f} seed {seed} words {first} to {first + count - 1} done, "
+                print(f"{name}: p {p:.4f} seed {task[2]} words {task[3]} to {task[3] + task[4] - 1} done, "
                       f"{time.monotonic() - begin:.0f} s", flush=True)
         return results
 
     alive = list(entries)
     for seed, first, count in rounds(codewords, PRUNE_ROUNDS):
-        tasks = [(a, kind, seed, first, count, p) for a, kind in alive]
-        for entry, (good, decoded, _) in zip(alive, pool.map(_decode, tasks, chunksize=1)):
-            results[entry][0] += good
-            results[entry][1] += decoded
-        failures = {entry: results[entry][1] - results[entry][0] for entry in alive}
-        best = min(failures.values())
-        alive = [entry for entry in alive if failures[entry] <= 2 * best + 4]
-        print(f"{name}: p {p:.4f} seed {seed} words {first} to {first + count - 1}: {len(alive)} entries left, "
+        tasks = [(a, INPUTS, seed, first, count, p) for a in alive]
+        for entry, (good, decoded) in zip(alive, pool.map(_decode, tasks, chunksize=1)):
+            add_result(results[entry], good, decoded)
+        counts = {entry: failures(results[entry]) for entry in alive}
+        best = min(counts.values())
+        alive = [entry for entry in alive if counts[entry] <= 2 * best + 4]
+        print(f"{name}: p {p:.4f} seed {seed} words {first} to {first + count - 1}: {len(alive)} candidates left, "
               f"fewest failures {best}, {time.monotonic() - begin:.0f} s", flush=True)
-        print(f"{name}:   left: {'; '.join(entry_text(e) for e in alive)}", flush=True)
+        print(f"{name}:   left: {'; '.join(e.label() for e in alive)}", flush=True)
     return results
 
 
-def entry_text(entry):
-    arithmetic, kind = entry
-    return arithmetic.label() + ("" if kind == "3-level" else f" {kind}")
-
-
-def to_record(entry, result):
-    arithmetic, kind = entry
+def to_record(arithmetic, result):
     return {"unit": arithmetic.unit, "fine": arithmetic.fine, "mode": arithmetic.mode,
-            "offset": arithmetic.offset, "input": kind, "corrected": result[0], "decoded": result[1]}
+            "offset": arithmetic.offset, "rounding": arithmetic.rounding, "limit": arithmetic.limit,
+            "corrected": result["corrected"], "decoded": result["decoded"]}
+
+
+def from_record(record):
+    return model.Arithmetic(record["unit"], record["fine"], record["mode"], record["offset"],
+                            record["rounding"], record["limit"])
+
+
+def count_text(result):
+    return " + ".join(f"{result['corrected'][kind]}" for kind in INPUTS) + f" of {result['decoded']} each"
 
 
 def write_json(path, records):
@@ -139,119 +163,132 @@ def write_json(path, records):
 
 
 def prune_sweep(args, pool):
-    entries = [(a, "3-level") for a in candidates()]
-    print(f"{args.name}: pruning {len(entries)} candidates on {args.prune_codewords} codewords of each of seeds "
-          f"{' and '.join(str(s) for s in TRAINING_SEEDS)} at p {REFERENCE:.4f}", flush=True)
+    entries = candidates()
+    print(f"{args.name}: pruning {len(entries)} candidates, each with {' and '.join(INPUTS)} input, on "
+          f"{args.prune_codewords} codewords of each of seeds {' and '.join(str(s) for s in TRAINING_SEEDS)} "
+          f"at p {REFERENCE:.4f}", flush=True)
     results = measure(pool, entries, args.prune_codewords, REFERENCE, True, args.name)
     records = [to_record(e, results[e]) for e in entries]
     write_json(args.out / "prune.json", records)
-    for entry in sorted(entries, key=lambda e: (results[e][1] - results[e][0], -results[e][1])):
-        print(f"{args.name}: prune: {entry_text(entry):40s} {results[entry][0]} of {results[entry][1]}")
+    for entry in sorted(entries, key=lambda e: (failures(results[e]), -results[e]["decoded"])):
+        print(f"{args.name}: prune: {entry.label():44s} {count_text(results[entry])}")
     return records
 
 
-def from_record(record):
-    return model.Arithmetic(record["unit"], record["fine"], record["mode"], record["offset"])
+def pick_finalists(records, per_mode):
+    """The best candidates of each mode after pruning, and the best of the other mode at their units."""
+    complete = max(r["decoded"] for r in records)
+
+    def lost(record):
+        return sum(record["decoded"] - value for value in record["corrected"].values())
+
+    kept = sorted((r for r in records if r["decoded"] == complete), key=lost)
+    chosen = []
+    for mode in (model.OFFSET_MIN_SUM, model.CORRECTED_RUNNING):
+        chosen += [r for r in kept if r["mode"] == mode][:per_mode]
+    for unit in sorted({r["unit"] for r in chosen}):
+        for mode in (model.OFFSET_MIN_SUM, model.CORRECTED_RUNNING):
+            best = [r for r in kept if r["mode"] == mode and r["unit"] == unit][:1]
+            chosen += [r for r in best if r not in chosen]
+    return [from_record(r) for r in chosen]
 
 
 def final_comparison(args, pool, finalists):
-    entries = [(a, "3-level") for a in finalists]
     table = {}
-    for p in [REFERENCE] + SIDE_RATES:
-        print(f"{args.name}: {len(entries)} finalists on {args.final_codewords} codewords of each training seed "
+    for p in FINAL_RATES:
+        print(f"{args.name}: {len(finalists)} finalists on {args.final_codewords} codewords of each training seed "
               f"at p {p:.4f}", flush=True)
-        results = measure(pool, entries, args.final_codewords, p, False, args.name)
-        for entry in entries:
+        results = measure(pool, finalists, args.final_codewords, p, False, args.name)
+        for entry in finalists:
             table.setdefault(entry, {})[f"{p:.4f}"] = results[entry]
-            print(f"{args.name}: p {p:.4f}: {entry_text(entry):36s} {results[entry][0]} of {results[entry][1]}",
-                  flush=True)
+            print(f"{args.name}: p {p:.4f}: {entry.label():44s} {count_text(results[entry])}", flush=True)
     records = []
-    for entry in entries:
+    for entry in finalists:
         record = to_record(entry, table[entry][f"{REFERENCE:.4f}"])
-        record["rates"] = table[entry]
+        record["rates"] = {p: result["corrected"] for p, result in table[entry].items()}
         records.append(record)
     write_json(args.out / "final.json", records)
     return records
 
 
-def choose(records):
-    """One unit for both modes; per mode the most codewords at the reference rate, ties at 0.0162."""
-    def score(record):
-        rates = record["rates"]
-        return (rates[f"{REFERENCE:.4f}"][0], rates[f"{SIDE_RATES[-1]:.4f}"][0])
+def score(record):
+    """Codewords corrected at the reference rate over both inputs, then at the tie rate."""
+    rates = record["rates"]
+    return tuple(sum(rates[f"{p:.4f}"].values()) for p in FINAL_RATES)
 
+
+def floor_check(args, pool, arithmetic, cache):
+    """Whether a corrected-mode candidate corrects every training codeword at every floor rate."""
+    if arithmetic in cache:
+        return cache[arithmetic]["passed"]
+    counts = {}
+    passed = True
+    for p in FLOOR_RATES:
+        result = measure(pool, [arithmetic], args.final_codewords, p, False, args.name)[arithmetic]
+        counts[f"{p:.4f}"] = result["corrected"]
+        print(f"{args.name}: floor p {p:.4f}: {arithmetic.label():44s} {count_text(result)}", flush=True)
+        passed = passed and failures(result) == 0
+    cache[arithmetic] = {"passed": passed, "counts": counts}
+    return passed
+
+
+def choose(args, pool, records, floor):
+    """One unit for both modes, the corrected mode free of a floor on the training codewords.
+
+    In each mode the candidate of a unit that corrects the most finalist
+    codewords at the reference rate, over both inputs, is taken, and a tie is
+    broken at the tie rate. In the corrected mode a candidate that misses a
+    codeword at a floor rate is rejected and the next one of the unit is taken.
+    The unit is the one whose weaker mode corrects more, then the one with the
+    larger sum of both modes.
+    """
     best = {}
-    for record in records:
-        key = (record["unit"], record["mode"])
-        if key not in best or score(record) > score(best[key]):
-            best[key] = record
-    units = sorted({unit for unit, mode in best if (unit, model.CORRECTED_RUNNING) in best
-                    and (unit, model.OFFSET_MIN_SUM) in best})
-    if not units:
+    for unit in sorted({r["unit"] for r in records}):
+        oms = sorted((r for r in records if r["unit"] == unit and r["mode"] == model.OFFSET_MIN_SUM),
+                     key=score, reverse=True)
+        running = sorted((r for r in records if r["unit"] == unit and r["mode"] == model.CORRECTED_RUNNING),
+                         key=score, reverse=True)
+        if not oms or not running:
+            continue
+        for record in running:
+            if floor_check(args, pool, from_record(record), floor):
+                best[unit] = (oms[0], record)
+                break
+        else:
+            print(f"{args.name}: u {unit:g}: every corrected finalist misses a codeword at a floor rate", flush=True)
+    if not best:
         return None
 
-    # Take the unit whose weaker mode corrects the most, then the larger sum
     def unit_score(unit):
-        oms = score(best[(unit, model.OFFSET_MIN_SUM)])
-        running = score(best[(unit, model.CORRECTED_RUNNING)])
+        oms, running = (score(r) for r in best[unit])
         return (min(oms[0], running[0]), oms[0] + running[0], oms[1] + running[1])
 
-    unit = max(units, key=unit_score)
-    return best[(unit, model.OFFSET_MIN_SUM)], best[(unit, model.CORRECTED_RUNNING)]
+    return best[max(best, key=unit_score)]
 
 
-def rate_counts(args, pool, arithmetic, kind, rates):
-    """Corrected counts of one input at every rate of a list, on the gain word count of each seed."""
-    tasks = [(arithmetic, kind, seed, first, count, p) for p in rates
-             for seed, first, count in rounds(args.gain_codewords)]
-    out = {f"{p:.4f}": [0, 0] for p in rates}
-    begin = time.monotonic()
-    for task, (good, decoded, _) in zip(tasks, pool.imap(_decode, tasks, chunksize=1)):
-        counts = out[f"{task[5]:.4f}"]
-        counts[0] += good
-        counts[1] += decoded
-        print(f"{args.name}: {kind} input, {arithmetic.label()}, p {task[5]:.4f} seed {task[2]}: {good} of {decoded}, "
-              f"{time.monotonic() - begin:.0f} s", flush=True)
-    return out
-
-
-def largest_share(counts):
-    """Largest listed rate with the gain share corrected, when every lower listed rate has it too."""
-    largest = None
-    for p, (good, decoded) in sorted(counts.items()):
-        if good < GAIN_SHARE * decoded:
-            break
-        largest = float(p)
-    return largest
-
-
-def report(args, records, oms, running, gain):
+def report(args, records, oms, running, floor):
     unit = oms["unit"]
-    fine = running["fine"]
-    jacobian = model.jacobian_table(unit, fine)
+    chosen = from_record(running)
+    jacobian = model.jacobian_table(unit, chosen.fine, chosen.rounding, chosen.limit)
     last = int(np.flatnonzero(jacobian)[-1]) if jacobian.any() else -1
-    rates = [f"{p:.4f}" for p in [REFERENCE] + SIDE_RATES]
-    lines = [f"finalists, corrected of {2 * args.final_codewords} training codewords at "
-             f"{', '.join(rates)}:"]
+    rates = [f"{p:.4f}" for p in FINAL_RATES]
+    lines = [f"finalists, corrected of {2 * args.final_codewords} training codewords with "
+             f"{' and '.join(INPUTS)} input at {' and '.join(rates)}:"]
     for record in records:
-        counts = ", ".join(str(record["rates"][p][0]) for p in rates)
-        lines.append(f"  {entry_text((from_record(record), '3-level')):36s} {counts}")
-    lines += [f"choice: u {unit:g}, F {fine}, beta {oms['offset']}, beta_c {running['offset']}",
+        counts = "; ".join(" + ".join(str(record["rates"][p][kind]) for kind in INPUTS) for p in rates)
+        lines.append(f"  {from_record(record).label():44s} {counts}")
+    for arithmetic, entry in floor.items():
+        counts = "; ".join(" + ".join(str(c[kind]) for kind in INPUTS) for c in entry["counts"].values())
+        lines.append(f"floor at {' and '.join(f'{p:.4f}' for p in FLOOR_RATES)}: {arithmetic.label()}: {counts}, "
+                     f"{'no floor' if entry['passed'] else 'rejected'}")
+    lines += [f"choice: u {unit:g}, F {chosen.fine}, beta {oms['offset']}, beta_c {chosen.offset}, "
+              f"J rounding {chosen.rounding}, running sums take |v| up to {chosen.limit}",
               f"J (x = 0 to {last}): {' '.join(str(v) for v in jacobian[:last + 1])}",
+              f"4-level table: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 4))}",
               f"3-level table: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 3))}",
               f"2-level table: {' '.join(str(v) for v in model.soft_table(REFERENCE, unit, 2))}",
               f"hard table: {' '.join(str(v) for v in model.hard_table(REFERENCE, unit))}",
               f"refit constant {model.refit_constant(unit)}"]
-    largest = {}
-    for kind, counts in gain.items():
-        text = ", ".join(f"p {p}: {c} of {n}" for p, (c, n) in sorted(counts.items()))
-        largest[kind] = largest_share(counts)
-        lines.append(f"{kind} input, offset min-sum: {text}; largest listed rate with "
-                     f"{100 * GAIN_SHARE:.0f}% corrected: {largest[kind]}")
-    if largest["3-level"] and largest["hard"]:
-        lines.append(f"soft gain on the listed rates: {largest['3-level'] / largest['hard']:.3f}")
-    else:
-        lines.append("soft gain not known: an input misses the share at its lowest listed rate")
     for line in lines:
         print(f"{args.name}: {line}")
     return lines
@@ -264,9 +301,6 @@ def main():
     parser.add_argument("--sweep", action="store_true", help="rerun the whole sweep to pick the finalists")
     parser.add_argument("--prune-codewords", type=int, default=PRUNE_CODEWORDS)
     parser.add_argument("--final-codewords", type=int, default=FINAL_CODEWORDS)
-    parser.add_argument("--gain-codewords", type=int, default=GAIN_CODEWORDS)
-    parser.add_argument("--gain-only", action="store_true",
-                        help="take the final comparison from the result folder and measure the gain rates only")
     parser.add_argument("--finalists", type=int, default=3, help="finalists per mode after pruning")
     parser.add_argument("--prune-only", action="store_true", help="stop after the pruning sweep")
     args = parser.parse_args()
@@ -274,10 +308,7 @@ def main():
     begin = time.monotonic()
     context = multiprocessing.get_context("fork")
     with context.Pool(args.jobs, initializer=_init) as pool:
-        if args.gain_only:
-            records = json.loads((args.out / "final.json").read_text())
-            print(f"{args.name}: final comparison taken from {args.out / 'final.json'}", flush=True)
-        elif args.sweep:
+        if args.sweep:
             records = prune_sweep(args, pool)
             if args.prune_only:
                 return 0
@@ -286,41 +317,18 @@ def main():
             finalists = list(model.STUDY_FINALISTS)
             print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py; --sweep reruns "
                   f"the pruning of every candidate", flush=True)
-        if not args.gain_only:
-            records = final_comparison(args, pool, finalists)
-        chosen = choose(records)
-        if chosen is None:
-            print(f"{args.name}: FAIL: no unit has finalists of both modes")
-            return 1
-        oms, running = chosen
-        oms_arithmetic = from_record(oms)
-        gain = {"3-level": rate_counts(args, pool, oms_arithmetic, "3-level", SOFT_GAIN_RATES),
-                "hard": rate_counts(args, pool, oms_arithmetic, "hard", HARD_RATES)}
-        floor_entries = [(from_record(r), "3-level") for r in records
-                         if r["unit"] == oms["unit"] and r["mode"] == model.CORRECTED_RUNNING]
-        print(f"{args.name}: corrected finalists of u {oms['unit']:g} at p {FLOOR_RATE:.4f}", flush=True)
-        floor = measure(pool, floor_entries, args.final_codewords, FLOOR_RATE, False, args.name)
-    lines = report(args, records, oms, running, gain)
-    for entry in floor_entries:
-        lines.append(f"p {FLOOR_RATE:.4f}: {entry_text(entry)} corrects {floor[entry][0]} of {floor[entry][1]}")
-        print(f"{args.name}: {lines[-1]}")
+        print(f"{args.name}: finalists: {'; '.join(a.label() for a in finalists)}", flush=True)
+        records = final_comparison(args, pool, finalists)
+        floor = {}
+        chosen = choose(args, pool, records, floor)
+    if chosen is None:
+        print(f"{args.name}: FAIL: no unit has an offset min-sum finalist and a corrected finalist free of a floor")
+        return 1
+    oms, running = chosen
+    lines = report(args, records, oms, running, floor)
     (args.out / "choice.txt").write_text("\n".join(lines) + "\n")
     print(f"{args.name}: finished in {time.monotonic() - begin:.0f} s")
     return 0
-
-
-def pick_finalists(records, per_mode):
-    """The best candidates of each mode after pruning, and the best of the other mode at their units."""
-    complete = max(r["decoded"] for r in records)
-    kept = sorted((r for r in records if r["decoded"] == complete), key=lambda r: r["decoded"] - r["corrected"])
-    chosen = []
-    for mode in (model.OFFSET_MIN_SUM, model.CORRECTED_RUNNING):
-        chosen += [r for r in kept if r["mode"] == mode][:per_mode]
-    for unit in sorted({r["unit"] for r in chosen}):
-        for mode in (model.OFFSET_MIN_SUM, model.CORRECTED_RUNNING):
-            best = [r for r in kept if r["mode"] == mode and r["unit"] == unit][:1]
-            chosen += [r for r in best if r not in chosen]
-    return [from_record(r) for r in chosen]
 
 
 if __name__ == "__main__":
