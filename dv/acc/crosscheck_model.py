@@ -20,7 +20,7 @@ import run_acc  # noqa: E402
 # Seed 1 holds the measured codewords and seeds 2 and 3 train the study
 SEED = 4
 CODEWORDS = 50
-POINTS = ["0.0156:3-level", "0.0140:3-level", "0.0040:hard"]
+POINTS = ["0.0156:3-level", "0.0140:3-level", "0.0156:4-level", "0.0040:hard"]
 HARNESS_MODES = {model.OFFSET_MIN_SUM: 0, "corrected": 1}
 
 
@@ -37,7 +37,7 @@ def harness_results(args, binary, path, count, table, mode, offset, tag):
         last = (k + 1) * count // jobs
         command = [str(binary), f"+words={path}", f"+first={first}", f"+count={last - first}",
                    f"+cap={model.MAX_CAP}", f"+mode={HARNESS_MODES[mode]}", f"+beta={beta}",
-                   f"+beta_c={beta_c}"] + [f"+llr{b}={value}" for b, value in enumerate(table)]
+                   f"+beta_c={beta_c}", f"+entries={len(table)}"] + [f"+llr{b}={value}" for b, value in enumerate(table)]
         log = open(logs / f"{tag}_{k}.log", "w")
         processes.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=logs), log))
 
@@ -64,10 +64,10 @@ def harness_results(args, binary, path, count, table, mode, offset, tag):
     return results
 
 
-def model_results(code, decoder, seed, p, count, table, arithmetic):
+def model_results(code, decoder, seed, p, count, table, arithmetic, levels):
     indices = list(range(count))
     sent, noise = model.codewords(code, seed, indices)
-    llr = table[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p))]
+    llr = table[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p), levels)]
     hard, converged, iterations, weights = decoder.decode(llr, arithmetic, model.MAX_CAP)
     good = model.corrected(code, hard, converged, sent)
     return {i: (int(converged[i]), int(iterations[i]), int(weights[i]), int(good[i])) for i in indices}
@@ -95,11 +95,16 @@ def main():
     unit = settings[model.OFFSET_MIN_SUM].unit
     tables = {"3-level": model.soft_table(yardstick.REFERENCE_BER, unit).tolist(),
               "hard": model.hard_table(yardstick.REFERENCE_BER, unit).tolist()}
+    if args.arithmetic == "study":
+        tables["4-level"] = model.soft_table(yardstick.REFERENCE_BER, unit, 4).tolist()
+    # A core built before the study takes no 4-level table
+    if args.arithmetic == "before-study" and args.points == POINTS:
+        args.points = [point for point in POINTS if not point.endswith("4-level")]
     points = []
     for point in args.points:
         rate, _, kind = point.partition(":")
         if kind not in tables:
-            parser.error(f"point {point}: input must be 3-level or hard")
+            parser.error(f"point {point}: input must be one of {', '.join(tables)}")
         points.append((float(rate), kind))
     code = yardstick.Code(yardstick.load_base_matrix())
     decoder = model.FixedDecoder(code, model.load_schedule())
@@ -115,12 +120,14 @@ def main():
         binary = run_acc.build(args)
         for p, kind in points:
             table = tables[kind]
-            path = run_acc.words_file(args, p, args.codewords)
+            levels = run_acc.input_levels(kind)
+            path = run_acc.words_file(args, p, args.codewords, levels)
             for mode, arithmetic in settings.items():
                 tag = f"{args.name}_p{p:.4f}_{kind}_{mode}"
                 start = time.monotonic()
                 core = harness_results(args, binary, path, args.codewords, table, mode, arithmetic.offset, tag)
-                expected = model_results(code, decoder, args.seed, p, args.codewords, np.array(table), arithmetic)
+                expected = model_results(code, decoder, args.seed, p, args.codewords, np.array(table), arithmetic,
+                                         levels)
                 differ = [i for i in range(args.codewords) if core[i] != expected[i]]
                 for i in differ[:10]:
                     print(f"{args.name}:   word {i}: core converged/iterations/weight/corrected {core[i]}, "

@@ -14,6 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "models"))
+import ldpc_fixed as model  # noqa: E402
 import ldpc_numpy as yardstick  # noqa: E402
 
 TOP = "tb_acc_core"
@@ -32,15 +33,32 @@ SEED = 1
 CAP = 32
 PROGRESS_EVERY = 50
 
-# Register reset values: OFFSETS 0x1 gives beta 1 and beta_c 0
-BETA = 1
-BETA_C = 0
+# Floor run: a seed that neither the targets, the study nor the cross-check use
+FLOOR_SEED = 5
+FLOOR_CODEWORDS = 1000
+FLOOR_RATES = [0.0120, 0.0100]
+
+# Offsets and tables of the accuracy study's choice, beta and beta_c being the OFFSETS reset value
+UNIT = model.STUDY_CHOICE[model.OFFSET_MIN_SUM].unit
+BETA = model.STUDY_CHOICE[model.OFFSET_MIN_SUM].offset
+BETA_C = model.STUDY_CHOICE["corrected"].offset
 OFFSET_MIN_SUM = 0
 CORRECTED = 1
 MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected mode"}
+SOFT_INPUTS = ["3-level", "4-level"]
+INPUTS = ["hard"] + SOFT_INPUTS
 
-# Default table of sense count 1
-HARD_TABLE = [8, -8] * 4
+
+def input_table(kind):
+    """Reset table of an input at the chosen unit, from the exact bin LLRs at the reference rate."""
+    if kind == "hard":
+        return model.hard_table(yardstick.REFERENCE_BER, UNIT).tolist()
+    return model.soft_table(yardstick.REFERENCE_BER, UNIT, int(kind[0])).tolist()
+
+
+def input_levels(kind):
+    """Sense count of the words an input is mapped from; hard input maps 3-level words by their hard bit."""
+    return 4 if kind == "4-level" else 3
 
 WORD_LINE = re.compile(r"^word (\d+): converged (\d) iterations (\d+) synd_weight (\d+) "
                        r"wrong_columns (\d+) corrected (\d)")
@@ -91,15 +109,15 @@ def build(args):
     return binary
 
 
-def words_file(args, p, count):
+def words_file(args, p, count, levels=3):
     """Generate the codewords and bins of rate p once, and again when the generator changes."""
     folder = args.build_dir / "words"
     folder.mkdir(parents=True, exist_ok=True)
-    path = folder / f"seed{args.seed}_p{p:.4f}_n{count}.txt"
+    path = folder / f"seed{args.seed}_p{p:.4f}_n{count}_{levels}level.txt"
     if path.exists() and path.stat().st_mtime >= GENERATOR.stat().st_mtime:
         return path
     command = [sys.executable, str(GENERATOR), "--write-words", f"{p:.4f}", "--codewords", str(count),
-               "--seed", str(args.seed), "--out", str(path)]
+               "--seed", str(args.seed), "--levels", str(levels), "--out", str(path)]
     status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(status.stdout.rstrip().replace("write-words:", f"{args.name}: words:"), flush=True)
     if status.returncode != 0:
@@ -117,18 +135,19 @@ def _reader(process, log_path, lines):
     lines.put((process.pid, None))
 
 
-def run_point(args, binary, tag, p, table, mode, count, decide=None):
-    """Decode words 0 to count - 1 of rate p over several processes.
+def run_point(args, binary, tag, p, kind, mode, count, decide=None):
+    """Decode words 0 to count - 1 of rate p with one input over several processes.
 
     decide(corrected, failed) may return True or False to end the point early.
     Returns the corrected count, the decoded count, the iteration histogram and
     the decision.
     """
-    path = words_file(args, p, count)
+    path = words_file(args, p, count, input_levels(kind))
+    table = input_table(kind)
     jobs = max(1, min(args.jobs, count))
     logs = args.build_dir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
-    table_args = [f"+llr{b}={value}" for b, value in enumerate(table)]
+    table_args = [f"+entries={len(table)}"] + [f"+llr{b}={value}" for b, value in enumerate(table)]
     processes = {}
     lines = queue.Queue()
     threads = []
@@ -207,38 +226,73 @@ def verdict(passed):
 
 def accuracy(args, binary, count, compare_modes):
     p = yardstick.REFERENCE_BER
-    table = yardstick.llr_table(p, 3).tolist()
     need = math.ceil(ACCURACY_SHARE * count - 1e-9)
     print(f"{args.name}: {count} codewords of seed {args.seed} at the reference raw BER {p:.4f}, cap {CAP}, "
           f"beta {BETA}, beta_c {BETA_C}", flush=True)
-    print(f"{args.name}: 3-level table {' '.join(str(v) for v in table)} (bins 0 to 7)", flush=True)
+    for kind in SOFT_INPUTS:
+        print(f"{args.name}: {kind} table {' '.join(str(v) for v in input_table(kind))}", flush=True)
     results = {}
-    for mode in (OFFSET_MIN_SUM, CORRECTED):
-        begin = time.monotonic()
-        corrected, decoded, iterations, _ = run_point(args, binary, f"{args.name}_mode{mode}", p, table, mode, count)
-        results[mode] = corrected
-        worst = max(iterations)
-        print(f"{args.name}: {MODE_NAMES[mode]}: {share_text(corrected, decoded)} corrected, most iterations {worst}, "
-              f"{time.monotonic() - begin:.0f} s", flush=True)
+    for kind in SOFT_INPUTS:
+        for mode in (OFFSET_MIN_SUM, CORRECTED):
+            begin = time.monotonic()
+            corrected, decoded, iterations, _ = run_point(args, binary, f"{args.name}_{kind}_mode{mode}", p, kind,
+                                                          mode, count)
+            results[(kind, mode)] = corrected
+            worst = max(iterations)
+            print(f"{args.name}: {kind} input, {MODE_NAMES[mode]}: {share_text(corrected, decoded)} corrected, "
+                  f"most iterations {worst}, {time.monotonic() - begin:.0f} s", flush=True)
 
     failures = 0
-    for mode in (OFFSET_MIN_SUM, CORRECTED):
-        passed = results[mode] >= need
-        failures += not passed
-        print(f"{args.name}: {verdict(passed)}: {MODE_NAMES[mode]} corrects {share_text(results[mode], count)}, "
-              f"target at least {100 * ACCURACY_SHARE:.0f}% ({need} of {count})")
+    for kind in SOFT_INPUTS:
+        for mode in (OFFSET_MIN_SUM, CORRECTED):
+            passed = results[(kind, mode)] >= need
+            failures += not passed
+            print(f"{args.name}: {verdict(passed)}: {kind} input, {MODE_NAMES[mode]} corrects "
+                  f"{share_text(results[(kind, mode)], count)}, target at least {100 * ACCURACY_SHARE:.0f}% "
+                  f"({need} of {count})")
     if compare_modes:
-        passed = results[CORRECTED] >= results[OFFSET_MIN_SUM]
+        for kind in SOFT_INPUTS:
+            passed = results[(kind, CORRECTED)] >= results[(kind, OFFSET_MIN_SUM)]
+            failures += not passed
+            print(f"{args.name}: {verdict(passed)}: {kind} input, corrected mode {results[(kind, CORRECTED)]}, "
+                  f"offset min-sum {results[(kind, OFFSET_MIN_SUM)]}, target corrected no fewer than offset min-sum")
+        passed = results[("4-level", CORRECTED)] >= results[("3-level", CORRECTED)]
         failures += not passed
-        print(f"{args.name}: {verdict(passed)}: corrected mode {results[CORRECTED]}, offset min-sum "
-              f"{results[OFFSET_MIN_SUM]}, target corrected no fewer than offset min-sum")
+        print(f"{args.name}: {verdict(passed)}: corrected mode, 4-level input {results[('4-level', CORRECTED)]}, "
+              f"3-level input {results[('3-level', CORRECTED)]}, target 4-level no fewer than 3-level")
     else:
-        print(f"{args.name}: corrected mode {results[CORRECTED]}, offset min-sum {results[OFFSET_MIN_SUM]} "
-              f"(not compared on {count} codewords)")
+        print(f"{args.name}: modes and inputs not compared on {count} codewords")
     return failures
 
 
-def largest_passing(args, binary, name, table):
+def floor(args, binary):
+    """Both modes and both soft inputs on the floor seed's codewords below the reference rate."""
+    print(f"{args.name}: {args.codewords} codewords of seed {args.seed} at "
+          f"{' and '.join(f'{p:.4f}' for p in FLOOR_RATES)}, cap {CAP}, beta {BETA}, beta_c {BETA_C}", flush=True)
+    failures = 0
+    lines = []
+    for p in FLOOR_RATES:
+        for kind in SOFT_INPUTS:
+            for mode in (OFFSET_MIN_SUM, CORRECTED):
+                begin = time.monotonic()
+                corrected, decoded, _, _ = run_point(args, binary, f"{args.name}_{kind}_p{p:.4f}_mode{mode}", p,
+                                                     kind, mode, args.codewords)
+                print(f"{args.name}: p {p:.4f}, {kind} input, {MODE_NAMES[mode]}: {corrected} of {decoded} "
+                      f"corrected, {time.monotonic() - begin:.0f} s", flush=True)
+                if mode == CORRECTED:
+                    passed = corrected == decoded
+                    failures += not passed
+                    lines.append(f"{args.name}: {verdict(passed)}: p {p:.4f}, {kind} input, corrected mode corrects "
+                                 f"{corrected} of {decoded}, target every codeword")
+                else:
+                    lines.append(f"{args.name}: p {p:.4f}, {kind} input, offset min-sum corrects {corrected} of "
+                                 f"{decoded} (no target)")
+    for line in lines:
+        print(line)
+    return failures
+
+
+def largest_passing(args, binary, name):
     """Bisect the grid for the largest rate with the gain share corrected."""
     grid = yardstick.BER_GRID
     need = math.ceil(GAIN_SHARE * CODEWORDS - 1e-9)
@@ -254,7 +308,7 @@ def largest_passing(args, binary, name, table):
     def trial(position):
         p = grid[position]
         begin = time.monotonic()
-        corrected, decoded, _, decision = run_point(args, binary, f"{args.name}_{name}_{p:.4f}", p, table,
+        corrected, decoded, _, decision = run_point(args, binary, f"{args.name}_{name}_{p:.4f}", p, name,
                                                     OFFSET_MIN_SUM, CODEWORDS, decide)
         passed = bool(decision)
         print(f"{args.name}: {name} input, p = {p:.4f}: {corrected} corrected of {decoded} decoded, "
@@ -279,35 +333,48 @@ def largest_passing(args, binary, name, table):
 
 
 def soft_gain(args, binary):
-    soft_table = yardstick.llr_table(yardstick.REFERENCE_BER, 3).tolist()
-    tables = {"hard": HARD_TABLE, "3-level": soft_table}
     print(f"{args.name}: {CODEWORDS} codewords of seed {args.seed}, offset min-sum, beta {BETA}, cap {CAP}, "
           f"grid {yardstick.BER_GRID[0]} to {yardstick.BER_GRID[-1]} bisected", flush=True)
-    print(f"{args.name}: hard table {' '.join(str(v) for v in HARD_TABLE)}, "
-          f"3-level table {' '.join(str(v) for v in soft_table)}", flush=True)
-    largest = {name: largest_passing(args, binary, name, tables[name]) for name in args.inputs}
+    for kind in args.inputs:
+        print(f"{args.name}: {kind} table {' '.join(str(v) for v in input_table(kind))}", flush=True)
+    largest = {name: largest_passing(args, binary, name) for name in args.inputs}
 
-    # Judge the ratio only when both inputs were measured
-    if len(largest) != len(tables):
-        print(f"{args.name}: FAIL: only {' and '.join(largest)} input measured, so the soft gain is not known")
-        return 1
-    ratio = largest["3-level"] / largest["hard"]
-    passed = ratio >= GAIN_RATIO
-    print(f"{args.name}: {verdict(passed)}: 3-level {largest['3-level']:.4f} over hard {largest['hard']:.4f} "
-          f"is {ratio:.3f}, target at least {GAIN_RATIO}")
-    return 0 if passed else 1
+    # Judge a ratio only when both of its inputs were measured
+    failures = 0
+    if "hard" in largest and "3-level" in largest:
+        ratio = largest["3-level"] / largest["hard"]
+        passed = ratio >= GAIN_RATIO
+        failures += not passed
+        print(f"{args.name}: {verdict(passed)}: 3-level {largest['3-level']:.4f} over hard {largest['hard']:.4f} "
+              f"is {ratio:.3f}, target at least {GAIN_RATIO}")
+    else:
+        failures += 1
+        print(f"{args.name}: FAIL: the 3-level soft gain is not known without hard and 3-level input")
+    if "hard" in largest and "4-level" in largest and "3-level" in largest:
+        ratio = largest["4-level"] / largest["hard"]
+        passed = largest["4-level"] >= largest["3-level"]
+        failures += not passed
+        print(f"{args.name}: {verdict(passed)}: 4-level {largest['4-level']:.4f} over hard {largest['hard']:.4f} "
+              f"is {ratio:.3f}, target no lower than the 3-level figure")
+    else:
+        failures += 1
+        print(f"{args.name}: FAIL: the 4-level soft gain is not compared without hard, 3-level and 4-level input")
+    return failures
 
 
 def main():
     parser = argparse.ArgumentParser(description="Decoder core accuracy runs in Verilator.")
-    parser.add_argument("run", choices=["accuracy", "accuracy-quick", "soft-gain"])
+    parser.add_argument("run", choices=["accuracy", "accuracy-quick", "soft-gain", "accuracy-floor"])
     parser.add_argument("--build-dir", type=Path, required=True)
     parser.add_argument("--build-cmd", required=True, help="build command with {list}, {top} and {build_dir}")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--seed", type=int, default=SEED, help="seed of the codewords (the targets use seed 1)")
-    parser.add_argument("--inputs", nargs="+", choices=["hard", "3-level"], default=["hard", "3-level"],
-                        help="inputs that soft-gain measures")
+    parser.add_argument("--seed", type=int, help=f"seed of the codewords (the targets use seed {SEED} and the "
+                        f"floor run seed {FLOOR_SEED})")
+    parser.add_argument("--inputs", nargs="+", choices=INPUTS, default=INPUTS, help="inputs that soft-gain measures")
+    parser.add_argument("--codewords", type=int, default=FLOOR_CODEWORDS, help="codewords of the floor run")
     args = parser.parse_args()
+    if args.seed is None:
+        args.seed = FLOOR_SEED if args.run == "accuracy-floor" else SEED
     args.name = args.run
     signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(f"{args.name}: FAIL: stopped by a signal"))
     args.build_dir = args.build_dir.resolve()
@@ -318,6 +385,8 @@ def main():
             failures = accuracy(args, binary, CODEWORDS, True)
         elif args.run == "accuracy-quick":
             failures = accuracy(args, binary, QUICK_CODEWORDS, False)
+        elif args.run == "accuracy-floor":
+            failures = floor(args, binary)
         else:
             failures = soft_gain(args, binary)
     except RunError as error:

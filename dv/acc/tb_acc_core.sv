@@ -10,6 +10,10 @@ module tb_acc_core;
   localparam int BinDigits = LANES;
   localparam int SentDigits = LANES / 4;
 
+  // Bins of up to four planes, so a table has 8 or 16 entries
+  localparam int BinBits = 4;
+  localparam int MaxEntries = 1 << BinBits;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   cycle = 0;
@@ -73,8 +77,9 @@ module tb_acc_core;
   int mode;
   int beta;
   int beta_c;
-  int table_llr[LLR_TABLE_ENTRIES];
-  logic [CW_COLUMNS-1:0][LANES-1:0][BIN_W-1:0] cell_bins;
+  int table_entries;
+  int table_llr[MaxEntries];
+  logic [CW_COLUMNS-1:0][LANES-1:0][BinBits-1:0] cell_bins;
   logic [INFO_COLUMNS-1:0][LANES-1:0] sent;
 
   function automatic int hex_value(byte character);
@@ -103,11 +108,12 @@ module tb_acc_core;
       read_line(BinDigits, base_line + c, line);
       for (int lane = 0; lane < LANES; lane++) begin
         int value = hex_value(line[BinDigits-1-lane]);
-        if (value < 0 || value >= LLR_TABLE_ENTRIES) begin
-          $display("TEST FAILED: %s line %0d: bad bin digit", words_path, base_line + c);
+        if (value < 0 || value >= table_entries) begin
+          $display("TEST FAILED: %s line %0d: bin digit outside the %0d-entry table", words_path,
+                   base_line + c, table_entries);
           $fatal(1);
         end
-        cell_bins[c][lane] = BIN_W'(value);
+        cell_bins[c][lane] = BinBits'(value);
       end
     end
 
@@ -212,7 +218,12 @@ module tb_acc_core;
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("beta=%d", beta)) beta = 1;
     if (!$value$plusargs("beta_c=%d", beta_c)) beta_c = 0;
-    for (int b = 0; b < LLR_TABLE_ENTRIES; b++) begin
+    if (!$value$plusargs("entries=%d", table_entries)) table_entries = 8;
+    if (table_entries != 8 && table_entries != MaxEntries) begin
+      $display("TEST FAILED: +entries=%0d, expected 8 or %0d", table_entries, MaxEntries);
+      $fatal(1);
+    end
+    for (int b = 0; b < table_entries; b++) begin
       if (!$value$plusargs($sformatf("llr%0d=%%d", b), table_llr[b])) begin
         $display("TEST FAILED: no +llr%0d=VALUE given", b);
         $fatal(1);
@@ -224,8 +235,11 @@ module tb_acc_core;
     end
     $display("tb_acc_core: words %0d to %0d of %s, cap %0d, mode %0d, beta %0d, beta_c %0d",
              first_word, first_word + word_count - 1, words_path, cap, mode, beta, beta_c);
-    $display("tb_acc_core: table %0d %0d %0d %0d %0d %0d %0d %0d", table_llr[0], table_llr[1],
-             table_llr[2], table_llr[3], table_llr[4], table_llr[5], table_llr[6], table_llr[7]);
+    begin
+      automatic string text = "";
+      for (int b = 0; b < table_entries; b++) text = {text, $sformatf(" %0d", table_llr[b])};
+      $display("tb_acc_core: table of %0d entries:%s", table_entries, text);
+    end
 
     // Open the words and pass over those before the range
     fd = $fopen(words_path, "r");
