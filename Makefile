@@ -68,7 +68,7 @@ export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: help lint test coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
-	accuracy accuracy-quick accuracy-crosscheck accuracy-study soft-gain check-pdk
+	accuracy accuracy-quick accuracy-floor accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
 	@echo "Targets:"
@@ -94,25 +94,30 @@ help:
 	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
-	@echo "  ber-reference  the read windows, and the raw error rate at which the"
-	@echo "          floating-point decoder corrects all 500 codewords of 3-level reads"
-	@echo "          (several minutes)"
+	@echo "  ber-reference  the read windows of 3-level and 4-level reads, and the raw error"
+	@echo "          rate at which the floating-point decoder corrects all 500 codewords of"
+	@echo "          3-level reads (several minutes)"
 	@echo "  accuracy  the decoder core in Verilator on the 500 codewords at the reference"
-	@echo "          rate in both check-node modes, against the accuracy targets, in JOBS"
-	@echo "          processes (a codeword that fails takes about 2 CPU-seconds)"
+	@echo "          rate with 3-level and 4-level input in both check-node modes, against the"
+	@echo "          accuracy targets, in JOBS processes (a codeword that fails takes about"
+	@echo "          2 CPU-seconds)"
 	@echo "  accuracy-quick  the same on the first 50 codewords, against the 98% target only"
+	@echo "  accuracy-floor  the decoder core in Verilator on 1,000 codewords of seed 5 at"
+	@echo "          0.0120 and 0.0100 with 3-level and 4-level input in both modes; fails"
+	@echo "          unless the corrected mode corrects every codeword"
 	@echo "  soft-gain  the largest raw error rate with 95% of the 500 codewords corrected, for"
-	@echo "          hard and for 3-level input, against the soft-gain target; each bisection"
-	@echo "          step decodes up to 500 codewords. GAIN_INPUTS=hard or 3-level measures"
-	@echo "          one input only and then fails, since no ratio is known"
+	@echo "          hard, 3-level and 4-level input, against the soft-gain targets; each"
+	@echo "          bisection step decodes up to 500 codewords. GAIN_INPUTS limits the inputs"
+	@echo "          and then fails, since a ratio or a comparison is not known"
 	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
-	@echo "          on 50 codewords of seed 4 at three points (3-level input at 0.0156 and"
-	@echo "          0.0140, hard input at 0.0040) in both modes, every word's"
-	@echo "          result compared (ARITHMETIC=study, the default, or before-study)"
+	@echo "          on 50 codewords of seed 4 at four points (3-level input at 0.0156 and"
+	@echo "          0.0140, 4-level input at 0.0156, hard input at 0.0040) in both modes,"
+	@echo "          every word's result compared (ARITHMETIC=study, the default, or"
+	@echo "          before-study without the 4-level point)"
 	@echo "  accuracy-study  the fixed-point finalists of the accuracy study on 500 codewords"
-	@echo "          of each training seed at three rates, the choice, the soft-gain rates and"
-	@echo "          the corrected finalists at 0.0120 (STUDY_SWEEP=yes first prunes every"
-	@echo "          candidate again)"
+	@echo "          of each training seed at two rates with 3-level and 4-level input, the"
+	@echo "          floor check of the corrected finalists and the choice (STUDY_SWEEP=yes"
+	@echo "          first prunes every candidate again)"
 	@echo "  help    this list"
 	@echo "Builds: $(BUILDS). Tool commands are in tools/tools.mk."
 
@@ -340,19 +345,22 @@ ber-reference:
 	@python3 dv/models/ldpc_numpy.py --find-ber --jobs $(JOBS)
 
 # Decoder core accuracy in Verilator, words and build in $(BUILD_DIR)/acc
-# GAIN_INPUTS limits soft-gain to one input, which measures no ratio
-GAIN_INPUTS ?= hard 3-level
+# GAIN_INPUTS limits soft-gain to some inputs, which leaves a ratio or comparison unknown
+GAIN_INPUTS ?= hard 3-level 4-level
 ACC_RUN = python3 dv/acc/run_acc.py --build-dir $(BUILD_DIR)/acc --jobs $(JOBS) \
 	--build-cmd '$(VERILATOR_BUILD_CMD)'
 
 # The accuracy runs count no coverage
-accuracy accuracy-quick soft-gain: VERILATOR_COVERAGE =
+accuracy accuracy-quick accuracy-floor soft-gain: VERILATOR_COVERAGE =
 
 accuracy:
 	@$(ACC_RUN) accuracy
 
 accuracy-quick:
 	@$(ACC_RUN) accuracy-quick
+
+accuracy-floor:
+	@$(ACC_RUN) accuracy-floor
 
 soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
