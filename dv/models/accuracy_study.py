@@ -16,16 +16,18 @@ import ldpc_numpy as yardstick  # noqa: E402
 
 # Training seeds; seed 1 holds the codewords that the targets are measured on
 TRAINING_SEEDS = [2, 3]
-UNITS = [0.375, 0.5, 0.625, 0.75, 1.0]
-OFFSETS = [0, 1, 2, 3]
+# The first study's pruning left units below 0.5 and above 0.75, beta 0 and 3
+# and beta_c above 1 well behind, so they are not tried again
+UNITS = [0.5, 0.625, 0.75]
+OFFSETS = [1, 2]
 CORRECTED_OFFSETS = [0, 1]
 FINE_BITS = [0, 1, 2]
 ROUNDINGS = [model.NEAREST, model.FLOOR]
 INPUTS = ["3-level", "4-level"]
-PRUNE_CODEWORDS = 200
+PRUNE_CODEWORDS = 100
 FINAL_CODEWORDS = 500
 # Prune after small rounds first, so that a hopeless candidate costs little
-PRUNE_ROUNDS = [10, 20, 20, 50, 100]
+PRUNE_ROUNDS = [10, 20, 20, 50]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
 TIE_RATE = 0.0162
