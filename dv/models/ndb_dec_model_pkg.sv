@@ -25,7 +25,10 @@ package ndb_dec_model_pkg;
   localparam real LLR_UNIT = 0.5;
   localparam int FINE_BITS = 2;
   localparam int FINE_SCALE = 1 << FINE_BITS;
-  localparam int FINE_LIMIT = MSG_LIMIT * FINE_SCALE;
+
+  // The corrected mode's running sums take |v| up to 31
+  localparam int RUNNING_LIMIT = 31;
+  localparam int FINE_LIMIT = RUNNING_LIMIT * FINE_SCALE;
   localparam int J_ENTRIES = 2 * FINE_LIMIT + 1;
 
   typedef logic [Z-1:0] hd_word_t;
@@ -325,9 +328,8 @@ package ndb_dec_model_pkg;
         int out_other;
         for (int k = 0; k < count; k++) begin
           int magnitude = v2c[k][r] < 0 ? -v2c[k][r] : v2c[k][r];
-          int fine;
+          int fine = (magnitude > RUNNING_LIMIT ? RUNNING_LIMIT : magnitude) * FINE_SCALE;
           if (magnitude > MSG_LIMIT) magnitude = MSG_LIMIT;
-          fine = magnitude * FINE_SCALE;
           parity ^= v2c[k][r] < 0;
 
           // Running sums of every edge and of every edge but the minimum's

@@ -4,24 +4,24 @@ module ndb_dec_cnu
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                                     clk,
+    input  logic                                         clk,
     // Valid, first flag and edge, one copy for each lane group
-    input  logic       [STATE_GROUPS-1:0]            in_valid,
-    input  logic       [STATE_GROUPS-1:0]            in_first,
-    input  edge_t      [STATE_GROUPS-1:0]            in_edge,
-    input  logic       [       LANES-1:0][MAG_W-1:0] in_mag,
-    input  logic       [       LANES-1:0]            in_sign,
+    input  logic       [STATE_GROUPS-1:0]                in_valid,
+    input  logic       [STATE_GROUPS-1:0]                in_first,
+    input  edge_t      [STATE_GROUPS-1:0]                in_edge,
+    input  logic       [       LANES-1:0][RUNNING_W-1:0] in_mag,
+    input  logic       [       LANES-1:0]                in_sign,
     // Finalize strobe and held set, one copy for each lane group
-    input  logic       [STATE_GROUPS-1:0]            fin_valid,
-    input  logic       [STATE_GROUPS-1:0]            fin_set,
-    input  cn_mode_e                                 cfg_mode,
-    input  logic       [      BETA_W-1:0]            cfg_beta,
-    input  logic       [      BETA_W-1:0]            cfg_beta_c,
-    output cn_stored_t [       LANES-1:0]            fin_stored,
-    input  logic       [STATE_GROUPS-1:0]            held_set,
-    output cn_state_t  [       LANES-1:0]            held_state,
+    input  logic       [STATE_GROUPS-1:0]                fin_valid,
+    input  logic       [STATE_GROUPS-1:0]                fin_set,
+    input  cn_mode_e                                     cfg_mode,
+    input  logic       [      BETA_W-1:0]                cfg_beta,
+    input  logic       [      BETA_W-1:0]                cfg_beta_c,
+    output cn_stored_t [       LANES-1:0]                fin_stored,
+    input  logic       [STATE_GROUPS-1:0]                held_set,
+    output cn_state_t  [       LANES-1:0]                held_state,
     // Running magnitude past its range, which box-plus never gives
-    output logic                                     fine_overrange
+    output logic                                         fine_overrange
 );
 
   logic [LANES-1:0] lane_overrange;
@@ -41,8 +41,8 @@ module ndb_dec_cnu
     cn_state_t fin_state;
     cn_state_t held_q       [2];
 
-    assign mag = in_mag[lane];
-    assign fine_mag = to_fine(mag);
+    assign mag = to_mag(in_mag[lane]);
+    assign fine_mag = to_fine(in_mag[lane]);
 
     // Track the two smallest magnitudes, the first edge at the minimum and the sign parity
     always_ff @(posedge clk) begin

@@ -24,130 +24,130 @@ module ndb_dec_core
   localparam int DRAIN_CYCLES = 16;
 
   // Control
-  logic                                      start;
-  logic                                      start_ready;
-  dec_cfg_t                                  cfg;
-  bank_id_t                                  llr_bank;
-  bank_id_t                                  hd_bank;
-  logic                                      done_valid;
-  job_id_t                                   done_job;
-  dec_result_t                               done_result;
-  logic                                      llr_done;
-  logic                                      halt;
-  logic        [WR_GO_COPIES-1:0]            wr_halt;
-  logic                                      stop_valid;
-  logic        [       SEQ_W-1:0]            stop_seq;
-  logic                                      abort;
+  logic                                          start;
+  logic                                          start_ready;
+  dec_cfg_t                                      cfg;
+  bank_id_t                                      llr_bank;
+  bank_id_t                                      hd_bank;
+  logic                                          done_valid;
+  job_id_t                                       done_job;
+  dec_result_t                                   done_result;
+  logic                                          llr_done;
+  logic                                          halt;
+  logic        [WR_GO_COPIES-1:0]                wr_halt;
+  logic                                          stop_valid;
+  logic        [       SEQ_W-1:0]                stop_seq;
+  logic                                          abort;
 
   // Read side
-  logic                                      rd_issue;
-  rd_ctl_t                                   rd_ctl;
-  logic                                      rd_iter_start;
-  logic        [      ITER_W-1:0]            rd_iter;
-  logic                                      rd_layer_end;
-  logic                                      fifo_room;
-  logic                                      held_room;
-  logic        [    FIFO_PTR_W:0]            fifo_committed;
-  logic        [             1:0]            fin_inflight;
-  logic                                      p1_valid;
-  rd_ctl_t                                   p1_ctl;
-  logic                                      p2_valid;
-  rd_ctl_t                                   p2_ctl;
-  logic                                      p3_valid;
-  rd_ctl_t                                   p3_ctl;
-  logic                                      llr_req_valid;
-  word_addr_t                                llr_req_addr;
-  logic        [ POST_WORD_W-1:0]            post_rdata;
-  logic        [       LANES-1:0]            sign_rdata;
-  cn_stored_t  [       LANES-1:0]            state_rdata;
-  logic                                      llr_expected;
-  logic                                      llr_error;
-  logic                                      check_valid;
-  logic                                      check_first;
-  logic                                      check_last;
-  logic        [       LANES-1:0]            check_hd;
-  logic                                      v2c_valid;
+  logic                                          rd_issue;
+  rd_ctl_t                                       rd_ctl;
+  logic                                          rd_iter_start;
+  logic        [      ITER_W-1:0]                rd_iter;
+  logic                                          rd_layer_end;
+  logic                                          fifo_room;
+  logic                                          held_room;
+  logic        [    FIFO_PTR_W:0]                fifo_committed;
+  logic        [             1:0]                fin_inflight;
+  logic                                          p1_valid;
+  rd_ctl_t                                       p1_ctl;
+  logic                                          p2_valid;
+  rd_ctl_t                                       p2_ctl;
+  logic                                          p3_valid;
+  rd_ctl_t                                       p3_ctl;
+  logic                                          llr_req_valid;
+  word_addr_t                                    llr_req_addr;
+  logic        [ POST_WORD_W-1:0]                post_rdata;
+  logic        [       LANES-1:0]                sign_rdata;
+  cn_stored_t  [       LANES-1:0]                state_rdata;
+  logic                                          llr_expected;
+  logic                                          llr_error;
+  logic                                          check_valid;
+  logic                                          check_first;
+  logic                                          check_last;
+  logic        [       LANES-1:0]                check_hd;
+  logic                                          v2c_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The check-node side uses only the edge fields
-  rd_ctl_t                                   v2c_ctl;
+  rd_ctl_t                                       v2c_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ FIFO_WORD_W-1:0]            v2c_word;
-  logic        [       LANES-1:0][MAG_W-1:0] v2c_mag;
-  logic        [       LANES-1:0]            v2c_sign;
-  logic        [ FIFO_GROUPS-1:0]            v2c_push;
-  logic        [STATE_GROUPS-1:0]            v2c_group_valid;
-  logic        [STATE_GROUPS-1:0]            v2c_group_first;
-  edge_t       [STATE_GROUPS-1:0]            v2c_group_edge;
-  logic        [DRAIN_CYCLES-1:0]            rd_history;
+  logic        [ FIFO_WORD_W-1:0]                v2c_word;
+  logic        [       LANES-1:0][RUNNING_W-1:0] v2c_mag;
+  logic        [       LANES-1:0]                v2c_sign;
+  logic        [ FIFO_GROUPS-1:0]                v2c_push;
+  logic        [STATE_GROUPS-1:0]                v2c_group_valid;
+  logic        [STATE_GROUPS-1:0]                v2c_group_first;
+  edge_t       [STATE_GROUPS-1:0]                v2c_group_edge;
+  logic        [DRAIN_CYCLES-1:0]                rd_history;
 
   // Check-node state
-  logic                                      fin_valid;
-  logic        [STATE_GROUPS-1:0]            group_fin_valid;
-  logic        [STATE_GROUPS-1:0]            group_fin_set;
-  cn_stored_t  [       LANES-1:0]            fin_stored;
-  cn_state_t   [       LANES-1:0]            held_state;
-  logic        [STATE_GROUPS-1:0]            group_held_set;
-  edge_t       [STATE_GROUPS-1:0]            group_write_edge;
+  logic                                          fin_valid;
+  logic        [STATE_GROUPS-1:0]                group_fin_valid;
+  logic        [STATE_GROUPS-1:0]                group_fin_set;
+  cn_stored_t  [       LANES-1:0]                fin_stored;
+  cn_state_t   [       LANES-1:0]                held_state;
+  logic        [STATE_GROUPS-1:0]                group_held_set;
+  edge_t       [STATE_GROUPS-1:0]                group_write_edge;
 
   // Write side
-  logic                                      wr_count_issue;
-  logic        [ FIFO_GROUPS-1:0]            wr_fifo_issue;
-  wr_ctl_t                                   wr_ctl;
-  logic                                      wr_phase_active;
-  logic        [             1:0]            layers_ready;
-  logic        [ FIFO_WORD_W-1:0]            fifo_rdata;
-  logic                                      w0_valid;
-  wr_ctl_t                                   w0_ctl;
-  logic                                      w1_valid;
+  logic                                          wr_count_issue;
+  logic        [ FIFO_GROUPS-1:0]                wr_fifo_issue;
+  wr_ctl_t                                       wr_ctl;
+  logic                                          wr_phase_active;
+  logic        [             1:0]                layers_ready;
+  logic        [ FIFO_WORD_W-1:0]                fifo_rdata;
+  logic                                          w0_valid;
+  wr_ctl_t                                       w0_ctl;
+  logic                                          w1_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The memories and syndrome take only part of the control
-  wr_ctl_t                                   w1_ctl;
+  wr_ctl_t                                       w1_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ POST_WORD_W-1:0]            w1_post;
-  logic        [       LANES-1:0]            w1_c2v_sign;
-  logic        [       LANES-1:0]            w1_hd;
-  logic        [       LANES-1:0]            w1_flip;
-  msg_t        [       LANES-1:0]            w0_c2v;
-  logic        [DRAIN_CYCLES-1:0]            wr_history;
-  logic                                      hd_busy;
-  logic                                      hd_valid;
-  word_addr_t                                hd_addr;
-  logic        [   HD_WORD_W-1:0]            hd_data;
-  crc_t                                      hd_crc;
+  logic        [ POST_WORD_W-1:0]                w1_post;
+  logic        [       LANES-1:0]                w1_c2v_sign;
+  logic        [       LANES-1:0]                w1_hd;
+  logic        [       LANES-1:0]                w1_flip;
+  msg_t        [       LANES-1:0]                w0_c2v;
+  logic        [DRAIN_CYCLES-1:0]                wr_history;
+  logic                                          hd_busy;
+  logic                                          hd_valid;
+  word_addr_t                                    hd_addr;
+  logic        [   HD_WORD_W-1:0]                hd_data;
+  crc_t                                          hd_crc;
 
   // Syndromes
-  logic                                      layer_valid;
-  logic                                      layer_zero;
-  logic                                      layer_flip;
-  layer_tag_t                                layer_tag;
-  logic                                      check_synd_valid;
-  logic        [       LANES-1:0]            check_synd;
-  logic                                      check_weight_valid;
-  logic        [    WEIGHT_W-1:0]            check_weight;
+  logic                                          layer_valid;
+  logic                                          layer_zero;
+  logic                                          layer_flip;
+  layer_tag_t                                    layer_tag;
+  logic                                          check_synd_valid;
+  logic        [       LANES-1:0]                check_synd;
+  logic                                          check_weight_valid;
+  logic        [    WEIGHT_W-1:0]                check_weight;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker
-  logic                                      fifo_pop;
-  logic                                      fifo_push;
-  logic                                      wr_issue;
-  logic                                      post_overrange;
-  logic                                      fifo_empty;
-  logic                                      fifo_full;
-  logic        [    FIFO_PTR_W:0]            fifo_count;
-  logic                                      wr_phase_start;
-  logic                                      v2c_overrange;
-  logic                                      hazard_stall;
-  logic                                      pending_hit;
+  logic                                          fifo_pop;
+  logic                                          fifo_push;
+  logic                                          wr_issue;
+  logic                                          post_overrange;
+  logic                                          fifo_empty;
+  logic                                          fifo_full;
+  logic        [    FIFO_PTR_W:0]                fifo_count;
+  logic                                          wr_phase_start;
+  logic                                          v2c_overrange;
+  logic                                          hazard_stall;
+  logic                                          pending_hit;
 
   // Syndrome outputs that one side does not need
-  logic                                      layer_synd_valid;
-  logic        [       LANES-1:0]            layer_synd;
-  layer_tag_t                                layer_synd_tag;
-  logic                                      check_synd_tag;
-  logic                                      check_zero_valid;
-  logic                                      check_zero;
-  logic                                      check_flip;
-  logic                                      check_tag;
+  logic                                          layer_synd_valid;
+  logic        [       LANES-1:0]                layer_synd;
+  layer_tag_t                                    layer_synd_tag;
+  logic                                          check_synd_tag;
+  logic                                          check_zero_valid;
+  logic                                          check_zero;
+  logic                                          check_flip;
+  logic                                          check_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Start, stop rule and result

@@ -44,19 +44,27 @@ package ndb_dec_core_pkg;
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;
   localparam int unsigned V2C_SAT = (1 << (V2C_W - 1)) - 1;
 
+  // Largest v2c magnitude that the corrected mode's running sums take
+  // A check whose other edges all sit at the 15 of a saturated channel LLR
+  // would otherwise return less than 15, and a parity column of two checks
+  // with a wrong channel LLR of 15 could never be turned.
+  localparam int unsigned RUNNING_MAX = 31;
+  localparam int unsigned RUNNING_W = 5;
+
   // Fine bits of the corrected mode's running magnitudes, and the width of the
   // Jacobian table, whose largest entry is J(0)
   localparam int unsigned FINE_W = 2;
-  localparam int unsigned FINE_MAG_W = MAG_W + FINE_W;
+  localparam int unsigned FINE_MAG_W = RUNNING_W + FINE_W;
   localparam int unsigned FINE_SUM_W = FINE_MAG_W + 1;
   localparam int unsigned FINE_HALF = (FINE_W == 0) ? 0 : 1 << (FINE_W - 1);
-  localparam int unsigned FINE_MAX = MSG_MAX << FINE_W;
+  localparam int unsigned FINE_MAX = RUNNING_MAX << FINE_W;
   localparam int unsigned JACOBIAN_W = 4;
 
   typedef logic signed [POST_W-1:0] post_t;
   typedef logic signed [V2C_W-1:0] v2c_t;
   typedef logic signed [MSG_W-1:0] msg_t;
   typedef logic [MAG_W-1:0] mag_t;
+  typedef logic [RUNNING_W-1:0] running_t;
   typedef logic [EDGE_W-1:0] edge_t;
   typedef logic [FINE_MAG_W-1:0] fine_t;
   typedef logic [FINE_SUM_W-1:0] fine_sum_t;
@@ -163,9 +171,14 @@ package ndb_dec_core_pkg;
     return (result < 0) ? '0 : fine_t'(result);
   endfunction
 
-  // Fine magnitude of a message magnitude
-  function automatic fine_t to_fine(mag_t value);
+  // Fine magnitude of a running-sum input
+  function automatic fine_t to_fine(running_t value);
     return fine_t'(value) << FINE_W;
+  endfunction
+
+  // Message magnitude of a running-sum input, clamped at 15
+  function automatic mag_t to_mag(running_t value);
+    return (value > running_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(value);
   endfunction
 
   // Round a fine magnitude to message units, halves up, then subtract the offset

@@ -6,35 +6,35 @@ module ndb_dec_read_path
 #(
     parameter int SHIFT_STAGES = 3
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     flush,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         flush,
     // Circulant arriving with its memory data
-    input  logic                                     in_valid,
-    input  rd_ctl_t                                  in_ctl,
-    input  logic       [  LLR_WORD_W-1:0]            llr_data,
-    input  logic       [ POST_WORD_W-1:0]            post_data,
-    input  logic       [       LANES-1:0]            sign_data,
-    input  cn_stored_t [       LANES-1:0]            state_data,
+    input  logic                                         in_valid,
+    input  rd_ctl_t                                      in_ctl,
+    input  logic       [  LLR_WORD_W-1:0]                llr_data,
+    input  logic       [ POST_WORD_W-1:0]                post_data,
+    input  logic       [       LANES-1:0]                sign_data,
+    input  cn_stored_t [       LANES-1:0]                state_data,
     // Check pass hard decisions in layer alignment
-    output logic                                     check_valid,
-    output logic                                     check_first,
-    output logic                                     check_last,
-    output logic       [       LANES-1:0]            check_hd,
+    output logic                                         check_valid,
+    output logic                                         check_first,
+    output logic                                         check_last,
+    output logic       [       LANES-1:0]                check_hd,
     // v2c messages towards the FIFO and the check-node units
-    output logic                                     out_valid,
-    output rd_ctl_t                                  out_ctl,
-    output logic       [ FIFO_WORD_W-1:0]            out_fifo_word,
-    output logic       [       LANES-1:0][MAG_W-1:0] out_mag,
-    output logic       [       LANES-1:0]            out_sign,
+    output logic                                         out_valid,
+    output rd_ctl_t                                      out_ctl,
+    output logic       [ FIFO_WORD_W-1:0]                out_fifo_word,
+    output logic       [       LANES-1:0][RUNNING_W-1:0] out_mag,
+    output logic       [       LANES-1:0]                out_sign,
     // Copies of the valid for each FIFO group, and of the valid, first flag
     // and edge for each check-node lane group
-    output logic       [ FIFO_GROUPS-1:0]            out_push,
-    output logic       [STATE_GROUPS-1:0]            out_group_valid,
-    output logic       [STATE_GROUPS-1:0]            out_group_first,
-    output edge_t      [STATE_GROUPS-1:0]            out_group_edge,
+    output logic       [ FIFO_GROUPS-1:0]                out_push,
+    output logic       [STATE_GROUPS-1:0]                out_group_valid,
+    output logic       [STATE_GROUPS-1:0]                out_group_first,
+    output edge_t      [STATE_GROUPS-1:0]                out_group_edge,
     // Saturation that the code never needs
-    output logic                                     v2c_overrange
+    output logic                                         v2c_overrange
 );
 
   typedef logic [POST_WORD_W-1:0] post_word_t;
@@ -106,11 +106,11 @@ module ndb_dec_read_path
   end
 
   // Form the v2c messages
-  logic                                 v2c_valid_q;
-  rd_ctl_t                              v2c_ctl_q;
-  logic    [FIFO_WORD_W-1:0]            v2c_word_q;
-  logic    [      LANES-1:0][MAG_W-1:0] v2c_mag_q;
-  logic    [      LANES-1:0]            v2c_sign_q;
+  logic                                     v2c_valid_q;
+  rd_ctl_t                                  v2c_ctl_q;
+  logic    [FIFO_WORD_W-1:0]                v2c_word_q;
+  logic    [      LANES-1:0][RUNNING_W-1:0] v2c_mag_q;
+  logic    [      LANES-1:0]                v2c_sign_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -142,9 +142,9 @@ module ndb_dec_read_path
       v2c_word_q[lane*FIFO_LANE_W+:FIFO_LANE_W] <= {old_hd, v2c};
       v2c_sign_q[lane] <= v2c[V2C_W-1];
       if (v2c[V2C_W-1]) begin
-        v2c_mag_q[lane] <= (-v2c > v2c_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(-v2c);
+        v2c_mag_q[lane] <= (-v2c > v2c_t'(RUNNING_MAX)) ? running_t'(RUNNING_MAX) : running_t'(-v2c);
       end else begin
-        v2c_mag_q[lane] <= (v2c > v2c_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(v2c);
+        v2c_mag_q[lane] <= (v2c > v2c_t'(RUNNING_MAX)) ? running_t'(RUNNING_MAX) : running_t'(v2c);
       end
     end
   end
