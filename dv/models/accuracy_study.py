@@ -30,8 +30,7 @@ FINAL_CODEWORDS = 500
 PRUNE_ROUNDS = [10, 20, 20, 50]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
-TIE_RATE = 0.0162
-FINAL_RATES = [REFERENCE, TIE_RATE]
+FINAL_RATES = [REFERENCE]
 
 # Rates below the reference where the corrected mode must correct every training codeword
 FLOOR_RATES = [0.0120, 0.0100]
@@ -61,13 +60,15 @@ def _decode(task):
     if key not in _worker["words"]:
         _worker["words"] = {key: model.codewords(code, seed, list(range(first, first + count)))}
     sent, noise = _worker["words"][key]
-    out = {}
+
+    # Decode the inputs as one batch, since each codeword decodes on its own
+    llr = []
     for kind in inputs:
         levels = 1 if kind == "hard" else int(kind[0])
-        llr = input_table(arithmetic, kind)[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p), levels)]
-        hard, converged, _, _ = _worker["decoder"].decode(llr, arithmetic, model.MAX_CAP)
-        out[kind] = int(model.corrected(code, hard, converged, sent).sum())
-    return out, count
+        llr.append(input_table(arithmetic, kind)[yardstick.read_bins(sent, noise, yardstick.noise_sigma(p), levels)])
+    hard, converged, _, _ = _worker["decoder"].decode(np.concatenate(llr), arithmetic, model.MAX_CAP)
+    good = model.corrected(code, hard, converged, np.concatenate([sent] * len(inputs)))
+    return {kind: int(good[k * count:(k + 1) * count].sum()) for k, kind in enumerate(inputs)}, count
 
 
 def candidates():
@@ -195,7 +196,7 @@ def pick_finalists(records, per_mode):
     return [from_record(r) for r in chosen]
 
 
-def final_comparison(args, pool, finalists):
+def final_comparison(args, pool, finalists, pruning):
     table = {}
     for p in FINAL_RATES:
         print(f"{args.name}: {len(finalists)} finalists on {args.final_codewords} codewords of each training seed "
@@ -208,15 +209,16 @@ def final_comparison(args, pool, finalists):
     for entry in finalists:
         record = to_record(entry, table[entry][f"{REFERENCE:.4f}"])
         record["rates"] = {p: result["corrected"] for p, result in table[entry].items()}
+        record["pruning"] = pruning.get(entry)
         records.append(record)
     write_json(args.out / "final.json", records)
     return records
 
 
 def score(record):
-    """Codewords corrected at the reference rate over both inputs, then at the tie rate."""
-    rates = record["rates"]
-    return tuple(sum(rates[f"{p:.4f}"].values()) for p in FINAL_RATES)
+    """Finalist codewords corrected at the reference rate over both inputs, then pruning codewords."""
+    return (sum(record["rates"][f"{REFERENCE:.4f}"].values()),
+            sum(record["pruning"].values()) if record.get("pruning") else 0)
 
 
 def floor_check(args, pool, arithmetic, cache):
@@ -239,7 +241,7 @@ def choose(args, pool, records, floor):
 
     In each mode the candidate of a unit that corrects the most finalist
     codewords at the reference rate, over both inputs, is taken, and a tie is
-    broken at the tie rate. In the corrected mode a candidate that misses a
+    broken by the codewords it corrected in the pruning rounds. In the corrected mode a candidate that misses a
     codeword at a floor rate is rejected and the next one of the unit is taken.
     The unit is the one whose weaker mode corrects more, then the one with the
     larger sum of both modes.
@@ -303,7 +305,7 @@ def main():
     parser.add_argument("--sweep", action="store_true", help="rerun the whole sweep to pick the finalists")
     parser.add_argument("--prune-codewords", type=int, default=PRUNE_CODEWORDS)
     parser.add_argument("--final-codewords", type=int, default=FINAL_CODEWORDS)
-    parser.add_argument("--finalists", type=int, default=3, help="finalists per mode after pruning")
+    parser.add_argument("--finalists", type=int, default=2, help="finalists per mode after pruning")
     parser.add_argument("--prune-only", action="store_true", help="stop after the pruning sweep")
     args = parser.parse_args()
     args.name = "accuracy-study"
@@ -315,12 +317,14 @@ def main():
             if args.prune_only:
                 return 0
             finalists = pick_finalists(records, args.finalists)
+            pruning = {from_record(r): r["corrected"] for r in records}
         else:
             finalists = list(model.STUDY_FINALISTS)
+            pruning = {}
             print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py; --sweep reruns "
                   f"the pruning of every candidate", flush=True)
         print(f"{args.name}: finalists: {'; '.join(a.label() for a in finalists)}", flush=True)
-        records = final_comparison(args, pool, finalists)
+        records = final_comparison(args, pool, finalists, pruning)
         floor = {}
         chosen = choose(args, pool, records, floor)
     if chosen is None:
