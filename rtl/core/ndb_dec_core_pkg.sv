@@ -181,12 +181,13 @@ package ndb_dec_core_pkg;
     return (value > running_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(value);
   endfunction
 
-  // Round a fine magnitude to message units, halves up, then subtract the offset
+  // Round a fine magnitude to message units, halves up, take off the offset and clamp at 15
+  // A rounded sum can pass 15, so the offset comes off before the clamp.
   function automatic mag_t fine_message(fine_t value, logic [BETA_W-1:0] offset);
     logic [FINE_MAG_W:0] rounded;
     rounded = ({1'b0, value} + (FINE_MAG_W + 1)'(FINE_HALF)) >> FINE_W;
-    if (rounded > (FINE_MAG_W + 1)'(MSG_MAX)) rounded = (FINE_MAG_W + 1)'(MSG_MAX);
-    return sub_floor(mag_t'(rounded), offset);
+    rounded = (rounded > (FINE_MAG_W + 1)'(offset)) ? rounded - (FINE_MAG_W + 1)'(offset) : '0;
+    return (rounded > (FINE_MAG_W + 1)'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(rounded);
   endfunction
 
 endpackage
