@@ -24,10 +24,10 @@ CORRECTED_OFFSETS = [0, 1]
 FINE_BITS = [0, 1, 2]
 ROUNDINGS = [model.NEAREST, model.FLOOR]
 INPUTS = ["3-level", "4-level"]
-PRUNE_CODEWORDS = 100
+PRUNE_CODEWORDS = 50
 FINAL_CODEWORDS = 500
 # Prune after small rounds first, so that a hopeless candidate costs little
-PRUNE_ROUNDS = [10, 20, 20, 50]
+PRUNE_ROUNDS = [10, 20, 20]
 ROUND_WORDS = 100
 REFERENCE = yardstick.REFERENCE_BER
 FINAL_RATES = [REFERENCE]
@@ -216,9 +216,9 @@ def final_comparison(args, pool, finalists, pruning):
 
 
 def score(record):
-    """Finalist codewords corrected at the reference rate over both inputs, then pruning codewords."""
-    return (sum(record["rates"][f"{REFERENCE:.4f}"].values()),
-            sum(record["pruning"].values()) if record.get("pruning") else 0)
+    """Codewords corrected at the reference rate over both inputs, then the simpler arithmetic."""
+    simpler = (-record["fine"], record["rounding"] == model.NEAREST, -record["offset"])
+    return (sum(record["rates"][f"{REFERENCE:.4f}"].values()),) + simpler
 
 
 def floor_check(args, pool, arithmetic, cache):
@@ -239,9 +239,9 @@ def floor_check(args, pool, arithmetic, cache):
 def choose(args, pool, records, floor):
     """One unit for both modes, the corrected mode free of a floor on the training codewords.
 
-    In each mode the candidate of a unit that corrects the most finalist
-    codewords at the reference rate, over both inputs, is taken, and a tie is
-    broken by the codewords it corrected in the pruning rounds. In the corrected mode a candidate that misses a
+    In each mode the candidate of a unit that corrects the most codewords at
+    the reference rate, over both inputs, is taken, and a tie goes to fewer
+    fine bits, then to nearest rounding, then to the smaller offset. In the corrected mode a candidate that misses a
     codeword at a floor rate is rejected and the next one of the unit is taken.
     The unit is the one whose weaker mode corrects more, then the one with the
     larger sum of both modes.
@@ -264,8 +264,8 @@ def choose(args, pool, records, floor):
         return None
 
     def unit_score(unit):
-        oms, running = (score(r) for r in best[unit])
-        return (min(oms[0], running[0]), oms[0] + running[0], oms[1] + running[1])
+        oms, running = (score(r)[0] for r in best[unit])
+        return (min(oms, running), oms + running)
 
     return best[max(best, key=unit_score)]
 
@@ -316,15 +316,18 @@ def main():
             records = prune_sweep(args, pool)
             if args.prune_only:
                 return 0
-            finalists = pick_finalists(records, args.finalists)
-            pruning = {from_record(r): r["corrected"] for r in records}
+
+            # Compare the candidates that lasted every pruning round on their counts
+            complete = max(r["decoded"] for r in records)
+            records = [dict(r, rates={f"{REFERENCE:.4f}": r["corrected"]}) for r in records
+                       if r["decoded"] == complete]
+            write_json(args.out / "final.json", records)
         else:
             finalists = list(model.STUDY_FINALISTS)
-            pruning = {}
-            print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py; --sweep reruns "
-                  f"the pruning of every candidate", flush=True)
-        print(f"{args.name}: finalists: {'; '.join(a.label() for a in finalists)}", flush=True)
-        records = final_comparison(args, pool, finalists, pruning)
+            print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py on "
+                  f"{args.final_codewords} codewords of each seed; --sweep reruns the pruning of every candidate",
+                  flush=True)
+            records = final_comparison(args, pool, finalists, {})
         floor = {}
         chosen = choose(args, pool, records, floor)
     if chosen is None:
