@@ -140,16 +140,14 @@ package ndb_dec_core_pkg;
   endfunction
 
   // Jacobian correction in fine units, J(x) = round(2^F / u ln(1 + exp(-x u / 2^F)))
-  // The entries are for F = 2 and u = 0.5 nat, so x = 22 and above give zero.
+  // The entries are for F = 2 and u = 0.625 nat, so x = 17 and above give zero.
   function automatic jacobian_t jacobian(fine_sum_t x);
     case (x)
-      FINE_SUM_W'(0): return JACOBIAN_W'(6);
-      FINE_SUM_W'(1), FINE_SUM_W'(2): return JACOBIAN_W'(5);
-      FINE_SUM_W'(3), FINE_SUM_W'(4): return JACOBIAN_W'(4);
-      FINE_SUM_W'(5), FINE_SUM_W'(6), FINE_SUM_W'(7), FINE_SUM_W'(8): return JACOBIAN_W'(3);
-      FINE_SUM_W'(9), FINE_SUM_W'(10), FINE_SUM_W'(11), FINE_SUM_W'(12): return JACOBIAN_W'(2);
-      FINE_SUM_W'(13), FINE_SUM_W'(14), FINE_SUM_W'(15), FINE_SUM_W'(16), FINE_SUM_W'(17),
-      FINE_SUM_W'(18), FINE_SUM_W'(19), FINE_SUM_W'(20), FINE_SUM_W'(21):
+      FINE_SUM_W'(0), FINE_SUM_W'(1), FINE_SUM_W'(2): return JACOBIAN_W'(4);
+      FINE_SUM_W'(3), FINE_SUM_W'(4): return JACOBIAN_W'(3);
+      FINE_SUM_W'(5), FINE_SUM_W'(6), FINE_SUM_W'(7), FINE_SUM_W'(8): return JACOBIAN_W'(2);
+      FINE_SUM_W'(9), FINE_SUM_W'(10), FINE_SUM_W'(11), FINE_SUM_W'(12), FINE_SUM_W'(13),
+      FINE_SUM_W'(14), FINE_SUM_W'(15), FINE_SUM_W'(16):
       return JACOBIAN_W'(1);
       default: return '0;
     endcase
