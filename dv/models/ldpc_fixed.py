@@ -70,21 +70,21 @@ BEFORE_STUDY = {
 }
 
 
-# Finalists of the accuracy study, kept from its pruning sweep on the training seeds
-STUDY_FINALISTS = (
-    Arithmetic(0.5, 0, OFFSET_MIN_SUM, 1),
-    Arithmetic(0.5, 0, CORRECTED_RUNNING, 0),
-    Arithmetic(0.5, 1, CORRECTED_RUNNING, 0),
-    Arithmetic(0.5, 2, CORRECTED_RUNNING, 0),
-    Arithmetic(0.625, 0, OFFSET_MIN_SUM, 1),
-    Arithmetic(0.625, 2, CORRECTED_RUNNING, 0),
+# Candidates of the accuracy study that lasted its pruning rounds on the training seeds
+STUDY_FINALISTS = tuple(
+    [Arithmetic(0.5, f, CORRECTED_RUNNING, 0, NEAREST, RUNNING_LIMIT) for f in (0, 1, 2)]
+    + [Arithmetic(0.5, 1, CORRECTED_RUNNING, 1, FLOOR, RUNNING_LIMIT),
+       Arithmetic(0.5, 2, CORRECTED_RUNNING, 0, FLOOR, RUNNING_LIMIT),
+       Arithmetic(0.625, 0, OFFSET_MIN_SUM, 1)]
+    + [Arithmetic(0.625, f, CORRECTED_RUNNING, 0, NEAREST, RUNNING_LIMIT) for f in (0, 1, 2)]
+    + [Arithmetic(0.75, 2, CORRECTED_RUNNING, 0, NEAREST, RUNNING_LIMIT)]
 )
 
 
 # Arithmetic chosen by the accuracy study, with beta and beta_c as the OFFSETS reset value
 STUDY_CHOICE = {
-    OFFSET_MIN_SUM: Arithmetic(0.5, 0, OFFSET_MIN_SUM, 1),
-    "corrected": Arithmetic(0.5, 2, CORRECTED_RUNNING, 0),
+    OFFSET_MIN_SUM: Arithmetic(0.625, 0, OFFSET_MIN_SUM, 1),
+    "corrected": Arithmetic(0.625, 2, CORRECTED_RUNNING, 0, NEAREST, RUNNING_LIMIT),
 }
 
 

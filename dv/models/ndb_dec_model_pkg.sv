@@ -22,7 +22,7 @@ package ndb_dec_model_pkg;
   localparam int MAX_CAP = 32;
 
   // Number scaling: one LLR unit in nats, and the fine bits of the corrected mode
-  localparam real LLR_UNIT = 0.5;
+  localparam real LLR_UNIT = 0.625;
   localparam int FINE_BITS = 2;
   localparam int FINE_SCALE = 1 << FINE_BITS;
 
