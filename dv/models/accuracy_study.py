@@ -276,7 +276,8 @@ def report(args, records, oms, running, floor):
     jacobian = model.jacobian_table(unit, chosen.fine, chosen.rounding, chosen.limit)
     last = int(np.flatnonzero(jacobian)[-1]) if jacobian.any() else -1
     rates = [f"{p:.4f}" for p in FINAL_RATES]
-    lines = [f"finalists, corrected of {2 * args.final_codewords} training codewords with "
+    compared = records[0]["decoded"] if args.sweep else 2 * args.final_codewords
+    lines = [f"finalists, corrected of {compared} training codewords with "
              f"{' and '.join(INPUTS)} input at {' and '.join(rates)}:"]
     for record in records:
         counts = "; ".join(" + ".join(str(record["rates"][p][kind]) for kind in INPUTS) for p in rates)
