@@ -25,7 +25,7 @@ FINE_BITS = [0, 1, 2]
 ROUNDINGS = [model.NEAREST, model.FLOOR]
 INPUTS = ["3-level", "4-level"]
 PRUNE_CODEWORDS = 50
-FINAL_CODEWORDS = 500
+FLOOR_CODEWORDS = 500
 # Prune after small rounds first, so that a hopeless candidate costs little
 PRUNE_ROUNDS = [10, 20, 20]
 ROUND_WORDS = 100
@@ -199,9 +199,9 @@ def pick_finalists(records, per_mode):
 def final_comparison(args, pool, finalists, pruning):
     table = {}
     for p in FINAL_RATES:
-        print(f"{args.name}: {len(finalists)} finalists on {args.final_codewords} codewords of each training seed "
+        print(f"{args.name}: {len(finalists)} finalists on {args.prune_codewords} codewords of each training seed "
               f"at p {p:.4f}", flush=True)
-        results = measure(pool, finalists, args.final_codewords, p, False, args.name)
+        results = measure(pool, finalists, args.prune_codewords, p, False, args.name)
         for entry in finalists:
             table.setdefault(entry, {})[f"{p:.4f}"] = results[entry]
             print(f"{args.name}: p {p:.4f}: {entry.label():44s} {count_text(results[entry])}", flush=True)
@@ -228,7 +228,7 @@ def floor_check(args, pool, arithmetic, cache):
     counts = {}
     passed = True
     for p in FLOOR_RATES:
-        result = measure(pool, [arithmetic], args.final_codewords, p, False, args.name)[arithmetic]
+        result = measure(pool, [arithmetic], args.floor_codewords, p, False, args.name)[arithmetic]
         counts[f"{p:.4f}"] = result["corrected"]
         print(f"{args.name}: floor p {p:.4f}: {arithmetic.label():44s} {count_text(result)}", flush=True)
         passed = passed and failures(result) == 0
@@ -276,7 +276,7 @@ def report(args, records, oms, running, floor):
     jacobian = model.jacobian_table(unit, chosen.fine, chosen.rounding, chosen.limit)
     last = int(np.flatnonzero(jacobian)[-1]) if jacobian.any() else -1
     rates = [f"{p:.4f}" for p in FINAL_RATES]
-    compared = records[0]["decoded"] if args.sweep else 2 * args.final_codewords
+    compared = 2 * args.prune_codewords
     lines = [f"finalists, corrected of {compared} training codewords with "
              f"{' and '.join(INPUTS)} input at {' and '.join(rates)}:"]
     for record in records:
@@ -305,7 +305,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--sweep", action="store_true", help="rerun the whole sweep to pick the finalists")
     parser.add_argument("--prune-codewords", type=int, default=PRUNE_CODEWORDS)
-    parser.add_argument("--final-codewords", type=int, default=FINAL_CODEWORDS)
+    parser.add_argument("--floor-codewords", type=int, default=FLOOR_CODEWORDS)
     parser.add_argument("--finalists", type=int, default=2, help="finalists per mode after pruning")
     parser.add_argument("--prune-only", action="store_true", help="stop after the pruning sweep")
     args = parser.parse_args()
@@ -325,9 +325,8 @@ def main():
             write_json(args.out / "final.json", records)
         else:
             finalists = list(model.STUDY_FINALISTS)
-            print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py on "
-                  f"{args.final_codewords} codewords of each seed; --sweep reruns the pruning of every candidate",
-                  flush=True)
+            print(f"{args.name}: comparing the {len(finalists)} finalists kept in ldpc_fixed.py; --sweep reruns "
+                  f"the pruning of every candidate", flush=True)
             records = final_comparison(args, pool, finalists, {})
         floor = {}
         chosen = choose(args, pool, records, floor)
