@@ -90,9 +90,9 @@ LLR convention and quantization
 
 An LLR is a signed value whose sign is the hard decision: zero and above
 means bit 0, below zero means bit 1. One unit of an LLR, message or posterior
-is *u* = 0.5 in natural-log units, the unit chosen by the accuracy study (see
+is *u* = 0.625 in natural-log units, the unit chosen by the accuracy study (see
 *Accuracy reference*). Channel LLRs and check-to-variable messages are 5-bit
-(−15 to +15), so they reach ±7.5 nat, and posteriors are 8-bit (−127 to
+(−15 to +15), so they reach ±9.375 nat, and posteriors are 8-bit (−127 to
 +127). Every addition saturates to its range, and −16 and −128 are never
 produced.
 
@@ -123,16 +123,18 @@ each edge *e* of the layer, in schedule order:
    and max(min1 − β, 0) for every other edge.
 6. In the corrected mode the lane keeps two running magnitudes, *T* and
    *U*, in fine units of 2\ :sup:`−F` message units, with F = 2 fine bits.
-   Let a(e) = 2\ :sup:`F` m(e). At the layer's first edge *T* = a(e) and *U*
-   is empty. At every later edge, with min1 the smallest magnitude of the
-   edges before it:
+   Let a(e) = 2\ :sup:`F` min(\|v(e)\|, 31). At the layer's first edge
+   *T* = a(e) and *U* is empty. At every later edge, with min1 the smallest
+   magnitude of the edges before it:
 
    - *T* becomes *T* ⊞ a(e);
    - *U* becomes the old *T* when m(e) < min1, a(e) when *U* is empty, and
      *U* ⊞ a(e) otherwise.
 
    *T* therefore combines every edge of the layer, and *U* every edge except
-   *idx*. The operation is x ⊞ y = max(min(x, y) + J(x + y) − J(\|x − y\|), 0).
+   *idx*. The sums take \|v(e)\| up to 31 rather than m(e), so that a check
+   whose other edges are all confident can return 15 (see *Accuracy study*).
+   The operation is x ⊞ y = max(min(x, y) + J(x + y) − J(\|x − y\|), 0).
    With R(z) = ⌊(z + 2\ :sup:`F−1`) / 2\ :sup:`F`\ ⌋, the new magnitude is
    min(max(R(U) − βc, 0), 15) for *idx* and min(max(R(T) − βc, 0), 15) for
    every other edge.
@@ -146,10 +148,10 @@ to the nearest integer with halves rounded up:
 
     J(*x*) = round(2\ :sup:`F` / *u* · ln(1 + exp(−*x* *u* / 2\ :sup:`F`)))
 
-for *x* from 0 to 30 · 2\ :sup:`F`. With *u* = 0.5 and F = 2 that gives 6,
-5, 5, 4, 4, 3, 3, 3, 3, 2, 2, 2 and 2 for *x* = 0 to 12, 1 for *x* = 13 to
-21 and 0 from 22 on. Because J never increases, x ⊞ y never exceeds
-min(x, y), so *T* and *U* stay between 0 and 15 · 2\ :sup:`F` (6 bits).
+for *x* from 0 to 62 · 2\ :sup:`F`. With *u* = 0.625 and F = 2 that gives 4,
+4, 4, 3, 3, 2, 2, 2 and 2 for *x* = 0 to 8, 1 for *x* = 9 to 16 and 0 from
+17 on. Because J never increases, x ⊞ y never exceeds
+min(x, y), so *T* and *U* stay between 0 and 31 · 2\ :sup:`F` (7 bits).
 Empty is a state of its own, held in a flag, and not a value of *U*. Note
 that the rounding of J makes ⊞ depend on the order of its operands over a
 layer, and that R(T) is not always below R(U).
@@ -203,13 +205,19 @@ The accuracy figures are measured on a binary-input channel with Gaussian
 noise. A bit of 0 is sent as *x* = +1 and a bit of 1 as *x* = −1, the cell
 reads *y* = *x* + *n* with *n* Gaussian of deviation σ, and the hard bit is 1
 when *y* < 0. The raw bit error rate is the error rate of that hard bit,
-Q(1/σ). The soft bits are read with the windows δ1 = 0.22 and δ2 = 0.53, in
-units of the signal amplitude: s1 is 1 when the magnitude of *y* exceeds δ1
-and s2 is 1 when it exceeds δ2, and the bin is formed as in *Soft bins*. The
-windows come from the channel alone. They maximize, on a grid of 0.005, the
-mutual information of the 3-level read at the noise level where that mutual
-information equals the code rate 132/145 (raw bit error rate 0.0218), and
-are rounded to 0.01.
+Q(1/σ). A soft bit is 1 when the magnitude of *y* exceeds the window of its
+level, in units of the signal amplitude, and the bin is formed as in *Soft
+bins*. A 3-level read uses the windows δ1 = 0.22 and δ2 = 0.53. A 4-level read
+has three windows of its own, δ'1 = 0.16, δ'2 = 0.35 and δ'3 = 0.64, and its
+bin is h + 2 s1 + 4 s2 + 8 s3.
+
+The windows come from the channel alone. At the noise level where the mutual
+information of the best 3-level read equals the code rate 132/145 (raw bit
+error rate 0.0218), δ1 and δ2 maximize that mutual information on a grid of
+0.005, and δ'1 to δ'3 are chosen together on the same grid to maximize the
+mutual information of the 4-level read. All five are rounded to 0.01. The
+4-level read then carries 0.9130 bit per cell against 0.9103 for the 3-level
+read (``make ber-reference``).
 
 The reference raw bit error rate is 0.0156 (``make ber-reference``). At that
 rate a floating-point layered sum-product decoder, at 32 iterations with
@@ -218,43 +226,66 @@ when every 3-level bin is given its exact LLR, ln(P(bin | 0) / P(bin | 1))
 for the Gaussian at that σ. At 0.0157 it no longer does. The rate was found
 by bisection on a grid of 0.0001 from 0.0001 to 0.0300. It replaces the
 earlier reference of 0.0055, found with hard input on a binary symmetric
-channel, which is no longer a target.
+channel, which is no longer a target. The 4-level read leaves it unchanged.
 
 The decoder core is measured with fixed tables that follow from the channel
 at the reference rate. The exact bin LLRs at that rate are converted to units
-of *u* = 0.5 nat, rounded to the nearest integer with halves away from zero
+of *u* = 0.625 nat, rounded to the nearest integer with halves away from zero
 and clamped to ±15. Only the unit was chosen from decoder results, on training
 codewords (see *Accuracy study*). A bin that a read cannot produce takes the
-entry of the outermost cell on its side: in a 3-level read the bins with
-s2 = 1 and s1 = 0 take the entry of s2 = s1 = 1, in a 2-level read every bin
-with s2 = 1 takes the entry of s1 = 1, and the hard table holds the hard LLR
-for every bin. Hard input uses the hard table. The three tables are also the
-reset defaults of the LLR tables.
+entry of the outermost cell on its side, that is of the same h with every
+soft bit of the read set. In a 3-level read these are the bins with s2 = 1
+and s1 = 0, in a 2-level read the bins with s2 = 1, and in a 4-level read
+every bin whose soft bits are not 000, 001, 011 or 111 as {s3 s2 s1}. The
+hard table holds the hard LLR for every bin, and hard input uses it. The four
+tables are also the reset defaults of the LLR tables.
 
 =============  ====  ====  ====  ====  ====  ====  ====  ====
 Bin {s2 s1 h}  000   001   010   011   100   101   110   111
 =============  ====  ====  ====  ====  ====  ====  ====  ====
-3-level        2     −2    7     −7    15    −15   15    −15
-2-level        2     −2    11    −11   11    −11   11    −11
-Hard           8     −8    8     −8    8     −8    8     −8
+3-level        2     −2    5     −5    12    −12   12    −12
+2-level        2     −2    9     −9    9     −9    9     −9
+Hard           7     −7    7     −7    7     −7    7     −7
 =============  ====  ====  ====  ====  ====  ====  ====  ====
+
+The 4-level table has 16 entries. Entry *b* + 1 is the negative of entry *b*
+for every even *b*, so only the entries with h = 0 are listed.
+
+=================  ====  ====  ====  ====  ====  ====  ====  ====
+Bin {s3 s2 s1 h}   0000  0010  0100  0110  1000  1010  1100  1110
+=================  ====  ====  ====  ====  ====  ====  ====  ====
+4-level            1     4     13    7     13    13    13    13
+=================  ====  ====  ====  ====  ====  ====  ====  ====
+
+The exact LLRs of the four cells of a 4-level read at the reference rate are
+0.73, 2.34, 4.45 and 8.25 nat. At 0.625 nat no entry is clamped, where at
+0.5 nat the outermost cell would be.
 
 The targets apply to the first 500 codewords of seed 1, at an iteration cap of
 32 and with β = 1 and βc = 0, the ``OFFSETS`` reset value. A codeword is
 corrected when its decode converges and its hard decisions equal the codeword
-sent. Both accuracy figures are shares of codewords corrected at the
-reference rate with 3-level input. The soft gain is the largest rate of the
-grid at which at least 95% of the codewords are corrected with 3-level input
-in offset min-sum mode, divided by the same rate with hard input. Both inputs
-use the tables above at every rate.
+sent. The accuracy figures are shares of codewords corrected at the reference
+rate, each with 3-level and with 4-level input. The soft gain of an input is
+the largest rate of the grid at which at least 95% of the codewords are
+corrected with that input in offset min-sum mode, divided by the same rate
+with hard input. Every input uses its table above at every rate.
 
 ==============================  ===================================================
 Figure                          Target
 ==============================  ===================================================
-Corrected, offset min-sum       at least 98%
-Corrected, corrected mode       at least 98%, and no fewer than offset min-sum
-Soft gain                       at least 1.4
+Corrected, offset min-sum       at least 98% with each soft input
+Corrected, corrected mode       at least 98% with each soft input, and no fewer
+                                than offset min-sum with the same input
+4-level against 3-level input   corrected mode corrects no fewer with 4-level input
+Soft gain, 3-level input        at least 1.4
+Soft gain, 4-level input        no lower than with 3-level input
 ==============================  ===================================================
+
+The corrected mode must also be free of an error floor below the reference
+rate. ``make accuracy-floor`` decodes the first 1,000 codewords of seed 5 at
+0.0120 and at 0.0100 with 3-level and 4-level input in both modes, and fails
+unless the corrected mode corrects every one of them. Offset min-sum is
+reported there without a target. Seed 5 serves no other measurement.
 
 The floating-point yardstick is ``dv/models/ldpc_numpy.py``. ``make
 accuracy`` and ``make soft-gain`` measure the decoder core against these
@@ -264,89 +295,89 @@ codewords only.
 The fixed-point model ``dv/models/ldpc_fixed.py`` decodes exactly as *Layered
 decoding* and *Stop rule and the check pass* specify, on many codewords at
 once. ``make accuracy-crosscheck`` runs the decoder core and the model on the
-first 50 codewords of seed 4, with 3-level input at 0.0156 and 0.0140 and
-with hard input at 0.0040, in both modes. It requires every codeword's
-converged flag, iteration count, syndrome weight and correction to agree.
-Seed 4 serves neither the targets nor the study.
+first 50 codewords of seed 4, with 3-level input at 0.0156 and 0.0140, with
+4-level input at 0.0156 and with hard input at 0.0040, in both modes. It
+requires every codeword's converged flag, iteration count, syndrome weight
+and correction to agree. Seed 4 serves neither the targets nor the study.
 
 Accuracy study
 ~~~~~~~~~~~~~~
 
-The unit *u*, the fine bits F of the corrected mode, β and βc were chosen by
-decoding candidates with the fixed-point model on training codewords of
-seeds 2 and 3 only. The codewords of seed 1, which the targets are measured
-on, were not decoded by the study. Every candidate used the 3-level table of
-its own unit at the reference rate and an iteration cap of 32.
+The unit *u*, the fine bits F of the corrected mode, the rounding of J, β and
+βc were chosen by decoding candidates with the fixed-point model on training
+codewords of seeds 2 and 3 only, with 3-level and 4-level input judged
+together. The codewords of seed 1, which the targets are measured on, were
+not decoded by the study. Every candidate used the 3-level and 4-level tables
+of its own unit at the reference rate and an iteration cap of 32. An earlier
+study, with 3-level input only, had chosen *u* = 0.5 nat and F = 2.
 
-The candidates were every *u* of 0.25, 0.375, 0.5, 0.625, 0.75 and 1.0 nat,
-with β from 0 to 3 in offset min-sum mode and with F from 0 to 2 and βc from
-0 to 3 in the corrected mode, 96 in all. They were first decoded at the
-reference rate on the first 200 codewords of each training seed, in rounds of
-10, 20, 20, 50 and 100 codewords that alternate between the seeds. After
-every round a candidate was dropped when its failures exceeded twice the
-fewest failures plus four, so a dropped candidate has a partial count. The
-candidate of each unit and mode that lasted longest is listed below, as
-codewords corrected of those decoded.
+Before the study, the error floor that the earlier choice showed was traced.
+At 0.0120 it failed 5 of 1,000 training codewords, each with two wrong bits in
+adjacent parity columns of the dual diagonal and a syndrome weight of 2. Such
+a column has only two checks, and a wrong channel LLR of +15 on it must be
+outweighed by both. With inputs clamped at 15, a check whose 42 other edges
+were all confident returned only 10, and the check shared with the wrong
+neighbour returned 2, so the bit stayed at 15 − 10 − 2 = 3. The running sums
+now take \|v(e)\| up to 31, so that such a check returns 15, and βc is taken
+off before the clamp at 15 (see *Layered decoding*). The same decodes then
+correct all 1,000 codewords.
 
-=====  ==========================  ==============================
-*u*    Offset min-sum              Corrected mode
-=====  ==========================  ==============================
-0.25   every β, 0 of 10            every F and βc, 0 of 10
-0.375  β = 2, 51 of 60             F = 0, βc = 0, 139 of 150
-0.5    β = 1, 377 of 400           F = 2, βc = 0, 393 of 400
-0.625  β = 1, 282 of 300           F = 2, βc = 0, 392 of 400
-0.75   β = 1, 29 of 40             F = 2, βc = 0, 387 of 400
-1.0    every β, 0 of 10            F = 2, βc = 0, 382 of 400
-=====  ==========================  ==============================
+The candidates were every *u* of 0.5, 0.625 and 0.75 nat, with β of 1 or 2
+in offset min-sum mode, and with F from 0 to 2, βc of 0 or 1 and J rounded
+to the nearest integer or, for F of 1 or 2, down in the corrected mode, 36 in
+all. The earlier study had left the units 0.25, 0.375 and 1.0, β of 0 and 3
+and βc above 1 well behind, so they were not tried again. The rule below was
+fixed before the first candidate was decoded.
 
-Every candidate with βc above 0 was dropped by 40 codewords. The finalists
-were then decoded on the first 500 codewords of each training seed (1,000
-in all) at three rates.
+1. Every candidate is decoded at the reference rate in rounds of 10, 20 and
+   20 codewords of each training seed. After every round a candidate is
+   dropped when its failures, over both inputs, exceed twice the fewest plus
+   four.
+2. Of the candidates that last every round, on 50 codewords of each seed, the
+   one of each unit and mode that corrects the most codewords over both
+   inputs is taken. A tie goes to fewer fine bits, then to nearest rounding,
+   then to the smaller offset.
+3. A corrected-mode candidate is rejected, and the next one of its unit is
+   taken, unless it corrects every one of the first 500 codewords of each
+   training seed at 0.0120 and at 0.0100 with each input.
+4. The unit is the one whose weaker mode corrects more, then the one with the
+   larger sum of both modes.
 
-==============================  ======  ======  ======
-Finalist                        0.0150  0.0156  0.0162
-==============================  ======  ======  ======
-*u* = 0.5, β = 1                994     927     711
-*u* = 0.5, F = 0, βc = 0        999     974     863
-*u* = 0.5, F = 1, βc = 0        991     969     876
-*u* = 0.5, F = 2, βc = 0        990     978     905
-*u* = 0.625, β = 1              993     922     703
-*u* = 0.625, F = 2, βc = 0      997     976     859
-==============================  ======  ======  ======
+Ten candidates lasted every round. Each row gives the codewords corrected of
+100 with 3-level and with 4-level input.
 
-One unit serves both modes because the tables are shared. In each mode the
-candidate of a unit that corrects the most finalist codewords at the
-reference rate is taken, and a tie is broken at 0.0162. The unit is the one
-whose weaker mode corrects more, and then the one with the larger sum of both
-modes. Offset min-sum is the weaker mode at both units, with 927 at 0.5 and
-922 at 0.625, so the choice is *u* = 0.5 nat, F = 2, β = 1 and βc = 0. β and
-βc are the ``OFFSETS`` reset value. No candidate reached 98% of the training
-codewords at the reference rate. The best corrected-mode candidate reached
-97.8% and the best offset min-sum candidate 92.7%.
+=====  ========================================  =========  =========
+*u*    Candidate                                 3-level    4-level
+=====  ========================================  =========  =========
+0.5    corrected, F = 0, βc = 0                  96         100
+0.5    corrected, F = 1, βc = 0                  97         100
+0.5    corrected, F = 1, βc = 1, J rounded down  98         100
+0.5    corrected, F = 2, βc = 0                  98         100
+0.5    corrected, F = 2, βc = 0, J rounded down  96         100
+0.625  offset min-sum, β = 1                     93         99
+0.625  corrected, F = 0, βc = 0                  93         99
+0.625  corrected, F = 1, βc = 0                  94         99
+0.625  corrected, F = 2, βc = 0                  97         100
+0.75   corrected, F = 2, βc = 0                  96         100
+=====  ========================================  =========  =========
 
-Note that the corrected mode with F = 1 or 2 fails nine or ten codewords in
-1,000 at 0.0150 and five at 0.0120, where F = 0 fails one and none. That
-points to an error floor at F = 1 and 2 which F = 0 does not show on these
-codewords, and which the rule above does not weigh.
+Only *u* = 0.625 kept an offset min-sum candidate, so it is the unit. Its
+corrected candidate with F = 2 and βc = 0 corrected all 1,000 training
+codewords at 0.0120 and at 0.0100 with both inputs, and the floor check was
+needed for no other. The choice is *u* = 0.625 nat, F = 2, J rounded to the
+nearest, β = 1 and βc = 0, and β and βc are the ``OFFSETS`` reset value.
+Note that these counts rest on 100 codewords, so a difference of one or two
+between corrected candidates carries little weight.
 
-With F = 2 a fine unit is 0.125 nat, and J(*x*) for *x* from 0 to 21 is 6, 5,
-5, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1. It is 0 from 22 to
-120. The refit's scale constant round(256 ln 2 / *u*) is 355.
+With F = 2 a fine unit is 0.15625 nat, and J(*x*) is 4, 4, 4, 3, 3, 2, 2, 2
+and 2 for *x* = 0 to 8, 1 for *x* = 9 to 16 and 0 from 17 to 248. The refit's
+scale constant round(256 ln 2 / *u*) is 284.
 
-At the choice, offset min-sum was also run on the first 200 codewords of
-each training seed (400 in all) at a few rates. With 3-level input it
-corrects 397 at 0.0150, 390 at 0.0153 and 377 at 0.0156. With hard input it
-corrects every codeword at 0.0025 and 0.0030, 381 at 0.0035, 346 at 0.0040
-and 290 at 0.0045. On these rates the 95% points are 0.0153 and 0.0035, a
-ratio of 4.4. That is an estimate only, because the soft gain is defined on
-the grid and on seed 1.
-
-``make accuracy-study`` reruns, from the finalists that the model keeps, the
-final comparison, the soft-gain rates and the corrected finalists at 0.0120,
-in about ten minutes with three processes (``JOBS=3``).
-``make accuracy-study STUDY_SWEEP=yes`` reruns the pruning of every candidate
-first. The study is not run again after a measurement on seed 1, and its
-candidates, counts, rates and rule stay as written here.
+``make accuracy-study`` reruns the comparison of the ten candidates above
+and the floor check, in about a quarter of an hour with two processes
+(``JOBS=2``). ``make accuracy-study STUDY_SWEEP=yes`` reruns the pruning of
+every candidate first. The study is not run again after a measurement on
+seed 1, and its candidates, counts and rule stay as written here.
 
 Recovery ladder
 ---------------
