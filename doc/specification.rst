@@ -311,16 +311,15 @@ not decoded by the study. Every candidate used the 3-level and 4-level tables
 of its own unit at the reference rate and an iteration cap of 32. An earlier
 study, with 3-level input only, had chosen *u* = 0.5 nat and F = 2.
 
-Before the study, the error floor that the earlier choice showed was traced.
-At 0.0120 it failed 5 of 1,000 training codewords, each with two wrong bits in
-adjacent parity columns of the dual diagonal and a syndrome weight of 2. Such
-a column has only two checks, and a wrong channel LLR of +15 on it must be
-outweighed by both. With inputs clamped at 15, a check whose 42 other edges
-were all confident returned only 10, and the check shared with the wrong
-neighbour returned 2, so the bit stayed at 15 − 10 − 2 = 3. The running sums
-now take \|v(e)\| up to 31, so that such a check returns 15, and βc is taken
-off before the clamp at 15 (see *Layered decoding*). The same decodes then
-correct all 1,000 codewords.
+Before the study, the error floor of the earlier choice was traced. At 0.0120
+it failed 5 of 1,000 training codewords, each with two wrong bits in adjacent
+parity columns of the dual diagonal, where a column has two checks. With the
+running sums fed magnitudes clamped at 15, a check whose 42 other edges were
+all confident returned only 10 and the check shared with the wrong neighbour
+returned 2, so a wrong channel LLR of +15 stayed ahead (15 − 10 − 2 = 3). The
+running sums now take \|v(e)\| up to 31, so such a check returns 15, and βc
+is taken off before the clamp at 15 (see *Layered decoding*). The same
+decodes then correct all 1,000 codewords.
 
 The candidates were every *u* of 0.5, 0.625 and 0.75 nat, with β of 1 or 2
 in offset min-sum mode, and with F from 0 to 2, βc of 0 or 1 and J rounded
@@ -374,9 +373,9 @@ and 2 for *x* = 0 to 8, 1 for *x* = 9 to 16 and 0 from 17 to 248. The refit's
 scale constant round(256 ln 2 / *u*) is 284.
 
 ``make accuracy-study`` reruns the comparison of the ten candidates above
-and the floor check, in about a quarter of an hour with two processes
-(``JOBS=2``). ``make accuracy-study STUDY_SWEEP=yes`` reruns the pruning of
-every candidate first. The study is not run again after a measurement on
+and the floor check. ``make accuracy-study STUDY_SWEEP=yes`` reruns the
+pruning of every candidate first, which took 14 minutes with two processes
+(``JOBS=2``) on a shared machine. The study is not run again after a measurement on
 seed 1, and its candidates, counts and rule stay as written here.
 
 Recovery ladder
