@@ -11,6 +11,9 @@ module tb_dec_core;
 
   localparam int DecodeMargin = 2000;
 
+  // Seeds tried for a word that converges only by the check pass
+  localparam int CheckPassSearch = 64;
+
   // Largest posterior, a channel LLR and four messages of the same sign
   localparam int PostPeak = LLR_LIMIT + 4 * MSG_LIMIT;
 
@@ -317,6 +320,21 @@ module tb_dec_core;
     end
   endtask
 
+  // First seed from a given one whose 8-error word converges at cap 2 only by the check pass
+  // The arithmetic decides which words do, so the model searches a few seeds
+  // rather than the test naming one.
+  function automatic longint check_pass_seed(longint first, bit mode, int beta, int beta_c);
+    for (longint candidate = first; candidate < first + CheckPassSearch; candidate++) begin
+      ndb_dec_model probe = new();
+      tb_word probe_word = new();
+      probe_word.build(candidate, CHANNEL_BSC, 8, 0.0, 0.0);
+      load_model(probe, probe_word);
+      probe.decode(2, mode, beta, beta_c);
+      if (probe.check_pass_ran && probe.converged) return candidate;
+    end
+    return -1;
+  endfunction
+
   // Index of the first layer ending 13 zero syndromes, flips ignored
   function automatic int zero_syndrome_stop(ndb_dec_model model);
     int run = 0;
@@ -502,6 +520,7 @@ module tb_dec_core;
     ndb_dec_model model;
     automatic tb_word word = new();
     int zero_stop;
+    longint check_seed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     notrace  = $test$plusargs("notrace");
@@ -575,10 +594,15 @@ module tb_dec_core;
               "one-iteration word converges at cap 1 by the check pass");
 
       // Design review S3: convergence only through the check pass
-      word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
-      run_case("check pass at cap 2 corrected", word, 2, 1, 1, 1, 0, model);
-      require(model.check_pass_ran && model.converged,
-              "seed 13 converges at cap 2 by the check pass");
+      check_seed = check_pass_seed(13, 1, 1, 1);
+      require(check_seed >= 0, "a word of seeds 13 to 76 converges at cap 2 by the check pass");
+      if (check_seed >= 0) begin
+        word.build(check_seed, CHANNEL_BSC, 8, 0.0, 0.0);
+        run_case($sformatf("check pass at cap 2 corrected, seed %0d", check_seed), word, 2, 1, 1, 1,
+                 0, model);
+        require(model.check_pass_ran && model.converged,
+                "the found word converges at cap 2 by the check pass");
+      end
       word.build(64'd18, CHANNEL_BSC, 8, 0.0, 0.0);
       run_case("check pass at cap 2 offset", word, 2, 0, 1, 1, 1, model);
       require(model.check_pass_ran && model.converged,
