@@ -39,7 +39,9 @@ WINDOWS_4 = (0.16, 0.35, 0.64)
 # Bins of a read: bit 0 hard, bits 1 to 3 the soft bits of levels 1 to 3
 BINS = 8
 BINS_4 = 16
-LLR_UNITS_PER_NAT = 2
+
+# One LLR unit in nats, the accuracy study's choice
+LLR_UNIT = 0.625
 LLR_LIMIT = 15
 
 # Keep phi finite: inputs below PHI_MIN would give infinity
@@ -259,8 +261,8 @@ def bin_llr(sigma, levels):
 
 
 def quantize_llr(table):
-    """Round natural-log LLRs to units of 0.5, halves away from zero, and clamp to +/-15."""
-    scaled = np.asarray(table) * LLR_UNITS_PER_NAT
+    """Round natural-log LLRs to LLR units, halves away from zero, and clamp to +/-15."""
+    scaled = np.asarray(table) / LLR_UNIT
     rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
     return np.clip(rounded, -LLR_LIMIT, LLR_LIMIT).astype(np.int64)
 
