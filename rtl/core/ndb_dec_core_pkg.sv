@@ -44,19 +44,27 @@ package ndb_dec_core_pkg;
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;
   localparam int unsigned V2C_SAT = (1 << (V2C_W - 1)) - 1;
 
+  // Largest v2c magnitude that the corrected mode's running sums take
+  // A check whose other edges all sit at the 15 of a saturated channel LLR
+  // would otherwise return less than 15, and a parity column of two checks
+  // with a wrong channel LLR of 15 could never be turned.
+  localparam int unsigned RUNNING_MAX = 31;
+  localparam int unsigned RUNNING_W = 5;
+
   // Fine bits of the corrected mode's running magnitudes, and the width of the
   // Jacobian table, whose largest entry is J(0)
   localparam int unsigned FINE_W = 2;
-  localparam int unsigned FINE_MAG_W = MAG_W + FINE_W;
+  localparam int unsigned FINE_MAG_W = RUNNING_W + FINE_W;
   localparam int unsigned FINE_SUM_W = FINE_MAG_W + 1;
   localparam int unsigned FINE_HALF = (FINE_W == 0) ? 0 : 1 << (FINE_W - 1);
-  localparam int unsigned FINE_MAX = MSG_MAX << FINE_W;
+  localparam int unsigned FINE_MAX = RUNNING_MAX << FINE_W;
   localparam int unsigned JACOBIAN_W = 4;
 
   typedef logic signed [POST_W-1:0] post_t;
   typedef logic signed [V2C_W-1:0] v2c_t;
   typedef logic signed [MSG_W-1:0] msg_t;
   typedef logic [MAG_W-1:0] mag_t;
+  typedef logic [RUNNING_W-1:0] running_t;
   typedef logic [EDGE_W-1:0] edge_t;
   typedef logic [FINE_MAG_W-1:0] fine_t;
   typedef logic [FINE_SUM_W-1:0] fine_sum_t;
@@ -132,16 +140,14 @@ package ndb_dec_core_pkg;
   endfunction
 
   // Jacobian correction in fine units, J(x) = round(2^F / u ln(1 + exp(-x u / 2^F)))
-  // The entries are for F = 2 and u = 0.5 nat, so x = 22 and above give zero.
+  // The entries are for F = 2 and u = 0.625 nat, so x = 17 and above give zero.
   function automatic jacobian_t jacobian(fine_sum_t x);
     case (x)
-      FINE_SUM_W'(0): return JACOBIAN_W'(6);
-      FINE_SUM_W'(1), FINE_SUM_W'(2): return JACOBIAN_W'(5);
-      FINE_SUM_W'(3), FINE_SUM_W'(4): return JACOBIAN_W'(4);
-      FINE_SUM_W'(5), FINE_SUM_W'(6), FINE_SUM_W'(7), FINE_SUM_W'(8): return JACOBIAN_W'(3);
-      FINE_SUM_W'(9), FINE_SUM_W'(10), FINE_SUM_W'(11), FINE_SUM_W'(12): return JACOBIAN_W'(2);
-      FINE_SUM_W'(13), FINE_SUM_W'(14), FINE_SUM_W'(15), FINE_SUM_W'(16), FINE_SUM_W'(17),
-      FINE_SUM_W'(18), FINE_SUM_W'(19), FINE_SUM_W'(20), FINE_SUM_W'(21):
+      FINE_SUM_W'(0), FINE_SUM_W'(1), FINE_SUM_W'(2): return JACOBIAN_W'(4);
+      FINE_SUM_W'(3), FINE_SUM_W'(4): return JACOBIAN_W'(3);
+      FINE_SUM_W'(5), FINE_SUM_W'(6), FINE_SUM_W'(7), FINE_SUM_W'(8): return JACOBIAN_W'(2);
+      FINE_SUM_W'(9), FINE_SUM_W'(10), FINE_SUM_W'(11), FINE_SUM_W'(12), FINE_SUM_W'(13),
+      FINE_SUM_W'(14), FINE_SUM_W'(15), FINE_SUM_W'(16):
       return JACOBIAN_W'(1);
       default: return '0;
     endcase
@@ -163,17 +169,23 @@ package ndb_dec_core_pkg;
     return (result < 0) ? '0 : fine_t'(result);
   endfunction
 
-  // Fine magnitude of a message magnitude
-  function automatic fine_t to_fine(mag_t value);
+  // Fine magnitude of a running-sum input
+  function automatic fine_t to_fine(running_t value);
     return fine_t'(value) << FINE_W;
   endfunction
 
-  // Round a fine magnitude to message units, halves up, then subtract the offset
+  // Message magnitude of a running-sum input, clamped at 15
+  function automatic mag_t to_mag(running_t value);
+    return (value > running_t'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(value);
+  endfunction
+
+  // Round a fine magnitude to message units, halves up, take off the offset and clamp at 15
+  // A rounded sum can pass 15, so the offset comes off before the clamp.
   function automatic mag_t fine_message(fine_t value, logic [BETA_W-1:0] offset);
     logic [FINE_MAG_W:0] rounded;
     rounded = ({1'b0, value} + (FINE_MAG_W + 1)'(FINE_HALF)) >> FINE_W;
-    if (rounded > (FINE_MAG_W + 1)'(MSG_MAX)) rounded = (FINE_MAG_W + 1)'(MSG_MAX);
-    return sub_floor(mag_t'(rounded), offset);
+    rounded = (rounded > (FINE_MAG_W + 1)'(offset)) ? rounded - (FINE_MAG_W + 1)'(offset) : '0;
+    return (rounded > (FINE_MAG_W + 1)'(MSG_MAX)) ? mag_t'(MSG_MAX) : mag_t'(rounded);
   endfunction
 
 endpackage
