@@ -8,12 +8,16 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CORNER_FIGURES = ("setup_slack", "hold_slack", "clock_latency", "tree_latency_min",
+                  "tree_latency_max")
 REPORT_KEYS = (
-    [f"setup_slack {corner}" for corner in CORNERS]
-    + [f"hold_slack {corner}" for corner in CORNERS]
-    + ["cells", "area", "signal_nets", "unrouted_nets", "drc_markers"]
+    [f"{figure} {corner}" for figure in CORNER_FIGURES for corner in CORNERS]
+    + ["flow_setup_slack", "flow_hold_slack", "cells", "hold_buffers", "area",
+       "signal_nets", "unrouted_nets", "drc_markers"]
 )
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?"
+HOLD_REPAIR_LOGS = ("4_1_cts.log", "5_1_grt.log")
+HOLD_BUFFER_MESSAGE = "RSZ-0032"
 
 
 def fail(message):
@@ -32,7 +36,7 @@ def read_figures(path, design):
         fail(f"{path} is cut short, it has no end line")
     figures = {}
     for line in lines[1:-1]:
-        match = re.fullmatch(rf"((?:setup|hold)_slack (?:WC|BC)|[a-z_]+) ({NUMBER})", line)
+        match = re.fullmatch(rf"([a-z_]+(?: WC| BC)?) ({NUMBER})", line)
         if not match or match.group(1) not in REPORT_KEYS:
             fail(f"{path}: line not understood: {line!r}")
         if match.group(1) in figures:
@@ -65,6 +69,23 @@ def count_drc_report(path):
                if line.strip().startswith("violation type:"))
 
 
+def count_hold_buffers(logs):
+    """Add up the hold buffers that the repair steps report in the stage logs."""
+    for name in HOLD_REPAIR_LOGS:
+        if not (logs / name).is_file():
+            fail(f"{logs / name} is missing")
+    total = 0
+    for path in sorted(logs.glob("*.log")):
+        for line in path.read_text(errors="replace").splitlines():
+            if HOLD_BUFFER_MESSAGE not in line:
+                continue
+            match = re.fullmatch(r"\[INFO RSZ-0032\] Inserted ([0-9]+) hold buffers\.", line.strip())
+            if not match:
+                fail(f"{path}: line not understood: {line!r}")
+            total += int(match.group(1))
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--design", required=True)
@@ -85,11 +106,13 @@ def main():
     final_setup = read_metric(logs / "6_report.json", "finish__timing__setup__ws")
     final_hold = read_metric(logs / "6_report.json", "finish__timing__hold__ws")
 
-    # Compare the flow's own worst slack with the worst corner
-    worst_setup = min(figures[f"setup_slack {corner}"] for corner in CORNERS)
-    worst_hold = min(figures[f"hold_slack {corner}"] for corner in CORNERS)
-    if abs(final_setup - worst_setup) > 0.5 or abs(final_hold - worst_hold) > 0.5:
-        fail(f"corner slacks ({worst_setup}, {worst_hold}) disagree with the final report "
+    inserted_hold = count_hold_buffers(logs)
+
+    # Compare the hook's slack under the flow's constraints with the flow's own
+    flow_setup = figures["flow_setup_slack"]
+    flow_hold = figures["flow_hold_slack"]
+    if abs(final_setup - flow_setup) > 0.5 or abs(final_hold - flow_hold) > 0.5:
+        fail(f"worst slacks ({flow_setup}, {flow_hold}) disagree with the final report "
              f"({final_setup}, {final_hold})")
 
     # Print the unit's figures
@@ -101,7 +124,15 @@ def main():
     for corner in CORNERS:
         summary.append(f"setup slack {corner}    {figures[f'setup_slack {corner}']:.1f} ps")
         summary.append(f"hold slack {corner}     {figures[f'hold_slack {corner}']:.1f} ps")
+    for corner in CORNERS:
+        summary.append(
+            f"clock tree {corner}     {figures[f'tree_latency_min {corner}']:.1f} to "
+            f"{figures[f'tree_latency_max {corner}']:.1f} ps, ports at "
+            f"{figures[f'clock_latency {corner}']:.1f} ps")
     summary += [
+        f"hold buffers      {inserted_hold} inserted, {int(figures['hold_buffers'])} in the "
+        f"routed design",
+        f"flow slack        setup {flow_setup:.1f} ps, hold {flow_hold:.1f} ps",
         f"DRC violations    {route_drc} (router), {report_drc} (report), "
         f"{int(figures['drc_markers'])} (markers)",
         f"unrouted nets     {int(figures['unrouted_nets'])} of {int(figures['signal_nets'])}",

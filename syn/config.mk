@@ -30,15 +30,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 
-# Pack the RAM-bound decode scheduler tighter
-# Its die is nearly all macros, and at half utilization its clock tree reached
-# 660 ps of latency, so its wide input buses missed hold by up to 250 ps. At
-# 70 % the latency stayed about the same, and the hold repair below is what
-# closes these inputs.
-ifeq ($(DESIGN_NAME),ndb_dec_sched)
-export CORE_UTILIZATION = 70
-endif
-
 # Give the decoder core's datapaths room for their pins
 # Their ports carry whole lane vectors, 8,000 to 11,000 pins, which the edge
 # of a die sized by cell area cannot hold at every second track. Pins take
@@ -53,21 +44,6 @@ export CORE_UTILIZATION = 35
 endif
 ifeq ($(DESIGN_NAME),ndb_dec_write_path)
 export CORE_UTILIZATION = 12
-endif
-
-# Repair hold again after the clock tree where inputs feed macros or wide
-# registers directly
-HOLD_BOUND_UNITS = ndb_dec_sched ndb_dec_v2c_fifo $(PIN_BOUND_UNITS)
-ifneq ($(filter $(DESIGN_NAME),$(HOLD_BOUND_UNITS)),)
-export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
-endif
-
-# Passes of that hold repair
-# The decode scheduler takes one, because at 70 % utilization the buffers of
-# further passes left global routing too congested to finish.
-export HOLD_REPAIR_PASSES ?= 4
-ifeq ($(DESIGN_NAME),ndb_dec_sched)
-export HOLD_REPAIR_PASSES = 1
 endif
 
 # Hold margin
