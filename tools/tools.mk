@@ -64,6 +64,14 @@ pnr_synth_cmd = gatesyn --run-record $(4)/record.json --top $(1) \
 	--stat $(4)/cells.txt -o $(4)/eq/netlist.v -F $(2) $(3) > $(4)/synth.log 2>&1 && \
 	{ ! grep '\[SDC-002\]' $(4)/synth.log || { echo "ERROR: constraints not applied"; false; }; }
 
+# Skew limit of laypnr's clock tree, in ps
+# Its default is a tenth of the period. On the decode scheduler's die, which
+# is mostly RAM macros, that left 285 ps between the macro clock pins and the
+# deepest registers, and a limit of 50 ps gave a shallower tree with fewer
+# buffers and less wire. CTS_ARGS replaces the flow's own options, which
+# laypnr ignores (LPN-0012).
+PNR_MAX_SKEW ?= 50
+
 # The stock flow runs on laypnr from the synthesized netlist. The netlist and
 # constraints are put in place by hand and named old, so that the flow does
 # not synthesize again.
@@ -76,7 +84,7 @@ pnr_layout_cmd = mkdir -p $(call pnr_results,$(1),$(2)) && \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(abspath $(2))/flow \
 	DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2))/eq/netlist.v \
-	OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
+	OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) CTS_ARGS='-max_skew $(PNR_MAX_SKEW)' \
 	-o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
 	finish > $(2)/layout.log 2>&1
 
