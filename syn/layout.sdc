@@ -14,9 +14,14 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 # In the chip the registers that drive and receive a unit's ports hang on one
 # balanced tree with the unit, so they see the clock at one common latency,
 # not at the latency of the unit's own tree. Each unit's tree is propagated as
-# built, so the difference is timed on every port path. The figures are the
-# median insertion delay of the units' own trees at each corner.
-set top_clock_latency {WC 200 BC 110}
+# built, so the difference is timed on every port path. The top-level tree
+# can delay a shallow unit's clock but cannot advance a deep one's, so the
+# figures are the insertion delay of the deepest unit tree, that of the decode
+# scheduler (510 to 554 ps at WC and 312 to 371 ps at BC on its 422 um die).
+# The clock tree step delays shallower trees to about the WC figure. At BC
+# these end some 60 ps early, because a chain of buffers speeds up more than
+# the scheduler's long wires, and their outputs need hold buffers for it.
+set top_clock_latency {WC 530 BC 340}
 
 # Refer the ports to virtual clocks at that latency
 # The flow times both corners from one set of constraints, and a clock's
