@@ -557,7 +557,9 @@ module ndb_dec_core
   // Check pass syndrome weights
   ndb_dec_syndrome #(
       .LANES(LANES),
-      .TAG_W(1)
+      .TAG_W(1),
+      .FLIPS(1'b0),
+      .TAGS (1'b0)
   ) u_check_synd (
       .clk        (clk),
       .rst_n      (rst_n),
