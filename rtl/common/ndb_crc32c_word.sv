@@ -37,7 +37,8 @@ module ndb_crc32c_word #(
       .REFLECT(1'b1),
       .DATA_W (DATA_W),
       .STAGES (STAGES),
-      .SIDE_W (1)
+      .SIDE_W (1),
+      .SIDE   (1'b0)
   ) u_tree (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -6,7 +6,8 @@ module ndb_crc_xor_tree #(
     parameter bit REFLECT = 1'b1,
     parameter int DATA_W = 256,
     parameter int STAGES = 1,
-    parameter int SIDE_W = 1
+    parameter int SIDE_W = 1,
+    parameter bit SIDE = 1'b1
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     // Clock and reset are left unused when STAGES is zero
@@ -15,7 +16,10 @@ module ndb_crc_xor_tree #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              in_valid,
     input  logic [DATA_W-1:0] in_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The side band is left unused when SIDE is clear
     input  logic [SIDE_W-1:0] in_side,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic              out_valid,
     output logic [ CRC_W-1:0] out_crc,
     output logic [SIDE_W-1:0] out_side
@@ -76,7 +80,10 @@ module ndb_crc_xor_tree #(
     logic [CRC_W-1:0] sum_q[Count];
     logic valid;
     logic valid_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The side band of a level is not read when SIDE is clear
     logic [SIDE_W-1:0] side;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [SIDE_W-1:0] side_q;
 
     // Reduce the data chunks, then the partial sums of the level above
@@ -111,8 +118,15 @@ module ndb_crc_xor_tree #(
       end
 
       always_ff @(posedge clk) begin
-        sum_q  <= sum;
-        side_q <= side;
+        sum_q <= sum;
+      end
+
+      if (SIDE) begin : g_side
+        always_ff @(posedge clk) begin
+          side_q <= side;
+        end
+      end else begin : g_no_side
+        assign side_q = '0;
       end
     end else begin : g_wire
       assign valid_q = valid;
