@@ -134,7 +134,8 @@ module ndb_chk_payload
   // Run the guard over the user data
   ndb_crc16_t10_step #(
       .DATA_W(HD_WORD_W),
-      .STAGES(CrcStages)
+      .STAGES(CrcStages),
+      .FULL  (1'b1)
   ) u_guard (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -3,6 +3,7 @@
 module ndb_crc16_t10_step #(
     parameter  int DATA_W = 256,
     parameter  int STAGES = 1,
+    parameter  bit FULL   = 1'b0,
     localparam int CountW = $clog2(DATA_W / 8 + 1)
 ) (
     input  logic              clk,
@@ -25,7 +26,8 @@ module ndb_crc16_t10_step #(
       .INIT   (16'h0000),
       .XOR_OUT(16'h0000),
       .DATA_W (DATA_W),
-      .STAGES (STAGES)
+      .STAGES (STAGES),
+      .FULL   (FULL)
   ) u_step (
       .clk      (clk),
       .rst_n    (rst_n),

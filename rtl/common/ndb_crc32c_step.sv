@@ -3,6 +3,7 @@
 module ndb_crc32c_step #(
     parameter  int DATA_W = 128,
     parameter  int STAGES = 1,
+    parameter  bit FULL   = 1'b0,
     localparam int CountW = $clog2(DATA_W / 8 + 1)
 ) (
     input  logic              clk,
@@ -25,7 +26,8 @@ module ndb_crc32c_step #(
       .INIT   (32'hFFFF_FFFF),
       .XOR_OUT(32'hFFFF_FFFF),
       .DATA_W (DATA_W),
-      .STAGES (STAGES)
+      .STAGES (STAGES),
+      .FULL   (FULL)
   ) u_step (
       .clk      (clk),
       .rst_n    (rst_n),

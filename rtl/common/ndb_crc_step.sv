@@ -8,6 +8,7 @@ module ndb_crc_step #(
     parameter  logic [CRC_W-1:0] XOR_OUT = '1,
     parameter  int               DATA_W  = 128,
     parameter  int               STAGES  = 1,
+    parameter  bit               FULL    = 1'b0,
     localparam int               Bytes   = DATA_W / 8,
     localparam int               CountW  = $clog2(Bytes + 1)
 ) (
@@ -17,7 +18,10 @@ module ndb_crc_step #(
     input  logic              in_start,
     input  logic              in_last,
     input  logic [DATA_W-1:0] in_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every word is whole when FULL is set, so the count is not read
     input  logic [CountW-1:0] in_bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic              out_valid,
     output logic              out_last,
     output logic [ CRC_W-1:0] out_crc
@@ -44,13 +48,14 @@ module ndb_crc_step #(
     return rows;
   endfunction
 
-  // Side band: start, last, a word present and its byte count
-  localparam int SideW = 3 + CountW;
+  // Side band: start, last, a word present and, unless FULL, its byte count
+  localparam int SideW = FULL ? 3 : 3 + CountW;
 
   logic [CountW-1:0] shift_bytes;
   logic [DATA_W-1:0] aligned_data;
   logic              tree_valid;
   logic [ CRC_W-1:0] tree_crc;
+  logic [ SideW-1:0] tree_in_side;
   logic [ SideW-1:0] tree_side;
   logic              word_start;
   logic              word_last;
@@ -63,7 +68,17 @@ module ndb_crc_step #(
   logic              out_last_q;
 
   // Move a short word to the top
-  assign shift_bytes  = CountW'(Bytes) - in_bytes;
+  if (FULL) begin : g_full
+    assign shift_bytes = '0;
+    assign tree_in_side = {in_start, in_last, in_valid};
+    assign {word_start, word_last, word_present} = tree_side;
+    assign word_bytes = CountW'(Bytes);
+  end else begin : g_counted
+    assign shift_bytes = CountW'(Bytes) - in_bytes;
+    assign tree_in_side = {in_start, in_last, in_valid, in_bytes};
+    assign {word_start, word_last, word_present, word_bytes} = tree_side;
+  end
+
   assign aligned_data = in_data << {shift_bytes, 3'b000};
 
   ndb_crc_xor_tree #(
@@ -78,13 +93,11 @@ module ndb_crc_step #(
       .rst_n    (rst_n),
       .in_valid (in_valid || in_start),
       .in_data  (aligned_data),
-      .in_side  ({in_start, in_last, in_valid, in_bytes}),
+      .in_side  (tree_in_side),
       .out_valid(tree_valid),
       .out_crc  (tree_crc),
       .out_side (tree_side)
   );
-
-  assign {word_start, word_last, word_present, word_bytes} = tree_side;
 
   // Advance the state by the byte count of the word
   assign base = word_start ? INIT : state_q;
