@@ -70,6 +70,14 @@ module ndb_dec_sched
     member_t     member;
   } dec_evt_t;
 
+  // A decode event as its core's queue holds it, without the core
+  typedef struct packed {
+    job_id_t     job;
+    bank_id_t    bank;
+    dec_result_t result;
+    member_t     member;
+  } dec_entry_t;
+
   // LLR states padded to every core number, so no select by a reported core
   // leaves the array
   typedef llr_state_e [(1<<$bits(core_id_t))-1:0][Banks-1:0] llr_cores_t;
@@ -129,8 +137,8 @@ module ndb_dec_sched
   logic       [         MapCountW-1:0]             map_evt_count;
   logic                                            dec_evt_empty       [NUM_CORES];
   logic                                            dec_evt_pop         [NUM_CORES];
-  dec_evt_t                                        dec_evt_data        [NUM_CORES];
-  dec_evt_t                                        new_dec_evt         [NUM_CORES];
+  dec_entry_t                                      dec_evt_data        [NUM_CORES];
+  dec_entry_t                                      new_dec_evt         [NUM_CORES];
   logic                                            dec_evt_any;
   logic                                            dec_evt_first       [NUM_CORES];
   dec_evt_t                                        dec_evt_head;
@@ -386,14 +394,13 @@ module ndb_dec_sched
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_dec_events
     assign new_dec_evt[c] = '{
             job: dec.done_job[c],
-            core: core_id_t'(c),
             bank: hd_first_q[c],
             result: dec.done_result[c],
             member: hd_member_q[c][hd_first_q[c]]
         };
 
     ndb_fifo #(
-        .WIDTH($bits(dec_evt_t)),
+        .WIDTH($bits(dec_entry_t)),
         .DEPTH(Banks)
     ) u_fifo (
         .clk        (clk),
@@ -416,8 +423,14 @@ module ndb_dec_sched
     for (int c = 0; c < NUM_CORES; c++) begin
       dec_evt_first[c] = 1'b0;
       if (!found && !dec_evt_empty[c]) begin
-        found            = 1'b1;
-        dec_evt_head     = dec_evt_data[c];
+        found = 1'b1;
+        dec_evt_head = '{
+            job: dec_evt_data[c].job,
+            core: core_id_t'(c),
+            bank: dec_evt_data[c].bank,
+            result: dec_evt_data[c].result,
+            member: dec_evt_data[c].member
+        };
         dec_evt_first[c] = 1'b1;
       end
     end
