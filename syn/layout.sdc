@@ -16,12 +16,13 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 # not at the latency of the unit's own tree. Each unit's tree is propagated as
 # built, so the difference is timed on every port path. The top-level tree
 # can delay a shallow unit's clock but cannot advance a deep one's, so the
-# figures are the insertion delay of the deepest unit tree, that of the decode
-# scheduler (510 to 554 ps at WC and 312 to 371 ps at BC on its 422 um die).
-# The clock tree step delays shallower trees to about the WC figure. At BC
-# these end some 60 ps early, because a chain of buffers speeds up more than
-# the scheduler's long wires, and their outputs need hold buffers for it.
-set top_clock_latency {WC 530 BC 340}
+# figures are the middle of the deepest unit tree as routed, that of the
+# decode scheduler (406 to 479 ps at WC and 249 to 289 ps at BC on its 422 um
+# die). The clock tree step delays shallower trees to about the WC figure. At
+# BC these end earlier than the figure, because a chain of buffers speeds up
+# more than the scheduler's long wires, and their outputs need hold buffers
+# for it.
+set top_clock_latency {WC 440 BC 270}
 
 # Refer the ports to virtual clocks at that latency
 # The flow times both corners from one set of constraints, and a clock's
