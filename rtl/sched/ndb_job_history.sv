@@ -20,12 +20,18 @@ module ndb_job_history
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned EntryW = RecordW + CRC_W;
 
+  // Bits of a record that either kind of write can set; the rest are stored
+  // as zeros
+  localparam int unsigned RoundRecW = $bits(round_rec_t);
+  localparam int unsigned SummaryW = $bits(rebuild_sum_t);
+  localparam int unsigned DataW = (RoundRecW > SummaryW) ? RoundRecW : SummaryW;
+
   // One queued access, writes and reads in arrival order
   typedef struct packed {
-    logic               read;
-    job_id_t            job;
-    round_t             round;
-    logic [RecordW-1:0] data;
+    logic             read;
+    job_id_t          job;
+    round_t           round;
+    logic [DataW-1:0] data;
   } hist_op_t;
 
   hist_op_t                   queue_q         [QueueDepth];
@@ -43,7 +49,7 @@ module ndb_job_history
   logic                       ram_valid_q;
   logic                       ram_read_q;
   logic     [      AddrW-1:0] ram_addr_q;
-  logic     [    RecordW-1:0] ram_data_q;
+  logic     [      DataW-1:0] ram_data_q;
   logic     [      AddrW-1:0] op_addr;
   crc_t                       write_crc;
   logic                       write_crc_valid;
@@ -63,13 +69,13 @@ module ndb_job_history
         read: 1'b0,
         job: hist.wr_job,
         round: hist.wr_round,
-        data: RecordW'(hist.wr_rec)
+        data: DataW'(hist.wr_rec)
     };
     push_op[1] = '{
         read: 1'b0,
         job: hist.sum_job,
         round: round_t'(MAX_ROUNDS),
-        data: RecordW'(hist.sum_data)
+        data: DataW'(hist.sum_data)
     };
     push_op[2] = '{read: 1'b1, job: hist.rd_job, round: hist.rd_round, data: '0};
     push_en = {hist.rd_valid, hist.sum_valid, hist.wr_valid};
@@ -121,7 +127,7 @@ module ndb_job_history
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (op_valid_q),
-      .in_data  (op_q.data),
+      .in_data  (RecordW'(op_q.data)),
       .out_valid(write_crc_valid),
       .out_crc  (write_crc)
   );
@@ -145,7 +151,7 @@ module ndb_job_history
       .en   (ram_valid_q),
       .we   (!ram_read_q),
       .addr (ram_addr_q),
-      .wdata({write_crc, ram_data_q}),
+      .wdata({write_crc, RecordW'(ram_data_q)}),
       .rdata(ram_rdata)
   );
 
