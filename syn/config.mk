@@ -46,10 +46,26 @@ ifeq ($(DESIGN_NAME),ndb_dec_write_path)
 export CORE_UTILIZATION = 12
 endif
 
+# Give the v2c FIFO's macros more edge
+# Its twelve RAM macros stand in a column at the die's edge, and at half
+# utilization global routing found 2,125 nets to cross that column's edge over
+# 1,524 tracks. A lower utilization makes the die and the column taller.
+ifeq ($(DESIGN_NAME),ndb_dec_v2c_fifo)
+export CORE_UTILIZATION = 30
+endif
+
 # Hold margin
 # A small margin keeps the hold repair from ending exactly at zero, which the
 # extracted parasitics after routing can then push negative.
 export HOLD_SLACK_MARGIN ?= 10
+
+# Aim the write path's hold repair higher
+# Its tree at BC runs 60 to 80 ps ahead of the top-level figure, so thousands
+# of its outputs get hold buffers, and after routing they came out 23 ps short
+# of what the repair aimed at with the common margin.
+ifeq ($(DESIGN_NAME),ndb_dec_write_path)
+export HOLD_SLACK_MARGIN = 40
+endif
 
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
