@@ -59,13 +59,11 @@ endif
 # extracted parasitics after routing can then push negative.
 export HOLD_SLACK_MARGIN ?= 10
 
-# Aim the write path's hold repair higher
-# Its tree at BC runs 60 to 80 ps ahead of the top-level figure, so thousands
-# of its outputs get hold buffers, and after routing they came out 23 ps short
-# of what the repair aimed at with the common margin.
-ifeq ($(DESIGN_NAME),ndb_dec_write_path)
+# Aim the hold repair of the wide datapaths higher
+# Their trees at BC run 40 to 80 ps ahead of the top-level figure, so
+# thousands of their outputs get hold buffers, and after routing these came
+# out up to 23 ps short of what the repair aimed at with the common margin.
+WIDE_HOLD_UNITS = ndb_dec_read_path ndb_dec_write_path
+ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
-
-# Report slack, unrouted nets and area for each corner after the final report
-export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
