@@ -67,3 +67,6 @@ WIDE_HOLD_UNITS = ndb_dec_read_path ndb_dec_write_path
 ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# Report slack, unrouted nets and area for each corner after the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
