@@ -30,15 +30,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 
-# Pack the RAM-bound decode scheduler tighter
-# Its die is nearly all macros, and at half utilization its clock tree reached
-# 660 ps of latency, so its wide input buses missed hold by up to 250 ps. At
-# 70 % the latency stayed about the same, and the hold repair below is what
-# closes these inputs.
-ifeq ($(DESIGN_NAME),ndb_dec_sched)
-export CORE_UTILIZATION = 70
-endif
-
 # Give the decoder core's datapaths room for their pins
 # Their ports carry whole lane vectors, 8,000 to 11,000 pins, which the edge
 # of a die sized by cell area cannot hold at every second track. Pins take
@@ -55,25 +46,27 @@ ifeq ($(DESIGN_NAME),ndb_dec_write_path)
 export CORE_UTILIZATION = 12
 endif
 
-# Repair hold again after the clock tree where inputs feed macros or wide
-# registers directly
-HOLD_BOUND_UNITS = ndb_dec_sched ndb_dec_v2c_fifo $(PIN_BOUND_UNITS)
-ifneq ($(filter $(DESIGN_NAME),$(HOLD_BOUND_UNITS)),)
-export POST_CTS_TCL = $(LAYOUT_CONFIG_DIR)layout_hold.tcl
-endif
-
-# Passes of that hold repair
-# The decode scheduler takes one, because at 70 % utilization the buffers of
-# further passes left global routing too congested to finish.
-export HOLD_REPAIR_PASSES ?= 4
-ifeq ($(DESIGN_NAME),ndb_dec_sched)
-export HOLD_REPAIR_PASSES = 1
+# Give the v2c FIFO's macros more edge
+# Its twelve RAM macros stand in a column at the die's edge, and at half
+# utilization global routing found 2,125 nets to cross that column's edge over
+# 1,524 tracks. A lower utilization makes the die and the column taller.
+ifeq ($(DESIGN_NAME),ndb_dec_v2c_fifo)
+export CORE_UTILIZATION = 30
 endif
 
 # Hold margin
 # A small margin keeps the hold repair from ending exactly at zero, which the
 # extracted parasitics after routing can then push negative.
 export HOLD_SLACK_MARGIN ?= 10
+
+# Aim the hold repair of the wide datapaths higher
+# Their trees at BC run 40 to 80 ps ahead of the top-level figure, so
+# thousands of their outputs get hold buffers, and after routing these came
+# out up to 23 ps short of what the repair aimed at with the common margin.
+WIDE_HOLD_UNITS = ndb_dec_read_path ndb_dec_write_path
+ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
+export HOLD_SLACK_MARGIN = 40
+endif
 
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
