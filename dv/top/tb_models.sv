@@ -220,11 +220,13 @@ module tb_models;
         fail("a noisy four-level read left a level of bin_count empty");
     end
 
-    // Wide reset tables repeat the three-level table in both halves
+    // Wide reset tables hold the listed four-level defaults
     $display("checking the wide reset tables");
     for (int b = 0; b < 16; b++) begin
       int t = regs.table_index(5, 2, 4);
-      if (regs.llr_active[t][b] != ndb_reg_mirror::default_llr(3, b % 8))
+      int magnitudes[8] = '{1, 4, 13, 7, 13, 13, 13, 13};
+      int expected = (b % 2 == 1) ? -magnitudes[b/2] : magnitudes[b/2];
+      if (regs.llr_active[t][b] != expected)
         fail($sformatf("wide default entry %0d is %0d", b, regs.llr_active[t][b]));
     end
 
