@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work against the requirements
 alone, by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
-second review of the plan added the cases S1 to S6, and a review of the LLR
-unit and the corrected mode added A1 to A7. Each finding below was
+second review of the plan added the cases S1 to S6, a review of the LLR
+unit and the corrected mode added A1 to A7, and the review of the unit layout
+constraints and of four-level soft input added R14, R15 and A8. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -149,3 +150,18 @@ not covered yet.
      - Minor
      - *Layered decoding* states that both sums stay within 15 · 2\ :sup:`F` (6 bits at F = 2) and that empty is a flag of its own, and each check-node lane holds such a flag.
      - ``dec_core_sat`` (both sums reach 60), the core checker's assertion that neither sum passes 60 when a layer is finalized, and the ``dec_model`` hand cases.
+   * - R14
+     - Port delays referred to each unit's own clock latency hide skew between units. A setting launched from the register block's tree of about 80 ps passes the core's hold check at its tree of about 350 ps yet fails by about 200 ps in the chip, and a core output loses about 270 ps of setup that no run checks.
+     - Serious
+     - Every unit's ports refer to one fixed clock latency per corner, written once in the layout constraints, and each unit's own tree is propagated, so the difference is timed on every port path, setup and hold.
+     - ``make pnr`` of each unit under that constraint (see the README's layout table for the units run).
+   * - R15
+     - A fourth plane that only splits the outer bin of the three-level read adds no reliability at 0.5 nat: that bin's exact LLR, about 7.45 nat, already sits at the 5-bit ceiling, so a four-level read only weakens some cells and both acceptance comparisons rest on a few codewords.
+     - Serious
+     - The four-level read has three windows of its own, chosen together from the channel, and the unit, fine bits, β, βc and the rounding of J are chosen again on the training seeds with three-level and four-level input judged together (now 0.625 nat).
+     - ``make ber-reference`` (the windows), ``make accuracy-study`` (the choice), ``make accuracy`` and ``make soft-gain`` on seed 1 with both inputs.
+   * - A8
+     - The corrected mode with 2 fine bits failed 5 of 1,000 training codewords at a raw bit error rate of 0.0120, each with two wrong bits in adjacent dual-diagonal parity columns: the running sums took magnitudes clamped at 15, so a check whose other edges were all confident returned only 10, and a wrong channel LLR of +15 stayed ahead.
+     - Serious
+     - The running sums take the variable-to-check magnitude up to 31, and βc is taken off before the clamp at 15. The accuracy study rejects any candidate that fails a training codeword at 0.0120 or 0.0100.
+     - ``make accuracy-floor`` on 1,000 codewords of seed 5 at 0.0120 and 0.0100 with both soft inputs, and ``dec_core*`` bit-exact with the decoder model.
