@@ -37,6 +37,7 @@ package ndb_top_table_tests_pkg;
   // Cycles allowed for the fault injector, and for the firmware to see an interrupt
   localparam int unsigned FAULT_ANSWER_CYCLES = 200;
   localparam int unsigned IRQ_WAIT_CYCLES = 3000;
+  localparam int unsigned DP_COUNT_TRIES = 16;
 
   // Waves of four-level jobs tried until their rounds hold every plane buffer at once
   localparam int unsigned BUFFER_WAVES = 3;
@@ -294,11 +295,18 @@ package ndb_top_table_tests_pkg;
     endtask
 
     // DP_ERRORS has moved by exactly the events predicted, which the end check counts too
+    // A commit is counted when the table store takes it, which the
+    // specification does not bound, so the counter is read until it settles
     task expect_dp_errors(int unsigned added, string what);
       bit [31:0] value;
       env.sb.expected[CNT_DP_ERRORS] += added;
       env.wait_cycles(2);
       read_counter(CNT_DP_ERRORS, value);
+      for (int tries = 0; tries < DP_COUNT_TRIES && value != env.sb.expected[CNT_DP_ERRORS];
+           tries++) begin
+        env.wait_cycles(8);
+        read_counter(CNT_DP_ERRORS, value);
+      end
       if (value != env.sb.expected[CNT_DP_ERRORS])
         env.sb.error(
             $sformatf(
