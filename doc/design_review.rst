@@ -148,8 +148,8 @@ not covered yet.
    * - A7
      - The widths of *T* and *U* and the empty state of *U* were unstated, and encoding empty as the largest value is wrong, because 60 ⊞ 60 is not 60.
      - Minor
-     - *Layered decoding* states that both sums stay within 15 · 2\ :sup:`F` (6 bits at F = 2) and that empty is a flag of its own, and each check-node lane holds such a flag.
-     - ``dec_core_sat`` (both sums reach 60), the core checker's assertion that neither sum passes 60 when a layer is finalized, and the ``dec_model`` hand cases.
+     - *Layered decoding* states the range of both sums and that empty is a flag of its own, and each check-node lane holds such a flag. Since A8 the sums take magnitudes up to 31, so they stay within 31 · 2\ :sup:`F` (124, 7 bits at F = 2).
+     - ``dec_core_sat`` (both sums at their limit), the core checker's assertion that neither sum passes its limit when a layer is finalized, and the ``dec_model`` hand cases.
    * - R14
      - Port delays referred to each unit's own clock latency hide skew between units. A setting launched from the register block's tree of about 80 ps passes the core's hold check at its tree of about 350 ps yet fails by about 200 ps in the chip, and a core output loses about 270 ps of setup that no run checks.
      - Serious

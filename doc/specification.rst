@@ -483,10 +483,10 @@ For every bin,
 
     D(*b*) = L(n0(*b*) + 1) − L(n1(*b*) + 1) − L(N0 + 1) + L(N1 + 1)
 
-    LLR(*b*) = clamp(⌊(355 D(*b*) + 32,768) / 65,536⌋, −15, 15)
+    LLR(*b*) = clamp(⌊(284 D(*b*) + 32,768) / 65,536⌋, −15, 15)
 
-where 355 = round(256 ln 2 / *u*) is ln 2 / *u* in units of 1/256, which
-turns a base-2 logarithm into LLR units of *u* = 0.5 nat. Subtracting the totals removes the share of zeros and
+where 284 = round(256 ln 2 / *u*) is ln 2 / *u* in units of 1/256, which
+turns a base-2 logarithm into LLR units of *u* = 0.625 nat. Subtracting the totals removes the share of zeros and
 ones in the data, so a block of zeros does not turn weak ones into zeros.
 Every entry of the table, 8 or 16, is written, including bins that the sense
 count cannot produce.
