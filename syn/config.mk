@@ -63,7 +63,7 @@ export HOLD_SLACK_MARGIN ?= 10
 # Their trees at BC run 40 to 80 ps ahead of the top-level figure, so
 # thousands of their outputs get hold buffers, and after routing these came
 # out up to 23 ps short of what the repair aimed at with the common margin.
-WIDE_HOLD_UNITS = ndb_dec_read_path ndb_dec_write_path
+WIDE_HOLD_UNITS = ndb_dec_read_path ndb_dec_write_path ndb_dec_cnu
 ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
