@@ -207,10 +207,12 @@ package ndb_top_soft4_tests_pkg;
                3 * die + page);
     endtask
 
-    // 1: two-level and three-level reads fail, the four-level read decodes
+    // 1: two-level and three-level reads fail, the four-level read decodes,
+    // in the corrected mode with +corrected
     task soft4_recover();
       int dies = (env.num_dies > 6) ? 6 : env.num_dies;
-      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT4);
+      bit [31:0] mode = $test$plusargs("corrected") ? 32'h1 : 32'h0;
+      start(32, 2, 32'h0004_0000, 16, CTRL_SOFT4 | mode);
       backpressure();
       wide_register_check();
       for (int d = 0; d < dies; d++) begin
