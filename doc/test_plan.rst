@@ -234,31 +234,32 @@ keeps the weak-bin signs (review S1)
 Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
 refit ends while other jobs wait for buffers
 (review S5)
-Four-level read after failed two-level and      ``top_soft4_recover``        known issue
+Four-level read after failed two-level and      ``top_soft4_recover``        built
 three-level reads, wide table refit, wide
 shadow write, read-back and commit
-(``LLR_COMMIT`` bit 8)
-Every soft read failing at depth 4, then        ``top_soft4_exhausted``      known issue
+(``LLR_COMMIT`` bit 8), in each check-node mode
+(``top_soft4_recover_corrected``)
+Every soft read failing at depth 4, then        ``top_soft4_exhausted``      built
 escalation with all round records, or stripe
 rebuild
-CRC error and truncation on any plane of a      ``top_soft4_xfer_retry``     known issue
+CRC error and truncation on any plane of a      ``top_soft4_xfer_retry``     built
 four-level read, a level-3 plane in a
 three-level read, each retried at the same
 step
-``CTRL`` bit 3 written with jobs in flight,     ``top_soft4_depth_change``   known issue
+``CTRL`` bit 3 written with jobs in flight,     ``top_soft4_depth_change``   built
 each job keeps the depth it was accepted with
-Depth 4 with ``RETRY_CTRL`` 9: hard retries     ``top_soft4_bound12``        known issue
+Depth 4 with ``RETRY_CTRL`` 9: hard retries     ``top_soft4_bound12``        built
 cut to 8, every soft read runs, no 13th round,
 a failed transfer in step 2 leaves no round
 for the four-level read
-Rebuild member whose hard read fails, soft      ``top_soft4_member``         known issue
+Rebuild member whose hard read fails, soft      ``top_soft4_member``         built
 read at sense count 4
-Level-3 plane in a hard, a two-level and a      ``top_level3_in_soft3``      known issue
+Level-3 plane in a hard, a two-level and a      ``top_level3_in_soft3``      built
 three-level round: level error, one
 ``XFER_ERRORS`` count, the round sent again at
 the same step, also for a job whose deepest
 read is four-level
-Four-level rounds holding every plane buffer    ``top_soft4_buffers``        known issue
+Four-level rounds holding every plane buffer    ``top_soft4_buffers``        built
 while one-plane requests wait, requests sent
 in the order in which they started waiting
 Wide table committed while a four-level         ``top_soft4_table_commit``   known issue
