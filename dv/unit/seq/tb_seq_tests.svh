@@ -936,6 +936,90 @@ task automatic test_random();
   wait_all_done(400_000);
 endtask
 
+// Test names, each run by its own process
+localparam string TestNames[29] = '{
+  "full",
+  "b2b",
+  "credits",
+  "timeout",
+  "r6",
+  "r4",
+  "bound12",
+  "erased",
+  "ladder",
+  "desc_err",
+  "reset",
+  "soft_ladder",
+  "soft_refit",
+  "soft_off",
+  "soft_bound12",
+  "soft_reset",
+  "random",
+  "soft4_ladder",
+  "soft4_bound12",
+  "soft4_mixed",
+  "soft4_rb",
+  "grant4",
+  "rb_ok",
+  "rb_retry",
+  "rb_fail",
+  "rb_early",
+  "rb_off",
+  "rb_mixed",
+  "rb_reset"
+};
+
+bit setup_done = 1'b0;
+bit test_done = 1'b0;
+string setup_randstate;
+
+// Start each test in a process of its own
+// With every test in one process, Verilator wrote one C++ function of
+// about 500,000 lines, which the compiler took tens of minutes over. Each
+// test takes over the random state that the setup left, so its stimulus is
+// the same as from one process.
+`define NDB_SEQ_TEST(NAME, BODY) \
+  initial begin \
+    wait (setup_done); \
+    if (test_name == NAME) begin \
+      process::self().set_randstate(setup_randstate); \
+      BODY(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+`NDB_SEQ_TEST("full", test_full)
+`NDB_SEQ_TEST("b2b", test_b2b)
+`NDB_SEQ_TEST("credits", test_credits)
+`NDB_SEQ_TEST("timeout", test_timeout)
+`NDB_SEQ_TEST("r6", test_r6)
+`NDB_SEQ_TEST("r4", test_r4)
+`NDB_SEQ_TEST("bound12", test_bound12)
+`NDB_SEQ_TEST("erased", test_erased)
+`NDB_SEQ_TEST("ladder", test_ladder)
+`NDB_SEQ_TEST("desc_err", test_desc_err)
+`NDB_SEQ_TEST("reset", test_reset)
+`NDB_SEQ_TEST("soft_ladder", test_soft_ladder)
+`NDB_SEQ_TEST("soft_refit", test_soft_refit)
+`NDB_SEQ_TEST("soft_off", test_soft_off)
+`NDB_SEQ_TEST("soft_bound12", test_soft_bound12)
+`NDB_SEQ_TEST("soft_reset", test_soft_reset)
+`NDB_SEQ_TEST("random", test_random)
+`NDB_SEQ_TEST("soft4_ladder", test_soft4_ladder)
+`NDB_SEQ_TEST("soft4_bound12", test_soft4_bound12)
+`NDB_SEQ_TEST("soft4_mixed", test_soft4_mixed)
+`NDB_SEQ_TEST("soft4_rb", test_soft4_rb)
+`NDB_SEQ_TEST("grant4", test_grant4)
+`NDB_SEQ_TEST("rb_ok", test_rb_ok)
+`NDB_SEQ_TEST("rb_retry", test_rb_retry)
+`NDB_SEQ_TEST("rb_fail", test_rb_fail)
+`NDB_SEQ_TEST("rb_early", test_rb_early)
+`NDB_SEQ_TEST("rb_off", test_rb_off)
+`NDB_SEQ_TEST("rb_mixed", test_rb_mixed)
+`NDB_SEQ_TEST("rb_reset", test_rb_reset)
+
+`undef NDB_SEQ_TEST
+
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -968,38 +1052,10 @@ initial begin
   repeat (5) @(negedge clk);
   rst_n = 1'b1;
 
-  case (test_name)
-    "full":         test_full();
-    "b2b":          test_b2b();
-    "credits":      test_credits();
-    "timeout":      test_timeout();
-    "r6":           test_r6();
-    "r4":           test_r4();
-    "bound12":      test_bound12();
-    "erased":       test_erased();
-    "ladder":       test_ladder();
-    "desc_err":     test_desc_err();
-    "reset":        test_reset();
-    "soft_ladder":  test_soft_ladder();
-    "soft_refit":   test_soft_refit();
-    "soft_off":     test_soft_off();
-    "soft_bound12": test_soft_bound12();
-    "soft_reset":   test_soft_reset();
-    "random":       test_random();
-    "soft4_ladder": test_soft4_ladder();
-    "soft4_bound12": test_soft4_bound12();
-    "soft4_mixed":  test_soft4_mixed();
-    "soft4_rb":     test_soft4_rb();
-    "grant4":       test_grant4();
-    "rb_ok":        test_rb_ok();
-    "rb_retry":     test_rb_retry();
-    "rb_fail":      test_rb_fail();
-    "rb_early":     test_rb_early();
-    "rb_off":       test_rb_off();
-    "rb_mixed":     test_rb_mixed();
-    "rb_reset":     test_rb_reset();
-    default:        harness.fail($sformatf("unknown test %s", test_name));
-  endcase
+  if (!(test_name inside {TestNames})) harness.fail($sformatf("unknown test %s", test_name));
+  setup_randstate = process::self().get_randstate();
+  setup_done = 1'b1;
+  wait (test_done);
 
   if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") check_ends(0);
   report_summary();
