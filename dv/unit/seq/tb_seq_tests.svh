@@ -975,9 +975,10 @@ string setup_randstate;
 
 // Start each test in a process of its own
 // With every test in one process, Verilator wrote one C++ function of
-// about 500,000 lines, which the compiler took tens of minutes over. Each
-// test takes over the random state that the setup left, so its stimulus is
-// the same as from one process.
+// about 500,000 lines, which the compiler could not finish within the
+// half-hour build limit on a loaded machine. Each test takes over the
+// random state that the setup left, so its stimulus is the same as from one
+// process.
 `define NDB_SEQ_TEST(NAME, BODY) \
   initial begin \
     wait (setup_done); \
