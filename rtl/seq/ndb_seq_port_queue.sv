@@ -3,8 +3,9 @@ module ndb_seq_port_queue
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
 #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned CMD_W = 32
+    parameter int unsigned DEPTH   = 64,
+    parameter int unsigned CMD_W   = 32,
+    parameter bit          MEMBERS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +13,10 @@ module ndb_seq_port_queue
     // Jobs waiting for the port
     input logic    push_valid,
     input job_id_t push_job,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A queue without members leaves this input unread
     input member_t push_member,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Head offered as a send event while the register is free
     output logic    offer_valid,
@@ -30,11 +34,16 @@ module ndb_seq_port_queue
     input  logic             cmd_ready
 );
 
-  logic                                fifo_empty;
-  logic                                busy_q;
-  logic                                cmd_valid_q;
-  logic                                push_q;
-  logic [JOB_ID_W+$bits(member_t)-1:0] push_entry_q;
+  localparam int unsigned MemberW = MEMBERS ? $bits(member_t) : 0;
+  localparam int unsigned EntryW = JOB_ID_W + MemberW;
+
+  logic              fifo_empty;
+  logic              busy_q;
+  logic              cmd_valid_q;
+  logic              push_q;
+  logic [EntryW-1:0] push_entry;
+  logic [EntryW-1:0] push_entry_q;
+  logic [EntryW-1:0] head_entry;
 
   // Register the push, because the ladder's decision arrives late and the queue's
   // write enable fans out to every entry
@@ -46,15 +55,27 @@ module ndb_seq_port_queue
     end
   end
 
+  // Store the member only where the port has members, because a tied member
+  // field would sit in every entry as constant flops
+  if (MEMBERS) begin : g_member
+    assign push_entry   = {push_job, push_member};
+    assign offer_job    = head_entry[EntryW-1-:JOB_ID_W];
+    assign offer_member = head_entry[MemberW-1:0];
+  end else begin : g_job_only
+    assign push_entry   = push_job;
+    assign offer_job    = head_entry;
+    assign offer_member = '0;
+  end
+
   always_ff @(posedge clk) begin
-    if (push_valid) push_entry_q <= {push_job, push_member};
+    if (push_valid) push_entry_q <= push_entry;
   end
 
   // Hold waiting jobs and members, at most one entry each
   /* verilator lint_off PINCONNECTEMPTY */
   // Unused flags and side outputs are left open
   ndb_fifo #(
-      .WIDTH(JOB_ID_W + $bits(member_t)),
+      .WIDTH(EntryW),
       .DEPTH(DEPTH)
   ) u_queue (
       .clk        (clk),
@@ -64,7 +85,7 @@ module ndb_seq_port_queue
       .full       (),
       .almost_full(),
       .pop        (offer_valid && offer_ready),
-      .pop_data   ({offer_job, offer_member}),
+      .pop_data   (head_entry),
       .empty      (fifo_empty),
       .count      ()
   );

@@ -365,8 +365,9 @@ module ndb_seq_ports
 
   // Check command
   ndb_seq_port_queue #(
-      .DEPTH(QueueDepth),
-      .CMD_W($bits(chk_cmd_t))
+      .DEPTH  (QueueDepth),
+      .CMD_W  ($bits(chk_cmd_t)),
+      .MEMBERS(1'b1)
   ) u_chk_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -400,8 +401,9 @@ module ndb_seq_ports
   /* verilator lint_off PINCONNECTEMPTY */
   // Only checks have members
   ndb_seq_port_queue #(
-      .DEPTH(NUM_JOBS),
-      .CMD_W($bits(refit_cmd_t))
+      .DEPTH  (NUM_JOBS),
+      .CMD_W  ($bits(refit_cmd_t)),
+      .MEMBERS(1'b0)
   ) u_refit_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -434,8 +436,9 @@ module ndb_seq_ports
   /* verilator lint_off PINCONNECTEMPTY */
   // Only checks have members
   ndb_seq_port_queue #(
-      .DEPTH(NUM_JOBS),
-      .CMD_W($bits(out_cmd_t))
+      .DEPTH  (NUM_JOBS),
+      .CMD_W  ($bits(out_cmd_t)),
+      .MEMBERS(1'b0)
   ) u_out_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -475,8 +478,9 @@ module ndb_seq_ports
   /* verilator lint_off PINCONNECTEMPTY */
   // Only checks have members
   ndb_seq_port_queue #(
-      .DEPTH(NUM_JOBS),
-      .CMD_W($bits(esc_cmd_t))
+      .DEPTH  (NUM_JOBS),
+      .CMD_W  ($bits(esc_cmd_t)),
+      .MEMBERS(1'b0)
   ) u_esc_queue (
       .clk         (clk),
       .rst_n       (rst_n),
