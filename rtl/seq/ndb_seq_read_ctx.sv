@@ -53,6 +53,9 @@ module ndb_seq_read_ctx
 
   localparam int unsigned CtxIndexW = (NUM_READ_CTX > 1) ? $clog2(NUM_READ_CTX) : 1;
 
+  // A round settles with no status above XFER_TIMEOUT, so its report holds 3 bits
+  localparam int unsigned RoundStatusW = 3;
+
   typedef enum logic [1:0] {
     CTX_FREE     = 2'd0,
     CTX_RESERVED = 2'd1,
@@ -60,18 +63,18 @@ module ndb_seq_read_ctx
     CTX_SETTLED  = 2'd3
   } ctx_state_e;
 
-  ctx_state_e                      state_q        [NUM_READ_CTX];
-  gen_t                            gen_q          [NUM_READ_CTX];
-  job_id_t                         job_q          [NUM_READ_CTX];
-  member_t                         member_q       [NUM_READ_CTX];
-  sense_count_e                    sense_q        [NUM_READ_CTX];
-  pbuf_id_t     [  MAX_LEVELS-1:0] pbuf_q         [NUM_READ_CTX];
-  logic         [  MAX_LEVELS-1:0] planes_q       [NUM_READ_CTX];
-  logic                            rsp_got_q      [NUM_READ_CTX];
-  logic         [   TIMEOUT_W-1:0] timer_q        [NUM_READ_CTX];
-  xfer_status_e                    status_q       [NUM_READ_CTX];
-  logic         [      ONES_W-1:0] ones_q         [NUM_READ_CTX];
-  logic                            erased_q       [NUM_READ_CTX];
+  ctx_state_e                      state_q          [NUM_READ_CTX];
+  gen_t                            gen_q            [NUM_READ_CTX];
+  job_id_t                         job_q            [NUM_READ_CTX];
+  member_t                         member_q         [NUM_READ_CTX];
+  sense_count_e                    sense_q          [NUM_READ_CTX];
+  pbuf_id_t     [  MAX_LEVELS-1:0] pbuf_q           [NUM_READ_CTX];
+  logic         [  MAX_LEVELS-1:0] planes_q         [NUM_READ_CTX];
+  logic                            rsp_got_q        [NUM_READ_CTX];
+  logic         [   TIMEOUT_W-1:0] timer_q          [NUM_READ_CTX];
+  xfer_status_e                    status_q         [NUM_READ_CTX];
+  logic         [      ONES_W-1:0] ones_q           [NUM_READ_CTX];
+  logic                            erased_q         [NUM_READ_CTX];
 
   logic         [NUM_READ_CTX-1:0] settled;
   logic         [NUM_READ_CTX-1:0] pick;
@@ -79,11 +82,19 @@ module ndb_seq_read_ctx
   ctx_id_t                         pick_ctx;
   logic         [   CtxIndexW-1:0] pick_index;
   logic                            report_valid_q;
-  seq_event_t                      report_q;
+  job_id_t                         report_job_q;
+  member_t                         report_member_q;
+  logic         [RoundStatusW-1:0] report_xfer_q;
+  logic         [      ONES_W-1:0] report_ones_q;
+  logic                            report_hard_ok_q;
+  logic                            report_erased_q;
+  sense_count_e                    report_sense_q;
+  pbuf_id_t     [  MAX_LEVELS-1:0] report_pbuf_q;
+  gen_t                            report_gen_q;
   logic                            rsp_known;
   logic         [NUM_READ_CTX-1:0] hit_evt;
   logic         [NUM_READ_CTX-1:0] hit_rsp;
-  logic         [  MAX_LEVELS-1:0] planes_next    [NUM_READ_CTX];
+  logic         [  MAX_LEVELS-1:0] planes_next      [NUM_READ_CTX];
   logic         [NUM_READ_CTX-1:0] rsp_next;
   logic         [NUM_READ_CTX-1:0] done;
   logic         [NUM_READ_CTX-1:0] plane_err;
@@ -269,26 +280,39 @@ module ndb_seq_read_ctx
     end
   end
 
+  // Hold only the fields that a round report carries, because the other
+  // event fields would be constant flops
   always_ff @(posedge clk) begin
     if (load) begin
       close_ctx        <= pick_ctx;
-      report_q         <= '0;
-      report_q.kind    <= EV_ROUND;
-      report_q.job     <= job_q[pick_index];
-      report_q.member  <= member_q[pick_index];
-      report_q.xfer    <= status_q[pick_index];
-      report_q.ones    <= ones_q[pick_index];
-      report_q.hard_ok <= planes_q[pick_index][0];
-      report_q.erased  <= erased_q[pick_index];
-      report_q.sense   <= sense_q[pick_index];
-      report_q.pbuf    <= pbuf_q[pick_index];
-      report_q.ctx     <= pick_ctx;
-      report_q.gen     <= gen_q[pick_index];
+      report_job_q     <= job_q[pick_index];
+      report_member_q  <= member_q[pick_index];
+      report_xfer_q    <= RoundStatusW'(status_q[pick_index]);
+      report_ones_q    <= ones_q[pick_index];
+      report_hard_ok_q <= planes_q[pick_index][0];
+      report_erased_q  <= erased_q[pick_index];
+      report_sense_q   <= sense_q[pick_index];
+      report_pbuf_q    <= pbuf_q[pick_index];
+      report_gen_q     <= gen_q[pick_index];
     end
   end
 
   assign report_valid = report_valid_q;
-  assign report_event = report_q;
+
+  always_comb begin
+    report_event         = '0;
+    report_event.kind    = EV_ROUND;
+    report_event.job     = report_job_q;
+    report_event.member  = report_member_q;
+    report_event.xfer    = xfer_status_e'(report_xfer_q);
+    report_event.ones    = report_ones_q;
+    report_event.hard_ok = report_hard_ok_q;
+    report_event.erased  = report_erased_q;
+    report_event.sense   = report_sense_q;
+    report_event.pbuf    = report_pbuf_q;
+    report_event.ctx     = close_ctx;
+    report_event.gen     = report_gen_q;
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_READ_CTX; c++) begin
