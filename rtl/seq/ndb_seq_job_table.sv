@@ -46,7 +46,8 @@ module ndb_seq_job_table
   // Descriptor write stage
   logic                         store_valid_q;
   job_id_t                      store_job_q;
-  desc_words_t                  store_words_q;
+  job_entry_t                   store_entry_q;
+  desc_words_t                  store_words;
   desc_crcs_t                   store_crc;
 
   // Pipeline stages
@@ -92,9 +93,12 @@ module ndb_seq_job_table
   always_ff @(posedge clk) begin
     if (accept_valid) begin
       store_job_q   <= accept_job;
-      store_words_q <= desc_words_t'(DESC_PAD_W'({accept_soft4, accept_desc}));
+      store_entry_q <= '{soft4: accept_soft4, desc: accept_desc};
     end
   end
+
+  // Pad the last word with zeros after the register, so no flop holds the pad
+  assign store_words = desc_words_t'(DESC_PAD_W'(store_entry_q));
 
   for (genvar w = 0; w < DESC_WORDS; w++) begin : g_desc_crc
     crc_t write_crc;
@@ -109,7 +113,7 @@ module ndb_seq_job_table
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (1'b1),
-        .in_data  (store_words_q[w]),
+        .in_data  (store_words[w]),
         .out_valid(),
         .out_crc  (write_crc)
     );
@@ -147,7 +151,7 @@ module ndb_seq_job_table
       .rdata(desc_rdata),
       .we   (store_valid_q),
       .waddr(AddrW'(store_job_q)),
-      .wdata({store_crc, store_words_q})
+      .wdata({store_crc, store_words})
   );
 
   ndb_ram_1r1w #(
