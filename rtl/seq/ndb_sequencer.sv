@@ -382,7 +382,11 @@ module ndb_sequencer
     end
   end
 
-  // History records
+  // History records, held without their reserved bits, which are always zero
+  localparam int unsigned RecordUsedW = $bits(round_rec_t) - $bits(act.hist_rec.reserved);
+
+  logic [RecordUsedW-1:0] hist_rec_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hist.wr_valid  <= 1'b0;
@@ -397,26 +401,54 @@ module ndb_sequencer
     if (fire) begin
       hist.wr_job   <= p3_event.job;
       hist.wr_round <= act.hist_round;
-      hist.wr_rec   <= act.hist_rec;
+      hist_rec_q    <= RecordUsedW'(act.hist_rec);
       hist.sum_job  <= p3_event.job;
       hist.sum_data <= act.sum_data;
     end
   end
 
-  // Count events
+  assign hist.wr_rec = round_rec_t'(hist_rec_q);
+
+  // Event flags
+  logic accepted_q;
+  logic issued_q;
+  logic miscorrection_q;
+  logic completed_q;
+  logic timeout_q;
+  logic nand_error_q;
+  logic stale_response_q;
+
+  // Count events, holding only the fields that the sequencer raises, because
+  // the others belong to other units and would be constant flops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      events <= '0;
+      accepted_q       <= 1'b0;
+      issued_q         <= 1'b0;
+      miscorrection_q  <= 1'b0;
+      completed_q      <= 1'b0;
+      timeout_q        <= 1'b0;
+      nand_error_q     <= 1'b0;
+      stale_response_q <= 1'b0;
     end else begin
-      events                <= '0;
-      events.job_accepted   <= accept;
-      events.round_issued   <= fire && act.req_send;
-      events.miscorrection  <= fire && act.miscorrection;
-      events.job_completed  <= fire && act.completed;
-      events.timeout        <= timeout_event;
-      events.nand_error     <= nand_error_event;
-      events.stale_response <= stale_response_event;
+      accepted_q       <= accept;
+      issued_q         <= fire && act.req_send;
+      miscorrection_q  <= fire && act.miscorrection;
+      completed_q      <= fire && act.completed;
+      timeout_q        <= timeout_event;
+      nand_error_q     <= nand_error_event;
+      stale_response_q <= stale_response_event;
     end
+  end
+
+  always_comb begin
+    events                = '0;
+    events.job_accepted   = accepted_q;
+    events.round_issued   = issued_q;
+    events.miscorrection  = miscorrection_q;
+    events.job_completed  = completed_q;
+    events.timeout        = timeout_q;
+    events.nand_error     = nand_error_q;
+    events.stale_response = stale_response_q;
   end
 
 endmodule
