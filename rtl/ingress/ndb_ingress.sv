@@ -37,6 +37,12 @@ module ndb_ingress
   localparam logic [ONES_W-1:0] PlaneBits = ONES_W'(CW_BITS);
   localparam int unsigned BeatBytesW = $clog2(AXIS_DATA_W / 8 + 1);
 
+  // Hold statuses in 3 bits, because the ingress raises none above
+  // XFER_DUP_PLANE and a fourth bit would be a constant flop
+  localparam int unsigned StatusW = 3;
+
+  typedef logic [StatusW-1:0] status_code_t;
+
   typedef enum logic [1:0] {
     MODE_IDLE,
     MODE_ACCEPT,
@@ -54,7 +60,7 @@ module ndb_ingress
     logic [LEVEL_W-1:0]     level;
     pbuf_id_t               pbuf;
     logic                   event_valid;
-    xfer_status_e           event_status;
+    status_code_t           event_status;
     logic                   check_crc;
     logic                   last;
     logic [AXIS_DATA_W-1:0] payload;
@@ -144,6 +150,7 @@ module ndb_ingress
   logic                            stale_q;
   logic                            xfer_error_q;
   logic                            erased_q;
+  status_code_t                    evt_status_q;
 
   // Look up a context, including a close in this cycle
   function automatic logic ctx_live(input ctx_id_t id, input gen_t gen);
@@ -233,14 +240,14 @@ module ndb_ingress
           end else if (level_bad || plane_dup) begin
             rec1_valid        = 1'b1;
             rec1.event_valid  = 1'b1;
-            rec1.event_status = level_bad ? XFER_LEVEL_ERR : XFER_DUP_PLANE;
+            rec1.event_status = status_code_t'(level_bad ? XFER_LEVEL_ERR : XFER_DUP_PLANE);
             mode_next         = in_last_q ? MODE_IDLE : MODE_QUIET;
           end else begin
             accept_first = 1'b1;
             rec1_valid   = 1'b1;
             if (in_last_q) begin
               rec1.event_valid  = 1'b1;
-              rec1.event_status = XFER_FRAME_ERR;
+              rec1.event_status = status_code_t'(XFER_FRAME_ERR);
               rec1.last         = 1'b1;
               mode_next         = MODE_IDLE;
             end else begin
@@ -260,7 +267,7 @@ module ndb_ingress
           end else if (beat_q != BeatW'(CrcBeat)) begin
             if (in_last_q) begin
               rec1.event_valid  = 1'b1;
-              rec1.event_status = XFER_FRAME_ERR;
+              rec1.event_status = status_code_t'(XFER_FRAME_ERR);
               rec1.last         = 1'b1;
               mode_next         = MODE_IDLE;
             end else begin
@@ -272,10 +279,10 @@ module ndb_ingress
             rec1.last        = 1'b1;
             if (in_last_q) begin
               rec1.check_crc    = 1'b1;
-              rec1.event_status = XFER_OK;
+              rec1.event_status = status_code_t'(XFER_OK);
               mode_next         = MODE_IDLE;
             end else begin
-              rec1.event_status = XFER_FRAME_ERR;
+              rec1.event_status = status_code_t'(XFER_FRAME_ERR);
               mode_next         = MODE_QUIET;
             end
           end
@@ -359,10 +366,11 @@ module ndb_ingress
     end
   end
 
-  // Run the transfer CRC over the data beats
+  // Run the transfer CRC over the data beats, every one of them whole
   ndb_crc32c_step #(
       .DATA_W(AXIS_DATA_W),
-      .STAGES(1)
+      .STAGES(1),
+      .FULL  (1'b1)
   ) u_xfer_crc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -460,7 +468,7 @@ module ndb_ingress
 
   // Settle the event of a transfer
   always_comb begin
-    evt_status = rec3_q.event_status;
+    evt_status = xfer_status_e'(rec3_q.event_status);
     if (rec3_q.check_crc && (xfer_crc != rec3_q.payload[CRC_W-1:0])) evt_status = XFER_CRC_ERR;
   end
 
@@ -497,13 +505,14 @@ module ndb_ingress
     ctx.evt_ctx    <= rec3_q.ctx;
     ctx.evt_gen    <= rec3_q.gen;
     ctx.evt_level  <= rec3_q.level;
-    ctx.evt_status <= evt_status;
+    evt_status_q   <= status_code_t'(evt_status);
     ctx.evt_ones   <= evt_is_error ? '0 : ones_acc_q;
     ctx.evt_zeros  <= (evt_is_error || (rec3_q.level != '0)) ? '0 : evt_zeros;
     ctx.evt_erased <= !evt_is_error && (rec3_q.level == '0) && (evt_zeros <= cfg.erased_threshold);
   end
 
-  assign ctx.evt_valid = evt_valid_q && rst_n;
+  assign ctx.evt_valid  = evt_valid_q && rst_n;
+  assign ctx.evt_status = xfer_status_e'(evt_status_q);
 
   // Report counter events
   always_comb begin
