@@ -44,14 +44,15 @@ module ndb_out_aw
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiableBufferable = 4'b0011;
 
-  logic                       busy;
-  logic                       room;
-  logic                       aw_fire;
-  logic                       discard_take;
-  out_wcmd_t                  held_wcmd;
-  out_btag_t                  held_btag;
-  logic      [AXI_ADDR_W-1:0] held_addr;
-  logic      [           7:0] held_len;
+  logic                         busy;
+  logic                         room;
+  logic                         aw_fire;
+  logic                         discard_take;
+  logic      [BEAT_COUNT_W-1:0] held_beats;
+  logic                         held_short_last;
+  out_btag_t                    held_btag;
+  logic      [  AXI_ADDR_W-1:0] held_addr;
+  logic      [             7:0] held_len;
 
   // Take new work only with the address slot empty and room for its entries,
   // so each queue sees at most one push a cycle
@@ -72,26 +73,34 @@ module ndb_out_aw
     end
   end
 
+  // Hold the command without its W kind, because the response owner's record
+  // flag already tells a record from a burst
   always_ff @(posedge clk) begin
     if (record_take) begin
-      held_addr <= record_addr;
-      held_len  <= '0;
-      held_wcmd <= '{kind: WCMD_RECORD, beats: BEAT_COUNT_W'(1), short_last: 1'b0};
-      held_btag <= '{record: 1'b1, seq: '0};
+      held_addr       <= record_addr;
+      held_len        <= '0;
+      held_beats      <= BEAT_COUNT_W'(1);
+      held_short_last <= 1'b0;
+      held_btag       <= '{record: 1'b1, seq: '0};
     end else if (burst_take) begin
-      held_addr <= burst_addr;
-      held_len  <= 8'(burst_beats - 1'b1);
-      held_wcmd <= '{kind: WCMD_BURST, beats: burst_beats, short_last: burst_short_last};
-      held_btag <= '{record: 1'b0, seq: burst_seq};
+      held_addr       <= burst_addr;
+      held_len        <= 8'(burst_beats - 1'b1);
+      held_beats      <= burst_beats;
+      held_short_last <= burst_short_last;
+      held_btag       <= '{record: 1'b0, seq: burst_seq};
     end
   end
 
   // Queue the W work and the response owner on the address handshake
   always_comb begin
     wcmd_push = aw_fire;
-    wcmd      = held_wcmd;
+    wcmd = '{
+        kind: held_btag.record ? WCMD_RECORD : WCMD_BURST,
+        beats: held_beats,
+        short_last: held_short_last
+    };
     btag_push = aw_fire;
-    btag      = held_btag;
+    btag = held_btag;
     if (discard_take) begin
       wcmd_push = 1'b1;
       wcmd      = '{kind: WCMD_DISCARD, beats: burst_beats, short_last: 1'b0};

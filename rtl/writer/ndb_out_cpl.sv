@@ -41,7 +41,8 @@ module ndb_out_cpl
     output out_status_e done_status
 );
 
-  localparam int unsigned OffsetW = RING_INDEX_W + $clog2(CPL_BYTES);
+  localparam int unsigned RecordShiftW = $clog2(CPL_BYTES);
+  localparam int unsigned OffsetW = RING_INDEX_W + RecordShiftW;
   localparam int unsigned FlagPhase = 7;
   localparam int unsigned FlagRebuilt = 1;
   localparam int unsigned FlagSoft = 0;
@@ -56,23 +57,37 @@ module ndb_out_cpl
     CPL_DONE
   } cpl_state_e;
 
-  cpl_state_e                          state;
-  logic       [        AW_COUNT_W-1:0] responses      [OUT_JOBS];
-  logic                                resp_error     [OUT_JOBS];
-  logic                                b_fire;
-  logic                                b_error;
-  logic                                record_resp;
-  logic       [      RING_INDEX_W-1:0] tail;
-  logic       [      RING_INDEX_W-1:0] tail_next;
-  logic                                phase;
-  logic                                ring_full;
-  logic       [             OffsetW:0] low_sum;
-  logic       [        AXI_ADDR_W-1:0] addr_q;
-  logic       [        AXI_DATA_W-1:0] record_q;
-  out_job_t                            info;
-  logic       [                   7:0] flags;
-  logic                                done_q;
-  logic       [AXI_ADDR_W-OffsetW-1:0] base_high_next;
+  // Record fields as held, without the zero padding of the record layout
+  typedef struct packed {
+    logic [LBA_W-1:0]      lba;
+    sense_count_e          sense;
+    job_id_t               job;
+    logic                  phase;
+    logic                  rebuilt;
+    logic                  soft_read;
+    logic [ITER_W-1:0]     iterations;
+    round_t                rounds;
+    logic                  erased;
+    logic [HOST_TAG_W-1:0] host_tag;
+  } record_fields_t;
+
+  cpl_state_e                                 state;
+  logic           [           AW_COUNT_W-1:0] responses      [OUT_JOBS];
+  logic                                       resp_error     [OUT_JOBS];
+  logic                                       b_fire;
+  logic                                       b_error;
+  logic                                       record_resp;
+  logic           [         RING_INDEX_W-1:0] tail;
+  logic           [         RING_INDEX_W-1:0] tail_next;
+  logic                                       phase;
+  logic                                       ring_full;
+  logic           [     OffsetW:RecordShiftW] low_sum;
+  logic           [AXI_ADDR_W-1:RecordShiftW] addr_q;
+  record_fields_t                             record_q;
+  out_job_t                                   info;
+  logic           [                      7:0] flags;
+  logic                                       done_q;
+  logic           [   AXI_ADDR_W-OffsetW-1:0] base_high_next;
 
   assign info = end_entry.info;
 
@@ -109,9 +124,9 @@ module ndb_out_cpl
   // Build the record
   always_comb begin
     flags = '0;
-    flags[FlagPhase] = phase;
-    flags[FlagRebuilt] = info.rebuilt;
-    flags[FlagSoft] = info.soft_read;
+    flags[FlagPhase] = record_q.phase;
+    flags[FlagRebuilt] = record_q.rebuilt;
+    flags[FlagSoft] = record_q.soft_read;
   end
 
   // Step through the job
@@ -186,37 +201,53 @@ module ndb_out_cpl
       AXI_ADDR_W'(cpl_base[AXI_ADDR_W-1:OffsetW])
   ));
 
+  // Hold the record address above its 16-byte alignment, because the ring
+  // base register has no lower bits and those flops would be constant
   always_ff @(posedge clk) begin
     if (state == CPL_RING) begin
-      low_sum <= {1'b0, cpl_base[OffsetW-1:0]} + {1'b0, tail, 4'b0000};
-      record_q <= {
-        info.lba,
-        8'(info.sense),
-        8'(info.job),
-        flags,
-        8'(info.iterations),
-        8'(info.rounds),
-        info.erased ? CPL_ERASED : CPL_OK,
-        info.host_tag
+      low_sum <= {1'b0, cpl_base[OffsetW-1:RecordShiftW]} + {1'b0, tail};
+      record_q <= '{
+          lba: info.lba,
+          sense: info.sense,
+          job: info.job,
+          phase: phase,
+          rebuilt: info.rebuilt,
+          soft_read: info.soft_read,
+          iterations: info.iterations,
+          rounds: info.rounds,
+          erased: info.erased,
+          host_tag: info.host_tag
       };
     end
     if (state == CPL_ADDR) begin
       addr_q <= {
-        low_sum[OffsetW] ? base_high_next : cpl_base[AXI_ADDR_W-1:OffsetW], low_sum[OffsetW-1:0]
+        low_sum[OffsetW] ? base_high_next : cpl_base[AXI_ADDR_W-1:OffsetW],
+        low_sum[OffsetW-1:RecordShiftW]
       };
     end
   end
 
   assign done_valid = rst_n && done_q;
   assign record_valid = (state == CPL_ISSUE);
-  assign record_addr = addr_q;
-  assign record_data = record_q;
+  assign record_addr = {addr_q, RecordShiftW'(0)};
+  assign record_data = {
+    record_q.lba,
+    8'(record_q.sense),
+    8'(record_q.job),
+    flags,
+    8'(record_q.iterations),
+    8'(record_q.rounds),
+    record_q.erased ? CPL_ERASED : CPL_OK,
+    record_q.host_tag
+  };
   assign end_pop = done_valid && done_ready;
   assign done_job = info.job;
   assign cpl_tail = tail;
 
   // The write ID is fixed at zero, so responses come back in address order
   logic unused_inputs;
-  assign unused_inputs = ^{m_axi_bid, m_axi_bresp[0], info.data_addr, info.meta_addr};
+  assign unused_inputs = ^{
+    m_axi_bid, m_axi_bresp[0], info.data_addr, info.meta_addr, cpl_base[RecordShiftW-1:0]
+  };
 
 endmodule

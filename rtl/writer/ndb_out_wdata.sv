@@ -39,7 +39,8 @@ module ndb_out_wdata
   logic                    step;
   logic                    emit;
   logic [  AXI_DATA_W-1:0] beat_data;
-  logic [  AXI_STRB_W-1:0] beat_strb;
+  logic                    beat_short;
+  logic                    short_q;
 
   assign advance    = !wvalid_q || m_axi_wready;
   assign is_burst   = wcmd_valid && (wcmd.kind == WCMD_BURST);
@@ -56,11 +57,10 @@ module ndb_out_wdata
 
   // Pick the beat and mask the payload CRC lanes of the last metadata beat
   always_comb begin
-    beat_data = high_half ? word_data[HD_WORD_W-1:AXI_DATA_W] : word_data[AXI_DATA_W-1:0];
-    beat_strb = '1;
+    beat_data  = high_half ? word_data[HD_WORD_W-1:AXI_DATA_W] : word_data[AXI_DATA_W-1:0];
+    beat_short = is_burst && wcmd.short_last && last_beat;
     if (is_record) beat_data = record_data;
-    if (is_burst && wcmd.short_last && last_beat) begin
-      beat_strb = META_LAST_STRB;
+    if (beat_short) begin
       for (int b = 0; b < AXI_STRB_W; b++) begin
         if (!META_LAST_STRB[b]) beat_data[8*b+:8] = '0;
       end
@@ -93,9 +93,13 @@ module ndb_out_wdata
   always_ff @(posedge clk) begin
     if (advance && emit) begin
       m_axi_wdata <= beat_data;
-      m_axi_wstrb <= beat_strb;
+      short_q     <= beat_short;
       m_axi_wlast <= last_beat;
     end
   end
+
+  // Hold only whether the beat is short, because the other strobe lanes are
+  // always set and would be constant flops
+  assign m_axi_wstrb = short_q ? META_LAST_STRB : '1;
 
 endmodule
