@@ -43,6 +43,10 @@ module ndb_est_stats
   localparam int unsigned SweepW = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
 
   typedef logic [RETRY_ENTRIES-1:0] entry_mask_t;
+
+  // Entry 0 is the first hard read and never a retry, so the choice masks
+  // leave it out rather than hold a constant bit
+  typedef logic [RETRY_ENTRIES-1:1] retry_mask_t;
   typedef read_offset_t [RETRY_ENTRIES-1:0] offset_row_t;
 
   // Which side of the last offset the next read goes to
@@ -74,7 +78,7 @@ module ndb_est_stats
   job_id_t                          eval_job_q;
   logic         [       SweepW-1:0] sweep_q;
   job_id_t                          eval_job;
-  entry_mask_t                      eval_tried;
+  retry_mask_t                      eval_tried;
   page_type_e                       eval_page;
   logic                             eval_ones_valid;
   logic         [       ONES_W-1:0] eval_ones;
@@ -82,7 +86,7 @@ module ndb_est_stats
 
   logic                             s1_valid_q;
   job_id_t                          s1_job_q;
-  entry_mask_t                      s1_untried_q;
+  retry_mask_t                      s1_untried_q;
   logic                             s1_ones_valid_q;
   logic         [       ONES_W-1:0] s1_ones_q;
   read_offset_t                     s1_last_q;
@@ -91,21 +95,21 @@ module ndb_est_stats
   logic                             s2_valid_q;
   job_id_t                          s2_job_q;
   side_e                            s2_side_q;
-  entry_mask_t                      s2_untried_q;
-  entry_mask_t                      s2_below_q;
-  entry_mask_t                      s2_above_q;
+  retry_mask_t                      s2_untried_q;
+  retry_mask_t                      s2_below_q;
+  retry_mask_t                      s2_above_q;
   offset_row_t                      s2_row_q;
 
   side_e                            s1_side;
-  entry_mask_t                      s1_below;
-  entry_mask_t                      s1_above;
-  entry_mask_t                      s2_pick_mask;
+  retry_mask_t                      s1_below;
+  retry_mask_t                      s1_above;
+  retry_mask_t                      s2_pick_mask;
   logic         [RETRY_INDEX_W-1:0] s2_pick;
 
-  function automatic logic [RETRY_INDEX_W-1:0] first_set(input entry_mask_t mask);
+  function automatic logic [RETRY_INDEX_W-1:0] first_set(input retry_mask_t mask);
     logic [RETRY_INDEX_W-1:0] index;
     index = '0;
-    for (int i = RETRY_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = RETRY_ENTRIES - 1; i >= 1; i--) begin
       if (mask[i]) index = RETRY_INDEX_W'(i);
     end
     return index;
@@ -214,7 +218,7 @@ module ndb_est_stats
     eval_last       = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (eval_job == JOB_ID_W'(j)) begin
-        eval_tried      = tried_q[j];
+        eval_tried      = tried_q[j][RETRY_ENTRIES-1:1];
         eval_page       = page_q[j];
         eval_ones_valid = ones_valid_q[j];
         eval_ones       = ones_q[j];
@@ -225,7 +229,7 @@ module ndb_est_stats
 
   always_ff @(posedge clk) begin
     s1_job_q        <= eval_job;
-    s1_untried_q    <= ~eval_tried & ~entry_mask_t'(1);
+    s1_untried_q    <= ~eval_tried;
     s1_ones_valid_q <= eval_ones_valid;
     s1_ones_q       <= eval_ones;
     s1_last_q       <= eval_last;
@@ -241,7 +245,7 @@ module ndb_est_stats
       if (SumW'(s1_ones_q) > SumW'(HalfCells) + SumW'(ones_margin)) s1_side = SIDE_BELOW;
       else if (SumW'(s1_ones_q) + SumW'(ones_margin) < SumW'(HalfCells)) s1_side = SIDE_ABOVE;
     end
-    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+    for (int e = 1; e < RETRY_ENTRIES; e++) begin
       s1_below[e] = s1_untried_q[e] && (s1_row_q[e] < s1_last_q);
       s1_above[e] = s1_untried_q[e] && (s1_row_q[e] > s1_last_q);
     end
