@@ -56,6 +56,10 @@ module ndb_seq_read_grant
   logic         [NUM_PLANE_BUFS-1:0] pick_buf        [    MAX_LEVELS];
   pbuf_id_t     [    MAX_LEVELS-1:0] pick_id;
   logic         [    MAX_LEVELS-1:0] pick_found;
+  logic         [NUM_PLANE_BUFS-1:0] pick_buf_q      [    MAX_LEVELS];
+  pbuf_id_t     [    MAX_LEVELS-1:0] pick_id_q;
+  logic         [    MAX_LEVELS-1:0] pick_found_q;
+  logic                              took_q;
   logic         [  NUM_READ_CTX-1:0] pick_ctx_onehot;
   ctx_id_t                           pick_ctx;
   logic                              enough;
@@ -136,17 +140,37 @@ module ndb_seq_read_grant
     end
   end
 
+  // Register the picks
+  // Four chained searches are too deep to sit between the busy vector and the
+  // grant, so the grant uses the picks of the cycle before. A release only
+  // frees buffers, so those picks stay free, and the cycle after a grant
+  // offers nothing, because its picks can name the buffers just taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_found_q <= '0;
+      took_q       <= 1'b0;
+    end else begin
+      pick_found_q <= pick_found;
+      took_q       <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_buf_q <= pick_buf;
+    pick_id_q  <= pick_id;
+  end
+
   // Grant only the oldest request, once all it needs is free
   always_comb begin
     case (head_sense)
-      SENSE_SOFT2: enough = pick_found[1];
-      SENSE_SOFT3: enough = pick_found[2];
-      SENSE_SOFT4: enough = pick_found[3];
-      default:     enough = pick_found[0];
+      SENSE_SOFT2: enough = pick_found_q[1];
+      SENSE_SOFT3: enough = pick_found_q[2];
+      SENSE_SOFT4: enough = pick_found_q[3];
+      default:     enough = pick_found_q[0];
     endcase
   end
 
-  assign offer_valid = !fifo_empty && (ctx_free != '0) && enough && (credits_q != '0);
+  assign offer_valid = !fifo_empty && !took_q && (ctx_free != '0) && enough && (credits_q != '0);
   assign take = offer_valid && offer_ready;
   assign reserve_valid = take;
   assign reserve_ctx = pick_ctx;
@@ -162,7 +186,7 @@ module ndb_seq_read_grant
       if (pick_ctx_onehot[c]) offer_event.gen = ctx_gen[c];
     end
     for (int l = 0; l < MAX_LEVELS; l++) begin
-      if (l < int'(head_sense)) offer_event.pbuf[l] = pick_id[l];
+      if (l < int'(head_sense)) offer_event.pbuf[l] = pick_id_q[l];
     end
   end
 
@@ -171,7 +195,7 @@ module ndb_seq_read_grant
     take_mask = '0;
     free_mask = release_mask;
     for (int l = 0; l < MAX_LEVELS; l++) begin
-      if (take && (l < int'(head_sense))) take_mask = take_mask | pick_buf[l];
+      if (take && (l < int'(head_sense))) take_mask = take_mask | pick_buf_q[l];
       for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
         if (cancel_valid && (l < int'(cancel_sense)) && (cancel_pbuf[l] == PBUF_ID_W'(b))) begin
           free_mask[b] = 1'b1;
