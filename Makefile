@@ -40,6 +40,8 @@ UNIT ?= $(TOP)
 FILES ?= $(LIST_large)
 SYNTH_PARAMS ?= $(if $(filter $(FILES),$(LIST_large)),$(PARAMS_large),$(if $(filter $(FILES),$(LIST_small)),$(PARAMS_small)))
 SDC = syn/ndb.sdc
+# Synthesis keeps a setup margin, and its report times the full period
+SYNTH_SDC = syn/synth.sdc
 
 include syn/asap7.mk
 include tools/tools.mk
@@ -214,7 +216,7 @@ GLS_RESET_CYCLES ?= 1 8
 GLS_TIMEOUT ?= 3600
 GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(SDC)
+GLS_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(SDC) $(SYNTH_SDC)
 GLS_RESET_TARGETS = $(addprefix gls-reset-,$(GLS_RESET_CYCLES))
 GLS_TOP_TARGETS = $(addprefix gls-top-,$(GLS_TESTS))
 
