@@ -38,7 +38,7 @@ elab_cmd = status=0; \
 synth_cmd = gatesyn --run-record $(4)/record.json --top $(1) \
 	$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
 	$(foreach cell,$(DONT_USE_CELLS),--dont-use '$(cell)') \
-	--sdc $(SDC) --same-polarity --threads $(NPROC) \
+	--sdc $(SYNTH_SDC) --same-polarity --threads $(NPROC) \
 	--stat $(4)/cells.txt -o $(4)/netlist.v -F $(2) $(3) > $(4)/synth.log 2>&1 && \
 	{ ! grep '\[SDC-002\]' $(4)/synth.log || { echo "ERROR: constraints not applied"; false; }; }
 
