@@ -70,3 +70,13 @@ endif
 
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
+
+# Lay out the decoder core whole with its datapaths' margins
+# It holds the read path, the write path and the check-node unit, so it takes
+# their hold margin. A lower utilization, as in the read path, gives the wide
+# buses between the datapaths room and the macro columns of the FIFO and the
+# RAM wrappers more edge.
+ifeq ($(DESIGN_NAME),ndb_dec_core)
+export CORE_UTILIZATION = 35
+export HOLD_SLACK_MARGIN = 40
+endif
