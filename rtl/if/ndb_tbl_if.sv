@@ -20,14 +20,19 @@ interface ndb_tbl_if;
   logic                     commit_valid;
   logic                     commit_wide;
   logic [TABLE_INDEX_W-1:0] commit_table;
+  // Registered, high while the commit queue has two free places. A commit may
+  // follow it by two cycles, with at most one other commit in between.
+  logic                     commit_room;
   modport regs(
       output req_valid, req_write, req_wide, req_table, req_word, req_wdata,
       output commit_valid, commit_wide, commit_table,
-      input req_ready, rsp_valid, rsp_error, rsp_rdata
+      input req_ready, rsp_valid, rsp_error, rsp_rdata,
+      input commit_room
   );
   modport mapper(
       input req_valid, req_write, req_wide, req_table, req_word, req_wdata,
       input commit_valid, commit_wide, commit_table,
-      output req_ready, rsp_valid, rsp_error, rsp_rdata
+      output req_ready, rsp_valid, rsp_error, rsp_rdata,
+      output commit_room
   );
 endinterface

@@ -146,6 +146,9 @@ module ndb_llr_tables
 
   // Commits queue behind each other
   logic                      commit_push;
+  logic                      commit_full;
+  logic                      commit_accept;
+  logic                      commit_room_q;
   logic                      commit_pop;
   logic                      commit_empty;
   logic   [     CommitW-1:0] commit_head;
@@ -221,8 +224,6 @@ module ndb_llr_tables
   logic                      table_error_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Commits arrive at register-bus pace, far below one each two cycles
-  logic                      commit_full;
   logic                      commit_almost_full;
   // The CRC units follow the engine steps exactly
   logic                      write_crc_valid;
@@ -268,10 +269,11 @@ module ndb_llr_tables
     walk_entries_q    <= walk_default;
   end
 
-  assign init_done   = !walking_q && !walk_write_q && rst_n;
+  assign init_done = !walking_q && !walk_write_q && rst_n;
 
-  // Queue commits, which come without a ready
+  // Queue commits, paced by the room signal
   assign commit_push = tbl.commit_valid && rst_n;
+  assign commit_accept = commit_push && !commit_full;
 
   ndb_fifo #(
       .WIDTH(CommitW),
@@ -292,11 +294,24 @@ module ndb_llr_tables
   assign commit_head_wide  = commit_head[TableIndexW];
   assign commit_head_table = commit_head[TableIndexW-1:0];
 
+  // Offer room while two places are free
+  // The register block sends a commit two cycles after it sees room, and the
+  // commit of the write before can still land in between.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_room_q <= 1'b1;
+    end else begin
+      commit_room_q <= (commit_count_next <= CommitCountW'(CommitDepth - 2));
+    end
+  end
+
+  assign tbl.commit_room = commit_room_q;
+
   // Count the queued commits that came before the waiting refit
   // A commit that arrives while a refit waits, or in the cycle it is taken,
   // is applied after that refit, so the refit lands first when both come in
   // one cycle even if the engine is busy then.
-  assign commit_count_next = commit_count + CommitCountW'(commit_push) - CommitCountW'(commit_pop);
+  assign commit_count_next = commit_count + CommitCountW'(commit_accept) - CommitCountW'(commit_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

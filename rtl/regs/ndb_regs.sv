@@ -119,6 +119,7 @@ module ndb_regs
     BUS_TABLE_REQ,
     BUS_TABLE_RSP,
     BUS_RING_RSP,
+    BUS_COMMIT_WAIT,
     BUS_DONE
   } bus_state_e;
 
@@ -146,6 +147,7 @@ module ndb_regs
   logic         [         APB_DATA_W-1:0] prdata_q;
   logic                                   write_q;
   logic                                   reg_write;
+  logic                                   commit_write;
 
   logic                                   word_aligned;
   logic                                   counter_hit;
@@ -300,6 +302,9 @@ module ndb_regs
     end
   end
 
+  // Hold an LLR_COMMIT write in wait states while the commit queue is short of room
+  assign commit_write = (target == TARGET_REG) && pwrite && (paddr == AddrLlrCommit);
+
   // Run the bus: decode in the setup phase, complete with a registered PREADY
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,6 +331,8 @@ module ndb_regs
             end else if (target == TARGET_RING && !pwrite) begin
               bus_state_q     <= BUS_RING_RSP;
               esc_req_valid_q <= 1'b1;
+            end else if (commit_write && !tbl.commit_room) begin
+              bus_state_q <= BUS_COMMIT_WAIT;
             end else begin
               bus_state_q <= BUS_DONE;
               pready_q    <= 1'b1;
@@ -354,6 +361,13 @@ module ndb_regs
             pready_q    <= 1'b1;
             pslverr_q   <= esc_rd.rsp_error;
             prdata_q    <= esc_rd.rsp_error ? '0 : esc_rd.rsp_rdata;
+          end
+        end
+        BUS_COMMIT_WAIT: begin
+          if (tbl.commit_room) begin
+            bus_state_q <= BUS_DONE;
+            pready_q    <= 1'b1;
+            prdata_q    <= '0;
           end
         end
         default: bus_state_q <= BUS_IDLE;
