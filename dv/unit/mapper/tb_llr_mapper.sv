@@ -419,7 +419,9 @@ module tb_llr_mapper;
     tbl.commit_table = 8'(key_index(k));
   endtask
 
+  // Send a commit once the table store has room for it
   task automatic commit(input int unsigned k);
+    while (!tbl.commit_room) step();
     present_commit(k);
     step();
     tbl.commit_valid = 1'b0;
@@ -440,6 +442,56 @@ module tb_llr_mapper;
     for (int w = 0; w < key_entries(k) / 4; w++) begin
       tbl_access(1'b1, k, w, random_word(), rdata, error);
       if (error) harness.fail($sformatf("table %0d word %0d write answered with an error", k, w));
+    end
+  endtask
+
+  // Write a table that differs from the one in force, so that its commit shows
+  task automatic write_new_table(input int unsigned k);
+    logic [31:0] rdata;
+    logic error;
+    write_table(k);
+    while (shadow[k] == versions[k][$].entries) begin
+      tbl_access(1'b1, k, 0, random_word(), rdata, error);
+      if (error) harness.fail($sformatf("table %0d word 0 write answered with an error", k));
+    end
+  endtask
+
+  // Send LLR_COMMIT writes back to back with the register block's timing:
+  // setup phase, wait states while there is no room, PREADY, and the commit
+  // in the next cycle, which is also the next setup phase. Return with the
+  // last commit presented.
+  task automatic bus_commits(input int unsigned keys[$], output int unsigned waits);
+    waits = 0;
+    foreach (keys[i]) begin
+      while (!tbl.commit_room) begin
+        step();
+        tbl.commit_valid = 1'b0;
+        waits++;
+      end
+      step();
+      tbl.commit_valid = 1'b0;
+      step();
+      present_commit(keys[i]);
+      activate(keys[i], shadow[keys[i]]);
+    end
+  endtask
+
+  // Compare an active table RAM word with the model
+  task automatic check_active(input int unsigned k);
+    logic [WideWordW-1:0] word;
+    table_t entries;
+    table_t want;
+    entries = '0;
+    if (key_wide(k)) begin
+      word = dut.u_tables.u_active_wide.g_flop.mem[key_index(k)];
+      entries = word[WideWordW-33:0];
+    end else begin
+      word = WideWordW'(dut.u_tables.u_active_short.g_flop.mem[key_index(k)]);
+      entries[SHORT_TABLE_ENTRIES-1:0] = word[ShortWordW-33:0];
+    end
+    want = versions[k][$].entries;
+    if (entries !== want) begin
+      harness.fail($sformatf("table %0d active %h, expected %h", k, entries, want));
     end
   endtask
 
@@ -778,6 +830,71 @@ module tb_llr_mapper;
       check_shadow(k);
       commit(k);
       send_key_pass(k, -1);
+      wait_idle();
+    end
+
+    // LLR_COMMIT writes back to back at register-bus pace, faster than the
+    // engine installs them, with a refit of another table offered in the cycle
+    // after the last commit: wide tables 0 to 23, then 24 short tables, then
+    // 32 of both sizes
+    $display("[%0d] back-to-back commits at register-bus pace", cycle);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned keys[$];
+      int unsigned k_refit;
+      int unsigned waits;
+      int unsigned start;
+      table_t entries;
+      keys.delete();
+      case (round)
+        0: begin
+          for (int i = 0; i < 24; i++) keys.push_back(Tables + i);
+          k_refit = Tables - 1;
+        end
+        1: begin
+          for (int i = 0; i < 24; i++) keys.push_back(5 * i);
+          k_refit = Keys - 1;
+        end
+        default: begin
+          for (int i = 0; i < 32; i++)
+          keys.push_back((i % 2 == 0) ? 3 * i + 1 : Tables + 24 + i / 2);
+          k_refit = Tables - 2;
+        end
+      endcase
+      foreach (keys[i]) write_new_table(keys[i]);
+      entries = stored(k_refit, random_table());
+      if (entries == versions[k_refit][$].entries)
+        entries[0] = (entries[0] == 5'sd3) ? 5'sd4 : 5'sd3;
+      start = cycle;
+      bus_commits(keys, waits);
+      $display("[%0d] %0d commits sent in %0d cycles with %0d wait states", cycle, keys.size(),
+               cycle - start, waits);
+      if (waits == 0) harness.fail("back-to-back commits met no wait state");
+
+      // Offer the refit in the cycle after the last commit
+      step();
+      tbl.commit_valid = 1'b0;
+      present_refit(k_refit, entries);
+      start = cycle;
+      #4;
+      while (!refit.ready && cycle - start < 64) begin
+        step();
+        #4;
+      end
+      // Withdraw a refit that was never taken, to go on to the table checks
+      if (refit.ready) begin
+        activate(k_refit, entries);
+      end else begin
+        harness.fail($sformatf("refit of table %0d not taken in 64 cycles", k_refit));
+      end
+      step();
+      refit.valid = 1'b0;
+      wait_idle();
+
+      // Every committed table and the refit are in force
+      foreach (keys[i]) check_active(keys[i]);
+      check_active(k_refit);
+      foreach (keys[i]) send_key_pass(keys[i], -1);
+      send_key_pass(k_refit, -1);
       wait_idle();
     end
 

@@ -299,6 +299,46 @@ module tb_regs;
     end
   end
 
+  // Commit queue stand-in: four places, one commit taken every three cycles
+  // unless held, and room while two places are free, as the table store gives it
+  localparam int CommitDepth = 4;
+  localparam int CommitCycles = 3;
+  int commit_queue[$];
+  int expected_commits[$];
+  bit check_commits = 0;
+  bit commit_hold = 0;
+  int commit_timer = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_queue.delete();
+      commit_timer    <= 0;
+      tbl.commit_room <= 1'b1;
+    end else begin
+      if (commit_queue.size() > 0 && !commit_hold && commit_timer == 0) begin
+        void'(commit_queue.pop_front());
+        commit_timer <= CommitCycles - 1;
+      end else if (commit_timer > 0) begin
+        commit_timer <= commit_timer - 1;
+      end
+      if (tbl.commit_valid) begin
+        int sent;
+        sent = 256 * int'(tbl.commit_wide) + int'(tbl.commit_table);
+        if (commit_queue.size() == CommitDepth)
+          harness.fail($sformatf("commit of 0x%03h sent to a full queue", sent));
+        else commit_queue.push_back(sent);
+        if (check_commits) begin
+          if (expected_commits.size() == 0)
+            harness.fail($sformatf("commit of 0x%03h not written", sent));
+          else if (expected_commits[0] != sent)
+            harness.fail($sformatf("commit of 0x%03h, expected 0x%03h", sent, expected_commits[0]));
+          if (expected_commits.size() > 0) void'(expected_commits.pop_front());
+        end
+      end
+      tbl.commit_room <= (commit_queue.size() <= CommitDepth - 2);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && tbl.commit_valid) begin
       table_commits    <= table_commits + 1;
@@ -660,6 +700,60 @@ module tb_regs;
     end
   endtask
 
+  // Test: back-to-back LLR_COMMIT writes wait for room in the commit queue
+  task automatic test_commit_pace();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int total_waits;
+    int commits_before;
+    $display("[commit pace] back-to-back LLR_COMMIT writes");
+    check_commits = 1'b1;
+    commits_before = table_commits;
+    total_waits = 0;
+    for (int i = 0; i < 48; i++) begin
+      bit wide = (i < 24) ? 1'b1 : (i % 2 == 0);
+      int index = wide ? i % NUM_WIDE_TABLES : (5 * i) % NUM_TABLES;
+      expected_commits.push_back(256 * int'(wide) + index);
+      apb(1'b1, 16'h03C, 32'(256 * int'(wide) + index), data, error, waits);
+      if (error) harness.fail($sformatf("LLR_COMMIT %0d got PSLVERR", i));
+      total_waits += waits;
+    end
+    repeat (16) @(posedge clk);
+    $display("[commit pace] 48 commits with %0d wait states", total_waits);
+    if (total_waits == 0) harness.fail("back-to-back LLR_COMMIT writes met no wait state");
+    if (expected_commits.size() != 0)
+      harness.fail($sformatf("%0d LLR_COMMIT writes sent no commit", expected_commits.size()));
+    if (table_commits != commits_before + 48)
+      harness.fail($sformatf("%0d commits for 48 writes", table_commits - commits_before));
+
+    // With the queue held, the write after the queue fills stays in wait
+    // states until the hold ends
+    $display("[commit pace] LLR_COMMIT writes against a held queue");
+    commit_hold = 1'b1;
+    for (int i = 0; i <= CommitDepth; i++) begin
+      fork
+        begin
+          repeat (40) @(posedge clk);
+          commit_hold = 1'b0;
+        end
+      join_none
+      expected_commits.push_back(i);
+      apb(1'b1, 16'h03C, 32'(i), data, error, waits);
+      if (error) harness.fail("LLR_COMMIT against a held queue got PSLVERR");
+      if (i < CommitDepth && waits != 0)
+        harness.fail($sformatf("LLR_COMMIT %0d with room took %0d wait states", i, waits));
+      if (i == CommitDepth && waits < 30)
+        harness.fail($sformatf("LLR_COMMIT %0d into a held queue took %0d wait states", i, waits));
+      disable fork;
+      commit_hold = 1'b1;
+    end
+    commit_hold = 1'b0;
+    repeat (16) @(posedge clk);
+    if (expected_commits.size() != 0) harness.fail("LLR_COMMIT write against a held queue lost");
+    check_commits = 1'b0;
+  endtask
+
   // Expected counters
   longint expected_count[JobCounters + 2 * NUM_CORES];
   logic [IrqBits-1:0] expected_status;
@@ -934,6 +1028,7 @@ module tb_regs;
     test_table_window();
     test_ring_window();
     test_back_to_back();
+    test_commit_pace();
     test_counters();
     test_saturation();
     test_clear_meets_event();
