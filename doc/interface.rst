@@ -262,6 +262,13 @@ every write writes a whole register. Most accesses complete without wait
 states. Accesses to the LLR tables and to the escalation ring window hold
 ``PREADY`` low for a few cycles.
 
+A write of ``LLR_COMMIT`` also completes without wait states while the
+table store has room for the commit. The store queues up to four commits
+and installs at most one every three cycles, which is slower than
+back-to-back writes arrive. A write that finds fewer than two free places in the queue
+is held with ``PREADY`` low until a queued commit has been taken, so no
+commit is ever lost.
+
 ``PSLVERR`` is raised, and the access has no effect, on an address that is
 not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
 entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
@@ -363,10 +370,13 @@ stored as −15.
 These registers are the shadow copy. Writing them changes nothing in use.
 Writing *t* to ``LLR_COMMIT`` with bit 8 clear copies short shadow table *t*
 into the active set, and writing *w* with bit 8 set copies wide shadow table
-*w*. A mapping pass reads its active table once, when it starts, so a commit
-takes effect from the next codeword on and a codeword is never mapped with
-two tables. If a commit from ``LLR_COMMIT`` and a refit of the same table
-land in the same cycle, the refit is applied first and the commit last.
+*w*. Every such write with a table index in range is applied, in the order
+written, and back-to-back writes are paced with wait states as described
+under Register bus. A mapping pass reads its active table once, when it
+starts, so a commit takes effect from the next codeword on and a codeword is
+never mapped with two tables. If a commit from ``LLR_COMMIT`` and a refit of
+the same table land in the same cycle, the refit is applied first and the
+commit last.
 
 Each table, shadow or active, is stored as one word with a CRC-32C. A
 register read of a shadow table that fails its CRC-32C ends with
