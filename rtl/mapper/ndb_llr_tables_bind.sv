@@ -1,6 +1,7 @@
 // LLR table store checker bind
 
 bind ndb_llr_tables ndb_llr_tables_checker #(
+    .DEPTH  (CommitDepth),
     .COUNT_W(CommitCountW)
 ) u_llr_tables_checker (
     .clk          (clk),

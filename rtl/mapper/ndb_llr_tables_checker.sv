@@ -1,6 +1,7 @@
 // LLR table store checker
 
 module ndb_llr_tables_checker #(
+    parameter int unsigned DEPTH   = 4,
     parameter int unsigned COUNT_W = 3
 ) (
     input logic clk,
@@ -17,9 +18,10 @@ module ndb_llr_tables_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> !commit_full)
   else $error("ndb_llr_tables: commit pushed into a full queue");
 
-  // Room is never offered with the queue full
-  assert property (@(posedge clk) disable iff (!rst_n) commit_room |-> !commit_full)
-  else $error("ndb_llr_tables: commit room offered with the queue full");
+  // Room is offered only with two places free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_room |-> int'(commit_count) <= int'(DEPTH) - 2)
+  else $error("ndb_llr_tables: commit room offered with %0d commits queued", commit_count);
 
   // The commits counted ahead of a refit are all in the queue
   assert property (@(posedge clk) disable iff (!rst_n) commits_early <= commit_count)
