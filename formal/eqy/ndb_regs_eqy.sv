@@ -20,14 +20,18 @@ module ndb_regs_eqy
     output retry_table_t            retry_table,
     output logic                    tbl_req_valid,
     output logic                    tbl_req_write,
+    output logic                    tbl_req_wide,
     output logic [             7:0] tbl_req_table,
-    output logic                    tbl_req_word,
+    output logic [             1:0] tbl_req_word,
     output logic [  APB_DATA_W-1:0] tbl_req_wdata,
     output logic                    tbl_commit_valid,
+    output logic                    tbl_commit_wide,
     output logic [             7:0] tbl_commit_table,
     input  logic                    tbl_req_ready,
     input  logic                    tbl_rsp_valid,
+    input  logic                    tbl_rsp_error,
     input  logic [  APB_DATA_W-1:0] tbl_rsp_rdata,
+    input  logic                    tbl_commit_room,
     output logic                    esc_req_valid,
     output logic [    ESC_ID_W-1:0] esc_req_entry,
     output logic [             5:0] esc_req_word,
@@ -45,14 +49,18 @@ module ndb_regs_eqy
   // Wire the windows to flat ports
   assign tbl_req_valid    = tbl.req_valid;
   assign tbl_req_write    = tbl.req_write;
+  assign tbl_req_wide     = tbl.req_wide;
   assign tbl_req_table    = tbl.req_table;
   assign tbl_req_word     = tbl.req_word;
   assign tbl_req_wdata    = tbl.req_wdata;
   assign tbl_commit_valid = tbl.commit_valid;
+  assign tbl_commit_wide  = tbl.commit_wide;
   assign tbl_commit_table = tbl.commit_table;
   assign tbl.req_ready    = tbl_req_ready;
   assign tbl.rsp_valid    = tbl_rsp_valid;
+  assign tbl.rsp_error    = tbl_rsp_error;
   assign tbl.rsp_rdata    = tbl_rsp_rdata;
+  assign tbl.commit_room  = tbl_commit_room;
   assign esc_req_valid    = esc_rd.req_valid;
   assign esc_req_entry    = esc_rd.req_entry;
   assign esc_req_word     = esc_rd.req_word;

@@ -100,9 +100,11 @@ module tb_escalation;
 
   // The table window is not used here: answer at once
   assign tbl.req_ready = 1'b1;
+  assign tbl.commit_room = 1'b1;
   always @(posedge clk) begin
     tbl.rsp_valid <= tbl.req_valid;
     tbl.rsp_rdata <= '0;
+    tbl.rsp_error <= 1'b0;
   end
 
   // Model: the report layout of the specification
