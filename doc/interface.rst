@@ -265,9 +265,9 @@ states. Accesses to the LLR tables and to the escalation ring window hold
 A write of ``LLR_COMMIT`` also completes without wait states while the
 table store has room for the commit. The store queues up to four commits
 and installs at most one every three cycles, which is slower than
-back-to-back writes arrive. A write that finds fewer than two free places in the queue
-is held with ``PREADY`` low until a queued commit has been taken, so no
-commit is ever lost.
+back-to-back writes arrive. A write that finds fewer than two free places
+in the queue is held with ``PREADY`` low until a queued commit has been
+taken, so no commit is ever lost.
 
 ``PSLVERR`` is raised, and the access has no effect, on an address that is
 not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring

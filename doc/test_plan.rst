@@ -190,6 +190,10 @@ read ends with ``PSLVERR`` and 0, a register    ``llr_mapper_seed5``,
 write stores its entries over zeros with a      ``regs``, ``regs_small``
 fresh CRC, a commit installs nothing; each      (unit level)
 counts a data-path error
+Back-to-back ``LLR_COMMIT`` writes, short and   ``llr_mapper``, ``regs``     built
+wide, paced with wait states and every one      (unit level)
+installed in order, with a refit offered right
+after the last
 Reset walk of every table within ``NUM_DIES``   ``llr_mapper`` (unit level)  built
 × 12 cycles plus a few
 ``CTRL`` bit 3, ``LLR_COMMIT`` bit 8 and its    ``regs``, ``regs_small``     built
