@@ -68,5 +68,14 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# Aim the mapper's hold repair higher
+# Its tree at BC ends 60 to 80 ps ahead of the top-level figure, so every
+# output of its wide write bus needs hold buffers. With the common margin one
+# of them met hold by 15.2 ps after global routing and missed it by 0.2 ps
+# after detailed routing.
+ifeq ($(DESIGN_NAME),ndb_llr_mapper)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
