@@ -77,5 +77,15 @@ ifeq ($(DESIGN_NAME),ndb_llr_mapper)
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# Aim the ingress hold repair higher still
+# The clock wires of its wide die come out faster when routed than the global
+# route estimate that the hold repair works from. Its registers then see the
+# clock about 30 to 40 ps earlier at BC, against an output latency that stays
+# fixed, and with the common margin 1,590 outputs missed hold after routing by
+# up to 18.9 ps.
+ifeq ($(DESIGN_NAME),ndb_ingress)
+export HOLD_SLACK_MARGIN = 60
+endif
+
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
