@@ -68,12 +68,13 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# Aim the mapper's hold repair higher
-# Its tree at BC ends 60 to 80 ps ahead of the top-level figure, so every
-# output of its wide write bus needs hold buffers. With the common margin one
-# of them met hold by 15.2 ps after global routing and missed it by 0.2 ps
-# after detailed routing.
-ifeq ($(DESIGN_NAME),ndb_llr_mapper)
+# Aim the hold repair of the mapper and the output writer higher
+# Their trees at BC end 50 to 80 ps ahead of the top-level figure, so their
+# output paths need hold buffers. With the common margin one output of each
+# met hold by 15 to 18 ps after global routing and missed it by 0.2 ps after
+# detailed routing.
+EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer
+ifneq ($(filter $(DESIGN_NAME),$(EARLY_TREE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
