@@ -79,11 +79,11 @@ export HOLD_SLACK_MARGIN = 40
 endif
 
 # Aim the ingress hold repair higher still
-# The clock wires of its wide die come out faster when routed than the global
-# route estimate that the hold repair works from. Its registers then see the
-# clock about 30 to 40 ps earlier at BC, against an output latency that stays
-# fixed, and with the common margin 1,590 outputs missed hold after routing by
-# up to 18.9 ps.
+# The clock wires of its wide die come out faster when routed than in the
+# global route estimate that the hold repair works from, so its output paths
+# lose up to about 55 ps of hold slack at BC after routing. With the common
+# margin 1,590 outputs missed hold by up to 18.9 ps, and a margin of 60 ps
+# leaves 3.5 ps.
 ifeq ($(DESIGN_NAME),ndb_ingress)
 export HOLD_SLACK_MARGIN = 60
 endif
