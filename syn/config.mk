@@ -68,6 +68,26 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# Aim the hold repair of the mapper and the output writer higher
+# Their trees at BC end 50 to 80 ps ahead of the top-level figure, so their
+# output paths need hold buffers. With the common margin one output of each
+# met hold by 15 to 18 ps after global routing and missed it by 0.2 ps after
+# detailed routing.
+EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer
+ifneq ($(filter $(DESIGN_NAME),$(EARLY_TREE_HOLD_UNITS)),)
+export HOLD_SLACK_MARGIN = 40
+endif
+
+# Aim the ingress hold repair higher still
+# The clock wires of its wide die come out faster when routed than in the
+# global route estimate that the hold repair works from, so its output paths
+# lose up to about 55 ps of hold slack at BC after routing. With the common
+# margin 1,590 outputs missed hold by up to 18.9 ps, and a margin of 60 ps
+# leaves 3.5 ps.
+ifeq ($(DESIGN_NAME),ndb_ingress)
+export HOLD_SLACK_MARGIN = 60
+endif
+
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
 
