@@ -71,36 +71,6 @@ package ndb_top_soft4_tests_pkg;
       env.job_per_mille = 600;
     endfunction
 
-    // Ladder of a job on the model alone at a deepest soft read, with the tables now active
-    function ndb_outcome dry_run_deep(ndb_job job, int deepest, output string order);
-      ndb_job_pred p = new();
-      ndb_outcome  o;
-      p.job = job;
-      p.rounds_used = 0;
-      p.deepest = deepest;
-      order = "";
-      forever begin
-        ndb_round_log log = new();
-        log.req = new();
-        log.req.die = job.die;
-        log.req.row = job.row;
-        log.req.cw_index = job.cw_index;
-        log.req.page_type = job.page_type;
-        log.req.offset = byte'(p.next_offset);
-        log.req.sense_count = p.next_sense;
-        log.status = ST_OK;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
-        ));
-        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
-        if (o.kind != O_NEXT) return o;
-      end
-    endfunction
-
     function bit ends_with_sense(string order, int sense);
       return order.len() >= 2 &&
           order.substr(order.len() - 2, order.len() - 1) == $sformatf("/%0d", sense);
@@ -110,13 +80,13 @@ package ndb_top_soft4_tests_pkg;
     function bit ladder_fits(ndb_job job, want_e want);
       string order;
       string order3;
-      ndb_outcome o = dry_run_deep(job, 4, order);
+      ndb_outcome o = dry_run(job, order, 4);
       ndb_outcome o3;
       bit fits;
       case (want)
         W_SOFT4_PASS: fits = o.kind == O_OUTPUT && o.sense == 4;
         default: begin
-          o3 = dry_run_deep(job, 3, order3);
+          o3 = dry_run(job, order3, 3);
           fits = o.kind == O_OUTPUT && o.sense == 4 && o3.kind != O_OUTPUT &&
               ends_with_sense(order3, 3);
         end

@@ -147,36 +147,6 @@ package ndb_top_table_tests_pkg;
       return job;
     endfunction
 
-    // Ladder of a job on the model alone, at the depth and with the tables now set
-    function ndb_outcome model_ladder(ndb_job job, output string order);
-      ndb_job_pred p = new();
-      ndb_outcome  o;
-      p.job = job;
-      p.deepest = env.regs.deepest_read();
-      p.rounds_used = 0;
-      order = "";
-      forever begin
-        ndb_round_log log = new();
-        log.req = new();
-        log.req.die = job.die;
-        log.req.row = job.row;
-        log.req.cw_index = job.cw_index;
-        log.req.page_type = job.page_type;
-        log.req.offset = byte'(p.next_offset);
-        log.req.sense_count = p.next_sense;
-        log.status = ST_OK;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
-        ));
-        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
-        if (o.kind != O_NEXT) return o;
-      end
-    endfunction
-
     // The hard table in the two-level and three-level tables of a die's lower
     // page, so that those reads fail to decode where the four-level read decodes
     task blunt_soft_tables(int die);
@@ -202,7 +172,7 @@ package ndb_top_table_tests_pkg;
           set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                       SOFT_RETENTION);
         job = fresh_job(die, 0, zero_fill);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
                  o.soft_decode ? " soft" : "");
         if (!has_sense(order, 4)) continue;
@@ -449,7 +419,7 @@ package ndb_top_table_tests_pkg;
         string order;
         set_soft_profile(die, 2);
         job = fresh_job(die, 0);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         $display("[%0t] %s: model ladder%s -> %s", $time, job.describe(), order, o.kind.name());
         if (o.kind == O_ESCALATE && last_sense(order) == 3) return;
       end
@@ -812,7 +782,7 @@ package ndb_top_table_tests_pkg;
         set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                     SOFT_RETENTION);
         job = fresh_job(die, 0);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         if (!has_sense(order, 4)) continue;
         log = read_four_level(job, four_level_offset(order));
         decode_with(log, refitted, converged_refit, iterations_refit, synd_refit);

@@ -505,11 +505,13 @@ package ndb_top_tests_pkg;
       endcase
     endfunction
 
-    // Run the ladder of a job on the model alone, with the tables now active
-    function ndb_outcome dry_run(ndb_job job, output string order);
+    // Run the ladder of a job on the model alone, with the tables now active,
+    // to the deepest soft read given or, at 0, to the one that CTRL now sets
+    function ndb_outcome dry_run(ndb_job job, output string order, input int deepest = 0);
       ndb_job_pred p = new();
       ndb_outcome  o;
       p.job = job;
+      p.deepest = (deepest == 0) ? env.regs.deepest_read() : deepest;
       p.rounds_used = 0;
       order = "";
       forever begin
