@@ -120,6 +120,10 @@ package ndb_ref_model_pkg;
     longint             commit_time      [];
     bit                 refit_open       [];
 
+    // A kept refit and a commit of one table in either order: the refit may be last
+    int                 llr_alternate    [ ] [WIDE_ENTRIES];
+    bit                 alternate_valid  [];
+
     // Stored table words that fail their CRC-32C, set by a fault injection
     bit                 shadow_bad       [];
     bit                 active_bad       [];
@@ -135,6 +139,8 @@ package ndb_ref_model_pkg;
       llr_previous = new[table_count()];
       commit_time = new[table_count()];
       refit_open = new[table_count()];
+      llr_alternate = new[table_count()];
+      alternate_valid = new[table_count()];
       shadow_bad = new[table_count()];
       active_bad = new[table_count()];
       reset();
@@ -201,6 +207,7 @@ package ndb_ref_model_pkg;
         end
         commit_time[t] = -1000000;
         refit_open[t]  = 0;
+        alternate_valid[t] = 0;
         shadow_bad[t]  = 0;
         active_bad[t]  = 0;
       end
@@ -246,6 +253,11 @@ package ndb_ref_model_pkg;
       if (table_id >= short_count())
         return R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * (table_id - short_count()) + first);
       return R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * table_id + first);
+    endfunction
+
+    // Short table window below the escalation ring, or the wide table window
+    function bit in_table_window(bit [15:0] addr);
+      return (addr >= R_LLR_TABLE && addr < R_ESC_RING) || addr >= R_LLR_TABLE4;
     endfunction
 
     // Table that an LLR_COMMIT value copies, or -1 when the write is ignored
@@ -295,7 +307,7 @@ package ndb_ref_model_pkg;
     // Expected read value of a configuration register, or 0 with known = 0
     function bit [31:0] read_value(bit [15:0] addr, output bit known);
       known = 1;
-      if (addr >= R_LLR_TABLE && addr < R_ESC_RING) begin
+      if (in_table_window(addr)) begin
         int first;
         bit ambiguous;
         int t = table_of_addr(addr, first, ambiguous);
@@ -341,7 +353,7 @@ package ndb_ref_model_pkg;
     // Apply a firmware write that the block accepted; 1 when it wrote into a
     // table that failed its CRC-32C, which counts a data-path error
     function bit write(bit [15:0] addr, bit [31:0] data, longint now);
-      if (addr >= R_LLR_TABLE && addr < R_ESC_RING) begin
+      if (in_table_window(addr)) begin
         int first;
         bit ambiguous;
         int t = table_of_addr(addr, first, ambiguous);
@@ -386,6 +398,7 @@ package ndb_ref_model_pkg;
             llr_active[t]   = llr_shadow[t];
             active_bad[t]   = 0;
             commit_time[t]  = now;
+            alternate_valid[t] = 0;
           end
           return t >= 0 && shadow_bad[t];
         end
@@ -494,6 +507,7 @@ package ndb_ref_model_pkg;
     // Refit put into the active table ahead of the job's output
     bit                  refit_held;
     int unsigned         refit_held_table;
+    longint              refit_held_time;
     int                  refit_saved         [ WIDE_ENTRIES];
 
     // Every request the job sent, in order
@@ -783,7 +797,9 @@ package ndb_ref_model_pkg;
       return o;
     endfunction
 
-    // Candidate outcomes of a settled round, one for each table that the mapping pass could have used
+    // Candidate outcomes of a settled round, one for each table that the mapping pass could have
+    // used. The pass starts once the last plane is in, so a table changed after that, or
+    // shortly before it while the commit may still be on its way, is a candidate as well.
     function void settle(ndb_job_pred p, ndb_round_log log, longint now);
       int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count);
       int llr_table[WIDE_ENTRIES];
@@ -796,12 +812,26 @@ package ndb_ref_model_pkg;
       end
       llr_table = regs.llr_active[t];
       p.candidates.push_back(decode_round(p, log, llr_table, "active", regs.active_bad[t]));
-      if (log.status == ST_OK && (now - regs.commit_time[t] < commit_window || regs.refit_open[t]))
-      begin
+      if (log.status != ST_OK) begin
+        p.state = J_DECIDE;
+        return;
+      end
+      if (regs.commit_time[t] + commit_window > log.planes_done || regs.refit_open[t]) begin
         llr_table = regs.llr_previous[t];
-        p.candidates.push_back(decode_round(p, log, llr_table, "previous"));
+        add_candidate(p, log, llr_table, "previous");
+      end
+      if (regs.alternate_valid[t]) begin
+        llr_table = regs.llr_alternate[t];
+        add_candidate(p, log, llr_table, "refit after commit");
       end
       p.state = J_DECIDE;
+    endfunction
+
+    // Decode with one more table unless a candidate already used it
+    function void add_candidate(ndb_job_pred p, ndb_round_log log,
+                                const ref int llr_table[WIDE_ENTRIES], input string table_name);
+      foreach (p.candidates[i]) if (p.candidates[i].table_used == llr_table) return;
+      p.candidates.push_back(decode_round(p, log, llr_table, table_name));
     endfunction
 
     // A table change while a job's outcome is still open adds the new table as a candidate
@@ -811,8 +841,7 @@ package ndb_ref_model_pkg;
       if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK) return;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
       llr_table = regs.llr_active[t];
-      foreach (p.candidates[i]) if (p.candidates[i].table_used == llr_table) return;
-      p.candidates.push_back(decode_round(p, p.last_log, llr_table, "changed later"));
+      add_candidate(p, p.last_log, llr_table, "changed later");
     endfunction
 
     // Put a refit into the active table; the previous table stays a candidate until released
@@ -820,21 +849,44 @@ package ndb_ref_model_pkg;
       int unsigned t = o.refit_table;
       p.refit_held = 1;
       p.refit_held_table = t;
+      p.refit_held_time = now;
       p.refit_saved = regs.llr_active[t];
       regs.llr_previous[t] = regs.llr_active[t];
       regs.llr_active[t] = o.refit_entries;
       regs.refit_open[t] = 1;
     endfunction
 
-    // The job's outcome is known: keep or undo a held refit
+    // The job's outcome is known: keep or undo a held refit. A firmware commit
+    // of the table since the hold stays in force, since no refit was applied
+    // when the outcome has none. With a kept refit, the block can have applied
+    // the refit before or after that commit, so the refit stays a candidate.
     function void release_refit(ndb_job_pred p, ndb_outcome o, longint now);
       int unsigned t = p.refit_held_table;
+      bit kept = o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip;
+      bit committed = regs.commit_time[t] >= p.refit_held_time;
       if (!p.refit_held) return;
       p.refit_held = 0;
       regs.refit_open[t] = 0;
+      if (!kept && !committed) regs.llr_active[t] = p.refit_saved;
+      else if (!kept) regs.llr_previous[t] = p.refit_saved;
+      else if (committed && regs.llr_active[t] != o.refit_entries) begin
+        regs.llr_alternate[t]   = o.refit_entries;
+        regs.alternate_valid[t] = 1;
+      end
       regs.commit_time[t] = now;
-      if (!(o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip))
-        regs.llr_active[t] = p.refit_saved;
+    endfunction
+
+    // A decode shows which table was in force after a refit and a commit raced
+    function void settle_alternate(ndb_job_pred p, ndb_outcome o);
+      int unsigned t;
+      if (!o.decoded || p.last_log == null) return;
+      t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
+      if (!regs.alternate_valid[t] || p.last_log.planes_done <= regs.commit_time[t] + commit_window)
+        return;
+      if (o.table_used == regs.llr_alternate[t]) begin
+        regs.llr_active[t] = regs.llr_alternate[t];
+        regs.alternate_valid[t] = 0;
+      end else if (o.table_used == regs.llr_active[t]) regs.alternate_valid[t] = 0;
     endfunction
 
     // Make an outcome the job's history

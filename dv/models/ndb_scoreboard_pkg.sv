@@ -192,6 +192,7 @@ package ndb_scoreboard_pkg;
       if (o.dp_error) expected[CNT_DP_ERRORS]++;
       outcome_kinds[o.kind]++;
       ref_model.release_refit(p, o, cycle);
+      ref_model.settle_alternate(p, o);
       if (o.kind == O_OUTPUT && o.soft_decode) begin
         soft_outputs++;
         if (o.refit_skip) begin

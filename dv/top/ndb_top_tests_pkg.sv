@@ -524,12 +524,14 @@ package ndb_top_tests_pkg;
         log.req.offset = byte'(p.next_offset);
         log.req.sense_count = p.next_sense;
         log.status = ST_OK;
+        log.planes_done = env.clock.now + 64'd1_000_000_000;
+        log.time_settled = log.planes_done;
         void'(env.flash.read(
             job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
         ));
         order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
         p.rounds_used++;
-        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
+        env.ref_model.settle(p, log, log.time_settled);
         o = p.candidates[0];
         env.ref_model.apply(p, o);
         if (o.kind != O_NEXT) return o;
