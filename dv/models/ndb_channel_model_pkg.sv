@@ -55,6 +55,7 @@ package ndb_channel_model_pkg;
 
   class ndb_chan_round;
     int unsigned  id;
+    bit           gathered;  // items held until the gather releases them
     ndb_read_req  req;
     ndb_round_log log;
     fault_e       fault;
@@ -89,6 +90,9 @@ package ndb_channel_model_pkg;
     longint settle_gap;
     longint timeout_margin;
     int unsigned hold_credits;  // cycles without credits
+    int unsigned gather_sense;  // sense count of the rounds that a gather holds
+    int unsigned gather_count;  // rounds held until all are let go together, 0 for none
+    longint gather_limit;  // cycles from a held request to its release at the latest
     bit first_cycle_credit;
     ndb_fault_cmd commands[$];
 
@@ -121,6 +125,8 @@ package ndb_channel_model_pkg;
     int unsigned stale_responses_sent;
     int unsigned requests_seen;
     int unsigned faults_applied[F_KINDS];
+    int unsigned gathers_released;
+    int unsigned gathers_expired;
 
     function new(virtual ndb_tb_chan_if chan_vif, ndb_nand_model nand_model, int unsigned seed);
       vif = chan_vif;
@@ -134,12 +140,17 @@ package ndb_channel_model_pkg;
       random_fault_level = 0;
       foreach (level_stall_per_mille[k]) level_stall_per_mille[k] = 0;
       foreach (faults_applied[k]) faults_applied[k] = 0;
+      gathers_released = 0;
+      gathers_expired = 0;
       latency_min = 20;
       latency_max = 200;
       round_timeout = 32'h0004_0000;
       settle_gap = 128;
       timeout_margin = 400;
       hold_credits = 0;
+      gather_sense = 0;
+      gather_count = 0;
+      gather_limit = 32'h0002_0000;
       first_cycle_credit = 0;
       first_cycle_response = 0;
       first_cycle_beat = 0;
@@ -335,7 +346,35 @@ package ndb_channel_model_pkg;
         F_DELAY_RSP: response.ready_time = ready + rng.range(1000, 4000);
         default: ;
       endcase
+
+      // Hold a fault-free round of the gathered sense count until the gather lets it go
+      round.gathered = gather_count != 0 && req.sense_count == gather_sense && round.fault == F_NONE;
+      if (round.gathered) foreach (round.items[i]) round.items[i].ready_time = AFTER_FAILURE;
       rounds.push_back(round);
+    endfunction
+
+    // Let every held round go once enough are held or the oldest has waited its limit
+    function void release_gather(longint now);
+      int unsigned held = 0;
+      bit expired = 0;
+      foreach (rounds[r]) begin
+        if (rounds[r].gathered) begin
+          held++;
+          if (now >= rounds[r].req.time_sent + gather_limit) expired = 1;
+        end
+      end
+      if (held == 0 || (held < gather_count && !expired)) return;
+      foreach (rounds[r]) begin
+        ndb_chan_round round = rounds[r];
+        longint ready;
+        if (!round.gathered) continue;
+        ready = now + rng.range(latency_min, latency_max);
+        round.gathered = 0;
+        foreach (round.items[i])
+        round.items[i].ready_time = ready + rng.range(0, round.items[i].is_response ? 600 : 300);
+      end
+      gathers_released++;
+      if (expired) gathers_expired++;
     endfunction
 
     // Mark a round failed and hold back its remaining items
@@ -432,6 +471,7 @@ package ndb_channel_model_pkg;
 
     // Settle rounds whose time-out has passed and retire finished rounds
     function void housekeeping(longint now);
+      release_gather(now);
       for (int r = 0; r < rounds.size(); r++) begin
         ndb_chan_round round = rounds[r];
         bit pending = 0;

@@ -517,10 +517,17 @@ package ndb_top_table_tests_pkg;
       for (int d = soft_count; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
       for (int d = 0; d < soft_count; d++) blunt_soft_tables(d);
 
-      // Slow, even reads keep the four-level rounds of one wave in flight together
+      // Slow, even reads, and four-level rounds held back by the channel until
+      // every four-level job of the wave has sent its own. Without the hold,
+      // the four-level rounds of a wave settled one by one in three waves and
+      // never held every buffer together. The hold ends at half the round
+      // time-out, to avoid a time-out of the held rounds.
       env.chan.latency_min = 3000;
       env.chan.latency_max = 3500;
       env.chan.credit_per_mille = 900;
+      env.chan.gather_sense = 4;
+      env.chan.gather_count = soft_count;
+      env.chan.gather_limit = env.chan.round_timeout / 2;
       env.job_per_mille = 1000;
 
       // An outcome is decided at most a decode of every buffered codeword after its round settles
@@ -544,8 +551,8 @@ package ndb_top_table_tests_pkg;
         feeding = 0;
         env.wait_done(3_000_000, env.test_name);
         $display(
-            "[%0t] soft4_buffers: wave %0d done, every buffer held by four-level rounds %0d times",
-            $time, wave, full_four_level);
+            "[%0t] soft4_buffers: wave %0d done, every buffer held by four-level rounds %0d times, %0d holds let go, %0d of them at the limit",
+            $time, wave, full_four_level, env.chan.gathers_released, env.chan.gathers_expired);
       end
       monitoring = 0;
       print_orders();
