@@ -883,6 +883,15 @@ package ndb_ref_model_pkg;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
       if (!regs.alternate_valid[t] || p.last_log.planes_done <= regs.commit_time[t] + commit_window)
         return;
+
+      // Decide nothing when a candidate of another table shows the same
+      foreach (p.candidates[i]) begin
+        ndb_outcome other = p.candidates[i];
+        if (other != o && other.table_used != o.table_used && other.kind == o.kind &&
+            other.rec == o.rec && other.next_offset == o.next_offset &&
+            other.next_sense == o.next_sense)
+          return;
+      end
       if (o.table_used == regs.llr_alternate[t]) begin
         regs.llr_active[t] = regs.llr_alternate[t];
         regs.alternate_valid[t] = 0;
