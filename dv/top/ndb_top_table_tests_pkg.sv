@@ -147,36 +147,6 @@ package ndb_top_table_tests_pkg;
       return job;
     endfunction
 
-    // Ladder of a job on the model alone, at the depth and with the tables now set
-    function ndb_outcome model_ladder(ndb_job job, output string order);
-      ndb_job_pred p = new();
-      ndb_outcome  o;
-      p.job = job;
-      p.deepest = env.regs.deepest_read();
-      p.rounds_used = 0;
-      order = "";
-      forever begin
-        ndb_round_log log = new();
-        log.req = new();
-        log.req.die = job.die;
-        log.req.row = job.row;
-        log.req.cw_index = job.cw_index;
-        log.req.page_type = job.page_type;
-        log.req.offset = byte'(p.next_offset);
-        log.req.sense_count = p.next_sense;
-        log.status = ST_OK;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
-        ));
-        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, env.clock.now + 64'd1_000_000_000);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
-        if (o.kind != O_NEXT) return o;
-      end
-    endfunction
-
     // The hard table in the two-level and three-level tables of a die's lower
     // page, so that those reads fail to decode where the four-level read decodes
     task blunt_soft_tables(int die);
@@ -202,7 +172,7 @@ package ndb_top_table_tests_pkg;
           set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                       SOFT_RETENTION);
         job = fresh_job(die, 0, zero_fill);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         $display("[%0t] %s: model ladder%s -> %s%s", $time, job.describe(), order, o.kind.name(),
                  o.soft_decode ? " soft" : "");
         if (!has_sense(order, 4)) continue;
@@ -449,7 +419,7 @@ package ndb_top_table_tests_pkg;
         string order;
         set_soft_profile(die, 2);
         job = fresh_job(die, 0);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         $display("[%0t] %s: model ladder%s -> %s", $time, job.describe(), order, o.kind.name());
         if (o.kind == O_ESCALATE && last_sense(order) == 3) return;
       end
@@ -547,10 +517,17 @@ package ndb_top_table_tests_pkg;
       for (int d = soft_count; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
       for (int d = 0; d < soft_count; d++) blunt_soft_tables(d);
 
-      // Slow, even reads keep the four-level rounds of one wave in flight together
+      // Slow, even reads, and four-level rounds held back by the channel until
+      // every four-level job of the wave has sent its own. Without the hold,
+      // the four-level rounds of a wave settled one by one in three waves and
+      // never held every buffer together. The hold ends at half the round
+      // time-out, to avoid a time-out of the held rounds.
       env.chan.latency_min = 3000;
       env.chan.latency_max = 3500;
       env.chan.credit_per_mille = 900;
+      env.chan.gather_sense = 4;
+      env.chan.gather_count = soft_count;
+      env.chan.gather_limit = env.chan.round_timeout / 2;
       env.job_per_mille = 1000;
 
       // An outcome is decided at most a decode of every buffered codeword after its round settles
@@ -574,8 +551,8 @@ package ndb_top_table_tests_pkg;
         feeding = 0;
         env.wait_done(3_000_000, env.test_name);
         $display(
-            "[%0t] soft4_buffers: wave %0d done, every buffer held by four-level rounds %0d times",
-            $time, wave, full_four_level);
+            "[%0t] soft4_buffers: wave %0d done, every buffer held by four-level rounds %0d times, %0d holds let go, %0d of them at the limit",
+            $time, wave, full_four_level, env.chan.gathers_released, env.chan.gathers_expired);
       end
       monitoring = 0;
       print_orders();
@@ -812,7 +789,7 @@ package ndb_top_table_tests_pkg;
         set_profile(die, SOFT4_BASE_SIGMA + SOFT4_SIGMA_STEP * (attempt % SOFT4_SIGMA_STEPS),
                     SOFT_RETENTION);
         job = fresh_job(die, 0);
-        o   = model_ladder(job, order);
+        o   = dry_run(job, order);
         if (!has_sense(order, 4)) continue;
         log = read_four_level(job, four_level_offset(order));
         decode_with(log, refitted, converged_refit, iterations_refit, synd_refit);
