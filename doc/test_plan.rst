@@ -266,13 +266,13 @@ read is four-level
 Four-level rounds holding every plane buffer    ``top_soft4_buffers``        built
 while one-plane requests wait, requests sent
 in the order in which they started waiting
-Wide table committed while a four-level         ``top_soft4_table_commit``   known issue
+Wide table committed while a four-level         ``top_soft4_table_commit``   built
 codeword maps with the old one, which decodes
 it, and the next codeword maps with the new
-Refit of a wide table after a four-level        ``top_soft4_refit``          known issue
+Refit of a wide table after a four-level        ``top_soft4_refit``          built
 success, counted in ``REFITS`` and used by the
 next four-level codeword, shadow unchanged
-Short and wide shadow table failing its         ``top_tbl_crc_repair``       known issue
+Short and wide shadow table failing its         ``top_tbl_crc_repair``       built
 CRC-32C: reads end with ``PSLVERR``, the
 commit is refused, a register write zeroes the
 rest of the table, and a full rewrite and a
