@@ -6,7 +6,8 @@ alone, by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
 second review of the plan added the cases S1 to S6, a review of the LLR
 unit and the corrected mode added A1 to A7, and the review of the unit layout
-constraints and of four-level soft input added R14, R15 and A8. Each finding below was
+constraints and of four-level soft input added R14, R15 and A8, and a review
+of the four-level register-transfer logic added R16. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -165,3 +166,8 @@ not covered yet.
      - Serious
      - The running sums take the variable-to-check magnitude up to 31, and βc is taken off before the clamp at 15. The accuracy study rejects any candidate that fails a training codeword at 0.0120 or 0.0100.
      - ``make accuracy-floor`` on 1,000 codewords of seed 5 at 0.0120 and 0.0100 with both soft inputs, and ``dec_core*`` bit-exact with the decoder model.
+   * - R16
+     - Firmware commits 24 wide tables with back-to-back ``LLR_COMMIT`` writes. The register block passes one commit every two cycles, the table store installs one every three cycles once every commit checks its shadow's CRC-32C, and its four-place queue drops every third commit from the twelfth on, with no error. A refit offered next then waits for ever on the dropped commit's count.
+     - Serious
+     - The table store tells the register block when its queue has two free places, and an ``LLR_COMMIT`` write is held with ``PREADY`` low until it has. Only commits that enter the queue are counted ahead of a refit. A bound checker asserts that no commit meets a full queue.
+     - ``llr_mapper`` (24 wide, 24 short and 32 mixed back-to-back commits, then a refit) and ``regs`` (48 back-to-back commits against a queue that fills), both failing on the logic before the fix.
