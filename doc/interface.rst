@@ -258,16 +258,18 @@ Register bus
 
 The register bus is an APB4 slave with a 16-bit byte address and 32-bit
 registers at word-aligned addresses. ``PSTRB`` and ``PPROT`` are ignored, so
-every write writes a whole register. Most accesses complete without wait
-states. Accesses to the LLR tables and to the escalation ring window hold
-``PREADY`` low for a few cycles.
+every write writes a whole register. Every access takes one wait state, in
+which the block decodes the address registered in the setup phase, so a
+register access completes in the second cycle of its access phase.
+Accesses to the LLR tables and to the escalation ring window hold
+``PREADY`` low for a few cycles more.
 
-A write of ``LLR_COMMIT`` also completes without wait states while the
+A write of ``LLR_COMMIT`` also completes after one wait state while the
 table store has room for the commit. The store queues up to four commits
-and installs at most one every three cycles, which is slower than
-back-to-back writes arrive. A write that finds fewer than two free places
-in the queue is held with ``PREADY`` low until a queued commit has been
-taken, so no commit is ever lost.
+and installs at most one every three cycles, and it also serves refits and
+table register accesses. A write that finds fewer than two free places in
+the queue is held with ``PREADY`` low until a queued commit has been taken,
+so no commit is ever lost.
 
 ``PSLVERR`` is raised, and the access has no effect, on an address that is
 not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring

@@ -120,6 +120,7 @@ module ndb_regs
     BUS_TABLE_RSP,
     BUS_RING_RSP,
     BUS_COMMIT_WAIT,
+    BUS_DECODE,
     BUS_DONE
   } bus_state_e;
 
@@ -145,6 +146,7 @@ module ndb_regs
   logic                                   pready_q;
   logic                                   pslverr_q;
   logic         [         APB_DATA_W-1:0] prdata_q;
+  logic         [         APB_ADDR_W-1:0] addr_q;
   logic                                   write_q;
   logic                                   reg_write;
   logic                                   commit_write;
@@ -209,25 +211,25 @@ module ndb_regs
   logic         [esc_rd.WORD_INDEX_W-1:0] esc_word_q;
 
   // Locate the address in the map
-  assign word_aligned = (paddr[1:0] == 2'b00);
+  assign word_aligned = (addr_q[1:0] == 2'b00);
 
   // Select the event and core counters side by side, each straight from the
   // address, so the page compares do not sit in front of the wide selects
   always_comb begin
     event_read = '0;
     for (int index = 0; index < NumEventCounters; index++) begin
-      if (int'(paddr[5:2]) == index) event_read = counter_value[index];
+      if (int'(addr_q[5:2]) == index) event_read = counter_value[index];
     end
     core_read = '0;
     for (int index = 0; index < 2 * NUM_CORES; index++) begin
-      if (int'(paddr[3:2]) == index) core_read = counter_value[NumEventCounters+index];
+      if (int'(addr_q[3:2]) == index) core_read = counter_value[NumEventCounters+index];
     end
   end
-  assign counter_hit = (paddr[15:6] == CounterPage) && (int'(paddr[5:2]) < NumEventCounters);
-  assign core_hit    = (paddr[15:4] == CorePage) && (int'(paddr[3]) < NUM_CORES);
-  assign retry_page  = paddr[5:4];
-  assign retry_word  = paddr[3:2];
-  assign retry_hit   = (paddr[15:6] == RetryPage) && (int'(retry_page) < PAGE_TYPES);
+  assign counter_hit = (addr_q[15:6] == CounterPage) && (int'(addr_q[5:2]) < NumEventCounters);
+  assign core_hit    = (addr_q[15:4] == CorePage) && (int'(addr_q[3]) < NUM_CORES);
+  assign retry_page  = addr_q[5:4];
+  assign retry_word  = addr_q[3:2];
+  assign retry_hit   = (addr_q[15:6] == RetryPage) && (int'(retry_page) < PAGE_TYPES);
 
   // Select the retry register without indexing past the three page types
   always_comb begin
@@ -236,10 +238,10 @@ module ndb_regs
       if (int'(retry_page) == page) retry_value = retry_table_q[page][4*retry_word+:4];
     end
   end
-  assign table_hit = (paddr[15:11] == TablePage) && (int'(paddr[10:3]) < NumTables);
-  assign table4_offset = paddr[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
-  assign table4_hit = (paddr >= AddrLlrTable4) && (int'(table4_offset[APB_ADDR_W-1:4]) < NumWideTables);
-  assign ring_hit = (paddr[15:12] == RingPage) && (int'(paddr[11:8]) < NUM_ESC_ENTRIES);
+  assign table_hit = (addr_q[15:11] == TablePage) && (int'(addr_q[10:3]) < NumTables);
+  assign table4_offset = addr_q[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
+  assign table4_hit = (addr_q >= AddrLlrTable4) && (int'(table4_offset[APB_ADDR_W-1:4]) < NumWideTables);
+  assign ring_hit = (addr_q[15:12] == RingPage) && (int'(addr_q[11:8]) < NUM_ESC_ENTRIES);
 
   // Decode the access and gather read data
   always_comb begin
@@ -248,7 +250,7 @@ module ndb_regs
     read_value = '0;
     if (word_aligned) begin
       target = TARGET_REG;
-      case (paddr)
+      case (addr_q)
         AddrId: begin
           read_only  = 1'b1;
           read_value = IdValue;
@@ -303,9 +305,13 @@ module ndb_regs
   end
 
   // Hold an LLR_COMMIT write in wait states while the commit queue is short of room
-  assign commit_write = (target == TARGET_REG) && pwrite && (paddr == AddrLlrCommit);
+  assign commit_write = (target == TARGET_REG) && pwrite && (addr_q == AddrLlrCommit);
 
-  // Run the bus: decode in the setup phase, complete with a registered PREADY
+  // Run the bus: take the address in the setup phase, decode it in the first
+  // access cycle, complete with a registered PREADY
+  // The address arrives a fifth of the period into the setup cycle, too late
+  // for the decode and the read select behind it, so every access takes one
+  // wait state.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bus_state_q     <= BUS_IDLE;
@@ -323,22 +329,25 @@ module ndb_regs
       case (bus_state_q)
         BUS_IDLE: begin
           if (psel && !penable) begin
-            target_q <= target;
-            write_q  <= pwrite;
-            if (target == TARGET_TABLE) begin
-              bus_state_q     <= BUS_TABLE_REQ;
-              tbl_req_valid_q <= 1'b1;
-            end else if (target == TARGET_RING && !pwrite) begin
-              bus_state_q     <= BUS_RING_RSP;
-              esc_req_valid_q <= 1'b1;
-            end else if (commit_write && !tbl.commit_room) begin
-              bus_state_q <= BUS_COMMIT_WAIT;
-            end else begin
-              bus_state_q <= BUS_DONE;
-              pready_q    <= 1'b1;
-              pslverr_q   <= (target == TARGET_NONE) || (pwrite && read_only);
-              prdata_q    <= (pwrite || target == TARGET_NONE) ? '0 : read_value;
-            end
+            bus_state_q <= BUS_DECODE;
+            write_q     <= pwrite;
+          end
+        end
+        BUS_DECODE: begin
+          target_q <= target;
+          if (target == TARGET_TABLE) begin
+            bus_state_q     <= BUS_TABLE_REQ;
+            tbl_req_valid_q <= 1'b1;
+          end else if (target == TARGET_RING && !write_q) begin
+            bus_state_q     <= BUS_RING_RSP;
+            esc_req_valid_q <= 1'b1;
+          end else if (commit_write && !tbl.commit_room) begin
+            bus_state_q <= BUS_COMMIT_WAIT;
+          end else begin
+            bus_state_q <= BUS_DONE;
+            pready_q    <= 1'b1;
+            pslverr_q   <= (target == TARGET_NONE) || (write_q && read_only);
+            prdata_q    <= (write_q || target == TARGET_NONE) ? '0 : read_value;
           end
         end
         BUS_TABLE_REQ: begin
@@ -375,15 +384,20 @@ module ndb_regs
     end
   end
 
-  // Latch the window request fields in the setup phase
+  // Take the address in the setup phase
   always_ff @(posedge clk) begin
-    if (bus_state_q == BUS_IDLE && psel && !penable) begin
+    if (bus_state_q == BUS_IDLE && psel && !penable) addr_q <= paddr;
+  end
+
+  // Latch the window request fields while the address is decoded
+  always_ff @(posedge clk) begin
+    if (bus_state_q == BUS_DECODE) begin
       tbl_wide_q  <= table4_hit;
-      tbl_table_q <= table4_hit ? table4_offset[11:4] : paddr[10:3];
-      tbl_word_q  <= table4_hit ? table4_offset[3:2] : {1'b0, paddr[2]};
+      tbl_table_q <= table4_hit ? table4_offset[11:4] : addr_q[10:3];
+      tbl_word_q  <= table4_hit ? table4_offset[3:2] : {1'b0, addr_q[2]};
       tbl_wdata_q <= pwdata;
-      esc_entry_q <= paddr[8+:ESC_ID_W];
-      esc_word_q  <= paddr[7:2];
+      esc_entry_q <= addr_q[8+:ESC_ID_W];
+      esc_word_q  <= addr_q[7:2];
     end
   end
 
@@ -413,7 +427,7 @@ module ndb_regs
       esc_head_q         <= '0;
       irq_enable_q       <= '0;
     end else if (reg_write) begin
-      case (paddr)
+      case (addr_q)
         AddrCtrl: ctrl_q <= pwdata[CtrlW-1:0];
         AddrIterCap: iter_cap_q <= pwdata[4:0];
         AddrOffsets: begin
@@ -458,7 +472,7 @@ module ndb_regs
       commit_wide_q  <= 1'b0;
       commit_table_q <= '0;
     end else begin
-      commit_valid_q <= reg_write && (paddr == AddrLlrCommit) && commit_in_range;
+      commit_valid_q <= reg_write && (addr_q == AddrLlrCommit) && commit_in_range;
       commit_wide_q  <= pwdata[CommitWideBit];
       commit_table_q <= pwdata[7:0];
     end
@@ -508,10 +522,10 @@ module ndb_regs
   always_comb begin
     irq_status_next = irq_status_q;
     irq_enable_next = irq_enable_q;
-    if (reg_write && paddr == AddrIrqStatus) begin
+    if (reg_write && addr_q == AddrIrqStatus) begin
       irq_status_next = irq_status_q & ~pwdata[IrqBits-1:0];
     end
-    if (reg_write && paddr == AddrIrqEnable) irq_enable_next = pwdata[IrqBits-1:0];
+    if (reg_write && addr_q == AddrIrqEnable) irq_enable_next = pwdata[IrqBits-1:0];
     irq_status_next = irq_status_next | irq_event;
   end
 
@@ -536,7 +550,7 @@ module ndb_regs
   end
 
   // Feed the counters
-  assign counter_clear = reg_write && (paddr == AddrCntClear) && pwdata[0];
+  assign counter_clear = reg_write && (addr_q == AddrCntClear) && pwdata[0];
 
   assign counter_amount[0] = AmountW'(events.job_accepted);
   assign counter_amount[1] = AmountW'(events.job_completed);

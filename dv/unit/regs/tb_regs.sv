@@ -681,7 +681,7 @@ module tb_regs;
         end
         1: begin
           apb(1'b0, 16'h000, '0, data, error, waits);
-          if (error || data !== 32'h4E44_4201 || waits != 0) harness.fail("back-to-back ID");
+          if (error || data !== 32'h4E44_4201 || waits != 1) harness.fail("back-to-back ID");
         end
         2: begin
           apb(1'b1, 16'h0FC, value, data, error, waits);
@@ -721,17 +721,17 @@ module tb_regs;
     end
     repeat (16) @(posedge clk);
     $display("[commit pace] 48 commits with %0d wait states", total_waits);
-    if (total_waits == 0) harness.fail("back-to-back LLR_COMMIT writes met no wait state");
+    if (total_waits < 48) harness.fail("a back-to-back LLR_COMMIT write had no wait state");
     if (expected_commits.size() != 0)
       harness.fail($sformatf("%0d LLR_COMMIT writes sent no commit", expected_commits.size()));
     if (table_commits != commits_before + 48)
       harness.fail($sformatf("%0d commits for 48 writes", table_commits - commits_before));
 
-    // With the queue held, the write after the queue fills stays in wait
+    // With the queue held, the write that finds one free place stays in wait
     // states until the hold ends
     $display("[commit pace] LLR_COMMIT writes against a held queue");
     commit_hold = 1'b1;
-    for (int i = 0; i <= CommitDepth; i++) begin
+    for (int i = 0; i < CommitDepth; i++) begin
       fork
         begin
           repeat (40) @(posedge clk);
@@ -741,9 +741,9 @@ module tb_regs;
       expected_commits.push_back(i);
       apb(1'b1, 16'h03C, 32'(i), data, error, waits);
       if (error) harness.fail("LLR_COMMIT against a held queue got PSLVERR");
-      if (i < CommitDepth && waits != 0)
+      if (i < CommitDepth - 1 && waits != 1)
         harness.fail($sformatf("LLR_COMMIT %0d with room took %0d wait states", i, waits));
-      if (i == CommitDepth && waits < 30)
+      if (i == CommitDepth - 1 && waits < 30)
         harness.fail($sformatf("LLR_COMMIT %0d into a held queue took %0d wait states", i, waits));
       disable fork;
       commit_hold = 1'b1;
