@@ -19,18 +19,17 @@ module ndb_dec_sched_walk
 
   sched_entry_t               entry_following;
   sched_entry_t               entry_after;
-  logic         [SCHED_W-1:0] index_after;
+  logic         [SCHED_W-1:0] index_after_q;
 
   function automatic logic [SCHED_W-1:0] step(logic [SCHED_W-1:0] value);
     return (value == SCHED_W'(LastIndex)) ? '0 : value + 1'b1;
   endfunction
 
   // Look two circulants ahead, so that the advance only selects between registers
-  // and never reaches the table.
-  assign index_after = step(step(index));
-
+  // and never reaches the table. The index two ahead is a register of its own,
+  // so the table is read straight from a register.
   ndb_dec_sched_rom u_rom (
-      .index(index_after),
+      .index(index_after_q),
       .entry(entry_after)
   );
 
@@ -45,8 +44,13 @@ module ndb_dec_sched_walk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start) entry_following <= SCHEDULE[1];
-    else if (advance_ahead) entry_following <= entry_after;
+    if (!rst_n || start) begin
+      index_after_q   <= SCHED_W'(2);
+      entry_following <= SCHEDULE[1];
+    end else if (advance_ahead) begin
+      index_after_q   <= step(index_after_q);
+      entry_following <= entry_after;
+    end
   end
 
 endmodule
