@@ -68,12 +68,14 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# Aim the hold repair of the mapper and the output writer higher
-# Their trees at BC end 50 to 80 ps ahead of the top-level figure, so their
-# output paths need hold buffers. With the common margin one output of each
-# met hold by 15 to 18 ps after global routing and missed it by 0.2 ps after
-# detailed routing.
-EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer
+# Aim the hold repair of the mapper, the output writer and the rebuild
+# engine higher
+# Their trees at BC end 50 to 90 ps ahead of the top-level figure, so their
+# output paths need hold buffers. With the common margin one output of the
+# mapper and of the writer met hold by 15 to 18 ps after global routing and
+# missed it by 0.2 ps after detailed routing, and the rebuild engine missed
+# it by 1.0 ps in one run of two.
+EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer ndb_rebuild
 ifneq ($(filter $(DESIGN_NAME),$(EARLY_TREE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
