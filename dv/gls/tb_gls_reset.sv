@@ -304,12 +304,12 @@ module tb_gls_reset;
     @(posedge clk);
     #500ps;
     penable = 1'b1;
+
+    // Sample the access in the middle of each cycle, where PREADY is settled
     forever begin
-      #1ns;
+      @(negedge clk);
       check_known($sformatf("in the read of %s", name));
       if (pready === 1'b1 || waited == AccessLimit) break;
-      @(posedge clk);
-      #500ps;
       waited++;
     end
     if (pready !== 1'b1) fail($sformatf("no PREADY in %0d cycles of the read of %s", waited, name));
