@@ -295,8 +295,8 @@ module ndb_llr_tables
   assign commit_head_table = commit_head[TableIndexW-1:0];
 
   // Offer room while two places are free
-  // The register block sends a commit two cycles after it sees room, and the
-  // commit of the write before can still land in between.
+  // The register block sends a commit two cycles after it sees room, so the
+  // room must still hold when that commit arrives.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_room_q <= 1'b1;

@@ -305,7 +305,7 @@ module ndb_regs
   end
 
   // Hold an LLR_COMMIT write in wait states while the commit queue is short of room
-  assign commit_write = (target == TARGET_REG) && pwrite && (addr_q == AddrLlrCommit);
+  assign commit_write = (target == TARGET_REG) && write_q && (addr_q == AddrLlrCommit);
 
   // Run the bus: take the address in the setup phase, decode it in the first
   // access cycle, complete with a registered PREADY
