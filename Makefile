@@ -56,11 +56,14 @@ include tools/tools.mk
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
 # Each test run writes its own coverage file, which make coverage merges.
+# Once linked, a build keeps only its executable: the precompiled headers and
+# objects take about 200 MB a build, and ccache keeps the objects for the next.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
-	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 && \
+	find {build_dir}/obj -type f ! -name V{top} -delete
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
 	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
 VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
@@ -68,6 +71,7 @@ VERILATOR_REJECT = ^%Warning-(?!MULTIDRIVEN)[A-Z0-9_]+: \S*/rtl/
 # Share compiled Verilator objects between tests through ccache, where present
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_MAXSIZE ?= 2G
 
 .PHONY: help lint test coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
 	accuracy accuracy-quick accuracy-floor accuracy-crosscheck accuracy-study soft-gain check-pdk
