@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work against the requirements
 alone, by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
-second review of the plan added the cases S1 to S6, a review of the LLR
+second review of the architecture added the cases S1 to S6, a review of the LLR
 unit and the corrected mode added A1 to A7, and the review of the unit layout
 constraints and of four-level soft input added R14, R15 and A8, and a review
 of the four-level register-transfer logic added R16. Each finding below was
@@ -84,7 +84,7 @@ not covered yet.
    * - R13
      - At the reference rate the core corrected 3.4% of the codewords in offset min-sum and 6.4% in the corrected mode, against 98%. The LLR unit of 0.25 nat clamps the strongest 3-level bin, near 7.45 nat, to 3.75 nat, barely above the middle bin, and caps every message at 3.75 nat, and the corrected mode combined only min1 and min2 on checks of about 43 edges.
      - Serious
-     - The unit, the default tables, β and βc are chosen by the accuracy study on training seeds (one unit is now 0.5 nat), and the corrected mode combines every edge of a check with the Jacobian table in two running box-plus sums.
+     - The unit, the default tables, β and βc are chosen by the accuracy study on training seeds (one unit was 0.5 nat after the first study and is 0.625 nat since R15), and the corrected mode combines every edge of a check with the Jacobian table in two running box-plus sums.
      - ``make accuracy`` and ``make soft-gain`` on seed 1. ``dec_core_sat``: messages, posteriors and both running sums at their limits, and offsets above the magnitudes, bit-exact with the model. ``dec_core*`` check the new arithmetic bit-exactly on every layer.
    * - S1
      - A refit after a soft read of a block of zeros inverts the weak-bin LLRs, and no later success repairs the table.
@@ -110,7 +110,7 @@ not covered yet.
      - Plane buffers freed when mapping ends are refilled by another job before the refit reads them.
      - Serious
      - A soft round keeps its buffers until its refit ends or its decode or check fails.
-     - ``seq_soft_refit`` (a read granted a held buffer before the refit ends fails the test, and the sequencer checker asserts the hold) and ``top_refit_buffers`` (passes in the simulator, a known issue in Verilator).
+     - ``seq_soft_refit`` (a read granted a held buffer before the refit ends fails the test, and the sequencer checker asserts the hold) and ``top_refit_buffers`` in each build.
    * - S6
      - A data-path error halfway through a member's XOR makes the retry cancel the words already combined.
      - Serious
@@ -119,12 +119,12 @@ not covered yet.
    * - A1
      - Sections other than *LLR convention and quantization* still fixed the unit at 0.25 nat: the accuracy reference converted its table to units of 0.25, and the refit used 710 "because one LLR unit is 0.25". With a unit of 0.5 nat the core would read the listed 13 and 15 as 6.5 and 7.5 nat, and the refit would write tables at twice the scale.
      - Serious
-     - Every section that uses the unit states its numbers in the chosen unit of 0.5 nat: the refit constant is round(256 ln 2 / *u*) = 355, and the reset tables of *Interface specification* are the exact LLRs in that unit.
-     - ``est_refit`` and ``est_refit_seed7`` check every refit against the testbench's formula with 355; ``llr_mapper`` checks the reset tables.
+     - Every section that uses the unit states its numbers in the chosen unit, 0.5 nat at the time and 0.625 nat since R15: the refit constant is round(256 ln 2 / *u*), 355 then and 284 now, and the reset tables of *Interface specification* are the exact LLRs in that unit.
+     - ``est_refit`` and ``est_refit_seed7`` check every refit against the testbench's formula, which takes the constant from the design's package. The top-level reference model holds 284 of its own, and ``llr_mapper`` checks the reset tables.
    * - A2
      - The reset defaults (12; 4 and 14; 2, 7 and 15) matched the rule "exact channel LLRs in units of *u*" at no single *u*, and the rule gave no value for bins that a read cannot produce.
      - Serious
-     - The defaults are the exact LLRs at the reference rate in units of 0.5 nat (8; 2 and 11; 2, 7 and 15), and *Interface specification* lists every entry, including the bins that a read cannot produce.
+     - The defaults are the exact LLRs at the reference rate in the chosen unit (8; 2 and 11; 2, 7 and 15 at 0.5 nat, and 7; 2 and 9; 2, 5 and 12 at 0.625 nat since R15), and *Decoding and recovery specification, Accuracy reference* lists every entry, including the bins that a read cannot produce.
      - ``llr_mapper`` (reset tables against the testbench's rule) and the ``top_*`` tests, whose reference model holds the same defaults.
    * - A3
      - β and βc were to be chosen by the study and also fixed by the targets at the ``OFFSETS`` reset value.
@@ -134,7 +134,7 @@ not covered yet.
    * - A4
      - The study's grid, ranges, codeword counts, rates, objective and tie-break were open, so it could be run again after a seed-1 measurement until seed 1 passed.
      - Serious
-     - The study fixes its grid (*u* from 0.25 to 1.0 in six steps, β and βc from 0 to 3, F from 0 to 2), trains on seeds 2 and 3 only, takes one *u* for both modes from the weaker mode and, in each mode, the candidate that corrects the most training codewords at the reference rate (ties broken at 0.0162), and is run once before any seed-1 measurement.
+     - The study fixes its grid (*u* from 0.25 to 1.0 in six steps, β and βc from 0 to 3, F from 0 to 2), trains on seeds 2 and 3 only, takes one *u* for both modes from the weaker mode and, in each mode, the candidate that corrects the most training codewords at the reference rate (ties broken at 0.0162), and is run once before any seed-1 measurement. The second study (R15) fixed its own grid and rule in the same way, as *Decoding and recovery specification, Accuracy study* gives them.
      - ``make accuracy-study`` on seeds 2 and 3.
    * - A5
      - The order in which the corrected mode folds the edges was undefined, and ⊞ depends on it: with *u* = 0.5 and F = 0, magnitudes 2, 2, 1 give *T* = 1 but 1, 2, 2 give *T* = 0.
@@ -155,7 +155,7 @@ not covered yet.
      - Port delays referred to each unit's own clock latency hide skew between units. A setting launched from the register block's tree of about 80 ps passes the core's hold check at its tree of about 350 ps yet fails by about 200 ps in the chip, and a core output loses about 270 ps of setup that no run checks.
      - Serious
      - Every unit's ports refer to one fixed clock latency per corner, written once in the layout constraints, and each unit's own tree is propagated, so the difference is timed on every port path, setup and hold.
-     - ``make pnr`` of each unit under that constraint (see the README's layout table for the units run).
+     - ``make pnr`` of each unit under that constraint (see *Nouadhibou-LDPC*, section *Layout*, for the units run).
    * - R15
      - A fourth plane that only splits the outer bin of the three-level read adds no reliability at 0.5 nat: that bin's exact LLR, about 7.45 nat, already sits at the 5-bit ceiling, so a four-level read only weakens some cells and both acceptance comparisons rest on a few codewords.
      - Serious
