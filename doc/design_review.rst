@@ -82,7 +82,7 @@ not covered yet.
      - Nine layers of 43 and four of 42.
      - ``code_table`` and the generator's own checks
    * - R13
-     - At the reference rate the core corrected 3.4% of the codewords in offset min-sum and 6.4% in the corrected mode, against 98%. The LLR unit of 0.25 nat clamps the strongest 3-level bin, near 7.45 nat, to 3.75 nat, barely above the middle bin, and caps every message at 3.75 nat, and the corrected mode combined only min1 and min2 on checks of about 43 edges.
+     - At the reference rate the core corrected 3.4% of the codewords in offset min-sum and 6.4% in the corrected mode, against 98% (``make accuracy``). The LLR unit of 0.25 nat clamps the strongest 3-level bin, near 7.45 nat, to 3.75 nat, barely above the middle bin, and caps every message at 3.75 nat, and the corrected mode combined only min1 and min2 on checks of about 43 edges.
      - Serious
      - The unit, the default tables, β and βc are chosen by the accuracy study on training seeds (one unit was 0.5 nat after the first study and is 0.625 nat since R15), and the corrected mode combines every edge of a check with the Jacobian table in two running box-plus sums.
      - ``make accuracy`` and ``make soft-gain`` on seed 1. ``dec_core_sat``: messages, posteriors and both running sums at their limits, and offsets above the magnitudes, bit-exact with the model. ``dec_core*`` check the new arithmetic bit-exactly on every layer.

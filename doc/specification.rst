@@ -350,7 +350,7 @@ fixed before the first candidate was decoded.
    larger sum of both modes.
 
 Ten candidates lasted every round. Each row gives the codewords corrected of
-100 with 3-level and with 4-level input.
+100 with 3-level and with 4-level input (``make accuracy-study``).
 
 =====  ========================================  =========  =========
 *u*    Candidate                                 3-level    4-level
