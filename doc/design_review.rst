@@ -25,7 +25,7 @@ not covered yet.
      - A 43-edge layer followed by a 42-edge layer finalizes the second while the first still writes, and two write phases want one write port.
      - Serious
      - Two sets of held check-node state, and a write phase starts only after the previous one ends.
-     - ``dec_core`` checks every layer bit-exactly and fails unless every pair of consecutive layers ran; the core checker asserts that write phases never overlap.
+     - ``dec_core`` checks every layer bit-exactly and fails unless every pair of consecutive layers ran. The core checker asserts that write phases never overlap.
    * - R2
      - Lanes with old posteriors +3 and −7 can have equal v2c and new message, yet only one flips, and no read port is free to fetch the old sign.
      - Serious
@@ -75,7 +75,7 @@ not covered yet.
      - Information columns two layers apart stall the read phase by up to 78 cycles an iteration.
      - Serious
      - Information columns are at least three layers apart, and a layer's last read and first write are fewer than 40 cycles apart.
-     - ``code_table`` checks the spacing; ``dec_core`` measures every iteration against 640 cycles.
+     - ``code_table`` checks the spacing, and ``dec_core`` measures every iteration against 640 cycles.
    * - R12
      - 555 circulants over 13 layers cannot give 42 to 44 a layer.
      - Minor
@@ -114,7 +114,7 @@ not covered yet.
    * - S6
      - A data-path error halfway through a member's XOR makes the retry cancel the words already combined.
      - Serious
-     - The failing word index is kept and the retry resumes there; a failed first write restarts from word 0.
+     - The failing word index is kept and the retry resumes there. A failed first write restarts from word 0.
      - ``rebuild``: a bank word CRC error at word 70 resumes there on the second read, and a failed first write at word 60 restarts from word 0, both with the rebuilt data compared. ``top_rebuild_resume``: a CRC bit of one word of a member's bank, flipped by the testbench halfway through its XOR, and the host data still correct. ``top_rb_buffer_error``: a CRC bit of a word read back from the rebuild buffer itself halfway through the second member's XOR ends the rebuild with end 3 instead.
    * - A1
      - Sections other than *LLR convention and quantization* still fixed the unit at 0.25 nat: the accuracy reference converted its table to units of 0.25, and the refit used 710 "because one LLR unit is 0.25". With a unit of 0.5 nat the core would read the listed 13 and 15 as 6.5 and 7.5 nat, and the refit would write tables at twice the scale.
@@ -140,7 +140,7 @@ not covered yet.
      - The order in which the corrected mode folds the edges was undefined, and ⊞ depends on it: with *u* = 0.5 and F = 0, magnitudes 2, 2, 1 give *T* = 1 but 1, 2, 2 give *T* = 0.
      - Serious
      - *Layered decoding* takes the edges in schedule order as *Code table* defines it under *Conventions*, and the model folds in that order.
-     - ``dec_core*`` bit-exact with the model, whose schedule is built from the documented order and checked against the schedule ROM; ``make accuracy-crosscheck`` against the study's fixed-point model.
+     - ``dec_core*`` bit-exact with the model, whose schedule is built from the documented order and checked against the schedule ROM, and ``make accuracy-crosscheck`` against the study's fixed-point model.
    * - A6
      - The draft said that an edge's own magnitude can only lower the message of the edges other than *idx*, but the rounding of J makes ⊞ non-monotone: 2 ⊞ 1 = 0 while 1 ⊞ 1 = 1 (*u* = 0.5, F = 0).
      - Minor
