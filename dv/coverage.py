@@ -10,8 +10,9 @@ import sys
 LIMIT = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
-EXCLUSION = re.compile(r"^(?:only=(\S+)\s+)?(?:module\s+(\w+)|([^\s:]+)(?::(\d+)(?:-(\d+))?)?)"
-                       r"\s+(\S.*)$")
+EXCLUSION = re.compile(r'^(?:only=(\S+)\s+)?(?:module\s+(\w+)|'
+                       r'([^\s:"]+)(?::([1-9]\d*)(?:-([1-9]\d*))?)?)'
+                       r'((?:\s+"[^"]*")*)\s+([^\s"].*)$')
 
 
 def list_files(path, files):
@@ -28,18 +29,39 @@ def list_files(path, files):
 def parse_exclusions(path):
     entries = []
     for number, raw in enumerate(open(path, encoding="utf-8"), start=1):
-        text = raw.split("#", 1)[0].strip()
-        if not text:
+        text = raw.strip()
+        if not text or text.startswith("#"):
             continue
         match = EXCLUSION.match(text)
-        if not match or match.group(3) == "module":
-            sys.exit(f"ERROR: {path}:{number}: needs a file[:line[-line]] or 'module NAME', "
-                     f"then its reason")
-        build, module, file, first, last = match.groups()[:5]
+        build, module, file, first, last, quoted = match.groups()[:6] if match else (None,) * 6
+        texts = re.findall(r'"([^"]*)"', quoted or "")
+        first, last = int(first or 0), int(last or first or 0)
+        needed = 0 if not first else 1 if last == first else 2
+        if not match or file == "module" or last < first or len(texts) != needed or not all(
+                fragment.strip() for fragment in texts):
+            sys.exit(f"ERROR: {path}:{number}: needs a file, a file:line and the quoted text of "
+                     f"the line, a file:first-last and the quoted text of both lines, or "
+                     f"'module NAME', then its reason")
         entries.append({"line": number, "text": text, "build": build, "module": module,
-                        "file": file and os.path.normpath(file), "first": int(first or 0),
-                        "last": int(last or first or 1e9), "used": 0})
+                        "file": file and os.path.normpath(file), "first": first,
+                        "last": last if first else int(1e9), "texts": texts, "used": 0})
     return entries
+
+
+def drifted(entry):
+    """Why a file entry no longer names the lines that it was written for, if it does not."""
+    if entry["module"]:
+        return None
+    if not os.path.isfile(entry["file"]):
+        return f"{entry['file']} is missing"
+    lines = open(entry["file"], encoding="utf-8", errors="replace").read().splitlines()
+    for number, fragment in zip((entry["first"], entry["last"]), entry["texts"]):
+        if number > len(lines):
+            return f"{entry['file']} has {len(lines)} lines, so no line {number}"
+        held = lines[number - 1].strip()
+        if " ".join(fragment.split()) not in " ".join(held.split()):
+            return f"line {number} of {entry['file']} holds '{held}', not '{fragment}'"
+    return None
 
 
 def excludes(entry, build, point):
@@ -91,6 +113,14 @@ def main():
     exclusions = parse_exclusions(args.exclusions)
     failures = []
     cover_hits = {}
+
+    # Drop and fail every exclusion whose lines no longer hold its text
+    for entry in exclusions:
+        if problem := drifted(entry):
+            failures.append(f"exclusion line {entry['line']} has moved or lost its file, "
+                            f"so it is left out: {problem}")
+            print(f"coverage: ERROR: exclusion line {entry['line']}: {problem}", flush=True)
+    exclusions = [entry for entry in exclusions if not drifted(entry)]
 
     # Take each Verilator run of the list
     tests = []
