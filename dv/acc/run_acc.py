@@ -13,9 +13,11 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "models"))
 import ldpc_fixed as model  # noqa: E402
 import ldpc_numpy as yardstick  # noqa: E402
+from runner_command import fill_command  # noqa: E402
 
 TOP = "tb_acc_core"
 FILE_LIST = ROOT / "dv" / "acc" / "acc_core.f"
@@ -85,7 +87,10 @@ def listed_files(file_list):
 def build(args):
     obj = args.build_dir / "obj"
     binary = obj / f"V{TOP}"
-    command = args.build_cmd.format(list=FILE_LIST, top=TOP, build_dir=args.build_dir)
+    try:
+        command = fill_command(args.build_cmd, list=FILE_LIST, top=TOP, build_dir=args.build_dir)
+    except ValueError as error:
+        raise RunError(str(error)) from error
     args.build_dir.mkdir(parents=True, exist_ok=True)
     log = args.build_dir / "build.log"
     stamp = args.build_dir / "build_command.txt"
