@@ -103,9 +103,43 @@ module ndb_regs
   localparam int AmountW = ITER_W;
   localparam int NumWideTables = NUM_DIES * PAGE_TYPES;
   localparam int NumTables = NumWideTables * SHORT_TABLE_SENSES;
-  localparam int CommitWideBit = 8;
   localparam int IrqBits = 7;
   localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
+  localparam int IterCapW = 5;
+  localparam int CplBaseLsb = 4;
+
+  // Register fields
+  typedef struct packed {
+    logic [APB_DATA_W-2*BETA_W-5:0] reserved_high;
+    logic [BETA_W-1:0]              beta_c;
+    logic [3:0]                     reserved_low;
+    logic [BETA_W-1:0]              beta;
+  } offsets_reg_t;
+
+  typedef struct packed {
+    logic [ONES_W-1:0]                          ones_margin;
+    logic [APB_DATA_W-ONES_W-RETRY_INDEX_W-1:0] reserved;
+    logic [RETRY_INDEX_W-1:0]                   retry_count;
+  } retry_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-RING_INDEX_W-2:0] reserved;
+    logic                               phase;
+    logic [RING_INDEX_W-1:0]            tail;
+  } cpl_tail_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-tbl.TABLE_INDEX_W-2:0] reserved;
+    logic                                    wide;
+    logic [tbl.TABLE_INDEX_W-1:0]            table_index;
+  } llr_commit_reg_t;
+
+  // Word offset into the wide table window
+  typedef struct packed {
+    logic [APB_ADDR_W-tbl.TABLE_INDEX_W-5:0] reserved;
+    logic [tbl.TABLE_INDEX_W-1:0]            table_index;
+    logic [1:0]                              word;
+  } table4_offset_t;
 
   typedef enum logic [1:0] {
     TARGET_NONE,
@@ -138,77 +172,83 @@ module ndb_regs
 
   localparam retry_table_t RetryReset = retry_reset();
 
-  bus_state_e                             bus_state_q;
-  target_e                                target;
-  target_e                                target_q;
-  logic                                   read_only;
-  logic         [         APB_DATA_W-1:0] read_value;
-  logic                                   pready_q;
-  logic                                   pslverr_q;
-  logic         [         APB_DATA_W-1:0] prdata_q;
-  logic         [         APB_ADDR_W-1:0] addr_q;
-  logic                                   write_q;
-  logic                                   reg_write;
-  logic                                   commit_write;
+  bus_state_e                                bus_state_q;
+  target_e                                   target;
+  target_e                                   target_q;
+  logic                                      read_only;
+  logic            [         APB_DATA_W-1:0] read_value;
+  logic                                      pready_q;
+  logic                                      pslverr_q;
+  logic            [         APB_DATA_W-1:0] prdata_q;
+  logic            [         APB_ADDR_W-1:0] addr_q;
+  logic                                      write_q;
+  logic                                      reg_write;
+  logic                                      commit_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved bits of the write data views
+  offsets_reg_t                              offsets_wdata;
+  retry_ctrl_reg_t                           retry_ctrl_wdata;
+  llr_commit_reg_t                           commit_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                   word_aligned;
-  logic                                   counter_hit;
-  logic                                   core_hit;
-  logic                                   retry_hit;
-  logic                                   table_hit;
-  logic         [         APB_ADDR_W-1:2] table4_offset;
-  logic                                   table4_hit;
-  logic                                   ring_hit;
-  logic         [           CounterW-1:0] event_read;
-  logic         [           CounterW-1:0] core_read;
-  logic         [                    1:0] retry_page;
-  logic         [         APB_DATA_W-1:0] retry_value;
-  logic         [                    1:0] retry_word;
+  logic                                      word_aligned;
+  logic                                      counter_hit;
+  logic                                      core_hit;
+  logic                                      retry_hit;
+  logic                                      table_hit;
+  table4_offset_t                            table4_offset;
+  logic                                      table4_hit;
+  logic                                      ring_hit;
+  logic            [           CounterW-1:0] event_read;
+  logic            [           CounterW-1:0] core_read;
+  logic            [                    1:0] retry_page;
+  logic            [         APB_DATA_W-1:0] retry_value;
+  logic            [                    1:0] retry_word;
 
-  logic         [              CtrlW-1:0] ctrl_q;
-  logic         [                    4:0] iter_cap_q;
-  logic         [             BETA_W-1:0] beta_q;
-  logic         [             BETA_W-1:0] beta_c_q;
-  logic         [             ONES_W-1:0] erased_threshold_q;
-  logic         [          TIMEOUT_W-1:0] round_timeout_q;
-  logic         [      RETRY_INDEX_W-1:0] retry_count_q;
-  logic         [             ONES_W-1:0] ones_margin_q;
-  logic         [                   31:4] cpl_base_lo_q;
-  logic         [                   31:0] cpl_base_hi_q;
-  logic         [       RING_INDEX_W-1:0] cpl_size_q;
-  logic         [       RING_INDEX_W-1:0] cpl_head_q;
-  logic         [             ESC_ID_W:0] esc_head_q;
-  retry_table_t                           retry_table_q;
+  logic            [              CtrlW-1:0] ctrl_q;
+  logic            [           IterCapW-1:0] iter_cap_q;
+  logic            [             BETA_W-1:0] beta_q;
+  logic            [             BETA_W-1:0] beta_c_q;
+  logic            [             ONES_W-1:0] erased_threshold_q;
+  logic            [          TIMEOUT_W-1:0] round_timeout_q;
+  logic            [      RETRY_INDEX_W-1:0] retry_count_q;
+  logic            [             ONES_W-1:0] ones_margin_q;
+  logic            [APB_DATA_W-1:CplBaseLsb] cpl_base_lo_q;
+  logic            [                   31:0] cpl_base_hi_q;
+  logic            [       RING_INDEX_W-1:0] cpl_size_q;
+  logic            [       RING_INDEX_W-1:0] cpl_head_q;
+  logic            [             ESC_ID_W:0] esc_head_q;
+  retry_table_t                              retry_table_q;
 
-  logic         [       RING_INDEX_W-1:0] cpl_tail_prev_q;
-  logic                                   cpl_phase_q;
-  logic                                   cpl_phase;
+  logic            [       RING_INDEX_W-1:0] cpl_tail_prev_q;
+  logic                                      cpl_phase_q;
+  logic                                      cpl_phase;
 
-  logic         [            IrqBits-1:0] irq_event;
-  logic         [            IrqBits-1:0] irq_status_q;
-  logic         [            IrqBits-1:0] irq_status_next;
-  logic         [            IrqBits-1:0] irq_enable_q;
-  logic         [            IrqBits-1:0] irq_enable_next;
-  logic                                   irq_q;
+  logic            [            IrqBits-1:0] irq_event;
+  logic            [            IrqBits-1:0] irq_status_q;
+  logic            [            IrqBits-1:0] irq_status_next;
+  logic            [            IrqBits-1:0] irq_enable_q;
+  logic            [            IrqBits-1:0] irq_enable_next;
+  logic                                      irq_q;
 
-  logic                                   counter_clear;
-  logic         [            AmountW-1:0] counter_amount     [NumCounters];
-  logic         [           CounterW-1:0] counter_value      [NumCounters];
-  logic         [  $clog2(DP_SRCS+1)-1:0] dp_error_count;
+  logic                                      counter_clear;
+  logic            [            AmountW-1:0] counter_amount     [NumCounters];
+  logic            [           CounterW-1:0] counter_value      [NumCounters];
+  logic            [  $clog2(DP_SRCS+1)-1:0] dp_error_count;
 
-  logic                                   tbl_req_valid_q;
-  logic         [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
-  logic                                   tbl_wide_q;
-  logic         [   tbl.TABLE_WORD_W-1:0] tbl_word_q;
-  logic         [         APB_DATA_W-1:0] tbl_wdata_q;
-  logic                                   commit_valid_q;
-  logic                                   commit_wide_q;
-  logic                                   commit_in_range;
-  logic         [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
+  logic                                      tbl_req_valid_q;
+  logic            [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
+  logic                                      tbl_wide_q;
+  logic            [   tbl.TABLE_WORD_W-1:0] tbl_word_q;
+  logic            [         APB_DATA_W-1:0] tbl_wdata_q;
+  logic                                      commit_valid_q;
+  logic                                      commit_wide_q;
+  logic                                      commit_in_range;
+  logic            [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
 
-  logic                                   esc_req_valid_q;
-  logic         [           ESC_ID_W-1:0] esc_entry_q;
-  logic         [esc_rd.WORD_INDEX_W-1:0] esc_word_q;
+  logic                                      esc_req_valid_q;
+  logic            [           ESC_ID_W-1:0] esc_entry_q;
+  logic            [esc_rd.WORD_INDEX_W-1:0] esc_word_q;
 
   // Locate the address in the map
   assign word_aligned = (addr_q[1:0] == 2'b00);
@@ -240,7 +280,8 @@ module ndb_regs
   end
   assign table_hit = (addr_q[15:11] == TablePage) && (int'(addr_q[10:3]) < NumTables);
   assign table4_offset = addr_q[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
-  assign table4_hit = (addr_q >= AddrLlrTable4) && (int'(table4_offset[APB_ADDR_W-1:4]) < NumWideTables);
+  assign table4_hit = (addr_q >= AddrLlrTable4)
+                   && (int'({table4_offset.reserved, table4_offset.table_index}) < NumWideTables);
   assign ring_hit = (addr_q[15:12] == RingPage) && (int'(addr_q[11:8]) < NUM_ESC_ENTRIES);
 
   // Decode the access and gather read data
@@ -261,16 +302,22 @@ module ndb_regs
         end
         AddrCtrl: read_value = 32'(ctrl_q);
         AddrIterCap: read_value = 32'(iter_cap_q);
-        AddrOffsets: read_value = {20'd0, beta_c_q, 4'd0, beta_q};
+        AddrOffsets: read_value = offsets_reg_t'{beta_c: beta_c_q, beta: beta_q, default: '0};
         AddrErasedThreshold: read_value = 32'(erased_threshold_q);
         AddrRoundTimeout: read_value = round_timeout_q;
-        AddrRetryCtrl: read_value = {ones_margin_q, 12'd0, retry_count_q};
-        AddrCplBaseLo: read_value = {cpl_base_lo_q, 4'd0};
+        AddrRetryCtrl: begin
+          read_value = retry_ctrl_reg_t'{
+              ones_margin: ones_margin_q,
+              retry_count: retry_count_q,
+              default: '0
+          };
+        end
+        AddrCplBaseLo: read_value = {cpl_base_lo_q, CplBaseLsb'(0)};
         AddrCplBaseHi: read_value = cpl_base_hi_q;
         AddrCplSize: read_value = 32'(cpl_size_q);
         AddrCplTail: begin
           read_only  = 1'b1;
-          read_value = {15'd0, cpl_phase, cpl_tail};
+          read_value = cpl_tail_reg_t'{phase: cpl_phase, tail: cpl_tail, default: '0};
         end
         AddrCplHead: read_value = 32'(cpl_head_q);
         AddrEscTail: begin
@@ -379,7 +426,8 @@ module ndb_regs
             prdata_q    <= '0;
           end
         end
-        default: bus_state_q <= BUS_IDLE;
+        BUS_DONE: bus_state_q <= BUS_IDLE;
+        default:  bus_state_q <= BUS_IDLE;
       endcase
     end
   end
@@ -393,8 +441,8 @@ module ndb_regs
   always_ff @(posedge clk) begin
     if (bus_state_q == BUS_DECODE) begin
       tbl_wide_q  <= table4_hit;
-      tbl_table_q <= table4_hit ? table4_offset[11:4] : addr_q[10:3];
-      tbl_word_q  <= table4_hit ? table4_offset[3:2] : {1'b0, addr_q[2]};
+      tbl_table_q <= table4_hit ? table4_offset.table_index : addr_q[10:3];
+      tbl_word_q  <= table4_hit ? table4_offset.word : {1'b0, addr_q[2]};
       tbl_wdata_q <= pwdata;
       esc_entry_q <= addr_q[8+:ESC_ID_W];
       esc_word_q  <= addr_q[7:2];
@@ -408,6 +456,11 @@ module ndb_regs
   // Register writes land in the cycle that completes the access
   assign reg_write = (bus_state_q == BUS_DONE) && psel && penable && write_q && !pslverr_q
                    && (target_q == TARGET_REG);
+
+  // View the write data by field
+  assign offsets_wdata = offsets_reg_t'(pwdata);
+  assign retry_ctrl_wdata = retry_ctrl_reg_t'(pwdata);
+  assign commit_wdata = llr_commit_reg_t'(pwdata);
 
   // Update the settings
   always_ff @(posedge clk) begin
@@ -429,22 +482,22 @@ module ndb_regs
     end else if (reg_write) begin
       case (addr_q)
         AddrCtrl: ctrl_q <= pwdata[CtrlW-1:0];
-        AddrIterCap: iter_cap_q <= pwdata[4:0];
+        AddrIterCap: iter_cap_q <= pwdata[IterCapW-1:0];
         AddrOffsets: begin
-          beta_q   <= pwdata[3:0];
-          beta_c_q <= pwdata[11:8];
+          beta_q   <= offsets_wdata.beta;
+          beta_c_q <= offsets_wdata.beta_c;
         end
-        AddrErasedThreshold: erased_threshold_q <= pwdata[15:0];
+        AddrErasedThreshold: erased_threshold_q <= pwdata[ONES_W-1:0];
         AddrRoundTimeout: round_timeout_q <= pwdata;
         AddrRetryCtrl: begin
-          retry_count_q <= (int'(pwdata[3:0]) > MAX_HARD_RETRIES) ?
-              RETRY_INDEX_W'(MAX_HARD_RETRIES) : pwdata[3:0];
-          ones_margin_q <= pwdata[31:16];
+          retry_count_q <= (int'(retry_ctrl_wdata.retry_count) > MAX_HARD_RETRIES) ?
+              RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_ctrl_wdata.retry_count;
+          ones_margin_q <= retry_ctrl_wdata.ones_margin;
         end
-        AddrCplBaseLo: cpl_base_lo_q <= pwdata[31:4];
+        AddrCplBaseLo: cpl_base_lo_q <= pwdata[APB_DATA_W-1:CplBaseLsb];
         AddrCplBaseHi: cpl_base_hi_q <= pwdata;
-        AddrCplSize: cpl_size_q <= pwdata[15:0];
-        AddrCplHead: cpl_head_q <= pwdata[15:0];
+        AddrCplSize: cpl_size_q <= pwdata[RING_INDEX_W-1:0];
+        AddrCplHead: cpl_head_q <= pwdata[RING_INDEX_W-1:0];
         AddrEscHead: esc_head_q <= (ESC_ID_W + 1)'(pwdata[EscIndexW-1:0]);
         AddrIrqEnable: irq_enable_q <= pwdata[IrqBits-1:0];
         default: ;
@@ -463,8 +516,8 @@ module ndb_regs
   end
 
   // Send a commit of a table in range
-  assign commit_in_range = pwdata[CommitWideBit] ? (int'(pwdata[7:0]) < NumWideTables)
-                                                 : (int'(pwdata[7:0]) < NumTables);
+  assign commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumWideTables)
+                                             : (int'(commit_wdata.table_index) < NumTables);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -473,8 +526,8 @@ module ndb_regs
       commit_table_q <= '0;
     end else begin
       commit_valid_q <= reg_write && (addr_q == AddrLlrCommit) && commit_in_range;
-      commit_wide_q  <= pwdata[CommitWideBit];
-      commit_table_q <= pwdata[7:0];
+      commit_wide_q  <= commit_wdata.wide;
+      commit_table_q <= commit_wdata.table_index;
     end
   end
 
