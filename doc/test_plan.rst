@@ -201,9 +201,9 @@ index check, the wide table window and          (unit level)
 ``PSLVERR`` above ``NUM_DIES`` × 3
 Reset in a soft round and in a refit, access    ``top_soft_reset``           built
 in the first cycle after reset
-Three-plane read whose first plane fails while  ``top_soft_late_items``      planned
+Three-plane read whose first plane fails while  ``top_soft_late_items``      built
 the context is reused (review R6, soft form)
-Age-ordered grants with a soft job among hard   ``top_soft_starvation``      planned
+Age-ordered grants with a soft job among hard   ``top_soft_starvation``      built
 jobs (review R4)
 Stripe rebuild of a lost codeword from a full   ``top_rb_recover``           built
 and a narrow stripe, members in any order, and
@@ -241,8 +241,8 @@ refit ends while other jobs wait for buffers
 Four-level read after failed two-level and      ``top_soft4_recover``        built
 three-level reads, wide table refit, wide
 shadow write, read-back and commit
-(``LLR_COMMIT`` bit 8), in each check-node mode
-(``top_soft4_recover_corrected``)
+(``LLR_COMMIT`` bit 8), in each check-node
+mode (``top_soft4_recover_corrected``)
 Every soft read failing at depth 4, then        ``top_soft4_exhausted``      built
 escalation with all round records, or stripe
 rebuild
@@ -282,8 +282,8 @@ commit repair it
 Proofs
 ------
 
-``make formal`` runs the proof jobs of ``formal/`` with SymbiYosys, three at a
-time, and fails on a counterexample, an undecided proof or a proof that passes
+``make formal`` runs the proof jobs of ``formal/`` with SymbiYosys, up to
+``JOBS`` at a time, and fails on a counterexample, an undecided proof or a proof that passes
 ``FORMAL_TIMEOUT``. Each job proves the single-expression forms of the
 properties below at a small size. The same properties are written as
 concurrent assertions in the bound checkers, so every simulation test whose
@@ -472,7 +472,7 @@ Cover point                             What it covers                          
                                         mode
 ``cov_decode_soft4_offset_min_sum``     decode start, four-level input, offset      ``dec_sched``
                                         min-sum
-``cov_decode_soft4_corrected``          decode start, four-level input, corrected
+``cov_decode_soft4_corrected``          decode start, four-level input, corrected   ``top_soft4_recover_corrected``
                                         mode
 ``cov_decode_stop_early``               decode converged before its cap             ``top_host_errors``,
                                                                                     ``top_ladder_end``,

@@ -131,15 +131,17 @@ module tb_estimator;
   endfunction
 
   // LLR of one bin as the refit formula gives it
-  // The scale is the specification's ln 2 / u in units of 1/256, taken from the package because
-  // the accuracy study may change the LLR unit.
+  // The scale is ln 2 / u in units of 1/256 at the specification's unit of 0.625 nat, written here
+  // rather than taken from the package so that a wrong constant in the design is caught.
+  localparam int RefitScale = 284;
+
   function automatic int model_llr(input int unsigned n0, input int unsigned n1,
                                    input int unsigned total0, input int unsigned total1);
     int difference;
     int scaled;
     difference = model_log(n0 + 1) - model_log(n1 + 1) - model_log(total0 + 1) +
         model_log(total1 + 1);
-    scaled = int'($floor((real'(int'(REFIT_K) * difference) + 32768.0) / 65536.0));
+    scaled = int'($floor((real'(RefitScale * difference) + 32768.0) / 65536.0));
     if (scaled > 15) scaled = 15;
     if (scaled < -15) scaled = -15;
     return scaled;
