@@ -20,8 +20,9 @@ interface ndb_tbl_if;
   logic                     commit_valid;
   logic                     commit_wide;
   logic [TABLE_INDEX_W-1:0] commit_table;
-  // Registered, high while the commit queue has two free places. A commit may
-  // follow it by two cycles, with at most one other commit in between.
+  // Registered, high while the commit queue has two free places. A commit
+  // follows it by two cycles, and the register block sends no other commit in
+  // between, so one of the two places is margin.
   logic                     commit_room;
   modport regs(
       output req_valid, req_write, req_wide, req_table, req_word, req_wdata,
