@@ -59,6 +59,7 @@ module tb_llr_mapper;
   );
 
   int unsigned seed;
+  string test_name;
 
   // Plane buffer model
   logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
@@ -550,10 +551,187 @@ module tb_llr_mapper;
     send_pass(key_die(k), key_page(k), key_sense(k), bad_column);
   endtask
 
+  // Keys of tables other than k, each once
+  function automatic void other_keys(input int unsigned k, input int unsigned count,
+                                     output int unsigned keys[$]);
+    keys.delete();
+    while (keys.size() < count) begin
+      int unsigned candidate;
+      candidate = random_key();
+      if (candidate != k && !(candidate inside {keys})) keys.push_back(candidate);
+    end
+  endfunction
+
+  // Refit entries that differ from the shadow and from the table in force
+  function automatic table_t distinct_refit(input int unsigned k);
+    table_t entries;
+    entries = stored(k, random_table());
+    while (entries == shadow[k] || entries == versions[k][$].entries) begin
+      entries = stored(k, random_table());
+    end
+    return entries;
+  endfunction
+
+  // A refit of table k waits behind queued commits of other tables, or beside
+  // a mapping pass of k, while firmware commits k. Order 0 offers the refit
+  // first and commits k while the refit waits, order 1 queues the commit of k
+  // first and offers the refit behind it, and order 2 offers both in one
+  // cycle. The last to land must be in force, the refit first on a tie.
+  task automatic held_refit_round(input int unsigned order, input logic queued,
+                                  input logic with_pass, output logic held);
+    int unsigned k;
+    int unsigned others[$];
+    int unsigned waits;
+    int unsigned offered;
+    int unsigned taken_at;
+    int unsigned commit_at;
+    int unsigned delay;
+    logic taken;
+    logic committed;
+    table_t previous;
+    table_t entries;
+    k = ($urandom_range(1) == 0) ? random_wide_key() : random_key();
+    other_keys(k, queued ? 6 : 0, others);
+    foreach (others[i]) write_new_table(others[i]);
+    write_new_table(k);
+    previous = versions[k][$].entries;
+    entries = distinct_refit(k);
+    held = 1'b0;
+    taken = 1'b0;
+    committed = 1'b0;
+    commit_at = 0;
+
+    // Start a pass of k and let it write its first word under the old table
+    if (with_pass) begin
+      send_key_pass(k, -1);
+      while (!pass_open) step();
+    end
+
+    // Queue commits of other tables, and of k last in order 1
+    if (order == 1) others.push_back(k);
+    if (others.size() != 0) begin
+      bus_commits(others, waits);
+      step();
+      tbl.commit_valid = 1'b0;
+    end else if (order == 1) begin
+      commit(k);
+    end
+    if (order == 1) committed = 1'b1;
+
+    // Offer the refit, with the commit of k beside it in order 2
+    if (order == 2) begin
+      while (!tbl.commit_room) step();
+      present_commit(k);
+      committed = 1'b1;
+      commit_at = cycle;
+    end
+    present_refit(k, entries);
+    offered = cycle;
+    #4;
+    held  = !refit.ready;
+
+    // Hold the refit until it is taken, committing k while it waits in order 0
+    delay = $urandom_range(1, 6);
+    while (!taken) begin
+      if (order == 0 && !committed && tbl.commit_room && cycle >= offered + delay) begin
+        present_commit(k);
+        committed = 1'b1;
+        commit_at = cycle;
+        #4;
+      end
+      taken = refit.ready;
+      if (taken) taken_at = cycle;
+      step();
+      tbl.commit_valid = 1'b0;
+      #4;
+      if (cycle - offered > 200) begin
+        harness.fail($sformatf("refit of table %0d not taken in 200 cycles", k));
+        break;
+      end
+    end
+    refit.valid = 1'b0;
+    if (!committed) begin
+      // The refit went in before the commit could land
+      held = 1'b0;
+      commit_at = cycle;
+      commit(k);
+    end
+    $display("[%0d] order %0d table %0d%s%s: refit offered at %0d, taken at %0d, commit at %0d",
+             cycle, order, k, queued ? " behind queued commits" : "",
+             with_pass ? " during a pass" : "", offered, taken_at, commit_at);
+
+    // Model: in order 1 the refit is last, else the commit is
+    if (order == 1) begin
+      activate(k, entries);
+    end else begin
+      activate(k, entries);
+      activate(k, shadow[k]);
+      versions[k][$-1].end_cycle = versions[k][$-1].start_cycle;
+    end
+
+    // Let the queue drain, then check the tables and map k again
+    wait_idle();
+    repeat (40) step();
+    check_active(k);
+    foreach (others[i]) if (others[i] != k) check_active(others[i]);
+    check_shadow(k);
+    send_key_pass(k, -1);
+    wait_idle();
+    if (versions[k][$].entries == previous) harness.fail("round left the table as it was");
+  endtask
+
+  // Every order, with and without queued commits and a running pass
+  task automatic held_refits();
+    int unsigned held_count[3];
+    int unsigned queued_rounds[3];
+    $display("[%0d] refit held while firmware commits the same table", cycle);
+    foreach (held_count[o]) begin
+      held_count[o] = 0;
+      queued_rounds[o] = 0;
+    end
+    for (int n = 0; n < 36; n++) begin
+      int unsigned order;
+      logic queued;
+      logic with_pass;
+      logic held;
+      order = n % 3;
+      queued = ((n / 3) % 4 != 3);
+      with_pass = ((n / 3) % 2 == 1) || !queued;
+      held_refit_round(order, queued, with_pass, held);
+      if (queued) begin
+        queued_rounds[order]++;
+        if (held) held_count[order]++;
+      end
+    end
+    foreach (held_count[o]) begin
+      $display("[%0d] order %0d: refit held in %0d of %0d rounds behind queued commits", cycle, o,
+               held_count[o], queued_rounds[o]);
+      if (held_count[o] == 0) harness.fail($sformatf("order %0d never held the refit", o));
+    end
+  endtask
+
+  // Counts that every run checks at its end
+  task automatic end_checks();
+    if (seen_mapper_errors != exp_mapper_errors) begin
+      harness.fail(
+          $sformatf(
+          "%0d mapper data-path errors counted, expected %0d", seen_mapper_errors, exp_mapper_errors
+          ));
+    end
+    if (seen_table_errors != exp_table_errors)
+      harness.fail($sformatf(
+                   "%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors));
+    if (wide_passes == 0) harness.fail("no pass of sense count 4 finished");
+    $display("[%0d] %0d passes, %0d with data-path errors, %0d wide passes", cycle, passes_done,
+             dp_passes, wide_passes);
+    harness.finish("mismatches");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_llr_mapper: seed %0d", seed);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    $display("tb_llr_mapper: seed %0d, test %s", seed, test_name);
     pass_open = 1'b0;
     passes_done = 0;
     dp_passes = 0;
@@ -602,6 +780,12 @@ module tb_llr_mapper;
     for (int p = 0; p < 8; p++)
     send_pass($urandom_range(NumDies - 1), $urandom_range(2), p % 4 + 1, -1);
     wait_idle();
+
+    // Held refits alone
+    if (test_name == "held_refit") begin
+      held_refits();
+      end_checks();
+    end
 
     // Firmware writes, read-back and commit of every table
     $display("[%0d] write, read and commit every table", cycle);
@@ -915,19 +1099,7 @@ module tb_llr_mapper;
     end
     wait_idle();
 
-    if (seen_mapper_errors != exp_mapper_errors) begin
-      harness.fail(
-          $sformatf(
-          "%0d mapper data-path errors counted, expected %0d", seen_mapper_errors, exp_mapper_errors
-          ));
-    end
-    if (seen_table_errors != exp_table_errors)
-      harness.fail($sformatf(
-                   "%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors));
-    if (wide_passes == 0) harness.fail("no pass of sense count 4 finished");
-    $display("[%0d] %0d passes, %0d with data-path errors, %0d wide passes", cycle, passes_done,
-             dp_passes, wide_passes);
-    harness.finish("mismatches");
+    end_checks();
   end
 
 endmodule
