@@ -34,6 +34,22 @@ package ndb_top_table_tests_pkg;
   localparam longint COMMIT_DELAY = 48;
   localparam longint COMMIT_LATEST = 100;
 
+  // Firmware writes between two reads of REFITS in a commit burst, and the burst's cycle limit
+  localparam int unsigned BURST_WRITES = 8;
+  localparam longint BURST_LIMIT = 400_000;
+
+  // Cycles between the hard jobs that keep codewords flowing beside a soft job
+  localparam int unsigned HARD_GAP = 1500;
+
+  // Iteration cap and hard retries of the held refit test, low to keep its soft ladders short
+  localparam int unsigned HELD_CAP = 10;
+  localparam int unsigned HELD_RETRIES = 1;
+
+  // Soft jobs tried for a round that settles early enough for a commit ahead
+  // of its refit, and the cycles that a register write may take
+  localparam int unsigned EARLY_TRIES = 3;
+  localparam longint COMMIT_SLACK = 8;
+
   // Cycles allowed for the fault injector, and for the firmware to see an interrupt
   localparam int unsigned FAULT_ANSWER_CYCLES = 200;
   localparam int unsigned IRQ_WAIT_CYCLES = 3000;
@@ -91,7 +107,8 @@ package ndb_top_table_tests_pkg;
 
     static function bit handles(string name);
       case (name)
-        "level3_in_soft3", "soft4_buffers", "soft4_table_commit", "soft4_refit", "tbl_crc_repair":
+        "level3_in_soft3", "soft4_buffers", "soft4_table_commit", "soft4_refit", "tbl_crc_repair",
+            "commit_held_refit":
         return 1;
         default: return 0;
       endcase
@@ -703,6 +720,11 @@ package ndb_top_table_tests_pkg;
 
     // Four-level read of a job at an offset, as the die model returns it
     function ndb_round_log read_four_level(ndb_job job, int offset);
+      return read_round(job, offset, 4);
+    endfunction
+
+    // Read of a job at an offset and sense count, as the die model returns it
+    function ndb_round_log read_round(ndb_job job, int offset, int sense);
       ndb_round_log log = new();
       log.req = new();
       log.req.die = job.die;
@@ -710,9 +732,11 @@ package ndb_top_table_tests_pkg;
       log.req.cw_index = job.cw_index;
       log.req.page_type = job.page_type;
       log.req.offset = byte'(offset);
-      log.req.sense_count = 4;
+      log.req.sense_count = sense;
       log.status = ST_OK;
-      void'(env.flash.read(job.die, job.row, job.cw_index, job.page_type, offset, 4, log.planes));
+      void'(env.flash.read(
+          job.die, job.row, job.cw_index, job.page_type, offset, sense, log.planes
+      ));
       return log;
     endfunction
 
@@ -729,6 +753,277 @@ package ndb_top_table_tests_pkg;
       end
       return 0;
     endfunction
+
+    // Offset of the last request of a sense count in a model ladder text
+    function int offset_of(string order, int sense);
+      string mark = $sformatf("/%0d", sense);
+      int offset = 0;
+      for (int i = 0; i + 1 < order.len(); i++) begin
+        if (order.substr(i, i + 1) == mark) begin
+          int start_at = i;
+          while (start_at > 0 && order.getc(start_at - 1) != " ") start_at--;
+          void'($sscanf(order.substr(start_at, i - 1), "%d", offset));
+        end
+      end
+      return offset;
+    endfunction
+
+    // LLR_COMMIT writes back to back among hard codewords, with a shadow
+    // register write of an unchanged table now and then, so that the table
+    // store is busy when the refit reaches it. Commits of table t go in among
+    // them when with_target is set, and once more after REFITS has moved.
+    task commit_burst(int unsigned t, bit with_target, bit [31:0] refits_before,
+                      output int unsigned target_commits);
+      int unsigned fillers[$];
+      int last = env.num_dies - 1;
+      longint start_time = env.clock.now;
+      bit [31:0] value;
+      for (int p = 0; p < 3; p++) fillers.push_back(env.regs.table_index(last, p, 1));
+      target_commits = 0;
+      forever begin
+        for (int n = 0; n < BURST_WRITES; n++) begin
+          int unsigned f = fillers[n%fillers.size()];
+          if (with_target && n % 2 == 1) begin
+            env.fw.write(R_LLR_COMMIT, t);
+            target_commits++;
+          end else if (n == BURST_WRITES - 2) begin
+            env.fw.write(R_LLR_TABLE + 16'(8 * f), pack_entries(
+                         env.regs.llr_shadow[f][0],
+                         env.regs.llr_shadow[f][1],
+                         env.regs.llr_shadow[f][2],
+                         env.regs.llr_shadow[f][3]
+                         ));
+          end else begin
+            env.fw.write(R_LLR_COMMIT, f);
+          end
+        end
+        env.fw.write(R_LLR_COMMIT, COMMIT_WIDE | (last * 3));
+        read_counter(CNT_REFITS, value);
+        if (value != refits_before) break;
+        if (env.clock.now - start_time > BURST_LIMIT) begin
+          env.sb.error($sformatf(
+                       "REFITS stayed at %0d through a burst of %0d cycles", value, BURST_LIMIT));
+          break;
+        end
+      end
+      if (with_target) begin
+        env.fw.write(R_LLR_COMMIT, t);
+        target_commits++;
+      end
+    endtask
+
+    // Pick a fresh lower-page codeword whose round of table t converges with
+    // want and decodes otherwise with other, and check that it maps with want
+    task expect_in_force(int die, int unsigned t, int want[WIDE_ENTRIES], int other[WIDE_ENTRIES],
+                         string what);
+      int sense = env.regs.sense_of(t);
+      ndb_job job;
+      ndb_job_pred p;
+      bit found = 0;
+      bit converged_want;
+      bit converged_other;
+      int unsigned iterations_want;
+      int unsigned iterations_other;
+      int unsigned synd_want;
+      int unsigned synd_other;
+      for (int attempt = 0; attempt < PAGE_TRIES && !found; attempt++) begin
+        ndb_round_log log;
+        string order;
+        set_soft_profile(die, attempt % 2);
+        job = fresh_job(die, 0);
+        void'(dry_run(job, order));
+        if (!has_sense(order, sense)) continue;
+        log = read_round(job, offset_of(order, sense), sense);
+        decode_with(log, want, converged_want, iterations_want, synd_want);
+        if (!converged_want) continue;
+        decode_with(log, other, converged_other, iterations_other, synd_other);
+        $display("[%0t] %s: %s, model ladder%s, table %0d gives %0d/%0d/%0d, the other %0d/%0d/%0d",
+                 $time, what, job.describe(), order, t, converged_want, iterations_want, synd_want,
+                 converged_other, iterations_other, synd_other);
+        found = converged_other != converged_want || iterations_other != iterations_want;
+      end
+      if (!found) begin
+        env.sb.error($sformatf("%s: no codeword tells the two tables of table %0d apart", what, t));
+        env.finish();
+      end
+      env.submit(job);
+      wait_job(job, 2_000_000);
+      p = pred(job);
+      $display("[%0t] %s: %s%s -> %s, %0d iterations", $time, what, job.describe(), order_of(p),
+               p.final_outcome.kind.name(), p.final_outcome.iterations);
+      if (p.final_outcome.sense != sense || !p.final_outcome.converged ||
+          p.final_outcome.iterations != iterations_want || p.final_outcome.table_used != want)
+        env.sb.error($sformatf(
+                     "%s: %s ended on sense %0d, converged %0d in %0d iterations with table %p; table %0d in force gives sense %0d, converged in %0d iterations with %p",
+                     what,
+                     job.describe(),
+                     p.final_outcome.sense,
+                     p.final_outcome.converged,
+                     p.final_outcome.iterations,
+                     p.final_outcome.table_used,
+                     t,
+                     sense,
+                     iterations_want,
+                     want
+                     ));
+    endtask
+
+    // REFITS moved by one since a reading, and REFIT_SKIPS stayed
+    task expect_one_refit(bit [31:0] refits_before, bit [31:0] skips_before, string what);
+      bit [31:0] refits;
+      bit [31:0] skips;
+      env.wait_cycles(100);
+      read_counter(CNT_REFITS, refits);
+      read_counter(CNT_REFIT_SKIPS, skips);
+      if (refits != refits_before + 1 || skips != skips_before)
+        env.sb.error($sformatf(
+                     "%s: REFITS went from %0d to %0d and REFIT_SKIPS from %0d to %0d, expected one refit",
+                     what,
+                     refits_before,
+                     refits,
+                     skips_before,
+                     skips
+                     ));
+    endtask
+
+    // A soft job on the lower page of a die whose model ladder ends on a soft
+    // output, the table that its refit replaces, and the counters before it
+    task held_refit_job(int die, output ndb_job job, output int unsigned t,
+                        output bit [31:0] refits_before, output bit [31:0] skips_before);
+      string order;
+      soft_job(die, 0, job);
+      void'(dry_run(job, order));
+      t = env.regs.table_index(die, 0, last_sense(order));
+      read_counter(CNT_REFITS, refits_before);
+      read_counter(CNT_REFIT_SKIPS, skips_before);
+      env.submit(job);
+    endtask
+
+    // The soft job ended on a kept refit, whose entries are returned
+    task refit_of(ndb_job job, output int entries[WIDE_ENTRIES]);
+      ndb_job_pred p = pred(job);
+      if (p.final_outcome == null || p.final_outcome.kind != O_OUTPUT ||
+          !p.final_outcome.soft_decode || p.final_outcome.refit_skip) begin
+        env.sb.error($sformatf("%s did not end on a soft output with a refit", job.describe()));
+        env.finish();
+      end
+      entries = p.final_outcome.refit_entries;
+    endtask
+
+    // One hard job at a time on the dies from first_die up, a new one every
+    // HARD_GAP cycles while feeding is set
+    task hard_trickle(int first_die);
+      feeding = 1;
+      fork
+        while (feeding) begin
+          if (env.pending.size() == 0)
+            submit_page(env.rng.range(first_die, env.num_dies - 1), 3'b001);
+          env.wait_cycles(HARD_GAP);
+        end
+      join_none
+    endtask
+
+    // Firmware commits of a soft table while a refit of the same table waits,
+    // with hard codewords flowing on the other dies
+    task commit_held_refit();
+      ndb_job job;
+      ndb_round_log log;
+      int die = 2;
+      int unsigned t;
+      int firmware[WIDE_ENTRIES];
+      int refitted[WIDE_ENTRIES];
+      bit [31:0] refits_before;
+      bit [31:0] skips_before;
+      int unsigned target_commits;
+      longint commit_at;
+      bit early = 0;
+      start(HELD_CAP, HELD_RETRIES, 32'h0004_0000, 16, CTRL_SOFT);
+      set_soft_profile(die, 0);
+      for (int d = 3; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
+
+      // Both soft tables of the die a step weaker than the defaults, so the
+      // table that firmware committed is its own
+      for (int sense = 2; sense <= 3; sense++) begin
+        int entries[8];
+        int unsigned table_index = env.regs.table_index(die, 0, sense);
+        foreach (entries[b]) begin
+          int value = ndb_reg_mirror::default_llr(sense, b);
+          entries[b] = (value > 1) ? value - 1 : (value < -1) ? value + 1 : value;
+        end
+        env.fw.write_llr_table(table_index, entries);
+        env.fw.write(R_LLR_COMMIT, table_index);
+      end
+      hard_trickle(3);
+
+      // Refit first: commits of its table land before, while and after the
+      // refit waits, the last once REFITS has moved, so the firmware table
+      // is in force
+      $display("[%0t] commit_held_refit: commits of the table around its refit", $time);
+      held_refit_job(die, job, t, refits_before, skips_before);
+      firmware = env.regs.llr_shadow[t];
+      wait_settled(job, env.regs.sense_of(t), ST_OK, 2_000_000, log);
+      commit_burst(t, 1, refits_before, target_commits);
+      wait_job(job, 2_000_000);
+      refit_of(job, refitted);
+      $display(
+          "[%0t] commit_held_refit: %0d commits of table %0d from the round's end on, refit %p",
+          $time, target_commits, t, refitted);
+      expect_one_refit(refits_before, skips_before, "refit among commits");
+      check_shadow(die, 0);
+      expect_in_force(die, t, firmware, refitted, "firmware table after the refit");
+
+      // Commit first: the commit of the table lands within COMMIT_LATEST
+      // cycles of the round's last plane. The refit counts bins at one word
+      // a cycle over the 132 information columns after the decode, so it
+      // cannot exist yet. Commits of other tables keep the store busy until
+      // the refit lands, and the refit is in force. A round that settles too
+      // late for that is left alone, and the next job tries again.
+      $display("[%0t] commit_held_refit: a commit of the table ahead of its refit", $time);
+      for (int attempt = 0; attempt < EARLY_TRIES && !early; attempt++) begin
+        held_refit_job(die, job, t, refits_before, skips_before);
+        firmware = env.regs.llr_shadow[t];
+        wait_settled(job, env.regs.sense_of(t), ST_OK, 2_000_000, log);
+        env.fw.stop_service();
+        while (env.clock.now < log.planes_done + COMMIT_DELAY) env.wait_cycles(1);
+        early = env.clock.now + COMMIT_SLACK <= log.planes_done + COMMIT_LATEST;
+        if (early) begin
+          env.fw.write(R_LLR_COMMIT, t);
+          commit_at = env.clock.now;
+        end
+        fork
+          env.fw.service();
+        join_none
+        if (!early) begin
+          $display(
+              "[%0t] commit_held_refit: round settled %0d cycles after its last plane, too late",
+              $time, env.clock.now - log.planes_done);
+          wait_job(job, 2_000_000);
+          refit_of(job, refitted);
+          continue;
+        end
+        $display("[%0t] commit_held_refit: table %0d committed %0d cycles after the last plane",
+                 $time, t, commit_at - log.planes_done);
+        if (commit_at > log.planes_done + COMMIT_LATEST)
+          env.sb.error($sformatf(
+                       "the commit landed %0d cycles after the last plane, maybe after the refit",
+                       commit_at - log.planes_done
+                       ));
+        commit_burst(t, 0, refits_before, target_commits);
+        wait_job(job, 2_000_000);
+        refit_of(job, refitted);
+      end
+      if (!early) begin
+        env.sb.error($sformatf("no round of %0d settled early enough for the commit", EARLY_TRIES));
+        env.finish();
+      end
+      expect_one_refit(refits_before, skips_before, "refit after a commit");
+      check_shadow(die, 0);
+      expect_in_force(die, t, refitted, firmware, "refit after the commit");
+      feeding = 0;
+      env.wait_done(2_000_000, env.test_name);
+      print_orders();
+      finish_test(100000);
+    endtask
 
     // A four-level success refits the wide table, and the next codeword maps with it
     task soft4_refit();
@@ -995,6 +1290,7 @@ package ndb_top_table_tests_pkg;
         "soft4_table_commit": soft4_table_commit();
         "soft4_refit": soft4_refit();
         "tbl_crc_repair": tbl_crc_repair();
+        "commit_held_refit": commit_held_refit();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
