@@ -182,6 +182,12 @@ Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,  bui
 table (the commit lands last) and of two        the ports cannot force the
 tables, short or wide, also while the table     cycle)
 store is busy with a register access
+Firmware commit of a table while a refit of     ``llr_mapper_held_refit``    built
+the same table waits behind queued commits or   (unit level, two seeds),
+beside a mapping pass: a commit that lands      ``top_commit_held_refit``
+after the refit or in its cycle is in force,
+a commit ahead of the refit gives way to it,
+and ``REFITS`` counts the refit
 Mapping passes of sense count 4 with wide       ``llr_mapper``,              built
 tables, commits of a wide table while a pass    ``llr_mapper_seed5`` (unit
 maps with the old one, refits of wide tables    level)
