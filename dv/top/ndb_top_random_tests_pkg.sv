@@ -1,0 +1,589 @@
+// Top-level random soft-path test
+
+package ndb_top_random_tests_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_nand_model_pkg::*;
+  import ndb_channel_model_pkg::*;
+  import ndb_ref_model_pkg::*;
+  import ndb_ref_rebuild_pkg::*;
+  import ndb_scoreboard_pkg::*;
+  import ndb_top_env_pkg::*;
+  import ndb_top_tests_pkg::*;
+  import ndb_top_rebuild_tests_pkg::ndb_top_rebuild_tests;
+  import ndb_top_rebuild_tests_pkg::ndb_stripe;
+
+  // CTRL fields
+  localparam bit [31:0] CTRL_CORRECTED = 32'h1;
+  localparam bit [31:0] CTRL_SOFT_ON = 32'h2;
+  localparam bit [31:0] CTRL_REBUILD_ON = 32'h4;
+  localparam bit [31:0] CTRL_FOUR_LEVEL = 32'h8;
+
+  // Raw bit error rate of a page's hard bit at its best threshold, drawn per
+  // job between multiples of the reference rate: most pages near it, the
+  // rest where a hard decode succeeds
+  localparam real REFERENCE_RATE = 0.0156;
+  localparam real RATE_LOW = 0.5;
+  localparam real RATE_HIGH = 1.25;
+  localparam real HARD_RATE_LOW = 0.05;
+  localparam real HARD_RATE_HIGH = 0.25;
+  localparam int unsigned HARD_PAGES_PER_MILLE = 250;
+
+  // Share of the cells of each page type next to one of its read thresholds
+  localparam real PAGE_WEIGHT[3] = '{0.25, 0.5, 0.875};
+
+  // Largest retention drift of a die, in DAC steps
+  localparam real RETENTION_MAX = 40.0;
+
+  // Noise of the dies of a stripe, which read cleanly at every offset
+  localparam real STRIPE_SIGMA = 8.0;
+
+  // Jobs of one epoch, between two changes of the decode settings
+  localparam int unsigned EPOCH_JOBS = 6;
+
+  // Cycles between two firmware table changes
+  localparam int unsigned TABLE_GAP_MIN = 1500;
+  localparam int unsigned TABLE_GAP_MAX = 6000;
+
+  // Iteration cap of an epoch with a stripe rebuild, whose lost codeword runs
+  // every decode of its ladder to the cap
+  localparam int unsigned REBUILD_CAP = 8;
+
+  // Cycles that one epoch may take
+  localparam longint EPOCH_CYCLES = 3_000_000;
+
+  // Offsets searched for a page's best threshold, in DAC steps
+  localparam int BEST_OFFSET_LOW = -40;
+  localparam int BEST_OFFSET_HIGH = 12;
+
+  typedef enum int {
+    V_DEFAULT,
+    V_JITTER,
+    V_SCALED,
+    V_BLUNT,
+    V_KINDS
+  } variant_e;
+
+  // Gaussian tail Q(x) for x at or above 0, with erfc as Abramowitz and Stegun 7.1.26
+  function automatic real gauss_tail(real x);
+    real z = x / $sqrt(2.0);
+    real t = 1.0 / (1.0 + 0.3275911 * z);
+    real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 +
+        t * (-1.453152027 + t * 1.061405429))));
+    return 0.5 * poly * $exp(-z * z);
+  endfunction
+
+  // Inverse of the Gaussian tail by bisection
+  function automatic real gauss_tail_inverse(real q);
+    real low = 0.0;
+    real high = 10.0;
+    repeat (60) begin
+      real middle = 0.5 * (low + high);
+      if (gauss_tail(middle) > q) low = middle;
+      else high = middle;
+    end
+    return 0.5 * (low + high);
+  endfunction
+
+  class ndb_top_random_tests extends ndb_top_tests;
+    ndb_top_rebuild_tests stripes;
+
+    // Firmware table process, stopped through these members
+    bit                   table_traffic;
+    bit                   table_running;
+
+    // Dies whose tables firmware leaves alone while a stripe of theirs is read
+    bit            [15:0] reserved_dies;
+
+    // Epoch settings
+    bit            [31:0] epoch_ctrl;
+    int unsigned          epoch_cap;
+    real                  retention               [16];
+
+    // What the run did
+    int unsigned          short_commits;
+    int unsigned          wide_commits;
+    int unsigned          shadow_writes;
+    int unsigned          uncommitted_writes;
+    int unsigned          blunted;
+    int unsigned          stripe_jobs;
+    int unsigned          rebuilds_wanted;
+    int unsigned          ended_by_sense          [2] [5];
+    int unsigned          soft_by_sense           [2] [5];
+    int unsigned          four_level_reads;
+    int unsigned          escalated;
+    int unsigned          rebuilt;
+    real                  rate_sum;
+    real                  rate_min;
+    real                  rate_max;
+    int unsigned          rate_count;
+    int unsigned          variant_count           [V_KINDS];
+
+    function new(ndb_top_env environment);
+      super.new(environment);
+      stripes = new(environment);
+      table_traffic = 0;
+      table_running = 0;
+      reserved_dies = 0;
+      short_commits = 0;
+      wide_commits = 0;
+      shadow_writes = 0;
+      uncommitted_writes = 0;
+      blunted = 0;
+      stripe_jobs = 0;
+      rebuilds_wanted = 0;
+      four_level_reads = 0;
+      escalated = 0;
+      rebuilt = 0;
+      rate_sum = 0.0;
+      rate_min = 1.0;
+      rate_max = 0.0;
+      rate_count = 0;
+      foreach (ended_by_sense[m, s]) begin
+        ended_by_sense[m][s] = 0;
+        soft_by_sense[m][s]  = 0;
+      end
+      foreach (variant_count[v]) variant_count[v] = 0;
+      foreach (retention[d]) retention[d] = 0.0;
+    endfunction
+
+    static function bit handles(string name);
+      return name == "soft_random";
+    endfunction
+
+    // Noise
+
+    // Noise deviation that puts a page's hard bit at a raw rate, where the
+    // die's drift narrows the gap between two neighbouring states
+    function real sigma_for(int page, real rate, real drift);
+      real half_gap = real'(AMPLITUDE_STEPS) - drift / 14.0;
+      return half_gap / gauss_tail_inverse(rate / PAGE_WEIGHT[page]);
+    endfunction
+
+    // Hard-bit errors of a stored page at an offset, from its cells and
+    // without a read, so the die model's read count stays as the block sees it
+    function int unsigned page_errors(ndb_wordline wl, int page, int offset);
+      int levels[$];
+      int shift[STATES];
+      int unsigned errors = 0;
+      if (page == 0) levels = '{4};
+      else if (page == 1) levels = '{2, 6};
+      else levels = '{1, 3, 5, 7};
+      for (int s = 0; s < STATES; s++)
+        shift[s] = $rtoi(-env.flash.profile[wl.die].retention * real'(s) / 7.0 * VT_SCALE +
+                         1000000.5) - 1000000;
+      for (int n = 0; n < CW_BITS; n++) begin
+        int v = wl.vt[n] + shift[int'(wl.state[n])];
+        bit h = 1;
+        foreach (levels[k]) if (v >= (env.flash.threshold[levels[k]] + offset) * VT_SCALE) h = !h;
+        if (h != wl.codeword[page][n/Z][n%Z]) errors++;
+      end
+      return errors;
+    endfunction
+
+    // Raw rate of a page at its best offset
+    function real best_rate(ndb_job job, output int best_offset);
+      ndb_wordline wl = env.flash.line(job.die, job.row, job.cw_index);
+      int unsigned fewest = CW_BITS;
+      best_offset = 0;
+      for (int offset = BEST_OFFSET_LOW; offset <= BEST_OFFSET_HIGH; offset += 2) begin
+        int unsigned errors = page_errors(wl, int'(job.page_type), offset);
+        if (errors < fewest) begin
+          fewest = errors;
+          best_offset = offset;
+        end
+      end
+      return real'(fewest) / real'(CW_BITS);
+    endfunction
+
+    // Program a fresh codeword position with the job's page at a raw rate
+    // drawn around the reference, and make the job
+    function ndb_job noisy_job(int die, int page);
+      ndb_job job;
+      bit [23:0] row = env.new_row(die);
+      int cw_index = env.rng.range(0, 3);
+      bit [63:0] lba[3];
+      bit [15:0] app_tag[3];
+      real rate = env.rng.chance(HARD_PAGES_PER_MILLE) ?
+          REFERENCE_RATE * (HARD_RATE_LOW + (HARD_RATE_HIGH - HARD_RATE_LOW) * env.rng.uniform()) :
+          REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
+      real measured;
+      int best_offset;
+      for (int t = 0; t < 3; t++) begin
+        lba[t] = {env.rng.u32(), env.rng.u32()};
+        app_tag[t] = 16'(env.rng.u32());
+      end
+      env.flash.profile[die] = new(sigma_for(page, rate, retention[die]), retention[die], 0.0);
+      env.program_cell(die, row, cw_index, lba, app_tag);
+      job = env.make_job(die, row, cw_index, page, lba[page], app_tag[page], 16'hFFFF);
+      job.rebuild_en = 0;
+      measured = best_rate(job, best_offset);
+      rate_sum += measured;
+      rate_count++;
+      if (measured < rate_min) rate_min = measured;
+      if (measured > rate_max) rate_max = measured;
+      $display(
+          "[%0t] %s: drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
+          $time, job.describe(), rate, env.flash.profile[die].sigma, retention[die], measured,
+          best_offset);
+      return job;
+    endfunction
+
+    // Jobs
+
+    // A page with a job live, offered or waiting at the port
+    function bit page_busy(int die, int page);
+      foreach (env.pending[i])
+      if (env.pending[i].die == 4'(die) && env.pending[i].page_type == 2'(page)) return 1;
+      if (env.offering != null && env.offering.die == 4'(die) &&
+          env.offering.page_type == 2'(page))
+        return 1;
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        if (p.state != J_DONE && p.job.die == 4'(die) && p.job.page_type == 2'(page)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // One live job for each die and page type, so that its tables see at most
+    // one refit at a time
+    function bit free_page(output int die, output int page);
+      for (int tries = 0; tries < 32; tries++) begin
+        die  = env.rng.range(0, env.num_dies - 1);
+        page = env.rng.range(0, 2);
+        if (!page_busy(die, page)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Feed an epoch's jobs a few at a time
+    task feed(int unsigned count);
+      int unsigned fed = 0;
+      longint start_time = env.clock.now;
+      while (fed < count) begin
+        int die;
+        int page;
+        if (env.pending.size() < 3 && free_page(die, page)) begin
+          env.submit(noisy_job(die, page));
+          fed++;
+        end else begin
+          env.wait_cycles(env.rng.range(20, 200));
+        end
+        if (env.clock.now - start_time > EPOCH_CYCLES) begin
+          env.sb.error($sformatf("only %0d of %0d jobs fed in %0d cycles", fed, count,
+                                 EPOCH_CYCLES));
+          return;
+        end
+      end
+    endtask
+
+    // A lost codeword of a stripe whose other dies read cleanly
+    task stripe_job_start();
+      ndb_stripe s;
+      bit [15:0] dies;
+      int own;
+      int page;
+      int size = env.rng.range(3, (env.num_dies > 6) ? 6 : env.num_dies);
+      ndb_job job;
+      dies = stripes.random_dies(size);
+      for (int d = 0; d < env.num_dies; d++) begin
+        if (!dies[d]) continue;
+        retention[d] = 0.0;
+        env.flash.profile[d] = new(STRIPE_SIGMA, 0.0, 0.0);
+      end
+      s = stripes.make_stripe(dies);
+      own = s.data_die(env.rng);
+      page = env.rng.range(0, 2);
+      reserved_dies |= dies & ~(16'(1) << own);
+      job = stripes.stripe_job(s, own, page, 1);
+      stripe_jobs++;
+      if ((epoch_ctrl & CTRL_REBUILD_ON) != 0) rebuilds_wanted++;
+      $display("[%0t] soft_random: %0d-die stripe %04h, die %0d lost, page %0d, rebuild %s", $time,
+               size, dies, own, page, (epoch_ctrl & CTRL_REBUILD_ON) != 0 ? "on" : "off");
+      env.submit(job);
+    endtask
+
+    // Tables
+
+    function int clamp_entry(int value);
+      return (value > 15) ? 15 : (value < -16) ? -16 : value;
+    endfunction
+
+    // Entries of a table that firmware writes
+    function void make_entries(int sense, variant_e variant, output int entries[WIDE_ENTRIES]);
+      int count = (sense == 4) ? WIDE_ENTRIES : SHORT_ENTRIES;
+      int scale = env.rng.range(2, 6);
+      foreach (entries[b]) entries[b] = 0;
+      for (int b = 0; b < count; b++) begin
+        int base = ndb_reg_mirror::default_llr(sense, b);
+        case (variant)
+          V_JITTER: entries[b] = clamp_entry(base + env.rng.range(-2, 2));
+          V_SCALED: entries[b] = clamp_entry(base * scale / 4);
+          V_BLUNT: begin
+            // The hard table leaves a two-level or three-level read no soft
+            // information, and a four-level read keeps only its first two soft bits
+            if (sense == 4) entries[b] = ndb_reg_mirror::default_llr(3, b % 8);
+            else entries[b] = ndb_reg_mirror::default_llr(1, b);
+          end
+          default: entries[b] = base;
+        endcase
+      end
+    endfunction
+
+    // Write one shadow table, then commit it none, once or twice
+    task change_table(int die, int page, int sense, variant_e variant, int commits);
+      int entries[WIDE_ENTRIES];
+      int unsigned t = env.regs.table_index(die, page, sense);
+      make_entries(sense, variant, entries);
+      variant_count[variant]++;
+      shadow_writes++;
+      if (sense == 4) begin
+        env.fw.write_llr_table4(3 * die + page, entries);
+      end else begin
+        int narrow[8];
+        foreach (narrow[b]) narrow[b] = entries[b];
+        env.fw.write_llr_table(t, narrow);
+      end
+      if (env.rng.chance(300)) begin
+        for (int k = 0; k < ((sense == 4) ? 16 : 8); k += 4)
+        env.fw.check_reg(env.regs.table_addr(t, k));
+      end
+      if (commits == 0) uncommitted_writes++;
+      for (int c = 0; c < commits; c++) begin
+        if (sense == 4) begin
+          env.fw.commit_wide(3 * die + page);
+          wide_commits++;
+        end else begin
+          env.fw.write(R_LLR_COMMIT, t);
+          short_commits++;
+        end
+      end
+      env.sb.note($sformatf("table %0d (die %0d page %0d sense %0d) %s, %0d commits", t, die, page,
+                            sense, variant.name(), commits));
+    endtask
+
+    // Random table writes and commits while codewords flow
+    task table_process();
+      table_running = 1;
+      while (table_traffic) begin
+        int die;
+        int page;
+        int sense;
+        int commits;
+        variant_e variant;
+        env.wait_cycles(env.rng.range(TABLE_GAP_MIN, TABLE_GAP_MAX));
+        if (!table_traffic) break;
+        die = env.rng.range(0, env.num_dies - 1);
+        if (reserved_dies[die]) continue;
+        page = env.rng.range(0, 2);
+        sense = env.rng.range(1, 4);
+        variant = variant_e'(env.rng.range(0, V_KINDS - 1));
+        if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
+        commits = env.rng.chance(100) ? 0 : env.rng.chance(150) ? 2 : 1;
+        change_table(die, page, sense, variant, commits);
+      end
+      table_running = 0;
+    endtask
+
+    task stop_tables();
+      table_traffic = 0;
+      while (table_running) env.wait_cycles(1);
+    endtask
+
+    // Soft tables of a few pages made blunt, so that their jobs reach deeper reads
+    task blunt_some(int pages);
+      for (int k = 0; k < pages; k++) begin
+        int die = env.rng.range(0, env.num_dies - 1);
+        int page = env.rng.range(0, 2);
+        int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 3 : 2;
+        for (int sense = 2; sense <= deepest; sense++) change_table(die, page, sense, V_BLUNT, 1);
+        blunted++;
+      end
+    endtask
+
+    // Epochs
+
+    // Decode and ladder settings, written while nothing is in flight
+    task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
+      int retries = env.rng.range(1, 3);
+      int margin = env.rng.chance(300) ? env.rng.range(0, 1500) : 0;
+      int beta = env.rng.chance(800) ? 1 : 2;
+      int beta_corrected = env.rng.chance(850) ? 0 : 1;
+      epoch_ctrl = (corrected ? CTRL_CORRECTED : 0) | (soft_on ? CTRL_SOFT_ON : 0) |
+          (rebuild_on ? CTRL_REBUILD_ON : 0) | (four_level ? CTRL_FOUR_LEVEL : 0);
+      epoch_cap = rebuild_on ? REBUILD_CAP : env.rng.range(10, 20);
+      env.fw.write(R_CTRL, epoch_ctrl);
+      env.fw.write(R_ITER_CAP, epoch_cap - 1);
+      env.fw.write(R_RETRY_CTRL, (32'(margin) << 16) | 32'(retries));
+      env.fw.write(R_OFFSETS, (32'(beta_corrected) << 8) | 32'(beta));
+      env.fw.check_reg(R_CTRL);
+      env.fw.check_reg(R_ITER_CAP);
+      env.fw.check_reg(R_RETRY_CTRL);
+      env.fw.check_reg(R_OFFSETS);
+      for (int d = 0; d < env.num_dies; d++)
+      retention[d] = env.rng.chance(300) ? 0.0 : RETENTION_MAX * env.rng.uniform();
+      reserved_dies = 0;
+
+      // Busy ports
+      env.chan.stall_per_mille = env.rng.range(0, 300);
+      env.chan.rsp_stall_per_mille = env.rng.range(0, 200);
+      env.chan.credit_per_mille = env.rng.range(200, 900);
+      for (int level = 0; level < MAX_PLANES; level++)
+      env.chan.level_stall_per_mille[level] = env.rng.range(0, 200);
+      env.chan.fault_per_mille[F_DELAY_RSP] = env.rng.range(0, 40);
+      env.axi.aw_stall_per_mille = env.rng.range(0, 500);
+      env.axi.w_stall_per_mille = env.rng.range(0, 500);
+      env.axi.b_stall_per_mille = env.rng.range(0, 400);
+      env.axi.b_delay_max = env.rng.range(0, 60);
+      env.job_per_mille = env.rng.range(300, 1000);
+      $display(
+          "[%0t] soft_random: epoch %0d, CTRL %h (%s, deepest read %0d, rebuild %s, soft %s), cap %0d, %0d retries, margin %0d, beta %0d, beta_c %0d",
+          $time, epoch, epoch_ctrl, corrected ? "corrected" : "offset min-sum",
+          four_level ? 4 : 3, rebuild_on ? "on" : "off", soft_on ? "on" : "off", epoch_cap,
+          retries, margin, beta, beta_corrected);
+    endtask
+
+    // Sort the ended jobs of an epoch by how they ended
+    function void tally(bit corrected, int first_job);
+      for (int i = first_job; i < env.sb.jobs.size(); i++) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        ndb_outcome o = p.final_outcome;
+        foreach (p.order[k]) begin
+          string item = p.order[k];
+          if (item.substr(item.len() - 2, item.len() - 1) == "/4") four_level_reads++;
+        end
+        if (env.sb.rebuild.rebuilt(p)) rebuilt++;
+        else if (o != null && o.kind == O_OUTPUT) begin
+          ended_by_sense[corrected][o.sense]++;
+          if (o.soft_decode) soft_by_sense[corrected][o.sense]++;
+        end else if (p.reason != 0) escalated++;
+      end
+    endfunction
+
+    // End of the run
+
+    // Every shadow table reads back as firmware wrote it
+    task check_all_tables();
+      for (int t = 0; t < env.regs.short_count(); t++) begin
+        env.fw.check_reg(env.regs.table_addr(t, 0));
+        env.fw.check_reg(env.regs.table_addr(t, 4));
+      end
+      for (int w = 0; w < 3 * env.num_dies; w++) begin
+        for (int k = 0; k < WIDE_ENTRIES; k += 4)
+        env.fw.check_reg(env.regs.table_addr(env.regs.short_count() + w, k));
+      end
+    endtask
+
+    // Ring indexes against the records and reports seen
+    task check_rings();
+      bit [31:0] value;
+      env.fw.read(R_CPL_TAIL, value);
+      if (value[15:0] != 16'(env.sb.cpl_tail) || value[16] != !env.sb.cpl_phase)
+        env.sb.error($sformatf("CPL_TAIL reads %h, expected index %0d and wrap parity %0d", value,
+                               env.sb.cpl_tail, !env.sb.cpl_phase));
+      env.fw.read(R_ESC_TAIL, value);
+      if (value[4:0] != 5'(env.fw.esc_head))
+        env.sb.error($sformatf("ESC_TAIL reads %0d after firmware freed up to %0d", value[4:0],
+                               env.fw.esc_head));
+      for (int r = 0; r < 12; r++) env.fw.check_reg(R_RETRY_TABLE + 16'(4 * r));
+      env.fw.check_reg(R_CTRL);
+      env.fw.check_reg(R_ITER_CAP);
+      env.fw.check_reg(R_OFFSETS);
+      env.fw.check_reg(R_RETRY_CTRL);
+      env.fw.check_reg(R_CPL_HEAD);
+      env.fw.check_reg(R_ESC_HEAD);
+    endtask
+
+    function int unsigned sum_modes(int unsigned counts[2][5], int sense);
+      return counts[0][sense] + counts[1][sense];
+    endfunction
+
+    // The run reached each part of the mix it is meant to have
+    function void check_mix();
+      int unsigned soft_outputs = 0;
+      for (int s = 2; s <= 4; s++) soft_outputs += sum_modes(soft_by_sense, s);
+      $display(
+          "[%0t] soft_random: completions by sense count 1 to 4, offset min-sum %0d %0d %0d %0d, corrected %0d %0d %0d %0d",
+          $time, ended_by_sense[0][1], ended_by_sense[0][2], ended_by_sense[0][3],
+          ended_by_sense[0][4], ended_by_sense[1][1], ended_by_sense[1][2], ended_by_sense[1][3],
+          ended_by_sense[1][4]);
+      $display(
+          "[%0t] soft_random: %0d four-level reads, %0d escalated, %0d rebuilt of %0d stripe jobs, %0d refits applied, %0d skipped",
+          $time, four_level_reads, escalated, rebuilt, stripe_jobs, env.sb.refits_applied,
+          env.sb.refits_skipped);
+      $display(
+          "[%0t] soft_random: %0d shadow writes, %0d short and %0d wide commits, %0d left uncommitted, %0d pages blunted",
+          $time, shadow_writes, short_commits, wide_commits, uncommitted_writes, blunted);
+      if (rate_count != 0)
+        $display("[%0t] soft_random: raw rate at the best offset %.4f to %.4f, mean %.4f over %0d pages",
+                 $time, rate_min, rate_max, rate_sum / rate_count, rate_count);
+      if (ended_by_sense[0][1] + ended_by_sense[1][1] == 0)
+        env.sb.error("no job completed on a hard decode");
+      if (soft_outputs == 0) env.sb.error("no job completed on a soft decode");
+      if (short_commits == 0 || wide_commits == 0)
+        env.sb.error($sformatf("%0d short and %0d wide commits, expected both kinds",
+                               short_commits, wide_commits));
+      if (four_level_reads == 0) env.sb.error("no four-level read was sent");
+    endfunction
+
+    // Mixed hard and soft jobs over epochs of random decode settings, with
+    // firmware table traffic and busy ports throughout
+    task soft_random(int unsigned count);
+      int epochs = (count + EPOCH_JOBS - 1) / EPOCH_JOBS;
+      bit corrected_first = env.rng.chance(500);
+      bit four_level_first = env.rng.chance(500);
+      int rebuild_epoch = env.rng.range(0, epochs - 1);
+      start(16, 2, 32'h0004_0000, env.rng.range(4, 32), CTRL_SOFT_ON);
+      env.fw.poll_min = 100;
+      env.fw.poll_max = 1200;
+      $display("[%0t] soft_random: %0d jobs in %0d epochs", $time, count, epochs);
+      for (int epoch = 0; epoch < epochs; epoch++) begin
+        int first_job = env.sb.jobs.size();
+        int unsigned jobs_now = (epoch == epochs - 1) ? count - EPOCH_JOBS * epoch : EPOCH_JOBS;
+        bit corrected = corrected_first ^ epoch[0];
+        bit four_level = four_level_first ^ epoch[0] ^ epoch[1];
+        bit rebuild_on = epoch == rebuild_epoch || env.rng.chance(200);
+        bit soft_on = epoch == 0 || !env.rng.chance(100);
+        set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
+        blunt_some(env.rng.range(1, 3));
+        table_traffic = 1;
+        fork
+          table_process();
+        join_none
+        if (rebuild_on || env.rng.chance(150)) stripe_job_start();
+        feed(jobs_now);
+        env.wait_done(EPOCH_CYCLES, env.test_name);
+        stop_tables();
+        env.wait_done(EPOCH_CYCLES, env.test_name);
+        tally(corrected, first_job);
+        $display("[%0t] soft_random: epoch %0d done, %0d jobs so far, %0d completed, %0d escalated",
+                 $time, epoch, env.sb.jobs.size(), env.sb.expected[CNT_COMPLETED],
+                 env.sb.expected[CNT_ESCALATED]);
+        if (env.sb.error_count != 0) break;
+      end
+      print_orders();
+      env.fw.stop_service();
+      env.fw.drain_completions();
+      env.fw.drain_escalations();
+      check_all_tables();
+      check_rings();
+      check_mix();
+      env.check_counters();
+      env.check_irq();
+      stripes.check_rebuilds(rebuilds_wanted, 0);
+      env.finish();
+    endtask
+
+    task run_test(string name);
+      env.test_name = name;
+      case (name)
+        "soft_random": soft_random(job_count(env.num_jobs == 64 ? 48 : 24));
+        default: begin
+          env.sb.error($sformatf("unknown test '%s'", name));
+          env.finish();
+        end
+      endcase
+    endtask
+
+  endclass
+
+endpackage
