@@ -25,6 +25,40 @@ Each test has one line per build in ``dv/tests.list``, named with the suffix
 full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
 in the small one).
 
+The mixed soft-path test ``soft_random`` takes ``+jobs=N`` as well, and runs
+48 jobs in the large build and 24 in the small one at full length. It runs in
+epochs of about six jobs. Between two epochs, with nothing in flight,
+firmware writes ``CTRL`` (check-node mode, deepest soft read, soft steps and
+rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and ``OFFSETS``, because the reference
+model applies a decode setting to every round that it decodes after the
+write. The first two epochs differ in both mode and depth, and every four
+epochs hold each pairing of the two. Each job's page is programmed with a noise that puts the raw
+bit error rate of its hard bit, at its best threshold, between 0.5 and 1.1
+times the reference rate 0.0156, or for three jobs in ten between 0.02 and
+0.2 times it, where a hard decode succeeds. The rate found by counting the
+page's cells at offsets from −40 to 12 is printed with each job. At most one
+job is in flight for each die and page type, so a table never holds two
+refits at once. At the start of an epoch the soft tables of a few pages are
+made blunt (the hard table in the two-level, and at depth 4 also the
+three-level, table) and half the jobs of a depth-4 epoch go to those pages.
+While jobs flow, firmware writes a random short or wide shadow table every
+1,500 to 6,000 cycles, as the default, the default with each entry moved by
+up to 2, the default scaled, or blunt, and commits it once, twice or not at
+all. It never changes the tables of the dies of a stripe being read, whose
+member reads the model decodes with the active table alone, and by default
+it changes only the tables of pages with no job in flight. The scoreboard
+takes the first table candidate of a round whose next request matches the
+one sent, so a commit that changes only the syndrome weight of a round in
+flight leaves it on the wrong history, and the rounds that follow are
+reported as mismatches. ``+busy_tables`` lifts that limit, and
+``top_soft_random_busy`` runs it as a known issue of the testbench. One epoch
+reads a lost codeword of a stripe whose other dies read cleanly, at an
+iteration cap of 8. Every port is busy at rates drawn per epoch. At the end
+the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the configuration
+registers and every shadow table are read and compared with the models, and
+the test fails unless it saw a hard and a soft completion, a four-level read,
+and short and wide commits.
+
 The models sit in ``dv/models``:
 
 =====================  ======================================================================
@@ -277,6 +311,15 @@ CRC-32C: reads end with ``PSLVERR``, the
 commit is refused, a register write zeroes the
 rest of the table, and a full rewrite and a
 commit repair it
+Hard, two-level, three-level and four-level     ``top_soft_random``          built
+reads in both check-node modes in one run,
+with firmware writes and commits of short and
+wide tables for random dies and page types
+while codewords flow, refits, a stripe
+rebuild, page noise around the reference rate
+and random backpressure
+The same with table commits on pages that have  ``top_soft_random_busy``     known issue
+a job in flight (``+busy_tables``)
 ==============================================  ===========================  =======
 
 Proofs

@@ -23,10 +23,10 @@ package ndb_top_random_tests_pkg;
   // rest where a hard decode succeeds
   localparam real REFERENCE_RATE = 0.0156;
   localparam real RATE_LOW = 0.5;
-  localparam real RATE_HIGH = 1.25;
-  localparam real HARD_RATE_LOW = 0.05;
-  localparam real HARD_RATE_HIGH = 0.25;
-  localparam int unsigned HARD_PAGES_PER_MILLE = 250;
+  localparam real RATE_HIGH = 1.1;
+  localparam real HARD_RATE_LOW = 0.02;
+  localparam real HARD_RATE_HIGH = 0.2;
+  localparam int unsigned HARD_PAGES_PER_MILLE = 300;
 
   // Share of the cells of each page type next to one of its read thresholds
   localparam real PAGE_WEIGHT[3] = '{0.25, 0.5, 0.875};
@@ -94,6 +94,16 @@ package ndb_top_random_tests_pkg;
     // Dies whose tables firmware leaves alone while a stripe of theirs is read
     bit            [15:0] reserved_dies;
 
+    // Page whose tables firmware is changing, which gets no new job meanwhile,
+    // or -1
+    int                   changing_page;
+
+    // Firmware may change the tables of a page with a job in flight
+    bit                   busy_tables;
+
+    // Pages, as die x 3 + page type, whose soft tables are blunt this epoch
+    int                   blunt_pages             [$];
+
     // Epoch settings
     bit            [31:0] epoch_ctrl;
     int unsigned          epoch_cap;
@@ -124,6 +134,8 @@ package ndb_top_random_tests_pkg;
       table_traffic = 0;
       table_running = 0;
       reserved_dies = 0;
+      changing_page = -1;
+      busy_tables = $test$plusargs("busy_tables");
       short_commits = 0;
       wide_commits = 0;
       shadow_writes = 0;
@@ -232,6 +244,7 @@ package ndb_top_random_tests_pkg;
 
     // A page with a job live, offered or waiting at the port
     function bit page_busy(int die, int page);
+      if (changing_page == 3 * die + page) return 1;
       foreach (env.pending[i])
       if (env.pending[i].die == 4'(die) && env.pending[i].page_type == 2'(page)) return 1;
       if (env.offering != null && env.offering.die == 4'(die) &&
@@ -247,6 +260,13 @@ package ndb_top_random_tests_pkg;
     // One live job for each die and page type, so that its tables see at most
     // one refit at a time
     function bit free_page(output int die, output int page);
+      // Half the jobs of a four-level epoch go to blunt pages when one is free
+      if ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0 && blunt_pages.size() != 0 && env.rng.chance(500)) begin
+        int pick = blunt_pages[env.rng.range(0, blunt_pages.size() - 1)];
+        die  = pick / 3;
+        page = pick % 3;
+        if (!page_busy(die, page)) return 1;
+      end
       for (int tries = 0; tries < 32; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
         page = env.rng.range(0, 2);
@@ -297,8 +317,8 @@ package ndb_top_random_tests_pkg;
       job = stripes.stripe_job(s, own, page, 1);
       stripe_jobs++;
       if ((epoch_ctrl & CTRL_REBUILD_ON) != 0) rebuilds_wanted++;
-      $display("[%0t] soft_random: %0d-die stripe %04h, die %0d lost, page %0d, rebuild %s", $time,
-               size, dies, own, page, (epoch_ctrl & CTRL_REBUILD_ON) != 0 ? "on" : "off");
+      $display("[%0t] soft_random: %0d-die stripe %04h, die %0d lost, page %0d", $time, size, dies,
+               own, page);
       env.submit(job);
     endtask
 
@@ -333,6 +353,7 @@ package ndb_top_random_tests_pkg;
     task change_table(int die, int page, int sense, variant_e variant, int commits);
       int entries[WIDE_ENTRIES];
       int unsigned t = env.regs.table_index(die, page, sense);
+      changing_page = 3 * die + page;
       make_entries(sense, variant, entries);
       variant_count[variant]++;
       shadow_writes++;
@@ -357,6 +378,7 @@ package ndb_top_random_tests_pkg;
           short_commits++;
         end
       end
+      changing_page = -1;
       env.sb.note($sformatf("table %0d (die %0d page %0d sense %0d) %s, %0d commits", t, die, page,
                             sense, variant.name(), commits));
     endtask
@@ -372,9 +394,7 @@ package ndb_top_random_tests_pkg;
         variant_e variant;
         env.wait_cycles(env.rng.range(TABLE_GAP_MIN, TABLE_GAP_MAX));
         if (!table_traffic) break;
-        die = env.rng.range(0, env.num_dies - 1);
-        if (reserved_dies[die]) continue;
-        page = env.rng.range(0, 2);
+        if (!table_page(die, page)) continue;
         sense = env.rng.range(1, 4);
         variant = variant_e'(env.rng.range(0, V_KINDS - 1));
         if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
@@ -384,18 +404,39 @@ package ndb_top_random_tests_pkg;
       table_running = 0;
     endtask
 
+    // A page whose tables firmware may change now. The scoreboard takes the
+    // first table candidate whose next request matches what the block sent, so
+    // a commit that changes only the syndrome weight of a round in flight
+    // would leave it on the wrong history, and pages with a job in flight are
+    // left alone unless +busy_tables asks for them.
+    function bit table_page(output int die, output int page);
+      for (int tries = 0; tries < 16; tries++) begin
+        die  = env.rng.range(0, env.num_dies - 1);
+        page = env.rng.range(0, 2);
+        if (!reserved_dies[die] && (busy_tables || !page_busy(die, page))) return 1;
+      end
+      return 0;
+    endfunction
+
     task stop_tables();
       table_traffic = 0;
       while (table_running) env.wait_cycles(1);
     endtask
 
-    // Soft tables of a few pages made blunt, so that their jobs reach deeper reads
+    // Soft tables of a few pages made blunt, so that their jobs reach deeper
+    // reads, after the last epoch's blunt pages get their default tables back
     task blunt_some(int pages);
+      int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 3 : 2;
+      foreach (blunt_pages[k]) begin
+        for (int sense = 2; sense <= 3; sense++)
+        change_table(blunt_pages[k] / 3, blunt_pages[k] % 3, sense, V_DEFAULT, 1);
+      end
+      blunt_pages.delete();
       for (int k = 0; k < pages; k++) begin
         int die = env.rng.range(0, env.num_dies - 1);
         int page = env.rng.range(0, 2);
-        int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 3 : 2;
         for (int sense = 2; sense <= deepest; sense++) change_table(die, page, sense, V_BLUNT, 1);
+        blunt_pages.push_back(3 * die + page);
         blunted++;
       end
     endtask
@@ -404,13 +445,16 @@ package ndb_top_random_tests_pkg;
 
     // Decode and ladder settings, written while nothing is in flight
     task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
-      int retries = env.rng.range(1, 3);
+      int retries = env.rng.range(0, 2);
       int margin = env.rng.chance(300) ? env.rng.range(0, 1500) : 0;
       int beta = env.rng.chance(800) ? 1 : 2;
       int beta_corrected = env.rng.chance(850) ? 0 : 1;
+      string mode_name;
+      if (corrected) mode_name = "corrected";
+      else mode_name = "offset min-sum";
       epoch_ctrl = (corrected ? CTRL_CORRECTED : 0) | (soft_on ? CTRL_SOFT_ON : 0) |
           (rebuild_on ? CTRL_REBUILD_ON : 0) | (four_level ? CTRL_FOUR_LEVEL : 0);
-      epoch_cap = rebuild_on ? REBUILD_CAP : env.rng.range(10, 20);
+      epoch_cap = rebuild_on ? REBUILD_CAP : env.rng.range(8, 16);
       env.fw.write(R_CTRL, epoch_ctrl);
       env.fw.write(R_ITER_CAP, epoch_cap - 1);
       env.fw.write(R_RETRY_CTRL, (32'(margin) << 16) | 32'(retries));
@@ -436,9 +480,8 @@ package ndb_top_random_tests_pkg;
       env.axi.b_delay_max = env.rng.range(0, 60);
       env.job_per_mille = env.rng.range(300, 1000);
       $display(
-          "[%0t] soft_random: epoch %0d, CTRL %h (%s, deepest read %0d, rebuild %s, soft %s), cap %0d, %0d retries, margin %0d, beta %0d, beta_c %0d",
-          $time, epoch, epoch_ctrl, corrected ? "corrected" : "offset min-sum",
-          four_level ? 4 : 3, rebuild_on ? "on" : "off", soft_on ? "on" : "off", epoch_cap,
+          "[%0t] soft_random: epoch %0d, CTRL %h (%s, deepest read %0d, rebuild %0d, soft steps %0d), cap %0d, %0d retries, margin %0d, beta %0d, beta_c %0d",
+          $time, epoch, epoch_ctrl, mode_name, four_level ? 4 : 3, rebuild_on, soft_on, epoch_cap,
           retries, margin, beta, beta_corrected);
     endtask
 
@@ -528,28 +571,29 @@ package ndb_top_random_tests_pkg;
     // Mixed hard and soft jobs over epochs of random decode settings, with
     // firmware table traffic and busy ports throughout
     task soft_random(int unsigned count);
-      int epochs = (count + EPOCH_JOBS - 1) / EPOCH_JOBS;
+      int epochs = (count <= EPOCH_JOBS) ? 2 : (count + EPOCH_JOBS - 1) / EPOCH_JOBS;
       bit corrected_first = env.rng.chance(500);
       bit four_level_first = env.rng.chance(500);
       int rebuild_epoch = env.rng.range(0, epochs - 1);
       start(16, 2, 32'h0004_0000, env.rng.range(4, 32), CTRL_SOFT_ON);
       env.fw.poll_min = 100;
       env.fw.poll_max = 1200;
-      $display("[%0t] soft_random: %0d jobs in %0d epochs", $time, count, epochs);
+      $display("[%0t] soft_random: %0d jobs in %0d epochs, table changes on %s", $time, count,
+               epochs, busy_tables ? "every page" : "pages with no job in flight");
       for (int epoch = 0; epoch < epochs; epoch++) begin
         int first_job = env.sb.jobs.size();
-        int unsigned jobs_now = (epoch == epochs - 1) ? count - EPOCH_JOBS * epoch : EPOCH_JOBS;
+        int unsigned jobs_now = count / epochs + ((epoch < count % epochs) ? 1 : 0);
         bit corrected = corrected_first ^ epoch[0];
         bit four_level = four_level_first ^ epoch[0] ^ epoch[1];
-        bit rebuild_on = epoch == rebuild_epoch || env.rng.chance(200);
+        bit rebuild_on = epoch == rebuild_epoch;
         bit soft_on = epoch == 0 || !env.rng.chance(100);
         set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
-        blunt_some(env.rng.range(1, 3));
+        blunt_some(env.rng.range(2, 4));
         table_traffic = 1;
         fork
           table_process();
         join_none
-        if (rebuild_on || env.rng.chance(150)) stripe_job_start();
+        if (rebuild_on) stripe_job_start();
         feed(jobs_now);
         env.wait_done(EPOCH_CYCLES, env.test_name);
         stop_tables();
