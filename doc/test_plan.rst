@@ -26,21 +26,28 @@ full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
 in the small one).
 
 The mixed soft-path test ``soft_random`` takes ``+jobs=N`` as well, and runs
-48 jobs in the large build and 24 in the small one at full length. It runs in
-epochs of about six jobs. Between two epochs, with nothing in flight,
+48 jobs in the large build and 24 in the small one at full length. It runs
+in epochs of about six jobs. Between two epochs, with nothing in flight,
 firmware writes ``CTRL`` (check-node mode, deepest soft read, soft steps and
-rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and ``OFFSETS``, because the reference
-model applies a decode setting to every round that it decodes after the
-write. The first two epochs differ in both mode and depth, and every four
-epochs hold each pairing of the two. Each job's page is programmed with a noise that puts the raw
-bit error rate of its hard bit, at its best threshold, between 0.5 and 1.1
-times the reference rate 0.0156, or for three jobs in ten between 0.02 and
-0.2 times it, where a hard decode succeeds. The rate found by counting the
-page's cells at offsets from −40 to 12 is printed with each job. At most one
-job is in flight for each die and page type, so a table never holds two
-refits at once. At the start of an epoch the soft tables of a few pages are
-made blunt (the hard table in the two-level, and at depth 4 also the
-three-level, table) and half the jobs of a depth-4 epoch go to those pages.
+rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and ``OFFSETS``, because the
+reference model applies a decode setting to every round that it decodes
+after the write. The first two epochs differ in both mode and depth, and
+every four epochs hold each pairing of the two. One epoch, with rebuild
+enabled and an iteration cap of 8, also reads a lost codeword of a stripe
+whose other dies read cleanly. Every port is busy at rates drawn for each
+epoch.
+
+Each job's page is programmed with a noise that puts the raw bit error rate
+of its hard bit, at its best threshold, between 0.5 and 1.1 times the
+reference rate 0.0156, or for three jobs in ten between 0.02 and 0.2 times
+it, where a hard decode succeeds. The rate found by counting the page's
+cells at offsets from −40 to 12, in steps of 2, is printed with each job. At
+most one job is in flight for each die and page type, so a table never holds
+two refits at once. At the start of an epoch the soft tables of a few pages
+are made blunt (the hard table in the two-level, and at depth 4 also the
+three-level, table), and about half the jobs of a depth-4 epoch go to those
+pages.
+
 While jobs flow, firmware writes a random short or wide shadow table every
 1,500 to 6,000 cycles, as the default, the default with each entry moved by
 up to 2, the default scaled, or blunt, and commits it once, twice or not at
@@ -50,14 +57,14 @@ it changes only the tables of pages with no job in flight. The scoreboard
 takes the first table candidate of a round whose next request matches the
 one sent, so a commit that changes only the syndrome weight of a round in
 flight leaves it on the wrong history, and the rounds that follow are
-reported as mismatches. ``+busy_tables`` lifts that limit, and
-``top_soft_random_busy`` runs it as a known issue of the testbench. One epoch
-reads a lost codeword of a stripe whose other dies read cleanly, at an
-iteration cap of 8. Every port is busy at rates drawn per epoch. At the end
-the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the configuration
-registers and every shadow table are read and compared with the models, and
-the test fails unless it saw a hard and a soft completion, a four-level read,
-and short and wide commits.
+reported as mismatches. ``+busy_tables`` lifts that limit and sends half the
+changes to pages with a job in flight, and ``top_soft_random_busy`` runs it
+as a known issue of the testbench.
+
+At the end the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the
+configuration registers and every shadow table are read and compared with
+the models, and the test fails unless it saw a hard and a soft completion, a
+four-level read, and short and wide commits.
 
 The models sit in ``dv/models``:
 

@@ -410,6 +410,19 @@ package ndb_top_random_tests_pkg;
     // would leave it on the wrong history, and pages with a job in flight are
     // left alone unless +busy_tables asks for them.
     function bit table_page(output int die, output int page);
+      // With +busy_tables, half the changes go to a page with a job in flight
+      if (busy_tables && env.rng.chance(500)) begin
+        ndb_job_pred live[$];
+        foreach (env.sb.jobs[i])
+        if (env.sb.jobs[i].state != J_DONE && !reserved_dies[env.sb.jobs[i].job.die])
+          live.push_back(env.sb.jobs[i]);
+        if (live.size() != 0) begin
+          ndb_job_pred p = live[env.rng.range(0, live.size() - 1)];
+          die  = p.job.die;
+          page = p.job.page_type;
+          return 1;
+        end
+      end
       for (int tries = 0; tries < 16; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
         page = env.rng.range(0, 2);
@@ -417,6 +430,23 @@ package ndb_top_random_tests_pkg;
       end
       return 0;
     endfunction
+
+    // With +verbose, every set of table candidates that a round holds at once
+    task watch_candidates();
+      int unsigned shown[int unsigned];
+      forever begin
+        foreach (env.sb.jobs[i]) begin
+          ndb_job_pred p = env.sb.jobs[i];
+          int unsigned key = p.rounds_used * 16 + p.candidates.size();
+          if (p.state != J_DECIDE || p.candidates.size() < 2) continue;
+          if (shown.exists(p.job.uid) && shown[p.job.uid] == key) continue;
+          shown[p.job.uid] = key;
+          $display("[%0t] %s round %0d candidates:%s", $time, p.job.describe(), p.rounds_used,
+                   env.sb.describe_candidates(p));
+        end
+        env.wait_cycles(1);
+      end
+    endtask
 
     task stop_tables();
       table_traffic = 0;
@@ -578,6 +608,11 @@ package ndb_top_random_tests_pkg;
       start(16, 2, 32'h0004_0000, env.rng.range(4, 32), CTRL_SOFT_ON);
       env.fw.poll_min = 100;
       env.fw.poll_max = 1200;
+      if (env.sb.verbose) begin
+        fork
+          watch_candidates();
+        join_none
+      end
       $display("[%0t] soft_random: %0d jobs in %0d epochs, table changes on %s", $time, count,
                epochs, busy_tables ? "every page" : "pages with no job in flight");
       for (int epoch = 0; epoch < epochs; epoch++) begin
