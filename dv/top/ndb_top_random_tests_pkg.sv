@@ -85,48 +85,48 @@ package ndb_top_random_tests_pkg;
   endfunction
 
   class ndb_top_random_tests extends ndb_top_tests;
-    ndb_top_rebuild_tests stripes;
+    ndb_top_rebuild_tests        stripes;
 
     // Firmware table process, stopped through these members
-    bit                   table_traffic;
-    bit                   table_running;
+    bit                          table_traffic;
+    bit                          table_running;
 
     // Dies whose tables firmware leaves alone while a stripe of theirs is read
-    bit            [15:0] reserved_dies;
+    bit                   [15:0] reserved_dies;
 
     // Page whose tables firmware is changing, which gets no new job meanwhile,
     // or -1
-    int                   changing_page;
+    int                          changing_page;
 
     // Firmware may change the tables of a page with a job in flight
-    bit                   busy_tables;
+    bit                          busy_tables;
 
     // Pages, as die x 3 + page type, whose soft tables are blunt this epoch
-    int                   blunt_pages             [$];
+    int                          blunt_pages        [      $];
 
     // Epoch settings
-    bit            [31:0] epoch_ctrl;
-    int unsigned          epoch_cap;
-    real                  retention               [16];
+    bit                   [31:0] epoch_ctrl;
+    int unsigned                 epoch_cap;
+    real                         retention          [     16];
 
     // What the run did
-    int unsigned          short_commits;
-    int unsigned          wide_commits;
-    int unsigned          shadow_writes;
-    int unsigned          uncommitted_writes;
-    int unsigned          blunted;
-    int unsigned          stripe_jobs;
-    int unsigned          rebuilds_wanted;
-    int unsigned          ended_by_sense          [2] [5];
-    int unsigned          soft_by_sense           [2] [5];
-    int unsigned          four_level_reads;
-    int unsigned          escalated;
-    int unsigned          rebuilt;
-    real                  rate_sum;
-    real                  rate_min;
-    real                  rate_max;
-    int unsigned          rate_count;
-    int unsigned          variant_count           [V_KINDS];
+    int unsigned                 short_commits;
+    int unsigned                 wide_commits;
+    int unsigned                 shadow_writes;
+    int unsigned                 uncommitted_writes;
+    int unsigned                 blunted;
+    int unsigned                 stripe_jobs;
+    int unsigned                 rebuilds_wanted;
+    int unsigned                 ended_by_sense     [      2] [5];
+    int unsigned                 soft_by_sense      [      2] [5];
+    int unsigned                 four_level_reads;
+    int unsigned                 escalated;
+    int unsigned                 rebuilt;
+    real                         rate_sum;
+    real                         rate_min;
+    real                         rate_max;
+    int unsigned                 rate_count;
+    int unsigned                 variant_count      [V_KINDS];
 
     function new(ndb_top_env environment);
       super.new(environment);
@@ -181,8 +181,8 @@ package ndb_top_random_tests_pkg;
       else if (page == 1) levels = '{2, 6};
       else levels = '{1, 3, 5, 7};
       for (int s = 0; s < STATES; s++)
-        shift[s] = $rtoi(-env.flash.profile[wl.die].retention * real'(s) / 7.0 * VT_SCALE +
-                         1000000.5) - 1000000;
+      shift[s] = $rtoi(
+          -env.flash.profile[wl.die].retention * real'(s) / 7.0 * VT_SCALE + 1000000.5) - 1000000;
       for (int n = 0; n < CW_BITS; n++) begin
         int v = wl.vt[n] + shift[int'(wl.state[n])];
         bit h = 1;
@@ -215,8 +215,9 @@ package ndb_top_random_tests_pkg;
       int cw_index = env.rng.range(0, 3);
       bit [63:0] lba[3];
       bit [15:0] app_tag[3];
-      real rate = env.rng.chance(HARD_PAGES_PER_MILLE) ?
-          REFERENCE_RATE * (HARD_RATE_LOW + (HARD_RATE_HIGH - HARD_RATE_LOW) * env.rng.uniform()) :
+      real rate = env.rng.chance(
+          HARD_PAGES_PER_MILLE
+      ) ? REFERENCE_RATE * (HARD_RATE_LOW + (HARD_RATE_HIGH - HARD_RATE_LOW) * env.rng.uniform()) :
           REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
       real measured;
       int best_offset;
@@ -233,10 +234,9 @@ package ndb_top_random_tests_pkg;
       rate_count++;
       if (measured < rate_min) rate_min = measured;
       if (measured > rate_max) rate_max = measured;
-      $display(
-          "[%0t] %s: drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
-          $time, job.describe(), rate, env.flash.profile[die].sigma, retention[die], measured,
-          best_offset);
+      $display("[%0t] %s: drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
+               $time, job.describe(), rate, env.flash.profile[die].sigma, retention[die], measured,
+               best_offset);
       return job;
     endfunction
 
@@ -247,8 +247,7 @@ package ndb_top_random_tests_pkg;
       if (changing_page == 3 * die + page) return 1;
       foreach (env.pending[i])
       if (env.pending[i].die == 4'(die) && env.pending[i].page_type == 2'(page)) return 1;
-      if (env.offering != null && env.offering.die == 4'(die) &&
-          env.offering.page_type == 2'(page))
+      if (env.offering != null && env.offering.die == 4'(die) && env.offering.page_type == 2'(page))
         return 1;
       foreach (env.sb.jobs[i]) begin
         ndb_job_pred p = env.sb.jobs[i];
@@ -261,8 +260,10 @@ package ndb_top_random_tests_pkg;
     // one refit at a time
     function bit free_page(output int die, output int page);
       // Half the jobs of a four-level epoch go to blunt pages when one is free
-      if ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0 && blunt_pages.size() != 0 && env.rng.chance(500)) begin
-        int pick = blunt_pages[env.rng.range(0, blunt_pages.size() - 1)];
+      if ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0 && blunt_pages.size() != 0 && env.rng.chance(
+              500
+          )) begin
+        int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
         die  = pick / 3;
         page = pick % 3;
         if (!page_busy(die, page)) return 1;
@@ -289,8 +290,8 @@ package ndb_top_random_tests_pkg;
           env.wait_cycles(env.rng.range(20, 200));
         end
         if (env.clock.now - start_time > EPOCH_CYCLES) begin
-          env.sb.error($sformatf("only %0d of %0d jobs fed in %0d cycles", fed, count,
-                                 EPOCH_CYCLES));
+          env.sb.error($sformatf("only %0d of %0d jobs fed in %0d cycles", fed, count, EPOCH_CYCLES
+                       ));
           return;
         end
       end
@@ -344,7 +345,7 @@ package ndb_top_random_tests_pkg;
             if (sense == 4) entries[b] = ndb_reg_mirror::default_llr(3, b % 8);
             else entries[b] = ndb_reg_mirror::default_llr(1, b);
           end
-          default: entries[b] = base;
+          default:  entries[b] = base;
         endcase
       end
     endfunction
@@ -379,8 +380,15 @@ package ndb_top_random_tests_pkg;
         end
       end
       changing_page = -1;
-      env.sb.note($sformatf("table %0d (die %0d page %0d sense %0d) %s, %0d commits", t, die, page,
-                            sense, variant.name(), commits));
+      env.sb.note($sformatf(
+                  "table %0d (die %0d page %0d sense %0d) %s, %0d commits",
+                  t,
+                  die,
+                  page,
+                  sense,
+                  variant.name(),
+                  commits
+                  ));
     endtask
 
     // Random table writes and commits while codewords flow
@@ -394,8 +402,8 @@ package ndb_top_random_tests_pkg;
         variant_e variant;
         env.wait_cycles(env.rng.range(TABLE_GAP_MIN, TABLE_GAP_MAX));
         if (!table_traffic) break;
-        if (!table_page(die, page)) continue;
-        sense = env.rng.range(1, 4);
+        if (!table_page(die, page, sense)) continue;
+        if (sense == 0) sense = env.rng.range(1, 4);
         variant = variant_e'(env.rng.range(0, V_KINDS - 1));
         if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
         commits = env.rng.chance(100) ? 0 : env.rng.chance(150) ? 2 : 1;
@@ -409,17 +417,21 @@ package ndb_top_random_tests_pkg;
     // a commit that changes only the syndrome weight of a round in flight
     // would leave it on the wrong history, and pages with a job in flight are
     // left alone unless +busy_tables asks for them.
-    function bit table_page(output int die, output int page);
-      // With +busy_tables, half the changes go to a page with a job in flight
+    function bit table_page(output int die, output int page, output int sense);
+      sense = 0;
+
+      // With +busy_tables, half the changes go to the table of the round that
+      // a job in flight has sent
       if (busy_tables && env.rng.chance(500)) begin
         ndb_job_pred live[$];
         foreach (env.sb.jobs[i])
         if (env.sb.jobs[i].state != J_DONE && !reserved_dies[env.sb.jobs[i].job.die])
           live.push_back(env.sb.jobs[i]);
         if (live.size() != 0) begin
-          ndb_job_pred p = live[env.rng.range(0, live.size() - 1)];
-          die  = p.job.die;
-          page = p.job.page_type;
+          ndb_job_pred p = live[env.rng.range(0, live.size()-1)];
+          die   = p.job.die;
+          page  = p.job.page_type;
+          sense = p.next_sense;
           return 1;
         end
       end
@@ -494,7 +506,7 @@ package ndb_top_random_tests_pkg;
       env.fw.check_reg(R_RETRY_CTRL);
       env.fw.check_reg(R_OFFSETS);
       for (int d = 0; d < env.num_dies; d++)
-      retention[d] = env.rng.chance(300) ? 0.0 : RETENTION_MAX * env.rng.uniform();
+        retention[d] = env.rng.chance(300) ? 0.0 : RETENTION_MAX * env.rng.uniform();
       reserved_dies = 0;
 
       // Busy ports
@@ -502,7 +514,7 @@ package ndb_top_random_tests_pkg;
       env.chan.rsp_stall_per_mille = env.rng.range(0, 200);
       env.chan.credit_per_mille = env.rng.range(200, 900);
       for (int level = 0; level < MAX_PLANES; level++)
-      env.chan.level_stall_per_mille[level] = env.rng.range(0, 200);
+        env.chan.level_stall_per_mille[level] = env.rng.range(0, 200);
       env.chan.fault_per_mille[F_DELAY_RSP] = env.rng.range(0, 40);
       env.axi.aw_stall_per_mille = env.rng.range(0, 500);
       env.axi.w_stall_per_mille = env.rng.range(0, 500);
@@ -519,7 +531,7 @@ package ndb_top_random_tests_pkg;
     function void tally(bit corrected, int first_job);
       for (int i = first_job; i < env.sb.jobs.size(); i++) begin
         ndb_job_pred p = env.sb.jobs[i];
-        ndb_outcome o = p.final_outcome;
+        ndb_outcome  o = p.final_outcome;
         foreach (p.order[k]) begin
           string item = p.order[k];
           if (item.substr(item.len() - 2, item.len() - 1) == "/4") four_level_reads++;
@@ -551,12 +563,17 @@ package ndb_top_random_tests_pkg;
       bit [31:0] value;
       env.fw.read(R_CPL_TAIL, value);
       if (value[15:0] != 16'(env.sb.cpl_tail) || value[16] != !env.sb.cpl_phase)
-        env.sb.error($sformatf("CPL_TAIL reads %h, expected index %0d and wrap parity %0d", value,
-                               env.sb.cpl_tail, !env.sb.cpl_phase));
+        env.sb.error($sformatf(
+                     "CPL_TAIL reads %h, expected index %0d and wrap parity %0d",
+                     value,
+                     env.sb.cpl_tail,
+                     !env.sb.cpl_phase
+                     ));
       env.fw.read(R_ESC_TAIL, value);
       if (value[4:0] != 5'(env.fw.esc_head))
-        env.sb.error($sformatf("ESC_TAIL reads %0d after firmware freed up to %0d", value[4:0],
-                               env.fw.esc_head));
+        env.sb.error(
+            $sformatf(
+            "ESC_TAIL reads %0d after firmware freed up to %0d", value[4:0], env.fw.esc_head));
       for (int r = 0; r < 12; r++) env.fw.check_reg(R_RETRY_TABLE + 16'(4 * r));
       env.fw.check_reg(R_CTRL);
       env.fw.check_reg(R_ITER_CAP);
@@ -587,14 +604,21 @@ package ndb_top_random_tests_pkg;
           "[%0t] soft_random: %0d shadow writes, %0d short and %0d wide commits, %0d left uncommitted, %0d pages blunted",
           $time, shadow_writes, short_commits, wide_commits, uncommitted_writes, blunted);
       if (rate_count != 0)
-        $display("[%0t] soft_random: raw rate at the best offset %.4f to %.4f, mean %.4f over %0d pages",
-                 $time, rate_min, rate_max, rate_sum / rate_count, rate_count);
+        $display(
+            "[%0t] soft_random: raw rate at the best offset %.4f to %.4f, mean %.4f over %0d pages",
+            $time,
+            rate_min,
+            rate_max,
+            rate_sum / rate_count,
+            rate_count
+        );
       if (ended_by_sense[0][1] + ended_by_sense[1][1] == 0)
         env.sb.error("no job completed on a hard decode");
       if (soft_outputs == 0) env.sb.error("no job completed on a soft decode");
       if (short_commits == 0 || wide_commits == 0)
-        env.sb.error($sformatf("%0d short and %0d wide commits, expected both kinds",
-                               short_commits, wide_commits));
+        env.sb.error(
+            $sformatf(
+            "%0d short and %0d wide commits, expected both kinds", short_commits, wide_commits));
       if (four_level_reads == 0) env.sb.error("no four-level read was sent");
     endfunction
 
