@@ -26,16 +26,18 @@ full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
 in the small one).
 
 The mixed soft-path test ``soft_random`` takes ``+jobs=N`` as well, and runs
-48 jobs in the large build and 24 in the small one at full length. It runs
-in epochs of about six jobs. Between two epochs, with nothing in flight,
-firmware writes ``CTRL`` (check-node mode, deepest soft read, soft steps and
-rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and ``OFFSETS``, because the
-reference model applies a decode setting to every round that it decodes
-after the write. The first two epochs differ in both mode and depth, and
-every four epochs hold each pairing of the two. One epoch, with rebuild
-enabled and an iteration cap of 8, also reads a lost codeword of a stripe
-whose other dies read cleanly. Every port is busy at rates drawn for each
-epoch.
+48 jobs in the large build and 24 in the small one at full length.
+``dv/tests.list`` runs it with 12 jobs in each build, which took 56.6 s of
+CPU time in the large build and 53.6 s in the small one, in Verilator on a
+shared machine (``make test``). It runs in epochs of about six jobs. Between
+two epochs, with nothing in flight, firmware writes ``CTRL`` (check-node
+mode, deepest soft read, soft steps and rebuild), ``ITER_CAP``,
+``RETRY_CTRL`` and ``OFFSETS``, because the reference model applies a decode
+setting to every round that it decodes after the write. The first two epochs
+differ in both mode and depth, and every four epochs hold each pairing of
+the two. One epoch, with rebuild enabled and an iteration cap of 8, also
+reads a lost codeword of a stripe whose other dies read cleanly. Every port
+is busy at rates drawn for each epoch.
 
 Each job's page is programmed with a noise that puts the raw bit error rate
 of its hard bit, at its best threshold, between 0.5 and 1.1 times the
@@ -56,9 +58,10 @@ member reads the model decodes with the active table alone, and by default
 it changes only the tables of pages with no job in flight. The scoreboard
 takes the first table candidate of a round whose next request matches the
 one sent, so a commit that changes only the syndrome weight of a round in
-flight leaves it on the wrong history, and the rounds that follow are
-reported as mismatches. ``+busy_tables`` lifts that limit and sends half the
-changes to pages with a job in flight, and ``top_soft_random_busy`` runs it
+flight leaves it on the wrong history, and the round's record in the
+escalation report, or the rounds that follow, are reported as mismatches.
+``+busy_tables`` lifts that limit and sends half the changes to the table of
+a round that a job in flight has sent, and ``top_soft_random_busy`` runs it
 as a known issue of the testbench.
 
 At the end the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the
