@@ -429,8 +429,8 @@ package ndb_top_random_tests_pkg;
           live.push_back(env.sb.jobs[i]);
         if (live.size() != 0) begin
           ndb_job_pred p = live[env.rng.range(0, live.size()-1)];
-          die   = p.job.die;
-          page  = p.job.page_type;
+          die   = int'(p.job.die);
+          page  = int'(p.job.page_type);
           sense = p.next_sense;
           return 1;
         end
@@ -603,6 +603,9 @@ package ndb_top_random_tests_pkg;
       $display(
           "[%0t] soft_random: %0d shadow writes, %0d short and %0d wide commits, %0d left uncommitted, %0d pages blunted",
           $time, shadow_writes, short_commits, wide_commits, uncommitted_writes, blunted);
+      $display("[%0t] soft_random: tables written as default %0d, moved %0d, scaled %0d, blunt %0d",
+               $time, variant_count[V_DEFAULT], variant_count[V_JITTER], variant_count[V_SCALED],
+               variant_count[V_BLUNT]);
       if (rate_count != 0)
         $display(
             "[%0t] soft_random: raw rate at the best offset %.4f to %.4f, mean %.4f over %0d pages",
