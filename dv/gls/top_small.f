@@ -10,4 +10,5 @@ ndb_top.sv
 ../top/ndb_top_soft4_tests_pkg.sv
 ../top/tb_tbl_fault.sv
 ../top/ndb_top_table_tests_pkg.sv
+../top/ndb_top_random_tests_pkg.sv
 ../top/tb_top.sv
