@@ -27,17 +27,17 @@ in the small one).
 
 The mixed soft-path test ``soft_random`` takes ``+jobs=N`` as well, and runs
 48 jobs in the large build and 24 in the small one at full length.
-``dv/tests.list`` runs it with 12 jobs in each build, which took 56.6 s of
-CPU time in the large build and 53.6 s in the small one, in Verilator on a
-shared machine (``make test``). It runs in epochs of about six jobs. Between
-two epochs, with nothing in flight, firmware writes ``CTRL`` (check-node
-mode, deepest soft read, soft steps and rebuild), ``ITER_CAP``,
-``RETRY_CTRL`` and ``OFFSETS``, because the reference model applies a decode
-setting to every round that it decodes after the write. The first two epochs
-differ in both mode and depth, and every four epochs hold each pairing of
-the two. One epoch, with rebuild enabled and an iteration cap of 8, also
-reads a lost codeword of a stripe whose other dies read cleanly. Every port
-is busy at rates drawn for each epoch.
+``dv/tests.list`` runs it with 12 jobs in each build, which took 56.1 s of
+CPU time in the large build and 53.7 s in the small one, in Verilator
+(``make test``). It runs in epochs of about six jobs. Between two epochs,
+with nothing in flight, firmware writes ``CTRL`` (check-node mode, deepest
+soft read, soft steps and rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and
+``OFFSETS``, because the reference model applies a decode setting to every
+round that it decodes after the write. The first two epochs differ in both
+mode and depth, and every four epochs hold each pairing of the two. One
+epoch, with rebuild enabled and an iteration cap of 8, also reads a lost
+codeword of a stripe whose other dies read cleanly. Every port is busy at
+rates drawn for each epoch.
 
 Each job's page is programmed with a noise that puts the raw bit error rate
 of its hard bit, at its best threshold, between 0.5 and 1.1 times the
