@@ -78,7 +78,7 @@ module ndb_rebuild
   // Member read slot
   logic                                  mrd_valid_q;
   die_index_t                            mrd_die_q;
-  sense_count_e                          mrd_sense_q;
+  logic                                  mrd_soft_q;
   logic                                  mrd_fire;
   logic                                  slot_load;
   die_index_t                            pick;
@@ -199,7 +199,7 @@ module ndb_rebuild
     // Read sent
     if (mrd_fire) begin
       flight_next[mrd_die_q] = 1'b1;
-      if (mrd_sense_q == SENSE_SOFT3) retried_next[mrd_die_q] = 1'b1;
+      if (mrd_soft_q) retried_next[mrd_die_q] = 1'b1;
       if (ended_q) late_next[mrd_die_q] = 1'b1;
     end
 
@@ -293,11 +293,11 @@ module ndb_rebuild
     if (!rst_n) begin
       mrd_valid_q <= 1'b0;
       mrd_die_q   <= '0;
-      mrd_sense_q <= SENSE_HARD;
+      mrd_soft_q  <= 1'b0;
     end else if (slot_load) begin
       mrd_valid_q <= 1'b1;
       mrd_die_q   <= pick;
-      mrd_sense_q <= soft_q[pick] ? SENSE_SOFT3 : SENSE_HARD;
+      mrd_soft_q  <= soft_q[pick];
     end else if (mrd_fire) begin
       mrd_valid_q <= 1'b0;
     end
@@ -306,7 +306,7 @@ module ndb_rebuild
   assign rb.mrd_valid = mrd_valid_q;
   assign rb.mrd_job = owner_job;
   assign rb.mrd_die = DIE_W'(mrd_die_q);
-  assign rb.mrd_sense = mrd_sense_q;
+  assign rb.mrd_sense = mrd_soft_q ? SENSE_SOFT3 : SENSE_HARD;
 
   // Queue passed members for the XOR engine, late ones included so that
   // their banks go back in order
