@@ -101,6 +101,7 @@ module ndb_regs
   localparam int NumCounters = NumEventCounters + 2 * NUM_CORES;
   localparam int CounterW = 32;
   localparam int AmountW = ITER_W;
+  localparam int DpErrorCounter = 9;
   localparam int NumWideTables = NUM_DIES * PAGE_TYPES;
   localparam int NumTables = NumWideTables * SHORT_TABLE_SENSES;
   localparam int CommitWideBit = 8;
@@ -549,6 +550,14 @@ module ndb_regs
     end
   end
 
+  // Increment width of each counter: the error sources counted together, an
+  // iteration count, or one event
+  function automatic int amount_width(int index);
+    if (index == DpErrorCounter) return $bits(dp_error_count);
+    if ((index >= NumEventCounters) && ((index - NumEventCounters) % 2 == 1)) return AmountW;
+    return 1;
+  endfunction
+
   // Feed the counters
   assign counter_clear = reg_write && (addr_q == AddrCntClear) && pwdata[0];
 
@@ -561,7 +570,7 @@ module ndb_regs
   assign counter_amount[6] = AmountW'(events.timeout);
   assign counter_amount[7] = AmountW'(events.stale_beat);
   assign counter_amount[8] = AmountW'(events.stale_response);
-  assign counter_amount[9] = AmountW'(dp_error_count);
+  assign counter_amount[DpErrorCounter] = AmountW'(dp_error_count);
   assign counter_amount[10] = AmountW'(events.erased_page);
   assign counter_amount[11] = AmountW'(events.round_issued);
   assign counter_amount[12] = AmountW'(events.rebuild_done);
@@ -575,15 +584,18 @@ module ndb_regs
         events.decode_done[core] ? events.decode_iterations[core] : '0;
   end
 
+  // Register only the increment bits that an event can set
   for (genvar index = 0; index < NumCounters; index++) begin : g_counter
+    localparam int Width = amount_width(index);
+
     ndb_regs_counter #(
         .WIDTH   (CounterW),
-        .AMOUNT_W(AmountW)
+        .AMOUNT_W(Width)
     ) u_counter (
         .clk   (clk),
         .rst_n (rst_n),
         .clear (counter_clear),
-        .amount(counter_amount[index]),
+        .amount(counter_amount[index][Width-1:0]),
         .value (counter_value[index])
     );
   end
