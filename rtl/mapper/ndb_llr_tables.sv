@@ -39,6 +39,7 @@ module ndb_llr_tables
   localparam int unsigned WideWordW = WideEntriesW + CRC_W;
   localparam int unsigned ImageW = LLR_TABLE_ENTRIES * 8;
   localparam int unsigned EntriesPerReg = 4;
+  localparam int unsigned RspEntriesW = EntriesPerReg * LLR_W;
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitW = TableIndexW + 1;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
@@ -99,6 +100,18 @@ module ndb_llr_tables
   localparam table_t ResetSoft3 = reset_table(3);
   localparam table_t ResetSoft4 = reset_table(4);
 
+  // Pick the reset table of a walk step
+  function automatic table_t reset_entries(input logic wide, input logic [1:0] phase);
+    case ({
+      wide, phase
+    })
+      3'b000:  return ResetHard;
+      3'b001:  return ResetSoft2;
+      3'b010:  return ResetSoft3;
+      default: return ResetSoft4;
+    endcase
+  endfunction
+
   // Byte e of the CRC image holds entry e
   function automatic logic [ImageW-1:0] image(input table_t entries);
     logic [ImageW-1:0] bytes;
@@ -141,8 +154,9 @@ module ndb_llr_tables
   table_t                    walk_default;
   logic                      walk_write_q;
   logic                      walk_write_wide_q;
+  logic   [             1:0] walk_write_phase_q;
   logic   [       WalkW-1:0] walk_addr_q;
-  table_t                    walk_entries_q;
+  table_t                    walk_entries;
 
   // Commits queue behind each other
   logic                      commit_push;
@@ -212,7 +226,7 @@ module ndb_llr_tables
   table_t                    merged_q;
   logic                      rsp_valid_q;
   logic                      rsp_error_q;
-  logic   [  APB_DATA_W-1:0] rsp_rdata_q;
+  logic   [ RspEntriesW-1:0] rsp_entries_q;
   logic                      fetch_rsp_q;
   logic                      fetch_bad_q;
   table_t                    fetch_entries_q;
@@ -252,22 +266,17 @@ module ndb_llr_tables
     end
   end
 
-  always_comb begin
-    case ({
-      walk_wide_q, walk_phase_q
-    })
-      3'b000:  walk_default = ResetHard;
-      3'b001:  walk_default = ResetSoft2;
-      3'b010:  walk_default = ResetSoft3;
-      default: walk_default = ResetSoft4;
-    endcase
+  assign walk_default = reset_entries(walk_wide_q, walk_phase_q);
+
+  // Register the walk step and pick its entries after the register, because
+  // the four reset tables share many bits
+  always_ff @(posedge clk) begin
+    walk_write_wide_q  <= walk_wide_q;
+    walk_write_phase_q <= walk_phase_q;
+    walk_addr_q        <= walk_ptr_q;
   end
 
-  always_ff @(posedge clk) begin
-    walk_write_wide_q <= walk_wide_q;
-    walk_addr_q       <= walk_ptr_q;
-    walk_entries_q    <= walk_default;
-  end
+  assign walk_entries = reset_entries(walk_write_wide_q, walk_write_phase_q);
 
   assign init_done = !walking_q && !walk_write_q && rst_n;
 
@@ -428,7 +437,7 @@ module ndb_llr_tables
       shadow_we    = 1'b1;
       shadow_wide  = walk_write_wide_q;
       shadow_index = TableIndexW'(walk_addr_q);
-      shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
+      shadow_wdata = '{crc: write_crc, entries: walk_entries};
     end else if (commit_take) begin
       shadow_en    = in_range(commit_head_wide, commit_head_table);
       shadow_wide  = commit_head_wide;
@@ -455,7 +464,7 @@ module ndb_llr_tables
       active_we    = 1'b1;
       active_wide  = walk_write_wide_q;
       active_index = TableIndexW'(walk_addr_q);
-      active_wdata = '{crc: write_crc, entries: walk_entries_q};
+      active_wdata = '{crc: write_crc, entries: walk_entries};
     end else if (commit_install) begin
       active_en = 1'b1;
       active_we = 1'b1;
@@ -613,10 +622,10 @@ module ndb_llr_tables
   end
 
   always_ff @(posedge clk) begin
-    rsp_rdata_q <= '0;
+    rsp_entries_q <= '0;
     if ((op_q == OP_FW_READ) && !check_bad) begin
       for (int e = 0; e < EntriesPerReg; e++) begin
-        rsp_rdata_q[8*e+:LLR_W] <= check_word_q.entries[EntriesPerReg*fw_word_q+e];
+        rsp_entries_q[LLR_W*e+:LLR_W] <= check_word_q.entries[EntriesPerReg*fw_word_q+e];
       end
     end
     if (op_q == OP_FETCH) begin
@@ -625,9 +634,16 @@ module ndb_llr_tables
     end
   end
 
+  // Place each entry in the low bits of its byte
+  always_comb begin
+    tbl.rsp_rdata = '0;
+    for (int e = 0; e < EntriesPerReg; e++) begin
+      tbl.rsp_rdata[8*e+:LLR_W] = rsp_entries_q[LLR_W*e+:LLR_W];
+    end
+  end
+
   assign tbl.rsp_valid   = rsp_valid_q && rst_n;
   assign tbl.rsp_error   = rsp_error_q;
-  assign tbl.rsp_rdata   = rsp_rdata_q;
   assign fetch_rsp_valid = fetch_rsp_q && rst_n;
   assign fetch_entries   = fetch_entries_q;
   assign fetch_error     = fetch_bad_q;
