@@ -37,12 +37,13 @@ module ndb_checker
   logic                          pending_valid;
   core_id_t                      pending_core;
   bank_id_t                      pending_bank;
-  data_source_e                  pending_source;
+  logic                          pending_rebuild;
   logic                          reading;
+  logic                          req_rebuild;
   logic                          req_fire;
   logic                          read_done;
   logic                          load;
-  word_addr_t                    flight_addr    [HD_RD_LATENCY];
+  word_addr_t                    flight_addr     [HD_RD_LATENCY];
   chk_ctx_t                      new_ctx;
   chk_ctx_t                      ctx;
   logic                          ctx_empty;
@@ -84,36 +85,39 @@ module ndb_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_valid  <= 1'b0;
-      pending_core   <= '0;
-      pending_bank   <= '0;
-      pending_source <= SRC_HD_BANK;
+      pending_valid   <= 1'b0;
+      pending_core    <= '0;
+      pending_bank    <= '0;
+      pending_rebuild <= 1'b0;
     end else if (cmd_fire) begin
-      pending_valid  <= 1'b1;
-      pending_core   <= chk.cmd_core;
-      pending_bank   <= chk.cmd_bank;
-      pending_source <= chk.cmd_source;
+      pending_valid   <= 1'b1;
+      pending_core    <= chk.cmd_core;
+      pending_bank    <= chk.cmd_bank;
+      pending_rebuild <= (chk.cmd_source == SRC_REBUILD);
     end else if (load) begin
       pending_valid <= 1'b0;
     end
   end
 
   // Read words 0 to 131 in order, one a cycle while the banks accept
-  assign hd_rd.req_valid = rst_n && reading;
+  // The source is held as one flag, because the sources are the banks and
+  // the rebuild buffer alone.
+  assign hd_rd.req_valid  = rst_n && reading;
+  assign hd_rd.req_source = req_rebuild ? SRC_REBUILD : SRC_HD_BANK;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading          <= 1'b0;
-      hd_rd.req_addr   <= '0;
-      hd_rd.req_core   <= '0;
-      hd_rd.req_bank   <= '0;
-      hd_rd.req_source <= SRC_HD_BANK;
+      reading        <= 1'b0;
+      hd_rd.req_addr <= '0;
+      hd_rd.req_core <= '0;
+      hd_rd.req_bank <= '0;
+      req_rebuild    <= 1'b0;
     end else if (load) begin
-      reading          <= 1'b1;
-      hd_rd.req_addr   <= '0;
-      hd_rd.req_core   <= pending_core;
-      hd_rd.req_bank   <= pending_bank;
-      hd_rd.req_source <= pending_source;
+      reading        <= 1'b1;
+      hd_rd.req_addr <= '0;
+      hd_rd.req_core <= pending_core;
+      hd_rd.req_bank <= pending_bank;
+      req_rebuild    <= pending_rebuild;
     end else if (req_fire) begin
       hd_rd.req_addr <= hd_rd.req_addr + 1'b1;
       if (read_done) reading <= 1'b0;

@@ -55,6 +55,8 @@ module tb_checker;
   logic [HD_WORD_W-1:0] bank_data[Banks][HD_WORDS];
   crc_t bank_crc[Banks][HD_WORDS];
   bit bank_busy[Banks];
+  data_source_e bank_source[Banks];
+  int unsigned source_reads[2];
 
   int unsigned bank_ready_pct = 70;
   int unsigned res_ready_pct = 70;
@@ -63,6 +65,7 @@ module tb_checker;
   logic [31:0] gen_state;
   logic [31:0] bank_state;
   logic [31:0] seq_state;
+  logic [31:0] source_state;
 
   function automatic int unsigned roll(inout logic [31:0] state, input int unsigned range);
     return next_random(state) % range;
@@ -145,6 +148,20 @@ module tb_checker;
   assign hd_if.rsp_valid = bank_stage2_valid;
   assign hd_if.rsp_data  = bank_data[bank_stage2_bank][bank_stage2_addr%HD_WORDS];
   assign hd_if.rsp_crc   = bank_crc[bank_stage2_bank][bank_stage2_addr%HD_WORDS];
+
+  // Check that every read names the source of its command
+  always @(posedge clk) begin
+    data_source_e wanted;
+    if (rst_n && hd_if.req_valid && hd_if.req_ready) begin
+      wanted = bank_source[{hd_if.req_core, hd_if.req_bank}];
+      if (hd_if.req_source != wanted) begin
+        harness.fail($sformatf(
+                     "read from %s for a command from %s", hd_if.req_source.name(), wanted.name()));
+      end
+      if (hd_if.req_source == SRC_REBUILD) source_reads[1]++;
+      else source_reads[0]++;
+    end
+  end
 
   // Note the first and last read accepted while the rate is measured
   always @(posedge clk) begin
@@ -271,11 +288,12 @@ module tb_checker;
     cmd_expect[n] = model_verdict(b, kind, ref_tag, app_tag, app_mask);
     if (cmd_expect[n] == CHK_DP_ERR) dp_expected++;
     bank_busy[b] = 1'b1;
+    bank_source[b] = (roll(source_state, 2) == 0) ? SRC_HD_BANK : SRC_REBUILD;
 
     chk_if.cmd_valid = 1'b1;
     chk_if.cmd_job = cmd_job[n];
     chk_if.cmd_kind = kind;
-    chk_if.cmd_source = SRC_HD_BANK;
+    chk_if.cmd_source = bank_source[b];
     chk_if.cmd_core = core_id_t'(b / 2);
     chk_if.cmd_bank = bank_id_t'(b % 2);
     chk_if.cmd_ref_tag = ref_tag;
@@ -315,9 +333,10 @@ module tb_checker;
     faults_t f;
     check_kind_e kind;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    gen_state  = 32'h1234_5678 ^ seed;
+    gen_state = 32'h1234_5678 ^ seed;
     bank_state = 32'h7F4A_7C15 ^ (seed * 13);
-    seq_state  = 32'h2545_F491 ^ (seed * 31);
+    seq_state = 32'h2545_F491 ^ (seed * 31);
+    source_state = 32'h5BD1_E995 ^ (seed * 7);
     $display("tb_checker: seed %0d", seed);
 
     issued = 0;
@@ -325,8 +344,12 @@ module tb_checker;
     dp_expected = 0;
     dp_events = 0;
     rate_window = 1'b0;
-    for (int b = 0; b < Banks; b++) bank_busy[b] = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_busy[b]   = 1'b0;
+      bank_source[b] = SRC_HD_BANK;
+    end
     for (int r = 0; r < 8; r++) result_seen[r] = 0;
+    source_reads = '{0, 0};
     none = '0;
     chk_if.cmd_valid = 1'b0;
     rst_n = 1'b0;
@@ -454,6 +477,9 @@ module tb_checker;
     if (dp_events != dp_expected) begin
       harness.fail($sformatf("%0d checker data-path events, expected %0d", dp_events, dp_expected));
     end
+    $display("reads: %0d from the banks, %0d from the rebuild buffer", source_reads[0],
+             source_reads[1]);
+    if (source_reads[0] == 0 || source_reads[1] == 0) harness.fail("a read source never used");
     $display("verdicts: pass %0d, dp %0d, crc %0d, guard %0d, ref %0d, app %0d",
              result_seen[CHK_PASS], result_seen[CHK_DP_ERR], result_seen[CHK_CRC_FAIL],
              result_seen[CHK_GUARD_FAIL], result_seen[CHK_REF_TAG_FAIL],
