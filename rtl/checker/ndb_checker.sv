@@ -1,7 +1,9 @@
 // Post-decode checker
 module ndb_checker
   import ndb_pkg::*;
-(
+#(
+    parameter bit PARITY_CHECKS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,10 +17,14 @@ module ndb_checker
   localparam int unsigned OpenW = $clog2(OpenMax + 1);
   localparam word_addr_t LastWord = word_addr_t'(HD_WORDS - 1);
 
+  // Without parity-only checks the kind is full or data, which bit 0 tells
+  // apart, so only that bit is queued
+  localparam int unsigned KindW = PARITY_CHECKS ? $bits(check_kind_e) : 1;
+
   // Command fields that the verdict needs
   typedef struct packed {
     job_id_t              job;
-    check_kind_e          kind;
+    logic [KindW-1:0]     kind;
     logic [REF_TAG_W-1:0] ref_tag;
     logic [APP_TAG_W-1:0] app_tag;
     logic [APP_TAG_W-1:0] app_mask;
@@ -46,6 +52,7 @@ module ndb_checker
   word_addr_t                    flight_addr     [HD_RD_LATENCY];
   chk_ctx_t                      new_ctx;
   chk_ctx_t                      ctx;
+  check_kind_e                   ctx_kind;
   logic                          ctx_empty;
   logic                          sums_valid;
   logic                          word_error;
@@ -133,7 +140,7 @@ module ndb_checker
   // Queue the command fields for the verdict
   assign new_ctx = '{
           job: chk.cmd_job,
-          kind: chk.cmd_kind,
+          kind: chk.cmd_kind[KindW-1:0],
           ref_tag: chk.cmd_ref_tag,
           app_tag: chk.cmd_app_tag,
           app_mask: chk.cmd_app_mask,
@@ -175,6 +182,8 @@ module ndb_checker
   );
 
   // Register the comparisons that the command's kind asks for
+  assign ctx_kind = check_kind_e'($bits(check_kind_e)'(ctx.kind));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fail_valid <= 1'b0;
@@ -186,10 +195,10 @@ module ndb_checker
   always_ff @(posedge clk) begin
     if (sums_valid) begin
       fail_dp    <= word_error;
-      fail_crc   <= (ctx.kind != CHECK_PARITY) && crc_mismatch;
-      fail_guard <= (ctx.kind != CHECK_PARITY) && guard_mismatch;
-      fail_ref   <= (ctx.kind == CHECK_FULL) && (ref_tag != ctx.ref_tag);
-      fail_app   <= (ctx.kind == CHECK_FULL) && (((app_tag ^ ctx.app_tag) & ctx.app_mask) != '0);
+      fail_crc   <= (ctx_kind != CHECK_PARITY) && crc_mismatch;
+      fail_guard <= (ctx_kind != CHECK_PARITY) && guard_mismatch;
+      fail_ref   <= (ctx_kind == CHECK_FULL) && (ref_tag != ctx.ref_tag);
+      fail_app   <= (ctx_kind == CHECK_FULL) && (((app_tag ^ ctx.app_tag) & ctx.app_mask) != '0);
     end
   end
 
@@ -227,9 +236,10 @@ module ndb_checker
   assign chk.res_result = res_head.result;
   assign chk.res_member = res_head.member;
 
-  // The queue state is checked by the assertions
+  // The queue state is checked by the assertions, and the kind's high bit is
+  // not read without parity-only checks
   logic unused_inputs;
-  assign unused_inputs = ctx_empty;
+  assign unused_inputs = ctx_empty || chk.cmd_kind[1];
 
   // Count a payload with a word CRC error once
   always_comb begin

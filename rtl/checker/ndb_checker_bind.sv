@@ -1,5 +1,7 @@
 // Post-decode checker assertion bind
-bind ndb_checker ndb_checker_sva u_checker_sva (
+bind ndb_checker ndb_checker_sva #(
+    .PARITY_CHECKS(PARITY_CHECKS)
+) u_checker_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .cmd_valid   (chk.cmd_valid),

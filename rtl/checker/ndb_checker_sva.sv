@@ -1,7 +1,9 @@
 // Post-decode checker assertions
 module ndb_checker_sva
   import ndb_pkg::*;
-(
+#(
+    parameter bit PARITY_CHECKS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -65,6 +67,10 @@ module ndb_checker_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_kind != 2'd3)
   else $error("checker: unknown check kind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !PARITY_CHECKS |-> cmd_kind != CHECK_PARITY)
+  else $error("checker: parity-only check in a build without them");
 
   // Verdict handshake and its values
   assert property (@(posedge clk) disable iff (!rst_n)
