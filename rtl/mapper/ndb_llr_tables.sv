@@ -100,18 +100,6 @@ module ndb_llr_tables
   localparam table_t ResetSoft3 = reset_table(3);
   localparam table_t ResetSoft4 = reset_table(4);
 
-  // Pick the reset table of a walk step
-  function automatic table_t reset_entries(input logic wide, input logic [1:0] phase);
-    case ({
-      wide, phase
-    })
-      3'b000:  return ResetHard;
-      3'b001:  return ResetSoft2;
-      3'b010:  return ResetSoft3;
-      default: return ResetSoft4;
-    endcase
-  endfunction
-
   // Byte e of the CRC image holds entry e
   function automatic logic [ImageW-1:0] image(input table_t entries);
     logic [ImageW-1:0] bytes;
@@ -154,9 +142,8 @@ module ndb_llr_tables
   table_t                    walk_default;
   logic                      walk_write_q;
   logic                      walk_write_wide_q;
-  logic   [             1:0] walk_write_phase_q;
   logic   [       WalkW-1:0] walk_addr_q;
-  table_t                    walk_entries;
+  table_t                    walk_entries_q;
 
   // Commits queue behind each other
   logic                      commit_push;
@@ -266,17 +253,22 @@ module ndb_llr_tables
     end
   end
 
-  assign walk_default = reset_entries(walk_wide_q, walk_phase_q);
-
-  // Register the walk step and pick its entries after the register, because
-  // the four reset tables share many bits
-  always_ff @(posedge clk) begin
-    walk_write_wide_q  <= walk_wide_q;
-    walk_write_phase_q <= walk_phase_q;
-    walk_addr_q        <= walk_ptr_q;
+  always_comb begin
+    case ({
+      walk_wide_q, walk_phase_q
+    })
+      3'b000:  walk_default = ResetHard;
+      3'b001:  walk_default = ResetSoft2;
+      3'b010:  walk_default = ResetSoft3;
+      default: walk_default = ResetSoft4;
+    endcase
   end
 
-  assign walk_entries = reset_entries(walk_write_wide_q, walk_write_phase_q);
+  always_ff @(posedge clk) begin
+    walk_write_wide_q <= walk_wide_q;
+    walk_addr_q       <= walk_ptr_q;
+    walk_entries_q    <= walk_default;
+  end
 
   assign init_done = !walking_q && !walk_write_q && rst_n;
 
@@ -437,7 +429,7 @@ module ndb_llr_tables
       shadow_we    = 1'b1;
       shadow_wide  = walk_write_wide_q;
       shadow_index = TableIndexW'(walk_addr_q);
-      shadow_wdata = '{crc: write_crc, entries: walk_entries};
+      shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_take) begin
       shadow_en    = in_range(commit_head_wide, commit_head_table);
       shadow_wide  = commit_head_wide;
@@ -464,7 +456,7 @@ module ndb_llr_tables
       active_we    = 1'b1;
       active_wide  = walk_write_wide_q;
       active_index = TableIndexW'(walk_addr_q);
-      active_wdata = '{crc: write_crc, entries: walk_entries};
+      active_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_install) begin
       active_en = 1'b1;
       active_we = 1'b1;
