@@ -39,6 +39,7 @@ module ndb_llr_tables
   localparam int unsigned WideWordW = WideEntriesW + CRC_W;
   localparam int unsigned ImageW = LLR_TABLE_ENTRIES * 8;
   localparam int unsigned EntriesPerReg = 4;
+  localparam int unsigned RspEntriesW = EntriesPerReg * LLR_W;
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitW = TableIndexW + 1;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
@@ -212,7 +213,7 @@ module ndb_llr_tables
   table_t                    merged_q;
   logic                      rsp_valid_q;
   logic                      rsp_error_q;
-  logic   [  APB_DATA_W-1:0] rsp_rdata_q;
+  logic   [ RspEntriesW-1:0] rsp_entries_q;
   logic                      fetch_rsp_q;
   logic                      fetch_bad_q;
   table_t                    fetch_entries_q;
@@ -613,10 +614,10 @@ module ndb_llr_tables
   end
 
   always_ff @(posedge clk) begin
-    rsp_rdata_q <= '0;
+    rsp_entries_q <= '0;
     if ((op_q == OP_FW_READ) && !check_bad) begin
       for (int e = 0; e < EntriesPerReg; e++) begin
-        rsp_rdata_q[8*e+:LLR_W] <= check_word_q.entries[EntriesPerReg*fw_word_q+e];
+        rsp_entries_q[LLR_W*e+:LLR_W] <= check_word_q.entries[EntriesPerReg*fw_word_q+e];
       end
     end
     if (op_q == OP_FETCH) begin
@@ -625,9 +626,16 @@ module ndb_llr_tables
     end
   end
 
+  // Place each entry in the low bits of its byte
+  always_comb begin
+    tbl.rsp_rdata = '0;
+    for (int e = 0; e < EntriesPerReg; e++) begin
+      tbl.rsp_rdata[8*e+:LLR_W] = rsp_entries_q[LLR_W*e+:LLR_W];
+    end
+  end
+
   assign tbl.rsp_valid   = rsp_valid_q && rst_n;
   assign tbl.rsp_error   = rsp_error_q;
-  assign tbl.rsp_rdata   = rsp_rdata_q;
   assign fetch_rsp_valid = fetch_rsp_q && rst_n;
   assign fetch_entries   = fetch_entries_q;
   assign fetch_error     = fetch_bad_q;
