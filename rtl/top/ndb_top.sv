@@ -258,7 +258,10 @@ module ndb_top
     );
   end
 
-  ndb_checker u_checker (
+  // The sequencer asks for full and data checks only
+  ndb_checker #(
+      .PARITY_CHECKS(1'b0)
+  ) u_checker (
       .clk(clk),
       .rst_n(rst_n),
       .chk(chk_if.chk),
