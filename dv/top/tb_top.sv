@@ -14,6 +14,7 @@ module tb_top #(
   import ndb_top_cover_tests_pkg::*;
   import ndb_top_soft4_tests_pkg::*;
   import ndb_top_table_tests_pkg::*;
+  import ndb_top_misc_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -188,6 +189,7 @@ module tb_top #(
   tb_rb_fault rb_fault (.clk(clk));
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
   tb_tbl_fault tbl_fault (.clk(clk));
+  tb_counter_fault #(.NUM_CORES(NUM_CORES)) counter_fault (.clk(clk));
 `endif
 
   initial begin : main
@@ -197,6 +199,7 @@ module tb_top #(
     ndb_top_cover_tests cover_tests;
     ndb_top_soft4_tests soft4_tests;
     ndb_top_table_tests table_tests;
+    ndb_top_misc_tests misc_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -219,7 +222,10 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_table_tests::handles(test_name)) begin
+    if (ndb_top_misc_tests::handles(test_name)) begin
+      misc_tests = new(env);
+      misc_tests.run_test(test_name);
+    end else if (ndb_top_table_tests::handles(test_name)) begin
       table_tests = new(env);
       table_tests.run_test(test_name);
     end else if (ndb_top_soft4_tests::handles(test_name)) begin

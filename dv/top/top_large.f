@@ -2,12 +2,14 @@
 -F ../../rtl/ndb_sva.f
 -F ../models/ndb_tb_models.f
 tb_tbl_fault.sv
+tb_counter_fault.sv
 ndb_top_env_pkg.sv
 ndb_top_tests_pkg.sv
 ndb_top_rebuild_tests_pkg.sv
 ndb_top_cover_tests_pkg.sv
 ndb_top_soft4_tests_pkg.sv
 ndb_top_table_tests_pkg.sv
+ndb_top_misc_tests_pkg.sv
 tb_rb_fault.sv
 tb_rb_buffer_fault.sv
 tb_top.sv

@@ -1,0 +1,363 @@
+// Top-level counter tests
+
+package ndb_top_misc_tests_pkg;
+  import ndb_tb_common_pkg::*;
+  import ndb_channel_model_pkg::*;
+  import ndb_ref_model_pkg::*;
+  import ndb_scoreboard_pkg::*;
+  import ndb_top_env_pkg::*;
+  import ndb_top_tests_pkg::*;
+  import tb_counter_fault_pkg::*;
+
+  localparam bit [31:0] COUNTER_TOP = 32'hFFFF_FFFF;
+
+  // Preset of the saturation phase, a few events below the top
+  localparam bit [31:0] COUNTER_PRESET = COUNTER_TOP - 32'd3;
+
+  // Round time-out of the counter test, short enough for a lost response
+  localparam bit [31:0] COUNTER_TIMEOUT = 32'd20000;
+
+  // Job offers placed around the CNT_CLEAR write, in cycles from it
+  localparam int CLEAR_FIRST_DELTA = -2;
+  localparam int CLEAR_LAST_DELTA = 2;
+
+  class ndb_top_misc_tests extends ndb_top_tests;
+
+    // Port events by rising edge, for the CNT_CLEAR alignment
+    longint edge_count;
+    longint clear_edge;
+    longint accept_edges[$];
+    longint request_edges[$];
+
+    function new(ndb_top_env environment);
+      super.new(environment);
+      edge_count = 0;
+      clear_edge = -1;
+    endfunction
+
+    static function bit handles(string name);
+      case (name)
+        "counters": return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Record CNT_CLEAR writes, job handshakes and read requests by the edge that samples them
+    task monitor_ports();
+      forever begin
+        @(posedge env.ctrl.clk);
+        edge_count++;
+        if (env.fw.vif.psel && env.fw.vif.penable && env.fw.vif.pready && env.fw.vif.pwrite &&
+            env.fw.vif.paddr == R_CNT_CLEAR && env.fw.vif.pwdata[0])
+          clear_edge = edge_count;
+        if (env.job_vif.valid && env.job_vif.ready) accept_edges.push_back(edge_count);
+        if (env.chan.vif.req_valid) request_edges.push_back(edge_count);
+      end
+    endtask
+
+    // Forget every counted event in the models, as CNT_CLEAR does in the block
+    function void zero_model_counts();
+      foreach (env.sb.expected[k]) env.sb.expected[k] = 0;
+      env.sb.decodes = 0;
+      env.sb.iterations = 0;
+      env.chan.stale_beats_sent = 0;
+      env.chan.stale_responses_sent = 0;
+      env.chan.requests_seen = 0;
+    endfunction
+
+    // Clear every counter while nothing is counted, and check that each reads 0
+    task clear_counters(string why);
+      $display("[%0t] %s: CNT_CLEAR", $time, why);
+      env.fw.write(R_CNT_CLEAR, 32'h1);
+      zero_model_counts();
+      env.wait_cycles(4);
+      env.check_counters();
+    endtask
+
+    // Wait for the traffic to end, and service the rings by hand
+    task drain(string what);
+      env.wait_done(2000000, what);
+      env.fw.drain_completions();
+      env.fw.drain_escalations();
+    endtask
+
+    // A page that the model takes to the outcome asked for on the first try
+    task page_job(int die, int page_mask, outcome_e want, output ndb_job job);
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        ndb_job jobs[$];
+        string order;
+        env.add_page_jobs(die, page_mask, jobs);
+        job = jobs[0];
+        job.rebuild_en = 0;
+        if (dry_run(job, order).kind == want) return;
+      end
+      env.sb.error($sformatf("no page on die %0d reaches %s in the model", die, want.name()));
+      env.finish();
+    endtask
+
+    // Jobs that raise every event that a hard ladder can count
+    task counter_traffic(int first_die, int unsigned clean_jobs);
+      ndb_job job;
+      int clean = first_die % env.num_dies;
+      int faulty = (first_die + 1) % env.num_dies;
+      int dead = (first_die + 2) % env.num_dies;
+      int erased = (first_die + 3) % env.num_dies;
+      bit [23:0] row;
+      set_profile(clean, CLEAN_SIGMA, 0.0);
+      set_profile(faulty, CLEAN_SIGMA, 0.0);
+      set_profile(dead, DEAD_SIGMA, DEAD_RETENTION);
+      set_profile(erased, CLEAN_SIGMA, 0.0);
+      for (int n = 0; n < clean_jobs; n++) begin
+        page_job(clean, 1 << (n % 3), O_OUTPUT, job);
+        env.submit(job);
+      end
+
+      // Transfer error with a late response, NAND error with a late plane, lost response
+      page_job(faulty, 3'b001, O_OUTPUT, job);
+      env.chan.add_fault(F_CORRUPT_CRC, job.die, job.row, job.cw_index, job.page_type, 1, 2500);
+      env.submit(job);
+      page_job(faulty, 3'b010, O_OUTPUT, job);
+      env.chan.add_fault(F_NAND_ERR, job.die, job.row, job.cw_index, job.page_type, 1, 2500);
+      env.submit(job);
+      page_job(faulty, 3'b100, O_OUTPUT, job);
+      env.chan.add_fault(F_DROP_RSP, job.die, job.row, job.cw_index, job.page_type, 1);
+      env.submit(job);
+
+      // Ladder used up, then an erased page
+      page_job(dead, 3'b100, O_ESCALATE, job);
+      env.submit(job);
+      row = env.new_row(erased);
+      env.flash.erase(4'(erased), row, 0, 1, 3);
+      job = env.make_job(erased, row, 0, 1, {env.rng.u32(), env.rng.u32()}, 16'h0, 16'h0);
+      job.rebuild_en = 0;
+      env.submit(job);
+    endtask
+
+    // A page whose reference tag fails after a clean decode
+    task miscorrect_job(int die);
+      payload_t pages[3];
+      bit [31:0] words[PAYLOAD_BYTES/4];
+      bit [63:0] lba = {env.rng.u32(), env.rng.u32()};
+      bit [63:0] wrong = lba ^ 64'h0000_0000_0001_0000;
+      bit [23:0] row = env.new_row(die);
+      bit [31:0] crc;
+      ndb_job job;
+      set_profile(die, CLEAN_SIGMA, 0.0);
+      for (int t = 0; t < 3; t++) begin
+        env.rng.fill_words(words);
+        payload_fill(words, pages[t], lba, 16'h1234);
+      end
+      for (int k = 0; k < 4; k++) pages[0][REF_TAG_OFFSET+k] = wrong[8*(3-k)+:8];
+      crc = crc32c_payload(pages[0], CRC_OFFSET);
+      for (int k = 0; k < 4; k++) pages[0][CRC_OFFSET+k] = crc[8*k+:8];
+      env.flash.write_page(4'(die), row, 1, pages[0], pages[1], pages[2]);
+      job = env.make_job(die, row, 1, 0, lba, 16'h1234, 16'hFFFF);
+      job.rebuild_en = 0;
+      env.submit(job);
+    endtask
+
+    // Offer one job so that the block samples it delta cycles after CNT_CLEAR
+    task clear_against_accept(int delta, output longint seen);
+      ndb_job job;
+      bit [31:0] unused;
+      bit slverr;
+      longint accepts_kept;
+      longint requests_lost;
+      clear_counters($sformatf("clear against a job, %0d cycles", delta));
+      page_job(0, 3'b001, O_OUTPUT, job);
+      accept_edges.delete();
+      request_edges.delete();
+      clear_edge = -1;
+      env.job_per_mille = 1000;
+
+      // The write completes at the third edge after its setup edge, and the job
+      // pushed after edge k is driven from edge k + 1 and taken at edge k + 2
+      @(posedge env.ctrl.clk);
+      fork
+        begin
+          repeat (3) @(posedge env.ctrl.clk);
+          env.fw.access_now(1, R_CNT_CLEAR, 32'h1, unused, slverr);
+        end
+      join_none
+      repeat (4 + delta) @(posedge env.ctrl.clk);
+      @(negedge env.ctrl.clk);
+      env.submit(job);
+      drain("counters");
+      if (clear_edge < 0 || accept_edges.size() != 1) begin
+        env.sb.error($sformatf(
+                     "clear against a job: %0d clear writes seen, %0d jobs taken",
+                     clear_edge < 0 ? 0 : 1,
+                     accept_edges.size()
+                     ));
+        seen = 99;
+        return;
+      end
+      seen = accept_edges[0] - clear_edge;
+
+      // An event before the clear or in its cycle is lost, one after it counts
+      accepts_kept = (seen > 0) ? 1 : 0;
+      requests_lost = 0;
+      foreach (request_edges[i]) if (request_edges[i] <= clear_edge) requests_lost++;
+      env.sb.expected[CNT_ACCEPTED] = accepts_kept;
+      env.chan.requests_seen -= int'(requests_lost);
+      $display("[%0t] counters: job taken %0d cycles after CNT_CLEAR, JOBS_ACCEPTED expected %0d",
+               $time, seen, accepts_kept);
+      env.check_counters();
+    endtask
+
+    // Compare every counter with min(preset + events, top). The core counters
+    // split their events in a way that the model does not predict.
+    task check_saturated(bit expect_top);
+      longint seen[CNT_COUNT];
+      longint decodes;
+      longint iterations;
+      longint per_core[2];
+      longint want[CNT_COUNT];
+      int unsigned saturated = 0;
+      bit [31:0] value;
+      longint core_decodes[2];
+      longint core_iterations[2];
+      env.fw.read_counters(seen, decodes, iterations, per_core);
+      foreach (want[k]) want[k] = env.sb.expected[k];
+      want[CNT_STALE_BEATS] = env.chan.stale_beats_sent;
+      want[CNT_STALE_RSP] = env.chan.stale_responses_sent;
+      want[CNT_ROUNDS] = env.chan.requests_seen;
+      for (int k = 0; k < CNT_COUNT; k++) begin
+        longint limit = longint'(COUNTER_PRESET) + want[k];
+        if (limit > longint'(COUNTER_TOP)) begin
+          limit = COUNTER_TOP;
+          saturated++;
+        end
+        if (seen[k] != limit)
+          env.sb.error($sformatf(
+                       "counter %s reads %h after %0d events from %h, expected %h",
+                       counter_e'(k),
+                       seen[k],
+                       want[k],
+                       COUNTER_PRESET,
+                       limit
+                       ));
+      end
+      for (int c = 0; c < env.num_cores; c++) begin
+        env.fw.read(R_DECODES0 + 16'(8 * c), value);
+        core_decodes[c] = value;
+        env.fw.read(R_DECODES0 + 16'(8 * c + 4), value);
+        core_iterations[c] = value;
+      end
+      check_core_split("DECODES", core_decodes, env.sb.decodes);
+      check_core_split("ITERATIONS", core_iterations, env.sb.iterations);
+      $display("[%0t] counters: %0d event counters saturated, decodes %0d, iterations %0d", $time,
+               saturated, env.sb.decodes, env.sb.iterations);
+      if (expect_top && saturated == 0) env.sb.error("no event counter reached its top");
+      if (expect_top && longint'(COUNTER_PRESET) + env.sb.iterations <= longint'(COUNTER_TOP))
+        env.sb.error("too few iterations to carry a core counter past its top");
+    endtask
+
+    // Each core counter holds the preset plus its own events, held at the top
+    function void check_core_split(string name, longint values[2], longint events);
+      longint counted = 0;
+      int unsigned at_top = 0;
+      for (int c = 0; c < env.num_cores; c++) begin
+        if (values[c] < longint'(COUNTER_PRESET) || values[c] > longint'(COUNTER_TOP))
+          env.sb.error($sformatf("%s%0d reads %h, outside %h to %h", name, c, values[c],
+                                 COUNTER_PRESET, COUNTER_TOP));
+        else if (values[c] == longint'(COUNTER_TOP)) at_top++;
+        else counted += values[c] - longint'(COUNTER_PRESET);
+      end
+      if (at_top == 0 && counted != events)
+        env.sb.error($sformatf("%s counters hold %0d events, expected %0d", name, counted, events));
+      if (at_top != 0 &&
+          counted + longint'(at_top) * longint'(COUNTER_TOP - COUNTER_PRESET) > events)
+        env.sb.error($sformatf(
+                     "%s counters: %0d at the top and %0d counted, more than %0d events",
+                     name,
+                     at_top,
+                     counted,
+                     events
+                     ));
+      if (events > 2 * longint'(COUNTER_TOP - COUNTER_PRESET) && at_top == 0)
+        env.sb.error($sformatf("%s: %0d events and no core counter at its top", name, events));
+    endfunction
+
+    // Counters after traffic, CNT_CLEAR against a job, and saturation
+    task counters();
+      longint seen;
+      bit [4:0] deltas_seen;
+      start(8, 2, COUNTER_TIMEOUT, 16);
+      fork
+        monitor_ports();
+      join_none
+
+      // Every event and core counter after traffic
+      $display("[%0t] counters: traffic with every hard-ladder event", $time);
+      counter_traffic(0, 3);
+      miscorrect_job(4 % env.num_dies);
+      env.wait_done(2000000, env.test_name);
+      env.fw.stop_service();
+      env.fw.drain_completions();
+      env.fw.drain_escalations();
+      env.check_counters();
+      for (int k = 0; k < CNT_COUNT; k++) begin
+        counter_e name = counter_e'(k);
+        bit counted = name inside {CNT_DP_ERRORS, CNT_REBUILDS, CNT_REBUILD_FAILURES, CNT_REFITS,
+                                   CNT_REFIT_SKIPS};
+        if (!counted && env.sb.expected[k] == 0 && !(name inside {CNT_STALE_BEATS, CNT_STALE_RSP, CNT_ROUNDS}))
+          env.sb.error($sformatf("traffic raised no %s event", name.name()));
+      end
+      if (env.chan.stale_beats_sent == 0 || env.chan.stale_responses_sent == 0)
+        env.sb.error("traffic sent no stale beat or no stale response");
+      if (env.sb.iterations == 0) env.sb.error("traffic ran no decode");
+
+      // CNT_CLEAR around a counted event
+      deltas_seen = 0;
+      for (int delta = CLEAR_FIRST_DELTA; delta <= CLEAR_LAST_DELTA; delta++) begin
+        clear_against_accept(delta, seen);
+        if (seen >= CLEAR_FIRST_DELTA && seen <= CLEAR_LAST_DELTA)
+          deltas_seen[seen-CLEAR_FIRST_DELTA] = 1;
+      end
+      if (deltas_seen[3:1] != 3'b111)
+        env.sb.error($sformatf("job offers missed the cycles around CNT_CLEAR (seen %b)",
+                               deltas_seen));
+
+      // Saturation from a preset a few events below the top
+      clear_counters("before the preset");
+      @(posedge env.ctrl.clk);
+      counter_fault.value = COUNTER_PRESET;
+      counter_fault.armed = 1;
+      @(posedge env.ctrl.clk);
+      counter_fault.armed = 0;
+      env.wait_cycles(4);
+      if (counter_fault.presets != 1)
+        env.sb.error("the counter preset was not applied");
+      check_saturated(0);
+      $display("[%0t] counters: traffic from the preset", $time);
+      fork
+        env.fw.service();
+      join_none
+      counter_traffic(5, 3);
+      env.wait_done(2000000, env.test_name);
+      env.fw.stop_service();
+      env.fw.drain_completions();
+      env.fw.drain_escalations();
+      check_saturated(1);
+      clear_counters("after saturation");
+      fork
+        env.fw.service();
+      join_none
+      finish_test(100000);
+    endtask
+
+    task run_test(string name);
+      env.test_name = name;
+      case (name)
+        "counters": counters();
+        default: begin
+          env.sb.error($sformatf("unknown test '%s'", name));
+          env.finish();
+        end
+      endcase
+    endtask
+
+  endclass
+
+endpackage
