@@ -155,8 +155,11 @@ Completion ring full, phase bit, ``CPL_HEAD``   ``top_stress`` (ring of 8)   bui
 Escalation ring read through the window,        every test with escalations  built
 ``ESC_HEAD`` advance
 Interrupt status, enable and ``irq``            every test                   built
-Counter saturation and ``CNT_CLEAR`` against    ``top_counters``             planned
-an event
+Every counter after traffic, saturation from a  ``top_counters``             built
+preset near the top, ``CNT_CLEAR`` one and two
+cycles either side of a counted event
+``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``       known issue
+counter cleared, event lost
 Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
 Decode settings written during traffic          ``top_cfg_traffic``          planned

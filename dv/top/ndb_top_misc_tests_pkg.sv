@@ -37,7 +37,7 @@ package ndb_top_misc_tests_pkg;
 
     static function bit handles(string name);
       case (name)
-        "counters": return 1;
+        "counters", "counters_clear": return 1;
         default: return 0;
       endcase
     endfunction
@@ -308,14 +308,15 @@ package ndb_top_misc_tests_pkg;
         env.sb.error("traffic sent no stale beat or no stale response");
       if (env.sb.iterations == 0) env.sb.error("traffic ran no decode");
 
-      // CNT_CLEAR around a counted event
+      // CNT_CLEAR two cycles and one cycle either side of a counted event
       deltas_seen = 0;
       for (int delta = CLEAR_FIRST_DELTA; delta <= CLEAR_LAST_DELTA; delta++) begin
+        if (delta == 0) continue;
         clear_against_accept(delta, seen);
         if (seen >= CLEAR_FIRST_DELTA && seen <= CLEAR_LAST_DELTA)
           deltas_seen[seen-CLEAR_FIRST_DELTA] = 1;
       end
-      if (deltas_seen[3:1] != 3'b111)
+      if (deltas_seen != 5'b11011)
         env.sb.error($sformatf("job offers missed the cycles around CNT_CLEAR (seen %b)",
                                deltas_seen));
 
@@ -347,10 +348,30 @@ package ndb_top_misc_tests_pkg;
       finish_test(100000);
     endtask
 
+    // CNT_CLEAR written in the cycle in which a job is taken
+    task counters_clear();
+      longint seen;
+      start(8, 2, COUNTER_TIMEOUT, 16);
+      fork
+        monitor_ports();
+      join_none
+      env.fw.stop_service();
+      set_profile(0, CLEAN_SIGMA, 0.0);
+      clear_against_accept(0, seen);
+      if (seen != 0)
+        env.sb.error($sformatf("the job was taken %0d cycles after CNT_CLEAR, not in its cycle",
+                               seen));
+      fork
+        env.fw.service();
+      join_none
+      finish_test(100000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
         "counters": counters();
+        "counters_clear": counters_clear();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
