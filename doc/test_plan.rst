@@ -162,7 +162,10 @@ cycles either side of a counted event
 counter cleared, event lost
 Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
-Decode settings written during traffic          ``top_cfg_traffic``          planned
+Decode settings written during traffic: cap,    ``top_cfg_traffic``          built
+offsets and mode during a decode, soft steps
+and retries during a job's last hard decode,
+erased threshold and round time-out
 Data-path error injection (job table, history,  none at the top level: the   planned
 ring, buffers)                                  ports cannot reach the RAMs
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built

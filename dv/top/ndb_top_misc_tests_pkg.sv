@@ -1,4 +1,4 @@
-// Top-level counter tests
+// Top-level counter and setting tests
 
 package ndb_top_misc_tests_pkg;
   import ndb_tb_common_pkg::*;
@@ -21,6 +21,16 @@ package ndb_top_misc_tests_pkg;
   localparam int CLEAR_FIRST_DELTA = -2;
   localparam int CLEAR_LAST_DELTA = 2;
 
+  // Settings test: caps, time-outs and the cycles from a probe's settled round
+  // to a write that lands while its decode runs
+  localparam int unsigned CFG_FIRST_CAP = 24;
+  localparam int unsigned CFG_CAP = 12;
+  localparam bit [31:0] CFG_SHORT_TIMEOUT = 32'd8000;
+  localparam bit [31:0] CFG_LONG_TIMEOUT = 32'h0004_0000;
+  localparam longint CFG_WRITE_DELAY = 3000;
+  localparam int unsigned CFG_ERASED_THRESHOLD = 200;
+  localparam int unsigned CFG_ERASED_ZEROS = 150;
+
   class ndb_top_misc_tests extends ndb_top_tests;
 
     // Port events by rising edge, for the CNT_CLEAR alignment
@@ -37,7 +47,7 @@ package ndb_top_misc_tests_pkg;
 
     static function bit handles(string name);
       case (name)
-        "counters", "counters_clear": return 1;
+        "counters", "counters_clear", "cfg_traffic": return 1;
         default: return 0;
       endcase
     endfunction
@@ -348,6 +358,188 @@ package ndb_top_misc_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Settings
+
+    // Same outcome, request and round record
+    function bit same_outcome(ndb_outcome a, ndb_outcome b);
+      return a.kind == b.kind && a.next_offset == b.next_offset && a.next_sense == b.next_sense &&
+          a.rec == b.rec && a.iterations == b.iterations;
+    endfunction
+
+    // Write a setting while jobs are in flight. A job whose round has settled
+    // but whose outcome the block has not shown may still start its decode or
+    // take its ladder decision after the write, so its outcome under the new
+    // settings joins the candidates. The probe's decode is known to run, so a
+    // decode setting leaves it alone and a ladder setting replaces its outcome.
+    task write_setting(string what, bit [15:0] addr, bit [31:0] value, ndb_job probe = null,
+                       bit ladder_setting = 0);
+      int unsigned added = 0;
+      env.fw.write(addr, value);
+      if (addr == R_ROUND_TIMEOUT) env.chan.round_timeout = value;
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        ndb_outcome o;
+        bit known = 0;
+        int table_used[WIDE_ENTRIES];
+        if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK ||
+            p.candidates.size() == 0)
+          continue;
+        if (probe != null && p.job == probe && !ladder_setting) continue;
+        table_used = p.candidates[0].table_used;
+        o = env.ref_model.decode_round(p, p.last_log, table_used, {"after ", what});
+        if (probe != null && p.job == probe) begin
+          p.candidates.delete();
+          p.candidates.push_back(o);
+          added++;
+          continue;
+        end
+        foreach (p.candidates[k]) if (same_outcome(p.candidates[k], o)) known = 1;
+        if (!known) begin
+          p.candidates.push_back(o);
+          added++;
+        end
+      end
+      $display("[%0t] cfg_traffic: %s, %0d open outcomes changed", $time, what, added);
+    endtask
+
+    // Light hard traffic on clean dies from first_die up until feeding is cleared
+    task start_clean_feeder(int first_die);
+      feeding = 1;
+      fork
+        while (feeding) begin
+          if (env.pending.size() == 0 && env.sb.live_jobs() < 4) begin
+            ndb_job jobs[$];
+            env.add_page_jobs(env.rng.range(first_die, env.num_dies - 1), 1 << env.rng.range(0, 2),
+                              jobs);
+            jobs[0].rebuild_en = 0;
+            env.submit(jobs[0]);
+          end
+          env.wait_cycles(env.rng.range(1000, 3000));
+        end
+      join_none
+    endtask
+
+    // Wait until a job's round of this number has settled and its outcome is open
+    task wait_settled(ndb_job job, int unsigned round, longint limit);
+      longint start_time = env.clock.now;
+      forever begin
+        ndb_job_pred p = pred(job);
+        if (p != null && p.state == J_DECIDE && p.rounds_used == round) return;
+        if ((p != null && (p.state == J_DONE || p.rounds_used > round)) ||
+            env.clock.now - start_time > limit) begin
+          env.sb.error($sformatf("%s: round %0d not seen settling", job.describe(), round));
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // A probe job on an undecodable die
+    function ndb_job probe_job(int die);
+      ndb_job jobs[$];
+      env.add_page_jobs(die, 3'b100, jobs);
+      jobs[0].rebuild_en = 0;
+      return jobs[0];
+    endfunction
+
+    // Round record fields of a finished job
+    function int unsigned record_iterations(ndb_job_pred p, int round);
+      return p.rec[round][REC_ITER_LSB+:6];
+    endfunction
+
+    // Decode settings, ladder settings, the erased threshold and the time-out during traffic
+    task cfg_traffic();
+      ndb_job probe;
+      ndb_job_pred p;
+      ndb_job job;
+      bit [23:0] row;
+      int dead = 0;
+      string order;
+      start(CFG_FIRST_CAP, 2, CFG_LONG_TIMEOUT, 16);
+      set_profile(dead, DEAD_SIGMA, DEAD_RETENTION);
+      for (int d = 1; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
+      start_clean_feeder(2);
+
+      // Cap and offsets written while the probe's decode runs
+      probe = probe_job(dead);
+      $display("[%0t] cfg_traffic: probe 1, %s", $time, probe.describe());
+      env.submit(probe);
+      wait_settled(probe, 1, 200000);
+      env.wait_cycles(CFG_WRITE_DELAY);
+      write_setting("ITER_CAP", R_ITER_CAP, CFG_CAP - 1, probe);
+      wait_settled(probe, 2, 200000);
+      env.wait_cycles(CFG_WRITE_DELAY);
+      write_setting("OFFSETS", R_OFFSETS, 32'h0000_0102, probe);
+      wait_job(probe, 400000);
+      p = pred(probe);
+      if (p.rounds_used != 3 || record_iterations(p, 0) != CFG_FIRST_CAP ||
+          record_iterations(p, 1) != CFG_CAP || record_iterations(p, 2) != CFG_CAP)
+        env.sb.error($sformatf(
+                     "probe 1: %0d rounds of %0d, %0d and %0d iterations, expected 3 of %0d, %0d and %0d",
+                     p.rounds_used,
+                     record_iterations(p, 0),
+                     record_iterations(p, 1),
+                     record_iterations(p, 2),
+                     CFG_FIRST_CAP,
+                     CFG_CAP,
+                     CFG_CAP
+                     ));
+
+      // Check-node mode during a decode, then soft steps enabled during the last hard decode
+      probe = probe_job(dead);
+      $display("[%0t] cfg_traffic: probe 2, %s", $time, probe.describe());
+      env.submit(probe);
+      wait_settled(probe, 1, 200000);
+      env.wait_cycles(CFG_WRITE_DELAY);
+      write_setting("CTRL mode", R_CTRL, 32'h1, probe);
+      wait_settled(probe, 3, 400000);
+      env.wait_cycles(CFG_WRITE_DELAY);
+      write_setting("CTRL soft steps", R_CTRL, 32'h3, probe, 1);
+      wait_job(probe, 400000);
+      p = pred(probe);
+      order = "";
+      foreach (p.order[k]) order = {order, " ", p.order[k]};
+      $display("[%0t] cfg_traffic: probe 2 ladder%s", $time, order);
+      if (!has_sense3(order)) env.sb.error("probe 2 did not take the soft steps enabled during its decode");
+
+      // Hard retries raised during a decode
+      probe = probe_job(dead);
+      $display("[%0t] cfg_traffic: probe 3, %s", $time, probe.describe());
+      env.submit(probe);
+      wait_settled(probe, 3, 400000);
+      env.wait_cycles(CFG_WRITE_DELAY);
+      write_setting("RETRY_CTRL", R_RETRY_CTRL, 32'h0000_0004, probe, 1);
+      wait_job(probe, 600000);
+      p = pred(probe);
+      if (p.rounds_used != 7)
+        env.sb.error($sformatf("probe 3: %0d rounds, expected 5 hard and 2 soft", p.rounds_used));
+
+      // Erased threshold, for a job accepted after the write
+      write_setting("ERASED_THRESHOLD", R_ERASED_THRESHOLD, CFG_ERASED_THRESHOLD);
+      row = env.new_row(1);
+      env.flash.erase(1, row, 2, 0, CFG_ERASED_ZEROS);
+      job = env.make_job(1, row, 2, 0, {env.rng.u32(), env.rng.u32()}, 16'h0, 16'h0);
+      job.rebuild_en = 0;
+      env.submit(job);
+      wait_job(job, 200000);
+      if (pred(job).final_outcome == null || pred(job).final_outcome.kind != O_ERASED)
+        env.sb.error("a page of 150 zeros did not end erased under a threshold of 200");
+
+      // Short round time-out, for a round sent after the write
+      write_setting("ROUND_TIMEOUT", R_ROUND_TIMEOUT, CFG_SHORT_TIMEOUT);
+      page_job(1, 3'b001, O_OUTPUT, job);
+      env.chan.add_fault(F_DROP_RSP, job.die, job.row, job.cw_index, job.page_type, 1);
+      env.submit(job);
+      wait_job(job, 200000);
+      feeding = 0;
+      env.wait_done(400000, env.test_name);
+      if (env.sb.expected[CNT_TIMEOUTS] != 1)
+        env.sb.error($sformatf("%0d time-outs, expected 1", env.sb.expected[CNT_TIMEOUTS]));
+      $display("[%0t] cfg_traffic: %0d jobs, %0d outcomes decided among settings", $time,
+               env.sb.jobs.size(), env.sb.ambiguous_resolved);
+      finish_test(100000);
+    endtask
+
     // CNT_CLEAR written in the cycle in which a job is taken
     task counters_clear();
       longint seen;
@@ -372,6 +564,7 @@ package ndb_top_misc_tests_pkg;
       case (name)
         "counters": counters();
         "counters_clear": counters_clear();
+        "cfg_traffic": cfg_traffic();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
