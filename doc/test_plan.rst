@@ -166,8 +166,13 @@ Decode settings written during traffic: cap,    ``top_cfg_traffic``          bui
 offsets and mode during a decode, soft steps
 and retries during a job's last hard decode,
 erased threshold and round time-out
-Data-path error injection (job table, history,  none at the top level: the   planned
-ring, buffers)                                  ports cannot reach the RAMs
+Data-path errors injected in a plane buffer     ``top_dp_errors``            built
+(round sent again), the job history (report
+word 11 bit 0) and the escalation ring
+(``PSLVERR`` on each read), each counted in
+``DP_ERRORS`` and raising ``DP_ERROR``
+Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         known issue
+no host write, ``DP_ERRORS`` and ``DP_ERROR``
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built
 best offset, soft bins from the die array's δ1
 and δ2 windows, ladder order to escalation

@@ -10,6 +10,7 @@ ndb_top.sv
 ../top/ndb_top_soft4_tests_pkg.sv
 ../top/tb_tbl_fault.sv
 ../top/tb_counter_fault.sv
+../top/tb_dp_fault.sv
 ../top/ndb_top_table_tests_pkg.sv
 ../top/ndb_top_misc_tests_pkg.sv
 ../top/tb_top.sv

@@ -1,4 +1,4 @@
-// Top-level counter and setting tests
+// Top-level counter, setting and data-path error tests
 
 package ndb_top_misc_tests_pkg;
   import ndb_tb_common_pkg::*;
@@ -8,6 +8,7 @@ package ndb_top_misc_tests_pkg;
   import ndb_top_env_pkg::*;
   import ndb_top_tests_pkg::*;
   import tb_counter_fault_pkg::*;
+  import tb_dp_fault_pkg::*;
 
   localparam bit [31:0] COUNTER_TOP = 32'hFFFF_FFFF;
 
@@ -47,7 +48,7 @@ package ndb_top_misc_tests_pkg;
 
     static function bit handles(string name);
       case (name)
-        "counters", "counters_clear", "cfg_traffic": return 1;
+        "counters", "counters_clear", "cfg_traffic", "dp_errors", "dp_job_table": return 1;
         default: return 0;
       endcase
     endfunction
@@ -540,6 +541,268 @@ package ndb_top_misc_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Data-path errors
+
+    // Hold armed over exactly one falling edge
+    task flip(dp_target_e target, bit every_word, int unsigned word = 0);
+      @(posedge env.ctrl.clk);
+      dp_fault.target = target;
+      dp_fault.every_word = every_word;
+      dp_fault.word = word;
+      dp_fault.armed = 1;
+      @(posedge env.ctrl.clk);
+      dp_fault.armed = 0;
+    endtask
+
+    // IRQ_STATUS.DP_ERROR must be set; clear it for the next phase
+    task check_dp_irq(string what);
+      bit [31:0] status;
+      env.fw.read(R_IRQ_STATUS, status);
+      if (!status[IRQ_DP]) env.sb.error($sformatf("%s: IRQ_STATUS.DP_ERROR not set (%h)", what, status));
+      env.fw.write(R_IRQ_STATUS, status);
+    endtask
+
+    task read_dp_errors(output longint value);
+      bit [31:0] word;
+      env.fw.read(R_COUNTERS + 16'(4 * CNT_DP_ERRORS), word);
+      value = word;
+    endtask
+
+    // Wait until the block has written an escalation report that firmware has not read
+    task wait_report(longint limit, output int unsigned entry);
+      bit [31:0] tail;
+      longint start_time = env.clock.now;
+      forever begin
+        env.fw.read(R_ESC_TAIL, tail);
+        if (tail[4:0] != env.fw.esc_head) break;
+        if (env.clock.now - start_time > limit) begin
+          env.sb.error("no escalation report written");
+          env.finish();
+        end
+        env.wait_cycles(100);
+      end
+      entry = env.fw.esc_head % env.num_esc;
+    endtask
+
+    // Read report words 0 to 35 with their PSLVERR
+    task read_report(int unsigned entry, output bit [31:0] words[36], output int unsigned errors);
+      errors = 0;
+      for (int w = 0; w < 36; w++) begin
+        bit slverr;
+        env.fw.access(0, R_ESC_RING + 16'(256 * entry + 4 * w), 0, words[w], slverr);
+        errors += slverr;
+      end
+    endtask
+
+    task free_report();
+      env.fw.esc_head = (env.fw.esc_head + 1) % (2 * env.num_esc);
+      env.fw.write(R_ESC_HEAD, env.fw.esc_head);
+    endtask
+
+    // The job's last round was decided by the report: count it and end the job
+    function void end_job(ndb_job_pred p, int slot);
+      if (p.state == J_DECIDE && p.candidates.size() != 0) env.sb.take(p, p.candidates[0]);
+      env.sb.expected[CNT_ESCALATED]++;
+      env.sb.finish_job(p, env.clock.now, slot);
+    endfunction
+
+    // A plane buffer word flipped after the ingress wrote it: the round fails
+    // with a data-path error and is sent again at the same offset
+    task dp_plane_buffer();
+      ndb_job job;
+      ndb_job_pred p;
+      ndb_round_log failed;
+      ndb_outcome o;
+      longint start_time = env.clock.now;
+      page_job(0, 3'b001, O_OUTPUT, job);
+      $display("[%0t] dp_errors: plane buffer word 0 of %s", $time, job.describe());
+      env.submit(job);
+      forever begin
+        ndb_chan_round round = env.chan.streaming;
+        if (round != null && round.req.die == job.die && round.req.row == job.row &&
+            round.req.page_type == job.page_type && env.chan.stream_beat > 20 &&
+            env.chan.stream_beat < 200)
+          break;
+        if (env.clock.now - start_time > 100000) begin
+          env.sb.error("plane buffer: the hard plane was never seen streaming");
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+      flip(DP_PLANE_BUFFER, 0, 0);
+
+      // The model takes the round as failed on the data path
+      wait_settled(job, 1, 100000);
+      p = pred(job);
+      failed = new();
+      failed.req = p.last_log.req;
+      failed.status = ST_DP;
+      failed.planes = p.last_log.planes;
+      failed.planes_done = p.last_log.planes_done;
+      failed.time_settled = p.last_log.time_settled;
+      o = env.ref_model.decode_round(p, failed, p.candidates[0].table_used, "plane buffer error");
+      p.candidates.delete();
+      p.candidates.push_back(o);
+      env.sb.expected[CNT_DP_ERRORS]++;
+      wait_job(job, 200000);
+      p = pred(job);
+      if (p.rounds_used != 2 || p.order.size() != 2 || p.order[0] != p.order[1])
+        env.sb.error($sformatf("plane buffer: %0d rounds, expected the first read sent again",
+                               p.rounds_used));
+      env.wait_cycles(200);
+      env.fw.drain_completions();
+      check_dp_irq("plane buffer");
+    endtask
+
+    // History words flipped after the first round record: report word 11 bit 0
+    task dp_history();
+      ndb_job job;
+      ndb_job_pred p;
+      int unsigned entry;
+      int unsigned errors;
+      bit [31:0] words[36];
+      job = probe_job(2 % env.num_dies);
+      $display("[%0t] dp_errors: history of %s", $time, job.describe());
+      env.submit(job);
+      wait_settled(job, 2, 200000);
+      flip(DP_HISTORY, 1);
+      wait_report(400000, entry);
+      read_report(entry, words, errors);
+      p = pred(job);
+      if (errors != 0) env.sb.error($sformatf("history: %0d report reads ended with PSLVERR", errors));
+      if (!words[11][0]) env.sb.error("history: report word 11 bit 0 clear after a bad round record");
+      $display("[%0t] dp_errors: history report word 11 %h, round 0 record %h_%h", $time,
+               words[11], words[13], words[12]);
+
+      // The bad record's content is not specified; every other word is checked as usual
+      words[11][0] = 0;
+      words[12] = p.rec[0][31:0];
+      words[13] = p.rec[0][63:32];
+      env.sb.expected[CNT_DP_ERRORS]++;
+      env.sb.on_escalation(words, env.clock.now);
+      free_report();
+      check_dp_irq("history");
+    endtask
+
+    // Ring words flipped under a written report: each read ends with PSLVERR and counts
+    task dp_esc_ring();
+      ndb_job job;
+      ndb_job_pred p;
+      int unsigned entry;
+      int unsigned errors;
+      bit [31:0] words[36];
+      longint count_before;
+      longint count_after;
+      job = probe_job(2 % env.num_dies);
+      $display("[%0t] dp_errors: escalation ring under %s", $time, job.describe());
+      env.submit(job);
+      wait_report(400000, entry);
+      read_dp_errors(count_before);
+      flip(DP_ESC_RING, 1);
+      read_report(entry, words, errors);
+      read_dp_errors(count_after);
+      $display("[%0t] dp_errors: %0d of 36 report reads ended with PSLVERR, DP_ERRORS %0d to %0d",
+               $time, errors, count_before, count_after);
+      if (errors == 0) env.sb.error("escalation ring: no read of a flipped word ended with PSLVERR");
+      if (count_after - count_before != errors)
+        env.sb.error($sformatf("escalation ring: DP_ERRORS rose by %0d for %0d PSLVERR reads",
+                               count_after - count_before, errors));
+      env.sb.expected[CNT_DP_ERRORS] += errors;
+      p = pred(job);
+      end_job(p, int'(p.slot < 0 ? 0 : p.slot));
+      free_report();
+      check_dp_irq("escalation ring");
+    endtask
+
+    // Descriptor words flipped after the job was taken: reason 5 and no host write
+    task dp_job_table();
+      ndb_job job;
+      ndb_job_pred p;
+      int unsigned entry;
+      int unsigned errors;
+      bit [31:0] words[36];
+      bit [31:0] want[36];
+      bit [31:0] mask[36];
+      int unsigned distance = 0;
+      longint count_before;
+      longint count_after;
+      read_dp_errors(count_before);
+      page_job(0, 3'b010, O_OUTPUT, job);
+      $display("[%0t] dp_errors: job table word of %s", $time, job.describe());
+
+      // Flip the descriptor word right after the block writes it
+      dp_fault.target = DP_JOB_TABLE;
+      dp_fault.armed = 1;
+      env.submit(job);
+      while (dp_fault.armed) begin
+        env.wait_cycles(1);
+        if (pred(job) != null && env.clock.now - pred(job).job.accept_time > 1000) begin
+          env.sb.error("job table: no descriptor write after the job was taken");
+          env.finish();
+        end
+      end
+      wait_report(400000, entry);
+      read_report(entry, words, errors);
+      read_dp_errors(count_after);
+      p = pred(job);
+      env.ref_model.report_words(p, 0, want, mask);
+      for (int w = 0; w < 10; w++) distance += $countones(words[w] ^ want[w]);
+      distance -= $countones(words[0][27:16] ^ want[0][27:16]);
+      $display("[%0t] dp_errors: reason %0d, slot %0d, %0d descriptor bits differ, %0d rounds, DP_ERRORS %0d to %0d",
+               $time, words[0][27:24], words[0][21:16], distance, words[0][31:28], count_before, count_after);
+      if (errors != 0) env.sb.error($sformatf("job table: %0d report reads ended with PSLVERR", errors));
+      if (words[0][27:24] != ESC_DESC)
+        env.sb.error($sformatf("job table: reason %0d, expected 5", words[0][27:24]));
+      if (distance > 1)
+        env.sb.error($sformatf("job table: report descriptor differs from the job in %0d bits",
+                               distance));
+      if (p.data_written.num() != 0) env.sb.error("job table: host data written for the job");
+      if (count_after <= count_before) env.sb.error("job table: DP_ERRORS did not rise");
+
+      // How many readers find the bad word is not specified, so the count is taken as read
+      env.sb.expected[CNT_DP_ERRORS] += count_after - count_before;
+      end_job(p, int'(words[0][21:16]));
+      if (words[0][31:28] != p.rounds_used)
+        env.sb.error($sformatf("job table: report gives %0d rounds, %0d were sent", words[0][31:28],
+                               p.rounds_used));
+      free_report();
+      check_dp_irq("job table");
+    endtask
+
+    // Data-path errors in the plane buffers, the history and the ring
+    task dp_errors();
+      start(8, 2, CFG_LONG_TIMEOUT, 16);
+      env.fw.stop_service();
+      set_profile(0, CLEAN_SIGMA, 0.0);
+      set_profile(2 % env.num_dies, DEAD_SIGMA, DEAD_RETENTION);
+      dp_plane_buffer();
+      dp_history();
+      dp_esc_ring();
+      dp_clean_end();
+    endtask
+
+    // A corrupted job descriptor alone
+    task dp_descriptor();
+      start(8, 2, CFG_LONG_TIMEOUT, 16);
+      env.fw.stop_service();
+      set_profile(0, CLEAN_SIGMA, 0.0);
+      dp_job_table();
+      dp_clean_end();
+    endtask
+
+    // A clean job after the faults still completes
+    task dp_clean_end();
+      submit_page(0, 3'b100);
+      env.wait_done(200000, env.test_name);
+      env.fw.drain_completions();
+      $display("[%0t] dp_errors: %0d data-path errors expected", $time,
+               env.sb.expected[CNT_DP_ERRORS]);
+      fork
+        env.fw.service();
+      join_none
+      finish_test(100000);
+    endtask
+
     // CNT_CLEAR written in the cycle in which a job is taken
     task counters_clear();
       longint seen;
@@ -565,6 +828,8 @@ package ndb_top_misc_tests_pkg;
         "counters": counters();
         "counters_clear": counters_clear();
         "cfg_traffic": cfg_traffic();
+        "dp_errors": dp_errors();
+        "dp_job_table": dp_descriptor();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();

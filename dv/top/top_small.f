@@ -3,6 +3,7 @@
 -F ../models/ndb_tb_models.f
 tb_tbl_fault.sv
 tb_counter_fault.sv
+tb_dp_fault.sv
 ndb_top_env_pkg.sv
 ndb_top_tests_pkg.sv
 ndb_top_rebuild_tests_pkg.sv
