@@ -370,8 +370,10 @@ package ndb_top_misc_tests_pkg;
     // Write a setting while jobs are in flight. A job whose round has settled
     // but whose outcome the block has not shown may still start its decode or
     // take its ladder decision after the write, so its outcome under the new
-    // settings joins the candidates. The probe's decode is known to run, so a
-    // decode setting leaves it alone and a ladder setting replaces its outcome.
+    // settings joins the candidates. The probe's write lands CFG_WRITE_DELAY
+    // cycles after its round settled, under light traffic, so its decode is
+    // taken to be running: a decode setting leaves it alone, and a ladder
+    // setting, sampled when the job leaves the decode, replaces its outcome.
     task write_setting(string what, bit [15:0] addr, bit [31:0] value, ndb_job probe = null,
                        bit ladder_setting = 0);
       int unsigned added = 0;
@@ -545,6 +547,7 @@ package ndb_top_misc_tests_pkg;
 
     // Hold armed over exactly one falling edge
     task flip(dp_target_e target, bit every_word, int unsigned word = 0);
+      int unsigned flips_before = dp_fault.flips;
       @(posedge env.ctrl.clk);
       dp_fault.target = target;
       dp_fault.every_word = every_word;
@@ -552,6 +555,8 @@ package ndb_top_misc_tests_pkg;
       dp_fault.armed = 1;
       @(posedge env.ctrl.clk);
       dp_fault.armed = 0;
+      $display("[%0t] dp_errors: %0d stored words flipped", $time, dp_fault.flips - flips_before);
+      if (dp_fault.flips == flips_before) env.sb.error("the fault injector flipped no word");
     endtask
 
     // IRQ_STATUS.DP_ERROR must be set; clear it for the next phase

@@ -71,8 +71,7 @@ module tb_dp_fault #(
         end
         default: ;
       endcase
-      $display("[%0t] tb_dp_fault: target %0d, %0d words flipped so far", $time, dp_fault.target,
-               dp_fault.flips);
+      $display("[%0t] tb_dp_fault: bit 0 flipped in target %0d", $time, dp_fault.target);
     end
   end
 
