@@ -167,10 +167,13 @@ offsets and mode during a decode, soft steps
 and retries during a job's last hard decode,
 erased threshold and round time-out
 Data-path errors injected in a plane buffer     ``top_dp_errors``            built
-(round sent again), the job history (report
-word 11 bit 0) and the escalation ring
-(``PSLVERR`` on each read), each counted in
-``DP_ERRORS`` and raising ``DP_ERROR``
+word, whose round is sent again, in the job
+history, which sets report word 11 bit 0, in
+the escalation ring, whose every read ends
+with ``PSLVERR``, and in a hard-decision bank
+word under the output writer, which escalates
+with reason 3 before that word leaves, each
+counted in ``DP_ERRORS`` with ``DP_ERROR`` set
 Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         known issue
 no host write, ``DP_ERRORS`` and ``DP_ERROR``
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built

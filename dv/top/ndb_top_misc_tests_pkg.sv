@@ -32,6 +32,11 @@ package ndb_top_misc_tests_pkg;
   localparam int unsigned CFG_ERASED_THRESHOLD = 200;
   localparam int unsigned CFG_ERASED_ZEROS = 150;
 
+  // Hard-decision bank word flipped under the output writer, and the host
+  // write stalls that keep the writer behind it
+  localparam int unsigned HD_FLIP_WORD = 64;
+  localparam int unsigned OUTPUT_W_STALL = 700;
+
   class ndb_top_misc_tests extends ndb_top_tests;
 
     // Port events by rising edge, for the CNT_CLEAR alignment
@@ -774,7 +779,59 @@ package ndb_top_misc_tests_pkg;
       check_dp_irq("job table");
     endtask
 
-    // Data-path errors in the plane buffers, the history and the ring
+    // A bank word flipped once the job's data has started: reason 3, and the
+    // flipped word and everything after it never reach the host
+    task dp_hd_bank();
+      ndb_job job;
+      ndb_job_pred p;
+      int unsigned entry;
+      int unsigned errors;
+      int unsigned first_byte;
+      int unsigned written_after = 0;
+      bit [31:0] words[36];
+      longint start_time = env.clock.now;
+      page_job(0, 3'b100, O_OUTPUT, job);
+      $display("[%0t] dp_errors: hard-decision bank word %0d of %s", $time, HD_FLIP_WORD,
+               job.describe());
+      env.axi.w_stall_per_mille = OUTPUT_W_STALL;
+      env.submit(job);
+      forever begin
+        @(posedge env.ctrl.clk);
+        if (env.axi.vif.awvalid && env.axi.vif.awready && env.axi.vif.awaddr == job.data_addr) break;
+        if (env.clock.now - start_time > 200000) begin
+          env.sb.error("hard-decision bank: the job's data never started");
+          env.finish();
+        end
+      end
+      flip(DP_HD_BANK, 0, HD_FLIP_WORD);
+      wait_report(200000, entry);
+      read_report(entry, words, errors);
+      env.axi.w_stall_per_mille = 0;
+      p = pred(job);
+      first_byte = HD_FLIP_WORD * hd_word_bytes;
+      foreach (p.data_written[k]) if (k >= first_byte && k < USER_BYTES) written_after++;
+      $display("[%0t] dp_errors: reason %0d, %0d of %0d host bytes written, %0d from byte %0d on",
+               $time, words[0][27:24], p.data_written.num(), CRC_OFFSET, written_after, first_byte);
+      if (errors != 0)
+        env.sb.error($sformatf("hard-decision bank: %0d report reads ended with PSLVERR", errors));
+      if (words[0][27:24] != ESC_OUT_DP)
+        env.sb.error($sformatf("hard-decision bank: reason %0d, expected 3", words[0][27:24]));
+      if (written_after != 0)
+        env.sb.error($sformatf("hard-decision bank: %0d bytes written from the bad word on",
+                               written_after));
+
+      // The model's job has shown its data, so it now ends in the report
+      if (p.state == J_OUTPUT) begin
+        p.state  = J_ESCALATE;
+        p.reason = ESC_OUT_DP;
+      end
+      env.sb.expected[CNT_DP_ERRORS]++;
+      env.sb.on_escalation(words, env.clock.now);
+      free_report();
+      check_dp_irq("hard-decision bank");
+    endtask
+
+    // Data-path errors in the plane buffers, the history, the ring and the banks
     task dp_errors();
       start(8, 2, CFG_LONG_TIMEOUT, 16);
       env.fw.stop_service();
@@ -783,6 +840,7 @@ package ndb_top_misc_tests_pkg;
       dp_plane_buffer();
       dp_history();
       dp_esc_ring();
+      dp_hd_bank();
       dp_clean_end();
     endtask
 

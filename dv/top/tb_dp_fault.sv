@@ -7,14 +7,16 @@
 // stays armed instead until the descriptor RAM's next write, and flips the
 // word just written at the falling edge after it, then clears armed. A flip
 // stays until the block writes the word again. Targets are the job table's
-// descriptor RAM, the job history, the escalation ring and every plane buffer.
+// descriptor RAM, the job history, the escalation ring, every plane buffer and
+// every hard-decision bank.
 package tb_dp_fault_pkg;
 
   typedef enum int {
     DP_JOB_TABLE,
     DP_HISTORY,
     DP_ESC_RING,
-    DP_PLANE_BUFFER
+    DP_PLANE_BUFFER,
+    DP_HD_BANK
   } dp_target_e;
 
   typedef struct {
@@ -27,9 +29,13 @@ package tb_dp_fault_pkg;
 
   dp_fault_t dp_fault;
 
+  // Payload bytes of one hard-decision bank word, set by the bench
+  int unsigned hd_word_bytes;
+
 endpackage
 
 module tb_dp_fault #(
+    parameter int unsigned NUM_CORES = 2,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
     input logic clk
@@ -83,6 +89,19 @@ module tb_dp_fault #(
       end
     end
   end
+
+  // Every hard-decision bank, two per core
+  for (genvar bank = 0; bank < 2 * NUM_CORES; bank++) begin : g_hd_bank
+    always @(negedge clk) begin
+      if (dp_fault.armed && dp_fault.target == DP_HD_BANK) begin
+        `TB_DP_FLIP(tb_top.dut.u_dec_sched.u_hd_banks.g_bank[bank].u_ram.g_flop.mem)
+      end
+    end
+  end
+
+  // A bank word holds its payload bytes and a CRC-32C
+  initial
+    hd_word_bytes = ($bits(tb_top.dut.u_dec_sched.u_hd_banks.g_bank[0].u_ram.g_flop.mem[0]) - 32) / 8;
 
   `undef TB_DP_FLIP
 

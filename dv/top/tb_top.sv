@@ -190,7 +190,12 @@ module tb_top #(
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
   tb_tbl_fault tbl_fault (.clk(clk));
   tb_counter_fault #(.NUM_CORES(NUM_CORES)) counter_fault (.clk(clk));
-  tb_dp_fault #(.NUM_PLANE_BUFS(NUM_PLANE_BUFS)) dp_fault (.clk(clk));
+  tb_dp_fault #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+  ) dp_fault (
+      .clk(clk)
+  );
 `endif
 
   initial begin : main
