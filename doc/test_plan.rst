@@ -199,13 +199,27 @@ Completion ring full, phase bit, ``CPL_HEAD``   ``top_stress`` (ring of 8)   bui
 Escalation ring read through the window,        every test with escalations  built
 ``ESC_HEAD`` advance
 Interrupt status, enable and ``irq``            every test                   built
-Counter saturation and ``CNT_CLEAR`` against    ``top_counters``             planned
-an event
+Every counter after traffic, saturation from a  ``top_counters``             built
+preset near the top, ``CNT_CLEAR`` one and two
+cycles either side of a counted event
+``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``       known issue
+counter cleared, event lost
 Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
-Decode settings written during traffic          ``top_cfg_traffic``          planned
-Data-path error injection (job table, history,  none at the top level: the   planned
-ring, buffers)                                  ports cannot reach the RAMs
+Decode settings written during traffic: cap,    ``top_cfg_traffic``          built
+offsets and mode during a decode, soft steps
+and retries during a job's last hard decode,
+erased threshold and round time-out
+Data-path errors injected in a plane buffer     ``top_dp_errors``            built
+word, whose round is sent again, in the job
+history, which sets report word 11 bit 0, in
+the escalation ring, whose every read ends
+with ``PSLVERR``, and in a hard-decision bank
+word under the output writer, which escalates
+with reason 3 before that word leaves, each
+counted in ``DP_ERRORS`` with ``DP_ERROR`` set
+Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         known issue
+no host write, ``DP_ERRORS`` and ``DP_ERROR``
 Two-level and three-level soft reads at the     ``top_soft_ladder``          built
 best offset, soft bins from the die array's δ1
 and δ2 windows, ladder order to escalation

@@ -15,6 +15,7 @@ module tb_top #(
   import ndb_top_soft4_tests_pkg::*;
   import ndb_top_table_tests_pkg::*;
   import ndb_top_random_tests_pkg::*;
+  import ndb_top_misc_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -189,6 +190,13 @@ module tb_top #(
   tb_rb_fault rb_fault (.clk(clk));
   tb_rb_buffer_fault rb_buffer_fault (.clk(clk));
   tb_tbl_fault tbl_fault (.clk(clk));
+  tb_counter_fault #(.NUM_CORES(NUM_CORES)) counter_fault (.clk(clk));
+  tb_dp_fault #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
+  ) dp_fault (
+      .clk(clk)
+  );
 `endif
 
   initial begin : main
@@ -199,6 +207,7 @@ module tb_top #(
     ndb_top_soft4_tests soft4_tests;
     ndb_top_table_tests table_tests;
     ndb_top_random_tests random_tests;
+    ndb_top_misc_tests misc_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -224,6 +233,9 @@ module tb_top #(
     if (ndb_top_random_tests::handles(test_name)) begin
       random_tests = new(env);
       random_tests.run_test(test_name);
+    end else if (ndb_top_misc_tests::handles(test_name)) begin
+      misc_tests = new(env);
+      misc_tests.run_test(test_name);
     end else if (ndb_top_table_tests::handles(test_name)) begin
       table_tests = new(env);
       table_tests.run_test(test_name);
