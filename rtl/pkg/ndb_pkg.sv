@@ -130,7 +130,7 @@ package ndb_pkg;
   localparam int unsigned RING_INDEX_W = 16;
 
   // Data-path error sources counted by the registers
-  localparam int unsigned DP_SRC_INGRESS = 0;
+  localparam int unsigned DP_SRC_SEQUENCER = 0;
   localparam int unsigned DP_SRC_MAPPER = 1;
   localparam int unsigned DP_SRC_CORE0 = 2;
   localparam int unsigned DP_SRC_CORE1 = 3;

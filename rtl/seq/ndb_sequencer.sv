@@ -417,6 +417,13 @@ module ndb_sequencer
   logic timeout_q;
   logic nand_error_q;
   logic stale_response_q;
+  logic dp_error_q;
+  logic table_word_bad;
+
+  // A job table word failed its check: the descriptor on any event, the
+  // control word on a job's own events once it has one
+  assign table_word_bad = !p3_desc_ok
+      || (!p3_ctrl_ok && !p3_event.member.valid && (p3_event.kind != EV_ACCEPT));
 
   // Count events, holding only the fields that the sequencer raises, because
   // the others belong to other units and would be constant flops
@@ -429,6 +436,7 @@ module ndb_sequencer
       timeout_q        <= 1'b0;
       nand_error_q     <= 1'b0;
       stale_response_q <= 1'b0;
+      dp_error_q       <= 1'b0;
     end else begin
       accepted_q       <= accept;
       issued_q         <= fire && act.req_send;
@@ -437,18 +445,21 @@ module ndb_sequencer
       timeout_q        <= timeout_event;
       nand_error_q     <= nand_error_event;
       stale_response_q <= stale_response_event;
+      dp_error_q       <= fire && table_word_bad;
     end
   end
 
   always_comb begin
-    events                = '0;
-    events.job_accepted   = accepted_q;
-    events.round_issued   = issued_q;
-    events.miscorrection  = miscorrection_q;
-    events.job_completed  = completed_q;
-    events.timeout        = timeout_q;
-    events.nand_error     = nand_error_q;
-    events.stale_response = stale_response_q;
+    events                            = '0;
+    events.job_accepted               = accepted_q;
+    events.round_issued               = issued_q;
+    events.miscorrection              = miscorrection_q;
+    events.job_completed              = completed_q;
+    events.timeout                    = timeout_q;
+    events.nand_error                 = nand_error_q;
+    events.stale_response             = stale_response_q;
+
+    events.dp_error[DP_SRC_SEQUENCER] = dp_error_q;
   end
 
 endmodule
