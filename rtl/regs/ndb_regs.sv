@@ -232,7 +232,7 @@ module ndb_regs
   logic            [            IrqBits-1:0] irq_enable_next;
   logic                                      irq_q;
 
-  logic                                      counter_clear;
+  logic                                      counter_clear_q;
   logic            [            AmountW-1:0] counter_amount     [NumCounters];
   logic            [           CounterW-1:0] counter_value      [NumCounters];
   logic            [  $clog2(DP_SRCS+1)-1:0] dp_error_count;
@@ -612,7 +612,13 @@ module ndb_regs
   endfunction
 
   // Feed the counters
-  assign counter_clear = reg_write && (addr_q == AddrCntClear) && pwdata[0];
+  // Clear the counters a cycle after the write completes. An event taken at
+  // the ports reaches its counter a cycle later, so the event dropped is the
+  // one taken in the cycle of PREADY.
+  always_ff @(posedge clk) begin
+    if (!rst_n) counter_clear_q <= 1'b0;
+    else counter_clear_q <= reg_write && (addr_q == AddrCntClear) && pwdata[0];
+  end
 
   assign counter_amount[0] = AmountW'(events.job_accepted);
   assign counter_amount[1] = AmountW'(events.job_completed);
@@ -647,7 +653,7 @@ module ndb_regs
     ) u_counter (
         .clk   (clk),
         .rst_n (rst_n),
-        .clear (counter_clear),
+        .clear (counter_clear_q),
         .amount(counter_amount[index][Width-1:0]),
         .value (counter_value[index])
     );
