@@ -6,8 +6,9 @@ alone, by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
 second review of the architecture added the cases S1 to S6, a review of the LLR
 unit and the corrected mode added A1 to A7, and the review of the unit layout
-constraints and of four-level soft input added R14, R15 and A8, and a review
-of the four-level register-transfer logic added R16. Each finding below was
+constraints and of four-level soft input added R14, R15 and A8, a review
+of the four-level register-transfer logic added R16, and the top-level
+counter and data-path error tests added R17 and R18. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -171,3 +172,13 @@ not covered yet.
      - Serious
      - The table store tells the register block when its queue has two free places, and an ``LLR_COMMIT`` write is held with ``PREADY`` low until it has. Only commits that enter the queue are counted ahead of a refit. A bound checker asserts that no commit meets a full queue.
      - ``llr_mapper`` (24 wide, 24 short and 32 mixed back-to-back commits, then a refit) and ``regs`` (48 back-to-back commits against a queue that fills), both failing on the logic before the fix.
+   * - R17
+     - Firmware writes ``CNT_CLEAR`` and its write completes (``PREADY`` high) in the same cycle as a job handshake on an idle block. The interface specification says that the counter is cleared and the event lost, but ``JOBS_ACCEPTED`` reads 1, and a job taken one cycle before the clear is lost instead. The clear acted in the cycle of ``PREADY``, while an event taken at the ports reaches its counter a cycle later.
+     - Minor
+     - The register block clears the counters a cycle after the write completes.
+     - ``top_counters_clear`` in both builds, failing on the logic before the fix, and ``top_counters`` (a clear one and two cycles either side of a job handshake).
+   * - R18
+     - Bit 0 of a job descriptor is flipped in the job table right after its write. The job ends in an escalation with reason 5 and no host write, as specified, but ``DP_ERRORS`` does not move and ``IRQ_STATUS.DP_ERROR`` stays clear, because the sequencer raised no data-path error event for a job table word that fails its CRC-32C.
+     - Serious
+     - The sequencer raises a data-path error event for every event whose descriptor, or whose job control word after acceptance, fails its check. The unused ingress source of the data-path error events is now the sequencer's.
+     - ``top_dp_job_table`` in both builds, failing on the logic before the fix.

@@ -109,10 +109,9 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round, and the block's next action on the job
 decides which table was used.
 
-The rebuild resume test, the rebuild buffer error test and the table CRC
-test are the three tests that reach inside the block, each with a deliberate
-fault injection. The
-resume test flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
+Five tests reach inside the block, each with a deliberate fault or state
+injection: the rebuild resume test, the rebuild buffer error test, the table
+CRC test, the counter tests and the data-path error tests. The resume test flips bit 0 of ``rsp_crc`` on the rebuild engine's bank read port
 (``rb_hd_if`` in ``ndb_top``) for one response, word 66 of a chosen member's
 pass (``dv/top/tb_rb_fault.sv``). It finds that pass by the member's first
 word on ``rsp_data``. The buffer error test flips bit 0 of the CRC of one word
@@ -121,7 +120,14 @@ read of the checker's buffer port (``chk_buf_if``), or the 67th read of the
 XOR engine's buffer port (``xor_rd_crc`` of ``u_rebuild.u_buffer``) after the
 chosen member's pass has started on ``rb_hd_if``. The table CRC test flips one
 stored bit of a chosen short or wide shadow table (``dv/top/tb_tbl_fault.sv``),
-which stays flipped until the table is written again.
+which stays flipped until the table is written again. The counter tests
+(``top_counters``, ``top_counters_clear``) preset the stored value of every
+counter of the register block to a chosen value (``dv/top/tb_counter_fault.sv``),
+so that saturation is reached within a test. The data-path error tests
+(``top_dp_errors``, ``top_dp_job_table``) flip bit 0 of a stored word of the
+job table's descriptor RAM, the job history, the escalation ring, the plane
+buffers or the hard-decision banks (``dv/top/tb_dp_fault.sv``). The flip stays
+until the block writes the word again.
 
 Invariants checked in every test:
 
