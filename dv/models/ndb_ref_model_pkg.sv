@@ -513,6 +513,13 @@ package ndb_ref_model_pkg;
     // Every request the job sent, in order
     string               order               [            $];
 
+    // Other ladder histories that the block's output has not yet ruled out,
+    // and the outcomes whose counts wait until one history is left
+    ndb_job_pred         branches            [            $];
+    ndb_outcome          deferred            [            $];
+    string               path;
+    string               dropped             [            $];
+
     function new();
       foreach (tried[e]) tried[e] = (e == 0);
       have_ones = 0;
@@ -527,6 +534,34 @@ package ndb_ref_model_pkg;
       retry_index = 0;
       refit_held = 0;
       first_data_aw = -1;
+      path = "";
+    endfunction
+
+    // Take over the ladder history of another branch of the same job
+    function void adopt(ndb_job_pred from, bit with_state);
+      rec = from.rec;
+      rec_mask = from.rec_mask;
+      deferred = from.deferred;
+      path = from.path;
+      final_outcome = from.final_outcome;
+      if (!with_state) return;
+      state = from.state;
+      retry_index = from.retry_index;
+      reason = from.reason;
+      candidates = from.candidates;
+      tried = from.tried;
+      have_ones = from.have_ones;
+      last_ones = from.last_ones;
+      last_offset = from.last_offset;
+      best_valid = from.best_valid;
+      best_offset = from.best_offset;
+      best_synd = from.best_synd;
+      next_offset = from.next_offset;
+      next_sense = from.next_sense;
+      refit_held = from.refit_held;
+      refit_held_table = from.refit_held_table;
+      refit_held_time = from.refit_held_time;
+      refit_saved = from.refit_saved;
     endfunction
   endclass
 

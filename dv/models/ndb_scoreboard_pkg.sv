@@ -29,6 +29,23 @@ package ndb_scoreboard_pkg;
     int          sense_count;
   } sent_request_t;
 
+  // What the block showed of a round's outcome
+  typedef enum int {
+    SHOWN_REQUEST,
+    SHOWN_KIND,
+    SHOWN_REPORT
+  } shown_form_e;
+
+  typedef struct {
+    shown_form_e form;
+    int          offset;
+    int          sense;
+    outcome_e    kind;
+    int          iterations;
+    bit [63:0]   rec;
+    string       what;
+  } shown_t;
+
   class ndb_scoreboard;
     ndb_ref_model          ref_model;
     ndb_reg_mirror         regs;
@@ -178,8 +195,8 @@ package ndb_scoreboard_pkg;
       return p;
     endfunction
 
-    // Count and record an outcome that the block has shown
-    function void take(ndb_job_pred p, ndb_outcome o);
+    // Add an outcome that the block has shown to the totals
+    function void count(ndb_job_pred p, ndb_outcome o);
       if (o.decoded) begin
         decodes++;
         iterations += o.iterations;
@@ -191,8 +208,6 @@ package ndb_scoreboard_pkg;
       if (o.erased) expected[CNT_ERASED_PAGES]++;
       if (o.dp_error) expected[CNT_DP_ERRORS]++;
       outcome_kinds[o.kind]++;
-      ref_model.release_refit(p, o, cycle);
-      ref_model.settle_alternate(p, o);
       if (o.kind == O_OUTPUT && o.soft_decode) begin
         soft_outputs++;
         if (o.refit_skip) begin
@@ -215,8 +230,26 @@ package ndb_scoreboard_pkg;
           end
         end
       end
+    endfunction
+
+    // Count the outcomes that waited while a job had more than one branch
+    function void count_deferred(ndb_job_pred p);
+      foreach (p.deferred[i]) count(p, p.deferred[i]);
+      p.deferred.delete();
+    endfunction
+
+    // Count and record an outcome that the block has shown
+    function void take(ndb_job_pred p, ndb_outcome o);
+      count_deferred(p);
+      count(p, o);
+      ref_model.release_refit(p, o, cycle);
+      ref_model.settle_alternate(p, o);
       ref_model.apply(p, o);
       if (o.kind == O_REBUILD) rebuild_started(p, o);
+      note_taken(p, o);
+    endfunction
+
+    function void note_taken(ndb_job_pred p, ndb_outcome o);
       if (verbose)
         $display(
             "[%0t] scoreboard: %s round %0d -> %s (iter %0d synd %0d check %0d, table %s)",
@@ -231,6 +264,102 @@ package ndb_scoreboard_pkg;
         );
     endfunction
 
+    // Record one outcome in each branch that the block's output still allows.
+    // Counts wait until one branch is left, and the race between a refit and a
+    // commit stays open, because either branch can be the one the block took.
+    function void take_open(ndb_job_pred p, ndb_job_pred kept[$], ndb_outcome chosen[$]);
+      ref_model.release_refit(p, chosen[0], cycle);
+      foreach (kept[k]) begin
+        kept[k].refit_held = p.refit_held;
+        kept[k].deferred.push_back(chosen[k]);
+        kept[k].path = {
+          kept[k].path, $sformatf(" round %0d %s", kept[k].rounds_used, chosen[k].table_name)
+        };
+        ref_model.apply(kept[k], chosen[k]);
+        note_taken(kept[k], chosen[k]);
+      end
+      if (chosen[0].kind == O_REBUILD) rebuild_started(p, chosen[0]);
+    endfunction
+
+    function bit listed(ndb_job_pred branch, const ref ndb_job_pred list[$]);
+      foreach (list[i]) if (list[i] == branch) return 1;
+      return 0;
+    endfunction
+
+    // The job's own prediction first, then its other branches
+    function void branches_of(ndb_job_pred p, ref ndb_job_pred all[$]);
+      all.delete();
+      all.push_back(p);
+      foreach (p.branches[i]) all.push_back(p.branches[i]);
+    endfunction
+
+    // Note a branch that the block's output ruled out
+    function void drop(ndb_job_pred p, ndb_job_pred branch, string shown);
+      string text = $sformatf(
+          "branch%s with%s dropped by %s",
+          branch.path == "" ? " (no earlier choice)" : branch.path,
+          describe_one(branch),
+          shown
+      );
+      p.dropped.push_back(text);
+      note($sformatf("%s: %s", p.job.describe(), text));
+    endfunction
+
+    // Keep the branches given, the first as the job's own prediction
+    function void keep_branches(ndb_job_pred p, ndb_job_pred kept[$], bit with_state);
+      if (kept[0] != p) p.adopt(kept[0], with_state);
+      p.branches.delete();
+      for (int k = 1; k < kept.size(); k++) p.branches.push_back(kept[k]);
+      if (p.branches.size() == 0) count_deferred(p);
+    endfunction
+
+    // Settle a job's branches at its completion or report: keep the first
+    // that fits, or the job's own prediction to report the mismatch
+    function void end_branches(ndb_job_pred p, ndb_job_pred kept[$], string shown);
+      ndb_job_pred all[$];
+      branches_of(p, all);
+      if (kept.size() == 0) kept.push_back(p);
+      foreach (all[b]) if (!listed(all[b], kept)) drop(p, all[b], shown);
+      if (kept.size() > 1) begin
+        bit same = 1;
+        foreach (kept[k]) same &= counts_match(kept[0], kept[k]);
+        if (!same)
+          $display(
+              "[%0t] scoreboard: %s: %0d branches fit %s and differ in their counts, the first is counted",
+              $time,
+              p.job.describe(),
+              kept.size(),
+              shown
+          );
+        else note($sformatf("%s: %0d branches fit %s", p.job.describe(), kept.size(), shown));
+      end
+      if (kept[0] != p) p.adopt(kept[0], 0);
+      p.branches.delete();
+      count_deferred(p);
+    endfunction
+
+    // Whether two branches add the same to every total
+    function bit counts_match(ndb_job_pred a, ndb_job_pred b);
+      if (a.deferred.size() != b.deferred.size()) return 0;
+      foreach (a.deferred[i]) begin
+        ndb_outcome x = a.deferred[i];
+        ndb_outcome y = b.deferred[i];
+        if (x.decoded != y.decoded || x.iterations != y.iterations ||
+            x.miscorrection != y.miscorrection || x.erased != y.erased ||
+            x.dp_error != y.dp_error || x.kind != y.kind || x.soft_decode != y.soft_decode ||
+            x.refit_skip != y.refit_skip)
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // Branches dropped so far, for a failure message
+    function string drop_history(ndb_job_pred p);
+      string text = "";
+      foreach (p.dropped[i]) text = {text, "; ", p.dropped[i]};
+      return text;
+    endfunction
+
     // Step 3 is predicted by the stripe rebuild model
     function void rebuild_started(ndb_job_pred p, ndb_outcome o);
       rebuild.start(p, p.last_activity);
@@ -238,6 +367,15 @@ package ndb_scoreboard_pkg;
     endfunction
 
     function string describe_candidates(ndb_job_pred p);
+      string text;
+      if (p.branches.size() == 0) return describe_one(p);
+      text = $sformatf(" branch%s:%s", p.path, describe_one(p));
+      foreach (p.branches[b])
+        text = {text, $sformatf(" branch%s:%s", p.branches[b].path, describe_one(p.branches[b]))};
+      return text;
+    endfunction
+
+    function string describe_one(ndb_job_pred p);
       string text = "";
       foreach (p.candidates[i]) begin
         text = {
@@ -257,30 +395,75 @@ package ndb_scoreboard_pkg;
       return text;
     endfunction
 
-    // Pick the candidate outcome that a request of the block shows
-    function bit resolve_request(ndb_job_pred p, ndb_read_req req);
-      foreach (p.candidates[i]) begin
-        ndb_outcome o = p.candidates[i];
-        if (o.kind == O_NEXT && o.next_offset == int'(req.offset) &&
-            o.next_sense == req.sense_count) begin
-          if (p.candidates.size() > 1) ambiguous_resolved++;
-          take(p, o);
-          return 1;
-        end
-      end
-      return 0;
+    // Whether an outcome fits what the block showed
+    function bit fits(ndb_outcome o, shown_t shown);
+      case (shown.form)
+        SHOWN_REQUEST:
+        return o.kind == O_NEXT && o.next_offset == shown.offset && o.next_sense == shown.sense;
+        SHOWN_KIND:
+        return o.kind == shown.kind && (shown.iterations < 0 || o.iterations == shown.iterations);
+        SHOWN_REPORT:
+        return (o.kind == O_ESCALATE || o.kind == O_REBUILD) && ((shown.rec ^ o.rec) & o.rec_mask) == 0;
+        default: return 0;
+      endcase
     endfunction
 
-    function bit resolve_kind(ndb_job_pred p, outcome_e kind, int iterations_seen);
-      foreach (p.candidates[i]) begin
-        ndb_outcome o = p.candidates[i];
-        if (o.kind == kind && (iterations_seen < 0 || o.iterations == iterations_seen)) begin
-          if (p.candidates.size() > 1) ambiguous_resolved++;
-          take(p, o);
-          return 1;
+    // Keep every branch and candidate that fits what the block showed, and
+    // take the outcome in each. A branch with two fitting candidates splits in
+    // two. Returns 0, with nothing changed, when no candidate of any branch fits.
+    function bit resolve(ndb_job_pred p, shown_t shown);
+      ndb_job_pred all[$];
+      ndb_job_pred kept[$];
+      ndb_outcome chosen[$];
+      int unsigned offered = 0;
+      branches_of(p, all);
+      foreach (all[b]) begin
+        ndb_job_pred branch = all[b];
+        bit found = 0;
+        offered += branch.candidates.size();
+        foreach (branch.candidates[i]) begin
+          if (!fits(branch.candidates[i], shown)) continue;
+          if (!found) kept.push_back(branch);
+          else begin
+            ndb_job_pred split = new branch;
+            split.branches.delete();
+            split.dropped.delete();
+            kept.push_back(split);
+          end
+          chosen.push_back(branch.candidates[i]);
+          found = 1;
         end
       end
-      return 0;
+      if (kept.size() == 0) return 0;
+      foreach (all[b]) if (!listed(all[b], kept)) drop(p, all[b], shown.what);
+      if (offered > 1) ambiguous_resolved++;
+      if (kept.size() == 1) begin
+        keep_branches(p, kept, 1);
+        take(p, chosen[0]);
+      end else begin
+        keep_branches(p, kept, 1);
+        kept[0] = p;
+        take_open(p, kept, chosen);
+      end
+      return 1;
+    endfunction
+
+    function shown_t shown_request(ndb_read_req req);
+      shown_t shown;
+      shown.form = SHOWN_REQUEST;
+      shown.offset = int'(req.offset);
+      shown.sense = req.sense_count;
+      shown.what = $sformatf("request at offset %0d sense %0d", req.offset, req.sense_count);
+      return shown;
+    endfunction
+
+    function shown_t shown_kind(outcome_e kind, int iterations_seen, string what);
+      shown_t shown;
+      shown.form = SHOWN_KIND;
+      shown.kind = kind;
+      shown.iterations = iterations_seen;
+      shown.what = what;
+      return shown;
     endfunction
 
     // A request must find its plane buffers and a read context free
@@ -330,9 +513,13 @@ package ndb_scoreboard_pkg;
         if (log.req.sense_count > 1 && p != null) begin
           // A soft round keeps its planes through its decode at least
           int least = -1;
-          foreach (p.candidates[i]) begin
-            if (p.candidates[i].decoded && (least < 0 || p.candidates[i].iterations < least))
-              least = p.candidates[i].iterations;
+          ndb_job_pred all[$];
+          branches_of(p, all);
+          foreach (all[b]) begin
+            foreach (all[b].candidates[i]) begin
+              ndb_outcome o = all[b].candidates[i];
+              if (o.decoded && (least < 0 || o.iterations < least)) least = o.iterations;
+            end
           end
           if (least > 0) release_at += ITERATION_CYCLES * (least - 1);
         end
@@ -350,8 +537,11 @@ package ndb_scoreboard_pkg;
       // Member reads of a stripe rebuild, the first of which ends the job's own ladder
       begin
         ndb_outcome  ending;
-        ndb_job_pred starting = rebuild.starting_job(jobs, req, ending);
-        if (starting != null) take(starting, ending);
+        ndb_job_pred starting;
+        foreach (jobs[i]) if (jobs[i].branches.size() != 0) rebuild_first(jobs[i]);
+        starting = rebuild.starting_job(jobs, req, ending);
+        if (starting != null)
+          void'(resolve(starting, shown_kind(O_REBUILD, -1, "a member read of a stripe rebuild")));
         if (rebuild.on_request(req, now)) begin
           expected[CNT_ROUNDS]++;
           drain_rebuild_errors();
@@ -378,28 +568,37 @@ package ndb_scoreboard_pkg;
         return;
       end
       p.last_activity = now;
-      if (p.state == J_DECIDE && !resolve_request(p, req)) begin
+      if (p.state == J_DECIDE && !resolve(p, shown_request(req))) begin
         error($sformatf(
-              "%s: request at offset %0d, expected%s",
+              "%s: request at offset %0d, expected%s%s",
               p.job.describe(),
               req.offset,
               describe_candidates(
                   p
+              ),
+              drop_history(
+                  p
               )
               ));
         p.candidates.delete();
+        p.branches.delete();
+        count_deferred(p);
         p.state = J_ROUND;
       end
+      next_request_fits(p, req);
       if (int'(req.offset) != p.next_offset || req.sense_count != p.next_sense) begin
         error($sformatf(
-              "%s: round %0d at offset %0d sense %0d, expected offset %0d sense %0d (retry entry %0d)",
+              "%s: round %0d at offset %0d sense %0d, expected offset %0d sense %0d (retry entry %0d)%s",
               p.job.describe(),
               p.rounds_used + 1,
               req.offset,
               req.sense_count,
               p.next_offset,
               p.next_sense,
-              p.retry_index
+              p.retry_index,
+              drop_history(
+                  p
+              )
               ));
       end
       if (keep_requests)
@@ -410,7 +609,43 @@ package ndb_scoreboard_pkg;
       if (p.rounds_used >= MAX_ROUNDS) error($sformatf("%s: a 13th round", p.job.describe()));
       p.rounds_used++;
       p.state = J_WAIT;
+      foreach (p.branches[b]) begin
+        p.branches[b].rounds_used = p.rounds_used;
+        p.branches[b].state = J_WAIT;
+      end
       req_owner[req.uid] = p;
+    endfunction
+
+    // Drop the branches whose next request is not the one sent, unless none is left
+    function void next_request_fits(ndb_job_pred p, ndb_read_req req);
+      ndb_job_pred all[$];
+      ndb_job_pred kept[$];
+      if (p.branches.size() == 0) return;
+      branches_of(p, all);
+      foreach (all[b])
+      if (int'(req.offset) == all[b].next_offset && req.sense_count == all[b].next_sense)
+        kept.push_back(all[b]);
+      if (kept.size() == 0) begin
+        foreach (all[b]) if (b > 0) drop(p, all[b], shown_request(req).what);
+        p.branches.delete();
+        count_deferred(p);
+        return;
+      end
+      foreach (all[b]) if (!listed(all[b], kept)) drop(p, all[b], shown_request(req).what);
+      keep_branches(p, kept, 1);
+    endfunction
+
+    // Put a branch that can start a stripe rebuild first, where the job's own prediction cannot
+    function void rebuild_first(ndb_job_pred p);
+      if (p.state != J_DECIDE || rebuild.ladder_end(p) != null) return;
+      foreach (p.branches[b]) begin
+        if (rebuild.ladder_end(p.branches[b]) != null) begin
+          ndb_job_pred former = new p;
+          p.adopt(p.branches[b], 1);
+          p.branches[b].adopt(former, 1);
+          return;
+        end
+      end
     endfunction
 
     // A round settled on the channel side
@@ -455,6 +690,7 @@ package ndb_scoreboard_pkg;
         default: ;
       endcase
       ref_model.settle(p, log, now);
+      foreach (p.branches[b]) ref_model.settle(p.branches[b], log, now);
       release_bounds(log, p);
       hold_refit(p, now);
       note($sformatf(
@@ -471,12 +707,22 @@ package ndb_scoreboard_pkg;
 
     // A soft success puts its refit into the active table before its data leaves
     function void hold_refit(ndb_job_pred p, longint now);
-      foreach (p.candidates[i]) begin
-        ndb_outcome o = p.candidates[i];
-        if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip) begin
-          ref_model.hold_refit(p, o, now);
-          on_commit(o.refit_table, p);
-          return;
+      ndb_job_pred all[$];
+      branches_of(p, all);
+      foreach (all[b]) begin
+        foreach (all[b].candidates[i]) begin
+          ndb_outcome o = all[b].candidates[i];
+          if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip) begin
+            ref_model.hold_refit(p, o, now);
+            foreach (p.branches[k]) begin
+              p.branches[k].refit_held = p.refit_held;
+              p.branches[k].refit_held_table = p.refit_held_table;
+              p.branches[k].refit_held_time = p.refit_held_time;
+              p.branches[k].refit_saved = p.refit_saved;
+            end
+            on_commit(o.refit_table, p);
+            return;
+          end
         end
       end
     endfunction
@@ -484,11 +730,16 @@ package ndb_scoreboard_pkg;
     // A table commit or refit landed
     function void on_commit(int unsigned table_index, ndb_job_pred except = null);
       foreach (jobs[i]) begin
-        ndb_job_pred p = jobs[i];
-        if (p != except && p.state == J_DECIDE && p.last_log != null && regs.table_index(
-                p.job.die, p.job.page_type, p.last_log.req.sense_count
-            ) == table_index)
-          ref_model.table_committed(p);
+        ndb_job_pred all[$];
+        if (jobs[i] == except) continue;
+        branches_of(jobs[i], all);
+        foreach (all[b]) begin
+          ndb_job_pred p = all[b];
+          if (p.state == J_DECIDE && p.last_log != null && regs.table_index(
+                  p.job.die, p.job.page_type, p.last_log.req.sense_count
+              ) == table_index)
+            ref_model.table_committed(p);
+        end
       end
     endfunction
 
@@ -550,18 +801,33 @@ package ndb_scoreboard_pkg;
 
       // Host data shows that the round passed; the iteration count waits for the record
       if (p.state == J_DECIDE) begin
-        for (int i = p.candidates.size() - 1; i >= 0; i--)
-        if (p.candidates[i].kind != O_OUTPUT) p.candidates.delete(i);
-        if (p.candidates.size() == 0) begin
+        ndb_job_pred all[$];
+        ndb_job_pred kept[$];
+        branches_of(p, all);
+        foreach (all[b]) begin
+          bit passes = 0;
+          foreach (all[b].candidates[i]) if (all[b].candidates[i].kind == O_OUTPUT) passes = 1;
+          if (passes) kept.push_back(all[b]);
+          else if (b > 0 || p.branches.size() != 0) drop(p, all[b], "host data");
+          for (int i = all[b].candidates.size() - 1; i >= 0; i--)
+          if (all[b].candidates[i].kind != O_OUTPUT) all[b].candidates.delete(i);
+        end
+        if (kept.size() == 0) begin
           error($sformatf(
-                "%s: host write at %h, but the round did not pass its checks",
+                "%s: host write at %h, but the round did not pass its checks%s",
                 p.job.describe(),
-                burst.addr
+                burst.addr,
+                drop_history(
+                    p
+                )
                 ));
+          p.branches.delete();
+          count_deferred(p);
           p.state = J_ESCALATE;
           return;
         end
-        if (p.candidates.size() == 1) take(p, p.candidates[0]);
+        keep_branches(p, kept, 1);
+        if (p.branches.size() == 0 && p.candidates.size() == 1) take(p, p.candidates[0]);
       end
       if (!(p.state == J_OUTPUT || p.state == J_DECIDE || (p.state == J_ESCALATE && p.host_error))) begin
         error($sformatf(
@@ -607,7 +873,7 @@ package ndb_scoreboard_pkg;
       if (burst.time_b > p.last_data_b) p.last_data_b = burst.time_b;
       if (p.first_data_aw < 0 || burst.time_aw < p.first_data_aw) p.first_data_aw = burst.time_aw;
       if (burst.resp > RESP_EXOKAY && (p.state == J_OUTPUT || p.state == J_DECIDE)) begin
-        if (p.state == J_DECIDE) take(p, p.candidates[0]);
+        if (p.state == J_DECIDE) void'(resolve(p, shown_kind(O_OUTPUT, -1, "a host write error")));
         p.host_error = 1;
         p.state = J_ESCALATE;
         p.reason = ESC_HOST_WRITE;
@@ -657,23 +923,43 @@ package ndb_scoreboard_pkg;
       end
       p.last_activity = now;
       if (p.state == J_DECIDE) begin
-        if (!(status == 1 ? resolve_kind(
-                p, O_ERASED, -1
-            ) : resolve_kind(
-                p, O_OUTPUT, int'(iter)
+        string shown = $sformatf("a completion with status %0d iter %0d", status, iter);
+        if (!(status == 1 ? resolve(
+                p, shown_kind(O_ERASED, -1, shown)
+            ) : resolve(
+                p, shown_kind(O_OUTPUT, int'(iter), shown)
             ))) begin
           error($sformatf(
-                "%s: completion status %0d iter %0d, expected%s",
+                "%s: completion status %0d iter %0d, expected%s%s",
                 p.job.describe(),
                 status,
                 iter,
                 describe_candidates(
                     p
+                ),
+                drop_history(
+                    p
                 )
                 ));
           p.candidates.delete();
+          p.branches.delete();
+          count_deferred(p);
           p.state = (status == 1) ? J_ERASED : J_OUTPUT;
         end
+      end
+      if (p.branches.size() != 0) begin
+        ndb_job_pred all[$];
+        ndb_job_pred kept[$];
+        branches_of(p, all);
+        foreach (all[b]) begin
+          ndb_outcome o = all[b].final_outcome;
+          if (p.state != J_OUTPUT || rebuild.rebuilt(p) ||
+              (o != null && o.iterations == iter && o.soft_decode == flags[0] &&
+               o.sense == int'(rec[63:56])))
+            kept.push_back(all[b]);
+        end
+        end_branches(p, kept, $sformatf(
+                     "a completion with iter %0d flags %h byte 7 %h", iter, flags, rec[63:56]));
       end
       if (p.state == J_OUTPUT) begin
         if (status != 0)
@@ -682,10 +968,13 @@ package ndb_scoreboard_pkg;
         drain_rebuild_errors();
         if (iter != p.final_outcome.iterations && !rebuild.rebuilt(p))
           error($sformatf(
-                "%s: completion iterations %0d, expected %0d",
+                "%s: completion iterations %0d, expected %0d%s",
                 p.job.describe(),
                 iter,
-                p.final_outcome.iterations
+                p.final_outcome.iterations,
+                drop_history(
+                    p
+                )
                 ));
         if (p.data_written.num() != CRC_OFFSET)
           error($sformatf(
@@ -776,24 +1065,34 @@ package ndb_scoreboard_pkg;
         return;
       end
       if (p.state == J_DECIDE) begin
-        bit found = 0;
-        foreach (p.candidates[i]) begin
-          ndb_outcome o = p.candidates[i];
-          bit [63:0] seen = {words[13+2*(p.rounds_used-1)], words[12+2*(p.rounds_used-1)]};
-          if ((o.kind == O_ESCALATE || o.kind == O_REBUILD) && ((seen ^ o.rec) & o.rec_mask) == 0) begin
-            if (p.candidates.size() > 1) ambiguous_resolved++;
-            take(p, o);
-            found = 1;
-            break;
-          end
-        end
-        if (!found) begin
+        shown_t shown;
+        shown.form = SHOWN_REPORT;
+        shown.rec = {words[13+2*(p.rounds_used-1)], words[12+2*(p.rounds_used-1)]};
+        shown.what = $sformatf("an escalation report with last round %h", shown.rec);
+        if (!resolve(p, shown)) begin
           error($sformatf(
-                "%s: escalation report, expected%s", p.job.describe(), describe_candidates(p)));
+                "%s: escalation report, expected%s%s",
+                p.job.describe(),
+                describe_candidates(
+                    p
+                ),
+                drop_history(
+                    p
+                )
+                ));
           p.candidates.delete();
+          p.branches.delete();
+          count_deferred(p);
           p.state  = J_ESCALATE;
           p.reason = reason;
         end
+      end
+      if (p.branches.size() != 0) begin
+        ndb_job_pred all[$];
+        ndb_job_pred kept[$];
+        branches_of(p, all);
+        foreach (all[b]) if (rounds_fit(all[b], words)) kept.push_back(all[b]);
+        end_branches(p, kept, "the round records of an escalation report");
       end
       if (p.state != J_ESCALATE) begin
         error($sformatf(
@@ -812,16 +1111,28 @@ package ndb_scoreboard_pkg;
       for (int w = 0; w < 36; w++) begin
         if (((words[w] ^ want[w]) & mask[w]) != 0)
           error($sformatf(
-                "%s: escalation word %0d is %h, expected %h (mask %h)",
+                "%s: escalation word %0d is %h, expected %h (mask %h)%s",
                 p.job.describe(),
                 w,
                 words[w],
                 want[w],
-                mask[w]
+                mask[w],
+                drop_history(
+                    p
+                )
                 ));
       end
       expected[CNT_ESCALATED]++;
       finish_job(p, now, slot);
+    endfunction
+
+    // Whether a branch's round records match those of a report
+    function bit rounds_fit(ndb_job_pred p, const ref bit [31:0] words[36]);
+      for (int r = 0; r < int'(p.rounds_used) && r < MAX_ROUNDS; r++) begin
+        bit [63:0] seen = {words[13+2*r], words[12+2*r]};
+        if (((seen ^ p.rec[r]) & p.rec_mask[r]) != 0) return 0;
+      end
+      return 1;
     endfunction
 
     // Prediction of an accepted job, or null
