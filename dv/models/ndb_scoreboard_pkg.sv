@@ -296,9 +296,9 @@ package ndb_scoreboard_pkg;
     // Note a branch that the block's output ruled out
     function void drop(ndb_job_pred p, ndb_job_pred branch, string shown);
       string text = $sformatf(
-          "branch%s with%s dropped by %s",
+          "branch%s%s dropped by %s",
           branch.path == "" ? " (no earlier choice)" : branch.path,
-          describe_one(branch),
+          branch.candidates.size() == 0 ? "" : {" with", describe_one(branch)},
           shown
       );
       p.dropped.push_back(text);
