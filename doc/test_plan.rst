@@ -55,14 +55,13 @@ While jobs flow, firmware writes a random short or wide shadow table every
 up to 2, the default scaled, or blunt, and commits it once, twice or not at
 all. It never changes the tables of the dies of a stripe being read, whose
 member reads the model decodes with the active table alone, and by default
-it changes only the tables of pages with no job in flight. The scoreboard
-takes the first table candidate of a round whose next request matches the
-one sent, so a commit that changes only the syndrome weight of a round in
-flight leaves it on the wrong history, and the round's record in the
-escalation report, or the rounds that follow, are reported as mismatches.
-``+busy_tables`` lifts that limit and sends half the changes to the table of
-a round that a job in flight has sent, and ``top_soft_random_busy`` runs it
-as a known issue of the testbench.
+it changes only the tables of pages with no job in flight. ``+busy_tables``
+lifts that limit and sends half the changes to the table of a round that a
+job in flight has sent, and ``top_soft_random_busy`` runs it. A commit that
+lands between a round's last plane and its mapping pass gives the round two
+table candidates. Where both lead to the same next request, the scoreboard
+keeps both as branches of the job's prediction until a later request, host
+write, completion record or escalation report rules one out.
 
 At the end the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the
 configuration registers and every shadow table are read and compared with
@@ -106,8 +105,10 @@ scoreboard             Matches requests, transfers, host writes, records and rep
 
 Where the order between jobs is free, the scoreboard compares each job on its
 own. A table commit that lands while a job's round is settling leaves two
-possible outcomes for that round, and the block's next action on the job
-decides which table was used.
+possible outcomes for that round. The block's next action on the job
+decides which table was used, and where both outcomes lead to the same
+action, the scoreboard follows both until a later output of the job rules
+one out.
 
 Five tests reach inside the block, each with a deliberate fault or state
 injection: the rebuild resume test, the rebuild buffer error test, the table
@@ -354,7 +355,7 @@ wide tables for random dies and page types
 while codewords flow, refits, a stripe
 rebuild, page noise around the reference rate
 and random backpressure
-The same with table commits on pages that have  ``top_soft_random_busy``     known issue
+The same with table commits on pages that have  ``top_soft_random_busy``     built
 a job in flight (``+busy_tables``)
 ==============================================  ===========================  =======
 
