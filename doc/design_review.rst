@@ -181,4 +181,4 @@ not covered yet.
      - Bit 0 of a job descriptor is flipped in the job table right after its write. The job ends in an escalation with reason 5 and no host write, as specified, but ``DP_ERRORS`` does not move and ``IRQ_STATUS.DP_ERROR`` stays clear, because the sequencer raised no data-path error event for a job table word that fails its CRC-32C.
      - Serious
      - The sequencer raises a data-path error event for every event whose descriptor, or whose job control word after acceptance, fails its check. The unused ingress source of the data-path error events is now the sequencer's.
-     - ``top_dp_job_table`` in both builds, failing on the logic before the fix.
+     - ``top_dp_job_table`` in both builds, failing on the logic before the fix, and ``seq_desc_err``, which counts the sequencer's data-path error events (mutant row 51).

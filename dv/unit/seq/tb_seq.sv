@@ -218,6 +218,7 @@ module tb_seq;
   int            reads_in_channel;
   int unsigned   cycle;
   int unsigned   stale_seen;
+  int unsigned   dp_seen;
   int unsigned   stale_after_close;
   int unsigned   stale_after_fail;
   int unsigned   timeouts_seen;
@@ -875,6 +876,7 @@ module tb_seq;
     if (events.stale_response) stale_seen++;
     if (events.timeout) timeouts_seen++;
     if (events.nand_error) nand_seen++;
+    if (events.dp_error[DP_SRC_SEQUENCER]) dp_seen++;
 
     scheduler_model();
     rebuild_model();

@@ -214,6 +214,11 @@ task automatic test_desc_err();
     inst_desc_err[i] = 1'b1;
   end
   wait_all_done(300_000);
+  // Each corrupted descriptor is read at least once, and each such read is a data-path error
+  if (dp_seen < victims.size()) begin
+    harness.fail($sformatf("%0d data-path error events for %0d corrupted descriptors", dp_seen,
+                           victims.size()));
+  end
 endtask
 
 // Reset with every slot full, then a job in the first cycle after it
@@ -1059,6 +1064,9 @@ initial begin
   wait (test_done);
 
   if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") check_ends(0);
+  if (test_name != "desc_err" && dp_seen != 0) begin
+    harness.fail($sformatf("%0d data-path error events with no corrupted job table word", dp_seen));
+  end
   report_summary();
   harness.finish("mismatches");
 end
