@@ -146,7 +146,9 @@ the read succeeded. Any other status fails the round. A response whose tag
 does not match an open context and its current generation is dropped and
 counted (``STALE_RSP`` counter).
 
-A round is complete when every plane and an OK response are in. It fails on
+A round is complete when every plane and an OK response are in, that is in
+the cycle in which the later of its last ``TLAST`` beat and its OK response
+is taken. It fails on
 a transfer error, a non-OK response, or when the time-out
 (``ROUND_TIMEOUT`` register) expires before every plane and the response are
 in. The time-out counts cycles from the cycle in which the request is sent.
@@ -529,3 +531,31 @@ in one cycle
 ``IRQ_STATUS`` clear and its event             bit stays set
 ``CPL_HEAD`` write and a record write          free: the ring check uses the value before or after
 =============================================  ===========================================================
+
+Latency
+-------
+
+Most latencies of the block depend on the traffic, the channel and the host,
+and this page does not bound them. A decode waits for the codewords ahead of
+it on its core and for a free hard-decision bank, and a job that passed its
+checks keeps its bank until its host writes are done, which can wait for the
+completion ring. You can rely on the two bounds below.
+
+A decode that runs to its iteration cap *N* without converging takes at least
+555 *N* cycles, because a core processes one circulant a cycle. The ladder
+decides on a round only after its decode, so it decides on such a round no
+earlier than 555 *N* cycles after the round is complete, *N* being the cap
+that the decode started with. A write of the ``RETRY_CTRL`` retry count or of
+``CTRL`` bits 1 and 2 whose ``PREADY`` comes earlier than that applies to the
+decision.
+
+A round of a job on its own die starts its decode at most 200 cycles after it
+is complete when, from the cycle in which its request is sent until then, the
+block holds no other job, no LLR table register is accessed and no
+``LLR_COMMIT`` is written. The block holds no other job once every other job
+that was accepted has had the write response of its completion record taken
+or has written its escalation report. The round then passes through a fixed
+pipeline: its report to the sequencer, the decode request queue, a mapping
+pass of 145 columns at one a cycle after one table read, and the start of an
+idle core. A write of a decode setting whose ``PREADY`` comes 200 or more
+cycles after the round is complete therefore leaves that decode alone.
