@@ -523,6 +523,28 @@ during traffic                                 already running are not affected
 flight                                         keep the depth they were accepted with, and a job
                                                accepted in the cycle in which the write completes
                                                (``PREADY`` high) takes the value before the write
+``RETRY_CTRL`` written while jobs are in       the retry count is read each time a hard round of a job
+flight                                         ends without data (its decode does not converge or its
+                                               codeword fails its checks), in the same cycle as ``CTRL``
+                                               bit 1, and the ones-count margin through the offset that
+                                               the estimator offers at that point. A count lowered below
+                                               the retries that a job has made ends its hard step there. A
+                                               write whose ``PREADY`` comes before the round is complete
+                                               applies there, and one whose ``PREADY`` comes in or after
+                                               the cycle in which the job's next read request is sent, or
+                                               after its escalation report is written, does not. Between
+                                               the two either value can apply, unless *Latency* below
+                                               fixes it
+``ERASED_THRESHOLD`` written while planes      sampled once for each hard plane received without error,
+arrive                                         two cycles after its ``TLAST`` beat, so no plane is judged
+                                               by two values. A plane whose ``TLAST`` beat is taken three
+                                               or more cycles before the cycle of ``PREADY`` is judged by
+                                               the old value, and every later plane by the new value
+``ROUND_TIMEOUT`` written while rounds are in  sampled when a request is sent, so a round keeps one
+flight                                         time-out from its request to its end. A request sent in a
+                                               cycle after the write completes (``PREADY`` high) takes the
+                                               new value, and one sent in that cycle or earlier the old
+                                               value
 Shadow table write during a pass               no effect until the table is committed
 Commit during a pass                           takes effect from the next pass
 Firmware commit and refit of one table         refit first, commit last

@@ -400,8 +400,12 @@ Every job on its own die follows the same ladder:
 4. Escalation with reason 1 (ladder used up) or 4 (rebuild failed).
 
 ``CTRL`` bits 1 and 2 are sampled when a job leaves step 1 and step 2. A
-step that is disabled is passed over. ``CTRL`` bit 3 sets the deepest soft
-read, three-level (0, the reset value) or four-level (1). It is sampled when
+step that is disabled is passed over. The retry count of ``RETRY_CTRL`` is
+read each time a hard round ends without data, where the job either makes
+another hard retry or leaves step 1, so a write changes the hard step of a
+job already in it from its next such round on (see *Interface
+specification, Contention and ordering*). ``CTRL`` bit 3 sets the deepest
+soft read, three-level (0, the reset value) or four-level (1). It is sampled when
 the job is accepted and holds for the whole job, its rebuild member reads
 included, so a write of the bit changes only the jobs accepted after it.
 With the bit at 0 the ladder is exactly that of a block without four-level
