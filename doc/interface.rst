@@ -148,10 +148,10 @@ counted (``STALE_RSP`` counter).
 
 A round is complete when every plane and an OK response are in, that is in
 the cycle in which the later of its last ``TLAST`` beat and its OK response
-is taken. It fails on
-a transfer error, a non-OK response, or when the time-out
-(``ROUND_TIMEOUT`` register) expires before every plane and the response are
-in. The time-out counts cycles from the cycle in which the request is sent.
+is taken. It fails on a transfer error, a non-OK response, or when the
+time-out (``ROUND_TIMEOUT`` register) expires before every plane and the
+response are in. The time-out counts cycles from the cycle in which the
+request is sent.
 When a round ends, for any reason, its context is closed and its generation
 advances, so every later beat or response of that round is dropped.
 
@@ -525,16 +525,17 @@ flight                                         keep the depth they were accepted
                                                (``PREADY`` high) takes the value before the write
 ``RETRY_CTRL`` written while jobs are in       the retry count is read each time a hard round of a job
 flight                                         ends without data (its decode does not converge or its
-                                               codeword fails its checks), in the same cycle as ``CTRL``
-                                               bit 1, and the ones-count margin through the offset that
-                                               the estimator offers at that point. A count lowered below
-                                               the retries that a job has made ends its hard step there. A
-                                               write whose ``PREADY`` comes before the round is complete
-                                               applies there, and one whose ``PREADY`` comes in or after
-                                               the cycle in which the job's next read request is sent, or
-                                               after its escalation report is written, does not. Between
-                                               the two either value can apply, unless *Latency* below
-                                               fixes it
+                                               codeword fails its checks), at the decision between another
+                                               hard retry and the next step, which reads ``CTRL`` bit 1 as
+                                               well. The ones-count margin acts at the same decision,
+                                               through the offset that the estimator offers. A count
+                                               lowered below the retries that a job has made ends its hard
+                                               step there. A write whose ``PREADY`` comes before the round
+                                               is complete applies to the decision, and one whose
+                                               ``PREADY`` comes in or after the cycle in which the job's
+                                               next read request is sent, or after its escalation report
+                                               is written, does not. Between the two either value can
+                                               apply, unless *Latency* below fixes it
 ``ERASED_THRESHOLD`` written while planes      sampled once for each hard plane received without error,
 arrive                                         two cycles after its ``TLAST`` beat, so no plane is judged
                                                by two values. A plane whose ``TLAST`` beat is taken three
@@ -569,7 +570,9 @@ decides on a round only after its decode, so it decides on such a round no
 earlier than 555 *N* cycles after the round is complete, *N* being the cap
 that the decode started with. A write of the ``RETRY_CTRL`` retry count or of
 ``CTRL`` bits 1 and 2 whose ``PREADY`` comes earlier than that applies to the
-decision.
+decision. The ones-count margin has no such bound, because it reaches the
+decision through the estimator's offer, which is refreshed on a schedule of
+its own.
 
 A round of a job on its own die starts its decode at most 200 cycles after it
 is complete when, from the cycle in which its request is sent until then, the
