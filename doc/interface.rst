@@ -146,10 +146,12 @@ the read succeeded. Any other status fails the round. A response whose tag
 does not match an open context and its current generation is dropped and
 counted (``STALE_RSP`` counter).
 
-A round is complete when every plane and an OK response are in. It fails on
-a transfer error, a non-OK response, or when the time-out
-(``ROUND_TIMEOUT`` register) expires before every plane and the response are
-in. The time-out counts cycles from the cycle in which the request is sent.
+A round is complete when every plane and an OK response are in, that is in
+the cycle in which the later of its last ``TLAST`` beat and its OK response
+is taken. It fails on a transfer error, a non-OK response, or when the
+time-out (``ROUND_TIMEOUT`` register) expires before every plane and the
+response are in. The time-out counts cycles from the cycle in which the
+request is sent.
 When a round ends, for any reason, its context is closed and its generation
 advances, so every later beat or response of that round is dropped.
 
@@ -521,6 +523,29 @@ during traffic                                 already running are not affected
 flight                                         keep the depth they were accepted with, and a job
                                                accepted in the cycle in which the write completes
                                                (``PREADY`` high) takes the value before the write
+``RETRY_CTRL`` written while jobs are in       the retry count is read each time a hard round of a job
+flight                                         ends without data (its decode does not converge or its
+                                               codeword fails its checks), at the decision between another
+                                               hard retry and the next step, which reads ``CTRL`` bit 1 as
+                                               well. The ones-count margin acts at the same decision,
+                                               through the offset that the estimator offers. A count
+                                               lowered below the retries that a job has made ends its hard
+                                               step there. A write whose ``PREADY`` comes before the round
+                                               is complete applies to the decision, and one whose
+                                               ``PREADY`` comes in or after the cycle in which the job's
+                                               next read request is sent, or after its escalation report
+                                               is written, does not. Between the two either value can
+                                               apply, unless *Latency* below fixes it
+``ERASED_THRESHOLD`` written while planes      sampled once for each hard plane received without error,
+arrive                                         two cycles after its ``TLAST`` beat, so no plane is judged
+                                               by two values. A plane whose ``TLAST`` beat is taken three
+                                               or more cycles before the cycle of ``PREADY`` is judged by
+                                               the old value, and every later plane by the new value
+``ROUND_TIMEOUT`` written while rounds are in  sampled when a request is sent, so a round keeps one
+flight                                         time-out from its request to its end. A request sent in a
+                                               cycle after the write completes (``PREADY`` high) takes the
+                                               new value, and one sent in that cycle or earlier the old
+                                               value
 Shadow table write during a pass               no effect until the table is committed
 Commit during a pass                           takes effect from the next pass
 Firmware commit and refit of one table         refit first, commit last
@@ -529,3 +554,33 @@ in one cycle
 ``IRQ_STATUS`` clear and its event             bit stays set
 ``CPL_HEAD`` write and a record write          free: the ring check uses the value before or after
 =============================================  ===========================================================
+
+Latency
+-------
+
+Most latencies of the block depend on the traffic, the channel and the host,
+and this page does not bound them. A decode waits for the codewords ahead of
+it on its core and for a free hard-decision bank, and a job that passed its
+checks keeps its bank until its host writes are done, which can wait for the
+completion ring. You can rely on the two bounds below.
+
+A decode that runs to its iteration cap *N* without converging takes at least
+555 *N* cycles, because a core processes one circulant a cycle. The ladder
+decides on a round only after its decode, so it decides on such a round no
+earlier than 555 *N* cycles after the round is complete, *N* being the cap
+that the decode started with. A write of the ``RETRY_CTRL`` retry count or of
+``CTRL`` bits 1 and 2 whose ``PREADY`` comes earlier than that applies to the
+decision. The ones-count margin has no such bound, because it reaches the
+decision through the estimator's offer, which is refreshed on a schedule of
+its own.
+
+A round of a job on its own die starts its decode at most 200 cycles after it
+is complete when, from the cycle in which its request is sent until then, the
+block holds no other job, no LLR table register is accessed and no
+``LLR_COMMIT`` is written. The block holds no other job once every other job
+that was accepted has had the write response of its completion record taken
+or has written its escalation report. The round then passes through a fixed
+pipeline: its report to the sequencer, the decode request queue, a mapping
+pass of 145 columns at one a cycle after one table read, and the start of an
+idle core. A write of a decode setting whose ``PREADY`` comes 200 or more
+cycles after the round is complete therefore leaves that decode alone.
