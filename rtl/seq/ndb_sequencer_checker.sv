@@ -9,15 +9,22 @@ module ndb_sequencer_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic                              job_ready,
+    input logic                              accept,
+    input job_id_t                           alloc_job,
+    input cfg_t                              cfg,
+    input retry_table_t                      retry_table,
     input logic                              rd_req_valid,
     input logic                              rd_rsp_ready,
     input logic         [ EVENT_SOURCES-1:0] src_valid,
     input logic         [ EVENT_SOURCES-1:0] src_ready,
     input logic                              fire,
     input seq_event_t                        p3_event,
+    input logic                              p3_desc_ok,
+    input job_desc_t                         p3_desc,
     input logic                              p3_ctrl_ok,
     input job_ctrl_t                         p3_ctrl,
     input logic                              p3_soft4,
+    input job_ctrl_t                         new_ctrl,
     input seq_action_t                       act,
     input logic                              bank_owned,
     input logic                              est_upd,
@@ -47,39 +54,62 @@ module ndb_sequencer_checker
   localparam int unsigned AgeW = 4;
   localparam int unsigned JobSlots = 2 ** JOB_ID_W;
   localparam int unsigned BufSlots = 2 ** PBUF_ID_W;
-
-  phase_e            expected;
-  logic              event_holds;
-  logic              refit_owned;
-  logic              load_owned;
-  logic   [AgeW-1:0] next_age_q  [JobSlots];
   localparam int unsigned DieSlots = 2 ** DIE_W;
+  localparam int unsigned Activities = 14;
 
-  logic    [BufSlots-1:0] busy_all;
-  owner_t                 owner_all     [BufSlots];
-  owner_t                 event_owner;
-  logic    [DieSlots-1:0] member_busy_q;
-  job_id_t                member_job_q  [DieSlots];
-  logic                   job_members;
+  logic                                 event_holds;
+  logic                                 refit_owned;
+  logic                                 load_owned;
+  logic         [             AgeW-1:0] next_age_q      [JobSlots];
+  logic         [         BufSlots-1:0] busy_all;
+  owner_t                               owner_all       [BufSlots];
+  owner_t                               event_owner;
+  logic         [         DieSlots-1:0] member_busy_q;
+  job_id_t                              member_job_q    [DieSlots];
+  logic                                 job_members;
 
-  always_comb begin
-    case (p3_event.kind)
-      EV_REQ_SEND:   expected = PH_REQ_WAIT;
-      EV_ROUND:      expected = PH_READ;
-      EV_MAP:        expected = PH_MAP;
-      EV_DEC:        expected = PH_DEC;
-      EV_CHK_SEND:   expected = PH_CHK_WAIT;
-      EV_CHECK:      expected = PH_CHK;
-      EV_REFIT_SEND: expected = PH_REFIT_WAIT;
-      EV_REFIT:      expected = PH_REFIT;
-      EV_OUT_SEND:   expected = PH_OUT_WAIT;
-      EV_OUT:        expected = PH_OUT;
-      EV_ESC_SEND:   expected = PH_ESC_WAIT;
-      EV_ESC_DONE:   expected = PH_ESC;
-      EV_RB_DONE:    expected = PH_REBUILD;
-      default:       expected = PH_NONE;
-    endcase
-  end
+  // Ladder state of each job, kept from the events and actions alone
+  event_kind_e                          awaited_q       [JobSlots];
+  round_t                               sent_q          [JobSlots];
+  sense_count_e                         asked_sense_q   [JobSlots];
+  sense_count_e                         read_sense_q    [JobSlots];
+  read_offset_t                         read_offset_q   [JobSlots];
+  logic                                 planned_q       [JobSlots];
+  read_offset_t                         planned_offset_q[JobSlots];
+  logic         [    RETRY_INDEX_W-1:0] retries_q       [JobSlots];
+  logic         [    RETRY_ENTRIES-1:0] tried_q         [JobSlots];
+  logic                                 best_valid_q    [JobSlots];
+  logic         [           SYND_W-1:0] best_synd_q     [JobSlots];
+  read_offset_t                         best_offset_q   [JobSlots];
+  logic                                 deep_q          [JobSlots];
+  logic                                 rebuilding_q    [JobSlots];
+
+  // The event's job as the checker sees it
+  job_id_t                              job;
+  logic                                 own;
+  logic                                 clean;
+  logic                                 rebuilding;
+  logic                                 deep;
+  round_t                               used;
+  sense_count_e                         read_sense;
+  sense_count_e                         deepest;
+  logic         [      PAGE_TYPE_W-1:0] page;
+  read_offset_t                         entry_offset;
+  logic         [    RETRY_INDEX_W-1:0] retry_limit;
+  logic                                 hard_room;
+  logic                                 failed;
+  logic                                 moved;
+  logic                                 read_left;
+  sense_count_e                         next_sense;
+  logic                                 ladder_end;
+  logic                                 rebuild_allowed;
+  logic                                 decoded;
+  logic         [           SYND_W-1:0] decode_weight;
+  logic                                 decode_best;
+  read_offset_t                         best_now;
+  logic         [       Activities-1:0] started;
+  event_kind_e                          next_kind;
+  logic                                 table_read_bad;
 
   // Plane buffers that the event's job or member owns, and those that a refit names
   assign event_owner = owner_of(p3_event.job, p3_event.member);
@@ -147,6 +177,170 @@ module ndb_sequencer_checker
     end
   end
 
+  // Classify the event by the ladder rules
+  assign job = p3_event.job;
+  assign own = fire && !p3_event.member.valid;
+  assign clean = p3_desc_ok && p3_ctrl_ok && !p3_ctrl.table_err;
+  assign rebuilding = rebuilding_q[job];
+  assign deep = deep_q[job];
+  assign used = sent_q[job];
+  assign read_sense = read_sense_q[job];
+  assign deepest = deep ? SENSE_SOFT4 : SENSE_SOFT3;
+  assign page = (int'(p3_desc.page_type) < PAGE_TYPES) ? p3_desc.page_type : PAGE_LOWER;
+  assign entry_offset = read_offset_t'(retry_table[page][0]);
+  assign retry_limit = (cfg.retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
+      RETRY_INDEX_W'(MAX_HARD_RETRIES) : cfg.retry_count;
+
+  // A new hard offset leaves a round for every soft read of step 2
+  assign hard_room = (retries_q[job] < retry_limit)
+      && (int'(used) + 1 + (deep ? 3 : 2) <= int'(MAX_ROUNDS));
+
+  // Rounds that failed on the channel or the data path, and decodes that move the job on
+  assign failed = own && clean && (((p3_event.kind == EV_ROUND) && (p3_event.xfer != XFER_OK))
+      || ((p3_event.kind == EV_MAP) && p3_event.dp_error)
+      || ((p3_event.kind == EV_DEC) && p3_event.result.dp_error)
+      || ((p3_event.kind == EV_CHECK) && !rebuilding && (p3_event.check == CHK_DP_ERR)));
+  assign moved = own && clean && (((p3_event.kind == EV_DEC) && !p3_event.result.dp_error
+      && !p3_event.result.converged) || ((p3_event.kind == EV_CHECK) && !rebuilding
+      && (p3_event.check != CHK_PASS) && (p3_event.check != CHK_DP_ERR)));
+
+  // Pick the next read of a failed or moved round
+  always_comb begin
+    next_sense = SENSE_NONE;
+    if (failed) begin
+      next_sense = read_sense;
+    end else begin
+      unique case (read_sense)
+        SENSE_HARD: begin
+          if (hard_room) next_sense = SENSE_HARD;
+          else if (cfg.soft_en) next_sense = SENSE_SOFT2;
+        end
+        SENSE_SOFT2: next_sense = SENSE_SOFT3;
+        SENSE_SOFT3: next_sense = deep ? SENSE_SOFT4 : SENSE_NONE;
+        default: next_sense = SENSE_NONE;
+      endcase
+    end
+  end
+
+  assign read_left = (next_sense != SENSE_NONE) && (used < round_t'(MAX_ROUNDS));
+  assign ladder_end = (failed || moved) && !read_left;
+  assign rebuild_allowed = cfg.rebuild_en && p3_desc.rebuild_en && !rebuilding;
+
+  // Best decode so far, this event's included
+  assign decoded = own && clean && (p3_event.kind == EV_DEC) && !p3_event.result.dp_error;
+  assign decode_weight = p3_event.result.converged ? '0 : p3_event.result.synd_weight;
+  assign decode_best = decoded && (!best_valid_q[job] || (decode_weight < best_synd_q[job]));
+  assign best_now = decode_best ? read_offset_q[job] : best_offset_q[job];
+
+  // Activity that the event starts, and the event that ends it
+  assign started = {
+    act.slot_release,
+    act.req_push,
+    act.req_send,
+    act.dec_push,
+    (p3_event.kind == EV_MAP) && !p3_event.dp_error,
+    act.chk_push,
+    act.chk_load,
+    act.refit_push,
+    act.refit_load,
+    act.out_push,
+    act.out_load,
+    act.esc_push,
+    act.esc_load,
+    act.rb_push
+  };
+
+  always_comb begin
+    next_kind = EV_ACCEPT;
+    if (act.req_push) next_kind = EV_REQ_SEND;
+    if (act.req_send) next_kind = EV_ROUND;
+    if (act.dec_push) next_kind = EV_MAP;
+    if ((p3_event.kind == EV_MAP) && !p3_event.dp_error) next_kind = EV_DEC;
+    if (act.chk_push) next_kind = EV_CHK_SEND;
+    if (act.chk_load) next_kind = EV_CHECK;
+    if (act.refit_push) next_kind = EV_REFIT_SEND;
+    if (act.refit_load) next_kind = EV_REFIT;
+    if (act.out_push) next_kind = EV_OUT_SEND;
+    if (act.out_load) next_kind = EV_OUT;
+    if (act.esc_push) next_kind = EV_ESC_SEND;
+    if (act.esc_load) next_kind = EV_ESC_DONE;
+    if (act.rb_push) next_kind = EV_RB_DONE;
+  end
+
+  assign table_read_bad = own && !p3_desc_ok && (p3_event.kind != EV_OUT);
+
+  // Sample the deepest soft read at acceptance
+  always_ff @(posedge clk) begin
+    if (accept) deep_q[alloc_job] <= cfg.soft4_en;
+  end
+
+  // Follow each job through its activities and reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < JobSlots; j++) begin
+        awaited_q[j]    <= EV_ACCEPT;
+        sent_q[j]       <= '0;
+        retries_q[j]    <= '0;
+        planned_q[j]    <= 1'b0;
+        best_valid_q[j] <= 1'b0;
+        rebuilding_q[j] <= 1'b0;
+        tried_q[j]      <= '0;
+      end
+    end else if (own) begin
+      awaited_q[job] <= next_kind;
+
+      if (p3_event.kind == EV_ACCEPT) begin
+        sent_q[job]        <= '0;
+        retries_q[job]     <= '0;
+        tried_q[job]       <= RETRY_ENTRIES'(1);
+        best_valid_q[job]  <= 1'b0;
+        best_offset_q[job] <= entry_offset;
+        rebuilding_q[job]  <= 1'b0;
+        planned_q[job]     <= 1'b1;
+        planned_offset_q[job] <= entry_offset;
+      end else if (act.req_push && failed) begin
+        planned_q[job]        <= 1'b1;
+        planned_offset_q[job] <= read_offset_q[job];
+      end else if (act.req_push && moved && (read_sense == SENSE_HARD)
+                   && (act.req_sense == SENSE_HARD)) begin
+        planned_q[job] <= 1'b0;
+        retries_q[job] <= retries_q[job] + 1'b1;
+        tried_q[job][new_ctrl.entry] <= 1'b1;
+      end else if (act.req_push && moved && (read_sense == SENSE_HARD)) begin
+        planned_q[job]        <= 1'b1;
+        planned_offset_q[job] <= best_now;
+      end else if (act.req_push) begin
+        planned_q[job]        <= 1'b1;
+        planned_offset_q[job] <= read_offset_q[job];
+      end
+
+      if (act.req_push) asked_sense_q[job] <= act.req_sense;
+      if (act.req_send) begin
+        sent_q[job]        <= sent_q[job] + 1'b1;
+        read_sense_q[job]  <= asked_sense_q[job];
+        read_offset_q[job] <= act.req_offset;
+      end
+      if (decode_best) begin
+        best_valid_q[job]  <= 1'b1;
+        best_synd_q[job]   <= decode_weight;
+        best_offset_q[job] <= read_offset_q[job];
+      end
+      if (act.rb_push) rebuilding_q[job] <= 1'b1;
+      if (act.slot_release) sent_q[job] <= '0;
+    end
+  end
+
+  // Step order of the ladder, deeper soft reads only at depth 4
+  function automatic logic step_follows(step_e from, step_e to, logic four);
+    if (to == from || to == STEP_REBUILD) return 1'b1;
+    unique case (from)
+      STEP_HARD:  return to == STEP_SOFT2;
+      STEP_SOFT2: return to == STEP_SOFT3;
+      STEP_SOFT3: return four && (to == STEP_SOFT4);
+      default:    return 1'b0;
+    endcase
+  endfunction
+
   // No port accepts or offers during reset, once one edge of it has cleared the registers
   assert property (@(posedge clk) !rst_n && $past(
       !rst_n
@@ -157,17 +351,36 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n) (src_ready & ~src_valid) == '0)
   else $error("ndb_sequencer: event source %b taken while idle", src_ready & ~src_valid);
 
-  // Each event completes the one activity that the job has in flight
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire && p3_ctrl_ok && !p3_event.member.valid && (p3_event.kind != EV_ACCEPT)
-      |-> (p3_ctrl.phase == expected))
+  // An event comes only for the activity that its job has in flight
+  assert property (@(posedge clk) disable iff (!rst_n) own |-> (p3_event.kind == awaited_q[job]))
   else
     $error(
-        "ndb_sequencer: event %s for job %0d in phase %s",
+        "ndb_sequencer: event %s for job %0d, which waits for %s",
         p3_event.kind.name(),
-        p3_event.job,
-        p3_ctrl.phase.name()
+        job,
+        awaited_q[job].name()
     );
+
+  // Every event ends its activity and starts exactly one more, or frees the slot
+  assert property (@(posedge clk) disable iff (!rst_n) own |-> ($countones(started) == 1))
+  else
+    $error(
+        "ndb_sequencer: event %s of job %0d starts activities %b",
+        p3_event.kind.name(),
+        job,
+        started
+    );
+
+  // A slot is freed only at the end of an escalation or a host write that went through
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && ((p3_event.kind == EV_ESC_DONE)
+      || ((p3_event.kind == EV_OUT) && (p3_event.out_status == OUT_OK))) |-> act.slot_release)
+  else $error("ndb_sequencer: job %0d keeps its slot after its end", job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.slot_release |-> (p3_event.kind == EV_ESC_DONE)
+      || ((p3_event.kind == EV_OUT) && (p3_event.out_status == OUT_OK)))
+  else $error("ndb_sequencer: job %0d freed at event %s", job, p3_event.kind.name());
 
   // A slot is freed only with no bank left
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,6 +391,139 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n) fire && act.slot_release |-> !job_members)
   else $error("ndb_sequencer: job %0d freed with member reads in flight", p3_event.job);
 
+  // A job starts with a hard read at retry-table entry 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && (p3_event.kind == EV_ACCEPT) && p3_desc_ok
+      |-> act.req_push && (act.req_sense == SENSE_HARD) && (new_ctrl.step == STEP_HARD))
+  else $error("ndb_sequencer: job %0d does not start with a hard read", job);
+
+  // A read is asked only at the start, after a failed round or after a decode that moves on
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.req_push |-> (p3_event.kind == EV_ACCEPT) || failed || moved)
+  else $error("ndb_sequencer: job %0d asks for a read at event %s", job, p3_event.kind.name());
+
+  // A failed round is retried at the same step while a round is left
+  assert property (@(posedge clk) disable iff (!rst_n)
+      failed && read_left |-> act.req_push && (act.req_sense == read_sense))
+  else $error("ndb_sequencer: job %0d does not retry its failed %0d-level round", job, read_sense);
+
+  // A failed decode or a miscorrection moves the job to its next read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      moved && read_left |-> act.req_push && (act.req_sense == next_sense))
+  else
+    $error(
+        "ndb_sequencer: job %0d after %0d rounds asks for sense %0d, the ladder's next is %0d",
+        job,
+        used,
+        act.req_sense,
+        next_sense
+    );
+
+  // A new hard offset comes from an entry that the job has not tried
+  assert property (@(posedge clk) disable iff (!rst_n)
+      moved && act.req_push && (read_sense == SENSE_HARD) && (act.req_sense == SENSE_HARD)
+      |-> (new_ctrl.entry != '0) && !tried_q[job][new_ctrl.entry])
+  else $error("ndb_sequencer: job %0d retries entry %0d again", job, new_ctrl.entry);
+
+  // The reads of a retry, of step 2 and of entry 0 go out at their offset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.req_send && planned_q[job] |-> (act.req_offset == planned_offset_q[job]))
+  else
+    $error(
+        "ndb_sequencer: job %0d reads at offset %0d, the ladder's offset is %0d",
+        job,
+        act.req_offset,
+        planned_offset_q[job]
+    );
+
+  // Member reads: a hard read, then one soft read at the job's deepest sense count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid && (p3_event.kind == EV_MRD)
+      |-> act.req_push && (act.req_sense == ((p3_event.sense == SENSE_HARD) ? SENSE_HARD : deepest)))
+  else $error("ndb_sequencer: member read of job %0d at sense %0d", job, act.req_sense);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid && act.req_send && p3_desc_ok |-> (act.req_offset == entry_offset))
+  else $error("ndb_sequencer: member read of job %0d at offset %0d", job, act.req_offset);
+
+  // A used-up ladder goes on to the rebuild when enabled, or escalates with reason 1
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ladder_end |-> !act.req_push && (rebuild_allowed ? act.rb_push :
+      (act.esc_push && (new_ctrl.reason == ESC_LADDER_DONE))))
+  else $error("ndb_sequencer: job %0d leaves a used-up ladder wrongly", job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.rb_push |-> ladder_end && rebuild_allowed)
+  else $error("ndb_sequencer: job %0d asks for a rebuild that is not its turn", job);
+
+  // Steps follow the ladder's order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.ctrl_we && p3_ctrl_ok && (p3_event.kind != EV_ACCEPT)
+      |-> step_follows(p3_ctrl.step, new_ctrl.step, deep))
+  else
+    $error(
+        "ndb_sequencer: job %0d moves from step %s to %s",
+        job,
+        p3_ctrl.step.name(),
+        new_ctrl.step.name()
+    );
+
+  // An erased hard plane ends the job at once
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && clean && (p3_event.kind == EV_ROUND) && (p3_event.xfer == XFER_OK) && p3_event.erased
+      |-> act.out_push)
+  else $error("ndb_sequencer: job %0d goes on after an erased page", job);
+
+  // A soft success is refitted before its output, a hard one goes out at once
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && clean && (p3_event.kind == EV_CHECK) && !rebuilding && (p3_event.check == CHK_PASS)
+      |-> ((read_sense == SENSE_HARD) ? act.out_push : act.refit_push))
+  else $error("ndb_sequencer: job %0d after a %0d-level success", job, read_sense);
+
+  // The rebuilt codeword is checked, and a failed rebuild escalates with reason 4
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && clean && (p3_event.kind == EV_RB_DONE)
+      |-> (p3_event.rb_ok ? act.chk_push :
+      (act.esc_push && (new_ctrl.reason == ESC_REBUILD_FAILED))))
+  else $error("ndb_sequencer: job %0d after its rebuild ended", job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && clean && (p3_event.kind == EV_CHECK) && rebuilding
+      |-> ((p3_event.check == CHK_PASS) ? act.out_push :
+      (act.esc_push && (new_ctrl.reason == ESC_REBUILD_FAILED)
+      && (act.miscorrection == (p3_event.check != CHK_DP_ERR)))))
+  else $error("ndb_sequencer: job %0d after the check of its rebuilt codeword", job);
+
+  // Only a failed check after a zero syndrome is a miscorrection
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && act.miscorrection |-> (p3_event.kind == EV_CHECK) && (p3_event.check != CHK_PASS)
+      && (p3_event.check != CHK_DP_ERR))
+  else $error("ndb_sequencer: job %0d counts a miscorrection at %s", job, p3_event.kind.name());
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      moved && (p3_event.kind == EV_CHECK) |-> act.miscorrection)
+  else $error("ndb_sequencer: job %0d miscorrection not counted", job);
+
+  // A failed host write escalates with reason 2 or 3
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && (p3_event.kind == EV_OUT) && (p3_event.out_status != OUT_OK)
+      |-> act.esc_push && (new_ctrl.reason == ((p3_event.out_status == OUT_BUS_ERR) ?
+      ESC_HOST_WRITE_ERR : ESC_OUT_DP_ERR)))
+  else $error("ndb_sequencer: job %0d host write status %0d", job, p3_event.out_status);
+
+  // A corrupted descriptor starts no read, refit, rebuild or host write, and escalates with reason 5
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_read_bad |-> !act.req_push && !act.req_send && !act.refit_push && !act.refit_load
+      && !act.out_push && !act.out_load && !act.rb_push
+      && (!act.esc_push || (new_ctrl.reason == ESC_DESC_ERR)))
+  else $error("ndb_sequencer: job %0d goes on with a corrupted descriptor", job);
+
+  // Member events never touch the job's control word or its round count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid |-> !act.ctrl_we && !act.hist_wr && !act.est_upd
+      && !act.slot_release && !act.esc_push)
+  else $error("ndb_sequencer: member event of job %0d changes the job", p3_event.job);
+
   // One member read a die at a time, and every result answers one
   assert property (@(posedge clk) disable iff (!rst_n)
       mrd_valid && mrd_ready |-> !member_busy_q[mrd_die])
@@ -186,12 +532,6 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mres_valid |-> member_busy_q[mres_die] && (member_job_q[mres_die] == mres_job))
   else $error("ndb_sequencer: result of member %0d that was not read", mres_die);
-
-  // Member events never touch the job's control word or its round count
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire && p3_event.member.valid |-> !act.ctrl_we && !act.hist_wr && !act.est_upd
-      && !act.slot_release && !act.esc_push)
-  else $error("ndb_sequencer: member event of job %0d changes the job", p3_event.job);
 
   // A job waiting for or holding the rebuild buffer owns no bank or plane buffer
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,10 +556,15 @@ module ndb_sequencer_checker
       fire && act.req_send |-> !act.req_cancel && !act.esc_push)
   else $error("ndb_sequencer: request both sent and cancelled");
 
-  // Rounds never pass the recovery bound
+  // Every request on the own die is a round, and a job never issues a 13th
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && act.req_send && !p3_event.member.valid |-> (p3_ctrl.rounds < round_t'(MAX_ROUNDS)))
-  else $error("ndb_sequencer: job %0d sends round %0d", p3_event.job, p3_ctrl.rounds + 1);
+      own && p3_ctrl_ok && (p3_event.kind != EV_ACCEPT) |-> (p3_ctrl.rounds == used))
+  else $error("ndb_sequencer: job %0d counts %0d rounds after %0d requests", job, p3_ctrl.rounds,
+                used);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && (act.req_send || act.req_push) |-> (used < round_t'(MAX_ROUNDS)))
+  else $error("ndb_sequencer: job %0d asks for round %0d", job, used + 1'b1);
 
   // Only a job accepted with four-level reads sends one, on its own die or a member's
   assert property (@(posedge clk) disable iff (!rst_n)
