@@ -855,21 +855,42 @@ endtask
 
 // CTRL bit 3 changes while jobs of both depths are in flight
 task automatic test_soft4_mixed();
+  int placed;
+  int deep_job;
+  int deep_round;
   depth_toggle = 1'b1;
   delay_max = 30;
   ready_pct = 60;
   credit_limit = 4;
+  placed = $urandom_range(59);
+  deep_job = -1;
+  deep_round = -1;
   for (int n = 0; n < 60; n++) begin
     int i;
     i = new_job(1'b1);
     inst_soft4[i] = 1'($urandom());
-    // Every other job fails its hard decodes, so that it reaches the soft reads
-    if (n % 2 == 0) for (int k = 0; k < 5; k++) inst_scen[i][k].converge = 1'b0;
+    if (n == placed) begin
+      // Fail every decode cleanly at depth 4, so that the ladder reaches its four-level read
+      inst_soft4[i] = 1'b1;
+      for (int k = 0; k < MAX_ROUNDS; k++) set_round(i, k, X_OK, 1'b0, CHK_NONE);
+      compute_expected(i);
+      for (int k = exp_rounds[i] - 1; k >= 0; k--) if (exp_sense[i][k] == 4) deep_round = k;
+      if (deep_round < 0) harness.fail($sformatf("job %0d has no four-level round", i));
+      else if ($urandom_range(1) == 1) set_round(i, deep_round, X_OK, 1'b1, CHK_PASS);
+      deep_job = i;
+    end else if (n % 2 == 0) begin
+      // Every other job fails its hard decodes, so that it reaches the soft reads
+      for (int k = 0; k < 5; k++) inst_scen[i][k].converge = 1'b0;
+    end
     finish_job(i);
   end
+  $display("tb_seq: job %0d, number %0d of the run, expects a four-level read in round %0d",
+           deep_job, placed, deep_round);
   wait_all_done(600_000);
   if (both_depths_cycles == 0) harness.fail("jobs of both depths were never in flight together");
   if (soft4_rounds_sent == 0) harness.fail("no four-level round was sent");
+  if (deep_round >= 0 && (inst_reqs[deep_job] <= deep_round || sent_sense[deep_job][deep_round] != 4))
+    harness.fail($sformatf("job %0d sent no four-level read in round %0d", deep_job, deep_round));
 endtask
 
 // Member soft reads at the job's deepest sense count
