@@ -57,59 +57,59 @@ module ndb_sequencer_checker
   localparam int unsigned DieSlots = 2 ** DIE_W;
   localparam int unsigned Activities = 14;
 
-  logic                                 event_holds;
-  logic                                 refit_owned;
-  logic                                 load_owned;
-  logic         [             AgeW-1:0] next_age_q      [JobSlots];
-  logic         [         BufSlots-1:0] busy_all;
-  owner_t                               owner_all       [BufSlots];
-  owner_t                               event_owner;
-  logic         [         DieSlots-1:0] member_busy_q;
-  job_id_t                              member_job_q    [DieSlots];
-  logic                                 job_members;
+  logic                             event_holds;
+  logic                             refit_owned;
+  logic                             load_owned;
+  logic         [         AgeW-1:0] next_age_q      [JobSlots];
+  logic         [     BufSlots-1:0] busy_all;
+  owner_t                           owner_all       [BufSlots];
+  owner_t                           event_owner;
+  logic         [     DieSlots-1:0] member_busy_q;
+  job_id_t                          member_job_q    [DieSlots];
+  logic                             job_members;
 
   // Ladder state of each job, kept from the events and actions alone
-  event_kind_e                          awaited_q       [JobSlots];
-  round_t                               sent_q          [JobSlots];
-  sense_count_e                         asked_sense_q   [JobSlots];
-  sense_count_e                         read_sense_q    [JobSlots];
-  read_offset_t                         read_offset_q   [JobSlots];
-  logic                                 planned_q       [JobSlots];
-  read_offset_t                         planned_offset_q[JobSlots];
-  logic         [    RETRY_INDEX_W-1:0] retries_q       [JobSlots];
-  logic         [    RETRY_ENTRIES-1:0] tried_q         [JobSlots];
-  logic                                 best_valid_q    [JobSlots];
-  logic         [           SYND_W-1:0] best_synd_q     [JobSlots];
-  read_offset_t                         best_offset_q   [JobSlots];
-  logic                                 deep_q          [JobSlots];
-  logic                                 rebuilding_q    [JobSlots];
+  event_kind_e                      awaited_q       [JobSlots];
+  round_t                           sent_q          [JobSlots];
+  sense_count_e                     asked_sense_q   [JobSlots];
+  sense_count_e                     read_sense_q    [JobSlots];
+  read_offset_t                     read_offset_q   [JobSlots];
+  logic                             planned_q       [JobSlots];
+  read_offset_t                     planned_offset_q[JobSlots];
+  logic         [RETRY_INDEX_W-1:0] retries_q       [JobSlots];
+  logic         [RETRY_ENTRIES-1:0] tried_q         [JobSlots];
+  logic                             best_valid_q    [JobSlots];
+  logic         [       SYND_W-1:0] best_synd_q     [JobSlots];
+  read_offset_t                     best_offset_q   [JobSlots];
+  logic                             deep_q          [JobSlots];
+  logic                             rebuilding_q    [JobSlots];
 
   // The event's job as the checker sees it
-  job_id_t                              job;
-  logic                                 own;
-  logic                                 clean;
-  logic                                 rebuilding;
-  logic                                 deep;
-  round_t                               used;
-  sense_count_e                         read_sense;
-  sense_count_e                         deepest;
-  logic         [      PAGE_TYPE_W-1:0] page;
-  read_offset_t                         entry_offset;
-  logic         [    RETRY_INDEX_W-1:0] retry_limit;
-  logic                                 hard_room;
-  logic                                 failed;
-  logic                                 moved;
-  logic                                 read_left;
-  sense_count_e                         next_sense;
-  logic                                 ladder_end;
-  logic                                 rebuild_allowed;
-  logic                                 decoded;
-  logic         [           SYND_W-1:0] decode_weight;
-  logic                                 decode_best;
-  read_offset_t                         best_now;
-  logic         [       Activities-1:0] started;
-  event_kind_e                          next_kind;
-  logic                                 table_read_bad;
+  job_id_t                          job;
+  logic                             own;
+  logic                             clean;
+  logic                             rebuilding;
+  logic                             deep;
+  round_t                           used;
+  sense_count_e                     read_sense;
+  sense_count_e                     deepest;
+  logic         [  PAGE_TYPE_W-1:0] page;
+  read_offset_t                     entry_offset;
+  logic         [RETRY_INDEX_W-1:0] retry_limit;
+  logic                             hard_room;
+  logic                             failed;
+  logic                             moved;
+  logic                             read_left;
+  sense_count_e                     next_sense;
+  logic                             ladder_end;
+  logic                             rebuild_allowed;
+  logic                             decoded;
+  logic         [       SYND_W-1:0] decode_weight;
+  logic                             decode_best;
+  read_offset_t                     best_now;
+  logic         [   Activities-1:0] started;
+  event_kind_e                      next_kind;
+  logic                             table_read_bad;
 
   // Plane buffers that the event's job or member owns, and those that a refit names
   assign event_owner = owner_of(p3_event.job, p3_event.member);
@@ -290,13 +290,13 @@ module ndb_sequencer_checker
       awaited_q[job] <= next_kind;
 
       if (p3_event.kind == EV_ACCEPT) begin
-        sent_q[job]        <= '0;
-        retries_q[job]     <= '0;
-        tried_q[job]       <= RETRY_ENTRIES'(1);
-        best_valid_q[job]  <= 1'b0;
-        best_offset_q[job] <= entry_offset;
-        rebuilding_q[job]  <= 1'b0;
-        planned_q[job]     <= 1'b1;
+        sent_q[job]           <= '0;
+        retries_q[job]        <= '0;
+        tried_q[job]          <= RETRY_ENTRIES'(1);
+        best_valid_q[job]     <= 1'b0;
+        best_offset_q[job]    <= entry_offset;
+        rebuilding_q[job]     <= 1'b0;
+        planned_q[job]        <= 1'b1;
         planned_offset_q[job] <= entry_offset;
       end else if (act.req_push && failed) begin
         planned_q[job]        <= 1'b1;
@@ -459,7 +459,9 @@ module ndb_sequencer_checker
   // Steps follow the ladder's order
   assert property (@(posedge clk) disable iff (!rst_n)
       own && act.ctrl_we && p3_ctrl_ok && (p3_event.kind != EV_ACCEPT)
-      |-> step_follows(p3_ctrl.step, new_ctrl.step, deep))
+      |-> step_follows(
+      p3_ctrl.step, new_ctrl.step, deep
+  ))
   else
     $error(
         "ndb_sequencer: job %0d moves from step %s to %s",
@@ -559,8 +561,10 @@ module ndb_sequencer_checker
   // Every request on the own die is a round, and a job never issues a 13th
   assert property (@(posedge clk) disable iff (!rst_n)
       own && p3_ctrl_ok && (p3_event.kind != EV_ACCEPT) |-> (p3_ctrl.rounds == used))
-  else $error("ndb_sequencer: job %0d counts %0d rounds after %0d requests", job, p3_ctrl.rounds,
-                used);
+  else
+    $error(
+        "ndb_sequencer: job %0d counts %0d rounds after %0d requests", job, p3_ctrl.rounds, used
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       own && (act.req_send || act.req_push) |-> (used < round_t'(MAX_ROUNDS)))
