@@ -369,6 +369,19 @@ properties below at a small size. The same properties are written as
 concurrent assertions in the bound checkers, so every simulation test whose
 file list holds the checker checks them too.
 
+The sequencer's checker follows every job from the events and actions of the
+ladder stage alone, and holds no copy of the ladder's event-to-phase table.
+For each job slot it keeps the event that will end the job's activity in
+flight, the requests sent, the sense count and offset of the last read, the
+hard retries and entries tried, the best decode so far and the depth sampled
+at acceptance. From these it asserts the rules of *Decoding and recovery
+specification*, section *Recovery ladder*: which read follows a failed round
+or a failed decode, the rounds kept for the soft reads, the 12-round bound,
+the offsets of step 2, the turn of the rebuild and the escalation reasons.
+Every ``seq_*`` and ``top_*`` test runs it. ``seq_soft4_mixed`` places one
+job, at a random position among its 60, that is accepted at depth 4 and fails
+every decode cleanly, so every seed sends a four-level read.
+
 All three jobs are unbounded (PDR). The owner job takes the engine's side of
 the owner's ports as free inputs, under three assumptions: member reads are
 sent only during an active rebuild and never more than one per die, the end
