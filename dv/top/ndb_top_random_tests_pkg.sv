@@ -55,6 +55,14 @@ package ndb_top_random_tests_pkg;
   localparam int BEST_OFFSET_LOW = -40;
   localparam int BEST_OFFSET_HIGH = 12;
 
+  // Pages tried for a placed job before the test gives up on it
+  localparam int unsigned PLACE_TRIES = 24;
+
+  // Raw rate of a placed four-level job's page, as multiples of the reference
+  // rate, where a three-level decode mostly fails
+  localparam real FOUR_RATE_LOW = 0.9;
+  localparam real FOUR_RATE_HIGH = 1.6;
+
   typedef enum int {
     V_DEFAULT,
     V_JITTER,
@@ -62,6 +70,16 @@ package ndb_top_random_tests_pkg;
     V_BLUNT,
     V_KINDS
   } variant_e;
+
+  // Jobs and commits that every run holds at drawn points of its traffic
+  typedef enum int {
+    PLACE_HARD,
+    PLACE_SOFT,
+    PLACE_FOUR_LEVEL,
+    PLACE_SHORT_COMMIT,
+    PLACE_WIDE_COMMIT,
+    PLACE_KINDS
+  } place_e;
 
   // Gaussian tail Q(x) for x at or above 0, with erfc as Abramowitz and Stegun 7.1.26
   function automatic real gauss_tail(real x);
@@ -103,6 +121,16 @@ package ndb_top_random_tests_pkg;
 
     // Pages, as die x 3 + page type, whose soft tables are blunt this epoch
     int                          blunt_pages        [      $];
+
+    // Epoch and feed position of each placed job and commit, and the placed
+    // jobs, whose tables firmware leaves alone until they end
+    int                          place_epoch        [PLACE_KINDS];
+    int unsigned                 place_at           [PLACE_KINDS];
+    bit                          placed             [PLACE_KINDS];
+    ndb_job                      placed_jobs        [      $];
+
+    // One table change at a time, from the table process or a placed commit
+    semaphore                    table_lock;
 
     // Epoch settings
     bit                   [31:0] epoch_ctrl;
@@ -156,6 +184,12 @@ package ndb_top_random_tests_pkg;
       end
       foreach (variant_count[v]) variant_count[v] = 0;
       foreach (retention[d]) retention[d] = 0.0;
+      foreach (placed[k]) begin
+        place_epoch[k] = -1;
+        place_at[k] = 0;
+        placed[k] = 0;
+      end
+      table_lock = new(1);
     endfunction
 
     static function bit handles(string name);
@@ -207,19 +241,21 @@ package ndb_top_random_tests_pkg;
       return real'(fewest) / real'(CW_BITS);
     endfunction
 
-    // Program a fresh codeword position with the job's page at a raw rate
-    // drawn around the reference, and make the job
-    function ndb_job noisy_job(int die, int page);
+    // Raw rate of a random job's page, drawn around the reference
+    function real draw_rate();
+      if (env.rng.chance(HARD_PAGES_PER_MILLE))
+        return REFERENCE_RATE * (HARD_RATE_LOW + (HARD_RATE_HIGH - HARD_RATE_LOW) * env.rng.uniform());
+      return REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
+    endfunction
+
+    // Program a fresh codeword position with the job's page at a raw rate,
+    // and make the job
+    function ndb_job noisy_job(int die, int page, real rate, output real measured);
       ndb_job job;
       bit [23:0] row = env.new_row(die);
       int cw_index = env.rng.range(0, 3);
       bit [63:0] lba[3];
       bit [15:0] app_tag[3];
-      real rate = env.rng.chance(
-          HARD_PAGES_PER_MILLE
-      ) ? REFERENCE_RATE * (HARD_RATE_LOW + (HARD_RATE_HIGH - HARD_RATE_LOW) * env.rng.uniform()) :
-          REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
-      real measured;
       int best_offset;
       for (int t = 0; t < 3; t++) begin
         lba[t] = {env.rng.u32(), env.rng.u32()};
@@ -230,14 +266,17 @@ package ndb_top_random_tests_pkg;
       job = env.make_job(die, row, cw_index, page, lba[page], app_tag[page], 16'hFFFF);
       job.rebuild_en = 0;
       measured = best_rate(job, best_offset);
-      rate_sum += measured;
-      rate_count++;
-      if (measured < rate_min) rate_min = measured;
-      if (measured > rate_max) rate_max = measured;
       $display("[%0t] %s: drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
                $time, job.describe(), rate, env.flash.profile[die].sigma, retention[die], measured,
                best_offset);
       return job;
+    endfunction
+
+    function void add_rate(real measured);
+      rate_sum += measured;
+      rate_count++;
+      if (measured < rate_min) rate_min = measured;
+      if (measured > rate_max) rate_max = measured;
     endfunction
 
     // Jobs
@@ -266,7 +305,7 @@ package ndb_top_random_tests_pkg;
         int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
         die  = pick / 3;
         page = pick % 3;
-        if (!page_busy(die, page)) return 1;
+        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
       end
       for (int tries = 0; tries < 32; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
@@ -276,15 +315,54 @@ package ndb_top_random_tests_pkg;
       return 0;
     endfunction
 
-    // Feed an epoch's jobs a few at a time
-    task feed(int unsigned count);
+    // Placed kind whose turn has come in this epoch, or PLACE_KINDS
+    function place_e place_due(int epoch, int unsigned fed, bit jobs);
+      for (int k = 0; k < PLACE_KINDS; k++) begin
+        bit job_kind = k < PLACE_SHORT_COMMIT;
+        if (!placed[k] && place_epoch[k] == epoch && place_at[k] <= fed && job_kind == jobs)
+          return place_e'(k);
+      end
+      return PLACE_KINDS;
+    endfunction
+
+    function bit placed_left(int epoch);
+      for (int k = 0; k < PLACE_KINDS; k++) if (!placed[k] && place_epoch[k] == epoch) return 1;
+      return 0;
+    endfunction
+
+    // Feed an epoch's jobs a few at a time, with the placed jobs and commits
+    // of the epoch at their positions
+    task feed(int unsigned count, int epoch);
       int unsigned fed = 0;
       longint start_time = env.clock.now;
-      while (fed < count) begin
+      while (fed < count || placed_left(epoch)) begin
         int die;
         int page;
-        if (env.pending.size() < 3 && free_page(die, page)) begin
-          env.submit(noisy_job(die, page));
+        place_e kind = place_due(epoch, fed, 0);
+        ndb_job job;
+        real measured;
+        if (kind != PLACE_KINDS) begin
+          placed_commit(kind == PLACE_WIDE_COMMIT);
+          placed[kind] = 1;
+          continue;
+        end
+        kind = place_due(epoch, fed, 1);
+        if (env.pending.size() < 3 && kind != PLACE_KINDS) begin
+          if (placed_job(kind, job, measured)) begin
+            placed[kind] = 1;
+            if (job != null) begin
+              placed_jobs.push_back(job);
+              add_rate(measured);
+              env.submit(job);
+              fed++;
+            end
+          end else begin
+            env.wait_cycles(env.rng.range(20, 200));
+          end
+        end else if (env.pending.size() < 3 && fed < count && free_page(die, page)) begin
+          job = noisy_job(die, page, draw_rate(), measured);
+          add_rate(measured);
+          env.submit(job);
           fed++;
         end else begin
           env.wait_cycles(env.rng.range(20, 200));
@@ -294,6 +372,135 @@ package ndb_top_random_tests_pkg;
                        ));
           return;
         end
+      end
+    endtask
+
+    // Placed jobs
+
+    // A placed job that has not ended
+    function bit placed_live(int die, int page);
+      foreach (placed_jobs[i]) begin
+        ndb_job_pred p = env.sb.pred_of(placed_jobs[i]);
+        if (placed_jobs[i].die == 4'(die) && placed_jobs[i].page_type == 2'(page) &&
+            (p == null || p.state != J_DONE))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // A free page for a placed job. Late tries for a hard job take the lower
+    // page of the die that drifted least, whose one threshold keeps the most
+    // margin at offset 0, and half the tries for a four-level job take a
+    // blunt page.
+    function bit place_page(place_e kind, int attempt, output int die, output int page);
+      if (kind == PLACE_HARD && attempt >= PLACE_TRIES / 3) begin
+        die  = -1;
+        page = 0;
+        for (int d = 0; d < env.num_dies; d++)
+        if (!page_busy(d, 0) && tables_settled(d, 0) && (die < 0 || retention[d] < retention[die]))
+          die = d;
+        return die >= 0;
+      end
+      if (kind == PLACE_FOUR_LEVEL && attempt % 2 == 0 && blunt_pages.size() != 0) begin
+        int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
+        die  = pick / 3;
+        page = pick % 3;
+        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
+      end
+      for (int tries = 0; tries < 32; tries++) begin
+        die  = env.rng.range(0, env.num_dies - 1);
+        page = env.rng.range(0, 2);
+        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // No table of the page waits on a held refit or on the race of a refit
+    // and a commit, either of which would leave the model's dry run unsure
+    function bit tables_settled(int die, int page);
+      for (int sense = 1; sense <= 4; sense++) begin
+        int unsigned t = env.regs.table_index(die, page, sense);
+        if (env.regs.refit_open[t] || env.regs.alternate_valid[t]) return 0;
+      end
+      return 1;
+    endfunction
+
+    function real place_rate(place_e kind, bit blunt);
+      case (kind)
+        PLACE_HARD: return REFERENCE_RATE * HARD_RATE_LOW * (0.5 + 0.5 * env.rng.uniform());
+        PLACE_FOUR_LEVEL:
+        if (!blunt)
+          return REFERENCE_RATE * (FOUR_RATE_LOW + (FOUR_RATE_HIGH - FOUR_RATE_LOW) * env.rng.uniform());
+        default: ;
+      endcase
+      return REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
+    endfunction
+
+    function bit blunt_page(int die, int page);
+      foreach (blunt_pages[k]) if (blunt_pages[k] == 3 * die + page) return 1;
+      return 0;
+    endfunction
+
+    // Program pages until the model's ladder with the tables now active ends
+    // as the kind needs. Returns 0 when no page is free now, and a null job
+    // after failing the test when no page gave the kind.
+    function bit placed_job(place_e kind, output ndb_job job, output real measured);
+      for (int attempt = 0; attempt < PLACE_TRIES; attempt++) begin
+        int die;
+        int page;
+        ndb_outcome o;
+        string order;
+        bit fits;
+        if (!place_page(kind, attempt, die, page)) begin
+          job = null;
+          return 0;
+        end
+        job = noisy_job(die, page, place_rate(kind, blunt_page(die, page)), measured);
+        o = dry_run(job, order);
+        case (kind)
+          PLACE_HARD: fits = o.kind == O_OUTPUT && o.sense == 1;
+          PLACE_SOFT: fits = o.kind == O_OUTPUT && o.soft_decode;
+          default: fits = has_four_level(order);
+        endcase
+        $display("[%0t] soft_random: placed %s, try %0d, %s: model ladder%s -> %s%s%s", $time,
+                 kind.name(), attempt, job.describe(), order, o.kind.name(),
+                 o.soft_decode ? " soft" : "", fits ? "" : ", not taken");
+        if (fits) return 1;
+      end
+      env.sb.error($sformatf("no page gave a %s ladder in %0d tries", kind.name(), PLACE_TRIES));
+      job = null;
+      return 1;
+    endfunction
+
+    function bit has_four_level(string order);
+      for (int i = 0; i + 1 < order.len(); i++) if (order.substr(i, i + 1) == "/4") return 1;
+      return 0;
+    endfunction
+
+    // One table written and committed once, on a page that the table process
+    // could pick now
+    task placed_commit(bit wide);
+      longint start_time = env.clock.now;
+      forever begin
+        for (int tries = 0; tries < 16; tries++) begin
+          int die = env.rng.range(0, env.num_dies - 1);
+          int page = env.rng.range(0, 2);
+          int sense = wide ? 4 : env.rng.range(1, 3);
+          variant_e variant = variant_e'(env.rng.range(0, V_KINDS - 1));
+          if (reserved_dies[die] || placed_live(die, page)) continue;
+          if (!busy_tables && page_busy(die, page)) continue;
+          if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
+          $display("[%0t] soft_random: placed %s commit, die %0d page %0d sense %0d", $time,
+                   wide ? "wide" : "short", die, page, sense);
+          change_table(die, page, sense, variant, 1);
+          return;
+        end
+        if (env.clock.now - start_time > EPOCH_CYCLES) begin
+          env.sb.error($sformatf("no page free for a placed %s commit in %0d cycles",
+                                 wide ? "wide" : "short", EPOCH_CYCLES));
+          return;
+        end
+        env.wait_cycles(env.rng.range(20, 200));
       end
     endtask
 
@@ -354,6 +561,7 @@ package ndb_top_random_tests_pkg;
     task change_table(int die, int page, int sense, variant_e variant, int commits);
       int entries[WIDE_ENTRIES];
       int unsigned t = env.regs.table_index(die, page, sense);
+      table_lock.get(1);
       changing_page = 3 * die + page;
       make_entries(sense, variant, entries);
       variant_count[variant]++;
@@ -380,6 +588,7 @@ package ndb_top_random_tests_pkg;
         end
       end
       changing_page = -1;
+      table_lock.put(1);
       env.sb.note($sformatf(
                   "table %0d (die %0d page %0d sense %0d) %s, %0d commits",
                   t,
@@ -416,7 +625,8 @@ package ndb_top_random_tests_pkg;
     // first table candidate whose next request matches what the block sent, so
     // a commit that changes only the syndrome weight of a round in flight
     // would leave it on the wrong history, and pages with a job in flight are
-    // left alone unless +busy_tables asks for them.
+    // left alone unless +busy_tables asks for them. The pages of placed jobs
+    // are always left alone, so that their ladders end as the model found.
     function bit table_page(output int die, output int page, output int sense);
       sense = 0;
 
@@ -424,9 +634,12 @@ package ndb_top_random_tests_pkg;
       // a job in flight has sent
       if (busy_tables && env.rng.chance(500)) begin
         ndb_job_pred live[$];
-        foreach (env.sb.jobs[i])
-        if (env.sb.jobs[i].state != J_DONE && !reserved_dies[env.sb.jobs[i].job.die])
-          live.push_back(env.sb.jobs[i]);
+        foreach (env.sb.jobs[i]) begin
+          ndb_job_pred p = env.sb.jobs[i];
+          if (p.state != J_DONE && !reserved_dies[p.job.die] &&
+              !placed_live(int'(p.job.die), int'(p.job.page_type)))
+            live.push_back(p);
+        end
         if (live.size() != 0) begin
           ndb_job_pred p = live[env.rng.range(0, live.size()-1)];
           die   = int'(p.job.die);
@@ -438,7 +651,8 @@ package ndb_top_random_tests_pkg;
       for (int tries = 0; tries < 16; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
         page = env.rng.range(0, 2);
-        if (!reserved_dies[die] && (busy_tables || !page_busy(die, page))) return 1;
+        if (reserved_dies[die] || placed_live(die, page)) continue;
+        if (busy_tables || !page_busy(die, page)) return 1;
       end
       return 0;
     endfunction
@@ -625,6 +839,28 @@ package ndb_top_random_tests_pkg;
       if (four_level_reads == 0) env.sb.error("no four-level read was sent");
     endfunction
 
+    function int unsigned epoch_jobs(int unsigned count, int epochs, int epoch);
+      return count / epochs + ((epoch < count % epochs) ? 1 : 0);
+    endfunction
+
+    // Draw the epoch and feed position of each placed job and commit. The
+    // four-level job goes to an epoch of depth 4, and positions run up to the
+    // epoch's job count, so a commit may come after the epoch's last job.
+    function void plan_places(int unsigned count, int epochs, bit four_level_first);
+      int deep[$];
+      for (int e = 0; e < epochs; e++) if (four_level_first ^ e[0] ^ e[1]) deep.push_back(e);
+      for (int k = 0; k < PLACE_KINDS; k++) begin
+        place_e kind = place_e'(k);
+        int epoch = env.rng.range(0, epochs - 1);
+        if (kind == PLACE_FOUR_LEVEL) epoch = deep[env.rng.range(0, deep.size() - 1)];
+        place_epoch[k] = epoch;
+        place_at[k] = env.rng.range(0, epoch_jobs(count, epochs, epoch));
+        placed[k] = 0;
+        $display("[%0t] soft_random: %s placed in epoch %0d at job %0d", $time, kind.name(),
+                 epoch, place_at[k]);
+      end
+    endfunction
+
     // Mixed hard and soft jobs over epochs of random decode settings, with
     // firmware table traffic and busy ports throughout
     task soft_random(int unsigned count);
@@ -642,13 +878,15 @@ package ndb_top_random_tests_pkg;
       end
       $display("[%0t] soft_random: %0d jobs in %0d epochs, table changes on %s", $time, count,
                epochs, busy_tables ? "every page" : "pages with no job in flight");
+      plan_places(count, epochs, four_level_first);
       for (int epoch = 0; epoch < epochs; epoch++) begin
         int first_job = env.sb.jobs.size();
-        int unsigned jobs_now = count / epochs + ((epoch < count % epochs) ? 1 : 0);
+        int unsigned jobs_now = epoch_jobs(count, epochs, epoch);
         bit corrected = corrected_first ^ epoch[0];
         bit four_level = four_level_first ^ epoch[0] ^ epoch[1];
         bit rebuild_on = epoch == rebuild_epoch;
-        bit soft_on = epoch == 0 || !env.rng.chance(100);
+        bit soft_on = epoch == 0 || epoch == place_epoch[PLACE_SOFT] ||
+            epoch == place_epoch[PLACE_FOUR_LEVEL] || !env.rng.chance(100);
         set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
         blunt_some(env.rng.range(2, 4));
         table_traffic = 1;
@@ -656,7 +894,7 @@ package ndb_top_random_tests_pkg;
           table_process();
         join_none
         if (rebuild_on) stripe_job_start();
-        feed(jobs_now);
+        feed(jobs_now, epoch);
         env.wait_done(EPOCH_CYCLES, env.test_name);
         stop_tables();
         env.wait_done(EPOCH_CYCLES, env.test_name);
