@@ -11,6 +11,82 @@ package ndb_scoreboard_pkg;
   localparam longint ITERATION_CYCLES = 555;
   localparam longint HELD = 64'sh3FFF_FFFF_FFFF_FFFF;
 
+  // Distinct counter totals that the branch choices of a run may reach before
+  // the end-of-test check gives up and fails
+  localparam int unsigned MAX_CHOICE_TOTALS = 65536;
+
+  // Counters that a job's decode outcomes add to
+  typedef enum int {
+    TOTAL_DECODES,
+    TOTAL_ITERATIONS,
+    TOTAL_MISCORRECTIONS,
+    TOTAL_ERASED,
+    TOTAL_DP_ERRORS,
+    TOTAL_REFITS,
+    TOTAL_REFIT_SKIPS,
+    TOTAL_KINDS
+  } total_e;
+
+  // One value for each of those counters
+  class ndb_totals;
+    longint value[TOTAL_KINDS];
+
+    function new();
+      foreach (value[k]) value[k] = 0;
+    endfunction
+
+    function void add_outcome(ndb_outcome o);
+      if (o.decoded) begin
+        value[TOTAL_DECODES]++;
+        value[TOTAL_ITERATIONS] += o.iterations;
+      end
+      if (o.miscorrection) value[TOTAL_MISCORRECTIONS]++;
+      if (o.erased) value[TOTAL_ERASED]++;
+      if (o.dp_error) value[TOTAL_DP_ERRORS]++;
+      if (o.kind == O_OUTPUT && o.soft_decode) begin
+        if (o.refit_skip) value[TOTAL_REFIT_SKIPS]++;
+        else value[TOTAL_REFITS]++;
+      end
+    endfunction
+
+    function ndb_totals plus(ndb_totals other, bit negate = 0);
+      ndb_totals sum = new();
+      foreach (value[k]) sum.value[k] = negate ? value[k] - other.value[k] : value[k] + other.value[k];
+      return sum;
+    endfunction
+
+    function bit same(ndb_totals other);
+      foreach (value[k]) if (value[k] != other.value[k]) return 0;
+      return 1;
+    endfunction
+
+    function string key();
+      string text = "";
+      foreach (value[k]) text = {text, $sformatf("%0d,", value[k])};
+      return text;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "decodes %0d, iterations %0d, miscorrections %0d, erased %0d, data-path errors %0d, refits %0d, refit skips %0d",
+          value[TOTAL_DECODES],
+          value[TOTAL_ITERATIONS],
+          value[TOTAL_MISCORRECTIONS],
+          value[TOTAL_ERASED],
+          value[TOTAL_DP_ERRORS],
+          value[TOTAL_REFITS],
+          value[TOTAL_REFIT_SKIPS]
+      );
+    endfunction
+  endclass
+
+  // Branches of one ended job that fit its output but add different totals,
+  // kept as differences from the branch that was counted, which is the first
+  class ndb_count_choice;
+    string     job;
+    ndb_totals options[$];
+  endclass
+
   // Plane buffers and read context of one round, each held at least until the cycle given
   typedef struct {
     int     planes;
@@ -66,6 +142,9 @@ package ndb_scoreboard_pkg;
     int unsigned           refits_applied;
     int unsigned           refits_skipped;
     int unsigned           ambiguous_resolved;
+
+    // Jobs whose fitting branches differ in their totals
+    ndb_count_choice       count_choices              [        $];
 
     // Completion ring as the block must write it
     int unsigned           cpl_tail;
@@ -128,6 +207,7 @@ package ndb_scoreboard_pkg;
       cpl_phase = 1;
       ring_written.delete();
       last_end = -1000000;
+      count_choices.delete();
       rebuild.reset();
     endfunction
 
@@ -195,28 +275,40 @@ package ndb_scoreboard_pkg;
       return p;
     endfunction
 
+    // Counter totals as counted so far
+    function ndb_totals counted_totals();
+      ndb_totals t = new();
+      t.value[TOTAL_DECODES] = decodes;
+      t.value[TOTAL_ITERATIONS] = iterations;
+      t.value[TOTAL_MISCORRECTIONS] = expected[CNT_MISCORRECTIONS];
+      t.value[TOTAL_ERASED] = expected[CNT_ERASED_PAGES];
+      t.value[TOTAL_DP_ERRORS] = expected[CNT_DP_ERRORS];
+      t.value[TOTAL_REFITS] = expected[CNT_REFITS];
+      t.value[TOTAL_REFIT_SKIPS] = expected[CNT_REFIT_SKIPS];
+      return t;
+    endfunction
+
+    function void add_totals(ndb_totals t);
+      decodes += t.value[TOTAL_DECODES];
+      iterations += t.value[TOTAL_ITERATIONS];
+      expected[CNT_MISCORRECTIONS] += t.value[TOTAL_MISCORRECTIONS];
+      expected[CNT_ERASED_PAGES] += t.value[TOTAL_ERASED];
+      expected[CNT_DP_ERRORS] += t.value[TOTAL_DP_ERRORS];
+      expected[CNT_REFITS] += t.value[TOTAL_REFITS];
+      expected[CNT_REFIT_SKIPS] += t.value[TOTAL_REFIT_SKIPS];
+    endfunction
+
     // Add an outcome that the block has shown to the totals
     function void count(ndb_job_pred p, ndb_outcome o);
-      if (o.decoded) begin
-        decodes++;
-        iterations += o.iterations;
-      end
-      if (o.miscorrection) begin
-        expected[CNT_MISCORRECTIONS]++;
-        miscorrections_seen++;
-      end
-      if (o.erased) expected[CNT_ERASED_PAGES]++;
-      if (o.dp_error) expected[CNT_DP_ERRORS]++;
+      ndb_totals t = new();
+      t.add_outcome(o);
+      add_totals(t);
+      if (o.miscorrection) miscorrections_seen++;
       outcome_kinds[o.kind]++;
       if (o.kind == O_OUTPUT && o.soft_decode) begin
         soft_outputs++;
-        if (o.refit_skip) begin
-          expected[CNT_REFIT_SKIPS]++;
-          refits_skipped++;
-        end else begin
-          expected[CNT_REFITS]++;
-          refits_applied++;
-        end
+        if (o.refit_skip) refits_skipped++;
+        else refits_applied++;
       end
       if (o.kind == O_OUTPUT) begin
         for (int k = 0; k < CRC_OFFSET; k++) begin
@@ -321,36 +413,88 @@ package ndb_scoreboard_pkg;
       if (kept.size() == 0) kept.push_back(p);
       foreach (all[b]) if (!listed(all[b], kept)) drop(p, all[b], shown);
       if (kept.size() > 1) begin
-        bit same = 1;
-        foreach (kept[k]) same &= counts_match(kept[0], kept[k]);
-        if (!same)
+        ndb_count_choice choice = branch_choice(p, kept);
+        if (choice.options.size() > 1) begin
+          count_choices.push_back(choice);
           $display(
-              "[%0t] scoreboard: %s: %0d branches fit %s and differ in their counts, the first is counted",
+              "[%0t] scoreboard: %s: %0d branches fit %s and add %0d different totals, all kept for the counter check",
               $time,
               p.job.describe(),
               kept.size(),
-              shown
+              shown,
+              choice.options.size()
           );
-        else note($sformatf("%s: %0d branches fit %s", p.job.describe(), kept.size(), shown));
+        end else note($sformatf("%s: %0d branches fit %s", p.job.describe(), kept.size(), shown));
       end
       if (kept[0] != p) p.adopt(kept[0], 0);
       p.branches.delete();
       count_deferred(p);
     endfunction
 
-    // Whether two branches add the same to every total
-    function bit counts_match(ndb_job_pred a, ndb_job_pred b);
-      if (a.deferred.size() != b.deferred.size()) return 0;
-      foreach (a.deferred[i]) begin
-        ndb_outcome x = a.deferred[i];
-        ndb_outcome y = b.deferred[i];
-        if (x.decoded != y.decoded || x.iterations != y.iterations ||
-            x.miscorrection != y.miscorrection || x.erased != y.erased ||
-            x.dp_error != y.dp_error || x.kind != y.kind || x.soft_decode != y.soft_decode ||
-            x.refit_skip != y.refit_skip)
-          return 0;
+    // What a branch's waiting outcomes add to the totals
+    function ndb_totals branch_totals(ndb_job_pred branch);
+      ndb_totals t = new();
+      foreach (branch.deferred[i]) t.add_outcome(branch.deferred[i]);
+      return t;
+    endfunction
+
+    // The distinct totals of the fitting branches, less those of the first,
+    // which is the one counted
+    function ndb_count_choice branch_choice(ndb_job_pred p, ndb_job_pred kept[$]);
+      ndb_count_choice choice = new();
+      ndb_totals first = branch_totals(kept[0]);
+      choice.job = p.job.describe();
+      foreach (kept[k]) begin
+        ndb_totals difference = branch_totals(kept[k]).plus(first, 1);
+        bit known = 0;
+        foreach (choice.options[i]) known |= choice.options[i].same(difference);
+        if (!known) choice.options.push_back(difference);
       end
+      return choice;
+    endfunction
+
+    // Whether the counter totals seen are those of one choice of branch for
+    // each job with a choice, and the totals of the choice that fits, or the
+    // counted ones if none does
+    function bit explain_counts(ndb_totals seen, output ndb_totals chosen);
+      ndb_totals counted = counted_totals();
+      ndb_totals sums[string];
+      ndb_totals zero = new();
+      string wanted = seen.plus(counted, 1).key();
+      chosen = counted;
+      sums[zero.key()] = zero;
+      foreach (count_choices[c]) begin
+        ndb_totals next[string];
+        foreach (sums[k]) begin
+          foreach (count_choices[c].options[i]) begin
+            ndb_totals sum = sums[k].plus(count_choices[c].options[i]);
+            if (!next.exists(sum.key())) next[sum.key()] = sum;
+          end
+        end
+        if (next.num() > MAX_CHOICE_TOTALS) begin
+          error($sformatf(
+                "the branch choices of %0d jobs reach more than %0d totals, too many to check the counters",
+                count_choices.size(),
+                MAX_CHOICE_TOTALS
+                ));
+          return 0;
+        end
+        sums = next;
+      end
+      if (!sums.exists(wanted)) return 0;
+      chosen = counted.plus(sums[wanted]);
       return 1;
+    endfunction
+
+    // The totals' choices, for a failure message
+    function string describe_choices();
+      string text = "";
+      foreach (count_choices[c]) begin
+        text = {text, $sformatf("; %s adds one of", count_choices[c].job)};
+        foreach (count_choices[c].options[i])
+          text = {text, $sformatf(" [%s]", count_choices[c].options[i].describe())};
+      end
+      return text;
     endfunction
 
     // Branches dropped so far, for a failure message

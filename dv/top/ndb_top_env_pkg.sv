@@ -320,8 +320,37 @@ package ndb_top_env_pkg;
       longint iterations;
       longint per_core[2];
       longint want[CNT_COUNT];
+      ndb_totals seen_totals = new();
+      ndb_totals chosen;
+      bit explained;
       fw.read_counters(seen, decodes, iterations, per_core);
+
+      // Take the totals of the branch choice that the counters show, if any
+      seen_totals.value[TOTAL_DECODES] = decodes;
+      seen_totals.value[TOTAL_ITERATIONS] = iterations;
+      seen_totals.value[TOTAL_MISCORRECTIONS] = seen[CNT_MISCORRECTIONS];
+      seen_totals.value[TOTAL_ERASED] = seen[CNT_ERASED_PAGES];
+      seen_totals.value[TOTAL_DP_ERRORS] = seen[CNT_DP_ERRORS];
+      seen_totals.value[TOTAL_REFITS] = seen[CNT_REFITS];
+      seen_totals.value[TOTAL_REFIT_SKIPS] = seen[CNT_REFIT_SKIPS];
+      explained = sb.explain_counts(seen_totals, chosen);
+      if (sb.count_choices.size() != 0 && explained)
+        $display("[%0t] counters: %0d jobs with branches of different totals, counters fit %s",
+                 $time, sb.count_choices.size(), chosen.describe());
+      if (sb.count_choices.size() != 0 && !explained)
+        sb.error($sformatf(
+                 "counters read %s, which no choice of branches gives from %s%s",
+                 seen_totals.describe(),
+                 sb.counted_totals().describe(),
+                 sb.describe_choices()
+                 ));
+
       foreach (want[k]) want[k] = sb.expected[k];
+      want[CNT_MISCORRECTIONS] = chosen.value[TOTAL_MISCORRECTIONS];
+      want[CNT_ERASED_PAGES] = chosen.value[TOTAL_ERASED];
+      want[CNT_DP_ERRORS] = chosen.value[TOTAL_DP_ERRORS];
+      want[CNT_REFITS] = chosen.value[TOTAL_REFITS];
+      want[CNT_REFIT_SKIPS] = chosen.value[TOTAL_REFIT_SKIPS];
       want[CNT_STALE_BEATS] = chan.stale_beats_sent;
       want[CNT_STALE_RSP] = chan.stale_responses_sent;
       want[CNT_ROUNDS] = chan.requests_seen;
@@ -330,16 +359,17 @@ package ndb_top_env_pkg;
           sb.error($sformatf("counter %s reads %0d, expected %0d", counter_e'(k), seen[k], want[k]
                    ));
       end
-      if (decodes != sb.decodes)
-        sb.error($sformatf("decode counters sum to %0d, expected %0d", decodes, sb.decodes));
+      if (decodes != chosen.value[TOTAL_DECODES])
+        sb.error($sformatf("decode counters sum to %0d, expected %0d", decodes,
+                           chosen.value[TOTAL_DECODES]));
       if (expect_both_cores && (per_core[0] == 0 || per_core[1] == 0))
         sb.error(
             $sformatf(
             "core decodes %0d and %0d: both cores should have been busy", per_core[0], per_core[1]
             ));
-      if (iterations != sb.iterations)
-        sb.error($sformatf("iteration counters sum to %0d, expected %0d", iterations, sb.iterations
-                 ));
+      if (iterations != chosen.value[TOTAL_ITERATIONS])
+        sb.error($sformatf("iteration counters sum to %0d, expected %0d", iterations,
+                           chosen.value[TOTAL_ITERATIONS]));
       $display(
           "[%0t] counters: accepted %0d completed %0d escalated %0d miscorrections %0d xfer %0d flash %0d timeouts %0d",
           $time, seen[CNT_ACCEPTED], seen[CNT_COMPLETED], seen[CNT_ESCALATED],
