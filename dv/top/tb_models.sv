@@ -4,6 +4,7 @@ module tb_models;
   import ndb_tb_common_pkg::*;
   import ndb_nand_model_pkg::*;
   import ndb_ref_model_pkg::*;
+  import ndb_scoreboard_pkg::*;
 
   int unsigned   seed;
   int            errors;
@@ -82,6 +83,86 @@ module tb_models;
     end
   endfunction
 
+  // A soft output as a branch of a job may hold it, waiting to be counted
+  function automatic ndb_outcome soft_output(int unsigned iterations, bit refit_skip);
+    ndb_outcome o = new();
+    o.kind = O_OUTPUT;
+    o.decoded = 1;
+    o.converged = 1;
+    o.soft_decode = 1;
+    o.refit_skip = refit_skip;
+    o.iterations = iterations;
+    o.sense = 2;
+    return o;
+  endfunction
+
+  // A job with two branches, each holding one outcome
+  function automatic ndb_job_pred branched_job(int unsigned uid, ndb_outcome first,
+                                               ndb_outcome second);
+    ndb_job_pred p = new();
+    ndb_job_pred other;
+    p.job = new();
+    p.job.uid = uid;
+    p.state = J_OUTPUT;
+    p.deferred.push_back(first);
+    other = new p;
+    other.deferred.delete();
+    other.deferred.push_back(second);
+    p.branches.push_back(other);
+    return p;
+  endfunction
+
+  // Counter totals of two jobs whose branches differ: every choice of one
+  // branch for each job is accepted, and no other total
+  task automatic check_branch_totals();
+    ndb_scoreboard sb = new(model, flash, 16);
+    ndb_job_pred jobs[3];
+    // Decodes, iterations, refits, refit skips, and whether they are accepted
+    longint cases[9][5] = '{
+        '{3, 12, 3, 0, 1},
+        '{3, 14, 3, 0, 1},
+        '{3, 12, 2, 1, 1},
+        '{3, 14, 2, 1, 1},
+        '{3, 13, 3, 0, 0},
+        '{3, 14, 3, 1, 0},
+        '{3, 12, 3, 1, 0},
+        '{3, 16, 3, 0, 0},
+        '{4, 14, 3, 0, 0}
+    };
+    jobs[0] = branched_job(1, soft_output(5, 0), soft_output(7, 0));
+    jobs[1] = branched_job(2, soft_output(3, 0), soft_output(3, 1));
+    jobs[2] = branched_job(3, soft_output(4, 0), soft_output(4, 0));
+    foreach (jobs[j]) begin
+      ndb_job_pred kept[$];
+      kept.push_back(jobs[j]);
+      kept.push_back(jobs[j].branches[0]);
+      sb.end_branches(jobs[j], kept, "a completion of the self-test");
+    end
+    if (sb.count_choices.size() != 2)
+      fail($sformatf("%0d jobs hold a choice of totals, expected 2", sb.count_choices.size()));
+    if (sb.decodes != 3 || sb.iterations != 12 || sb.expected[CNT_REFITS] != 3 ||
+        sb.expected[CNT_REFIT_SKIPS] != 0)
+      fail($sformatf("first branches counted as %s", sb.counted_totals().describe()));
+    foreach (cases[c]) begin
+      ndb_totals seen = new();
+      ndb_totals chosen;
+      bit accepted;
+      string verdict;
+      seen.value[TOTAL_DECODES] = cases[c][0];
+      seen.value[TOTAL_ITERATIONS] = cases[c][1];
+      seen.value[TOTAL_REFITS] = cases[c][2];
+      seen.value[TOTAL_REFIT_SKIPS] = cases[c][3];
+      accepted = sb.explain_counts(seen, chosen);
+      if (accepted) verdict = "accepted";
+      else verdict = "refused";
+      $display("  %s: %s", seen.describe(), verdict);
+      if (accepted != (cases[c][4] != 0)) fail($sformatf("totals %s %s", seen.describe(), verdict));
+      if (accepted && !chosen.same(seen))
+        fail($sformatf("totals %s explained as %s", seen.describe(), chosen.describe()));
+    end
+    if (sb.error_count != 0) fail($sformatf("scoreboard: %s", sb.first_error));
+  endtask
+
   // Outcomes of four-level ladders on lower pages of drifted dies
   task automatic calibrate4(const ref payload_t pages[3], input bit [63:0] lba[3]);
     real sigmas[4] = '{18.0, 19.0, 20.0, 21.0};
@@ -134,6 +215,10 @@ module tb_models;
     $display("checking the decoder model tables");
     if (model.self_check() != 0) fail("decoder model self-check");
     if (ndb_ref_rebuild_pkg::self_check(flash, model, seed) != 0) fail("rebuild model self-check");
+
+    // Scoreboard counter totals with branches
+    $display("checking the counter totals of jobs with branches");
+    check_branch_totals();
 
     // Encoded payloads are codewords
     $display("checking the encoder and payload fields");
