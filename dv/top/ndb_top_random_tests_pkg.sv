@@ -315,6 +315,16 @@ package ndb_top_random_tests_pkg;
       return 0;
     endfunction
 
+    function string place_name(place_e kind);
+      case (kind)
+        PLACE_HARD: return "hard job";
+        PLACE_SOFT: return "soft job";
+        PLACE_FOUR_LEVEL: return "four-level job";
+        PLACE_SHORT_COMMIT: return "short commit";
+        default: return "wide commit";
+      endcase
+    endfunction
+
     // Placed kind whose turn has come in this epoch, or PLACE_KINDS
     function place_e place_due(int epoch, int unsigned fed, bit jobs);
       for (int k = 0; k < PLACE_KINDS; k++) begin
@@ -462,12 +472,15 @@ package ndb_top_random_tests_pkg;
           PLACE_SOFT: fits = o.kind == O_OUTPUT && o.soft_decode;
           default: fits = has_four_level(order);
         endcase
-        $display("[%0t] soft_random: placed %s, try %0d, %s: model ladder%s -> %s%s%s", $time,
-                 kind.name(), attempt, job.describe(), order, o.kind.name(),
-                 o.soft_decode ? " soft" : "", fits ? "" : ", not taken");
+        order = {order, " -> ", o.kind.name()};
+        if (o.soft_decode) order = {order, " soft"};
+        if (!fits) order = {order, ", not taken"};
+        $display("[%0t] soft_random: %s, try %0d, %s: model ladder%s", $time, place_name(kind),
+                 attempt, job.describe(), order);
         if (fits) return 1;
       end
-      env.sb.error($sformatf("no page gave a %s ladder in %0d tries", kind.name(), PLACE_TRIES));
+      env.sb.error($sformatf("no page gave the %s its ladder in %0d tries", place_name(kind),
+                             PLACE_TRIES));
       job = null;
       return 1;
     endfunction
@@ -490,14 +503,15 @@ package ndb_top_random_tests_pkg;
           if (reserved_dies[die] || placed_live(die, page)) continue;
           if (!busy_tables && page_busy(die, page)) continue;
           if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
-          $display("[%0t] soft_random: placed %s commit, die %0d page %0d sense %0d", $time,
-                   wide ? "wide" : "short", die, page, sense);
+          $display("[%0t] soft_random: %s, die %0d page %0d sense %0d", $time,
+                   place_name(wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT), die, page, sense);
           change_table(die, page, sense, variant, 1);
           return;
         end
         if (env.clock.now - start_time > EPOCH_CYCLES) begin
-          env.sb.error($sformatf("no page free for a placed %s commit in %0d cycles",
-                                 wide ? "wide" : "short", EPOCH_CYCLES));
+          env.sb.error($sformatf("no page free for the %s in %0d cycles",
+                                 place_name(wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT),
+                                 EPOCH_CYCLES));
           return;
         end
         env.wait_cycles(env.rng.range(20, 200));
@@ -856,8 +870,8 @@ package ndb_top_random_tests_pkg;
         place_epoch[k] = epoch;
         place_at[k] = env.rng.range(0, epoch_jobs(count, epochs, epoch));
         placed[k] = 0;
-        $display("[%0t] soft_random: %s placed in epoch %0d at job %0d", $time, kind.name(),
-                 epoch, place_at[k]);
+        $display("[%0t] soft_random: %s placed in epoch %0d at job %0d", $time,
+                 place_name(kind), epoch, place_at[k]);
       end
     endfunction
 
