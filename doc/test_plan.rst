@@ -63,10 +63,25 @@ table candidates. Where both lead to the same next request, the scoreboard
 keeps both as branches of the job's prediction until a later request, host
 write, completion record or escalation report rules one out.
 
+Every run also places five items at points drawn when it starts: a job whose
+model ladder ends on a hard decode, one that ends on a soft decode, one whose
+ladder sends a four-level read (in an epoch of depth 4), and one short and
+one wide table commit. Each item gets an epoch and a position among that
+epoch's jobs, so it is fed among the random traffic, and an epoch that holds
+the soft or the four-level job has its soft steps on. A placed job's page is
+programmed, at 0.01 to 0.02 times the reference rate for the hard job and
+0.9 to 1.6 times it or on a blunt page for the four-level job, and run
+through the reference model's ladder with the tables then active, until the
+ladder ends as its kind needs. The test fails if 24 pages do not give it.
+Firmware leaves the tables of a placed job's page alone until the job ends,
+and a placed commit goes to a page that the table process could pick at that
+moment.
+
 At the end the counters, ``IRQ_STATUS``, ``CPL_TAIL``, ``ESC_TAIL``, the
 configuration registers and every shadow table are read and compared with
-the models, and the test fails unless it saw a hard and a soft completion, a
-four-level read, and short and wide commits.
+the models, and the test fails unless the scoreboard saw a hard and a soft
+completion and a four-level read, and firmware sent short and wide commits,
+which every run places but the block and the model must still produce.
 
 The models sit in ``dv/models``:
 
@@ -108,7 +123,9 @@ own. A table commit that lands while a job's round is settling leaves two
 possible outcomes for that round. The block's next action on the job
 decides which table was used, and where both outcomes lead to the same
 action, the scoreboard follows both until a later output of the job rules
-one out.
+one out. Where more than one branch still fits when the job ends and they add
+different counts, the counter check at the end of the test accepts exactly
+the totals of one choice of branch for each such job.
 
 Five tests reach inside the block, each with a deliberate fault or state
 injection: the rebuild resume test, the rebuild buffer error test, the table
@@ -137,7 +154,8 @@ Invariants checked in every test:
 - Every accepted job ends in exactly one completion record or one escalation
   report, and nothing arrives for a job that has ended.
 - No job issues a thirteenth round, and every request has a credit.
-- The counters equal the events that the models saw.
+- The counters equal the events that the models saw, taking one branch for
+  each job whose fitting branches differ.
 - While reset is asserted every valid and ready output is low, and
   ``rd_rsp_ready`` and ``sense_tready`` are high out of reset.
 
@@ -164,7 +182,9 @@ Feature or rule                                 Test                         Sta
 ==============================================  ===========================  =======
 Models: CRCs, encoder, noiseless reads at       ``top_models``               built
 several offsets, transfer CRC, reference
-model on clean, miscorrected and erased pages
+model on clean, miscorrected and erased
+pages, and the scoreboard's counter totals
+for jobs with branches
 Register reset values, read-back, PSLVERR on    ``top_regs``                 built
 unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``             built
@@ -350,7 +370,9 @@ rest of the table, and a full rewrite and a
 commit repair it
 Hard, two-level, three-level and four-level     ``top_soft_random``          built
 reads in both check-node modes in one run,
-with firmware writes and commits of short and
+with a hard, a soft and a four-level job and
+a short and a wide commit placed in every
+run, firmware writes and commits of short and
 wide tables for random dies and page types
 while codewords flow, refits, a stripe
 rebuild, page noise around the reference rate
