@@ -28,6 +28,10 @@ TESTS ?=
 # The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
 TEST_TIMEOUT ?= 1800
 
+# Random top-level tests at full length, outside CI
+FULL_TEST_LIST ?= dv/tests_full.list
+FULL_TEST_TIMEOUT ?= 7200
+
 # Coverage of the Verilator runs of the last make test
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
 
@@ -73,7 +77,7 @@ export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_MAXSIZE ?= 2G
 
-.PHONY: help lint test coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
+.PHONY: help lint test test-full coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
 	accuracy accuracy-quick accuracy-floor accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
@@ -83,6 +87,9 @@ help:
 	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
 	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
 	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
+	@echo "  test-full  the random top-level tests of $(FULL_TEST_LIST) at full length in"
+	@echo "          Verilator, on their listed seeds and three more, outside CI; TESTS and"
+	@echo "          JOBS as for test, FULL_TEST_TIMEOUT=s (default $(FULL_TEST_TIMEOUT) s)"
 	@echo "  coverage  line and branch coverage of the shipped RTL in each build, from the"
 	@echo "          Verilator runs of the last make test, at least 90% each, and every"
 	@echo "          cover point hit; exclusions in $(COVERAGE_EXCLUSIONS)"
@@ -159,12 +166,19 @@ lint-code-table:
 	fi
 
 # Tests
+RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --tests "$(TESTS)" --default verilator \
+	--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
+	--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
+
 test:
 	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
-	@python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/tests --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT) --tests "$(TESTS)" --default verilator \
-		--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
-		--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
+	@$(RUN_TESTS) --list $(TEST_LIST) --out $(BUILD_DIR)/tests --timeout $(TEST_TIMEOUT)
+
+# Full-length runs build without coverage, because make coverage reads make test's runs alone
+test-full: VERILATOR_COVERAGE =
+test-full:
+	@echo "test-full: $(FULL_TEST_LIST), logs in $(BUILD_DIR)/tests-full"
+	@$(RUN_TESTS) --list $(FULL_TEST_LIST) --out $(BUILD_DIR)/tests-full --timeout $(FULL_TEST_TIMEOUT)
 
 # Coverage
 coverage:
