@@ -189,8 +189,15 @@ def main():
     order = itertools.count()
     lock = threading.Lock()
     results = {"passed": 0, "failed": [], "known": [], "fixed": []}
+    spent = {}
+    started = time.monotonic()
     summary = open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8")
     left = [runs]
+
+    def add_time(kind, seconds, cpu):
+        with lock:
+            count, wall, used = spent.get(kind, (0, 0.0, 0.0))
+            spent[kind] = (count + 1, wall + seconds, used + cpu)
 
     def report(test, sim, reason, seconds, cpu, log):
         status = "FAIL" if reason and not test["known"] else "KNOWN" if reason else "PASS"
@@ -226,6 +233,7 @@ def main():
                                             environment)
         times[f"{test['name']} {sim}"] = round(seconds, 1)
         times[f"cpu {test['name']} {sim}"] = round(cpu, 1)
+        add_time(f"{sim} runs", seconds, cpu)
         report(test, sim, judge("run", code, text, limit, sims[sim][2]), seconds, cpu,
                os.path.join(folder, "run.log"))
 
@@ -245,6 +253,7 @@ def main():
             reason = f"file list {os.path.relpath(list_path)} not found"
         times[name] = round(seconds, 1)
         times[f"cpu {name}"] = round(cpu, 1)
+        add_time(f"{sim} builds", seconds, cpu)
         print(f"{'built' if not reason else 'build failed'}: {name} {seconds:.1f} s, "
               f"cpu {cpu:.1f} s", flush=True)
         for test, sim in groups[key]:
@@ -289,7 +298,10 @@ def main():
     os.remove(fifo)
     json.dump(times, open(times_path, "w"), indent=1, sort_keys=True)
 
-    # Sum up
+    # Sum up, with the time that each kind of step took
+    for kind, (count, wall, used) in sorted(spent.items()):
+        print(f"time: {count} {kind}, {wall:.0f} s in all, cpu {used:.0f} s")
+    print(f"time: {time.monotonic() - started:.0f} s from the first step to the last")
     for line in results["failed"]:
         print(f"failed: {line}")
     for line in results["known"]:
