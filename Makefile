@@ -62,11 +62,19 @@ include tools/tools.mk
 # Each test run writes its own coverage file, which make coverage merges.
 # Once linked, a build keeps only its executable: the precompiled headers and
 # objects take about 200 MB a build, and ccache keeps the objects for the next.
+# The test classes of a testbench (named *_tests) compile at -O0, without the
+# precompiled header, which is built at -O1. One coroutine of the top-level
+# test classes took about five CPU minutes at -O1, longer than all the rest of
+# a top-level build spread over eight cores, and the test classes run only a
+# few statements a cycle.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
+VERILATOR_TEST_CLASSES = $(foreach part,0 1 2 3 4 5,%_tests__Vclpkg__$(part).o)
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
-	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 && \
+	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	--eval="$(VERILATOR_TEST_CLASSES): private override OPT_FAST = -O0" \
+	--eval="$(VERILATOR_TEST_CLASSES): private override VK_PCH_I_FAST =" && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
 	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
