@@ -62,13 +62,16 @@ include tools/tools.mk
 # Each test run writes its own coverage file, which make coverage merges.
 # Once linked, a build keeps only its executable: the precompiled headers and
 # objects take about 200 MB a build, and ccache keeps the objects for the next.
-# The test classes of a testbench (named *_tests) compile at -O0, without the
-# precompiled header, which is built at -O1. One coroutine of the top-level
-# test classes took about five CPU minutes at -O1, longer than all the rest of
-# a top-level build spread over eight cores, and the test classes run only a
-# few statements a cycle.
+# The classes of VERILATOR_O0_CLASSES compile at -O0, without the precompiled
+# header, which is built at -O1. A coroutine of ndb_top_misc_tests took 316
+# CPU seconds at -O1 and 40 at -O0, in one compile that held up the rest of a
+# top-level build (about 850 CPU seconds over all cores), and its tests took
+# about the same time at -O0. The random soft test slowed by a quarter with
+# every test class at -O0, so the other classes stay at -O1.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
-VERILATOR_TEST_CLASSES = $(foreach part,0 1 2 3 4 5,%_tests__Vclpkg__$(part).o)
+VERILATOR_O0_CLASSES = ndb_top_misc_tests
+VERILATOR_TEST_CLASSES = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
+	%$(class)__Vclpkg__$(part).o))
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
