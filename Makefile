@@ -70,14 +70,14 @@ include tools/tools.mk
 # every test class at -O0, so the other classes stay at -O1.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
 VERILATOR_O0_CLASSES = ndb_top_misc_tests
-VERILATOR_TEST_CLASSES = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
+VERILATOR_O0_OBJECTS = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
 	%$(class)__Vclpkg__$(part).o))
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
 	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-	--eval="$(VERILATOR_TEST_CLASSES): private override OPT_FAST = -O0" \
-	--eval="$(VERILATOR_TEST_CLASSES): private override VK_PCH_I_FAST =" && \
+	--eval="$(VERILATOR_O0_OBJECTS): private override OPT_FAST = -O0" \
+	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST =" && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
 	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
