@@ -3,8 +3,10 @@
 module ndb_ram_1r1w
   import ndb_ram_macro_pkg::*;
 #(
-    parameter  int WIDTH = 32,
-    parameter  int DEPTH = 256,
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 256,
+    // Register-file kind of the tiles, R1W_AUTO for the least footprint
+    parameter int MACRO_KIND = R1W_AUTO,
     localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
@@ -34,7 +36,14 @@ module ndb_ram_1r1w
   // Nothing else is promised for that case.
 
   if (UseMacros) begin : g_macro
-    localparam int Kind = pick_macro(R1W_MACROS, R1W_MACRO_KINDS, WIDTH, DEPTH);
+    localparam int AutoKind = pick_macro(R1W_MACROS, R1W_MACRO_KINDS, WIDTH, DEPTH);
+    localparam int Kind = (MACRO_KIND == R1W_AUTO) ? AutoKind : MACRO_KIND;
+
+    // Stop on a kind outside the list
+    if (Kind < 0 || Kind >= R1W_MACRO_KINDS) begin : g_bad_kind
+      $error("ndb_ram_1r1w: no register-file macro of kind %0d", MACRO_KIND);
+    end
+
     localparam int TileW = R1W_MACROS[Kind].width;
     localparam int TileDepth = R1W_MACROS[Kind].depth;
     localparam int TileAddrW = $clog2(TileDepth);

@@ -45,6 +45,15 @@ package ndb_ram_macro_pkg;
       '{depth: 0, width: 0, cost: 0}
   };
 
+  // Name the register-file kinds
+  // R1W_AUTO lets the footprint decide. A build need not name every kind.
+  localparam int R1W_AUTO = -1;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int R1W_128X64 = 0;
+  localparam int R1W_64X64 = 1;
+  localparam int R1W_32X46 = 2;
+  /* verilator lint_on UNUSEDPARAM */
+
   // Pick the kind of least total footprint, then of fewest instances
   function automatic int pick_macro(macro_list_t shapes, int kinds, int width, int depth);
     int best_kind = 0;
