@@ -304,9 +304,14 @@ module ndb_dec_core
       sign_write_copy_index <= w0_ctl.sched;
     end
 
+    // Tile both RAMs from the 64 x 64 register file
+    // The 128 x 64 one takes less area, but its M4 power stripes start 48 nm
+    // from its pin edge, and the router left thousands of violations there
+    // when the whole core was laid out.
     ndb_ram_1r1w #(
-        .WIDTH(POST_GROUP_LANES),
-        .DEPTH(CODE_CIRCULANTS)
+        .WIDTH     (POST_GROUP_LANES),
+        .DEPTH     (CODE_CIRCULANTS),
+        .MACRO_KIND(ndb_ram_macro_pkg::R1W_64X64)
     ) u_sign_ram (
         .clk  (clk),
         .re   (sign_read_copy),
@@ -318,8 +323,9 @@ module ndb_dec_core
     );
 
     ndb_ram_1r1w #(
-        .WIDTH(Width),
-        .DEPTH(CODE_COLUMNS)
+        .WIDTH     (Width),
+        .DEPTH     (CODE_COLUMNS),
+        .MACRO_KIND(ndb_ram_macro_pkg::R1W_64X64)
     ) u_post_ram (
         .clk  (clk),
         .re   (read_copy),
