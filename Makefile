@@ -312,14 +312,13 @@ gls_run = start=$$(date +%s); status=0; \
 
 # Layout of one unit at a time
 # The whole build is far too large to place at once, so every unit is laid
-# out on its own from syn/config.mk and syn/layout.sdc. The decoder core and
-# the estimator are laid out by their submodules.
+# out on its own from syn/config.mk and syn/layout.sdc. The estimator is laid
+# out by its parts, and the decoder core whole. The core's parts can still be
+# laid out one by one with UNIT.
 PNR_UNITS ?= ndb_ingress ndb_llr_mapper ndb_dec_sched ndb_sequencer \
 	ndb_est_stats ndb_est_count ndb_est_llr \
 	ndb_checker ndb_rebuild ndb_out_writer ndb_regs ndb_escalation \
-	ndb_dec_ctrl ndb_dec_rd_seq ndb_dec_wr_seq ndb_dec_llr_check ndb_dec_read_path \
-	ndb_dec_v2c_fifo ndb_dec_write_path ndb_dec_syndrome ndb_dec_popcount ndb_dec_hd_out \
-	ndb_dec_cnu
+	ndb_dec_core
 PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
 LAYOUT_CONFIG = syn/config.mk
 LAYOUT_CHECK = python3 syn/check_layout.py
