@@ -23,7 +23,10 @@ Each test has one line per build in ``dv/tests.list``, named with the suffix
 ``_large`` or ``_small``. The random tests ``hard_random``, ``stress`` and
 ``soft_ladder`` take ``+jobs=N``, the number of jobs they submit, and run at
 full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
-in the small one).
+in the small one). ``make test-full`` runs ``hard_random``, ``stress``,
+``soft_ladder`` and ``soft_random`` at full length in both builds, on the
+seed of each line of ``dv/tests.list`` and on three more, from
+``dv/tests_full.list``. It is not part of CI.
 
 The mixed soft-path test ``soft_random`` takes ``+jobs=N`` as well, and runs
 48 jobs in the large build and 24 in the small one at full length.
