@@ -3,7 +3,7 @@
 module tb_ndb_ram;
 
   localparam int WatchdogCycles = 100000;
-  localparam int NumLanes = 14;
+  localparam int NumLanes = 16;
 
   logic clk;
   int unsigned cycle;
@@ -165,6 +165,29 @@ module tb_ndb_ram;
       .seed  (seed),
       .done  (lane_done[13]),
       .errors(lane_errors[13])
+  );
+
+  // Tile the decoder core's sign and posterior shapes from a fixed kind
+  tb_ram_1r1w_lane #(
+      .WIDTH(64),
+      .DEPTH(555),
+      .KIND (ndb_ram_macro_pkg::R1W_64X64)
+  ) u_1r1w_555x64_kind (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (lane_done[14]),
+      .errors(lane_errors[14])
+  );
+
+  tb_ram_1r1w_lane #(
+      .WIDTH(512),
+      .DEPTH(145),
+      .KIND (ndb_ram_macro_pkg::R1W_64X64)
+  ) u_1r1w_145x512_kind (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (lane_done[15]),
+      .errors(lane_errors[15])
   );
 
   // Collect the lanes

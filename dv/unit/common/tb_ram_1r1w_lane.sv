@@ -3,7 +3,8 @@
 module tb_ram_1r1w_lane #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64,
-    parameter int OPS   = 3000
+    parameter int OPS   = 3000,
+    parameter int KIND  = ndb_ram_macro_pkg::R1W_AUTO
 ) (
     input  logic clk,
     input  int   seed,
@@ -26,8 +27,9 @@ module tb_ram_1r1w_lane #(
   int                collisions;
 
   ndb_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .MACRO_KIND(KIND)
   ) u_dut (
       .clk  (clk),
       .re   (re),
@@ -37,6 +39,18 @@ module tb_ram_1r1w_lane #(
       .waddr(waddr),
       .wdata(wdata)
   );
+
+`ifdef NDB_RAM_MACROS
+  // Check that a fixed kind reached the tiling
+  if (KIND != ndb_ram_macro_pkg::R1W_AUTO) begin : g_kind_check
+    initial begin
+      if (u_dut.g_macro.Kind != KIND) begin
+        $error("tb_ram_1r1w_lane %0dx%0d: tiled from kind %0d, not %0d", DEPTH, WIDTH,
+               u_dut.g_macro.Kind, KIND);
+      end
+    end
+  end
+`endif
 
   // Random reads and writes in the same cycle, some to one address
   initial begin
