@@ -19,6 +19,7 @@ package ndb_channel_model_pkg;
     F_LATE_PLANE,
     F_LATE_RSP,
     F_DELAY_RSP,
+    F_SLOW_RSP,
     F_KINDS
   } fault_e;
 
@@ -31,7 +32,8 @@ package ndb_channel_model_pkg;
     bit     [ 1:0] cw_index;
     bit     [ 1:0] page_type;
     int            count;
-    longint        late_delay;  // extra cycles before a late response of a failed round
+    longint        late_delay;  // extra cycles before a late response of a failed round, or
+                                // from the request to a slow response
     int            sense_count;  // only requests of this sense count, 0 for any
     int            level;  // plane that a transfer fault hits
     int            wrong_tuser;  // level sent by a wrong-level fault, -1 for a random one
@@ -86,7 +88,7 @@ package ndb_channel_model_pkg;
     int unsigned level_stall_per_mille[MAX_PLANES];  // extra stalls of the planes of a level
     int unsigned latency_min;
     int unsigned latency_max;
-    longint round_timeout;
+    longint round_timeout;  // time-out of the next request, until a timed write changes it
     longint settle_gap;
     longint timeout_margin;
     int unsigned hold_credits;  // cycles without credits
@@ -95,6 +97,10 @@ package ndb_channel_model_pkg;
     longint gather_limit;  // cycles from a held request to its release at the latest
     bit first_cycle_credit;
     ndb_fault_cmd commands[$];
+
+    // ROUND_TIMEOUT writes not yet taken by a request, with the edges that sampled their PREADY
+    longint timeout_values[$];
+    longint timeout_edges[$];
 
     // State
     int unsigned unused_credits;
@@ -170,6 +176,8 @@ package ndb_channel_model_pkg;
       stale_beats_sent = 0;
       stale_responses_sent = 0;
       requests_seen = 0;
+      timeout_values.delete();
+      timeout_edges.delete();
       first_stale_beats = 0;
       first_offer_time = -1;
     endfunction
@@ -194,6 +202,31 @@ package ndb_channel_model_pkg;
       cmd.level = level;
       cmd.wrong_tuser = wrong_tuser;
       commands.push_back(cmd);
+    endfunction
+
+    // A ROUND_TIMEOUT write whose PREADY was sampled at ready_edge applies to
+    // every request sent in a later cycle, that is sampled after that edge
+    function void timeout_written(longint value, longint ready_edge);
+      foreach (rounds[r]) begin
+        if (rounds[r].req.time_sent >= ready_edge)
+          error($sformatf(
+                "time-out %0d written at edge %0d after a request of edge %0d that takes it",
+                value,
+                ready_edge,
+                rounds[r].req.time_sent + 1
+                ));
+      end
+      timeout_values.push_back(value);
+      timeout_edges.push_back(ready_edge);
+    endfunction
+
+    // Time-out of a request sent in the cycle given
+    function longint timeout_of(longint time_sent);
+      while (timeout_edges.size() != 0 && time_sent >= timeout_edges[0]) begin
+        round_timeout = timeout_values.pop_front();
+        void'(timeout_edges.pop_front());
+      end
+      return round_timeout;
     endfunction
 
     function bit idle();
@@ -279,7 +312,7 @@ package ndb_channel_model_pkg;
       round.settled = 0;
       round.planes_in = 0;
       round.response_ok_in = 0;
-      round.timeout_time = req.time_sent + round_timeout;
+      round.timeout_time = req.time_sent + timeout_of(req.time_sent);
       if (!flash.read(
               req.die,
               req.row,
@@ -344,6 +377,7 @@ package ndb_channel_model_pkg;
         F_LATE_PLANE: round.items[0].ready_time = round.timeout_time + settle_gap + late_delay;
         F_LATE_RSP: response.ready_time = round.timeout_time + settle_gap + late_delay;
         F_DELAY_RSP: response.ready_time = ready + rng.range(1000, 4000);
+        F_SLOW_RSP: response.ready_time = req.time_sent + late_delay;
         default: ;
       endcase
 
@@ -425,6 +459,7 @@ package ndb_channel_model_pkg;
         round.planes_in++;
         round.log.planes_ok++;
         round.log.planes_done = now;
+        if (item.level == 0) round.log.hard_done = now;
       end
       if (round.response_ok_in && round.planes_in == round.req.sense_count) begin
         round.complete = 1;

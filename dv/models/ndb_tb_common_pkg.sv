@@ -290,6 +290,7 @@ package ndb_tb_common_pkg;
     plane_t      planes                                                            [MAX_PLANES];
     int unsigned planes_ok;  // planes delivered intact before the round ended
     longint      planes_done;  // cycle of the last plane of a clean round
+    longint      hard_done = -1;  // TLAST of the hard plane received intact, -1 if unknown
     longint      time_settled;  // last item of a clean round, or the failing event
     int unsigned stale_beats;
     int unsigned stale_responses;
