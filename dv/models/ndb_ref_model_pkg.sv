@@ -74,6 +74,9 @@ package ndb_ref_model_pkg;
   localparam int unsigned WIDE_SENSE = 4;
   localparam int unsigned COMMIT_WIDE_BIT = 8;
 
+  // ERASED_THRESHOLD writes that the register mirror remembers
+  localparam int unsigned THRESHOLD_HISTORY = 16;
+
   // Soft reads kept for step 2 by the deepest soft read of a job
   function automatic int unsigned soft_reads_kept(int deepest);
     return deepest - 1;
@@ -127,6 +130,11 @@ package ndb_ref_model_pkg;
     // Stored table words that fail their CRC-32C, set by a fault injection
     bit                 shadow_bad       [];
     bit                 active_bad       [];
+
+    // ERASED_THRESHOLD writes, newest last: the value each one replaced and
+    // the edge that sampled its PREADY, -1 until the firmware model knows it
+    bit          [31:0] threshold_before [$];
+    longint             threshold_edge   [$];
 
     function new(int unsigned cores, int unsigned jobs, int unsigned dies,
                  int unsigned esc_entries);
@@ -185,6 +193,8 @@ package ndb_ref_model_pkg;
       iter_cap = 32'h1F;
       offsets = 32'h1;
       erased_threshold = 32'h40;
+      threshold_before.delete();
+      threshold_edge.delete();
       round_timeout = 32'h0004_0000;
       retry_ctrl = 32'h9;
       cpl_base_lo = 0;
@@ -382,7 +392,15 @@ package ndb_ref_model_pkg;
         R_CTRL: ctrl = data & 32'hF;
         R_ITER_CAP: iter_cap = data & 32'h1F;
         R_OFFSETS: offsets = data & 32'hF0F;
-        R_ERASED_THRESHOLD: erased_threshold = data & 32'hFFFF;
+        R_ERASED_THRESHOLD: begin
+          threshold_before.push_back(erased_threshold);
+          threshold_edge.push_back(-1);
+          if (threshold_edge.size() > THRESHOLD_HISTORY) begin
+            void'(threshold_before.pop_front());
+            void'(threshold_edge.pop_front());
+          end
+          erased_threshold = data & 32'hFFFF;
+        end
         R_ROUND_TIMEOUT: round_timeout = data;
         R_RETRY_CTRL: retry_ctrl = {data[31:16], 12'h0, (data[3:0] > 9) ? 4'd9 : data[3:0]};
         R_CPL_BASE_LO: cpl_base_lo = data & 32'hFFFF_FFF0;
@@ -405,6 +423,30 @@ package ndb_ref_model_pkg;
         default: ;
       endcase
       return 0;
+    endfunction
+
+    // The oldest ERASED_THRESHOLD write without an edge had its PREADY sampled at ready_edge
+    function void threshold_sampled(longint ready_edge);
+      foreach (threshold_edge[i]) begin
+        if (threshold_edge[i] < 0) begin
+          threshold_edge[i] = ready_edge;
+          return;
+        end
+      end
+    endfunction
+
+    // Threshold that judges a hard plane whose TLAST was taken at the edge given.
+    // The block samples it two cycles after TLAST, so a write whose PREADY is
+    // sampled up to two edges after TLAST still applies. A write whose edge is
+    // not known yet has not reached any plane.
+    function bit [31:0] erased_threshold_for(longint tlast_edge);
+      bit [31:0] value = erased_threshold;
+      if (tlast_edge < 0) return value;
+      for (int i = threshold_edge.size() - 1; i >= 0; i--) begin
+        if (threshold_edge[i] >= 0 && threshold_edge[i] <= tlast_edge + 2) break;
+        value = threshold_before[i];
+      end
+      return value;
     endfunction
 
     // Deepest soft read of a job accepted now
@@ -750,6 +792,7 @@ package ndb_ref_model_pkg;
       ndb_outcome o = new();
       int unsigned ones = plane_ones(log.planes[0]);
       int unsigned zeros = CW_BITS - ones;
+      bit [31:0] threshold = regs.erased_threshold_for(log.hard_done);
       int offset = int'(log.req.offset);
       int sense = log.req.sense_count;
       o.sense = sense;
@@ -776,7 +819,7 @@ package ndb_ref_model_pkg;
         next_step(p, o, sense, offset, 1);
         return o;
       end
-      if (zeros > regs.erased_threshold && table_bad) begin
+      if (zeros > threshold && table_bad) begin
         // The mapping pass finds its active table failing its CRC-32C
         o.dp_error = 1;
         o.rec = rec_fields(offset, sense, ST_DP, 0, 0, 0, 0, 0, 0);
@@ -784,7 +827,7 @@ package ndb_ref_model_pkg;
         next_step(p, o, sense, offset, 1);
         return o;
       end
-      if (zeros <= regs.erased_threshold) begin
+      if (zeros <= threshold) begin
         o.erased = 1;
         o.kind = O_ERASED;
         o.rec = rec_fields(offset, sense, ST_ERASED, ones, 0, 0, 0, 0, 1);
@@ -860,6 +903,21 @@ package ndb_ref_model_pkg;
         add_candidate(p, log, llr_table, "refit after commit");
       end
       p.state = J_DECIDE;
+    endfunction
+
+    // An ERASED_THRESHOLD write reached the hard plane of a round already
+    // settled in the model: settle it again if the verdict changed
+    function bit rejudge_erased(ndb_job_pred p, longint now);
+      int unsigned zeros;
+      bit erased;
+      if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK ||
+          p.candidates.size() == 0)
+        return 0;
+      zeros = CW_BITS - plane_ones(p.last_log.planes[0]);
+      erased = zeros <= regs.erased_threshold_for(p.last_log.hard_done);
+      if (erased == p.candidates[0].erased) return 0;
+      settle(p, p.last_log, now);
+      return 1;
     endfunction
 
     // Decode with one more table unless a candidate already used it
