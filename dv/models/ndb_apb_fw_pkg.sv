@@ -2,6 +2,7 @@
 
 package ndb_apb_fw_pkg;
   import ndb_tb_common_pkg::*;
+  import ndb_channel_model_pkg::*;
   import ndb_axi_mem_pkg::*;
   import ndb_ref_model_pkg::*;
   import ndb_scoreboard_pkg::*;
@@ -14,6 +15,9 @@ package ndb_apb_fw_pkg;
     ndb_clock clock;
     ndb_rng rng;
     semaphore bus;
+
+    // Channel model that takes ROUND_TIMEOUT writes, null to leave it alone
+    ndb_channel_model chan;
 
     // Knobs
     int unsigned poll_min;
@@ -34,6 +38,13 @@ package ndb_apb_fw_pkg;
     int unsigned table_errors;
     int unsigned refused_commits;
 
+    // Wait states of the last access, timed writes waiting for the bus, and
+    // the edge that sampled the PREADY of the last write
+    int unsigned last_waits;
+    int unsigned timed_waiting;
+    longint last_write_edge;
+    int unsigned rejudged;
+
     function new(virtual ndb_tb_apb_if apb_vif, ndb_reg_mirror mirror, ndb_scoreboard scoreboard,
                  ndb_axi_mem mem, ndb_clock clk_count, int unsigned seed);
       vif = apb_vif;
@@ -52,6 +63,11 @@ package ndb_apb_fw_pkg;
       accesses = 0;
       table_errors = 0;
       refused_commits = 0;
+      last_waits = 0;
+      timed_waiting = 0;
+      last_write_edge = -1;
+      rejudged = 0;
+      chan = null;
       reset_state();
     endfunction
 
@@ -89,15 +105,64 @@ package ndb_apb_fw_pkg;
       slverr = vif.pslverr;
       vif.psel <= 0;
       vif.penable <= 0;
+      last_waits = waits;
       accesses++;
     endtask
 
     task access (bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                  output bit slverr);
+      while (timed_waiting != 0) @(posedge vif.clk);
       bus.get(1);
       @(posedge vif.clk);
       access_now(write, addr, wdata, rdata, slverr);
-      // Keep the mirror in step with a write that the block took
+      took(write, addr, wdata, slverr);
+
+      // Learn the edge of PREADY at the next falling edge, where the cycle count is settled
+      if (write && !slverr) begin
+        fork
+          begin
+            @(negedge vif.clk);
+            sampled(addr, wdata, clock.now);
+          end
+        join_none
+      end
+      bus.put(1);
+    endtask
+
+    // Start a write so that its PREADY is sampled at the edge given, and return
+    // the edge that did sample it, or -1 when the start had already passed.
+    // Other accesses hold back while a timed write waits for the bus.
+    task write_at(bit [15:0] addr, bit [31:0] data, longint ready_edge, output longint seen_edge);
+      bit [31:0] unused;
+      bit slverr;
+      longint start_edge = ready_edge - 3;
+      timed_waiting++;
+      bus.get(1);
+      timed_waiting--;
+      @(negedge vif.clk);
+      if (clock.now > start_edge - 1) begin
+        sb.error($sformatf("write of %h aimed at edge %0d could start only after edge %0d", addr,
+                           ready_edge, clock.now));
+        seen_edge = -1;
+        bus.put(1);
+        return;
+      end
+      while (clock.now < start_edge - 1) @(negedge vif.clk);
+
+      // The setup phase is sampled one edge after the start, then one wait state
+      @(posedge vif.clk);
+      access_now(1, addr, data, unused, slverr);
+      seen_edge = start_edge + 1 + last_waits;
+      took(1, addr, data, slverr);
+      if (!slverr) sampled(addr, data, seen_edge);
+      bus.put(1);
+      if (slverr != !regs.mapped(addr, 1))
+        sb.error($sformatf(
+                 "write of %h: PSLVERR %0d, expected %0d", addr, slverr, !regs.mapped(addr, 1)));
+    endtask
+
+    // Keep the mirror in step with an access that the block took
+    function void took(bit write, bit [15:0] addr, bit [31:0] wdata, bit slverr);
       if (write && !slverr) begin
         int target = (addr == R_LLR_COMMIT) ? regs.commit_target(wdata) : -1;
         bit bad_commit = target >= 0 && regs.shadow_bad[target];
@@ -108,8 +173,23 @@ package ndb_apb_fw_pkg;
       // A read of a table that fails its CRC-32C counts a data-path error
       if (!write && slverr && regs.mapped(addr, 0) && regs.access_error(addr, 0))
         table_error(addr, 0);
-      bus.put(1);
-    endtask
+    endfunction
+
+    // A write whose PREADY was sampled at ready_edge: the settings that apply
+    // by that edge go to the models that use them
+    function void sampled(bit [15:0] addr, bit [31:0] data, longint ready_edge);
+      last_write_edge = ready_edge;
+      if (addr == R_ROUND_TIMEOUT && chan != null) chan.timeout_written(data, ready_edge);
+      if (addr != R_ERASED_THRESHOLD) return;
+      regs.threshold_sampled(ready_edge);
+
+      // Rounds already settled whose hard plane the new threshold reaches
+      foreach (sb.jobs[i]) begin
+        ndb_job_pred p = sb.jobs[i];
+        if (sb.ref_model.rejudge_erased(p, clock.now)) rejudged++;
+        foreach (p.branches[b]) if (sb.ref_model.rejudge_erased(p.branches[b], clock.now)) rejudged++;
+      end
+    endfunction
 
     // A table access that found a stored word failing its CRC-32C
     function void table_error(bit [15:0] addr, bit refused_commit);
