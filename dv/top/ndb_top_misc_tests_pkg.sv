@@ -22,15 +22,56 @@ package ndb_top_misc_tests_pkg;
   localparam int CLEAR_FIRST_DELTA = -2;
   localparam int CLEAR_LAST_DELTA = 2;
 
-  // Settings test: caps, time-outs and the cycles from a probe's settled round
-  // to a write that lands while its decode runs
+  // Settings test: caps, CTRL values, time-outs and erased thresholds
   localparam int unsigned CFG_FIRST_CAP = 24;
   localparam int unsigned CFG_CAP = 12;
-  localparam bit [31:0] CFG_SHORT_TIMEOUT = 32'd8000;
+  localparam bit [31:0] CFG_CTRL_MODE = 32'h1;
+  localparam bit [31:0] CFG_CTRL_SOFT = 32'h3;
   localparam bit [31:0] CFG_LONG_TIMEOUT = 32'h0004_0000;
-  localparam longint CFG_WRITE_DELAY = 3000;
+  localparam bit [31:0] CFG_TIMEOUT_SHORT = 32'd6000;
+  localparam bit [31:0] CFG_TIMEOUT_LONG = 32'd12000;
+  localparam longint CFG_SLOW_RESPONSE = 9000;
+  localparam int unsigned CFG_FIRST_THRESHOLD = 64;
   localparam int unsigned CFG_ERASED_THRESHOLD = 200;
   localparam int unsigned CFG_ERASED_ZEROS = 150;
+
+  // Cycles from a round's completion to its decode start at most, with no
+  // other job in the block
+  localparam longint CFG_DECODE_START = 200;
+
+  // Cycles from a request to a write placed after it, enough to start the write
+  localparam longint CFG_AFTER_REQUEST = 8;
+
+  // Tries of a time-out case, and cycle limits
+  localparam int unsigned CFG_ATTEMPTS = 3;
+  localparam longint CFG_ROUND_LIMIT = 200000;
+  localparam longint CFG_JOB_LIMIT = 400000;
+  localparam longint CFG_DRAIN_LIMIT = 400000;
+
+  // Port events of the settings test, each under the edge that samples it
+  typedef struct {
+    longint    at;
+    bit [7:0]  tag;
+    bit [3:0]  die;
+    bit [23:0] row;
+    bit [1:0]  cw_index;
+    bit [1:0]  page_type;
+    int        sense;
+  } port_request_t;
+
+  // A response with its status, or a transfer's first or last beat with its level
+  typedef struct {
+    longint   at;
+    bit [7:0] tag;
+    int       value;
+  } port_event_t;
+
+  typedef struct {
+    longint    at;
+    bit [15:0] addr;
+    bit        write;
+    bit [31:0] data;
+  } port_access_t;
 
   // Hard-decision bank word flipped under the output writer, and the host
   // write stalls that keep the writer behind it
@@ -45,10 +86,34 @@ package ndb_top_misc_tests_pkg;
     longint accept_edges[$];
     longint request_edges[$];
 
+    // Port events of the settings test
+    port_request_t port_requests[$];
+    port_event_t port_responses[$];
+    port_event_t port_firsts[$];
+    port_event_t port_lasts[$];
+    port_access_t port_accesses[$];
+    longint port_accepts[$];
+    bit stream_open;
+    bit [7:0] stream_tag;
+    int stream_level;
+
+    // Settings test state
+    bit feeder_paused;
+    longint request_latency;
+    int unsigned either_accepted;
+    int unsigned decisions_checked;
+    int unsigned timeouts_expected;
+
     function new(ndb_top_env environment);
       super.new(environment);
       edge_count = 0;
       clear_edge = -1;
+      stream_open = 0;
+      feeder_paused = 0;
+      request_latency = 0;
+      either_accepted = 0;
+      decisions_checked = 0;
+      timeouts_expected = 0;
     endfunction
 
     static function bit handles(string name);
@@ -372,50 +437,235 @@ package ndb_top_misc_tests_pkg;
           a.rec == b.rec && a.iterations == b.iterations;
     endfunction
 
-    // Write a setting while jobs are in flight. A job whose round has settled
-    // but whose outcome the block has not shown may still start its decode or
-    // take its ladder decision after the write, so its outcome under the new
-    // settings joins the candidates. The probe's write lands CFG_WRITE_DELAY
-    // cycles after its round settled, under light traffic, so its decode is
-    // taken to be running: a decode setting leaves it alone, and a ladder
-    // setting, sampled when the job leaves the decode, replaces its outcome.
-    task write_setting(string what, bit [15:0] addr, bit [31:0] value, ndb_job probe = null,
-                       bit ladder_setting = 0);
-      int unsigned added = 0;
+    // Record the port events of the settings test at each falling edge, where
+    // they are settled, under the edge that samples them
+    task watch_ports();
+      forever begin
+        longint sample_edge;
+        @(negedge env.ctrl.clk);
+        sample_edge = env.clock.now + 1;
+        if (!env.ctrl.rst_n) continue;
+        if (env.chan.vif.req_valid)
+          port_requests.push_back('{at: sample_edge, tag: env.chan.vif.req_tag,
+                                    die: env.chan.vif.req_die, row: env.chan.vif.req_row,
+                                    cw_index: env.chan.vif.req_cw_index,
+                                    page_type: env.chan.vif.req_page_type,
+                                    sense: int'(env.chan.vif.req_sense_count)});
+        if (env.chan.vif.rsp_valid && env.chan.vif.rsp_ready)
+          port_responses.push_back('{at: sample_edge, tag: env.chan.vif.rsp_tag,
+                                     value: int'(env.chan.vif.rsp_status)});
+        if (env.chan.vif.tvalid && env.chan.vif.tready) begin
+          if (!stream_open) begin
+            stream_tag = env.chan.vif.tid;
+            stream_level = int'(env.chan.vif.tuser);
+            port_firsts.push_back('{at: sample_edge, tag: stream_tag, value: stream_level});
+          end
+          if (env.chan.vif.tlast)
+            port_lasts.push_back('{at: sample_edge, tag: stream_tag, value: stream_level});
+          stream_open = !env.chan.vif.tlast;
+        end
+        if (env.fw.vif.psel && env.fw.vif.penable && env.fw.vif.pready)
+          port_accesses.push_back('{at: sample_edge, addr: env.fw.vif.paddr,
+                                    write: env.fw.vif.pwrite, data: env.fw.vif.pwdata});
+        if (env.job_vif.valid && env.job_vif.ready) port_accepts.push_back(sample_edge);
+      end
+    endtask
+
+    // Requests of a job's page, in order
+    function void requests_of(ndb_job job, ref port_request_t found[$]);
+      found.delete();
+      foreach (port_requests[i]) begin
+        port_request_t req = port_requests[i];
+        if (job.same_page(req.die, req.row, req.cw_index, req.page_type)) found.push_back(req);
+      end
+    endfunction
+
+    // Transfer events of a round after its request, earliest first
+    function void round_events(const ref port_event_t events[$], input port_request_t req,
+                               ref port_event_t found[$]);
+      found.delete();
+      for (int i = events.size() - 1; i >= 0 && events[i].at > req.at; i--)
+        if (events[i].tag == req.tag) found.push_front(events[i]);
+    endfunction
+
+    // Edge of a round's completion, the later of its last TLAST and its OK
+    // response, or -1 while it is not complete
+    function longint complete_edge(port_request_t req);
+      port_event_t lasts[$];
+      port_event_t responses[$];
+      longint latest = -1;
+      round_events(port_lasts, req, lasts);
+      round_events(port_responses, req, responses);
+      if (lasts.size() < req.sense || responses.size() == 0 || responses[0].value != 0) return -1;
+      for (int k = 0; k < req.sense; k++) if (lasts[k].at > latest) latest = lasts[k].at;
+      if (responses[0].at > latest) latest = responses[0].at;
+      return latest;
+    endfunction
+
+    // Edge of the first beat or the TLAST of a round's plane of a level, or -1
+    function longint plane_edge(const ref port_event_t events[$], input port_request_t req,
+                                input int level);
+      port_event_t found[$];
+      round_events(events, req, found);
+      foreach (found[k]) if (found[k].value == level) return found[k].at;
+      return -1;
+    endfunction
+
+    // Edge of the first completed write of a value to a register after an edge, or -1
+    function longint write_edge(bit [15:0] addr, bit [31:0] value, longint after);
+      longint found = -1;
+      for (int i = port_accesses.size() - 1; i >= 0 && port_accesses[i].at > after; i--) begin
+        port_access_t access = port_accesses[i];
+        if (access.write && access.addr == addr && access.data == value) found = access.at;
+      end
+      return found;
+    endfunction
+
+    // Give up on a job that does not get where the test needs it
+    task give_up(ndb_job job, string what, longint start_time, longint limit);
+      if (env.clock.now - start_time <= limit) return;
+      env.sb.error($sformatf("%s: %s not seen in %0d cycles", job.describe(), what, limit));
+      env.finish();
+    endtask
+
+    // Wait until a job has sent its request of this number
+    task wait_request(ndb_job job, int unsigned number, output port_request_t req);
+      longint start_time = env.clock.now;
+      forever begin
+        port_request_t found[$];
+        requests_of(job, found);
+        if (found.size() >= number) begin
+          req = found[number-1];
+          return;
+        end
+        if (pred(job) != null && pred(job).state == J_DONE) begin
+          env.sb.error($sformatf("%s ended before its request %0d", job.describe(), number));
+          env.finish();
+        end
+        give_up(job, $sformatf("request %0d", number), start_time, CFG_ROUND_LIMIT);
+        @(negedge env.ctrl.clk);
+      end
+    endtask
+
+    // Wait until a round is complete at the ports
+    task wait_complete(ndb_job job, port_request_t req, output longint complete);
+      longint start_time = env.clock.now;
+      forever begin
+        complete = complete_edge(req);
+        if (complete >= 0) return;
+        give_up(job, $sformatf("completion of the round of tag %h", req.tag), start_time,
+                CFG_ROUND_LIMIT);
+        @(negedge env.ctrl.clk);
+      end
+    endtask
+
+    // Wait for the first beat of a round's hard plane
+    task wait_hard_plane(ndb_job job, port_request_t req, output longint first);
+      longint start_time = env.clock.now;
+      forever begin
+        first = plane_edge(port_firsts, req, 0);
+        if (first >= 0) return;
+        give_up(job, "the hard plane", start_time, CFG_ROUND_LIMIT);
+        @(negedge env.ctrl.clk);
+      end
+    endtask
+
+    // Write a setting with its PREADY sampled at the edge given, and fail unless
+    // the port shows it there
+    task timed_write(string what, bit [15:0] addr, bit [31:0] value, longint ready_edge);
+      longint seen;
+      longint at_port;
+      env.fw.write_at(addr, value, ready_edge, seen);
+      at_port = write_edge(addr, value, ready_edge - 16);
+      $display("[%0t] cfg_traffic: %s = %h with PREADY at edge %0d, aimed at %0d", $time, what,
+               value, at_port, ready_edge);
+      if (seen != ready_edge || at_port != ready_edge)
+        env.sb.error($sformatf("%s: PREADY at edge %0d (%0d by the firmware model), aimed at %0d",
+                               what, at_port, seen, ready_edge));
+    endtask
+
+    // Write a setting at no particular cycle, and return the edge of its PREADY
+    task plain_write(string what, bit [15:0] addr, bit [31:0] value, output longint ready_edge);
+      longint after = env.clock.now;
       env.fw.write(addr, value);
-      if (addr == R_ROUND_TIMEOUT) env.chan.round_timeout = value;
+      ready_edge = write_edge(addr, value, after);
+      $display("[%0t] cfg_traffic: %s = %h with PREADY at edge %0d", $time, what, value,
+               ready_edge);
+      if (ready_edge < 0) env.sb.error($sformatf("%s: the write was not seen at the port", what));
+    endtask
+
+    // Make the models follow a ladder setting whose PREADY was sampled at
+    // ready_edge. Every job whose round is complete but whose decision the
+    // block has not shown takes the new value when its decode ran to the cap
+    // and the write came less than 555 cycles an iteration after the round
+    // was complete, and either value otherwise. Returns 0 when no open
+    // decision changed, 1 when the job given took the new value, 2 when it
+    // may take either.
+    function int ladder_written(string what, longint ready_edge, ndb_job probe = null);
+      int result = 0;
       foreach (env.sb.jobs[i]) begin
         ndb_job_pred p = env.sb.jobs[i];
         ndb_outcome o;
         bit known = 0;
-        int table_used[WIDE_ENTRIES];
+        bit bounded = 1;
+        longint since_complete;
         if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK ||
             p.candidates.size() == 0)
           continue;
-        if (probe != null && p.job == probe && !ladder_setting) continue;
-        table_used = p.candidates[0].table_used;
-        o = env.ref_model.decode_round(p, p.last_log, table_used, {"after ", what});
-        if (probe != null && p.job == probe) begin
+        o = env.ref_model.decode_round(p, p.last_log, p.candidates[0].table_used,
+                                       {"after ", what});
+        foreach (p.candidates[k]) if (same_outcome(p.candidates[k], o)) known = 1;
+        if (known && p.candidates.size() == 1) continue;
+        since_complete = ready_edge - p.last_log.time_settled;
+        foreach (p.candidates[k]) begin
+          ndb_outcome c = p.candidates[k];
+          if (!c.decoded || c.converged || since_complete >= ITERATION_CYCLES * longint'(c.iterations))
+            bounded = 0;
+        end
+        if (bounded) begin
           p.candidates.delete();
           p.candidates.push_back(o);
-          added++;
-          continue;
+          $display("[%0t] cfg_traffic: %s reaches the decision of %s, %0d cycles after its capped round",
+                   $time, what, p.job.describe(), since_complete);
+        end else begin
+          if (!known) p.candidates.push_back(o);
+          $display("[%0t] cfg_traffic: %s, %0d cycles after the round of %s: either value can apply, both accepted",
+                   $time, what, since_complete, p.job.describe());
+          either_accepted++;
         end
-        foreach (p.candidates[k]) if (same_outcome(p.candidates[k], o)) known = 1;
-        if (!known) begin
-          p.candidates.push_back(o);
-          added++;
-        end
+        if (probe != null && p.job == probe) result = bounded ? 1 : 2;
       end
-      $display("[%0t] cfg_traffic: %s, %0d open outcomes changed", $time, what, added);
-    endtask
+      return result;
+    endfunction
 
-    // Light hard traffic on clean dies from first_die up until feeding is cleared
+    // A decode setting leaves the probe's running decode alone. Another job's
+    // decode may start after the write, so it may take either value.
+    function void decode_written(string what, ndb_job probe);
+      foreach (env.sb.jobs[i]) begin
+        ndb_job_pred p = env.sb.jobs[i];
+        ndb_outcome o;
+        bit known = 0;
+        if (p.job == probe || p.state != J_DECIDE || p.last_log == null ||
+            p.last_log.status != ST_OK || p.candidates.size() == 0)
+          continue;
+        o = env.ref_model.decode_round(p, p.last_log, p.candidates[0].table_used,
+                                       {"after ", what});
+        foreach (p.candidates[k]) if (same_outcome(p.candidates[k], o)) known = 1;
+        if (known) continue;
+        p.candidates.push_back(o);
+        either_accepted++;
+        $display("[%0t] cfg_traffic: %s: the decode of %s may start either side of it, both accepted",
+                 $time, what, p.job.describe());
+      end
+    endfunction
+
+    // Light hard traffic on clean dies from first_die up until feeding is
+    // cleared, held back while feeder_paused is set
     task start_clean_feeder(int first_die);
       feeding = 1;
       fork
         while (feeding) begin
-          if (env.pending.size() == 0 && env.sb.live_jobs() < 4) begin
+          if (!feeder_paused && env.pending.size() == 0 && env.sb.live_jobs() < 4) begin
             ndb_job jobs[$];
             env.add_page_jobs(env.rng.range(first_die, env.num_dies - 1), 1 << env.rng.range(0, 2),
                               jobs);
@@ -425,6 +675,22 @@ package ndb_top_misc_tests_pkg;
           env.wait_cycles(env.rng.range(1000, 3000));
         end
       join_none
+    endtask
+
+    // Hold the feeder back and wait until the block holds no other job: every
+    // job taken has had its completion record's response or written its report
+    task quiet(string why);
+      longint start_time = env.clock.now;
+      feeder_paused = 1;
+      while (env.pending.size() != 0 || env.offering != null || env.sb.live_jobs() != 0) begin
+        if (env.clock.now - start_time > CFG_DRAIN_LIMIT) begin
+          env.sb.error($sformatf("%s: jobs still in the block after %0d cycles", why,
+                                 CFG_DRAIN_LIMIT));
+          env.finish();
+        end
+        env.wait_cycles(1);
+      end
+      $display("[%0t] cfg_traffic: %s: traffic held back, no other job in the block", $time, why);
     endtask
 
     // Wait until a job's round of this number has settled and its outcome is open
@@ -455,30 +721,279 @@ package ndb_top_misc_tests_pkg;
       return p.rec[round][REC_ITER_LSB+:6];
     endfunction
 
-    // Decode settings, ladder settings, the erased threshold and the time-out during traffic
+    function int unsigned record_status(ndb_job_pred p, int round);
+      return p.rec[round][REC_STATUS_LSB+:4];
+    endfunction
+
+    function int unsigned record_zeros(ndb_job_pred p, int round);
+      return CW_BITS - p.rec[round][REC_ONES_LSB+:16];
+    endfunction
+
+    // Sense counts of a job's requests, as "1 1 2 3"
+    function string senses_of(ndb_job job);
+      port_request_t found[$];
+      string text = "";
+      requests_of(job, found);
+      foreach (found[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", found[k].sense)};
+      return text;
+    endfunction
+
+    // A capped decode is decided no earlier than 555 cycles an iteration after
+    // its round was complete, so the job's next request comes no earlier
+    function void check_decision_bound(ndb_job job);
+      ndb_job_pred p = pred(job);
+      port_request_t found[$];
+      requests_of(job, found);
+      for (int r = 0; r + 1 < found.size() && r < int'(p.rounds_used); r++) begin
+        longint complete = complete_edge(found[r]);
+        longint least = ITERATION_CYCLES * longint'(record_iterations(p, r));
+        if (record_status(p, r) != ST_OK || p.rec[r][REC_CONVERGED] || p.rec[r][REC_ERASED] ||
+            record_iterations(p, r) == 0 || complete < 0)
+          continue;
+        decisions_checked++;
+        if (found[r+1].at - complete < least)
+          env.sb.error($sformatf(
+                       "%s: round %0d decided %0d cycles after it was complete, before %0d iterations of 555",
+                       job.describe(), r + 1, found[r+1].at - complete,
+                       record_iterations(p, r)));
+      end
+    endfunction
+
+    // The decode-start bound holds for the probe's round up to the write: no
+    // other job taken or live, and no LLR table access or commit since the request
+    function void check_alone(string what, ndb_job probe, port_request_t req, longint ready_edge);
+      if (env.sb.live_jobs() != 1 || env.pending.size() != 0 || env.offering != null)
+        env.sb.error($sformatf("%s: %0d jobs live beside the probe", what, env.sb.live_jobs() - 1));
+      foreach (port_accepts[i])
+        if (port_accepts[i] > probe.accept_time && port_accepts[i] <= ready_edge)
+          env.sb.error($sformatf("%s: a job was taken at edge %0d beside the probe", what,
+                                 port_accepts[i]));
+      foreach (port_accesses[i]) begin
+        port_access_t access = port_accesses[i];
+        if (access.at >= req.at && access.at <= ready_edge &&
+            (env.regs.in_table_window(access.addr) || access.addr == R_LLR_COMMIT))
+          env.sb.error($sformatf("%s: register %h accessed beside the probe", what, access.addr));
+      end
+    endfunction
+
+    // A decode setting written 200 cycles after the probe's round is complete,
+    // with the probe alone in the block, so its decode has started and keeps the old value
+    task decode_write(string what, bit [15:0] addr, bit [31:0] value, ndb_job probe,
+                      int unsigned round);
+      port_request_t req;
+      longint complete;
+      ndb_job_pred p;
+      wait_request(probe, round, req);
+      wait_complete(probe, req, complete);
+      timed_write(what, addr, value, complete + CFG_DECODE_START);
+      check_alone(what, probe, req, complete + CFG_DECODE_START);
+      p = pred(probe);
+      if (p.state != J_DECIDE || p.last_log == null || p.last_log.time_settled != complete)
+        env.sb.error($sformatf("%s: the model does not hold round %0d complete at edge %0d", what,
+                               round, complete));
+      decode_written(what, probe);
+    endtask
+
+    // A ladder setting written at an edge, and the models told of it
+    task ladder_write(string what, bit [15:0] addr, bit [31:0] value, longint ready_edge,
+                      ndb_job probe, output int reached);
+      timed_write(what, addr, value, ready_edge);
+      reached = ladder_written(what, ready_edge, probe);
+    endtask
+
+    task ladder_plain(string what, bit [15:0] addr, bit [31:0] value);
+      longint ready_edge;
+      plain_write(what, addr, value, ready_edge);
+      void'(ladder_written(what, ready_edge));
+    endtask
+
+    // Retry count and soft steps on a probe of capped hard decodes, which starts
+    // with no retry and the soft steps off. One setting is written before a
+    // round is complete and the other inside the decision bound, and both
+    // apply. After the first soft request both are undone, which does not
+    // apply, so the ladder is two hard and two soft reads.
+    task ladder_probe(string name, bit count_first);
+      ndb_job probe = probe_job(0);
+      port_request_t req[3];
+      longint complete[2];
+      longint early_edge;
+      int early_round = count_first ? 0 : 1;
+      int reached;
+      ndb_job_pred p;
+      string senses;
+      ladder_plain("RETRY_CTRL", R_RETRY_CTRL, 32'h0);
+      ladder_plain("CTRL", R_CTRL, CFG_CTRL_MODE);
+      $display("[%0t] cfg_traffic: %s, %s", $time, name, probe.describe());
+      env.submit(probe);
+      for (int r = 0; r < 2; r++) begin
+        bit early = (r == early_round);
+        wait_request(probe, r + 1, req[r]);
+        if (early) begin
+          early_edge = req[r].at + CFG_AFTER_REQUEST;
+          if (count_first)
+            ladder_write({name, " RETRY_CTRL before round end"}, R_RETRY_CTRL, 32'h1, early_edge,
+                         probe, reached);
+          else
+            ladder_write({name, " CTRL soft before round end"}, R_CTRL, CFG_CTRL_SOFT, early_edge,
+                         probe, reached);
+        end
+        wait_complete(probe, req[r], complete[r]);
+        if (early && early_edge >= complete[r])
+          env.sb.error($sformatf("%s: the early write came at edge %0d, the round was complete at %0d",
+                                 name, early_edge, complete[r]));
+        if (!early) begin
+          longint bound_edge = complete[r] + ITERATION_CYCLES * CFG_CAP - 1;
+          if (count_first)
+            ladder_write({name, " CTRL soft inside the bound"}, R_CTRL, CFG_CTRL_SOFT, bound_edge,
+                         probe, reached);
+          else
+            ladder_write({name, " RETRY_CTRL inside the bound"}, R_RETRY_CTRL, 32'h1, bound_edge,
+                         probe, reached);
+          if (reached != 1)
+            env.sb.error($sformatf("%s: the write inside the bound found no capped decision open (%0d)",
+                                   name, reached));
+        end
+      end
+
+      // Undone after the job's next request, which leaves the job in the soft step
+      wait_request(probe, 3, req[2]);
+      ladder_write({name, " CTRL soft off after the soft request"}, R_CTRL, CFG_CTRL_MODE,
+                   req[2].at + CFG_AFTER_REQUEST, probe, reached);
+      ladder_write({name, " RETRY_CTRL after the soft request"}, R_RETRY_CTRL, 32'h4,
+                   req[2].at + 2 * CFG_AFTER_REQUEST, probe, reached);
+      wait_job(probe, CFG_JOB_LIMIT);
+      senses = senses_of(probe);
+      $display("[%0t] cfg_traffic: %s sense counts %s", $time, name, senses);
+      if (senses != "1 1 2 3")
+        env.sb.error($sformatf("%s: sense counts %s, expected 1 1 2 3", name, senses));
+      check_decision_bound(probe);
+    endtask
+
+    // A page of CFG_ERASED_ZEROS zeros whose hard plane has its TLAST taken
+    // lead cycles before the PREADY of an ERASED_THRESHOLD write. The stream
+    // never stalls in this test, so TLAST comes 290 beats after the first beat.
+    task erased_case(string name, int lead, output ndb_job job);
+      bit [23:0] row = env.new_row(1);
+      int cw_index = env.rng.range(0, 3);
+      port_request_t req;
+      longint first;
+      longint tlast_edge;
+      longint seen_tlast;
+      env.flash.erase(1, row, 2'(cw_index), 0, CFG_ERASED_ZEROS);
+      job = env.make_job(1, row, cw_index, 0, {env.rng.u32(), env.rng.u32()}, 16'h0, 16'h0);
+      job.rebuild_en = 0;
+      $display("[%0t] cfg_traffic: %s, %s", $time, name, job.describe());
+      env.submit(job);
+      wait_request(job, 1, req);
+      wait_hard_plane(job, req, first);
+      tlast_edge = first + XFER_BEATS - 1;
+      timed_write({name, " ERASED_THRESHOLD"}, R_ERASED_THRESHOLD, CFG_ERASED_THRESHOLD,
+                  tlast_edge + lead);
+      wait_job(job, CFG_JOB_LIMIT);
+      seen_tlast = plane_edge(port_lasts, req, 0);
+      if (seen_tlast != tlast_edge)
+        env.sb.error($sformatf("%s: hard plane TLAST at edge %0d, expected %0d", name, seen_tlast,
+                               tlast_edge));
+    endtask
+
+    // Accept a job at the edge given. With every offer taken at once, the
+    // driver offers a job pushed after edge k from edge k + 1, and the block
+    // takes it at edge k + 2.
+    task accept_at(ndb_job job, longint accept_edge);
+      @(negedge env.ctrl.clk);
+      if (env.clock.now > accept_edge - 2 || env.pending.size() != 0 || env.offering != null) begin
+        env.sb.error($sformatf("%s cannot be offered for edge %0d", job.describe(), accept_edge));
+        env.finish();
+      end
+      while (env.clock.now < accept_edge - 2) @(negedge env.ctrl.clk);
+      env.submit(job);
+    endtask
+
+    // A job whose response comes CFG_SLOW_RESPONSE cycles after its request,
+    // between the two time-outs, and a ROUND_TIMEOUT write whose PREADY comes
+    // lead cycles before the cycle of that request. A request sent in a cycle
+    // after PREADY takes the new value. The request's cycle follows from the
+    // latency measured on the last job, and a case that misses it is run again.
+    task timeout_case(string name, bit [31:0] old_value, bit [31:0] new_value, int lead);
+      for (int attempt = 1; attempt <= CFG_ATTEMPTS; attempt++) begin
+        ndb_job job;
+        ndb_job_pred p;
+        port_request_t req;
+        longint accept_edge;
+        longint ready_edge;
+        longint restored;
+        bit [31:0] taken;
+        bit timed_out;
+        page_job(1, 3'b001, O_OUTPUT, job);
+        env.chan.add_fault(F_SLOW_RSP, job.die, job.row, job.cw_index, job.page_type, 1,
+                           CFG_SLOW_RESPONSE);
+        accept_edge = env.clock.now + 40;
+        ready_edge = accept_edge + request_latency - lead;
+        $display("[%0t] cfg_traffic: %s, %s taken at edge %0d, ROUND_TIMEOUT %0d to %0d", $time,
+                 name, job.describe(), accept_edge, old_value, new_value);
+        fork
+          accept_at(job, accept_edge);
+          timed_write({name, " ROUND_TIMEOUT"}, R_ROUND_TIMEOUT, new_value, ready_edge);
+        join
+        wait_request(job, 1, req);
+        wait_job(job, CFG_JOB_LIMIT);
+        if (job.accept_time != accept_edge)
+          env.sb.error($sformatf("%s: job taken at edge %0d, offered for %0d", name,
+                                 job.accept_time, accept_edge));
+        if (record_status(pred(job), 0) == ST_TIMEOUT) timeouts_expected++;
+        if (req.at - ready_edge != lead) begin
+          $display("[%0t] cfg_traffic: %s, attempt %0d: request %0d cycles after its job, not %0d, so PREADY came %0d cycles before it",
+                   $time, name, attempt, req.at - job.accept_time, request_latency,
+                   req.at - ready_edge);
+          request_latency = req.at - job.accept_time;
+          plain_write({name, " ROUND_TIMEOUT back"}, R_ROUND_TIMEOUT, old_value, restored);
+          continue;
+        end
+
+        // The model's view of the case, which the scoreboard held the block to
+        taken = (lead > 0) ? new_value : old_value;
+        timed_out = (taken == CFG_TIMEOUT_SHORT);
+        p = pred(job);
+        $display("[%0t] cfg_traffic: %s: request at edge %0d, PREADY %0d cycles before, time-out %0d, %0d rounds",
+                 $time, name, req.at, lead, taken, p.rounds_used);
+        if (p.rounds_used != (timed_out ? 2 : 1) ||
+            record_status(p, 0) != (timed_out ? ST_TIMEOUT : ST_OK))
+          env.sb.error($sformatf("%s: %0d rounds, first with status %0d, expected the time-out %0d",
+                                 name, p.rounds_used, record_status(p, 0), taken));
+        return;
+      end
+      env.sb.error($sformatf("%s: PREADY never placed at its request in %0d attempts", name,
+                             CFG_ATTEMPTS));
+    endtask
+
+    // Decode settings with the probe alone, ladder settings and the erased
+    // threshold beside light traffic, and the round time-out with one job at a time
     task cfg_traffic();
       ndb_job probe;
       ndb_job_pred p;
       ndb_job job;
-      bit [23:0] row;
+      port_request_t req;
+      longint ready_edge;
       int dead = 0;
-      string order;
+      int job_rate = env.job_per_mille;
       start(CFG_FIRST_CAP, 2, CFG_LONG_TIMEOUT, 16);
+      env.fw.chan = env.chan;
       set_profile(dead, DEAD_SIGMA, DEAD_RETENTION);
       for (int d = 1; d < env.num_dies; d++) set_profile(d, CLEAN_SIGMA, 0.0);
+      fork
+        watch_ports();
+      join_none
       start_clean_feeder(2);
 
-      // Cap and offsets written while the probe's decode runs
+      // Cap, then offsets, written while the probe decodes
+      quiet("probe 1");
       probe = probe_job(dead);
       $display("[%0t] cfg_traffic: probe 1, %s", $time, probe.describe());
       env.submit(probe);
-      wait_settled(probe, 1, 200000);
-      env.wait_cycles(CFG_WRITE_DELAY);
-      write_setting("ITER_CAP", R_ITER_CAP, CFG_CAP - 1, probe);
-      wait_settled(probe, 2, 200000);
-      env.wait_cycles(CFG_WRITE_DELAY);
-      write_setting("OFFSETS", R_OFFSETS, 32'h0000_0102, probe);
-      wait_job(probe, 400000);
+      decode_write("ITER_CAP", R_ITER_CAP, CFG_CAP - 1, probe, 1);
+      decode_write("OFFSETS", R_OFFSETS, 32'h0000_0102, probe, 2);
+      wait_job(probe, CFG_JOB_LIMIT);
+      feeder_paused = 0;
       p = pred(probe);
       if (p.rounds_used != 3 || record_iterations(p, 0) != CFG_FIRST_CAP ||
           record_iterations(p, 1) != CFG_CAP || record_iterations(p, 2) != CFG_CAP)
@@ -492,59 +1007,72 @@ package ndb_top_misc_tests_pkg;
                      CFG_CAP,
                      CFG_CAP
                      ));
+      check_decision_bound(probe);
 
-      // Check-node mode during a decode, then soft steps enabled during the last hard decode
+      // Check-node mode written while the probe's first decode runs
+      quiet("probe 2");
       probe = probe_job(dead);
       $display("[%0t] cfg_traffic: probe 2, %s", $time, probe.describe());
       env.submit(probe);
-      wait_settled(probe, 1, 200000);
-      env.wait_cycles(CFG_WRITE_DELAY);
-      write_setting("CTRL mode", R_CTRL, 32'h1, probe);
-      wait_settled(probe, 3, 400000);
-      env.wait_cycles(CFG_WRITE_DELAY);
-      write_setting("CTRL soft steps", R_CTRL, 32'h3, probe, 1);
-      wait_job(probe, 400000);
+      decode_write("CTRL mode", R_CTRL, CFG_CTRL_MODE, probe, 1);
+      wait_job(probe, CFG_JOB_LIMIT);
+      feeder_paused = 0;
       p = pred(probe);
-      order = "";
-      foreach (p.order[k]) order = {order, " ", p.order[k]};
-      $display("[%0t] cfg_traffic: probe 2 ladder%s", $time, order);
-      if (!has_sense3(order)) env.sb.error("probe 2 did not take the soft steps enabled during its decode");
+      if (p.rounds_used != 3) env.sb.error($sformatf("probe 2: %0d rounds, expected 3", p.rounds_used));
+      check_decision_bound(probe);
 
-      // Hard retries raised during a decode
-      probe = probe_job(dead);
-      $display("[%0t] cfg_traffic: probe 3, %s", $time, probe.describe());
-      env.submit(probe);
-      wait_settled(probe, 3, 400000);
-      env.wait_cycles(CFG_WRITE_DELAY);
-      write_setting("RETRY_CTRL", R_RETRY_CTRL, 32'h0000_0004, probe, 1);
-      wait_job(probe, 600000);
-      p = pred(probe);
-      if (p.rounds_used != 7)
-        env.sb.error($sformatf("probe 3: %0d rounds, expected 5 hard and 2 soft", p.rounds_used));
+      // Retry count and soft steps beside traffic
+      ladder_probe("probe 3", 1);
+      ladder_probe("probe 4", 0);
 
-      // Erased threshold, for a job accepted after the write
-      write_setting("ERASED_THRESHOLD", R_ERASED_THRESHOLD, CFG_ERASED_THRESHOLD);
-      row = env.new_row(1);
-      env.flash.erase(1, row, 2, 0, CFG_ERASED_ZEROS);
-      job = env.make_job(1, row, 2, 0, {env.rng.u32(), env.rng.u32()}, 16'h0, 16'h0);
-      job.rebuild_en = 0;
-      env.submit(job);
-      wait_job(job, 200000);
-      if (pred(job).final_outcome == null || pred(job).final_outcome.kind != O_ERASED)
-        env.sb.error("a page of 150 zeros did not end erased under a threshold of 200");
+      // Erased threshold as the hard plane's TLAST meets the write: the old
+      // value three cycles before PREADY, the new one two cycles before
+      plain_write("ERASED_THRESHOLD", R_ERASED_THRESHOLD, CFG_FIRST_THRESHOLD, ready_edge);
+      erased_case("erased 1", 3, job);
+      p = pred(job);
+      $display("[%0t] cfg_traffic: erased 1: %0d rounds, zeros %0d and %0d, erased %0d and %0d",
+               $time, p.rounds_used, record_zeros(p, 0), record_zeros(p, 1), p.rec[0][REC_ERASED],
+               p.rec[1][REC_ERASED]);
+      if (p.rounds_used != 2 || p.rec[0][REC_ERASED] || !p.rec[1][REC_ERASED] ||
+          record_zeros(p, 0) <= CFG_FIRST_THRESHOLD || record_zeros(p, 0) > CFG_ERASED_THRESHOLD ||
+          record_zeros(p, 1) > CFG_ERASED_THRESHOLD)
+        env.sb.error("erased 1: expected the first plane judged by the old threshold, the second erased by the new");
+      plain_write("ERASED_THRESHOLD", R_ERASED_THRESHOLD, CFG_FIRST_THRESHOLD, ready_edge);
+      erased_case("erased 2", 2, job);
+      p = pred(job);
+      $display("[%0t] cfg_traffic: erased 2: %0d rounds, zeros %0d, erased %0d", $time,
+               p.rounds_used, record_zeros(p, 0), p.rec[0][REC_ERASED]);
+      if (p.rounds_used != 1 || !p.rec[0][REC_ERASED] || record_zeros(p, 0) <= CFG_FIRST_THRESHOLD)
+        env.sb.error("erased 2: expected the first plane erased by the new threshold");
 
-      // Short round time-out, for a round sent after the write
-      write_setting("ROUND_TIMEOUT", R_ROUND_TIMEOUT, CFG_SHORT_TIMEOUT);
+      // Time-out of a request in the cycle of PREADY and in the cycle after, with one job at a time
+      quiet("time-outs");
+      env.job_per_mille = 1000;
+      plain_write("ROUND_TIMEOUT", R_ROUND_TIMEOUT, CFG_TIMEOUT_LONG, ready_edge);
       page_job(1, 3'b001, O_OUTPUT, job);
-      env.chan.add_fault(F_DROP_RSP, job.die, job.row, job.cw_index, job.page_type, 1);
-      env.submit(job);
-      wait_job(job, 200000);
+      accept_at(job, env.clock.now + 40);
+      wait_request(job, 1, req);
+      request_latency = req.at - job.accept_time;
+      $display("[%0t] cfg_traffic: first request %0d cycles after its job", $time,
+               request_latency);
+      wait_job(job, CFG_JOB_LIMIT);
+      timeout_case("time-out 1", CFG_TIMEOUT_LONG, CFG_TIMEOUT_SHORT, 0);
+      timeout_case("time-out 2", CFG_TIMEOUT_SHORT, CFG_TIMEOUT_LONG, 1);
+      timeout_case("time-out 3", CFG_TIMEOUT_LONG, CFG_TIMEOUT_SHORT, 1);
+      timeout_case("time-out 4", CFG_TIMEOUT_SHORT, CFG_TIMEOUT_LONG, 0);
+      env.job_per_mille = job_rate;
+      feeder_paused = 0;
+      plain_write("ROUND_TIMEOUT", R_ROUND_TIMEOUT, CFG_LONG_TIMEOUT, ready_edge);
+      env.wait_cycles(20000);
+
       feeding = 0;
-      env.wait_done(400000, env.test_name);
-      if (env.sb.expected[CNT_TIMEOUTS] != 1)
-        env.sb.error($sformatf("%0d time-outs, expected 1", env.sb.expected[CNT_TIMEOUTS]));
-      $display("[%0t] cfg_traffic: %0d jobs, %0d outcomes decided among settings", $time,
-               env.sb.jobs.size(), env.sb.ambiguous_resolved);
+      env.wait_done(CFG_DRAIN_LIMIT, env.test_name);
+      if (env.sb.expected[CNT_TIMEOUTS] != timeouts_expected || timeouts_expected < 2)
+        env.sb.error($sformatf("%0d time-outs in the model, %0d in the time-out cases, at least 2",
+                               env.sb.expected[CNT_TIMEOUTS], timeouts_expected));
+      $display("[%0t] cfg_traffic: %0d jobs, %0d outcomes decided among settings, %0d writes with either value accepted, %0d rounds judged again for ERASED_THRESHOLD, %0d decision bounds checked",
+               $time, env.sb.jobs.size(), env.sb.ambiguous_resolved, either_accepted,
+               env.fw.rejudged, decisions_checked);
       finish_test(100000);
     endtask
 
