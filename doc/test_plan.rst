@@ -236,10 +236,17 @@ cycles either side of a counted event
 counter cleared, event lost
 Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
-Decode settings written during traffic: cap,    ``top_cfg_traffic``          built
-offsets and mode during a decode, soft steps
-and retries during a job's last hard decode,
-erased threshold and round time-out
+Settings written during traffic at exact        ``top_cfg_traffic``          built
+cycles. Cap, offsets and check-node mode 200
+cycles after a probe's round is complete, with
+the probe alone in the block. Retry count and
+soft steps before a capped round is complete,
+inside the 555 N decision bound and after the
+job's next request. Erased threshold with a
+hard plane's ``TLAST`` three and two cycles
+before ``PREADY``. Round time-out with
+``PREADY`` in a request's cycle and in the
+cycle before
 Data-path errors injected in a plane buffer     ``top_dp_errors``            built
 word, whose round is sent again, in the job
 history, which sets report word 11 bit 0, in
