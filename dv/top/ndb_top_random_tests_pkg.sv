@@ -295,6 +295,24 @@ package ndb_top_random_tests_pkg;
       return 0;
     endfunction
 
+    // Draw one blunt page, and take it if it is free and its tables settled
+    function bit draw_blunt_page(output int die, output int page);
+      int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
+      die  = pick / 3;
+      page = pick % 3;
+      return !page_busy(die, page) && tables_settled(die, page);
+    endfunction
+
+    // Draw up to 32 random pages for a free one
+    function bit draw_random_page(bit settled, output int die, output int page);
+      for (int tries = 0; tries < 32; tries++) begin
+        die  = env.rng.range(0, env.num_dies - 1);
+        page = env.rng.range(0, 2);
+        if (!page_busy(die, page) && (!settled || tables_settled(die, page))) return 1;
+      end
+      return 0;
+    endfunction
+
     // One live job for each die and page type, so that its tables see at most
     // one refit at a time
     function bit free_page(output int die, output int page);
@@ -302,17 +320,9 @@ package ndb_top_random_tests_pkg;
       if ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0 && blunt_pages.size() != 0 && env.rng.chance(
               500
           )) begin
-        int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
-        die  = pick / 3;
-        page = pick % 3;
-        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
+        if (draw_blunt_page(die, page)) return 1;
       end
-      for (int tries = 0; tries < 32; tries++) begin
-        die  = env.rng.range(0, env.num_dies - 1);
-        page = env.rng.range(0, 2);
-        if (!page_busy(die, page)) return 1;
-      end
-      return 0;
+      return draw_random_page(1'b0, die, page);
     endfunction
 
     function string place_name(place_e kind);
@@ -412,17 +422,9 @@ package ndb_top_random_tests_pkg;
         return die >= 0;
       end
       if (kind == PLACE_FOUR_LEVEL && attempt % 2 == 0 && blunt_pages.size() != 0) begin
-        int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
-        die  = pick / 3;
-        page = pick % 3;
-        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
+        if (draw_blunt_page(die, page)) return 1;
       end
-      for (int tries = 0; tries < 32; tries++) begin
-        die  = env.rng.range(0, env.num_dies - 1);
-        page = env.rng.range(0, 2);
-        if (!page_busy(die, page) && tables_settled(die, page)) return 1;
-      end
-      return 0;
+      return draw_random_page(1'b1, die, page);
     endfunction
 
     // No table of the page waits on a held refit or on the race of a refit
