@@ -65,10 +65,14 @@ def run_step(command, log_path, limit, environment):
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(f"$ {command}\n")
         log.flush()
+        # Keep the step in the caller's session, in a process group of its own.
+        # Where Linux shares CPU time between sessions (autogroup), a session
+        # per step gave every step one share whatever its threads, so a wide
+        # build starved behind single-threaded runs and nice had no effect.
         process = subprocess.Popen(["bash", "-c", command], cwd=os.path.dirname(log_path),
                                    stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, env=environment,
-                                   start_new_session=True)
+                                   process_group=0)
 
     # Wait with wait4, whose usage counts the command's children too
     while True:

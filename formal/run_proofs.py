@@ -23,12 +23,12 @@ def run_proof(path, out, timeout):
     log = os.path.join(out, f"{name}.log")
     print(f"formal: {name} ({kind}) started, log in {log}", flush=True)
 
-    # Run in a session of its own, so a time-out also ends the solvers
+    # Run in a process group of its own, so a time-out also ends the solvers
     start, reason = time.monotonic(), ""
     with open(log, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(["sby", "-f", "-d", os.path.join(out, name), path], cwd=HERE,
                                    stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   stdin=subprocess.DEVNULL, process_group=0)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:

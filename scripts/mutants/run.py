@@ -63,9 +63,10 @@ def shell(command, folder, log, limit, jobserver=""):
     environment = dict(os.environ, CCACHE_SLOPPINESS="pch_defines,time_macros",
                        MAKEFLAGS=jobserver)
     with open(log, "w", encoding="utf-8") as handle:
+        # A process group in the caller's session, so that nice reaches it
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   env=environment, start_new_session=True)
+                                   env=environment, process_group=0)
         try:
             code = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
