@@ -55,6 +55,35 @@ package ndb_scoreboard_pkg;
       return sum;
     endfunction
 
+    // Counter of each total that the block counts in one register
+    static function counter_e counter_of(total_e kind);
+      case (kind)
+        TOTAL_MISCORRECTIONS: return CNT_MISCORRECTIONS;
+        TOTAL_ERASED:         return CNT_ERASED_PAGES;
+        TOTAL_DP_ERRORS:      return CNT_DP_ERRORS;
+        TOTAL_REFITS:         return CNT_REFITS;
+        TOTAL_REFIT_SKIPS:    return CNT_REFIT_SKIPS;
+        default:              return CNT_COUNT;
+      endcase
+    endfunction
+
+    // Take the totals from the decode and iteration sums and the counters
+    function void from_counters(longint decodes, longint iterations,
+                                const ref longint counters[CNT_COUNT]);
+      value[TOTAL_DECODES] = decodes;
+      value[TOTAL_ITERATIONS] = iterations;
+      for (int k = TOTAL_MISCORRECTIONS; k < TOTAL_KINDS; k++) begin
+        value[k] = counters[counter_of(total_e'(k))];
+      end
+    endfunction
+
+    // Add the totals to the counters they stand for
+    function void add_to_counters(ref longint counters[CNT_COUNT]);
+      for (int k = TOTAL_MISCORRECTIONS; k < TOTAL_KINDS; k++) begin
+        counters[counter_of(total_e'(k))] += value[k];
+      end
+    endfunction
+
     function bit same(ndb_totals other);
       foreach (value[k]) if (value[k] != other.value[k]) return 0;
       return 1;
@@ -278,24 +307,14 @@ package ndb_scoreboard_pkg;
     // Counter totals as counted so far
     function ndb_totals counted_totals();
       ndb_totals t = new();
-      t.value[TOTAL_DECODES] = decodes;
-      t.value[TOTAL_ITERATIONS] = iterations;
-      t.value[TOTAL_MISCORRECTIONS] = expected[CNT_MISCORRECTIONS];
-      t.value[TOTAL_ERASED] = expected[CNT_ERASED_PAGES];
-      t.value[TOTAL_DP_ERRORS] = expected[CNT_DP_ERRORS];
-      t.value[TOTAL_REFITS] = expected[CNT_REFITS];
-      t.value[TOTAL_REFIT_SKIPS] = expected[CNT_REFIT_SKIPS];
+      t.from_counters(decodes, iterations, expected);
       return t;
     endfunction
 
     function void add_totals(ndb_totals t);
       decodes += t.value[TOTAL_DECODES];
       iterations += t.value[TOTAL_ITERATIONS];
-      expected[CNT_MISCORRECTIONS] += t.value[TOTAL_MISCORRECTIONS];
-      expected[CNT_ERASED_PAGES] += t.value[TOTAL_ERASED];
-      expected[CNT_DP_ERRORS] += t.value[TOTAL_DP_ERRORS];
-      expected[CNT_REFITS] += t.value[TOTAL_REFITS];
-      expected[CNT_REFIT_SKIPS] += t.value[TOTAL_REFIT_SKIPS];
+      t.add_to_counters(expected);
     endfunction
 
     // Add an outcome that the block has shown to the totals

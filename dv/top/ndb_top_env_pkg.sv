@@ -326,13 +326,7 @@ package ndb_top_env_pkg;
       fw.read_counters(seen, decodes, iterations, per_core);
 
       // Take the totals of the branch choice that the counters show, if any
-      seen_totals.value[TOTAL_DECODES] = decodes;
-      seen_totals.value[TOTAL_ITERATIONS] = iterations;
-      seen_totals.value[TOTAL_MISCORRECTIONS] = seen[CNT_MISCORRECTIONS];
-      seen_totals.value[TOTAL_ERASED] = seen[CNT_ERASED_PAGES];
-      seen_totals.value[TOTAL_DP_ERRORS] = seen[CNT_DP_ERRORS];
-      seen_totals.value[TOTAL_REFITS] = seen[CNT_REFITS];
-      seen_totals.value[TOTAL_REFIT_SKIPS] = seen[CNT_REFIT_SKIPS];
+      seen_totals.from_counters(decodes, iterations, seen);
       explained = sb.explain_counts(seen_totals, chosen);
       if (sb.count_choices.size() != 0 && explained)
         $display("[%0t] counters: %0d jobs with branches of different totals, counters fit %s",
@@ -346,11 +340,9 @@ package ndb_top_env_pkg;
                  ));
 
       foreach (want[k]) want[k] = sb.expected[k];
-      want[CNT_MISCORRECTIONS] = chosen.value[TOTAL_MISCORRECTIONS];
-      want[CNT_ERASED_PAGES] = chosen.value[TOTAL_ERASED];
-      want[CNT_DP_ERRORS] = chosen.value[TOTAL_DP_ERRORS];
-      want[CNT_REFITS] = chosen.value[TOTAL_REFITS];
-      want[CNT_REFIT_SKIPS] = chosen.value[TOTAL_REFIT_SKIPS];
+      for (int k = TOTAL_MISCORRECTIONS; k < TOTAL_KINDS; k++) begin
+        want[ndb_totals::counter_of(total_e'(k))] = chosen.value[k];
+      end
       want[CNT_STALE_BEATS] = chan.stale_beats_sent;
       want[CNT_STALE_RSP] = chan.stale_responses_sent;
       want[CNT_ROUNDS] = chan.requests_seen;
