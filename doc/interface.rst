@@ -61,7 +61,10 @@ Port                        Dir    Width  Description
 ``rd_req_row``              out    24     row address
 ``rd_req_cw_index``         out    2      codeword within the page
 ``rd_req_page_type``        out    2      page type
-``rd_req_offset``           out    8      read voltage offset, signed DAC steps
+``rd_req_qlc``              out    1      cell type of the read, 0 TLC, 1 QLC; every die is
+                                          read as TLC, so it is 0
+``rd_req_offsets``          out    32     read voltage offsets, signed DAC steps, read
+                                          threshold *k* in bits 8 *k* + 7 to 8 *k*
 ``rd_req_sense_count``      out    3      planes to return, 1 to 4
 ``rd_credit``               in     1      one request credit returned
 ``rd_rsp_valid``            in     1      read response valid
@@ -134,6 +137,14 @@ for a two-level soft read, 3 for a three-level soft read and 4 for a
 four-level soft read. It is also the number of transfers (planes) that the
 round returns, at sense levels 0 to count − 1. The block never sends 0 or a
 value above 4.
+
+``rd_req_offsets`` holds the round's retry entry: one signed offset for each
+read threshold of the page, threshold 0 in the low byte (see *Decoding and
+recovery specification, Cells and pages*). The bytes of thresholds that the
+page does not have are 0, and the channel controller ignores them. A round
+sends its whole entry as it was copied when the round was started, so a
+round never sends part of an old entry and part of a new one, and a round
+retried after a failed transfer sends the same copy again.
 
 Read responses
 --------------
@@ -335,7 +346,7 @@ Offset   Name                  Access  Reset         Fields
 0x144    ``ITERATIONS0``       RO      0             iterations run by core 0
 0x148    ``DECODES1``          RO      0             core 1, large build only
 0x14C    ``ITERATIONS1``       RO      0             core 1, large build only
-0x400    ``RETRY_TABLE``       RW      see below     48 signed offsets, 12 registers
+0x400    ``RETRY_TABLE``       RW      see below     16 entries of each of 3 page kinds, 48 registers
 0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables of sense counts 1 to 3, 2 registers
                                                      each
 0x1000   ``ESC_RING``          RO      0             escalation report window
@@ -349,11 +360,45 @@ cycle as an event, the counter is cleared and the event is lost. On the small bu
 Retry table
 ~~~~~~~~~~~
 
-The retry table holds 16 signed 8-bit read offsets per page type. Entry *e*
-of page type *p* is byte *e* mod 4 of the register at 0x400 + 16 *p* +
-4 (*e* / 4). Entry 0 is the offset of the first read. The reset value of
-every entry *e* is (−1)\ :sup:`e` × 4 × ⌈*e* / 2⌉, that is 0, −4, 4, −8, 8
-and so on.
+The retry table holds 16 entries for each page kind: 0 TLC lower, 1 TLC
+middle and 2 TLC upper, the page kind being the page type. Entry *e* of page
+kind *p* is the register at 0x400 + 64 *p* + 4 *e*, and its byte *k* holds
+the signed offset of read threshold *k*. Entry 0 is the entry of the first
+read. The bytes of thresholds that the page kind does not have read 0 and are
+ignored on write, so an entry of a lower page holds one offset, in bits 7:0,
+and an entry of a middle page two, in bits 15:0. A write replaces the whole
+entry and its key (see *Decoding and recovery specification, Estimator*) in
+one cycle. The addresses 0x4C0 to 0x7FF are not mapped.
+
+Entry *e* of every page kind holds, at reset, the offset *r* =
+(−1)\ :sup:`e` × 4 × ⌈*e* / 2⌉ on every threshold of its page, that is 0,
+−4, 4, −8, 8 and so on:
+
+=====  ===========  ===========  ===========
+Entry  Kind 0       Kind 1       Kind 2
+=====  ===========  ===========  ===========
+0      0x0000_0000  0x0000_0000  0x0000_0000
+1      0x0000_00FC  0x0000_FCFC  0xFCFC_FCFC
+2      0x0000_0004  0x0000_0404  0x0404_0404
+3      0x0000_00F8  0x0000_F8F8  0xF8F8_F8F8
+4      0x0000_0008  0x0000_0808  0x0808_0808
+5      0x0000_00F4  0x0000_F4F4  0xF4F4_F4F4
+6      0x0000_000C  0x0000_0C0C  0x0C0C_0C0C
+7      0x0000_00F0  0x0000_F0F0  0xF0F0_F0F0
+8      0x0000_0010  0x0000_1010  0x1010_1010
+9      0x0000_00EC  0x0000_ECEC  0xECEC_ECEC
+10     0x0000_0014  0x0000_1414  0x1414_1414
+11     0x0000_00E8  0x0000_E8E8  0xE8E8_E8E8
+12     0x0000_0018  0x0000_1818  0x1818_1818
+13     0x0000_00E4  0x0000_E4E4  0xE4E4_E4E4
+14     0x0000_001C  0x0000_1C1C  0x1C1C_1C1C
+15     0x0000_00E0  0x0000_E0E0  0xE0E0_E0E0
+=====  ===========  ===========  ===========
+
+With the table at its reset values a lower page is read at the same offsets
+and in the same order as by a block with one offset per read. Middle and
+upper reset entries all have key 0, so those pages take their retries in
+table order until firmware writes entries with per-threshold offsets.
 
 LLR tables
 ~~~~~~~~~~
@@ -434,7 +479,7 @@ The ring is full when ``ESC_TAIL`` − ``ESC_HEAD`` equals the number of
 entries (indexes count modulo twice the number of entries). A job whose
 report finds the ring full waits, holding only its job slot.
 
-Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 36 to 63 read 0, and
+Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 48 to 63 read 0, and
 so does every word of an entry that has not been written since reset.
 
 =========  ==============================================================
@@ -452,14 +497,19 @@ Word       Content
 11         [0] history error: a round record failed its CRC-32C,
            [3:1] how the rebuild ended, [31:16] members read a second time
 12 to 35   round records 0 to 11, two words each (bits 31:0, then 63:32)
+36 to 47   offsets of rounds 0 to 11, one word each, read threshold *k* in
+           byte *k*, as the round sent them on ``rd_req_offsets``
 =========  ==============================================================
 
-Round records that the job did not use read 0. A round record holds:
+Round records and offset words that the job did not use read 0. A round
+record holds:
 
 =======  ==================================================================
 Bits     Field
 =======  ==================================================================
-7:0      read offset, signed
+3:0      retry entry whose offsets the round sent; for a soft read, the
+         entry of the best round
+7:4      zero
 10:8     sense count, 1 to 4
 14:11    transfer status: 1 OK, 2 CRC error, 3 framing error, 4 level error,
          5 duplicate plane, 6 NAND error, 7 time-out, 8 data-path error,
@@ -528,7 +578,7 @@ flight                                         ends without data (its decode doe
                                                codeword fails its checks), at the decision between another
                                                hard retry and the next step, which reads ``CTRL`` bit 1 as
                                                well. The ones-count margin acts at the same decision,
-                                               through the offset that the estimator offers. A count
+                                               through the entry that the estimator offers. A count
                                                lowered below the retries that a job has made ends its hard
                                                step there. A write whose ``PREADY`` comes before the round
                                                is complete applies to the decision, and one whose
@@ -548,6 +598,11 @@ flight                                         time-out from its request to its 
                                                value
 Shadow table write during a pass               no effect until the table is committed
 Commit during a pass                           takes effect from the next pass
+``RETRY_TABLE`` entry written while jobs use   the entry and its key change together; a round sends
+it                                             the whole entry as copied when it was started, old or
+                                               new, and its record and offset word hold what it sent;
+                                               the last key and the best entry of a job are those of
+                                               rounds already sent and do not change
 Firmware commit and refit of one table         refit first, commit last
 in one cycle
 ``CNT_CLEAR`` and a counter event              counter cleared, event lost

@@ -70,6 +70,34 @@ The checker compares the reference tag with bits 31:0 of the job's LBA, and
 the application tag with the job's expected tag under its mask (bits that are
 0 in the mask are not compared).
 
+Cells and pages
+---------------
+
+A TLC die stores three bits a cell in eight threshold-voltage states, 0 (the
+erased state) to 7 counted upward, separated by seven state boundaries:
+boundary *b* lies between states *b* − 1 and *b*. Each page type reads one
+bit of the cell, and the code is fixed as follows:
+
+=========  ========================  =================  ===================
+Page type  Bit by state 0 to 7       State boundaries   Read thresholds
+=========  ========================  =================  ===================
+0 lower    1 1 1 1 0 0 0 0           4                  0
+1 middle   1 1 0 0 0 0 1 1           2, 6               0, 1
+2 upper    1 0 0 1 1 0 0 1           1, 3, 5, 7         0, 1, 2, 3
+=========  ========================  =================  ===================
+
+The erased state reads 1 on every page and every page bit is 1 in exactly
+four states. Read threshold *k* of a page is its *k*-th boundary counted
+upward. Going up, a page bit changes from 1 to 0 across thresholds 0 and 2
+and from 0 to 1 across thresholds 1 and 3. Raising a threshold 0 or 2
+therefore adds ones to the hard plane, and raising a threshold 1 or 3 takes
+ones away. A read carries one offset for each read threshold of its page.
+The word *level* names only a sense level of a soft read (see *Soft bins*),
+never a threshold.
+
+The page kind of a job is its page type: 0 TLC lower, 1 TLC middle and 2
+TLC upper. Retry entries are kept per page kind.
+
 Soft bins
 ---------
 
@@ -391,10 +419,10 @@ Recovery ladder
 Every job on its own die follows the same ladder:
 
 1. A hard read at retry-table entry 0 with hard decode, then hard retries at
-   offsets chosen by the estimator, up to ``RETRY_CTRL`` retries.
+   entries chosen by the estimator, up to ``RETRY_CTRL`` retries.
 2. When ``CTRL`` bit 1 is set, a two-level soft read, then a three-level
    soft read and, when the job's deepest soft read is four-level, a
-   four-level soft read, all at the best offset so far, each with soft
+   four-level soft read, all with the best entry so far, each with soft
    decode. The step ends at the first soft read that succeeds.
 3. Stripe rebuild, when the job and ``CTRL`` bit 2 enable it.
 4. Escalation with reason 1 (ladder used up) or 4 (rebuild failed).
@@ -413,13 +441,13 @@ reads.
 
 A round that failed on the channel or the data path (a transfer error, a
 NAND error status, a time-out, or a data-path error in mapping or decoding)
-is retried at the same step and offset. A decode that does not converge and
+is retried at the same step with the same copy of its entry. A decode that does not converge and
 a converged codeword that fails a check (a miscorrection) move the job on to
 its next read: the next hard retry, the next deeper soft read, or the next
 step. Every request on the job's own die counts as a round, and a job never
 issues a 13th. One round is kept for every soft read of step 2, two for a
 job whose deepest soft read is three-level and three for four-level, until
-step 2 has run, even when step 2 is disabled. A new hard retry offset is
+step 2 has run, even when step 2 is disabled. A new hard retry entry is
 therefore started only while at most 9 rounds (three-level) or 8 rounds
 (four-level) have been used, so hard retries are cut short as needed, but a
 retry of a failed transfer may use the kept rounds. When step 2 has too few
@@ -439,31 +467,49 @@ Estimator
 ---------
 
 The estimator keeps, per job, the retry-table entries already tried, the
-ones count and offset of the last hard plane that arrived intact (even when
-its round failed later), and the
-offset and syndrome weight of the best decode so far. Entry 0 counts as
-tried from the start.
+ones count and key of the last hard plane that arrived intact (even when its
+round failed later), and the entry and syndrome weight of the best decode so
+far. Entry 0 counts as tried from the start.
 
-The next hard-retry offset is chosen from the untried entries 1 to 15 of
-the job's page type. Let *o* be the last ones count, *h* = 18,560 half the
-cells of a plane and *m* the ones-count margin of ``RETRY_CTRL``. If
-*o* > *h* + *m* the read threshold is too high, and the first untried entry
-in table order whose offset is below the last offset is taken. If
-*o* < *h* − *m* the first untried entry whose offset is above the last
-offset is taken. Otherwise, or when no untried entry lies on that side, the
-first untried entry in table order is taken. The rule is the same for every
-page type, whatever its bit mapping or data. Until a hard plane of the job
-has arrived intact, the first untried entry in table order is taken. When
-every entry has been tried, the hard step ends. A write to ``RETRY_TABLE``
-applies to the choices that follow it, and a choice already made is not
-changed.
+Every retry entry has a key: its offsets *o*\ :sub:`0` to *o*\ :sub:`3`
+summed as *o*\ :sub:`0` − *o*\ :sub:`1` + *o*\ :sub:`2` − *o*\ :sub:`3`, the
+offsets of thresholds that the page does not have counting as 0. Thresholds
+0 and 2 are added and thresholds 1 and 3 subtracted because raising them
+moves the ones count in opposite directions (see *Cells and pages*), so a
+higher key means more ones. The key is a signed number from −510 to 510. It
+is computed when the entry is written, and the key of a round is that of
+the offsets that it sent.
 
-The best offset is the offset of the round whose decode had the lowest
-syndrome weight, the earlier round on a tie. A decode that converged has
-weight 0 for this purpose, whatever its check found. When no round has been decoded, the best offset
-is that of entry 0. Soft reads are sent at the best offset when step 2
-starts, and the three-level and four-level reads reuse the offset of the
-two-level read.
+The next hard retry is chosen from the untried entries 1 to 15 of the job's
+page kind. Let *o* be the last ones count, *h* = 18,560 half the cells of a
+plane, *m* the ones-count margin of ``RETRY_CTRL`` and *k* the last key. If
+*o* > *h* + *m* there are too many ones, and the first untried entry in
+table order whose key is below *k* is taken. If *o* < *h* − *m* the first
+untried entry whose key is above *k* is taken. An entry whose key equals
+*k* lies on neither side. Otherwise, or when no untried entry lies on that
+side, the first untried entry in table order is taken. Until a hard plane of
+the job has arrived intact, the first untried entry in table order is taken.
+When every entry has been tried, the hard step ends. The rule is the same
+for every page kind, whatever its data. A write to ``RETRY_TABLE`` applies
+to the choices that follow it, and a round already started keeps the entry
+that it copied.
+
+On a lower page, and on any page with one read threshold, the key of an
+entry is its one offset, and offsets and keys order the entries alike, so
+the choice is exactly that of a block with one offset per read: too many
+ones asks for a lower threshold and too few for a higher one. On middle and
+upper pages the reset entries move every threshold together and have key 0,
+so those pages take their retries in table order until firmware writes
+entries with per-threshold offsets.
+
+The best entry is the entry of the round whose decode had the lowest
+syndrome weight, the earlier round on a tie, with the offsets that the round
+sent. A decode that converged has weight 0 for this purpose, whatever its
+check found. When no round has been decoded, the best entry is the copy of
+entry 0 that the first round sent. Soft reads send the best entry's offsets
+when step 2 starts, and the three-level and four-level reads reuse the copy
+of the two-level read. A soft read's round record names the best entry's
+index.
 
 Refit
 ~~~~~
@@ -527,7 +573,8 @@ A stripe is the set of dies in the job's stripe mask. The job's own die is
 the missing member. Every other die of the mask is a member, and the one
 named as parity die is the parity member. Stripe mask bits of dies that
 the build does not have are ignored. Member reads use the job's row,
-codeword index and page type, and the offset of retry-table entry 0.
+codeword index and page type, and entry 0 of the job's page kind, copied when
+the member read is started.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
 buffer are granted it in the order in which they asked, and a waiting job

@@ -17,6 +17,7 @@ if/ndb_tbl_if.sv
 if/ndb_refit_if.sv
 if/ndb_esc_rd_if.sv
 if/ndb_est_if.sv
+if/ndb_retry_if.sv
 if/ndb_rb_if.sv
 -F common/common.f
 -F ingress/ingress.f

@@ -18,7 +18,7 @@ interface ndb_hist_if;
   round_t              rd_round;
 
   logic                rsp_valid;
-  logic         [63:0] rsp_data;
+  logic [ROUND_REC_W-1:0] rsp_data;
   logic                rsp_error;
 
   modport seq(output wr_valid, wr_job, wr_round, wr_rec, sum_valid, sum_job, sum_data);

@@ -108,6 +108,11 @@ package ndb_pkg;
   localparam int unsigned ROUND_W = 4;
   localparam int unsigned RETRY_ENTRIES = 16;
   localparam int unsigned RETRY_INDEX_W = 4;
+  localparam int unsigned THRESHOLDS = 4;
+  localparam int unsigned OFFSETS_W = THRESHOLDS * OFFSET_W;
+  localparam int unsigned KEY_W = 10;
+  localparam int unsigned PAGE_KINDS = 3;
+  localparam int unsigned KIND_W = 2;
   localparam int unsigned MAX_HARD_RETRIES = MAX_ROUNDS - 3;
   localparam int unsigned ONES_W = 16;
   localparam int unsigned CREDIT_W = 6;
@@ -151,6 +156,10 @@ package ndb_pkg;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [CRC_W-1:0] crc_t;
   typedef logic signed [OFFSET_W-1:0] read_offset_t;
+  typedef read_offset_t [THRESHOLDS-1:0] read_offsets_t;
+  typedef logic signed [KEY_W-1:0] retry_key_t;
+  typedef logic [KIND_W-1:0] page_kind_t;
+  typedef logic [THRESHOLDS-1:0] threshold_mask_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [ROUND_W-1:0] round_t;
 
@@ -275,20 +284,25 @@ package ndb_pkg;
     logic [CYCLE_W-1:0] max_iter_cycles;
   } dec_result_t;
 
-  // One history record a read round, 64 bits
+  // One history record a read round: the offsets that the round sent in
+  // bits 95:64, the report's 64-bit round record below them
   typedef struct packed {
-    logic [6:0]        reserved;
-    logic              valid;
-    logic              erased;
-    check_result_e     check;
-    logic              converged;
-    logic [SYND_W-1:0] synd_weight;
-    logic [ITER_W-1:0] iterations;
-    logic [ONES_W-1:0] ones;
-    xfer_status_e      xfer;
-    sense_count_e      sense;
-    read_offset_t      offset;
+    read_offsets_t            offsets;
+    logic [8:0]               reserved;
+    logic                     valid;
+    logic                     erased;
+    check_result_e            check;
+    logic                     converged;
+    logic [SYND_W-1:0]        synd_weight;
+    logic [ITER_W-1:0]        iterations;
+    logic [ONES_W-1:0]        ones;
+    xfer_status_e             xfer;
+    sense_count_e             sense;
+    logic [3:0]               entry_pad;
+    logic [RETRY_INDEX_W-1:0] entry;
   } round_rec_t;
+
+  localparam int unsigned ROUND_REC_W = $bits(round_rec_t);
 
   // How a stripe rebuild ended
   typedef enum logic [2:0] {
@@ -345,7 +359,37 @@ package ndb_pkg;
     logic [ESC_ID_W:0]        esc_head;
   } cfg_t;
 
-  typedef logic [PAGE_TYPES-1:0][RETRY_ENTRIES-1:0][OFFSET_W-1:0] retry_table_t;
+  // Page kind of a job
+  function automatic page_kind_t page_kind(input page_type_e page_type);
+    return page_kind_t'(page_type);
+  endfunction
+
+  // Read thresholds that a page kind has
+  function automatic threshold_mask_t threshold_mask(input page_kind_t kind);
+    case (kind)
+      2'd0:    return 4'b0001;
+      2'd1:    return 4'b0011;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  // Key of a retry entry: thresholds 0 and 2 added, 1 and 3 subtracted
+  function automatic retry_key_t retry_key(input read_offsets_t offsets);
+    return retry_key_t'(offsets[0]) - retry_key_t'(offsets[1]) + retry_key_t'(offsets[2]) -
+        retry_key_t'(offsets[3]);
+  endfunction
+
+  // Reset value of a retry entry: 0, -4, 4, -8, 8 and so on on every threshold
+  function automatic read_offsets_t retry_reset(input page_kind_t kind, input int unsigned entry);
+    read_offsets_t   offsets;
+    threshold_mask_t mask;
+    int              r;
+    mask = threshold_mask(kind);
+    r    = 4 * int'((entry + 1) / 2);
+    if (entry % 2 == 1) r = -r;
+    for (int k = 0; k < THRESHOLDS; k++) offsets[k] = mask[k] ? read_offset_t'(r) : '0;
+    return offsets;
+  endfunction
 
   // Counter and interrupt events. Every field has exactly one source unit,
   // so the top merges the units' event words with a plain OR.

@@ -36,7 +36,8 @@ module ndb_top
     output logic [      ROW_W-1:0] rd_req_row,
     output logic [ CW_INDEX_W-1:0] rd_req_cw_index,
     output logic [PAGE_TYPE_W-1:0] rd_req_page_type,
-    output logic [   OFFSET_W-1:0] rd_req_offset,
+    output logic                   rd_req_qlc,
+    output logic [  OFFSETS_W-1:0] rd_req_offsets,
     output logic [    SENSE_W-1:0] rd_req_sense_count,
     input  logic                   rd_credit,
 
@@ -115,10 +116,10 @@ module ndb_top
   ndb_tbl_if tbl_if ();
   ndb_refit_if refit_if ();
   ndb_est_if est_if ();
+  ndb_retry_if retry_if ();
   ndb_esc_rd_if esc_rd_if ();
 
   cfg_t                            cfg;
-  retry_table_t                    retry_table;
   logic         [RING_INDEX_W-1:0] cpl_tail;
   logic         [      ESC_ID_W:0] esc_tail;
   job_desc_t                       job_desc;
@@ -172,7 +173,8 @@ module ndb_top
       .rd_req_row(rd_req_row),
       .rd_req_cw_index(rd_req_cw_index),
       .rd_req_page_type(rd_req_page_type),
-      .rd_req_offset(rd_req_offset),
+      .rd_req_qlc(rd_req_qlc),
+      .rd_req_offsets(rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
       .rd_credit(rd_credit),
       .rd_rsp_valid(rd_rsp_valid),
@@ -188,7 +190,7 @@ module ndb_top
       .est(est_if.seq),
       .rb(rb_if.seq),
       .cfg(cfg),
-      .retry_table(retry_table),
+      .retry(retry_if.seq),
       .events(seq_events)
   );
 
@@ -363,7 +365,7 @@ module ndb_top
       .pslverr(pslverr),
       .irq(irq),
       .cfg(cfg),
-      .retry_table(retry_table),
+      .retry(retry_if.table),
       .tbl(tbl_if.regs),
       .esc_rd(esc_rd_if.regs),
       .cpl_tail(cpl_tail),
@@ -381,7 +383,7 @@ module ndb_top
       .hd(est_hd_if.reader),
       .refit(refit_if.estimator),
       .cfg(cfg),
-      .retry_table(retry_table),
+      .retry(retry_if.est),
       .events(est_events)
   );
 
