@@ -1,4 +1,4 @@
-// Estimator job statistics and offset choices
+// Estimator job statistics and retry choices
 
 module ndb_est_stats
   import ndb_pkg::*;
@@ -9,34 +9,34 @@ module ndb_est_stats
     input logic rst_n,
 
     // Round statistics
-    input logic                             upd_valid,
-    input est_upd_e                         upd_kind,
-    input job_id_t                          upd_job,
-    input page_type_e                       upd_page_type,
-    input logic         [RETRY_INDEX_W-1:0] upd_retry,
-    input read_offset_t                     upd_offset,
-    input logic         [       ONES_W-1:0] upd_ones,
-    input logic         [       SYND_W-1:0] upd_synd,
+    input logic                              upd_valid,
+    input est_upd_e                          upd_event,
+    input job_id_t                           upd_job,
+    input page_kind_t                        upd_kind,
+    input logic          [RETRY_INDEX_W-1:0] upd_retry,
+    input read_offsets_t                     upd_offsets,
+    input logic          [       ONES_W-1:0] upd_ones,
+    input logic          [       SYND_W-1:0] upd_synd,
 
     // Choices of one job
-    input  job_id_t                          qry_job,
-    output logic                             qry_next_valid,
-    output logic         [RETRY_INDEX_W-1:0] qry_next_retry,
-    output read_offset_t                     qry_next_offset,
-    output logic                             qry_best_valid,
-    output read_offset_t                     qry_best_offset,
-    output logic         [       SYND_W-1:0] qry_best_synd,
+    input  job_id_t                           qry_job,
+    output logic                              qry_next_valid,
+    output logic          [RETRY_INDEX_W-1:0] qry_next_retry,
+    output read_offsets_t                     qry_next_offsets,
+    output logic                              qry_best_valid,
+    output logic          [RETRY_INDEX_W-1:0] qry_best_entry,
+    output read_offsets_t                     qry_best_offsets,
+    output logic          [       SYND_W-1:0] qry_best_synd,
 
-    input logic         [ONES_W-1:0] ones_margin,
-    input retry_table_t              retry_table
+    input logic [ONES_W-1:0] ones_margin,
+
+    // Retry table reads
+    output page_kind_t                        key_kind,
+    input  retry_key_t    [RETRY_ENTRIES-1:1] keys,
+    output page_kind_t                        rd_kind,
+    output logic          [RETRY_INDEX_W-1:0] rd_entry,
+    input  read_offsets_t                     rd_offsets
 );
-
-  // Retry table padded to every page code, so no select leaves it
-  typedef logic [(1<<PAGE_TYPE_W)-1:0][RETRY_ENTRIES-1:0][OFFSET_W-1:0] page_table_t;
-
-  page_table_t page_table;
-
-  assign page_table = page_table_t'(retry_table);
 
   localparam int unsigned HalfCells = CW_BITS / 2;
   localparam int unsigned SumW = ONES_W + 2;
@@ -47,9 +47,9 @@ module ndb_est_stats
   // Entry 0 is the first hard read and never a retry, so the choice masks
   // leave it out rather than hold a constant bit
   typedef logic [RETRY_ENTRIES-1:1] retry_mask_t;
-  typedef read_offset_t [RETRY_ENTRIES-1:0] offset_row_t;
+  typedef retry_key_t [RETRY_ENTRIES-1:1] key_row_t;
 
-  // Which side of the last offset the next read goes to
+  // Which side of the last key the next read goes to
   typedef enum logic [1:0] {
     SIDE_ANY   = 2'd0,
     SIDE_BELOW = 2'd1,
@@ -57,54 +57,70 @@ module ndb_est_stats
   } side_e;
 
   // Job state
-  entry_mask_t                      tried_q         [NUM_JOBS];
-  page_type_e                       page_q          [NUM_JOBS];
-  logic                             ones_valid_q    [NUM_JOBS];
-  logic         [       ONES_W-1:0] ones_q          [NUM_JOBS];
-  read_offset_t                     last_offset_q   [NUM_JOBS];
-  logic                             best_valid_q    [NUM_JOBS];
-  read_offset_t                     best_offset_q   [NUM_JOBS];
-  logic         [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
-  logic                             next_valid_q    [NUM_JOBS];
-  logic         [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
-  read_offset_t                     next_offset_q   [NUM_JOBS];
+  entry_mask_t                         tried_q         [NUM_JOBS];
+  page_kind_t                          kind_q          [NUM_JOBS];
+  logic                                ones_valid_q    [NUM_JOBS];
+  logic            [       ONES_W-1:0] ones_q          [NUM_JOBS];
+  retry_key_t                          last_key_q      [NUM_JOBS];
+  logic                                best_valid_q    [NUM_JOBS];
+  logic            [RETRY_INDEX_W-1:0] best_entry_q    [NUM_JOBS];
+  read_offsets_t                       best_offsets_q  [NUM_JOBS];
+  logic            [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
+  logic                                next_valid_q    [NUM_JOBS];
+  logic            [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
+  read_offsets_t                       next_offsets_q  [NUM_JOBS];
 
-  logic                             upd_best_valid;
-  logic         [       SYND_W-1:0] upd_best_synd;
-  logic                             upd_better;
+  // Update
+  logic                                upd_best_valid;
+  logic            [       SYND_W-1:0] upd_best_synd;
+  page_kind_t                          upd_job_kind;
+  page_kind_t                          upd_key_kind;
+  threshold_mask_t                     upd_mask;
+  read_offsets_t                       upd_sent;
+  retry_key_t                          upd_key;
+  logic                                upd_better;
 
-  // Choice pipeline
-  logic                             eval_pending_q;
-  job_id_t                          eval_job_q;
-  logic         [       SweepW-1:0] sweep_q;
-  job_id_t                          eval_job;
-  retry_mask_t                      eval_tried;
-  page_type_e                       eval_page;
-  logic                             eval_ones_valid;
-  logic         [       ONES_W-1:0] eval_ones;
-  read_offset_t                     eval_last;
+  // Job under evaluation
+  logic                                eval_pending_q;
+  job_id_t                             eval_job_q;
+  logic            [       SweepW-1:0] sweep_q;
+  job_id_t                             eval_job;
+  retry_mask_t                         eval_tried;
+  page_kind_t                          eval_kind;
+  logic                                eval_ones_valid;
+  logic            [       ONES_W-1:0] eval_ones;
+  retry_key_t                          eval_last;
 
-  logic                             s1_valid_q;
-  job_id_t                          s1_job_q;
-  retry_mask_t                      s1_untried_q;
-  logic                             s1_ones_valid_q;
-  logic         [       ONES_W-1:0] s1_ones_q;
-  read_offset_t                     s1_last_q;
-  offset_row_t                      s1_row_q;
+  // Stage 1: keys of the job's kind
+  logic                                s1_valid_q;
+  job_id_t                             s1_job_q;
+  page_kind_t                          s1_kind_q;
+  retry_mask_t                         s1_untried_q;
+  logic                                s1_ones_valid_q;
+  logic            [       ONES_W-1:0] s1_ones_q;
+  retry_key_t                          s1_last_q;
+  key_row_t                            s1_keys_q;
+  side_e                               s1_side;
+  retry_mask_t                         s1_below;
+  retry_mask_t                         s1_above;
 
-  logic                             s2_valid_q;
-  job_id_t                          s2_job_q;
-  side_e                            s2_side_q;
-  retry_mask_t                      s2_untried_q;
-  retry_mask_t                      s2_below_q;
-  retry_mask_t                      s2_above_q;
-  offset_row_t                      s2_row_q;
+  // Stage 2: side masks
+  logic                                s2_valid_q;
+  job_id_t                             s2_job_q;
+  page_kind_t                          s2_kind_q;
+  side_e                               s2_side_q;
+  retry_mask_t                         s2_untried_q;
+  retry_mask_t                         s2_below_q;
+  retry_mask_t                         s2_above_q;
+  retry_mask_t                         s2_pick_mask;
+  logic            [RETRY_INDEX_W-1:0] s2_pick;
 
-  side_e                            s1_side;
-  retry_mask_t                      s1_below;
-  retry_mask_t                      s1_above;
-  retry_mask_t                      s2_pick_mask;
-  logic         [RETRY_INDEX_W-1:0] s2_pick;
+  // Stage 3: entry read
+  logic                                s3_valid_q;
+  job_id_t                             s3_job_q;
+  page_kind_t                          s3_kind_q;
+  logic                                s3_any_q;
+  logic            [RETRY_INDEX_W-1:0] s3_pick_q;
 
   function automatic logic [RETRY_INDEX_W-1:0] first_set(input retry_mask_t mask);
     logic [RETRY_INDEX_W-1:0] index;
@@ -115,36 +131,48 @@ module ndb_est_stats
     return index;
   endfunction
 
-  // Compare the decode with the job's best so far
+  // Look up the updated job
   always_comb begin
     upd_best_valid = 1'b0;
     upd_best_synd  = '0;
+    upd_job_kind   = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (upd_job == JOB_ID_W'(j)) begin
         upd_best_valid = best_valid_q[j];
         upd_best_synd  = best_synd_q[j];
+        upd_job_kind   = kind_q[j];
       end
     end
   end
 
   assign upd_better = !upd_best_valid || (upd_synd < upd_best_synd);
 
+  // Key the sent offsets, without the thresholds that the page lacks
+  assign upd_key_kind = (upd_event == EST_UPD_START) ? upd_kind : upd_job_kind;
+  assign upd_mask = threshold_mask(upd_key_kind);
+
+  always_comb begin
+    for (int k = 0; k < THRESHOLDS; k++) upd_sent[k] = upd_mask[k] ? upd_offsets[k] : '0;
+  end
+
+  assign upd_key = retry_key(upd_sent);
+
   // Apply the update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         tried_q[j]      <= '0;
-        page_q[j]       <= PAGE_LOWER;
+        kind_q[j]       <= '0;
         ones_valid_q[j] <= 1'b0;
         best_valid_q[j] <= 1'b0;
       end
     end else if (upd_valid) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (upd_job == JOB_ID_W'(j)) begin
-          case (upd_kind)
+          case (upd_event)
             EST_UPD_START: begin
               tried_q[j]      <= entry_mask_t'(1);
-              page_q[j]       <= upd_page_type;
+              kind_q[j]       <= upd_kind;
               ones_valid_q[j] <= 1'b0;
               best_valid_q[j] <= 1'b0;
             end
@@ -163,20 +191,22 @@ module ndb_est_stats
     if (upd_valid) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (upd_job == JOB_ID_W'(j)) begin
-          case (upd_kind)
+          case (upd_event)
             EST_UPD_START: begin
-              last_offset_q[j] <= upd_offset;
-              best_offset_q[j] <= upd_offset;
-              best_synd_q[j]   <= '1;
+              last_key_q[j]     <= upd_key;
+              best_entry_q[j]   <= upd_retry;
+              best_offsets_q[j] <= upd_offsets;
+              best_synd_q[j]    <= '1;
             end
             EST_UPD_ONES: begin
-              ones_q[j]        <= upd_ones;
-              last_offset_q[j] <= upd_offset;
+              ones_q[j]     <= upd_ones;
+              last_key_q[j] <= upd_key;
             end
             EST_UPD_SYND: begin
               if (upd_better) begin
-                best_offset_q[j] <= upd_offset;
-                best_synd_q[j]   <= upd_synd;
+                best_entry_q[j]   <= upd_retry;
+                best_offsets_q[j] <= upd_offsets;
+                best_synd_q[j]    <= upd_synd;
               end
             end
             default: ;
@@ -193,7 +223,7 @@ module ndb_est_stats
       eval_pending_q <= 1'b0;
       sweep_q        <= '0;
     end else begin
-      eval_pending_q <= upd_valid && (upd_kind != EST_UPD_SYND);
+      eval_pending_q <= upd_valid && (upd_event != EST_UPD_SYND);
       if (!eval_pending_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
     end
   end
@@ -204,41 +234,42 @@ module ndb_est_stats
 
   assign eval_job = eval_pending_q ? eval_job_q : JOB_ID_W'(sweep_q);
 
-  // Take the job's state and table row
-  always_ff @(posedge clk) begin
-    if (!rst_n) s1_valid_q <= 1'b0;
-    else s1_valid_q <= 1'b1;
-  end
-
   always_comb begin
     eval_tried      = '0;
-    eval_page       = PAGE_LOWER;
+    eval_kind       = '0;
     eval_ones_valid = 1'b0;
     eval_ones       = '0;
     eval_last       = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (eval_job == JOB_ID_W'(j)) begin
         eval_tried      = tried_q[j][RETRY_ENTRIES-1:1];
-        eval_page       = page_q[j];
+        eval_kind       = kind_q[j];
         eval_ones_valid = ones_valid_q[j];
         eval_ones       = ones_q[j];
-        eval_last       = last_offset_q[j];
+        eval_last       = last_key_q[j];
       end
     end
   end
 
+  // Take the job's state and the keys of its kind
+  assign key_kind = eval_kind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_valid_q <= 1'b0;
+    else s1_valid_q <= 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     s1_job_q        <= eval_job;
+    s1_kind_q       <= eval_kind;
     s1_untried_q    <= ~eval_tried;
     s1_ones_valid_q <= eval_ones_valid;
     s1_ones_q       <= eval_ones;
     s1_last_q       <= eval_last;
-    for (int e = 0; e < RETRY_ENTRIES; e++) begin
-      s1_row_q[e] <= read_offset_t'(page_table[eval_page][e]);
-    end
+    s1_keys_q       <= keys;
   end
 
-  // Compare against the half-plane window and the last offset
+  // Compare against the half-plane window and the last key
   always_comb begin
     s1_side = SIDE_ANY;
     if (s1_ones_valid_q) begin
@@ -246,8 +277,8 @@ module ndb_est_stats
       else if (SumW'(s1_ones_q) + SumW'(ones_margin) < SumW'(HalfCells)) s1_side = SIDE_ABOVE;
     end
     for (int e = 1; e < RETRY_ENTRIES; e++) begin
-      s1_below[e] = s1_untried_q[e] && (s1_row_q[e] < s1_last_q);
-      s1_above[e] = s1_untried_q[e] && (s1_row_q[e] > s1_last_q);
+      s1_below[e] = s1_untried_q[e] && (s1_keys_q[e] < s1_last_q);
+      s1_above[e] = s1_untried_q[e] && (s1_keys_q[e] > s1_last_q);
     end
   end
 
@@ -258,11 +289,11 @@ module ndb_est_stats
 
   always_ff @(posedge clk) begin
     s2_job_q     <= s1_job_q;
+    s2_kind_q    <= s1_kind_q;
     s2_side_q    <= s1_side;
     s2_untried_q <= s1_untried_q;
     s2_below_q   <= s1_below;
     s2_above_q   <= s1_above;
-    s2_row_q     <= s1_row_q;
   end
 
   // Take the first entry of the side, or of the table when that side is empty
@@ -277,23 +308,38 @@ module ndb_est_stats
 
   assign s2_pick = first_set(s2_pick_mask);
 
-  // Store the choice
+  always_ff @(posedge clk) begin
+    if (!rst_n) s3_valid_q <= 1'b0;
+    else s3_valid_q <= s2_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    s3_job_q  <= s2_job_q;
+    s3_kind_q <= s2_kind_q;
+    s3_any_q  <= (s2_untried_q != '0);
+    s3_pick_q <= s2_pick;
+  end
+
+  // Read the picked entry, whole, and store the choice
+  assign rd_kind  = s3_kind_q;
+  assign rd_entry = s3_pick_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < NUM_JOBS; j++) next_valid_q[j] <= 1'b0;
-    end else if (s2_valid_q) begin
+    end else if (s3_valid_q) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
-        if (s2_job_q == JOB_ID_W'(j)) next_valid_q[j] <= (s2_untried_q != '0);
+        if (s3_job_q == JOB_ID_W'(j)) next_valid_q[j] <= s3_any_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
+    if (s3_valid_q) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
-        if (s2_job_q == JOB_ID_W'(j)) begin
-          next_retry_q[j]  <= s2_pick;
-          next_offset_q[j] <= s2_row_q[s2_pick];
+        if (s3_job_q == JOB_ID_W'(j)) begin
+          next_retry_q[j]   <= s3_pick_q;
+          next_offsets_q[j] <= rd_offsets;
         end
       end
     end
@@ -301,20 +347,22 @@ module ndb_est_stats
 
   // Answer the query from the stored state
   always_comb begin
-    qry_next_valid  = 1'b0;
-    qry_next_retry  = '0;
-    qry_next_offset = '0;
-    qry_best_valid  = 1'b0;
-    qry_best_offset = '0;
-    qry_best_synd   = '0;
+    qry_next_valid   = 1'b0;
+    qry_next_retry   = '0;
+    qry_next_offsets = '0;
+    qry_best_valid   = 1'b0;
+    qry_best_entry   = '0;
+    qry_best_offsets = '0;
+    qry_best_synd    = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (qry_job == JOB_ID_W'(j)) begin
-        qry_next_valid  = next_valid_q[j];
-        qry_next_retry  = next_retry_q[j];
-        qry_next_offset = next_offset_q[j];
-        qry_best_valid  = best_valid_q[j];
-        qry_best_offset = best_offset_q[j];
-        qry_best_synd   = best_synd_q[j];
+        qry_next_valid   = next_valid_q[j];
+        qry_next_retry   = next_retry_q[j];
+        qry_next_offsets = next_offsets_q[j];
+        qry_best_valid   = best_valid_q[j];
+        qry_best_entry   = best_entry_q[j];
+        qry_best_offsets = best_offsets_q[j];
+        qry_best_synd    = best_synd_q[j];
       end
     end
   end

@@ -12,13 +12,13 @@ module ndb_estimator
     ndb_pbuf_rd_if.reader  pbuf,
     ndb_hd_rd_if.reader    hd,
     ndb_refit_if.estimator refit,
+    ndb_retry_if.est       retry,
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the ones-count margin is used here
-    input  cfg_t         cfg,
+    input  cfg_t    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  retry_table_t retry_table,
-    output events_t      events
+    output events_t events
 );
 
   localparam int unsigned CrcStages = 2;
@@ -94,25 +94,30 @@ module ndb_estimator
   ndb_est_stats #(
       .NUM_JOBS(NUM_JOBS)
   ) u_stats (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .upd_valid      (est.upd_valid),
-      .upd_kind       (est.upd_kind),
-      .upd_job        (est.upd_job),
-      .upd_page_type  (est.upd_page_type),
-      .upd_retry      (est.upd_retry),
-      .upd_offset     (est.upd_offset),
-      .upd_ones       (est.upd_ones),
-      .upd_synd       (est.upd_synd),
-      .qry_job        (est.qry_job),
-      .qry_next_valid (est.qry_next_valid),
-      .qry_next_retry (est.qry_next_retry),
-      .qry_next_offset(est.qry_next_offset),
-      .qry_best_valid (est.qry_best_valid),
-      .qry_best_offset(est.qry_best_offset),
-      .qry_best_synd  (est.qry_best_synd),
-      .ones_margin    (cfg.ones_margin),
-      .retry_table    (retry_table)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .upd_valid       (est.upd_valid),
+      .upd_event       (est.upd_event),
+      .upd_job         (est.upd_job),
+      .upd_kind        (est.upd_kind),
+      .upd_retry       (est.upd_retry),
+      .upd_offsets     (est.upd_offsets),
+      .upd_ones        (est.upd_ones),
+      .upd_synd        (est.upd_synd),
+      .qry_job         (est.qry_job),
+      .qry_next_valid  (est.qry_next_valid),
+      .qry_next_retry  (est.qry_next_retry),
+      .qry_next_offsets(est.qry_next_offsets),
+      .qry_best_valid  (est.qry_best_valid),
+      .qry_best_entry  (est.qry_best_entry),
+      .qry_best_offsets(est.qry_best_offsets),
+      .qry_best_synd   (est.qry_best_synd),
+      .ones_margin     (cfg.ones_margin),
+      .key_kind        (retry.key_kind),
+      .keys            (retry.keys[RETRY_ENTRIES-1:1]),
+      .rd_kind         (retry.rd_kind),
+      .rd_entry        (retry.rd_entry),
+      .rd_offsets      (retry.rd_offsets)
   );
 
   // Take one refit at a time
