@@ -32,3 +32,22 @@ bind ndb_estimator ndb_estimator_checker #(
     .table_page_type  (refit.page_type),
     .table_sense      (refit.sense)
 );
+
+bind ndb_est_stats ndb_est_stats_checker u_stats_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .upd_valid      (upd_valid),
+    .upd_event      (upd_event),
+    .upd_job        (upd_job),
+    .ones_margin    (ones_margin),
+    .s1_valid_q     (s1_valid_q),
+    .s1_untried_q   (s1_untried_q),
+    .s1_ones_valid_q(s1_ones_valid_q),
+    .s1_ones_q      (s1_ones_q),
+    .s1_last_q      (s1_last_q),
+    .s1_keys_q      (s1_keys_q),
+    .s3_valid_q     (s3_valid_q),
+    .s3_job_q       (s3_job_q),
+    .s3_any_q       (s3_any_q),
+    .s3_pick_q      (s3_pick_q)
+);

@@ -11,3 +11,14 @@ bind ndb_estimator ndb_estimator_cover u_estimator_cover (
     .done_status(est.done_status),
     .refit_sense(sense_q)
 );
+
+bind ndb_est_stats ndb_est_stats_cover u_stats_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s2_valid_q  (s2_valid_q),
+    .s2_side_q   (s2_side_q),
+    .s2_untried_q(s2_untried_q),
+    .s2_below_q  (s2_below_q),
+    .s2_above_q  (s2_above_q),
+    .s2_pick     (s2_pick)
+);
