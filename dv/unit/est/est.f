@@ -3,6 +3,7 @@
 ../../../rtl/if/ndb_pbuf_rd_if.sv
 ../../../rtl/if/ndb_hd_rd_if.sv
 ../../../rtl/if/ndb_refit_if.sv
+../../../rtl/if/ndb_retry_if.sv
 -F ../../../rtl/common/common.f
 -F ../../../rtl/common/common_sva.f
 -F ../../../rtl/est/est.f

@@ -10,24 +10,35 @@ module tb_estimator;
   localparam int unsigned HalfCells = CW_BITS / 2;
   localparam int unsigned ChoiceLatency = 8;
   localparam int unsigned ActiveJobs = 6;
+  localparam int unsigned SettleWindow = 12;
 
   typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+  typedef read_offsets_t row_t[RETRY_ENTRIES];
+
+  // Choice rules, in the order the counters print them
+  typedef enum int {
+    RULE_BELOW,
+    RULE_ABOVE,
+    RULE_WITHIN,
+    RULE_SIDE_EMPTY,
+    RULE_NONE_LEFT,
+    RULE_NO_ONES
+  } rule_e;
 
   // Job state as the specification keeps it
   typedef struct {
     bit [RETRY_ENTRIES-1:0] tried;
-    int unsigned            page;
+    int unsigned            kind;
     bit                     ones_valid;
     int unsigned            ones;
+    int                     last_key;
     int                     last_offset;
-    int                     start_offset;
     bit                     best_valid;
-    int                     best_offset;
+    int unsigned            best_entry;
+    read_offsets_t          best_offsets;
     int unsigned            best_synd;
     int unsigned            stable_cycle;
   } job_model_t;
-
-  // One refit as the testbench sent it
   typedef struct {
     job_id_t                   job;
     logic [DIE_W-1:0]          die;
@@ -43,26 +54,26 @@ module tb_estimator;
   logic clk;
   logic rst_n;
   cfg_t cfg;
-  retry_table_t retry_table;
   events_t events;
 
   ndb_est_if est_if ();
   ndb_pbuf_rd_if pbuf ();
   ndb_hd_rd_if hd ();
   ndb_refit_if refit ();
+  ndb_retry_if retry_if ();
 
   ndb_estimator #(
       .NUM_JOBS(NumJobs)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .est        (est_if.est),
-      .pbuf       (pbuf.reader),
-      .hd         (hd.reader),
-      .refit      (refit.estimator),
-      .cfg        (cfg),
-      .retry_table(retry_table),
-      .events     (events)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .est   (est_if.est),
+      .pbuf  (pbuf.reader),
+      .hd    (hd.reader),
+      .refit (refit.estimator),
+      .retry (retry_if.est),
+      .cfg   (cfg),
+      .events(events)
   );
 
   int unsigned seed;
@@ -82,14 +93,20 @@ module tb_estimator;
   job_model_t jobs[NumJobs];
   int unsigned ones_margin;
   bit updates_on;
-  int unsigned checks_below;
-  int unsigned checks_above;
-  int unsigned checks_within;
-  int unsigned checks_side_empty;
-  int unsigned checks_none_left;
-  int unsigned checks_no_ones;
+  bit query_random;
+  int unsigned rule_checks[6];
+  int unsigned kind_checks[PAGE_KINDS];
+  int unsigned one_offset_checks;
+  int unsigned ties_passed;
   int unsigned best_ties;
   int unsigned best_checks;
+  int unsigned settle_max;
+  int unsigned settle_changed;
+  int unsigned rewrite_checks;
+  int unsigned rewrite_mixed;
+
+  // Retry table as the register block holds it
+  read_offsets_t retry_entries[PAGE_KINDS][RETRY_ENTRIES];
 
   // Refit bookkeeping
   refit_model_t pending[$];
@@ -147,33 +164,70 @@ module tb_estimator;
     return scaled;
   endfunction
 
-  function automatic int table_offset(input int unsigned page, input int unsigned entry);
-    return int'($signed(retry_table[page][entry]));
+
+  // Thresholds of a page kind: lower pages have one, middle pages two, upper pages four
+  function automatic bit has_threshold(input int unsigned kind, input int unsigned threshold);
+    case (kind)
+      0: return threshold == 0;
+      1: return threshold < 2;
+      default: return 1'b1;
+    endcase
   endfunction
 
-  // Next hard-retry entry as the specification chooses it
-  function automatic void model_next(input job_model_t job, output bit valid,
-                                     output int unsigned entry, output int unsigned kind);
+  // Key of a set of offsets: even thresholds added, odd ones subtracted, absent ones left out
+  function automatic int offsets_key(input int unsigned kind, input read_offsets_t offsets);
+    int key;
+    key = 0;
+    for (int k = 0; k < THRESHOLDS; k++) begin
+      if (has_threshold(kind, k)) key += (k % 2 == 0) ? int'(offsets[k]) : -int'(offsets[k]);
+    end
+    return key;
+  endfunction
+
+  function automatic int entry_key(input int unsigned kind, input int unsigned entry);
+    return offsets_key(kind, retry_entries[kind][entry]);
+  endfunction
+
+  // Clear the bytes of thresholds that the page kind does not have
+  function automatic read_offsets_t kind_offsets(input int unsigned kind,
+                                                 input read_offsets_t offsets);
+    read_offsets_t result;
+    for (int k = 0; k < THRESHOLDS; k++) result[k] = has_threshold(kind, k) ? offsets[k] : '0;
+    return result;
+  endfunction
+
+  // Next hard-retry entry as the specification chooses it. With by_offset set, entries are
+  // ranked by their threshold 0 offset against the last one, as by a block with one offset.
+  function automatic void model_next(input job_model_t job, input bit by_offset, output bit valid,
+                                     output int unsigned entry, output rule_e rule,
+                                     output bit tie_passed);
     int side;
-    valid = 1'b0;
-    entry = 0;
-    side  = 0;
-    kind  = 0;
-    if (!job.ones_valid) kind = 5;
+    int last;
+    bit tie_seen;
+    valid      = 1'b0;
+    entry      = 0;
+    side       = 0;
+    rule       = RULE_BELOW;
+    tie_passed = 1'b0;
+    tie_seen   = 1'b0;
+    last       = by_offset ? job.last_offset : job.last_key;
+    if (!job.ones_valid) rule = RULE_NO_ONES;
     else if (job.ones > HalfCells + ones_margin) side = -1;
     else if (job.ones + ones_margin < HalfCells) side = 1;
-    else kind = 2;
+    else rule = RULE_WITHIN;
     if (side != 0) begin
       for (int e = 1; e < RETRY_ENTRIES && !valid; e++) begin
-        int offset;
-        offset = table_offset(job.page, e);
-        if (!job.tried[e] && ((side < 0) ? (offset < job.last_offset) : (offset > job.last_offset))) begin
-          valid = 1'b1;
-          entry = e;
-          kind  = (side < 0) ? 0 : 1;
+        int rank;
+        rank = by_offset ? int'(retry_entries[job.kind][e][0]) : entry_key(job.kind, e);
+        if (!job.tried[e] && rank == last) tie_seen = 1'b1;
+        if (!job.tried[e] && ((side < 0) ? (rank < last) : (rank > last))) begin
+          valid      = 1'b1;
+          entry      = e;
+          rule       = (side < 0) ? RULE_BELOW : RULE_ABOVE;
+          tie_passed = tie_seen;
         end
       end
-      if (!valid) kind = 3;
+      if (!valid) rule = RULE_SIDE_EMPTY;
     end
     for (int e = 1; e < RETRY_ENTRIES && !valid; e++) begin
       if (!job.tried[e]) begin
@@ -181,7 +235,7 @@ module tb_estimator;
         entry = e;
       end
     end
-    if (!valid) kind = 4;
+    if (!valid) rule = RULE_NONE_LEFT;
   endfunction
 
   function automatic void reset_model(input int unsigned settle);
@@ -191,15 +245,68 @@ module tb_estimator;
     end
   endfunction
 
-  function automatic void fill_table();
-    for (int p = 0; p < PAGE_TYPES; p++) begin
-      for (int e = 0; e < RETRY_ENTRIES; e++) begin
-        // Draw from a narrow range now and then, so offsets repeat
-        retry_table[p][e] = ($urandom_range(0, 3) == 0) ? OFFSET_W'($urandom_range(0, 6) - 3) :
-            OFFSET_W'($urandom());
+  // Offsets of every present threshold at +a on even and -a on odd thresholds
+  function automatic read_offsets_t signed_offsets(input int unsigned kind, input int even,
+                                                   input int odd);
+    read_offsets_t offsets;
+    for (int k = 0; k < THRESHOLDS; k++) offsets[k] = read_offset_t'((k % 2 == 0) ? even : odd);
+    return kind_offsets(kind, offsets);
+  endfunction
+
+  // Fill one kind's entries: random, narrow, sorted up or down by key, reset values or all alike
+  function automatic void fill_kind(input int unsigned kind, input int unsigned shape);
+    read_offsets_t same;
+    same = kind_offsets(kind, read_offsets_t'($urandom()));
+    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+      read_offsets_t offsets;
+      case (shape)
+        1:
+        for (int k = 0; k < THRESHOLDS; k++) offsets[k] = read_offset_t'($urandom_range(0, 6) - 3);
+        4: begin
+          int r;
+          r = 4 * ((e + 1) / 2);
+          if (e % 2 == 1) r = -r;
+          offsets = signed_offsets(kind, r, r);
+        end
+        5: offsets = same;
+        default: offsets = read_offsets_t'($urandom());
+      endcase
+      retry_entries[kind][e] = kind_offsets(kind, offsets);
+    end
+    if (shape == 2 || shape == 3) begin
+      for (int i = 1; i < RETRY_ENTRIES; i++) begin
+        for (int e = RETRY_ENTRIES - 1; e >= i; e--) begin
+          swap_entries(kind, e, (shape == 2) ? (entry_key(kind, e - 1) > entry_key(kind, e
+                       )) : (entry_key(kind, e - 1) < entry_key(kind, e)));
+        end
       end
     end
   endfunction
+
+  function automatic void swap_entries(input int unsigned kind, input int unsigned entry,
+                                       input bit swap);
+    read_offsets_t held;
+    if (swap) begin
+      held = retry_entries[kind][entry];
+      retry_entries[kind][entry] = retry_entries[kind][entry-1];
+      retry_entries[kind][entry-1] = held;
+    end
+  endfunction
+
+  function automatic void fill_table();
+    for (int p = 0; p < PAGE_KINDS; p++) fill_kind(p, $urandom_range(0, 5));
+  endfunction
+
+  // Answer the estimator's reads from the table, as the register block does
+  always_comb begin
+    for (int e = 0; e < RETRY_ENTRIES; e++) begin
+      retry_if.keys[e] = (int'(retry_if.key_kind) < PAGE_KINDS) ?
+          retry_key_t'(entry_key(retry_if.key_kind, e)) : '0;
+    end
+    retry_if.rd_offsets = (int'(retry_if.rd_kind) < PAGE_KINDS) ?
+        retry_entries[retry_if.rd_kind][retry_if.rd_entry] : '0;
+    for (int p = 0; p < PAGE_KINDS; p++) retry_if.first[p] = retry_entries[p][0];
+  end
 
   ndb_tb_harness #(
       .WATCHDOG_CYCLES(WatchdogCycles)
@@ -277,31 +384,37 @@ module tb_estimator;
   end
 
   // Apply every update to the model at the edge that takes it
+
+  // Apply every update to the model at the edge that takes it
   always @(posedge clk) begin
     if (rst_n && est_if.upd_valid) begin
       int unsigned j;
       j = est_if.upd_job;
-      case (est_if.upd_kind)
+      case (est_if.upd_event)
         EST_UPD_START: begin
-          jobs[j] = '{default: 0};
-          jobs[j].tried = 1;
-          jobs[j].page = est_if.upd_page_type;
-          jobs[j].last_offset = est_if.upd_offset;
-          jobs[j].start_offset = est_if.upd_offset;
+          jobs[j]              = '{default: 0};
+          jobs[j].tried        = 1;
+          jobs[j].kind         = est_if.upd_kind;
+          jobs[j].last_key     = offsets_key(jobs[j].kind, est_if.upd_offsets);
+          jobs[j].last_offset  = int'(est_if.upd_offsets[0]);
+          jobs[j].best_entry   = est_if.upd_retry;
+          jobs[j].best_offsets = est_if.upd_offsets;
           jobs[j].stable_cycle = cycle + ChoiceLatency;
         end
         EST_UPD_ONES: begin
-          jobs[j].ones_valid = 1'b1;
-          jobs[j].ones = est_if.upd_ones;
-          jobs[j].last_offset = est_if.upd_offset;
+          jobs[j].ones_valid   = 1'b1;
+          jobs[j].ones         = est_if.upd_ones;
+          jobs[j].last_key     = offsets_key(jobs[j].kind, est_if.upd_offsets);
+          jobs[j].last_offset  = int'(est_if.upd_offsets[0]);
           jobs[j].stable_cycle = cycle + ChoiceLatency;
         end
         EST_UPD_SYND: begin
           if (jobs[j].best_valid && est_if.upd_synd == jobs[j].best_synd) best_ties++;
           if (!jobs[j].best_valid || est_if.upd_synd < jobs[j].best_synd) begin
-            jobs[j].best_valid  = 1'b1;
-            jobs[j].best_offset = est_if.upd_offset;
-            jobs[j].best_synd   = est_if.upd_synd;
+            jobs[j].best_valid   = 1'b1;
+            jobs[j].best_entry   = est_if.upd_retry;
+            jobs[j].best_offsets = est_if.upd_offsets;
+            jobs[j].best_synd    = est_if.upd_synd;
           end
         end
         default: begin
@@ -312,6 +425,19 @@ module tb_estimator;
     end
   end
 
+  // Compare the design's choice for one job with the model, true when they agree
+  function automatic bit choice_matches(input int unsigned j);
+    bit valid;
+    int unsigned entry;
+    rule_e rule;
+    bit tie_passed;
+    model_next(jobs[j], 1'b0, valid, entry, rule, tie_passed);
+    if (est_if.qry_next_valid !== valid) return 1'b0;
+    if (!valid) return 1'b1;
+    return (est_if.qry_next_retry === RETRY_INDEX_W'(entry)) &&
+        (est_if.qry_next_offsets === retry_entries[jobs[j].kind][entry]);
+  endfunction
+
   // Compare the answers for the queried job in the middle of every cycle
   always @(negedge clk) begin
     if (rst_n) begin
@@ -319,119 +445,254 @@ module tb_estimator;
       job_model_t  job;
       j   = est_if.qry_job;
       job = jobs[j];
-      best_checks++;
-      if (est_if.qry_best_valid !== job.best_valid) begin
-        harness.fail(
-            $sformatf(
-            "job %0d best valid %0d, expected %0d", j, est_if.qry_best_valid, job.best_valid));
-      end else if (job.best_valid) begin
-        if (est_if.qry_best_offset !== read_offset_t'(job.best_offset) || est_if.qry_best_synd !== SYND_W'(job.best_synd))
+      if (job.tried[0]) begin
+        best_checks++;
+        if (est_if.qry_best_valid !== job.best_valid) begin
+          harness.fail(
+              $sformatf(
+              "job %0d best valid %0d, expected %0d", j, est_if.qry_best_valid, job.best_valid));
+        end else if (est_if.qry_best_entry !== RETRY_INDEX_W'(job.best_entry) ||
+                     est_if.qry_best_offsets !== job.best_offsets ||
+                     (job.best_valid && est_if.qry_best_synd !== SYND_W'(job.best_synd))) begin
           harness.fail($sformatf(
-                       "job %0d best offset %0d weight %0d, expected %0d weight %0d",
+                       "job %0d best entry %0d offsets %h weight %0d, expected entry %0d offsets %h weight %0d (valid %0d)",
                        j,
-                       est_if.qry_best_offset,
+                       est_if.qry_best_entry,
+                       est_if.qry_best_offsets,
                        est_if.qry_best_synd,
-                       job.best_offset,
-                       job.best_synd
+                       job.best_entry,
+                       job.best_offsets,
+                       job.best_synd,
+                       job.best_valid
                        ));
-      end else if (job.tried[0] && est_if.qry_best_offset !== read_offset_t'(job.start_offset)) begin
-        harness.fail($sformatf(
-                     "job %0d best offset %0d before any decode, expected entry 0's %0d",
-                     j,
-                     est_if.qry_best_offset,
-                     job.start_offset
-                     ));
+        end
       end
       if (cycle >= job.stable_cycle) begin
         bit valid;
         int unsigned entry;
-        int unsigned kind;
-        model_next(job, valid, entry, kind);
-        if (est_if.qry_next_valid !== valid) begin
+        rule_e rule;
+        bit tie_passed;
+        model_next(job, 1'b0, valid, entry, rule, tie_passed);
+        if (!choice_matches(j)) begin
           harness.fail($sformatf(
-                       "job %0d next valid %0d, expected %0d", j, est_if.qry_next_valid, valid));
-        end else if (valid && (est_if.qry_next_retry !== RETRY_INDEX_W'(entry)
-                               || est_if.qry_next_offset !== read_offset_t'(table_offset(
-                job.page, entry
-            )))) begin
-          harness.fail($sformatf(
-                       "job %0d next entry %0d offset %0d, expected entry %0d offset %0d (rule %0d)",
+                       "job %0d kind %0d next valid %0d entry %0d offsets %h, expected valid %0d entry %0d offsets %h (rule %s)",
                        j,
+                       job.kind,
+                       est_if.qry_next_valid,
                        est_if.qry_next_retry,
-                       est_if.qry_next_offset,
+                       est_if.qry_next_offsets,
+                       valid,
                        entry,
-                       table_offset(
-                           job.page, entry
-                       ),
-                       kind
+                       retry_entries[job.kind][entry],
+                       rule.name()
                        ));
         end
+        // On a lower page the keys are the offsets, so the one-offset rule gives the same entry
+        if (job.tried[0] && job.kind == 0) begin
+          bit          offset_valid;
+          int unsigned offset_entry;
+          rule_e       offset_rule;
+          bit          offset_tie;
+          model_next(job, 1'b1, offset_valid, offset_entry, offset_rule, offset_tie);
+          one_offset_checks++;
+          if (est_if.qry_next_valid !== offset_valid ||
+              (offset_valid && est_if.qry_next_retry !== RETRY_INDEX_W'(offset_entry)))
+            harness.fail($sformatf(
+                         "job %0d lower page next valid %0d entry %0d, one-offset rule gives %0d entry %0d",
+                         j,
+                         est_if.qry_next_valid,
+                         est_if.qry_next_retry,
+                         offset_valid,
+                         offset_entry
+                         ));
+        end
         if (job.tried[0]) begin
-          case (kind)
-            0: checks_below++;
-            1: checks_above++;
-            2: checks_within++;
-            3: checks_side_empty++;
-            4: checks_none_left++;
-            default: checks_no_ones++;
-          endcase
+          rule_checks[rule]++;
+          if (job.kind < PAGE_KINDS) kind_checks[job.kind]++;
+          if (tie_passed) ties_passed++;
         end
       end
     end
   end
 
-  // Drive random statistics and queries, like the ladder would
+  // Offsets that a round of the job could have sent
+  function automatic read_offsets_t random_sent(input int unsigned kind);
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2, 3, 4: return retry_entries[kind][$urandom_range(0, RETRY_ENTRIES-1)];
+      5: return signed_offsets(kind, 127, -128);
+      6: return signed_offsets(kind, -128, 127);
+      7: return kind_offsets(kind, read_offsets_t'($urandom()));
+      // Bytes of absent thresholds are ignored
+      8: return read_offsets_t'($urandom());
+      default: return signed_offsets(kind, $urandom_range(0, 6) - 3, $urandom_range(0, 6) - 3);
+    endcase
+  endfunction
+
+  // Drive one random update of a job, like the ladder would, leaving out SYND when asked
+  function automatic void random_update(input int unsigned j, input bit choice_only);
+    int unsigned pick;
+    est_if.upd_valid = 1'b1;
+    est_if.upd_job   = job_id_t'(j);
+    est_if.upd_kind  = page_kind_t'($urandom_range(0, PAGE_KINDS - 1));
+    pick             = $urandom_range(0, 99);
+    if (choice_only && pick >= 40 && pick < 70) pick = $urandom_range(0, 39);
+    if (!jobs[j].tried[0] || pick < 4) begin
+      est_if.upd_event   = EST_UPD_START;
+      est_if.upd_retry   = '0;
+      est_if.upd_offsets = retry_entries[est_if.upd_kind][0];
+    end else if (pick < 40) begin
+      int unsigned delta;
+      delta = $urandom_range(0, 2 * ones_margin + 400);
+      est_if.upd_event = EST_UPD_ONES;
+      // Aim at both sides of the window and inside it
+      case ($urandom_range(
+          0, 2
+      ))
+        0: est_if.upd_ones = ONES_W'(HalfCells + ones_margin + 1 + delta);
+        1:
+        est_if.upd_ones = ONES_W'((HalfCells > ones_margin + 1 + delta) ? HalfCells - ones_margin - 1 - delta : 0);
+        default:
+        est_if.upd_ones = ONES_W'(HalfCells - ones_margin + $urandom_range(0, 2 * ones_margin));
+      endcase
+      est_if.upd_offsets = random_sent(jobs[j].kind);
+    end else if (pick < 70) begin
+      est_if.upd_event   = EST_UPD_SYND;
+      est_if.upd_synd    = SYND_W'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 6));
+      est_if.upd_retry   = RETRY_INDEX_W'($urandom());
+      est_if.upd_offsets = read_offsets_t'($urandom());
+    end else begin
+      bit valid;
+      int unsigned entry;
+      rule_e rule;
+      bit tie_passed;
+      model_next(jobs[j], 1'b0, valid, entry, rule, tie_passed);
+      est_if.upd_event = EST_UPD_TRIED;
+      est_if.upd_retry = (valid && $urandom_range(0, 3) != 0) ? RETRY_INDEX_W'(entry) :
+          RETRY_INDEX_W'($urandom());
+    end
+  endfunction
+
   task automatic drive_updates();
     forever begin
       step();
-      est_if.qry_job = job_id_t'($urandom_range(0, ActiveJobs + 1));
+      if (query_random) est_if.qry_job = job_id_t'($urandom_range(0, ActiveJobs + 1));
       if (updates_on) est_if.upd_valid = 1'b0;
-      if (updates_on && rst_n && $urandom_range(0, 2) == 0) begin
-        int unsigned j;
-        int unsigned pick;
-        j                = $urandom_range(0, ActiveJobs - 1);
-        est_if.upd_valid = 1'b1;
-        est_if.upd_job   = job_id_t'(j);
-        pick             = $urandom_range(0, 99);
-        if (!jobs[j].tried[0] || pick < 4) begin
-          int unsigned page;
-          page                 = $urandom_range(0, PAGE_TYPES - 1);
-          est_if.upd_kind      = EST_UPD_START;
-          est_if.upd_page_type = page_type_e'(page);
-          est_if.upd_retry     = '0;
-          est_if.upd_offset    = read_offset_t'(table_offset(page, 0));
-        end else if (pick < 40) begin
-          int unsigned delta;
-          delta = $urandom_range(0, 2 * ones_margin + 400);
-          est_if.upd_kind = EST_UPD_ONES;
-          // Aim at both sides of the window and inside it
-          case ($urandom_range(
-              0, 2
-          ))
-            0: est_if.upd_ones = ONES_W'(HalfCells + ones_margin + 1 + delta);
-            1:
-            est_if.upd_ones = ONES_W'((HalfCells > ones_margin + 1 + delta) ? HalfCells - ones_margin - 1 - delta : 0);
-            default:
-            est_if.upd_ones = ONES_W'(HalfCells - ones_margin + $urandom_range(0, 2 * ones_margin));
-          endcase
-          est_if.upd_offset = ($urandom_range(0, 3) != 0) ?
-              read_offset_t'(table_offset(jobs[j].page, $urandom_range(0, RETRY_ENTRIES - 1))) :
-              read_offset_t'($urandom());
-        end else if (pick < 70) begin
-          est_if.upd_kind   = EST_UPD_SYND;
-          est_if.upd_synd   = SYND_W'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 6));
-          est_if.upd_offset = read_offset_t'($urandom());
-        end else begin
-          bit valid;
-          int unsigned entry;
-          int unsigned kind;
-          model_next(jobs[j], valid, entry, kind);
-          est_if.upd_kind = EST_UPD_TRIED;
-          est_if.upd_retry = (valid && $urandom_range(0, 3) != 0) ? RETRY_INDEX_W'(entry) :
-              RETRY_INDEX_W'($urandom());
-        end
+      if (updates_on && rst_n && $urandom_range(0, 2) == 0)
+        random_update($urandom_range(0, ActiveJobs - 1), 1'b0);
+    end
+  endtask
+
+  // Pause the updates and let the sweep refresh every job's choice
+  task automatic quiet_jobs();
+    updates_on = 1'b0;
+    est_if.upd_valid = 1'b0;
+    step();
+    for (int j = 0; j < NumJobs; j++) jobs[j].stable_cycle = cycle + NumJobs + ChoiceLatency;
+    repeat (NumJobs + ChoiceLatency + 4) step();
+  endtask
+
+  // Measure how many cycles after a START, ONES or TRIED update the choice is right
+  task automatic measure_settle(input int unsigned trials);
+    query_random = 1'b0;
+    quiet_jobs();
+    for (int t = 0; t < trials; t++) begin
+      int unsigned j;
+      int last_wrong;
+      j = $urandom_range(0, ActiveJobs - 1);
+      est_if.qry_job = job_id_t'(j);
+      random_update(j, 1'b1);
+      step();
+      est_if.upd_valid = 1'b0;
+      last_wrong = -1;
+      for (int k = 0; k < SettleWindow; k++) begin
+        @(negedge clk);
+        if (!choice_matches(j)) last_wrong = k;
+        step();
+      end
+      // The first check is in the cycle after the update, which counts as one
+      if (last_wrong >= 0) begin
+        settle_changed++;
+        if (last_wrong + 2 > settle_max) settle_max = last_wrong + 2;
       end
     end
+    query_random = 1'b1;
+  endtask
+
+  // Rewrite a job's entries around the choice pipeline and check that the stored offsets are one
+  // whole entry, as it was before or after the write
+  task automatic rewrite_trials(input int unsigned trials);
+    query_random = 1'b0;
+    quiet_jobs();
+    for (int t = 0; t < trials; t++) begin
+      int unsigned j;
+      int unsigned kind;
+      int unsigned delay;
+      row_t old_row;
+      bit old_valid;
+      int unsigned old_entry;
+      bit new_valid;
+      int unsigned new_entry;
+      rule_e rule;
+      bit tie_passed;
+      int unsigned pick;
+      j = $urandom_range(0, ActiveJobs - 1);
+      est_if.qry_job = job_id_t'(j);
+      random_update(j, 1'b1);
+      step();
+      est_if.upd_valid = 1'b0;
+      delay = $urandom_range(0, 4);
+      repeat (delay) step();
+      kind = jobs[j].kind;
+      model_next(jobs[j], 1'b0, old_valid, old_entry, rule, tie_passed);
+      old_row = retry_entries[kind];
+      // Change every byte that the kind has, so a torn entry shows
+      for (int e = 0; e < RETRY_ENTRIES; e++) begin
+        read_offsets_t change;
+        for (int k = 0; k < THRESHOLDS; k++) change[k] = read_offset_t'($urandom_range(1, 255));
+        retry_entries[kind][e] = kind_offsets(kind, retry_entries[kind][e] ^ change);
+      end
+      model_next(jobs[j], 1'b0, new_valid, new_entry, rule, tie_passed);
+      for (int i = 0; i < NumJobs; i++) jobs[i].stable_cycle = cycle + NumJobs + ChoiceLatency;
+      repeat (4 - delay) step();
+      @(negedge clk);
+      rewrite_checks++;
+      pick = est_if.qry_next_retry;
+      if (est_if.qry_next_valid !== old_valid) begin
+        harness.fail($sformatf(
+                     "job %0d next valid %0d after a rewrite, expected %0d",
+                     j,
+                     est_if.qry_next_valid,
+                     old_valid
+                     ));
+      end else if (old_valid) begin
+        if (pick != old_entry && pick != new_entry)
+          harness.fail($sformatf(
+                       "job %0d entry %0d after a rewrite, expected %0d (old keys) or %0d (new keys)",
+                       j,
+                       pick,
+                       old_entry,
+                       new_entry
+                       ));
+        else if (est_if.qry_next_offsets !== old_row[pick] &&
+                 est_if.qry_next_offsets !== retry_entries[kind][pick])
+          harness.fail($sformatf(
+                       "job %0d entry %0d offsets %h after a rewrite, neither %h nor %h",
+                       j,
+                       pick,
+                       est_if.qry_next_offsets,
+                       old_row[pick],
+                       retry_entries[kind][pick]
+                       ));
+        else if (pick == old_entry && old_entry != new_entry &&
+                 est_if.qry_next_offsets === retry_entries[kind][pick])
+          rewrite_mixed++;
+      end
+      step();
+      quiet_jobs();
+    end
+    query_random = 1'b1;
   endtask
 
   // Fill the buffers and the bank of one refit and give the expected result. With holes set, a
@@ -721,10 +982,11 @@ module tb_estimator;
       if (refit_cmd.status == REFIT_SKIPPED) exp_skipped++;
       pending.push_back(refit_cmd);
       est_if.upd_valid       = 1'b1;
-      est_if.upd_kind        = EST_UPD_START;
+      est_if.upd_event       = EST_UPD_START;
       est_if.upd_job         = job_id_t'(round);
-      est_if.upd_page_type   = page_type_e'(round % PAGE_TYPES);
-      est_if.upd_offset      = read_offset_t'(table_offset(round % PAGE_TYPES, 0));
+      est_if.upd_kind        = page_kind_t'(round % PAGE_KINDS);
+      est_if.upd_retry       = '0;
+      est_if.upd_offsets     = retry_entries[round%PAGE_KINDS][0];
       est_if.refit_valid     = 1'b1;
       est_if.refit_job       = refit_cmd.job;
       est_if.refit_die       = refit_cmd.die;
@@ -755,6 +1017,7 @@ module tb_estimator;
     cfg = '0;
     cfg.ones_margin = ONES_W'(ones_margin);
     fill_table();
+    query_random = 1'b1;
     hd_ready_percent = 100;
     refit_ready_percent = 100;
     done_ready_percent = 100;
@@ -772,25 +1035,47 @@ module tb_estimator;
 
     case (test_name)
       "stats": begin
+        // Random updates over several tables, each written while the updates pause
+        for (int pass = 0; pass < 4; pass++) begin
+          updates_on = 1'b1;
+          repeat (10000) step();
+          quiet_jobs();
+          fill_table();
+          for (int j = 0; j < NumJobs; j++) jobs[j].stable_cycle = cycle + NumJobs + ChoiceLatency;
+          repeat (NumJobs + ChoiceLatency + 4) step();
+          $display("tb_estimator: pass %0d done, table refilled", pass);
+        end
+        measure_settle(400);
+        $display(
+            "tb_estimator: choice settled %0d cycles after an update at most, %0d updates changed it",
+            settle_max, settle_changed);
+        rewrite_trials(200);
+        $display(
+            "tb_estimator: %0d rewrites checked, %0d stored new offsets for a choice of the old keys",
+            rewrite_checks, rewrite_mixed);
         updates_on = 1'b1;
-        repeat (20000) step();
-        // A table write reaches the choices once the updates pause
-        updates_on = 1'b0;
-        est_if.upd_valid = 1'b0;
-        step();
-        fill_table();
-        for (int j = 0; j < NumJobs; j++) jobs[j].stable_cycle = cycle + NumJobs + ChoiceLatency;
-        repeat (NumJobs + ChoiceLatency + 20) step();
-        updates_on = 1'b1;
-        repeat (20000) step();
+        repeat (10000) step();
         $display(
             "tb_estimator: choices checked below %0d above %0d within %0d side empty %0d none left %0d no ones %0d",
-            checks_below, checks_above, checks_within, checks_side_empty, checks_none_left,
-            checks_no_ones);
+            rule_checks[RULE_BELOW], rule_checks[RULE_ABOVE], rule_checks[RULE_WITHIN],
+            rule_checks[RULE_SIDE_EMPTY], rule_checks[RULE_NONE_LEFT], rule_checks[RULE_NO_ONES]);
+        $display(
+            "tb_estimator: kinds checked %0d %0d %0d, %0d equal keys passed over, %0d one-offset checks",
+            kind_checks[0], kind_checks[1], kind_checks[2], ties_passed, one_offset_checks);
         $display("tb_estimator: best checked %0d times, %0d ties", best_checks, best_ties);
-        if (checks_below == 0 || checks_above == 0 || checks_within == 0 || checks_side_empty == 0 ||
-            checks_none_left == 0 || best_ties == 0)
+        if (rule_checks[RULE_BELOW] == 0 || rule_checks[RULE_ABOVE] == 0 || rule_checks[RULE_WITHIN] == 0 ||
+            rule_checks[RULE_SIDE_EMPTY] == 0 || rule_checks[RULE_NONE_LEFT] == 0 || best_ties == 0 ||
+            ties_passed == 0 || one_offset_checks == 0)
           harness.fail("a choice rule was never checked");
+        if (kind_checks[0] == 0 || kind_checks[1] == 0 || kind_checks[2] == 0)
+          harness.fail("a page kind was never checked");
+        if (settle_changed == 0) harness.fail("no update changed a choice, settling not measured");
+        if (settle_max > ChoiceLatency)
+          harness.fail($sformatf(
+                       "choice settled after %0d cycles, more than %0d", settle_max, ChoiceLatency
+                       ));
+        if (rewrite_mixed == 0)
+          harness.fail("no rewrite landed between the keys and the entry read");
       end
       "refit": begin
         updates_on = 1'b1;
