@@ -75,12 +75,20 @@ module ndb_est_stats
   logic            [       SYND_W-1:0] upd_best_synd;
   page_kind_t                          upd_job_kind;
   page_kind_t                          upd_key_kind;
-  threshold_mask_t                     upd_mask;
-  read_offsets_t                       upd_sent;
-  retry_key_t                          upd_key;
   logic                                upd_better;
 
+  // Key of the sent offsets
+  logic                                key_valid_q;
+  job_id_t                             key_job_q;
+  page_kind_t                          key_kind_q;
+  read_offsets_t                       key_offsets_q;
+  threshold_mask_t                     key_mask;
+  read_offsets_t                       key_sent;
+  retry_key_t                          key_value;
+
   // Job under evaluation
+  logic                                changed_q;
+  job_id_t                             changed_job_q;
   logic                                eval_pending_q;
   job_id_t                             eval_job_q;
   logic            [       SweepW-1:0] sweep_q;
@@ -145,17 +153,37 @@ module ndb_est_stats
     end
   end
 
-  assign upd_better = !upd_best_valid || (upd_synd < upd_best_synd);
+  assign upd_better   = !upd_best_valid || (upd_synd < upd_best_synd);
 
-  // Key the sent offsets, without the thresholds that the page lacks
+  // Key the sent offsets a cycle after the update, without the thresholds
+  // that the page lacks. The kind passes the job mux first, and the sum and
+  // the job's write enable do not fit behind it in the same cycle.
   assign upd_key_kind = (upd_event == EST_UPD_START) ? upd_kind : upd_job_kind;
-  assign upd_mask = threshold_mask(upd_key_kind);
 
-  always_comb begin
-    for (int k = 0; k < THRESHOLDS; k++) upd_sent[k] = upd_mask[k] ? upd_offsets[k] : '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) key_valid_q <= 1'b0;
+    else key_valid_q <= upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES));
   end
 
-  assign upd_key = retry_key(upd_sent);
+  always_ff @(posedge clk) begin
+    key_job_q     <= upd_job;
+    key_kind_q    <= upd_key_kind;
+    key_offsets_q <= upd_offsets;
+  end
+
+  assign key_mask = threshold_mask(key_kind_q);
+
+  always_comb begin
+    for (int k = 0; k < THRESHOLDS; k++) key_sent[k] = key_mask[k] ? key_offsets_q[k] : '0;
+  end
+
+  assign key_value = retry_key(key_sent);
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (key_valid_q && (key_job_q == JOB_ID_W'(j))) last_key_q[j] <= key_value;
+    end
+  end
 
   // Apply the update
   always_ff @(posedge clk) begin
@@ -193,15 +221,11 @@ module ndb_est_stats
         if (upd_job == JOB_ID_W'(j)) begin
           case (upd_event)
             EST_UPD_START: begin
-              last_key_q[j]     <= upd_key;
               best_entry_q[j]   <= upd_retry;
               best_offsets_q[j] <= upd_offsets;
               best_synd_q[j]    <= '1;
             end
-            EST_UPD_ONES: begin
-              ones_q[j]     <= upd_ones;
-              last_key_q[j] <= upd_key;
-            end
+            EST_UPD_ONES: ones_q[j] <= upd_ones;
             EST_UPD_SYND: begin
               if (upd_better) begin
                 best_entry_q[j]   <= upd_retry;
@@ -216,20 +240,24 @@ module ndb_est_stats
     end
   end
 
-  // Evaluate the job just updated, otherwise the next job in turn, so that a
-  // retry-table write reaches every job's choice without an update
+  // Evaluate the job updated two cycles ago, once its key is in, otherwise
+  // the next job in turn, so that a retry-table write reaches every job's
+  // choice without an update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      changed_q      <= 1'b0;
       eval_pending_q <= 1'b0;
       sweep_q        <= '0;
     end else begin
-      eval_pending_q <= upd_valid && (upd_event != EST_UPD_SYND);
+      changed_q      <= upd_valid && (upd_event != EST_UPD_SYND);
+      eval_pending_q <= changed_q;
       if (!eval_pending_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    eval_job_q <= upd_job;
+    changed_job_q <= upd_job;
+    eval_job_q    <= changed_job_q;
   end
 
   assign eval_job = eval_pending_q ? eval_job_q : JOB_ID_W'(sweep_q);

@@ -27,7 +27,7 @@ module ndb_est_stats_checker
 );
 
   localparam int unsigned HalfCells = CW_BITS / 2;
-  localparam int unsigned StoreDelay = 4;
+  localparam int unsigned StoreDelay = 5;
   localparam int unsigned PipeDepth = 2;
 
   typedef logic [RETRY_ENTRIES-1:1] retry_mask_t;

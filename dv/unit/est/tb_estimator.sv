@@ -642,7 +642,7 @@ module tb_estimator;
       random_update(j, 1'b1);
       step();
       est_if.upd_valid = 1'b0;
-      delay = $urandom_range(0, 4);
+      delay = $urandom_range(0, ChoiceLatency - 1);
       repeat (delay) step();
       kind = jobs[j].kind;
       model_next(jobs[j], 1'b0, old_valid, old_entry, rule, tie_passed);
@@ -655,7 +655,8 @@ module tb_estimator;
       end
       model_next(jobs[j], 1'b0, new_valid, new_entry, rule, tie_passed);
       for (int i = 0; i < NumJobs; i++) jobs[i].stable_cycle = cycle + NumJobs + ChoiceLatency;
-      repeat (4 - delay) step();
+      // Check in the last cycle that the settle bound allows
+      repeat (ChoiceLatency - 1 - delay) step();
       @(negedge clk);
       rewrite_checks++;
       pick = est_if.qry_next_retry;
