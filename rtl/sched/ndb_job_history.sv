@@ -14,7 +14,7 @@ module ndb_job_history
   localparam int unsigned RecordsPerJob = MAX_ROUNDS + 1;
   localparam int unsigned Depth = NUM_JOBS * RecordsPerJob;
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned RecordW = 64;
+  localparam int unsigned RecordW = ROUND_REC_W;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
@@ -22,9 +22,8 @@ module ndb_job_history
 
   // Bits of a record that either kind of write can set; the rest are stored
   // as zeros
-  localparam int unsigned RoundRecW = $bits(round_rec_t);
   localparam int unsigned SummaryW = $bits(rebuild_sum_t);
-  localparam int unsigned DataW = (RoundRecW > SummaryW) ? RoundRecW : SummaryW;
+  localparam int unsigned DataW = (RecordW > SummaryW) ? RecordW : SummaryW;
 
   // One queued access, writes and reads in arrival order
   typedef struct packed {

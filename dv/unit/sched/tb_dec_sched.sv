@@ -11,6 +11,7 @@ module tb_dec_sched;
   localparam int unsigned WatchdogCycles = 300000;
   localparam int unsigned Requests = 160;
   localparam int unsigned HistRecords = MAX_ROUNDS + 1;
+  localparam int unsigned HistEntryW = ROUND_REC_W + CRC_W;
 
   typedef enum int {
     M_FREE,
@@ -138,9 +139,9 @@ module tb_dec_sched;
   logic traffic_done;
 
   // History model
-  logic [63:0] hist_model[NumJobs][HistRecords];
+  logic [ROUND_REC_W-1:0] hist_model[NumJobs][HistRecords];
   logic hist_known[NumJobs][HistRecords];
-  logic [64:0] hist_expect[$];
+  logic [ROUND_REC_W:0] hist_expect[$];
   int unsigned hist_reads;
   int unsigned hist_errors_seen;
 
@@ -204,7 +205,7 @@ module tb_dec_sched;
 
   initial begin
     for (int a = 0; a < NumJobs * HistRecords; a++) begin
-      dut.u_history.u_ram.g_flop.mem[a] = {$urandom(), $urandom(), $urandom()};
+      dut.u_history.u_ram.g_flop.mem[a] = HistEntryW'({$urandom(), $urandom(), $urandom(), $urandom()});
     end
   end
 
@@ -750,7 +751,7 @@ module tb_dec_sched;
       do_read  = ($urandom_range(2) == 0);
       wr_job   = job_id_t'($urandom_range(NumJobs - 1));
       wr_round = round_t'($urandom_range(MAX_ROUNDS - 1));
-      wr_rec   = round_rec_t'({$urandom(), $urandom()});
+      wr_rec   = round_rec_t'({$urandom(), $urandom(), $urandom()});
       sum_job  = ($urandom_range(1) == 0) ? wr_job : job_id_t'($urandom_range(NumJobs - 1));
       sum_data = rebuild_sum_t'($urandom());
       rd_job   = ($urandom_range(1) == 0) ? wr_job : job_id_t'($urandom_range(NumJobs - 1));
@@ -768,11 +769,11 @@ module tb_dec_sched;
       hist.rd_round  = rd_round;
       // Writes of a cycle come before its read
       if (do_write) begin
-        hist_model[wr_job][wr_round] = 64'(wr_rec);
+        hist_model[wr_job][wr_round] = ROUND_REC_W'(wr_rec);
         hist_known[wr_job][wr_round] = 1'b1;
       end
       if (do_sum) begin
-        hist_model[sum_job][MAX_ROUNDS] = 64'(sum_data);
+        hist_model[sum_job][MAX_ROUNDS] = ROUND_REC_W'(sum_data);
         hist_known[sum_job][MAX_ROUNDS] = 1'b1;
       end
       if (do_read)
@@ -787,14 +788,14 @@ module tb_dec_sched;
 
   always @(negedge clk) begin
     if (rst_n && hist.rsp_valid) begin
-      logic [64:0] want;
+      logic [ROUND_REC_W:0] want;
       if (hist_expect.size() == 0) begin
         harness.fail("history response without a read");
       end else begin
         want = hist_expect.pop_front();
         hist_reads++;
-        if (want[64]) begin
-          if (hist.rsp_data !== want[63:0]) harness.fail("history record differs");
+        if (want[ROUND_REC_W]) begin
+          if (hist.rsp_data !== want[ROUND_REC_W-1:0]) harness.fail("history record differs");
           if (hist.rsp_error) harness.fail("history CRC error on a written record");
         end
       end
@@ -807,24 +808,30 @@ module tb_dec_sched;
     round_t round;
     int unsigned addr;
     int unsigned flip;
+    logic [HistEntryW-1:0] stored;
     job = job_id_t'($urandom_range(NumJobs - 1));
     round = round_t'($urandom_range(MAX_ROUNDS - 1));
     hist.wr_valid = 1'b1;
     hist.wr_job = job;
     hist.wr_round = round;
-    hist.wr_rec = round_rec_t'({$urandom(), $urandom()});
-    hist_model[job][round] = 64'(hist.wr_rec);
+    hist.wr_rec = round_rec_t'({$urandom(), $urandom(), $urandom()});
+    hist_model[job][round] = ROUND_REC_W'(hist.wr_rec);
     hist_known[job][round] = 1'b1;
     step();
     hist.wr_valid = 1'b0;
     repeat (10) step();
     addr = job * HistRecords + round;
-    flip = $urandom_range(95);
+    stored = dut.u_history.u_ram.g_flop.mem[addr];
+    if (stored[ROUND_REC_W-1:0] !== ROUND_REC_W'(hist.wr_rec))
+      harness.fail("history record stored differs");
+    if (stored[HistEntryW-1:ROUND_REC_W] !== crc32c(LLR_WORD_W'(hist.wr_rec), ROUND_REC_W / 8))
+      harness.fail("history CRC-32C is not the CRC of the 12 record bytes");
+    flip = $urandom_range(HistEntryW - 1);
     dut.u_history.u_ram.g_flop.mem[addr][flip] = !dut.u_history.u_ram.g_flop.mem[addr][flip];
     hist.rd_valid = 1'b1;
     hist.rd_job = job;
     hist.rd_round = round;
-    hist_expect.push_back({1'b0, 64'b0});
+    hist_expect.push_back('0);
     step();
     hist.rd_valid = 1'b0;
     while (!hist.rsp_valid) step();
