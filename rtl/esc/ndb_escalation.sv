@@ -25,13 +25,15 @@ module ndb_escalation
 
   localparam int EntryW = $clog2(NUM_ESC_ENTRIES);
   localparam int IndexW = EntryW + 1;
-  localparam int Pairs = 18;
+  localparam int Pairs = 24;
   localparam int PairIndexW = $clog2(Pairs);
   localparam int PairW = 64;
+  localparam int OffsetsW = OFFSETS_W;
   localparam int HeaderSteps = 5;
-  localparam int LastStep = Pairs - 1;
+  localparam int LastStep = HeaderSteps + MAX_ROUNDS;
   localparam int SummaryPair = 5;
   localparam int FirstRecordPair = 6;
+  localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
   localparam round_t SummaryRound = ROUND_W'(MAX_ROUNDS);
 
   // Report fields of the job
@@ -60,7 +62,9 @@ module ndb_escalation
   logic                          record_rsp;
   logic                          summary_rsp;
   logic                          hold_valid_q;
-  logic         [     PairW-1:0] hold_data_q;
+  round_rec_t                    hold_data_q;
+  logic         [  OffsetsW-1:0] even_offsets_q;
+  logic         [  OffsetsW-1:0] odd_offsets;
   logic                          summary_done_q;
   rebuild_sum_t                  summary_q;
   logic                          hist_error_q;
@@ -70,8 +74,14 @@ module ndb_escalation
   logic         [PairIndexW-1:0] pair;
   logic         [     PairW-1:0] pair_data;
   logic                          pair_ready;
+  logic                          record_range;
   logic                          record_step;
   round_t                        record_round;
+  logic                          odd_round;
+  logic                          offset_step_q;
+  logic                          pair_written;
+  logic                          step_advance;
+  logic                          hold_release;
   logic                          wr_valid;
   logic                          wr_ready;
   logic                          wr_idle;
@@ -98,21 +108,31 @@ module ndb_escalation
   end
 
   // Walk the report: header pairs, round records, then the summary pair
+  // An odd round takes a second step that writes the offset pair of the
+  // round and of the even round before it, so each record is read once and
+  // only the even round's offsets wait in flops.
+  assign pair_written = wr_valid && wr_ready;
+  assign step_advance = !(record_range && odd_round && !offset_step_q);
+  assign hold_release = record_step && (offset_step_q || !odd_round);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q       <= 1'b0;
-      finishing_q  <= 1'b0;
-      step_q       <= '0;
-      tail_q       <= '0;
-      done_valid_q <= 1'b0;
+      busy_q        <= 1'b0;
+      finishing_q   <= 1'b0;
+      step_q        <= '0;
+      offset_step_q <= 1'b0;
+      tail_q        <= '0;
+      done_valid_q  <= 1'b0;
     end else begin
       done_valid_q <= report_done;
       if (esc.req_valid && esc.req_ready) begin
-        busy_q <= 1'b1;
-        step_q <= '0;
+        busy_q        <= 1'b1;
+        step_q        <= '0;
+        offset_step_q <= 1'b0;
       end
-      if (wr_valid && wr_ready) begin
-        step_q <= step_q + 1'b1;
+      if (pair_written) begin
+        offset_step_q <= !step_advance;
+        if (step_advance) step_q <= step_q + 1'b1;
         if (int'(step_q) == LastStep) finishing_q <= 1'b1;
       end
       if (report_done) begin
@@ -172,7 +192,7 @@ module ndb_escalation
         hist_error_q   <= 1'b0;
       end else begin
         if (record_rsp) hold_valid_q <= 1'b1;
-        else if (record_step && wr_valid && wr_ready) hold_valid_q <= 1'b0;
+        else if (hold_release && pair_written) hold_valid_q <= 1'b0;
         if (summary_rsp) summary_done_q <= 1'b1;
         if (hist.rsp_valid && rd_outstanding_q && hist.rsp_error) hist_error_q <= 1'b1;
       end
@@ -180,14 +200,23 @@ module ndb_escalation
   end
 
   always_ff @(posedge clk) begin
-    if (record_rsp) hold_data_q <= hist.rsp_data;
+    if (record_rsp) hold_data_q <= round_rec_t'(hist.rsp_data);
     if (summary_rsp) summary_q <= rebuild_sum_t'(hist.rsp_data[$bits(rebuild_sum_t)-1:0]);
+  end
+
+  // Keep the even round's offsets for the offset pair, zero for an unused round
+  always_ff @(posedge clk) begin
+    if (record_range && !odd_round && pair_written) begin
+      even_offsets_q <= record_step ? hold_data_q.offsets : '0;
+    end
   end
 
   // Pick the pair of this step and its contents
   assign record_round = round_t'(step_q - PairIndexW'(HeaderSteps));
-  assign record_step = (int'(step_q) >= HeaderSteps) && (int'(step_q) < LastStep)
-                     && (record_round < rounds_q);
+  assign record_range = (int'(step_q) >= HeaderSteps) && (int'(step_q) < LastStep);
+  assign record_step = record_range && (record_round < rounds_q);
+  assign odd_round = record_round[0];
+  assign odd_offsets = record_step ? hold_data_q.offsets : '0;
 
   always_comb begin
     pair       = step_q;
@@ -204,10 +233,14 @@ module ndb_escalation
         summary_q.members_passed
       };
       pair_ready = summary_done_q;
-    end else if (int'(step_q) >= HeaderSteps) begin
+    end else if (record_range && offset_step_q) begin
+      pair      = PairIndexW'(FirstOffsetPair) + PairIndexW'(record_round >> 1);
+      pair_data = {odd_offsets, even_offsets_q};
+      if (record_step) pair_ready = hold_valid_q;
+    end else if (record_range) begin
       pair = PairIndexW'(FirstRecordPair) + record_round;
       if (record_step) begin
-        pair_data  = hold_data_q;
+        pair_data  = hold_data_q[PairW-1:0];
         pair_ready = hold_valid_q;
       end
     end else begin
