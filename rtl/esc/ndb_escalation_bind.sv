@@ -15,5 +15,11 @@ bind ndb_escalation ndb_escalation_checker #(
     .hist_rsp_valid  (hist.rsp_valid),
     .rd_outstanding  (rd_outstanding_q),
     .window_req_valid(esc_rd.req_valid),
-    .window_rsp_valid(esc_rd.rsp_valid)
+    .window_rsp_valid(esc_rd.rsp_valid),
+    .pair_written    (pair_written),
+    .pair            (pair),
+    .pair_data       (pair_data),
+    .rounds          (rounds_q),
+    .window_req_word (esc_rd.req_word),
+    .window_rsp_rdata(esc_rd.rsp_rdata)
 );

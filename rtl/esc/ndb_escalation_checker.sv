@@ -4,7 +4,10 @@ module ndb_escalation_checker
   import ndb_pkg::*;
 #(
     parameter int NUM_ESC_ENTRIES = 16,
-    localparam int IndexW = $clog2(NUM_ESC_ENTRIES) + 1
+    localparam int IndexW = $clog2(NUM_ESC_ENTRIES) + 1,
+    localparam int PairIndexW = 5,
+    localparam int PairW = 64,
+    localparam int WordIndexW = 6
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -18,8 +21,37 @@ module ndb_escalation_checker
     input logic              hist_rsp_valid,
     input logic              rd_outstanding,
     input logic              window_req_valid,
-    input logic              window_rsp_valid
+    input logic              window_rsp_valid,
+
+    // Report pairs on their way to the ring, and window answers
+    input logic                  pair_written,
+    input logic [PairIndexW-1:0] pair,
+    input logic [     PairW-1:0] pair_data,
+    input round_t                rounds,
+    input logic [WordIndexW-1:0] window_req_word,
+    input logic [APB_DATA_W-1:0] window_rsp_rdata
 );
+
+  localparam int FirstRecordPair = 6;
+  localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
+  localparam int ReportPairs = FirstOffsetPair + MAX_ROUNDS / 2;
+  localparam int ReportWords = 2 * ReportPairs;
+
+  // Round of each half of a written pair, or MAX_ROUNDS past the rounds
+  int low_round;
+  int high_round;
+
+  always_comb begin
+    low_round  = MAX_ROUNDS;
+    high_round = MAX_ROUNDS;
+    if (int'(pair) >= FirstOffsetPair) begin
+      low_round  = 2 * (int'(pair) - FirstOffsetPair);
+      high_round = low_round + 1;
+    end else if (int'(pair) >= FirstRecordPair) begin
+      low_round  = int'(pair) - FirstRecordPair;
+      high_round = low_round;
+    end
+  end
 
   // Nothing is offered or taken in reset
   assert property (@(posedge clk) !rst_n |-> !req_ready)
@@ -56,6 +88,26 @@ module ndb_escalation_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) hist_rsp_valid |-> rd_outstanding)
   else $error("ndb_escalation: history answer with no read in flight");
+
+  // Record and offset words of rounds the job did not use are written as 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_written && low_round < MAX_ROUNDS && low_round >= int'(rounds) |-> pair_data[31:0] == '0)
+  else $error("ndb_escalation: pair %0d low word 0x%08h for unused round %0d", pair,
+              pair_data[31:0], low_round);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_written && high_round < MAX_ROUNDS && high_round >= int'(rounds) |-> pair_data[63:32] == '0)
+  else $error("ndb_escalation: pair %0d high word 0x%08h for unused round %0d", pair,
+              pair_data[63:32], high_round);
+
+  // No pair lands past the offset words
+  assert property (@(posedge clk) disable iff (!rst_n) pair_written |-> int'(pair) < ReportPairs)
+  else $error("ndb_escalation: pair %0d written past the report", pair);
+
+  // Words past the report read 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_req_valid && int'(window_req_word) >= ReportWords |-> ##2 window_rsp_rdata == '0)
+  else $error("ndb_escalation: word past the report read nonzero");
 
   // Every window read is answered two cycles later
   assert property (@(posedge clk) disable iff (!rst_n) window_req_valid |-> ##2 window_rsp_valid)

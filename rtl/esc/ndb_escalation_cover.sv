@@ -1,13 +1,40 @@
 // Escalation queue cover points
 
-module ndb_escalation_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic req_valid,
-    input logic ring_full,
-    input logic ring_error,
-    input logic history_error
+module ndb_escalation_cover
+  import ndb_pkg::*;
+#(
+    localparam int PairIndexW = 5
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic                  ring_full,
+    input logic                  ring_error,
+    input logic                  history_error,
+    input logic                  pair_written,
+    input logic [PairIndexW-1:0] pair,
+    input round_t                rounds,
+    input logic                  done_valid
 );
+
+  localparam int FirstOffsetPair = 6 + MAX_ROUNDS;
+  localparam int OffsetPairs = MAX_ROUNDS / 2;
+
+  // Count the offset pairs written for the report under way
+  int offset_pairs;
+
+  always @(posedge clk) begin
+    if (!rst_n || (req_valid && req_ready)) offset_pairs <= 0;
+    else if (pair_written && int'(pair) >= FirstOffsetPair) begin
+      offset_pairs <= offset_pairs + 1;
+    end
+  end
+
+  // A report of every round with all of its offset words written
+  cov_esc_all_offsets :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && int'(rounds) == MAX_ROUNDS && offset_pairs == OffsetPairs);
 
   // A job waits with its report while firmware has not drained the ring
   cov_esc_ring_full :
