@@ -3,6 +3,7 @@
 ../../../rtl/if/ndb_esc_rd_if.sv
 ../../../rtl/if/ndb_esc_if.sv
 ../../../rtl/if/ndb_hist_if.sv
+../../../rtl/if/ndb_retry_if.sv
 ../../../rtl/common/ndb_crc_xor_tree.sv
 ../../../rtl/common/ndb_crc32c_word.sv
 ../../../rtl/common/ndb_ram_macro_pkg.sv

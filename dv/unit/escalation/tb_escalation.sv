@@ -8,6 +8,12 @@ module tb_escalation;
   parameter int NUM_DIES = 16;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int SUMMARY_ROUND = 12;
+  localparam int RECORD_W = ROUND_REC_W;
+  localparam int FIRST_RECORD_WORD = 12;
+  localparam int FIRST_OFFSET_WORD = 36;
+  localparam int REPORT_WORDS = 48;
+  localparam int ENTRY_WORDS = 64;
+  localparam int RING_PAIRS = REPORT_WORDS / 2;
 
   // One report as the sequencer asks for it, with the history it reads
   typedef struct {
@@ -15,7 +21,7 @@ module tb_escalation;
     esc_reason_e reason;
     int          rounds;
     job_desc_t   desc;
-    logic [63:0] records[13];
+    logic [RECORD_W-1:0] records[13];
     bit          record_error[13];
   } report_t;
 
@@ -33,7 +39,6 @@ module tb_escalation;
   logic irq;
 
   cfg_t cfg;
-  retry_table_t retry_table;
   logic [ESC_ID_W:0] esc_tail;
   events_t esc_events;
 
@@ -41,6 +46,7 @@ module tb_escalation;
   ndb_esc_rd_if esc_rd ();
   ndb_esc_if esc ();
   ndb_hist_if hist ();
+  ndb_retry_if retry ();
 
   int seed = 1;
   int unsigned cycle;
@@ -82,7 +88,7 @@ module tb_escalation;
       .pslverr(pslverr),
       .irq(irq),
       .cfg(cfg),
-      .retry_table(retry_table),
+      .retry(retry),
       .tbl(tbl.regs),
       .esc_rd(esc_rd.regs),
       .cpl_tail('0),
@@ -97,6 +103,11 @@ module tb_escalation;
       .clk  (clk),
       .cycle(cycle)
   );
+
+  // The retry table is not read here
+  assign retry.key_kind = '0;
+  assign retry.rd_kind  = '0;
+  assign retry.rd_entry = '0;
 
   // The table window is not used here: answer at once
   assign tbl.req_ready = 1'b1;
@@ -136,16 +147,43 @@ module tb_escalation;
       10: return {summary.members_failed, summary.members_passed};
       11: return {summary.members_retried, 12'h000, summary.end_reason, history_error};
       default: begin
-        if (word >= 12 && word < 36 && (word - 12) / 2 < r.rounds) begin
-          return ((word % 2) == 0) ? r.records[(word-12)/2][31:0] : r.records[(word-12)/2][63:32];
+        int round;
+        if (word >= FIRST_RECORD_WORD && word < FIRST_OFFSET_WORD) begin
+          round = (word - FIRST_RECORD_WORD) / 2;
+          if (round >= r.rounds) return 32'h0;
+          return ((word % 2) == 0) ? r.records[round][31:0] : r.records[round][63:32];
+        end
+        if (word >= FIRST_OFFSET_WORD && word < REPORT_WORDS) begin
+          round = word - FIRST_OFFSET_WORD;
+          if (round >= r.rounds) return 32'h0;
+          return r.records[round][RECORD_W-1:64];
         end
         return 32'h0;
       end
     endcase
   endfunction
 
+  // A round record as the sequencer writes it, with four offsets that are
+  // nonzero and differ from every other offset of the report, so a swapped
+  // byte, word or round shows
+  function automatic logic [RECORD_W-1:0] random_record(ref bit used_bytes[256]);
+    logic [RECORD_W-1:0] record;
+    record = '0;
+    record[3:0] = 4'($urandom());
+    record[54:8] = 47'({$urandom(), $urandom()});
+    for (int k = 0; k < THRESHOLDS; k++) begin
+      int value;
+      do value = $urandom_range(1, 255); while (used_bytes[value]);
+      used_bytes[value] = 1'b1;
+      record[64+8*k+:8] = 8'(value);
+    end
+    return record;
+  endfunction
+
   function automatic report_t random_report(int rounds, int error_round);
     report_t r;
+    bit used_bytes[256];
+    foreach (used_bytes[i]) used_bytes[i] = 1'b0;
     r.job = job_id_t'($urandom_range(0, NUM_JOBS - 1));
     r.reason = esc_reason_e'($urandom_range(1, 5));
     r.rounds = rounds;
@@ -163,11 +201,11 @@ module tb_escalation;
     r.desc.parity_die = 4'($urandom());
     r.desc.rebuild_en = 1'($urandom());
     for (int i = 0; i < 13; i++) begin
-      r.records[i] = {32'($urandom()), 32'($urandom())};
+      r.records[i] = random_record(used_bytes);
       r.record_error[i] = (i == error_round);
     end
     // The rebuild account: end reason, members read twice, passed, failed
-    r.records[SUMMARY_ROUND] = 64'({
+    r.records[SUMMARY_ROUND] = RECORD_W'({
       3'($urandom_range(0, 5)), 16'($urandom()), 16'($urandom()), 16'($urandom())
     });
     return r;
@@ -219,7 +257,7 @@ module tb_escalation;
   int history_reads = 0;
   typedef struct {
     int round;
-    logic [63:0] data;
+    logic [RECORD_W-1:0] data;
     bit error;
     longint ready_cycle;
   } hist_answer_t;
@@ -313,9 +351,9 @@ module tb_escalation;
   // Firmware stand-in: read the oldest report and free it
   int freed = 0;
 
-  task automatic check_entry(int entry, report_t r, bit all_words);
+  task automatic check_entry(int entry, report_t r);
     logic [31:0] data;
-    for (int word = 0; word < (all_words ? 64 : 36); word++) begin
+    for (int word = 0; word < ENTRY_WORDS; word++) begin
       reg_read(16'(32'h1000 + 256 * entry + 4 * word), data);
       if (data !== report_word(r, word)) begin
         harness.fail(
@@ -326,9 +364,9 @@ module tb_escalation;
     end
   endtask
 
-  task automatic consume_one(bit all_words);
+  task automatic consume_one();
     report_t r = ring_model.pop_front();
-    check_entry(freed % NUM_ESC_ENTRIES, r, all_words);
+    check_entry(freed % NUM_ESC_ENTRIES, r);
     freed++;
     reg_write(16'h038, 32'(freed % (2 * NUM_ESC_ENTRIES)));
   endtask
@@ -345,7 +383,7 @@ module tb_escalation;
     for (int rounds = 0; rounds <= 12; rounds++) begin
       request(random_report(rounds, -1));
       expect_reg(16'h034, 32'(done_count % (2 * NUM_ESC_ENTRIES)), "ESC_TAIL");
-      consume_one(1'b1);
+      consume_one();
     end
     expect_reg(16'h108, 32'(done_count), "JOBS_ESCALATED");
     expect_reg(16'h040, 32'h2, "IRQ_STATUS");
@@ -368,10 +406,10 @@ module tb_escalation;
         if (esc.req_ready) harness.fail("ready high while the ring is full");
         reg_read(16'h034, data);
         if (int'(data) != done_count % (2 * NUM_ESC_ENTRIES)) harness.fail("tail moved while full");
-        consume_one(1'b0);
+        consume_one();
       end
     join
-    while (ring_model.size() > 0) consume_one(1'b0);
+    while (ring_model.size() > 0) consume_one();
   endtask
 
   // Test: producer and firmware run at once over several wraps
@@ -388,7 +426,7 @@ module tb_escalation;
           logic [31:0] data;
           reg_read(16'h034, data);
           if (int'(data) != (freed % (2 * NUM_ESC_ENTRIES))) begin
-            consume_one(1'b0);
+            consume_one();
             consumed++;
           end
           repeat ($urandom_range(0, 40)) @(posedge clk);
@@ -409,9 +447,9 @@ module tb_escalation;
     request(random_report(5, 2));
     request(random_report(3, SUMMARY_ROUND));
     request(random_report(4, 7));
-    consume_one(1'b1);
-    consume_one(1'b1);
-    consume_one(1'b1);
+    consume_one();
+    consume_one();
+    consume_one();
     expect_reg(16'h124, 32'(dp_before + 2), "DP_ERRORS after history errors");
     expect_reg(16'h040, 32'h6, "IRQ_STATUS after history errors");
     reg_write(16'h040, 32'h3F);
@@ -424,24 +462,33 @@ module tb_escalation;
     bit error;
     int entry;
     int dp_before;
-    $display("[ring crc] corrupted pair in the ring");
+    int corrupted_words[4] = '{6, 7, 38, 39};
+    int clean_words[3] = '{8, 37, 40};
+    $display("[ring crc] corrupted header pair and offset pair in the ring");
     r = random_report(6, -1);
     request(r);
     entry = (done_count - 1) % NUM_ESC_ENTRIES;
     reg_read(16'h124, data);
     dp_before = int'(data);
 
-    // Flip a bit of pair 3 (words 6 and 7) in the RAM behind the wrapper
+    // Flip a bit of pair 3 (words 6 and 7) and of pair 19 (words 38 and 39)
+    // in the RAM behind the wrapper
     @(negedge clk);
-    dut.u_ring.u_ram.g_flop.mem[entry*18+3][45] = ~dut.u_ring.u_ram.g_flop.mem[entry*18+3][45];
+    dut.u_ring.u_ram.g_flop.mem[entry*RING_PAIRS+3][45] =
+        ~dut.u_ring.u_ram.g_flop.mem[entry*RING_PAIRS+3][45];
+    dut.u_ring.u_ram.g_flop.mem[entry*RING_PAIRS+19][7] =
+        ~dut.u_ring.u_ram.g_flop.mem[entry*RING_PAIRS+19][7];
     last_bus_time = -1;
-    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 6), '0, data, error);
-    if (!error) harness.fail("corrupted word 6 read without PSLVERR");
-    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 7), '0, data, error);
-    if (!error) harness.fail("corrupted word 7 read without PSLVERR");
-    apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * 8), '0, data, error);
-    if (error || data !== report_word(r, 8)) harness.fail("word 8 beside a corrupted pair");
-    expect_reg(16'h124, 32'(dp_before + 2), "DP_ERRORS after ring errors");
+    foreach (corrupted_words[i]) begin
+      apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * corrupted_words[i]), '0, data, error);
+      if (!error) harness.fail($sformatf("corrupted word %0d read without PSLVERR", corrupted_words[i]));
+    end
+    foreach (clean_words[i]) begin
+      apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * clean_words[i]), '0, data, error);
+      if (error || data !== report_word(r, clean_words[i]))
+        harness.fail($sformatf("word %0d beside a corrupted pair", clean_words[i]));
+    end
+    expect_reg(16'h124, 32'(dp_before + 4), "DP_ERRORS after ring errors");
     apb(1'b1, 16'(32'h1000 + 256 * entry), 32'h0, data, error);
     if (!error) harness.fail("ring write without PSLVERR");
     void'(ring_model.pop_front());
@@ -490,7 +537,7 @@ module tb_escalation;
     repeat (100) @(posedge clk);
     if (esc.done_valid) harness.fail("done after reset");
     request(random_report(2, -1));
-    consume_one(1'b1);
+    consume_one();
   endtask
 
   // Count every done pulse, to catch one that no request asked for
