@@ -223,8 +223,8 @@ module ndb_escalation
     pair_data  = '0;
     pair_ready = 1'b1;
     if (int'(step_q) == LastStep) begin
-      pair       = PairIndexW'(SummaryPair);
-      pair_data  = {
+      pair = PairIndexW'(SummaryPair);
+      pair_data = {
         summary_q.members_retried,
         12'd0,
         summary_q.end_reason,
@@ -298,8 +298,8 @@ module ndb_escalation
 
   // Count reports and stored-word errors
   always_comb begin
-    events                         = '0;
-    events.job_escalated           = done_valid_q;
+    events                          = '0;
+    events.job_escalated            = done_valid_q;
     events.dp_error[DP_SRC_HISTORY] = read_error || hist_error_pulse_q;
   end
 

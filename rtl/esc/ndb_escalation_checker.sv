@@ -24,12 +24,12 @@ module ndb_escalation_checker
     input logic              window_rsp_valid,
 
     // Report pairs on their way to the ring, and window answers
-    input logic                  pair_written,
-    input logic [PairIndexW-1:0] pair,
-    input logic [     PairW-1:0] pair_data,
-    input round_t                rounds,
-    input logic [WordIndexW-1:0] window_req_word,
-    input logic [APB_DATA_W-1:0] window_rsp_rdata
+    input logic                    pair_written,
+    input logic   [PairIndexW-1:0] pair,
+    input logic   [     PairW-1:0] pair_data,
+    input round_t                  rounds,
+    input logic   [WordIndexW-1:0] window_req_word,
+    input logic   [APB_DATA_W-1:0] window_rsp_rdata
 );
 
   localparam int FirstRecordPair = 6;
@@ -92,13 +92,11 @@ module ndb_escalation_checker
   // Record and offset words of rounds the job did not use are written as 0
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_written && low_round < MAX_ROUNDS && low_round >= int'(rounds) |-> pair_data[31:0] == '0)
-  else $error("ndb_escalation: pair %0d low word 0x%08h for unused round %0d", pair,
-              pair_data[31:0], low_round);
+  else $error("ndb_escalation: pair %0d low word of unused round %0d", pair, low_round);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_written && high_round < MAX_ROUNDS && high_round >= int'(rounds) |-> pair_data[63:32] == '0)
-  else $error("ndb_escalation: pair %0d high word 0x%08h for unused round %0d", pair,
-              pair_data[63:32], high_round);
+  else $error("ndb_escalation: pair %0d high word of unused round %0d", pair, high_round);
 
   // No pair lands past the offset words
   assert property (@(posedge clk) disable iff (!rst_n) pair_written |-> int'(pair) < ReportPairs)

@@ -17,12 +17,12 @@ module tb_escalation;
 
   // One report as the sequencer asks for it, with the history it reads
   typedef struct {
-    job_id_t     job;
-    esc_reason_e reason;
-    int          rounds;
-    job_desc_t   desc;
+    job_id_t             job;
+    esc_reason_e         reason;
+    int                  rounds;
+    job_desc_t           desc;
     logic [RECORD_W-1:0] records[13];
-    bit          record_error[13];
+    bit                  record_error[13];
   } report_t;
 
   logic clk;
@@ -105,12 +105,12 @@ module tb_escalation;
   );
 
   // The retry table is not read here
-  assign retry.key_kind = '0;
-  assign retry.rd_kind  = '0;
-  assign retry.rd_entry = '0;
+  assign retry.key_kind  = '0;
+  assign retry.rd_kind   = '0;
+  assign retry.rd_entry  = '0;
 
   // The table window is not used here: answer at once
-  assign tbl.req_ready = 1'b1;
+  assign tbl.req_ready   = 1'b1;
   assign tbl.commit_room = 1'b1;
   always @(posedge clk) begin
     tbl.rsp_valid <= tbl.req_valid;
@@ -481,7 +481,8 @@ module tb_escalation;
     last_bus_time = -1;
     foreach (corrupted_words[i]) begin
       apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * corrupted_words[i]), '0, data, error);
-      if (!error) harness.fail($sformatf("corrupted word %0d read without PSLVERR", corrupted_words[i]));
+      if (!error)
+        harness.fail($sformatf("corrupted word %0d read without PSLVERR", corrupted_words[i]));
     end
     foreach (clean_words[i]) begin
       apb(1'b0, 16'(32'h1000 + 256 * entry + 4 * clean_words[i]), '0, data, error);

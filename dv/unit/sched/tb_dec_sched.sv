@@ -205,7 +205,9 @@ module tb_dec_sched;
 
   initial begin
     for (int a = 0; a < NumJobs * HistRecords; a++) begin
-      dut.u_history.u_ram.g_flop.mem[a] = HistEntryW'({$urandom(), $urandom(), $urandom(), $urandom()});
+      dut.u_history.u_ram.g_flop.mem[a] = HistEntryW'({
+        $urandom(), $urandom(), $urandom(), $urandom()
+      });
     end
   end
 
@@ -820,7 +822,7 @@ module tb_dec_sched;
     step();
     hist.wr_valid = 1'b0;
     repeat (10) step();
-    addr = job * HistRecords + round;
+    addr   = job * HistRecords + round;
     stored = dut.u_history.u_ram.g_flop.mem[addr];
     if (stored[ROUND_REC_W-1:0] !== ROUND_REC_W'(hist.wr_rec))
       harness.fail("history record stored differs");
