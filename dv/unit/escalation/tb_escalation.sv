@@ -312,6 +312,7 @@ module tb_escalation;
   int accepted_count = 0;
 
   task automatic request(report_t r);
+    int reads_before;
     @(posedge clk);
     #1;
     esc.req_valid  = 1'b1;
@@ -325,6 +326,7 @@ module tb_escalation;
     current = r;
     current_valid = 1'b1;
     expected_round = (r.rounds == 0) ? SUMMARY_ROUND : 0;
+    reads_before = history_reads;
     ring_model.push_back(r);
     accepted_count++;
     #1;
@@ -335,6 +337,12 @@ module tb_escalation;
     if (esc.done_job !== r.job)
       harness.fail($sformatf("done for job %0d, expected %0d", esc.done_job, r.job));
     if (!esc_events.job_escalated) harness.fail("job_escalated does not pulse with done");
+    // Read each record and the summary exactly once
+    if (history_reads - reads_before != r.rounds + 1) begin
+      harness.fail(
+          $sformatf(
+          "%0d history reads for a report of %0d rounds", history_reads - reads_before, r.rounds));
+    end
     done_count++;
     @(posedge clk);
     current_valid = 1'b0;
