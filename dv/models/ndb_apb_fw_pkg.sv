@@ -166,8 +166,11 @@ package ndb_apb_fw_pkg;
       if (write && !slverr) begin
         int target = (addr == R_LLR_COMMIT) ? regs.commit_target(wdata) : -1;
         bit bad_commit = target >= 0 && regs.shadow_bad[target];
+        int entry;
+        int kind = ndb_reg_mirror::retry_of_addr(addr, entry);
         if (regs.write(addr, wdata, clock.now)) table_error(addr, bad_commit);
         if (target >= 0 && !bad_commit) sb.on_commit(target);
+        if (kind >= 0) sb.retry_written(kind, entry);
       end
 
       // A read of a table that fails its CRC-32C counts a data-path error
@@ -242,6 +245,24 @@ package ndb_apb_fw_pkg;
       write(R_IRQ_ENABLE, 32'h3F);
     endtask
 
+    // Write one retry entry, offsets by read threshold
+    task write_retry_entry(int kind, int entry, int offsets[THRESHOLDS]);
+      bit [31:0] value;
+      for (int k = 0; k < THRESHOLDS; k++) value[8*k+:8] = 8'(offsets[k]);
+      write(ndb_reg_mirror::retry_addr(kind, entry), value);
+    endtask
+
+    // Read one retry entry, compare it with the mirror and return its offsets
+    task read_retry_entry(int kind, int entry, output int offsets[THRESHOLDS]);
+      bit [15:0] addr = ndb_reg_mirror::retry_addr(kind, entry);
+      bit [31:0] value;
+      read(addr, value);
+      if (value != regs.retry_table[kind][entry])
+        sb.error($sformatf("retry entry %0d of page kind %0d reads %h, expected %h", entry, kind,
+                           value, regs.retry_table[kind][entry]));
+      ndb_ref_model::offsets_of(value, offsets);
+    endtask
+
     // Write one LLR shadow table, entries by bin
     task write_llr_table(int unsigned table_index, int entries[8]);
       for (int half = 0; half < 2; half++) begin
@@ -298,13 +319,16 @@ package ndb_apb_fw_pkg;
       tail = tail_reg[4:0];
       if (tail >= 2 * regs.num_esc) sb.error($sformatf("ESC_TAIL %0d out of range", tail));
       while (esc_head != tail && tail < 2 * regs.num_esc) begin
-        bit [31:0] words[36];
+        bit [31:0] words[REPORT_WORDS];
         bit [31:0] extra;
         int unsigned entry = esc_head % regs.num_esc;
-        for (int w = 0; w < 36; w++) read(R_ESC_RING + 16'(256 * entry + 4 * w), words[w]);
-        read(R_ESC_RING + 16'(256 * entry + 4 * rng.range(36, 63)), extra);
+        int unsigned past = rng.range(REPORT_WORDS, 63);
+        for (int w = 0; w < REPORT_WORDS; w++)
+          read(R_ESC_RING + 16'(256 * entry + 4 * w), words[w]);
+        read(R_ESC_RING + 16'(256 * entry + 4 * past), extra);
         if (extra != 0)
-          sb.error($sformatf("escalation entry %0d: a word past 35 reads %h", entry, extra));
+          sb.error($sformatf("escalation entry %0d: word %0d reads %h, expected 0", entry, past,
+                             extra));
         reports_read++;
         sb.on_escalation(words, clock.now);
         esc_head = (esc_head + 1) % (2 * regs.num_esc);

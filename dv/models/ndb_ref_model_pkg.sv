@@ -65,6 +65,9 @@ package ndb_ref_model_pkg;
   localparam int unsigned REFIT_MIN_COUNT = 1024;
   localparam int REFIT_SCALE = 284;
   localparam int unsigned RETRY_ENTRIES = 16;
+  localparam int unsigned PAGE_KINDS = 3;
+  localparam int unsigned THRESHOLDS = 4;
+  localparam bit [15:0] RETRY_KIND_BYTES = 16'h40;
 
   // LLR tables: short ones for sense counts 1 to 3, wide ones for sense count 4
   localparam int unsigned SHORT_ENTRIES = 8;
@@ -82,6 +85,10 @@ package ndb_ref_model_pkg;
     return deepest - 1;
   endfunction
 
+  // Escalation report: words written, and the first offset word
+  localparam int unsigned REPORT_WORDS = 48;
+  localparam int unsigned REPORT_OFFSETS = 36;
+
   // Round record layout
   localparam int unsigned REC_SENSE_LSB = 8;
   localparam int unsigned REC_STATUS_LSB = 11;
@@ -93,7 +100,7 @@ package ndb_ref_model_pkg;
   localparam int unsigned REC_ERASED = 53;
   localparam int unsigned REC_VALID = 54;
 
-  // Fields of a round record that a failed transfer fixes: offset, sense,
+  // Fields of a round record that a failed transfer fixes: entry, sense,
   // status, and the erased, valid and zero bits
   localparam bit [63:0] REC_FAILED_MASK = 64'hFFE0_0000_0000_7FFF;
 
@@ -115,7 +122,10 @@ package ndb_ref_model_pkg;
     bit          [31:0] cpl_head;
     bit          [31:0] esc_head;
     bit          [31:0] irq_enable;
-    byte                retry_table      [ 3][          16];
+    // Retry entries as they read back, and the word each last write replaced
+    bit          [31:0] retry_table      [PAGE_KINDS][RETRY_ENTRIES];
+    bit          [31:0] retry_before     [PAGE_KINDS][RETRY_ENTRIES];
+    longint             retry_time       [PAGE_KINDS][RETRY_ENTRIES];
     // Short tables 0 to NUM_DIES x 9 - 1, then the wide tables
     int                 llr_shadow       [ ] [WIDE_ENTRIES];
     int                 llr_active       [ ] [WIDE_ENTRIES];
@@ -203,10 +213,11 @@ package ndb_ref_model_pkg;
       cpl_head = 0;
       esc_head = 0;
       irq_enable = 0;
-      for (int p = 0; p < 3; p++) begin
-        for (int e = 0; e < 16; e++) begin
-          int magnitude = 4 * ((e + 1) / 2);
-          retry_table[p][e] = byte'((e % 2) ? -magnitude : magnitude);
+      for (int kind = 0; kind < PAGE_KINDS; kind++) begin
+        for (int e = 0; e < RETRY_ENTRIES; e++) begin
+          retry_table[kind][e]  = retry_reset_word(kind, e);
+          retry_before[kind][e] = retry_table[kind][e];
+          retry_time[kind][e]   = -1000000;
         end
       end
       for (int t = 0; t < table_count(); t++) begin
@@ -229,6 +240,41 @@ package ndb_ref_model_pkg;
 
     function int unsigned retry_count();
       return retry_ctrl[3:0];
+    endfunction
+
+    // Bytes of a retry entry that its page kind has: one, two or four thresholds
+    static function bit [31:0] threshold_bytes(int kind);
+      if (kind == 0) return 32'h0000_00FF;
+      if (kind == 1) return 32'h0000_FFFF;
+      return 32'hFFFF_FFFF;
+    endfunction
+
+    // Reset entry e: (-1)^e x 4 x ceil(e / 2) on every threshold of the page
+    static function bit [31:0] retry_reset_word(int kind, int e);
+      int offset = 4 * ((e + 1) / 2);
+      bit [31:0] word;
+      if (e % 2 == 1) offset = -offset;
+      for (int k = 0; k < THRESHOLDS; k++) word[8*k+:8] = 8'(offset);
+      return word & threshold_bytes(kind);
+    endfunction
+
+    // Page kind and entry of a retry table register, or -1 outside the table
+    static function int retry_of_addr(bit [15:0] addr, output int entry);
+      entry = 0;
+      if (addr < R_RETRY_TABLE || addr >= R_RETRY_TABLE + PAGE_KINDS * RETRY_KIND_BYTES) return -1;
+      entry = ((addr - R_RETRY_TABLE) % RETRY_KIND_BYTES) / 4;
+      return (addr - R_RETRY_TABLE) / RETRY_KIND_BYTES;
+    endfunction
+
+    static function bit [15:0] retry_addr(int kind, int entry);
+      return R_RETRY_TABLE + 16'(RETRY_KIND_BYTES * kind + 4 * entry);
+    endfunction
+
+    // Whether a copy of an entry taken at or after since can be the word
+    // given: the entry now, or the one it held before a write after since
+    function bit retry_copy_fits(int kind, int entry, bit [31:0] word, longint since);
+      if (word == retry_table[kind][entry]) return 1;
+      return retry_time[kind][entry] >= since && word == retry_before[kind][entry];
     endfunction
 
     function bit [63:0] cpl_base();
@@ -301,7 +347,7 @@ package ndb_ref_model_pkg;
         bit ambiguous;
         return table_of_addr(addr, first, ambiguous) >= 0;
       end
-      if (addr >= R_RETRY_TABLE) return addr < R_RETRY_TABLE + 16'h30;
+      if (addr >= R_RETRY_TABLE) return addr < R_RETRY_TABLE + PAGE_KINDS * RETRY_KIND_BYTES;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
       if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
       case (addr)
@@ -330,12 +376,10 @@ package ndb_ref_model_pkg;
         for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(llr_shadow[t][first+k]);
         return value;
       end
-      if (addr >= R_RETRY_TABLE && addr < R_RETRY_TABLE + 16'h30) begin
-        int p = (addr - R_RETRY_TABLE) / 16;
-        int first = ((addr - R_RETRY_TABLE) % 16) / 4 * 4;
-        bit [31:0] value;
-        for (int k = 0; k < 4; k++) value[8*k+:8] = retry_table[p][first+k];
-        return value;
+      begin
+        int entry;
+        int kind = retry_of_addr(addr, entry);
+        if (kind >= 0) return retry_table[kind][entry];
       end
       case (addr)
         R_ID: return 32'h4E44_4201;
@@ -382,11 +426,15 @@ package ndb_ref_model_pkg;
         end
         return repaired;
       end
-      if (addr >= R_RETRY_TABLE && addr < R_RETRY_TABLE + 16'h30) begin
-        int p = (addr - R_RETRY_TABLE) / 16;
-        int first = ((addr - R_RETRY_TABLE) % 16) / 4 * 4;
-        for (int k = 0; k < 4; k++) retry_table[p][first+k] = byte'(data[8*k+:8]);
-        return 0;
+      begin
+        int entry;
+        int kind = retry_of_addr(addr, entry);
+        if (kind >= 0) begin
+          retry_before[kind][entry] = retry_table[kind][entry];
+          retry_time[kind][entry] = now;
+          retry_table[kind][entry] = data & threshold_bytes(kind);
+          return 0;
+        end
       end
       case (addr)
         R_CTRL: ctrl = data & 32'hF;
@@ -467,8 +515,9 @@ package ndb_ref_model_pkg;
   class ndb_outcome;
     outcome_e           kind;
     int unsigned        next_index;
-    int                 next_offset;
+    bit          [31:0] next_word;
     int                 next_sense;
+    bit                 next_chosen;
     bit          [63:0] rec;
     bit          [63:0] rec_mask;
     bit                 decoded;
@@ -486,7 +535,8 @@ package ndb_ref_model_pkg;
 
     // Estimator state after the round
     bit                 best_valid;
-    int                 best_offset;
+    int unsigned        best_index;
+    bit          [31:0] best_word;
     int unsigned        best_synd;
 
     // Soft success and its refit
@@ -537,14 +587,20 @@ package ndb_ref_model_pkg;
     bit                  tried               [RETRY_ENTRIES];
     bit                  have_ones;
     int unsigned         last_ones;
-    int                  last_offset;
+    int                  last_key;
     bit                  best_valid;
-    int                  best_offset;
+    int unsigned         best_index;
+    bit           [31:0] best_word;
     int unsigned         best_synd;
 
-    // Next request as predicted
-    int                  next_offset;
+    // Copy of entry 0 that the first round sent, and the offsets of every round
+    bit           [31:0] first_word;
+    bit           [31:0] sent_word           [   MAX_ROUNDS];
+
+    // Next request as predicted, and whether the estimator chose its entry
+    bit           [31:0] next_word;
     int                  next_sense;
+    bit                  next_chosen;
 
     // Refit put into the active table ahead of the job's output
     bit                  refit_held;
@@ -566,12 +622,16 @@ package ndb_ref_model_pkg;
       foreach (tried[e]) tried[e] = (e == 0);
       have_ones = 0;
       last_ones = 0;
-      last_offset = 0;
+      last_key = 0;
       best_valid = 0;
-      best_offset = 0;
+      best_index = 0;
+      best_word = 0;
       best_synd = 0;
-      next_offset = 0;
+      first_word = 0;
+      foreach (sent_word[r]) sent_word[r] = 0;
+      next_word = 0;
       next_sense = 1;
+      next_chosen = 0;
       deepest = 3;
       retry_index = 0;
       refit_held = 0;
@@ -583,6 +643,7 @@ package ndb_ref_model_pkg;
     function void adopt(ndb_job_pred from, bit with_state);
       rec = from.rec;
       rec_mask = from.rec_mask;
+      sent_word = from.sent_word;
       deferred = from.deferred;
       path = from.path;
       final_outcome = from.final_outcome;
@@ -594,12 +655,15 @@ package ndb_ref_model_pkg;
       tried = from.tried;
       have_ones = from.have_ones;
       last_ones = from.last_ones;
-      last_offset = from.last_offset;
+      last_key = from.last_key;
       best_valid = from.best_valid;
-      best_offset = from.best_offset;
+      best_index = from.best_index;
+      best_word = from.best_word;
       best_synd = from.best_synd;
-      next_offset = from.next_offset;
+      first_word = from.first_word;
+      next_word = from.next_word;
       next_sense = from.next_sense;
+      next_chosen = from.next_chosen;
       refit_held = from.refit_held;
       refit_held_table = from.refit_held_table;
       refit_held_time = from.refit_held_time;
@@ -627,15 +691,131 @@ package ndb_ref_model_pkg;
       int errors = dec.self_check();
       if (log_table[0] != 0 || log_table[63] != 253) errors++;
       if (log_fixed(1) != 0 || log_fixed(2) != 256 || log_fixed(65535) != 256 * 15 + 253) errors++;
+      errors += retry_self_check();
+      return errors;
+    endfunction
+
+    // Retry table reset words as the register map lists them, by entry then page kind
+    static function bit [31:0] listed_reset(int kind, int entry);
+      bit [31:0] listed[RETRY_ENTRIES][PAGE_KINDS] = '{
+          '{32'h0000_0000, 32'h0000_0000, 32'h0000_0000},
+          '{32'h0000_00FC, 32'h0000_FCFC, 32'hFCFC_FCFC},
+          '{32'h0000_0004, 32'h0000_0404, 32'h0404_0404},
+          '{32'h0000_00F8, 32'h0000_F8F8, 32'hF8F8_F8F8},
+          '{32'h0000_0008, 32'h0000_0808, 32'h0808_0808},
+          '{32'h0000_00F4, 32'h0000_F4F4, 32'hF4F4_F4F4},
+          '{32'h0000_000C, 32'h0000_0C0C, 32'h0C0C_0C0C},
+          '{32'h0000_00F0, 32'h0000_F0F0, 32'hF0F0_F0F0},
+          '{32'h0000_0010, 32'h0000_1010, 32'h1010_1010},
+          '{32'h0000_00EC, 32'h0000_ECEC, 32'hECEC_ECEC},
+          '{32'h0000_0014, 32'h0000_1414, 32'h1414_1414},
+          '{32'h0000_00E8, 32'h0000_E8E8, 32'hE8E8_E8E8},
+          '{32'h0000_0018, 32'h0000_1818, 32'h1818_1818},
+          '{32'h0000_00E4, 32'h0000_E4E4, 32'hE4E4_E4E4},
+          '{32'h0000_001C, 32'h0000_1C1C, 32'h1C1C_1C1C},
+          '{32'h0000_00E0, 32'h0000_E0E0, 32'hE0E0_E0E0}
+      };
+      return listed[entry][kind];
+    endfunction
+
+    // Report a self-check failure and count it
+    static function int expect_int(string what, int seen, int want);
+      if (seen == want) return 0;
+      $display("ERROR: retry self-check: %s is %0d, expected %0d", what, seen, want);
+      return 1;
+    endfunction
+
+    // Reset table, register mirror, keys and the estimator's choice, on a mirror of their own
+    function int retry_self_check();
+      ndb_reg_mirror saved = regs;
+      ndb_reg_mirror scratch = new(1, 16, 8, 8);
+      ndb_job_pred p = new();
+      int errors = 0;
+      bit known;
+
+      // Reset words from the rule against the listed table
+      for (int kind = 0; kind < PAGE_KINDS; kind++) begin
+        for (int e = 0; e < RETRY_ENTRIES; e++) begin
+          bit [15:0] addr = ndb_reg_mirror::retry_addr(kind, e);
+          if (scratch.read_value(addr, known) != listed_reset(kind, e) || !known) begin
+            $display("ERROR: retry self-check: kind %0d entry %0d resets to %h, listed %h", kind, e,
+                     scratch.read_value(addr, known), listed_reset(kind, e));
+            errors++;
+          end
+        end
+      end
+
+      // Register map: bytes of absent thresholds, and the unmapped tail
+      void'(scratch.write(16'h0400, 32'hAABB_CCDD, 0));
+      void'(scratch.write(16'h0444, 32'hAABB_CCDD, 0));
+      void'(scratch.write(16'h04BC, 32'hAABB_CCDD, 0));
+      errors += expect_int("lower entry 0 after a full write", int'(scratch.retry_table[0][0]),
+                           32'h0000_00DD);
+      errors += expect_int("middle entry 1 after a full write", int'(scratch.retry_table[1][1]),
+                           32'h0000_CCDD);
+      errors += expect_int("upper entry 15 after a full write", int'(scratch.retry_table[2][15]),
+                           32'hAABB_CCDD);
+      errors += expect_int("0x4BC mapped", scratch.mapped(16'h04BC, 1), 1);
+      errors += expect_int("0x4C0 mapped", scratch.mapped(16'h04C0, 0), 0);
+      errors += expect_int("0x7FC mapped", scratch.mapped(16'h07FC, 1), 0);
+
+      // Keys: thresholds 0 and 2 added, 1 and 3 subtracted, -510 to 510
+      errors += expect_int("key of 000000FC", key_of(32'h0000_00FC), -4);
+      errors += expect_int("key of FCFCFCFC", key_of(32'hFCFC_FCFC), 0);
+      errors += expect_int("key of 01020304", key_of(32'h0102_0304), 2);
+      errors += expect_int("key of 00000A05", key_of(32'h0000_0A05), -5);
+      errors += expect_int("key of 807F807F", key_of(32'h807F_807F), 510);
+      errors += expect_int("key of 7F807F80", key_of(32'h7F80_7F80), -510);
+
+      // Estimator on an upper page: entry 1 key 5, entry 2 key -3, entry 4 key 7, others 0
+      regs = scratch;
+      scratch.reset();
+      scratch.retry_ctrl = 32'h0010_0009;
+      scratch.retry_table[2][1] = 32'h0000_0005;
+      scratch.retry_table[2][2] = 32'h0000_0300;
+      scratch.retry_table[2][3] = 32'h0000_0202;
+      scratch.retry_table[2][4] = 32'h0000_0007;
+      p.job = new();
+      p.job.page_type = 2'd2;
+      p.have_ones = 0;
+      p.last_key = 0;
+      errors += expect_int("choice before a hard plane", choose_entry(p), 1);
+      p.have_ones = 1;
+      p.last_ones = HALF_CELLS + 17;
+      errors += expect_int("choice on too many ones", choose_entry(p), 2);
+      p.last_ones = HALF_CELLS - 17;
+      errors += expect_int("choice on too few ones", choose_entry(p), 1);
+      p.last_ones = HALF_CELLS + 16;
+      errors += expect_int("choice within the margin", choose_entry(p), 1);
+      p.last_key = 5;
+      p.last_ones = HALF_CELLS - 17;
+      errors += expect_int("choice above an equal key", choose_entry(p), 4);
+      p.last_key  = -3;
+      p.last_ones = HALF_CELLS + 17;
+      errors += expect_int("choice with no key below", choose_entry(p), 1);
+      p.last_key = 0;
+      p.tried[2] = 1;
+      errors += expect_int("choice with the entry below tried", choose_entry(p), 1);
+      foreach (p.tried[e]) p.tried[e] = 1;
+      errors += expect_int("choice with every entry tried", choose_entry(p), -1);
+
+      // A lower page at reset moves as one offset does: -4 for too many ones, 4 for too few
+      foreach (p.tried[e]) p.tried[e] = (e == 0);
+      p.job.page_type = 2'd0;
+      p.last_ones = HALF_CELLS + 17;
+      errors += expect_int("lower page choice on too many ones", choose_entry(p), 1);
+      p.last_ones = HALF_CELLS - 17;
+      errors += expect_int("lower page choice on too few ones", choose_entry(p), 2);
+      regs = saved;
       return errors;
     endfunction
 
     // Round record field masks
-    static function bit [63:0] rec_fields(int offset, int sense, int status, int ones,
+    static function bit [63:0] rec_fields(int entry, int sense, int status, int ones,
                                           int iterations, int synd, bit converged, int check,
                                           bit erased);
       bit [63:0] value = 0;
-      value[7:0] = 8'(offset);
+      value[3:0] = 4'(entry);
       value[REC_SENSE_LSB+:3] = 3'(sense);
       value[REC_STATUS_LSB+:4] = 4'(status);
       value[REC_ONES_LSB+:16] = 16'(ones);
@@ -648,9 +828,119 @@ package ndb_ref_model_pkg;
       return value;
     endfunction
 
-    // Offset of a retry index for a job
-    function int offset_of(ndb_job_pred p, int unsigned index);
-      return int'(regs.retry_table[p.job.page_type][index]);
+    // Retry entry of a job's page kind as the table holds it now
+    function bit [31:0] entry_word(ndb_job_pred p, int unsigned index);
+      return regs.retry_table[p.job.page_type][index];
+    endfunction
+
+    // Key of an entry: thresholds 0 and 2 added, 1 and 3 subtracted
+    static function int key_of(bit [31:0] word);
+      return int'($signed(word[7:0])) - int'($signed(word[15:8])) + int'($signed(word[23:16])) -
+          int'($signed(word[31:24]));
+    endfunction
+
+    // Offsets of a request packed as on rd_req_offsets, threshold 0 low
+    static function bit [31:0] word_of(byte offsets[THRESHOLDS]);
+      bit [31:0] word;
+      for (int k = 0; k < THRESHOLDS; k++) word[8*k+:8] = offsets[k];
+      return word;
+    endfunction
+
+    static function void offsets_of(bit [31:0] word, output int offsets[THRESHOLDS]);
+      for (int k = 0; k < THRESHOLDS; k++) offsets[k] = int'($signed(word[8*k+:8]));
+    endfunction
+
+    // Request that a prediction sends next, as the channel would deliver it
+    static function void fill_request(ndb_job_pred p, ndb_read_req req);
+      req.die = p.job.die;
+      req.row = p.job.row;
+      req.cw_index = p.job.cw_index;
+      req.page_type = p.job.page_type;
+      req.qlc = 0;
+      for (int k = 0; k < THRESHOLDS; k++) req.offsets[k] = byte'(p.next_word[8*k+:8]);
+      req.sense_count = p.next_sense;
+    endfunction
+
+    // Offsets and sense count of a request as a ladder text item
+    static function string request_text(bit [31:0] word, int sense);
+      return $sformatf("%08h/%0d", word, sense);
+    endfunction
+
+    // Prediction of a job that has sent nothing yet: entry 0 of its page kind
+    function void start_job(ndb_job_pred p);
+      p.retry_index = 0;
+      p.next_word = entry_word(p, 0);
+      p.next_sense = 1;
+      p.next_chosen = 0;
+    endfunction
+
+    // Entries that the next hard read of a job can send after entry was
+    // written: the choice made again with the new keys, and the entry chosen
+    // before the write copied after it
+    function void retry_choices(ndb_job_pred p, bit chosen, int unsigned index, int entry,
+                                ref int unsigned indexes[$]);
+      indexes.delete();
+      if (index == entry) indexes.push_back(index);
+      if (chosen) begin
+        bit was_tried = p.tried[index];
+        int again;
+        p.tried[index] = 0;
+        again = choose_entry(p);
+        p.tried[index] = was_tried;
+        if (again >= 0 && again != index) indexes.push_back(again);
+      end
+    endfunction
+
+    // A retry entry written while a job can still copy it. A job whose next
+    // request is due gets a branch for each other entry it can send, added to
+    // the list given, and a round still deciding gets a candidate for each.
+    function void retry_written(ndb_job_pred p, int kind, int entry, ref ndb_job_pred added[$]);
+      int unsigned indexes[$];
+      if (p.job.page_type != kind) return;
+
+      // Next request due: the first read or a chosen hard retry
+      if (p.state == J_ROUND && p.next_sense == 1 && (p.rounds_used == 0 || p.next_chosen)) begin
+        retry_choices(p, p.next_chosen, p.retry_index, entry, indexes);
+        foreach (indexes[i]) begin
+          ndb_job_pred split;
+          bit [31:0] word = entry_word(p, indexes[i]);
+          if (indexes[i] == p.retry_index && word == p.next_word) continue;
+          split = new p;
+          split.branches.delete();
+          split.dropped.delete();
+          split.tried[p.retry_index] = (p.retry_index == 0);
+          split.tried[indexes[i]] = 1;
+          split.retry_index = indexes[i];
+          split.next_word = word;
+          split.path = {p.path, $sformatf(" round %0d retry entry %0d written", p.rounds_used + 1,
+                                          entry)};
+          added.push_back(split);
+        end
+        return;
+      end
+
+      // Round deciding: its hard retry candidates with the new table
+      if (p.state != J_DECIDE) return;
+      for (int c = 0, count = p.candidates.size(); c < count; c++) begin
+        ndb_outcome o = p.candidates[c];
+        if (o.kind != O_NEXT || !o.next_chosen) continue;
+        retry_choices(p, 1, o.next_index, entry, indexes);
+        foreach (indexes[i]) begin
+          ndb_outcome other;
+          bit [31:0] word = entry_word(p, indexes[i]);
+          bit known = 0;
+          foreach (p.candidates[k])
+          known |= p.candidates[k].kind == O_NEXT && p.candidates[k].next_chosen &&
+              p.candidates[k].table_used == o.table_used &&
+              p.candidates[k].next_index == indexes[i] && p.candidates[k].next_word == word;
+          if (known) continue;
+          other = new o;
+          other.next_index = indexes[i];
+          other.next_word = word;
+          other.table_name = $sformatf("%s, retry entry %0d written", o.table_name, entry);
+          p.candidates.push_back(other);
+        end
+      end
     endfunction
 
     // Fixed-point log2 of x in units of 1/256
@@ -717,10 +1007,9 @@ package ndb_ref_model_pkg;
       else if (p.have_ones && longint'(p.last_ones) < longint'(HALF_CELLS) - margin) side = 1;
       if (side != 0) begin
         for (int e = 1; e < RETRY_ENTRIES; e++) begin
-          int offset = offset_of(p, e);
+          int key = key_of(entry_word(p, e));
           if (p.tried[e]) continue;
-          if ((side < 0 && offset < p.last_offset) || (side > 0 && offset > p.last_offset))
-            return e;
+          if ((side < 0 && key < p.last_key) || (side > 0 && key > p.last_key)) return e;
         end
       end
       for (int e = 1; e < RETRY_ENTRIES; e++) if (!p.tried[e]) return e;
@@ -740,13 +1029,14 @@ package ndb_ref_model_pkg;
     endfunction
 
     // Next step after a round that settled without output
-    function void next_step(ndb_job_pred p, ndb_outcome o, int sense, int offset,
+    function void next_step(ndb_job_pred p, ndb_outcome o, int sense, bit [31:0] word,
                             bit transfer_failed);
       o.next_index = p.retry_index;
+      o.next_chosen = 0;
       if (transfer_failed) begin
         if (p.rounds_used < MAX_ROUNDS) begin
           o.kind = O_NEXT;
-          o.next_offset = offset;
+          o.next_word = word;
           o.next_sense = sense;
         end else begin
           after_soft(p, o);
@@ -763,13 +1053,15 @@ package ndb_ref_model_pkg;
             ) <= MAX_ROUNDS) begin
           o.kind = O_NEXT;
           o.next_index = entry;
-          o.next_offset = offset_of(p, entry);
+          o.next_word = entry_word(p, entry);
           o.next_sense = 1;
+          o.next_chosen = 1;
           return;
         end
         if (regs.ctrl[1] && p.rounds_used < MAX_ROUNDS) begin
           o.kind = O_NEXT;
-          o.next_offset = o.best_valid ? o.best_offset : offset_of(p, 0);
+          o.next_index = o.best_valid ? o.best_index : 0;
+          o.next_word = o.best_valid ? o.best_word : p.first_word;
           o.next_sense = 2;
           return;
         end
@@ -778,7 +1070,7 @@ package ndb_ref_model_pkg;
       end
       if (sense >= 2 && sense < p.deepest && p.rounds_used < MAX_ROUNDS) begin
         o.kind = O_NEXT;
-        o.next_offset = offset;
+        o.next_word = word;
         o.next_sense = sense + 1;
         return;
       end
@@ -793,7 +1085,8 @@ package ndb_ref_model_pkg;
       int unsigned ones = plane_ones(log.planes[0]);
       int unsigned zeros = CW_BITS - ones;
       bit [31:0] threshold = regs.erased_threshold_for(log.hard_done);
-      int offset = int'(log.req.offset);
+      bit [31:0] word = word_of(log.req.offsets);
+      int entry = p.retry_index;
       int sense = log.req.sense_count;
       o.sense = sense;
       o.table_name = table_name;
@@ -808,29 +1101,31 @@ package ndb_ref_model_pkg;
       o.check = CHK_NONE;
       o.rec_mask = '1;
       o.best_valid = p.best_valid;
-      o.best_offset = p.best_offset;
+      o.best_index = p.best_index;
+      o.best_word = p.best_word;
       o.best_synd = p.best_synd;
+      o.next_chosen = 0;
       o.soft_decode = 0;
       o.refit_skip = 0;
       if (log.status != ST_OK) begin
         // Fields after the transfer status are not fixed for a failed transfer
-        o.rec = rec_fields(offset, sense, log.status, 0, 0, 0, 0, 0, 0);
+        o.rec = rec_fields(entry, sense, log.status, 0, 0, 0, 0, 0, 0);
         o.rec_mask = REC_FAILED_MASK;
-        next_step(p, o, sense, offset, 1);
+        next_step(p, o, sense, word, 1);
         return o;
       end
       if (zeros > threshold && table_bad) begin
         // The mapping pass finds its active table failing its CRC-32C
         o.dp_error = 1;
-        o.rec = rec_fields(offset, sense, ST_DP, 0, 0, 0, 0, 0, 0);
+        o.rec = rec_fields(entry, sense, ST_DP, 0, 0, 0, 0, 0, 0);
         o.rec_mask = REC_FAILED_MASK;
-        next_step(p, o, sense, offset, 1);
+        next_step(p, o, sense, word, 1);
         return o;
       end
       if (zeros <= threshold) begin
         o.erased = 1;
         o.kind = O_ERASED;
-        o.rec = rec_fields(offset, sense, ST_ERASED, ones, 0, 0, 0, 0, 1);
+        o.rec = rec_fields(entry, sense, ST_ERASED, ones, 0, 0, 0, 0, 1);
         return o;
       end
 
@@ -858,20 +1153,21 @@ package ndb_ref_model_pkg;
           o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
         end
       end
-      o.rec = rec_fields(offset, sense, ST_OK, ones, o.iterations, o.synd_weight, o.converged,
+      o.rec = rec_fields(entry, sense, ST_OK, ones, o.iterations, o.synd_weight, o.converged,
                          o.check, 0);
 
-      // Best offset: lowest weight, converged counts as 0, earlier round on a tie
+      // Best entry: lowest weight, converged counts as 0, earlier round on a tie
       begin
         int unsigned weight = o.converged ? 0 : o.synd_weight;
         if (!o.best_valid || weight < o.best_synd) begin
-          o.best_valid  = 1;
-          o.best_offset = offset;
-          o.best_synd   = weight;
+          o.best_valid = 1;
+          o.best_index = entry;
+          o.best_word  = word;
+          o.best_synd  = weight;
         end
       end
       if (o.converged && o.check == CHK_PASS) o.kind = O_OUTPUT;
-      else next_step(p, o, sense, offset, 0);
+      else next_step(p, o, sense, word, 0);
       return o;
     endfunction
 
@@ -883,10 +1179,11 @@ package ndb_ref_model_pkg;
       int llr_table[WIDE_ENTRIES];
       p.candidates.delete();
       p.last_log = log;
+      if (p.rounds_used == 1) p.first_word = word_of(log.req.offsets);
       if (log.status == ST_OK) begin
-        p.have_ones   = 1;
-        p.last_ones   = plane_ones(log.planes[0]);
-        p.last_offset = int'(log.req.offset);
+        p.have_ones = 1;
+        p.last_ones = plane_ones(log.planes[0]);
+        p.last_key  = key_of(word_of(log.req.offsets));
       end
       llr_table = regs.llr_active[t];
       p.candidates.push_back(decode_round(p, log, llr_table, "active", regs.active_bad[t]));
@@ -981,7 +1278,7 @@ package ndb_ref_model_pkg;
       foreach (p.candidates[i]) begin
         ndb_outcome other = p.candidates[i];
         if (other != o && other.table_used != o.table_used && other.kind == o.kind &&
-            other.rec == o.rec && other.next_offset == o.next_offset &&
+            other.rec == o.rec && other.next_word == o.next_word &&
             other.next_sense == o.next_sense)
           return;
       end
@@ -997,14 +1294,16 @@ package ndb_ref_model_pkg;
       p.rec_mask[p.rounds_used-1] = o.rec_mask;
       p.final_outcome = o;
       p.candidates.delete();
-      p.best_valid  = o.best_valid;
-      p.best_offset = o.best_offset;
-      p.best_synd   = o.best_synd;
+      p.best_valid = o.best_valid;
+      p.best_index = o.best_index;
+      p.best_word  = o.best_word;
+      p.best_synd  = o.best_synd;
       case (o.kind)
         O_NEXT: begin
           p.retry_index = o.next_index;
           p.tried[o.next_index] = 1;
-          p.next_offset = o.next_offset;
+          p.next_word = o.next_word;
+          p.next_chosen = o.next_chosen;
           p.next_sense = o.next_sense;
           p.state = J_ROUND;
         end
@@ -1017,11 +1316,11 @@ package ndb_ref_model_pkg;
         end
       endcase
     endfunction
-    // Escalation report words 0 to 35 as predicted
-    function void report_words(ndb_job_pred p, int slot, ref bit [31:0] words[36],
-                               ref bit [31:0] masks[36]);
+    // Escalation report words 0 to 47 as predicted
+    function void report_words(ndb_job_pred p, int slot, ref bit [31:0] words[REPORT_WORDS],
+                               ref bit [31:0] masks[REPORT_WORDS]);
       ndb_job j = p.job;
-      for (int w = 0; w < 36; w++) begin
+      for (int w = 0; w < REPORT_WORDS; w++) begin
         words[w] = 0;
         masks[w] = '1;
       end
@@ -1043,6 +1342,7 @@ package ndb_ref_model_pkg;
           words[13+2*r] = p.rec[r][63:32];
           masks[12+2*r] = p.rec_mask[r][31:0];
           masks[13+2*r] = p.rec_mask[r][63:32];
+          words[REPORT_OFFSETS+r] = p.sent_word[r];
         end
       end
     endfunction

@@ -206,7 +206,8 @@ package ndb_ref_rebuild_pkg;
     function bit on_request(ndb_read_req req, longint now);
       ndb_rb_pred rb = null;
       ndb_rb_member m;
-      int want_offset;
+      bit [31:0] sent;
+      bit [31:0] want;
       foreach (rebuilds[i]) begin
         if (rebuilds[i].p.state == J_DONE && rebuilds[i].in_flight == 0 && rebuilds[i].reported)
           continue;
@@ -233,16 +234,20 @@ package ndb_ref_rebuild_pkg;
       end
       if (rb.first_request < 0) rb.first_request = now;
 
-      // Two reads at most: hard first, then one at the job's deepest sense count
-      want_offset = int'(regs.retry_table[rb.p.job.page_type][0]);
-      if (int'(req.offset) != want_offset)
+      // Entry 0 of the job's page kind, old or new when it was written since the rebuild began
+      sent = ndb_ref_model::word_of(req.offsets);
+      want = regs.retry_table[rb.p.job.page_type][0];
+      if (req.qlc || !regs.retry_copy_fits(rb.p.job.page_type, 0, sent, rb.start_time))
         error($sformatf(
-              "%s: member die %0d read at offset %0d, expected entry 0 offset %0d",
+              "%s: member die %0d read with qlc %0d offsets %08h, expected entry 0 %08h",
               rb.p.job.describe(),
               req.die,
-              req.offset,
-              want_offset
+              req.qlc,
+              sent,
+              want
               ));
+
+      // Two reads at most: hard first, then one at the job's deepest sense count
       if (rb.p.state == J_DONE && rb.reported)
         error($sformatf(
               "%s: member die %0d read after the job's report", rb.p.job.describe(), req.die));
@@ -484,8 +489,8 @@ package ndb_ref_rebuild_pkg;
 
     // Escalation words 10 and 11 against the model; the rest of the report is
     // compared by the scoreboard, so these two are masked there after this check
-    function void check_report(ndb_job_pred p, const ref bit [31:0] words[36],
-                               ref bit [31:0] want[36], ref bit [31:0] masks[36]);
+    function void check_report(ndb_job_pred p, const ref bit [31:0] words[REPORT_WORDS],
+                               ref bit [31:0] want[REPORT_WORDS], ref bit [31:0] masks[REPORT_WORDS]);
       ndb_rb_pred rb = rebuild_of(p);
       bit [15:0] passed = words[10][15:0];
       bit [15:0] failed = words[10][31:16];
@@ -665,9 +670,9 @@ package ndb_ref_rebuild_pkg;
       int page = scenario % 3;
       int unsigned want_end;
       ndb_rb_pred made;
-      bit [31:0] report[36];
-      bit [31:0] want[36];
-      bit [31:0] masks[36];
+      bit [31:0] report[REPORT_WORDS];
+      bit [31:0] want[REPORT_WORDS];
+      bit [31:0] masks[REPORT_WORDS];
       j.uid = 32'hF000_0000 + scenario;
       j.die = 4'(lost);
       j.row = row;
@@ -699,7 +704,9 @@ package ndb_ref_rebuild_pkg;
         req.row = row;
         req.cw_index = 2'd1;
         req.page_type = 2'(page);
-        req.offset = model.regs.retry_table[page][0];
+        for (int k = 0; k < THRESHOLDS; k++)
+          req.offsets[k] = byte'(model.regs.retry_table[page][0][8*k+:8]);
+        req.qlc = 0;
         req.sense_count = 1;
         if (!rb.on_request(req, 10)) begin
           failures++;
@@ -728,7 +735,11 @@ package ndb_ref_rebuild_pkg;
         bit           erased_look;
         log.req = req;
         log.status = ST_OK;
-        void'(flash.read(req.die, row, 2'd1, page, req.offset, req.sense_count, log.planes));
+        begin
+          int offsets[THRESHOLDS];
+          ndb_ref_model::offsets_of(ndb_ref_model::word_of(req.offsets), offsets);
+          void'(flash.read(req.die, row, 2'd1, page, offsets, req.sense_count, log.planes));
+        end
 
         // Scenario 0 gives die 0 an erased-looking first read, decoded and counted
         erased_look = (scenario == 0 && req.die == 0 && req.sense_count == 1);
@@ -758,7 +769,8 @@ package ndb_ref_rebuild_pkg;
           again.row = row;
           again.cw_index = 2'd1;
           again.page_type = 2'(page);
-          again.offset = req.offset;
+          again.offsets = req.offsets;
+          again.qlc = 0;
           again.sense_count = 3;
           void'(rb.on_request(again, 200));
           if (scenario == 1) reqs.push_front(again);

@@ -143,7 +143,7 @@ package ndb_scoreboard_pkg;
 
   typedef struct {
     shown_form_e form;
-    int          offset;
+    bit [31:0]   word;
     int          sense;
     outcome_e    kind;
     int          iterations;
@@ -270,9 +270,9 @@ package ndb_scoreboard_pkg;
       p.job = job;
       p.state = J_ROUND;
       p.rounds_used = 0;
-      p.retry_index = 0;
       p.reason = 0;
       p.deepest = regs.deepest_read();
+      ref_model.start_job(p);
       p.host_error = 0;
       p.slot = (live_jobs() == 0 && now - last_end > 500) ? 0 : -1;
       p.last_activity = now;
@@ -544,13 +544,14 @@ package ndb_scoreboard_pkg;
         text = {
           text,
           $sformatf(
-              " [%s: %s iter %0d synd %0d check %0d next offset %0d sense %0d]",
+              " [%s: %s iter %0d synd %0d check %0d next entry %0d offsets %08h sense %0d]",
               p.candidates[i].table_name,
               p.candidates[i].kind.name(),
               p.candidates[i].iterations,
               p.candidates[i].synd_weight,
               p.candidates[i].check,
-              p.candidates[i].next_offset,
+              p.candidates[i].next_index,
+              p.candidates[i].next_word,
               p.candidates[i].next_sense
           )
         };
@@ -562,7 +563,7 @@ package ndb_scoreboard_pkg;
     function bit fits(ndb_outcome o, shown_t shown);
       case (shown.form)
         SHOWN_REQUEST:
-        return o.kind == O_NEXT && o.next_offset == shown.offset && o.next_sense == shown.sense;
+        return o.kind == O_NEXT && o.next_word == shown.word && o.next_sense == shown.sense;
         SHOWN_KIND:
         return o.kind == shown.kind && (shown.iterations < 0 || o.iterations == shown.iterations);
         SHOWN_REPORT:
@@ -614,9 +615,9 @@ package ndb_scoreboard_pkg;
     function shown_t shown_request(ndb_read_req req);
       shown_t shown;
       shown.form = SHOWN_REQUEST;
-      shown.offset = int'(req.offset);
+      shown.word = ndb_ref_model::word_of(req.offsets);
       shown.sense = req.sense_count;
-      shown.what = $sformatf("request at offset %0d sense %0d", req.offset, req.sense_count);
+      shown.what = $sformatf("request at offsets %08h sense %0d", shown.word, req.sense_count);
       return shown;
     endfunction
 
@@ -695,7 +696,20 @@ package ndb_scoreboard_pkg;
     // Read request port
     function void on_request(ndb_read_req req, longint now);
       ndb_job_pred p = null;
+      bit [31:0] word = ndb_ref_model::word_of(req.offsets);
       check_resources(req);
+
+      // Every die is read as TLC, and a page has only its own thresholds
+      if (req.qlc)
+        error($sformatf("read request die %0d row %06h with rd_req_qlc set", req.die, req.row));
+      if ((word & ~ndb_reg_mirror::threshold_bytes(req.page_type)) != 0)
+        error($sformatf(
+              "read request die %0d row %06h page %0d sends offsets %08h on thresholds it lacks",
+              req.die,
+              req.row,
+              req.page_type,
+              word
+              ));
 
       // Member reads of a stripe rebuild, the first of which ends the job's own ladder
       begin
@@ -721,21 +735,21 @@ package ndb_scoreboard_pkg;
       expected[CNT_ROUNDS]++;
       if (p == null) begin
         error($sformatf(
-              "read request die %0d row %06h cw %0d page %0d offset %0d matches no job waiting for a round",
+              "read request die %0d row %06h cw %0d page %0d offsets %08h matches no job waiting for a round",
               req.die,
               req.row,
               req.cw_index,
               req.page_type,
-              req.offset
+              word
               ));
         return;
       end
       p.last_activity = now;
       if (p.state == J_DECIDE && !resolve(p, shown_request(req))) begin
         error($sformatf(
-              "%s: request at offset %0d, expected%s%s",
+              "%s: request at offsets %08h, expected%s%s",
               p.job.describe(),
-              req.offset,
+              word,
               describe_candidates(
                   p
               ),
@@ -749,14 +763,14 @@ package ndb_scoreboard_pkg;
         p.state = J_ROUND;
       end
       next_request_fits(p, req);
-      if (int'(req.offset) != p.next_offset || req.sense_count != p.next_sense) begin
+      if (word != p.next_word || req.sense_count != p.next_sense) begin
         error($sformatf(
-              "%s: round %0d at offset %0d sense %0d, expected offset %0d sense %0d (retry entry %0d)%s",
+              "%s: round %0d at offsets %08h sense %0d, expected offsets %08h sense %0d (retry entry %0d)%s",
               p.job.describe(),
               p.rounds_used + 1,
-              req.offset,
+              word,
               req.sense_count,
-              p.next_offset,
+              p.next_word,
               p.next_sense,
               p.retry_index,
               drop_history(
@@ -768,8 +782,14 @@ package ndb_scoreboard_pkg;
         sent_log.push_back('{time_sent: req.time_sent, job_uid: p.job.uid,
                            accept_time: p.job.accept_time, tag: req.tag,
                            sense_count: req.sense_count});
-      p.order.push_back($sformatf("%0d/%0d", req.offset, req.sense_count));
+      p.order.push_back(ndb_ref_model::request_text(word, req.sense_count));
       if (p.rounds_used >= MAX_ROUNDS) error($sformatf("%s: a 13th round", p.job.describe()));
+
+      // The report's offset word of the round is the predicted copy
+      if (p.rounds_used < MAX_ROUNDS) begin
+        p.sent_word[p.rounds_used] = p.next_word;
+        foreach (p.branches[b]) p.branches[b].sent_word[p.rounds_used] = p.branches[b].next_word;
+      end
       p.rounds_used++;
       p.state = J_WAIT;
       foreach (p.branches[b]) begin
@@ -786,7 +806,8 @@ package ndb_scoreboard_pkg;
       if (p.branches.size() == 0) return;
       branches_of(p, all);
       foreach (all[b])
-      if (int'(req.offset) == all[b].next_offset && req.sense_count == all[b].next_sense)
+      if (ndb_ref_model::word_of(req.offsets) == all[b].next_word &&
+          req.sense_count == all[b].next_sense)
         kept.push_back(all[b]);
       if (kept.size() == 0) begin
         foreach (all[b]) if (b > 0) drop(p, all[b], shown_request(req).what);
@@ -886,6 +907,21 @@ package ndb_scoreboard_pkg;
             on_commit(o.refit_table, p);
             return;
           end
+        end
+      end
+    endfunction
+
+    // A retry entry written: jobs that can still copy it may send the old or the new entry
+    function void retry_written(int kind, int entry);
+      foreach (jobs[i]) begin
+        ndb_job_pred all[$];
+        ndb_job_pred added[$];
+        if (jobs[i].state == J_DONE) continue;
+        branches_of(jobs[i], all);
+        foreach (all[b]) ref_model.retry_written(all[b], kind, entry, added);
+        foreach (added[k]) begin
+          jobs[i].branches.push_back(added[k]);
+          note($sformatf("%s: branch%s", jobs[i].job.describe(), added[k].path));
         end
       end
     endfunction
@@ -1213,13 +1249,13 @@ package ndb_scoreboard_pkg;
     endfunction
 
     // An escalation report read by firmware
-    function void on_escalation(bit [31:0] words[36], longint now);
+    function void on_escalation(bit [31:0] words[REPORT_WORDS], longint now);
       bit [15:0] tag = words[0][15:0];
       int slot = words[0][21:16];
       int reason = words[0][27:24];
       ndb_job_pred p = null;
-      bit [31:0] want[36];
-      bit [31:0] mask[36];
+      bit [31:0] want[REPORT_WORDS];
+      bit [31:0] mask[REPORT_WORDS];
       foreach (jobs[i]) begin
         if (jobs[i].job.host_tag == tag && jobs[i].state != J_DONE) p = jobs[i];
       end
@@ -1271,7 +1307,7 @@ package ndb_scoreboard_pkg;
       ref_model.report_words(p, slot, want, mask);
       rebuild.check_report(p, words, want, mask);
       drain_rebuild_errors();
-      for (int w = 0; w < 36; w++) begin
+      for (int w = 0; w < REPORT_WORDS; w++) begin
         if (((words[w] ^ want[w]) & mask[w]) != 0)
           error($sformatf(
                 "%s: escalation word %0d is %h, expected %h (mask %h)%s",
@@ -1290,10 +1326,11 @@ package ndb_scoreboard_pkg;
     endfunction
 
     // Whether a branch's round records match those of a report
-    function bit rounds_fit(ndb_job_pred p, const ref bit [31:0] words[36]);
+    function bit rounds_fit(ndb_job_pred p, const ref bit [31:0] words[REPORT_WORDS]);
       for (int r = 0; r < int'(p.rounds_used) && r < MAX_ROUNDS; r++) begin
         bit [63:0] seen = {words[13+2*r], words[12+2*r]};
         if (((seen ^ p.rec[r]) & p.rec_mask[r]) != 0) return 0;
+        if (words[REPORT_OFFSETS+r] != p.sent_word[r]) return 0;
       end
       return 1;
     endfunction
