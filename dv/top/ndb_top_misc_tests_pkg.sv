@@ -433,7 +433,7 @@ package ndb_top_misc_tests_pkg;
 
     // Same outcome, request and round record
     function bit same_outcome(ndb_outcome a, ndb_outcome b);
-      return a.kind == b.kind && a.next_offset == b.next_offset && a.next_sense == b.next_sense &&
+      return a.kind == b.kind && a.next_word == b.next_word && a.next_sense == b.next_sense &&
           a.rec == b.rec && a.iterations == b.iterations;
     endfunction
 
@@ -1122,10 +1122,11 @@ package ndb_top_misc_tests_pkg;
       entry = env.fw.esc_head % env.num_esc;
     endtask
 
-    // Read report words 0 to 35 with their PSLVERR
-    task read_report(int unsigned entry, output bit [31:0] words[36], output int unsigned errors);
+    // Read report words 0 to 47 with their PSLVERR
+    task read_report(int unsigned entry, output bit [31:0] words[REPORT_WORDS],
+                     output int unsigned errors);
       errors = 0;
-      for (int w = 0; w < 36; w++) begin
+      for (int w = 0; w < REPORT_WORDS; w++) begin
         bit slverr;
         env.fw.access(0, R_ESC_RING + 16'(256 * entry + 4 * w), 0, words[w], slverr);
         errors += slverr;
@@ -1198,7 +1199,7 @@ package ndb_top_misc_tests_pkg;
       ndb_job_pred p;
       int unsigned entry;
       int unsigned errors;
-      bit [31:0] words[36];
+      bit [31:0] words[REPORT_WORDS];
       job = probe_job(2 % env.num_dies);
       $display("[%0t] dp_errors: history of %s", $time, job.describe());
       env.submit(job);
@@ -1212,10 +1213,11 @@ package ndb_top_misc_tests_pkg;
       $display("[%0t] dp_errors: history report word 11 %h, round 0 record %h_%h", $time,
                words[11], words[13], words[12]);
 
-      // The bad record's content is not specified; every other word is checked as usual
+      // The bad record's content, offsets included, is not specified; every other word is checked as usual
       words[11][0] = 0;
       words[12] = p.rec[0][31:0];
       words[13] = p.rec[0][63:32];
+      words[REPORT_OFFSETS] = p.sent_word[0];
       env.sb.expected[CNT_DP_ERRORS]++;
       env.sb.on_escalation(words, env.clock.now);
       free_report();
@@ -1228,7 +1230,7 @@ package ndb_top_misc_tests_pkg;
       ndb_job_pred p;
       int unsigned entry;
       int unsigned errors;
-      bit [31:0] words[36];
+      bit [31:0] words[REPORT_WORDS];
       longint count_before;
       longint count_after;
       job = probe_job(2 % env.num_dies);
@@ -1239,8 +1241,8 @@ package ndb_top_misc_tests_pkg;
       flip(DP_ESC_RING, 1);
       read_report(entry, words, errors);
       read_dp_errors(count_after);
-      $display("[%0t] dp_errors: %0d of 36 report reads ended with PSLVERR, DP_ERRORS %0d to %0d",
-               $time, errors, count_before, count_after);
+      $display("[%0t] dp_errors: %0d of %0d report reads ended with PSLVERR, DP_ERRORS %0d to %0d",
+               $time, errors, REPORT_WORDS, count_before, count_after);
       if (errors == 0) env.sb.error("escalation ring: no read of a flipped word ended with PSLVERR");
       if (count_after - count_before != errors)
         env.sb.error($sformatf("escalation ring: DP_ERRORS rose by %0d for %0d PSLVERR reads",
@@ -1258,9 +1260,9 @@ package ndb_top_misc_tests_pkg;
       ndb_job_pred p;
       int unsigned entry;
       int unsigned errors;
-      bit [31:0] words[36];
-      bit [31:0] want[36];
-      bit [31:0] mask[36];
+      bit [31:0] words[REPORT_WORDS];
+      bit [31:0] want[REPORT_WORDS];
+      bit [31:0] mask[REPORT_WORDS];
       int unsigned distance = 0;
       longint count_before;
       longint count_after;
@@ -1316,7 +1318,7 @@ package ndb_top_misc_tests_pkg;
       int unsigned errors;
       int unsigned first_byte;
       int unsigned written_after = 0;
-      bit [31:0] words[36];
+      bit [31:0] words[REPORT_WORDS];
       longint start_time = env.clock.now;
       page_job(0, 3'b100, O_OUTPUT, job);
       $display("[%0t] dp_errors: hard-decision bank word %0d of %s", $time, HD_FLIP_WORD,

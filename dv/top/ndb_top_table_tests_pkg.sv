@@ -718,54 +718,49 @@ package ndb_top_table_tests_pkg;
       synd       = env.ref_model.dec.synd_weight;
     endfunction
 
-    // Four-level read of a job at an offset, as the die model returns it
-    function ndb_round_log read_four_level(ndb_job job, int offset);
-      return read_round(job, offset, 4);
+    // Four-level read of a job with the offsets of a retry entry, as the die model returns it
+    function ndb_round_log read_four_level(ndb_job job, bit [31:0] word);
+      return read_round(job, word, 4);
     endfunction
 
-    // Read of a job at an offset and sense count, as the die model returns it
-    function ndb_round_log read_round(ndb_job job, int offset, int sense);
+    // Read of a job with the offsets of a retry entry and a sense count, as the die model returns it
+    function ndb_round_log read_round(ndb_job job, bit [31:0] word, int sense);
       ndb_round_log log = new();
+      int offsets[THRESHOLDS];
       log.req = new();
       log.req.die = job.die;
       log.req.row = job.row;
       log.req.cw_index = job.cw_index;
       log.req.page_type = job.page_type;
-      log.req.offset = byte'(offset);
+      log.req.qlc = 0;
+      for (int k = 0; k < THRESHOLDS; k++) log.req.offsets[k] = byte'(word[8*k+:8]);
       log.req.sense_count = sense;
       log.status = ST_OK;
+      ndb_ref_model::offsets_of(word, offsets);
       void'(env.flash.read(
-          job.die, job.row, job.cw_index, job.page_type, offset, sense, log.planes
+          job.die, job.row, job.cw_index, job.page_type, offsets, sense, log.planes
       ));
       return log;
     endfunction
 
-    // Offset of the four-level request in a model ladder text
-    function int four_level_offset(string order);
-      for (int i = 0; i + 1 < order.len(); i++) begin
-        if (order.substr(i, i + 1) == "/4") begin
-          int start_at = i;
-          int offset = 0;
-          while (start_at > 0 && order.getc(start_at - 1) != " ") start_at--;
-          void'($sscanf(order.substr(start_at, i - 1), "%d", offset));
-          return offset;
-        end
-      end
-      return 0;
+    // Offsets of the four-level request in a model ladder text
+    function bit [31:0] four_level_word(string order);
+      return word_of_order(order, 4, 0);
     endfunction
 
-    // Offset of the last request of a sense count in a model ladder text
-    function int offset_of(string order, int sense);
+    // Offsets of the first or last request of a sense count in a model ladder text
+    function bit [31:0] word_of_order(string order, int sense, bit last = 1);
       string mark = $sformatf("/%0d", sense);
-      int offset = 0;
+      bit [31:0] word = 0;
       for (int i = 0; i + 1 < order.len(); i++) begin
         if (order.substr(i, i + 1) == mark) begin
           int start_at = i;
           while (start_at > 0 && order.getc(start_at - 1) != " ") start_at--;
-          void'($sscanf(order.substr(start_at, i - 1), "%d", offset));
+          void'($sscanf(order.substr(start_at, i - 1), "%h", word));
+          if (!last) return word;
         end
       end
-      return offset;
+      return word;
     endfunction
 
     // LLR_COMMIT writes back to back among hard codewords, with a shadow
@@ -833,7 +828,7 @@ package ndb_top_table_tests_pkg;
         job = fresh_job(die, 0);
         void'(dry_run(job, order));
         if (!has_sense(order, sense)) continue;
-        log = read_round(job, offset_of(order, sense), sense);
+        log = read_round(job, word_of_order(order, sense), sense);
         decode_with(log, want, converged_want, iterations_want, synd_want);
         if (!converged_want) continue;
         decode_with(log, other, converged_other, iterations_other, synd_other);
@@ -1086,7 +1081,7 @@ package ndb_top_table_tests_pkg;
         job = fresh_job(die, 0);
         o   = dry_run(job, order);
         if (!has_sense(order, 4)) continue;
-        log = read_four_level(job, four_level_offset(order));
+        log = read_four_level(job, four_level_word(order));
         decode_with(log, refitted, converged_refit, iterations_refit, synd_refit);
         decode_with(log, written, converged_before, iterations_before, synd_before);
         $display(

@@ -130,7 +130,7 @@ package ndb_top_tests_pkg;
       env.wait_cycles(2);
       $display("[%0t] regs: reset values", $time);
       foreach (readable[i]) env.fw.check_reg(readable[i]);
-      for (int r = 0; r < 12; r++) env.fw.check_reg(R_RETRY_TABLE + 16'(4 * r));
+      check_retry_table();
       for (int t = 0; t < 9 * env.num_dies; t += env.rng.range(1, 9)) begin
         env.fw.check_reg(R_LLR_TABLE + 16'(8 * t));
         env.fw.check_reg(R_LLR_TABLE + 16'(8 * t + 4));
@@ -146,7 +146,31 @@ package ndb_top_tests_pkg;
       env.fw.write(R_RETRY_CTRL, env.rng.u32() | 32'hF);
       env.fw.write(R_ERASED_THRESHOLD, env.rng.u32());
       env.fw.write(R_CPL_BASE_LO, env.rng.u32());
-      env.fw.write(R_RETRY_TABLE + 16'h14, env.rng.u32());
+
+      // One random word into an entry of every page kind, and one entry through its offsets
+      for (int kind = 0; kind < PAGE_KINDS; kind++)
+        env.fw.write(ndb_reg_mirror::retry_addr(kind, env.rng.range(0, RETRY_ENTRIES - 1)),
+                     env.rng.u32());
+      begin
+        int offsets[THRESHOLDS];
+        int seen[THRESHOLDS];
+        int kind = env.rng.range(0, PAGE_KINDS - 1);
+        int entry = env.rng.range(0, RETRY_ENTRIES - 1);
+        bit [31:0] present = ndb_reg_mirror::threshold_bytes(kind);
+        foreach (offsets[k]) offsets[k] = env.rng.range(-128, 127);
+        env.fw.write_retry_entry(kind, entry, offsets);
+        env.fw.read_retry_entry(kind, entry, seen);
+        foreach (seen[k])
+        if (seen[k] != (present[8*k] ? offsets[k] : 0))
+          env.sb.error($sformatf(
+                       "retry entry %0d of page kind %0d threshold %0d reads %0d after writing %0d",
+                       entry,
+                       kind,
+                       k,
+                       seen[k],
+                       offsets[k]
+                       ));
+      end
       begin
         int entries[8];
         foreach (entries[e]) entries[e] = env.rng.range(-16, 15);
@@ -154,7 +178,7 @@ package ndb_top_tests_pkg;
         env.fw.write_llr_table(env.rng.range(0, 9 * env.num_dies - 1), entries);
       end
       foreach (readable[i]) env.fw.check_reg(readable[i]);
-      for (int r = 0; r < 12; r++) env.fw.check_reg(R_RETRY_TABLE + 16'(4 * r));
+      check_retry_table();
       for (int t = 0; t < 9 * env.num_dies; t++) env.fw.check_reg(R_LLR_TABLE + 16'(8 * t));
 
       $display("[%0t] regs: unmapped addresses and read-only writes", $time);
@@ -164,6 +188,14 @@ package ndb_top_tests_pkg;
       env.fw.read(16'h0002, value);
       env.fw.read(16'h0050, value);
       env.fw.read(R_LLR_TABLE + 16'(8 * 9 * env.num_dies), value);
+
+      // Past the retry table: the first and last unmapped words and one between
+      env.fw.read(16'h04C0, value);
+      env.fw.write(16'h04C0, 32'h0101_0101);
+      env.fw.read(16'(env.rng.range(16'h04C1, 16'h07FF)) & 16'hFFFC, value);
+      env.fw.write(16'h07FC, 32'h0101_0101);
+      env.fw.read(16'h07FC, value);
+      check_retry_table();
       env.fw.read(R_ESC_RING + 16'(256 * env.num_esc), value);
       env.fw.write(R_ESC_RING, 32'h1);
       if (env.num_cores == 1) env.fw.read(R_DECODES0 + 16'h8, value);
@@ -505,6 +537,12 @@ package ndb_top_tests_pkg;
       endcase
     endfunction
 
+    // Every retry entry against the mirror
+    task check_retry_table();
+      for (int kind = 0; kind < PAGE_KINDS; kind++)
+        for (int e = 0; e < RETRY_ENTRIES; e++) env.fw.check_reg(ndb_reg_mirror::retry_addr(kind, e));
+    endtask
+
     // Run the ladder of a job on the model alone, with the tables now active,
     // to the deepest soft read given or, at 0, to the one that CTRL now sets
     function ndb_outcome dry_run(ndb_job job, output string order, input int deepest = 0);
@@ -513,23 +551,21 @@ package ndb_top_tests_pkg;
       p.job = job;
       p.deepest = (deepest == 0) ? env.regs.deepest_read() : deepest;
       p.rounds_used = 0;
+      env.ref_model.start_job(p);
       order = "";
       forever begin
         ndb_round_log log = new();
+        int offsets[THRESHOLDS];
         log.req = new();
-        log.req.die = job.die;
-        log.req.row = job.row;
-        log.req.cw_index = job.cw_index;
-        log.req.page_type = job.page_type;
-        log.req.offset = byte'(p.next_offset);
-        log.req.sense_count = p.next_sense;
+        ndb_ref_model::fill_request(p, log.req);
+        ndb_ref_model::offsets_of(p.next_word, offsets);
         log.status = ST_OK;
         log.planes_done = env.clock.now + 64'd1_000_000_000;
         log.time_settled = log.planes_done;
         void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, p.next_offset, p.next_sense, log.planes
+            job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
         ));
-        order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
+        order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
         p.rounds_used++;
         env.ref_model.settle(p, log, log.time_settled);
         o = p.candidates[0];
