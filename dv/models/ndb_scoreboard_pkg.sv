@@ -919,11 +919,24 @@ package ndb_scoreboard_pkg;
         if (jobs[i].state == J_DONE) continue;
         branches_of(jobs[i], all);
         foreach (all[b]) ref_model.retry_written(all[b], kind, entry, added);
+
+        // Repeated writes reach the same copies from several branches: keep one of each
         foreach (added[k]) begin
+          bit known = 0;
+          foreach (all[b]) known |= same_branch(all[b], added[k]);
+          if (known) continue;
           jobs[i].branches.push_back(added[k]);
+          all.push_back(added[k]);
           note($sformatf("%s: branch%s", jobs[i].job.describe(), added[k].path));
         end
       end
+    endfunction
+
+    // Whether two branches of a job send the same next request after the same rounds
+    function bit same_branch(ndb_job_pred a, ndb_job_pred b);
+      return a.state == b.state && a.retry_index == b.retry_index && a.next_word == b.next_word &&
+          a.next_sense == b.next_sense && a.tried == b.tried && a.rec == b.rec &&
+          a.best_index == b.best_index && a.best_word == b.best_word;
     endfunction
 
     // A table commit or refit landed
