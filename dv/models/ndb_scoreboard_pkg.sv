@@ -1369,4 +1369,145 @@ package ndb_scoreboard_pkg;
 
   endclass
 
+  // A job of the retry self-check on its own page, its next request due
+  function automatic ndb_job_pred retry_check_job(ndb_scoreboard sb, int unsigned uid, int page,
+                                                  job_state_e state);
+    ndb_job_pred p = new();
+    p.job = new();
+    p.job.uid = uid;
+    p.job.die = 4'd0;
+    p.job.row = 24'(16'hE000 + uid);
+    p.job.page_type = 2'(page);
+    p.state = state;
+    p.rounds_used = (state == J_ROUND) ? 0 : 1;
+    p.deepest = 3;
+    sb.ref_model.start_job(p);
+    sb.jobs.push_back(p);
+    return p;
+  endfunction
+
+  // A hard request of a self-check job with the offsets given
+  function automatic ndb_read_req retry_check_req(ndb_job_pred p, bit [31:0] word, bit qlc = 0);
+    ndb_read_req req = new();
+    req.uid = p.job.uid;
+    req.die = p.job.die;
+    req.row = p.job.row;
+    req.cw_index = p.job.cw_index;
+    req.page_type = p.job.page_type;
+    req.qlc = qlc;
+    for (int k = 0; k < 4; k++) req.offsets[k] = byte'(word[8*k+:8]);
+    req.sense_count = 1;
+    return req;
+  endfunction
+
+  // Retry entries written while jobs can copy them: the old and the new
+  // whole entry pass, a mix of the two fails, and so do bytes of absent
+  // thresholds and a QLC read. Returns the number of failed checks.
+  function automatic int retry_branch_self_check(ndb_ref_model model, ndb_nand_model flash);
+    ndb_reg_mirror regs = model.regs;
+    ndb_scoreboard sb = new(model, flash, 16);
+    bit [31:0] saved_table[3][16] = regs.retry_table;
+    bit [31:0] saved_before[3][16] = regs.retry_before;
+    longint saved_time[3][16] = regs.retry_time;
+    bit [31:0] saved_ctrl = regs.retry_ctrl;
+    int failures = 0;
+    ndb_job_pred p;
+    ndb_outcome o;
+    int unsigned errors_before;
+    bit [31:0] old_word;
+
+    // Three first reads of middle pages, entry 0 written after they were accepted
+    $display("  first reads across a write of entry 0");
+    for (int k = 0; k < PAGE_KINDS; k++)
+      for (int e = 0; e < RETRY_ENTRIES; e++) regs.retry_table[k][e] = ndb_reg_mirror::retry_reset_word(k, e);
+    old_word = regs.retry_table[1][0];
+    for (int uid = 1; uid <= 3; uid++) void'(retry_check_job(sb, uid, 1, J_ROUND));
+    void'(regs.write(ndb_reg_mirror::retry_addr(1, 0), 32'h0000_0503, 0));
+    sb.retry_written(1, 0);
+    foreach (sb.jobs[j]) begin
+      if (sb.jobs[j].branches.size() != 1) begin
+        $display("ERROR: retry branch self-check: job %0d has %0d branches after the write, expected 1",
+                 sb.jobs[j].job.uid, sb.jobs[j].branches.size());
+        failures++;
+      end
+    end
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(sb.jobs[0], 32'h0000_0503), 10);
+    sb.on_request(retry_check_req(sb.jobs[1], old_word), 10);
+    if (sb.error_count != errors_before) begin
+      $display("ERROR: retry branch self-check: the new or the old entry 0 was refused: %s",
+               sb.first_error);
+      failures++;
+    end
+    if (sb.jobs[0].sent_word[0] != 32'h0000_0503 || sb.jobs[1].sent_word[0] != old_word ||
+        sb.jobs[0].branches.size() != 0 || sb.jobs[1].branches.size() != 0) begin
+      $display("ERROR: retry branch self-check: the requests did not settle the branches");
+      failures++;
+    end
+    $display("  a mix of the old and the new entry 0, which the scoreboard must refuse");
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(sb.jobs[2], 32'h0000_0003), 10);
+    if (sb.error_count == errors_before) begin
+      $display("ERROR: retry branch self-check: a mix of the old and the new entry 0 passed");
+      failures++;
+    end
+
+    // A hard retry deciding across a write: too many ones, every key 0, so entry 1 until
+    // entry 3 gets key -10, and entry 1 may also be copied after it was rewritten
+    $display("  hard retry choice across writes of entries 3 and 1");
+    p = retry_check_job(sb, 4, 1, J_DECIDE);
+    p.have_ones = 1;
+    p.last_ones = HALF_CELLS + 1000;
+    p.last_key = 0;
+    regs.retry_ctrl = 32'h0010_0009;
+    o = new();
+    o.kind = O_NEXT;
+    o.next_chosen = 1;
+    o.next_index = 1;
+    o.next_word = regs.retry_table[1][1];
+    o.next_sense = 1;
+    o.table_name = "active";
+    o.rec_mask = '1;
+    p.candidates.push_back(o);
+    void'(regs.write(ndb_reg_mirror::retry_addr(1, 3), 32'h0000_0A00, 20));
+    sb.retry_written(1, 3);
+    void'(regs.write(ndb_reg_mirror::retry_addr(1, 1), 32'h0000_0202, 30));
+    sb.retry_written(1, 1);
+    if (p.candidates.size() != 3) begin
+      $display("ERROR: retry branch self-check: %0d candidates after the writes, expected 3",
+               p.candidates.size());
+      failures++;
+    end
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, 32'h0000_0A00), 40);
+    if (sb.error_count != errors_before || p.retry_index != 3 || p.sent_word[1] != 32'h0000_0A00) begin
+      $display("ERROR: retry branch self-check: the new choice, entry 3, gave entry %0d: %s",
+               p.retry_index, sb.first_error);
+      failures++;
+    end
+
+    // Bytes of an absent threshold and a QLC read
+    $display("  an offset on an absent threshold and a QLC read, which the scoreboard must refuse");
+    p = retry_check_job(sb, 5, 0, J_ROUND);
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, regs.retry_table[0][0] | 32'h0000_0100), 50);
+    if (sb.error_count == errors_before) begin
+      $display("ERROR: retry branch self-check: a lower-page read with a threshold 1 offset passed");
+      failures++;
+    end
+    p = retry_check_job(sb, 6, 2, J_ROUND);
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, regs.retry_table[2][0], 1), 50);
+    if (sb.error_count == errors_before) begin
+      $display("ERROR: retry branch self-check: a read with rd_req_qlc set passed");
+      failures++;
+    end
+
+    regs.retry_table = saved_table;
+    regs.retry_before = saved_before;
+    regs.retry_time = saved_time;
+    regs.retry_ctrl = saved_ctrl;
+    return failures;
+  endfunction
+
 endpackage
