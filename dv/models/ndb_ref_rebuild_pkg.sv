@@ -490,7 +490,8 @@ package ndb_ref_rebuild_pkg;
     // Escalation words 10 and 11 against the model; the rest of the report is
     // compared by the scoreboard, so these two are masked there after this check
     function void check_report(ndb_job_pred p, const ref bit [31:0] words[REPORT_WORDS],
-                               ref bit [31:0] want[REPORT_WORDS], ref bit [31:0] masks[REPORT_WORDS]);
+                               ref bit [31:0] want[REPORT_WORDS],
+                               ref bit [31:0] masks[REPORT_WORDS]);
       ndb_rb_pred rb = rebuild_of(p);
       bit [15:0] passed = words[10][15:0];
       bit [15:0] failed = words[10][31:16];

@@ -1419,14 +1419,15 @@ package ndb_scoreboard_pkg;
     // Three first reads of middle pages, entry 0 written after they were accepted
     $display("  first reads across a write of entry 0");
     for (int k = 0; k < PAGE_KINDS; k++)
-      for (int e = 0; e < RETRY_ENTRIES; e++) regs.retry_table[k][e] = ndb_reg_mirror::retry_reset_word(k, e);
+      for (int e = 0; e < RETRY_ENTRIES; e++)
+        regs.retry_table[k][e] = ndb_reg_mirror::retry_reset_word(k, e);
     old_word = regs.retry_table[1][0];
     for (int uid = 1; uid <= 3; uid++) void'(retry_check_job(sb, uid, 1, J_ROUND));
     void'(regs.write(ndb_reg_mirror::retry_addr(1, 0), 32'h0000_0503, 0));
     sb.retry_written(1, 0);
     foreach (sb.jobs[j]) begin
       if (sb.jobs[j].branches.size() != 1) begin
-        $display("ERROR: retry branch self-check: job %0d has %0d branches after the write, expected 1",
+        $display("ERROR: retry branch self-check: job %0d has %0d branches after the write",
                  sb.jobs[j].job.uid, sb.jobs[j].branches.size());
         failures++;
       end
@@ -1480,7 +1481,8 @@ package ndb_scoreboard_pkg;
     end
     errors_before = sb.error_count;
     sb.on_request(retry_check_req(p, 32'h0000_0A00), 40);
-    if (sb.error_count != errors_before || p.retry_index != 3 || p.sent_word[1] != 32'h0000_0A00) begin
+    if (sb.error_count != errors_before || p.retry_index != 3 ||
+        p.sent_word[1] != 32'h0000_0A00) begin
       $display("ERROR: retry branch self-check: the new choice, entry 3, gave entry %0d: %s",
                p.retry_index, sb.first_error);
       failures++;
@@ -1492,7 +1494,7 @@ package ndb_scoreboard_pkg;
     errors_before = sb.error_count;
     sb.on_request(retry_check_req(p, regs.retry_table[0][0] | 32'h0000_0100), 50);
     if (sb.error_count == errors_before) begin
-      $display("ERROR: retry branch self-check: a lower-page read with a threshold 1 offset passed");
+      $display("ERROR: retry branch self-check: a lower-page read with threshold 1 passed");
       failures++;
     end
     p = retry_check_job(sb, 6, 2, J_ROUND);

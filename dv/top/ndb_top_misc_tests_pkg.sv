@@ -1213,7 +1213,8 @@ package ndb_top_misc_tests_pkg;
       $display("[%0t] dp_errors: history report word 11 %h, round 0 record %h_%h", $time,
                words[11], words[13], words[12]);
 
-      // The bad record's content, offsets included, is not specified; every other word is checked as usual
+      // The bad record's content, offsets included, is not specified; every other word is
+      // checked as usual
       words[11][0] = 0;
       words[12] = p.rec[0][31:0];
       words[13] = p.rec[0][63:32];

@@ -805,7 +805,8 @@ package ndb_top_random_tests_pkg;
             $sformatf(
             "ESC_TAIL reads %0d after firmware freed up to %0d", value[4:0], env.fw.esc_head));
       for (int kind = 0; kind < PAGE_KINDS; kind++)
-        for (int e = 0; e < RETRY_ENTRIES; e++) env.fw.check_reg(ndb_reg_mirror::retry_addr(kind, e));
+        for (int e = 0; e < RETRY_ENTRIES; e++)
+          env.fw.check_reg(ndb_reg_mirror::retry_addr(kind, e));
       env.fw.check_reg(R_CTRL);
       env.fw.check_reg(R_ITER_CAP);
       env.fw.check_reg(R_OFFSETS);

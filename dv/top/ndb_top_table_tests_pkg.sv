@@ -723,7 +723,7 @@ package ndb_top_table_tests_pkg;
       return read_round(job, word, 4);
     endfunction
 
-    // Read of a job with the offsets of a retry entry and a sense count, as the die model returns it
+    // Read of a job with a retry entry's offsets and a sense count, as the die model returns it
     function ndb_round_log read_round(ndb_job job, bit [31:0] word, int sense);
       ndb_round_log log = new();
       int offsets[THRESHOLDS];

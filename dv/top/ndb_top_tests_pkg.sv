@@ -540,7 +540,8 @@ package ndb_top_tests_pkg;
     // Every retry entry against the mirror
     task check_retry_table();
       for (int kind = 0; kind < PAGE_KINDS; kind++)
-        for (int e = 0; e < RETRY_ENTRIES; e++) env.fw.check_reg(ndb_reg_mirror::retry_addr(kind, e));
+        for (int e = 0; e < RETRY_ENTRIES; e++)
+          env.fw.check_reg(ndb_reg_mirror::retry_addr(kind, e));
     endtask
 
     // Run the ladder of a job on the model alone, with the tables now active,
