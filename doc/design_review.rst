@@ -8,7 +8,8 @@ second review of the architecture added the cases S1 to S6, a review of the LLR
 unit and the corrected mode added A1 to A7, and the review of the unit layout
 constraints and of four-level soft input added R14, R15 and A8, a review
 of the four-level register-transfer logic added R16, and the top-level
-counter and data-path error tests added R17 and R18. Each finding below was
+counter and data-path error tests added R17 and R18. The review of
+per-threshold read offsets added R19 and R21 to R23. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -182,3 +183,23 @@ not covered yet.
      - Serious
      - The sequencer raises a data-path error event for every event whose descriptor, or whose job control word after acceptance, fails its check. The unused ingress source of the data-path error events is now the sequencer's.
      - ``top_dp_job_table`` in both builds, failing on the logic before the fix, and ``seq_desc_err``, which counts the sequencer's data-path error events (mutant row 51).
+   * - R19
+     - Retry entries ranked by the plain sum of their offsets steer against the ones count. A page's read thresholds alternate between 1-to-0 and 0-to-1, so raising threshold 0 adds ones and raising threshold 1 takes them away. Entries {+8, 0, 0, 0} and {0, +8, 0, 0} have the same sum and opposite effects, and under retention the ones count of an upper page falls, so the plain-sum rule looks among entries that move the page the wrong way.
+     - Serious
+     - Entries are ranked by a key that adds the offsets of thresholds 0 and 2 and subtracts those of 1 and 3. An entry whose key equals the last key lies on neither side. On a page with one threshold the key is the offset, so the choice is the one-offset rule exactly.
+     - ``est_stats`` and ``est_stats_seed6`` (every choice against an independent model of the rule, ties included, and the one-offset rule on lower pages), and ``top_tlc_per_threshold`` in both builds (an upper page under retention recovered at a per-threshold entry that the rule reaches, and a uniform table that does not recover it).
+   * - R21
+     - One read port on the retry table forces a search: the choice needs the keys of up to 16 entries, and reading them one at a time is a 16-cycle walk, while the entries and keys of all page kinds held as one array would pass the size limit for flops.
+     - Minor
+     - Entries stay register flops, and each entry's key is computed when the entry is written and kept in a flop array of its own, which presents a page kind's 16 keys at once. The estimator compares them in one stage and reads only the chosen entry in the next.
+     - ``regs`` (keys on the port after every write), ``est_stats`` (choices against the model, an entry rewritten between the key stage and the entry read) and ``make synth`` for the timing.
+   * - R22
+     - "Level" named both a sense level of a soft read and a threshold of a page, so a four-level read of an upper page has a level 3 and a threshold 3 that are different things.
+     - Minor
+     - A page's thresholds are read thresholds 0 to 3, counted upward, and "level" names only sense levels.
+     - None needed beyond the specification's wording (*Decoding and recovery specification*, section *Cells and pages*).
+   * - R23
+     - The claim that the reset values keep the behaviour of a block with one offset per read was too wide. A read now carries four offsets and a cell-type flag, and a round record carries its entry index in place of its offset, so firmware and channel models written for one offset read other fields.
+     - Minor
+     - The claim is limited to the offsets and order of reads on a lower page, and the interface specification gives the new request, record and report layouts.
+     - Every earlier top-level test passes against the new layouts, and ``top_offsets_report`` checks every word of a report with per-threshold entries.
