@@ -33,10 +33,10 @@ module ndb_regs
     output logic                  irq,
 
     // Settings and tables for the units
-    output cfg_t         cfg,
-    output retry_table_t retry_table,
+    output cfg_t cfg,
 
-    // Table and ring windows
+    // Retry table, table and ring windows
+    ndb_retry_if.regs retry,
     ndb_tbl_if.regs    tbl,
     ndb_esc_rd_if.regs esc_rd,
 
@@ -76,7 +76,7 @@ module ndb_regs
   // Window bases, as the address bits above each window
   localparam logic [9:0] CounterPage = 10'h004;
   localparam logic [11:0] CorePage = 12'h014;
-  localparam logic [9:0] RetryPage = 10'h010;
+  localparam logic [7:0] RetryPage = 8'h04;
   localparam logic [4:0] TablePage = 5'h01;
   localparam logic [3:0] RingPage = 4'h1;
 
@@ -159,20 +159,6 @@ module ndb_regs
     BUS_DONE
   } bus_state_e;
 
-  // Reset offsets of the retry table: 0, -4, 4, -8, 8 and so on
-  function automatic retry_table_t retry_reset();
-    retry_table_t table_value;
-    for (int page = 0; page < PAGE_TYPES; page++) begin
-      for (int entry = 0; entry < RETRY_ENTRIES; entry++) begin
-        int magnitude = 4 * ((entry + 1) / 2);
-        table_value[page][entry] = OFFSET_W'((entry % 2 == 1) ? -magnitude : magnitude);
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam retry_table_t RetryReset = retry_reset();
-
   bus_state_e                                bus_state_q;
   target_e                                   target;
   target_e                                   target_q;
@@ -202,9 +188,9 @@ module ndb_regs
   logic                                      ring_hit;
   logic            [           CounterW-1:0] event_read;
   logic            [           CounterW-1:0] core_read;
-  logic            [                    1:0] retry_page;
-  logic            [         APB_DATA_W-1:0] retry_value;
-  logic            [                    1:0] retry_word;
+  page_kind_t                                retry_kind;
+  logic            [      RETRY_INDEX_W-1:0] retry_entry;
+  read_offsets_t                             retry_value;
 
   logic            [              CtrlW-1:0] ctrl_q;
   logic            [           IterCapW-1:0] iter_cap_q;
@@ -219,7 +205,6 @@ module ndb_regs
   logic            [       RING_INDEX_W-1:0] cpl_size_q;
   logic            [       RING_INDEX_W-1:0] cpl_head_q;
   logic            [             ESC_ID_W:0] esc_head_q;
-  retry_table_t                              retry_table_q;
 
   logic            [       RING_INDEX_W-1:0] cpl_tail_prev_q;
   logic                                      cpl_phase_q;
@@ -267,18 +252,10 @@ module ndb_regs
     end
   end
   assign counter_hit = (addr_q[15:6] == CounterPage) && (int'(addr_q[5:2]) < NumEventCounters);
-  assign core_hit    = (addr_q[15:4] == CorePage) && (int'(addr_q[3]) < NUM_CORES);
-  assign retry_page  = addr_q[5:4];
-  assign retry_word  = addr_q[3:2];
-  assign retry_hit   = (addr_q[15:6] == RetryPage) && (int'(retry_page) < PAGE_TYPES);
-
-  // Select the retry register without indexing past the three page types
-  always_comb begin
-    retry_value = '0;
-    for (int page = 0; page < PAGE_TYPES; page++) begin
-      if (int'(retry_page) == page) retry_value = retry_table_q[page][4*retry_word+:4];
-    end
-  end
+  assign core_hit = (addr_q[15:4] == CorePage) && (int'(addr_q[3]) < NUM_CORES);
+  assign retry_kind = addr_q[7:6];
+  assign retry_entry = addr_q[5:2];
+  assign retry_hit = (addr_q[15:8] == RetryPage) && (int'(retry_kind) < PAGE_KINDS);
   assign table_hit = (addr_q[15:11] == TablePage) && (int'(addr_q[10:3]) < NumTables);
   assign table4_offset = addr_q[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
   assign table4_hit = (addr_q >= AddrLlrTable4)
@@ -506,15 +483,17 @@ module ndb_regs
     end
   end
 
-  // Update the retry table
-  always_ff @(posedge clk) begin
-    if (!rst_n) retry_table_q <= RetryReset;
-    else if (reg_write && retry_hit) begin
-      for (int page = 0; page < PAGE_TYPES; page++) begin
-        if (int'(retry_page) == page) retry_table_q[page][4*retry_word+:4] <= pwdata;
-      end
-    end
-  end
+  // Keep the retry entries and their keys
+  ndb_regs_retry u_retry (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(reg_write && retry_hit),
+      .kind (retry_kind),
+      .entry(retry_entry),
+      .wdata(pwdata),
+      .rdata(retry_value),
+      .retry(retry)
+  );
 
   // Send a commit of a table in range
   assign commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumWideTables)
@@ -675,7 +654,5 @@ module ndb_regs
   assign cfg.cpl_size = cpl_size_q;
   assign cfg.cpl_head = cpl_head_q;
   assign cfg.esc_head = esc_head_q;
-
-  assign retry_table = retry_table_q;
 
 endmodule

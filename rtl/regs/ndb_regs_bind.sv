@@ -20,3 +20,17 @@ bind ndb_regs ndb_regs_checker u_regs_checker (
     .tbl_req_wdata(tbl.req_wdata),
     .esc_req_valid(esc_rd.req_valid)
 );
+
+bind ndb_regs_retry ndb_regs_retry_checker u_retry_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .offsets   (offsets),
+    .keys      (keys),
+    .kind      (kind),
+    .rdata     (rdata),
+    .key_kind  (retry.key_kind),
+    .kind_keys (retry.keys),
+    .rd_kind   (retry.rd_kind),
+    .rd_offsets(retry.rd_offsets),
+    .first     (retry.first)
+);

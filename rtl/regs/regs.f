@@ -1,2 +1,3 @@
 ndb_regs_counter.sv
+ndb_regs_retry.sv
 ndb_regs.sv
