@@ -1,4 +1,5 @@
 ../../../rtl/pkg/ndb_pkg.sv
+../../../rtl/if/ndb_retry_if.sv
 ../../../rtl/if/ndb_tbl_if.sv
 ../../../rtl/if/ndb_esc_rd_if.sv
 -F ../../../rtl/regs/regs.f

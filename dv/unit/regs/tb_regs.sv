@@ -13,6 +13,9 @@ module tb_regs;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int JobCounters = 16;
   localparam int IrqBits = 7;
+  localparam int RetryKinds = 3;
+  localparam int RetryEntries = 16;
+  localparam logic [15:0] RETRY_BASE = 16'h400;
 
   // Access types of the register map
   typedef enum int {
@@ -44,11 +47,11 @@ module tb_regs;
   logic irq;
 
   cfg_t cfg;
-  retry_table_t retry_table;
   logic [RING_INDEX_W-1:0] cpl_tail = '0;
   logic [ESC_ID_W:0] esc_tail = '0;
   events_t events = '0;
 
+  ndb_retry_if retry_if ();
   ndb_tbl_if tbl ();
   ndb_esc_rd_if esc_rd ();
 
@@ -78,7 +81,7 @@ module tb_regs;
       .pslverr(pslverr),
       .irq(irq),
       .cfg(cfg),
-      .retry_table(retry_table),
+      .retry(retry_if.regs),
       .tbl(tbl.regs),
       .esc_rd(esc_rd.regs),
       .cpl_tail(cpl_tail),
@@ -112,16 +115,46 @@ module tb_regs;
       .cycle(cycle)
   );
 
-  // Model: the register map as the specification gives it
-  function automatic logic [7:0] retry_reset_entry(int entry);
-    int magnitude = 4 * ((entry + 1) / 2);
-    return 8'((entry % 2 == 1) ? -magnitude : magnitude);
+  // Model: the retry table as the specification gives it. A kind has one,
+  // two or four read thresholds, one byte each from the low byte up.
+  function automatic int kind_thresholds(int kind);
+    return (kind == 0) ? 1 : (kind == 1) ? 2 : 4;
   endfunction
 
-  function automatic logic [31:0] retry_reset_word(int word);
-    logic [31:0] value;
-    for (int b = 0; b < 4; b++) value[8*b+:8] = retry_reset_entry(4 * (word % 4) + b);
+  function automatic logic [31:0] kind_mask(int kind);
+    return (kind_thresholds(kind) == 4) ?
+        32'hFFFF_FFFF : (32'h1 << (8 * kind_thresholds(kind))) - 1;
+  endfunction
+
+  function automatic logic [15:0] retry_addr(int kind, int entry);
+    return 16'(int'(RETRY_BASE) + 64 * kind + 4 * entry);
+  endfunction
+
+  // Entry e holds (-1)^e x 4 x ceil(e / 2) on every threshold of its kind
+  function automatic logic [31:0] retry_reset_word(int kind, int entry);
+    int r = 4 * ((entry + 1) / 2);
+    logic [31:0] value = '0;
+    if (entry % 2 == 1) r = -r;
+    for (int k = 0; k < kind_thresholds(kind); k++) value[8*k+:8] = 8'(r);
     return value;
+  endfunction
+
+  // Key: o0 - o1 + o2 - o3 over the thresholds of the kind
+  function automatic int retry_key_of(int kind, logic [31:0] word);
+    int key = 0;
+    for (int k = 0; k < kind_thresholds(kind); k++) begin
+      int offset = int'($signed(word[8*k+:8]));
+      key += (k % 2 == 0) ? offset : -offset;
+    end
+    return key;
+  endfunction
+
+  logic [31:0] retry_model[RetryKinds][RetryEntries];
+
+  function automatic void retry_model_reset();
+    for (int p = 0; p < RetryKinds; p++) begin
+      for (int e = 0; e < RetryEntries; e++) retry_model[p][e] = retry_reset_word(p, e);
+    end
   endfunction
 
   reg_spec_t regs_model[$];
@@ -162,9 +195,11 @@ module tb_regs;
     for (int c = 0; c < 2 * NUM_CORES; c++) begin
       regs_model.push_back('{$sformatf("CORE_COUNTER%0d", c), 16'(16'h140 + 4 * c), ACC_RO, 0, 0});
     end
-    for (int w = 0; w < 12; w++) begin
-      regs_model.push_back('{$sformatf("RETRY_TABLE%0d", w), 16'(16'h400 + 4 * w), ACC_RW,
-                           retry_reset_word(w), 32'hFFFF_FFFF});
+    for (int p = 0; p < RetryKinds; p++) begin
+      for (int e = 0; e < RetryEntries; e++) begin
+        regs_model.push_back('{$sformatf("RETRY_TABLE kind %0d entry %0d", p, e), retry_addr(p, e),
+                             ACC_RW, retry_reset_word(p, e), kind_mask(p)});
+      end
     end
   endfunction
 
@@ -399,14 +434,192 @@ module tb_regs;
       harness.fail("cfg retry/timeout");
     if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40)
       harness.fail("cfg cpl size/erased");
-    for (int p = 0; p < PAGE_TYPES; p++) begin
-      for (int e = 0; e < RETRY_ENTRIES; e++) begin
-        if (retry_table[p][e] !== retry_reset_entry(e)) begin
+    retry_model_reset();
+    check_retry_port("reset");
+  endtask
+
+  // Check the retry table port against the model: the keys of every kind,
+  // every entry of every kind, and entry 0 of each kind. Kind 3 reads 0.
+  task automatic check_retry_port(string what);
+    for (int p = 0; p <= RetryKinds; p++) begin
+      retry_if.key_kind = 2'(p);
+      #1;
+      for (int e = 0; e < RetryEntries; e++) begin
+        int expected = (p < RetryKinds) ? retry_key_of(p, retry_model[p][e]) : 0;
+        if (int'(retry_if.keys[e]) != expected) begin
           harness.fail($sformatf(
-                       "retry table output [%0d][%0d] = %0d", p, e, $signed(retry_table[p][e])));
+                       "%s: key of kind %0d entry %0d = %0d, expected %0d",
+                       what,
+                       p,
+                       e,
+                       int'(retry_if.keys[e]),
+                       expected
+                       ));
+        end
+      end
+      for (int e = 0; e < RetryEntries; e++) begin
+        logic [31:0] expected = (p < RetryKinds) ? retry_model[p][e] : '0;
+        retry_if.rd_kind  = 2'(p);
+        retry_if.rd_entry = 4'(e);
+        #1;
+        if (retry_if.rd_offsets !== expected) begin
+          harness.fail($sformatf(
+                       "%s: offsets of kind %0d entry %0d = 0x%08h, expected 0x%08h",
+                       what,
+                       p,
+                       e,
+                       retry_if.rd_offsets,
+                       expected
+                       ));
         end
       end
     end
+    for (int p = 0; p < RetryKinds; p++) begin
+      if (retry_if.first[p] !== retry_model[p][0]) begin
+        harness.fail($sformatf(
+                     "%s: entry 0 of kind %0d = 0x%08h, expected 0x%08h",
+                     what,
+                     p,
+                     retry_if.first[p],
+                     retry_model[p][0]
+                     ));
+      end
+    end
+  endtask
+
+  // Read every retry register back with one wait state each
+  task automatic check_retry_reads(string what);
+    logic [31:0] data;
+    bit error;
+    int waits;
+    for (int p = 0; p < RetryKinds; p++) begin
+      for (int e = 0; e < RetryEntries; e++) begin
+        apb(1'b0, retry_addr(p, e), '0, data, error, waits);
+        if (error || data !== retry_model[p][e]) begin
+          harness.fail($sformatf(
+                       "%s: kind %0d entry %0d read 0x%08h%s, expected 0x%08h",
+                       what,
+                       p,
+                       e,
+                       data,
+                       error ? " with PSLVERR" : "",
+                       retry_model[p][e]
+                       ));
+        end
+        if (waits != 1) harness.fail($sformatf("%s: retry read with %0d wait states", what, waits));
+      end
+    end
+  endtask
+
+  // Write one retry entry and follow the model
+  task automatic retry_write(int kind, int entry, logic [31:0] value, string what);
+    logic [31:0] data;
+    bit error;
+    int waits;
+    apb(1'b1, retry_addr(kind, entry), value, data, error, waits);
+    if (error)
+      harness.fail($sformatf("%s: retry write of kind %0d entry %0d got PSLVERR", what, kind, entry
+                   ));
+    if (waits != 1) harness.fail($sformatf("%s: retry write with %0d wait states", what, waits));
+    retry_model[kind][entry] = value & kind_mask(kind);
+  endtask
+
+  // Watch the chosen entry on the port: its key is always the key of the
+  // offsets shown beside it, so an entry and its key never change apart
+  bit retry_watch = 1'b0;
+  int retry_watch_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && retry_watch && retry_if.key_kind == retry_if.rd_kind && retry_if.rd_kind < 2'd3)
+    begin
+      int expected;
+      expected = retry_key_of(int'(retry_if.rd_kind), retry_if.rd_offsets);
+      retry_watch_cycles++;
+      if (int'(retry_if.keys[retry_if.rd_entry]) != expected) begin
+        harness.fail($sformatf(
+                     "kind %0d entry %0d shows key %0d beside offsets 0x%08h (key %0d)",
+                     retry_if.rd_kind,
+                     retry_if.rd_entry,
+                     int'(retry_if.keys[retry_if.rd_entry]),
+                     retry_if.rd_offsets,
+                     expected
+                     ));
+      end
+    end
+  end
+
+  // Test: retry entries written with absent bytes set, read back, and seen on
+  // the table port
+  task automatic test_retry_table();
+    $display("[retry] writes with absent thresholds set, read-back and table port");
+    for (int p = 0; p < RetryKinds; p++) begin
+      for (int e = 0; e < RetryEntries; e++) begin
+        logic [31:0] value = $urandom();
+        // Set every byte, so the absent ones are never 0 in the write
+        for (int k = 0; k < 4; k++) if (value[8*k+:8] == 8'h00) value[8*k+:8] = 8'h5A;
+        retry_write(p, e, value, "retry fill");
+      end
+    end
+    check_retry_reads("retry fill");
+    check_retry_port("retry fill");
+
+    // Keys at the ends of their range
+    $display("[retry] keys at the ends of their range");
+    retry_write(0, 3, 32'hFFFF_FF80, "key range");
+    retry_write(0, 4, 32'h0000_007F, "key range");
+    retry_write(1, 5, 32'h1234_807F, "key range");
+    retry_write(1, 6, 32'h0000_7F80, "key range");
+    retry_write(2, 7, 32'h807F_807F, "key range");
+    retry_write(2, 8, 32'h7F80_7F80, "key range");
+    if (retry_key_of(2, retry_model[2][7]) != 510 || retry_key_of(2, retry_model[2][8]) != -510)
+      harness.fail("key range model");
+    check_retry_port("key range");
+
+    // An entry and its key change in the same cycle
+    $display("[retry] entry and key change together");
+    retry_watch = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      int p = $urandom_range(0, RetryKinds - 1);
+      int e = $urandom_range(0, RetryEntries - 1);
+      logic [31:0] value = $urandom();
+      retry_if.key_kind = 2'(p);
+      retry_if.rd_kind = 2'(p);
+      retry_if.rd_entry = 4'(e);
+      // Change at least one present threshold
+      value[7:0] = retry_model[p][e][7:0] ^ 8'(1 + $urandom_range(0, 254));
+      retry_write(p, e, value, "retry change");
+      if (retry_if.rd_offsets !== retry_model[p][e] || int'(retry_if.keys[e]) != retry_key_of(
+              p, retry_model[p][e]
+          )) begin
+        harness.fail($sformatf("kind %0d entry %0d not on the port after its write", p, e));
+      end
+    end
+    retry_watch = 1'b0;
+    // Every write spans at least three falling edges
+    if (retry_watch_cycles < 3 * 60) begin
+      harness.fail($sformatf("entry watch ran %0d cycles only", retry_watch_cycles));
+    end
+    check_retry_reads("retry change");
+    check_retry_port("retry change");
+  endtask
+
+  // Test: the addresses past the retry table are not mapped
+  task automatic test_retry_unmapped();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int holes = 0;
+    $display("[retry] PSLVERR from 0x4C0 to 0x7FC");
+    for (int addr = 16'h4C0; addr <= 16'h7FC; addr += 4) begin
+      apb(1'b0, 16'(addr), '0, data, error, waits);
+      if (!error || data !== '0) harness.fail($sformatf("read of unmapped 0x%03h", addr));
+      apb(1'b1, 16'(addr), 32'hFFFF_FFFF, data, error, waits);
+      if (!error) harness.fail($sformatf("write of unmapped 0x%03h without PSLVERR", addr));
+      holes++;
+    end
+    if (holes != 208) harness.fail($sformatf("%0d addresses past the retry table", holes));
+    check_retry_reads("after unmapped writes");
+    check_retry_port("after unmapped writes");
   endtask
 
   // Test: access type of every register
@@ -478,10 +691,6 @@ module tb_regs;
     if (int'(cfg.esc_head) != (32'h35 % (2 * NUM_ESC_ENTRIES))) harness.fail("cfg esc head");
     expect_write_ok(16'h01C, 32'h0123_0004, "RETRY_CTRL");
     if (cfg.ones_margin !== 16'h0123 || cfg.retry_count !== 4'd4) harness.fail("cfg retry ctrl");
-    expect_write_ok(16'h400 + 16 * 2 + 4, 32'h80FF_017F, "RETRY_TABLE");
-    if (retry_table[2][4] !== 8'h7F || retry_table[2][5] !== 8'h01 || retry_table[2][6] !== 8'hFF
-        || retry_table[2][7] !== 8'h80)
-      harness.fail("retry table output after write");
   endtask
 
   // Test: writes of 10 to 15 store 9
@@ -503,8 +712,8 @@ module tb_regs;
         16'h0FC,
         16'h150,
         16'h3FC,
-        16'h430,
-        16'h43C,
+        16'h4C0,
+        16'h4FC,
         16'h7FC,
         16'(16'h800 + 8 * NUM_TABLES),
         16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES),
@@ -1013,6 +1222,12 @@ module tb_regs;
   endtask
 
   initial begin
+    retry_if.key_kind = '0;
+    retry_if.rd_kind  = '0;
+    retry_if.rd_entry = '0;
+  end
+
+  initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
     build_model();
@@ -1025,6 +1240,8 @@ module tb_regs;
     test_cfg_outputs();
     test_retry_clamp();
     test_unmapped();
+    test_retry_table();
+    test_retry_unmapped();
     test_table_window();
     test_ring_window();
     test_back_to_back();
@@ -1046,6 +1263,9 @@ module tb_regs;
     test_table_after_reset();
     expect_read(16'h008, 32'h6, "CTRL after second reset");
     expect_read(16'h100, 32'h0, "counter after second reset");
+    retry_model_reset();
+    check_retry_reads("after second reset");
+    check_retry_port("after second reset");
 
     harness.finish("errors");
   end
