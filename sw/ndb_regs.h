@@ -163,16 +163,39 @@
 /* CNT_CLEAR */
 #define NDB_CNT_CLEAR_ALL         0x00000001u
 
-/* Retry table: 16 signed offsets per page type, four to a register */
+/* Page kinds, the page type of a TLC die */
 #define NDB_PAGE_LOWER            0u
 #define NDB_PAGE_MIDDLE           1u
 #define NDB_PAGE_UPPER            2u
+#define NDB_PAGE_KINDS            3u
+
+/* Read thresholds: one signed offset a threshold, threshold k in byte k of a
+ * retry register and of an escalation offset word */
+#define NDB_THRESHOLDS            4u
+#define NDB_THRESHOLD_SHIFT(threshold) (8u * (uint32_t)(threshold))
+#define NDB_THRESHOLD_MASK        0x000000FFu
+#define NDB_THRESHOLD_OFFSET(word, threshold) \
+  ((int8_t)(((uint32_t)(word) >> NDB_THRESHOLD_SHIFT(threshold)) & NDB_THRESHOLD_MASK))
+#define NDB_KIND_THRESHOLDS(kind) ((kind) == NDB_PAGE_LOWER ? 1u : (kind) == NDB_PAGE_MIDDLE ? 2u : 4u)
+
+/* Retry table: 16 entries a page kind, one register an entry. The bytes of
+ * thresholds that the kind does not have read 0 and are ignored on write. */
 #define NDB_RETRY_ENTRIES         16u
-#define NDB_RETRY_REG(page, entry) \
-  (NDB_RETRY_TABLE_BASE + 16u * (uint32_t)(page) + 4u * ((uint32_t)(entry) / 4u))
-#define NDB_RETRY_SHIFT(entry)    (8u * ((uint32_t)(entry) % 4u))
-#define NDB_RETRY_RESET(entry) \
+#define NDB_RETRY_KIND_BYTES      64u
+#define NDB_RETRY_TABLE_END       0x4C0u
+#define NDB_RETRY_REG(kind, entry) \
+  (NDB_RETRY_TABLE_BASE + NDB_RETRY_KIND_BYTES * (uint32_t)(kind) + 4u * (uint32_t)(entry))
+#define NDB_RETRY_KIND_MASK(kind) \
+  ((kind) == NDB_PAGE_LOWER ? 0x000000FFu : (kind) == NDB_PAGE_MIDDLE ? 0x0000FFFFu : 0xFFFFFFFFu)
+#define NDB_RETRY_RESET_OFFSET(entry) \
   ((int8_t)(((entry) % 2u) ? -(int)(4u * (((entry) + 1u) / 2u)) : (int)(4u * ((entry) / 2u))))
+#define NDB_RETRY_RESET(kind, entry) \
+  ((0x01010101u * (uint32_t)(uint8_t)NDB_RETRY_RESET_OFFSET(entry)) & NDB_RETRY_KIND_MASK(kind))
+
+/* Key of a retry entry as stored, from -510 to 510 */
+#define NDB_RETRY_KEY(word) \
+  ((int)NDB_THRESHOLD_OFFSET((word), 0u) - (int)NDB_THRESHOLD_OFFSET((word), 1u) + \
+   (int)NDB_THRESHOLD_OFFSET((word), 2u) - (int)NDB_THRESHOLD_OFFSET((word), 3u))
 
 /* Short LLR tables (sense counts 1 to 3): 8 signed 5-bit entries, indexed by
  * the soft bin, committed with bit 8 of LLR_COMMIT clear */
@@ -205,9 +228,9 @@
 #define NDB_LLR_RESET(sense, entry) \
   ((int8_t)((((entry) & 1u) ? -1 : 1) * (int)NDB_LLR_RESET_MAG((sense), ((uint32_t)(entry) >> 1))))
 
-/* Escalation ring: 64 words an entry, words 36 to 63 read 0 */
+/* Escalation ring: 64 words an entry, words 48 to 63 read 0 */
 #define NDB_ESC_ENTRY_BYTES       256u
-#define NDB_ESC_WORDS             36u
+#define NDB_ESC_WORDS             48u
 #define NDB_ESC_WORD(entry, word) \
   (NDB_ESC_RING_BASE + NDB_ESC_ENTRY_BYTES * (uint32_t)(entry) + 4u * (uint32_t)(word))
 
@@ -268,9 +291,11 @@
 #define NDB_RB_END_CHECK_FAILED   4u
 #define NDB_RB_END_NO_MEMBERS     5u
 
-/* Round record r occupies words 12 + 2r (bits 31:0) and 13 + 2r (bits 63:32) */
+/* Round record r occupies words 12 + 2r (bits 31:0) and 13 + 2r (bits 63:32),
+ * and the offsets that round r sent word 36 + r, threshold k in byte k */
 #define NDB_ESC_ROUNDS            12u
 #define NDB_ESC_WORD_ROUND(round) (12u + 2u * (uint32_t)(round))
+#define NDB_ESC_WORD_OFFSETS(round) (36u + (uint32_t)(round))
 
 /* Escalation reasons */
 #define NDB_ESC_LADDER_DONE       1u
@@ -279,9 +304,10 @@
 #define NDB_ESC_REBUILD_FAILED    4u
 #define NDB_ESC_DESC_ERR          5u
 
-/* Round record fields, as shifts and masks of the 64-bit record */
-#define NDB_REC_OFFSET_SHIFT      0
-#define NDB_REC_OFFSET_MASK       0x00000000000000FFull
+/* Round record fields, as shifts and masks of the 64-bit record. The entry
+ * of a soft read is that of the best round, and bits 7:4 read 0. */
+#define NDB_REC_ENTRY_SHIFT       0
+#define NDB_REC_ENTRY_MASK        0x000000000000000Full
 #define NDB_REC_SENSE_SHIFT       8
 #define NDB_REC_SENSE_MASK        0x0000000000000700ull
 #define NDB_REC_XFER_SHIFT        11
