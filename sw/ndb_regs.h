@@ -176,7 +176,8 @@
 #define NDB_THRESHOLD_MASK        0x000000FFu
 #define NDB_THRESHOLD_OFFSET(word, threshold) \
   ((int8_t)(((uint32_t)(word) >> NDB_THRESHOLD_SHIFT(threshold)) & NDB_THRESHOLD_MASK))
-#define NDB_KIND_THRESHOLDS(kind) ((kind) == NDB_PAGE_LOWER ? 1u : (kind) == NDB_PAGE_MIDDLE ? 2u : 4u)
+#define NDB_KIND_THRESHOLDS(kind) \
+  ((kind) == NDB_PAGE_LOWER ? 1u : (kind) == NDB_PAGE_MIDDLE ? 2u : 4u)
 
 /* Retry table: 16 entries a page kind, one register an entry. The bytes of
  * thresholds that the kind does not have read 0 and are ignored on write. */
