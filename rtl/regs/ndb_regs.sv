@@ -32,11 +32,11 @@ module ndb_regs
     output logic                  pslverr,
     output logic                  irq,
 
-    // Settings and tables for the units
+    // Settings for the units
     output cfg_t cfg,
 
-    // Retry table, table and ring windows
-    ndb_retry_if.regs retry,
+    // Retry table, LLR table and ring windows
+    ndb_retry_if.regs  retry,
     ndb_tbl_if.regs    tbl,
     ndb_esc_rd_if.regs esc_rd,
 
