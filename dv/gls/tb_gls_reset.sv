@@ -39,7 +39,8 @@ module tb_gls_reset;
   logic [      ROW_W-1:0] rd_req_row;
   logic [ CW_INDEX_W-1:0] rd_req_cw_index;
   logic [PAGE_TYPE_W-1:0] rd_req_page_type;
-  logic [   OFFSET_W-1:0] rd_req_offset;
+  logic                   rd_req_qlc;
+  logic [  OFFSETS_W-1:0] rd_req_offsets;
   logic [    SENSE_W-1:0] rd_req_sense_count;
   logic                   rd_credit;
 
@@ -110,7 +111,8 @@ module tb_gls_reset;
       .rd_req_row        (rd_req_row),
       .rd_req_cw_index   (rd_req_cw_index),
       .rd_req_page_type  (rd_req_page_type),
-      .rd_req_offset     (rd_req_offset),
+      .rd_req_qlc        (rd_req_qlc),
+      .rd_req_offsets    (rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
       .rd_credit         (rd_credit),
       .rd_rsp_valid      (rd_rsp_valid),
@@ -186,7 +188,7 @@ module tb_gls_reset;
   };
 
   // Data outputs, reported but not required to be known
-  logic [TAG_W+DIE_W+ROW_W+CW_INDEX_W+PAGE_TYPE_W+OFFSET_W+SENSE_W-1:0] request_data;
+  logic [TAG_W+DIE_W+ROW_W+CW_INDEX_W+PAGE_TYPE_W+1+OFFSETS_W+SENSE_W-1:0] request_data;
   logic [AXI_ID_W+AXI_ADDR_W+8+3+2+4+3-1:0] address_data;
   logic [AXI_DATA_W+AXI_STRB_W:0] write_data;
   assign request_data = {
@@ -195,7 +197,8 @@ module tb_gls_reset;
     rd_req_row,
     rd_req_cw_index,
     rd_req_page_type,
-    rd_req_offset,
+    rd_req_qlc,
+    rd_req_offsets,
     rd_req_sense_count
   };
   assign address_data = {

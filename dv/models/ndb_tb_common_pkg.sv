@@ -278,7 +278,8 @@ package ndb_tb_common_pkg;
     bit          [23:0] row;
     bit          [ 1:0] cw_index;
     bit          [ 1:0] page_type;
-    byte                offset;
+    bit                 qlc;
+    byte                offsets     [4];  // by read threshold
     int                 sense_count;
     longint             time_sent;
   endclass

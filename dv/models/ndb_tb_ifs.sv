@@ -44,7 +44,8 @@ interface ndb_tb_chan_if (
   logic [      ROW_W-1:0] req_row;
   logic [ CW_INDEX_W-1:0] req_cw_index;
   logic [PAGE_TYPE_W-1:0] req_page_type;
-  logic [   OFFSET_W-1:0] req_offset;
+  logic                   req_qlc;
+  logic [  OFFSETS_W-1:0] req_offsets;
   logic [    SENSE_W-1:0] req_sense_count;
   logic                   credit;
 
