@@ -15,6 +15,10 @@ package ndb_nand_model_pkg;
   // accuracy study chose them
   localparam real WINDOWS4[3] = '{0.16, 0.35, 0.64};
 
+  // Offsets of one read, indexed by read threshold
+  localparam int THRESHOLDS = 4;
+  typedef int offsets_t[THRESHOLDS];
+
   // Noise and drift of one die
   class ndb_die_profile;
     real sigma;  // programmed states, DAC steps
@@ -201,20 +205,43 @@ package ndb_nand_model_pkg;
       return $rtoi(shift * VT_SCALE + 1000000.5) - 1000000;
     endfunction
 
-    // Sense one page at an offset, returning sense_count planes
-    function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page, int offset,
-                      int sense_count, ref plane_t planes[MAX_PLANES]);
+    // Read thresholds of a page type
+    function int thresholds_of(int page);
+      if (page == 0) return 1;
+      if (page == 1) return 2;
+      return 4;
+    endfunction
+
+    // State boundary of read threshold k of a page type
+    function int boundary_of(int page, int k);
+      if (page == 0) return 4;
+      if (page == 1) return (k == 0) ? 2 : 6;
+      return 2 * k + 1;
+    endfunction
+
+    // The same offset at every read threshold
+    function offsets_t uniform(int offset);
+      offsets_t offsets;
+      foreach (offsets[k]) offsets[k] = offset;
+      return offsets;
+    endfunction
+
+    // Sense one page with an offset per read threshold, returning sense_count
+    // planes. Offsets of thresholds that the page does not have are ignored.
+    function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
+                      int offsets[THRESHOLDS], int sense_count, ref plane_t planes[MAX_PLANES]);
       ndb_wordline wl;
-      int levels[$];
+      int edges[$];
       int shift[STATES];
       int window[1:3];
       bit [19:0] block_key = {die, row[23:8]};
       if (!has_line(die, row, cw_index)) return 0;
       wl = lines[key(die, row, cw_index)];
       for (int s = 0; s < STATES; s++) shift[s] = drift(s, die, block_key);
-      if (page == 0) levels = '{4};
-      else if (page == 1) levels = '{2, 6};
-      else levels = '{1, 3, 5, 7};
+
+      // Place each read threshold at its boundary moved by its own offset
+      for (int k = 0; k < thresholds_of(page); k++)
+      edges.push_back((threshold[boundary_of(page, k)] + offsets[k]) * VT_SCALE);
 
       // Pick the windows of the sense count, in eighths of a step
       if (sense_count == 4) window = delta4;
@@ -226,9 +253,8 @@ package ndb_nand_model_pkg;
           int v = wl.vt[n] + shift[wl.state[n]];
           bit h = 1;
           bit soft_bit[1:3] = '{1, 1, 1};
-          foreach (levels[k]) begin
-            int edge_vt = (threshold[levels[k]] + offset) * VT_SCALE;
-            int distance = v - edge_vt;
+          foreach (edges[k]) begin
+            int distance = v - edges[k];
             if (distance >= 0) h = !h;
             if (distance < 0) distance = -distance;
             for (int l = 1; l <= 3; l++) if (distance <= window[l]) soft_bit[l] = 0;
