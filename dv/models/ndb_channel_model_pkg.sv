@@ -233,6 +233,22 @@ package ndb_channel_model_pkg;
       return rounds.size() == 0 && streaming == null && responding == null;
     endfunction
 
+    // Every die is read as TLC, and the bytes of thresholds that the page lacks are sent as 0
+    function void check_cell_fields(ndb_read_req req);
+      if (req.qlc)
+        error($sformatf("request tag %02h for die %0d asks for a QLC read", req.tag, req.die));
+      for (int k = flash.thresholds_of(int'(req.page_type)); k < THRESHOLDS; k++) begin
+        if (req.offsets[k] != 0)
+          error($sformatf(
+                "request tag %02h on page type %0d sends offset %0d at absent threshold %0d",
+                req.tag,
+                req.page_type,
+                req.offsets[k],
+                k
+                ));
+      end
+    endfunction
+
     // Pick the fault of a new request, the plane it hits and the level a wrong level sends
     function fault_e choose_fault(ndb_read_req req, output longint late_delay, output int level,
                                   output int wrong_tuser);
@@ -300,6 +316,7 @@ package ndb_channel_model_pkg;
       ndb_chan_item target;
       int level;
       int wrong_tuser;
+      offsets_t offsets;
       round.id = next_id++;
       round.req = req;
       round.log = new();
@@ -313,12 +330,13 @@ package ndb_channel_model_pkg;
       round.planes_in = 0;
       round.response_ok_in = 0;
       round.timeout_time = req.time_sent + timeout_of(req.time_sent);
+      foreach (offsets[k]) offsets[k] = int'(req.offsets[k]);
       if (!flash.read(
               req.die,
               req.row,
               req.cw_index,
               req.page_type,
-              req.offset,
+              offsets,
               req.sense_count,
               round.log.planes
           )) begin
@@ -568,13 +586,15 @@ package ndb_channel_model_pkg;
         req.row = vif.req_row;
         req.cw_index = vif.req_cw_index;
         req.page_type = vif.req_page_type;
-        req.offset = byte'(vif.req_offset);
+        req.qlc = vif.req_qlc;
+        foreach (req.offsets[k]) req.offsets[k] = byte'(vif.req_offsets[8*k+:8]);
         req.sense_count = int'(vif.req_sense_count);
         req.time_sent = now - 1;
         req.uid = requests_seen;
         requests_seen++;
         if (unused_credits == 0) error("read request sent without a credit");
         else unused_credits--;
+        check_cell_fields(req);
         if (req.sense_count < 1 || req.sense_count > MAX_PLANES)
           error($sformatf("sense count %0d", req.sense_count));
         else start_round(req, now);
