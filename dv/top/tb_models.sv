@@ -13,10 +13,10 @@ module tb_models;
   ndb_reg_mirror regs;
   ndb_ref_model  model;
 
-  task automatic fail(string text);
+  function automatic void fail(string text);
     errors++;
     $display("ERROR: %s", text);
-  endtask
+  endfunction
 
   // A prediction for one job on a programmed page
   function automatic ndb_job_pred pred_for(int die, bit [23:0] row, int cw_index, int page,
@@ -44,10 +44,11 @@ module tb_models;
     log.req.row = row;
     log.req.cw_index = 2'(cw_index);
     log.req.page_type = 2'(page);
-    log.req.offset = byte'(offset);
+    foreach (log.req.offsets[k])
+    log.req.offsets[k] = (k < flash.thresholds_of(page)) ? byte'(offset) : 0;
     log.req.sense_count = 1;
     log.status = ST_OK;
-    void'(flash.read(4'(die), row, 2'(cw_index), page, offset, 1, log.planes));
+    void'(flash.read(4'(die), row, 2'(cw_index), page, flash.uniform(offset), 1, log.planes));
     return log;
   endfunction
 
@@ -62,7 +63,8 @@ module tb_models;
       log.req.row = p.job.row;
       log.req.cw_index = p.job.cw_index;
       log.req.page_type = p.job.page_type;
-      log.req.offset = byte'(p.next_offset);
+      foreach (log.req.offsets[k])
+      log.req.offsets[k] = (k < flash.thresholds_of(p.job.page_type)) ? byte'(p.next_offset) : 0;
       log.req.sense_count = p.next_sense;
       log.status = ST_OK;
       void'(flash.read(
@@ -70,7 +72,9 @@ module tb_models;
           p.job.row,
           p.job.cw_index,
           p.job.page_type,
-          p.next_offset,
+          flash.uniform(
+              p.next_offset
+          ),
           p.next_sense,
           log.planes
       ));
@@ -198,6 +202,209 @@ module tb_models;
     end
   endtask
 
+  // Page bit by state and state boundaries of each page type, from the page table
+  string page_bits[3] = '{"11110000", "11000011", "10011001"};
+  int page_thresholds[3] = '{1, 2, 4};
+  int page_boundaries[3][4] = '{'{4, 0, 0, 0}, '{2, 6, 0, 0}, '{1, 3, 5, 7}};
+
+  // Retention and sigma of the per-threshold figures, and the per-threshold
+  // entry of a TLC upper page that follows the drift of boundaries 1, 3, 5, 7
+  localparam real THRESHOLD_RETENTION = 64.0;
+  localparam real THRESHOLD_SIGMA = 10.0;
+  localparam int THRESHOLD_ENTRY[4] = '{-5, -23, -41, -59};
+
+  // Hard decoder limit on the raw bit error rate
+  localparam real HARD_LIMIT = 0.0036;
+
+  // Ones count and raw bit errors of a hard read, computed from the programmed
+  // states and the drift of the profile without the NAND model's read
+  function automatic void expected_read(ndb_wordline wl, int page, int offsets[4], real retention,
+                                        output int unsigned ones, output int unsigned errors);
+    int edges[$];
+    ones   = 0;
+    errors = 0;
+    for (int k = 0; k < page_thresholds[page]; k++)
+    edges.push_back((flash.threshold[page_boundaries[page][k]] + offsets[k]) * VT_SCALE);
+    for (int n = 0; n < CW_BITS; n++) begin
+      int s = wl.state[n];
+      int v = wl.vt[n] + int'($floor(-retention * real'(s) * VT_SCALE / 7.0 + 0.5));
+      int region = 0;
+      int read_state;
+      bit read_bit;
+      foreach (edges[k]) if (v >= edges[k]) region++;
+      read_state = (region == 0) ? 0 : page_boundaries[page][region-1];
+      read_bit   = page_bits[page][read_state] == "1";
+      ones += read_bit;
+      errors += read_bit != (page_bits[page][s] == "1");
+    end
+  endfunction
+
+  // Hard read on the NAND model, checked against the independent counts
+  function automatic int unsigned model_read(ndb_wordline wl, int page, int offsets[4],
+                                             real retention, output int unsigned ones);
+    plane_t planes[MAX_PLANES];
+    int unsigned errors;
+    int unsigned want_ones;
+    int unsigned want_errors;
+    void'(flash.read(wl.die, wl.row, wl.cw_index, page, offsets, 1, planes));
+    ones   = plane_ones(planes[0]);
+    errors = flash.hard_errors(wl.die, wl.row, wl.cw_index, page, planes[0]);
+    expected_read(wl, page, offsets, retention, want_ones, want_errors);
+    if (ones != want_ones || errors != want_errors)
+      fail($sformatf(
+           "page %0d offsets %0d %0d %0d %0d: %0d ones %0d errors, expected %0d and %0d",
+           page,
+           offsets[0],
+           offsets[1],
+           offsets[2],
+           offsets[3],
+           ones,
+           errors,
+           want_ones,
+           want_errors
+           ));
+    return errors;
+  endfunction
+
+  // Best uniform offset of a page, by a search over every offset
+  function automatic int unsigned best_uniform(ndb_wordline wl, int page, real retention,
+                                               output int best_offset);
+    int unsigned fewest = CW_BITS;
+    int unsigned ones;
+    best_offset = 0;
+    for (int offset = -128; offset <= 127; offset++) begin
+      int unsigned errors = model_read(wl, page, flash.uniform(offset), retention, ones);
+      if (errors < fewest) begin
+        fewest = errors;
+        best_offset = offset;
+      end
+    end
+    return fewest;
+  endfunction
+
+  // Offset of each read threshold of a page that follows the drift of its boundary
+  function automatic offsets_t drift_entry(int page, real retention);
+    offsets_t entry = flash.uniform(0);
+    for (int k = 0; k < page_thresholds[page]; k++) begin
+      int b = page_boundaries[page][k];
+      entry[k] = int'($floor(-retention * real'(2 * b - 1) / 14.0 + 0.5));
+    end
+    return entry;
+  endfunction
+
+  function automatic real rate(int unsigned errors);
+    return real'(errors) / real'(CW_BITS);
+  endfunction
+
+  // Reads with one offset per read threshold
+  task automatic check_threshold_offsets(const ref payload_t pages[3]);
+    bit [3:0] die = 7;
+    bit [23:0] row = 24'h000700;
+    ndb_wordline wl;
+    int unsigned ones_fresh;
+    int unsigned ones_zero;
+    int unsigned ones;
+    int unsigned fewest;
+    int unsigned drift_errors;
+    int best_offset;
+    offsets_t drift;
+    plane_t planes[MAX_PLANES];
+    plane_t clean[MAX_PLANES];
+
+    // Offsets of thresholds that a page lacks change nothing
+    $display("checking that absent thresholds are ignored");
+    flash.profile[die] = new(THRESHOLD_SIGMA, 0.0, 0.0);
+    flash.write_page(die, row, 0, pages[0], pages[1], pages[2]);
+    wl = flash.line(die, row, 0);
+    for (int page = 0; page < 2; page++) begin
+      offsets_t offsets = flash.uniform(0);
+      void'(flash.read(die, row, 0, page, offsets, 3, clean));
+      for (int k = flash.thresholds_of(page); k < 4; k++) offsets[k] = rng.range(-128, 127);
+      void'(flash.read(die, row, 0, page, offsets, 3, planes));
+      for (int l = 0; l < 3; l++)
+      for (int w = 0; w < COLUMNS; w++)
+      if (planes[l][w] != clean[l][w]) begin
+        fail($sformatf("page %0d level %0d changed with the offsets of absent thresholds", page, l
+             ));
+        break;
+      end
+    end
+
+    // Retention lowers the ones count of an upper page at offset 0
+    $display("checking the upper page ones count under retention %0.1f", THRESHOLD_RETENTION);
+    void'(model_read(wl, 2, flash.uniform(0), 0.0, ones_fresh));
+    flash.profile[die].retention = THRESHOLD_RETENTION;
+    void'(model_read(wl, 2, flash.uniform(0), THRESHOLD_RETENTION, ones_zero));
+    $display("  ones at offset 0: %0d fresh, %0d under retention", ones_fresh, ones_zero);
+    if (ones_zero >= ones_fresh) fail("retention did not lower the ones count of the upper page");
+
+    // Raising thresholds 0 and 2 adds ones and raising 1 and 3 takes them away
+    $display("checking the ones count against each raised threshold");
+    for (int k = 0; k < 4; k++) begin
+      offsets_t offsets = flash.uniform(0);
+      bit adds = (k % 2) == 0;
+      offsets[k] = 24;
+      void'(model_read(wl, 2, offsets, THRESHOLD_RETENTION, ones));
+      $display("  threshold %0d raised by 24: %0d ones against %0d", k, ones, ones_zero);
+      if (adds ? (ones <= ones_zero) : (ones >= ones_zero))
+        fail($sformatf(
+             "raising threshold %0d moved the ones count from %0d to %0d", k, ones_zero, ones));
+    end
+
+    // Best uniform offset against the drift entry
+    $display("checking uniform against per-threshold offsets");
+    fewest = best_uniform(wl, 2, THRESHOLD_RETENTION, best_offset);
+    drift = drift_entry(2, THRESHOLD_RETENTION);
+    drift_errors = model_read(wl, 2, drift, THRESHOLD_RETENTION, ones);
+    $display("  sigma %0.1f retention %0.1f, upper page raw bit error rates:", THRESHOLD_SIGMA,
+             THRESHOLD_RETENTION);
+    $display("    best uniform offset %0d: %0d errors, %0.5f", best_offset, fewest, rate(fewest));
+    $display("    drift entry %0d %0d %0d %0d: %0d errors, %0.5f", drift[0], drift[1], drift[2],
+             drift[3], drift_errors, rate(drift_errors));
+    foreach (drift[k])
+      if (drift[k] != THRESHOLD_ENTRY[k])
+        fail($sformatf(
+             "threshold %0d of the drift entry is %0d, listed as %0d",
+             k,
+             drift[k],
+             THRESHOLD_ENTRY[k]
+             ));
+    if (drift_errors >= fewest)
+      fail($sformatf(
+           "the drift entry gave %0d errors, the best uniform offset %0d", drift_errors, fewest));
+    if (rate(fewest) <= 1.5 * HARD_LIMIT)
+      fail($sformatf(
+           "the best uniform offset reads at %0.5f, not clearly above the hard limit", rate(fewest)
+           ));
+    if (rate(drift_errors) >= 0.1 * HARD_LIMIT)
+      fail($sformatf(
+           "the drift entry reads at %0.5f, not far below the hard limit", rate(drift_errors)));
+  endtask
+
+  // Best uniform offset and drift entry of an upper page over retention and sigma
+  task automatic scan_threshold_offsets(const ref payload_t pages[3]);
+    real sigmas[3] = '{6.0, 8.0, 10.0};
+    for (int r = 40; r <= 96; r += 8) begin
+      foreach (sigmas[s]) begin
+        bit [23:0] row = 24'(20000 + 100 * r + s);
+        ndb_wordline wl;
+        int best_offset;
+        int unsigned fewest;
+        int unsigned ones;
+        int unsigned drift_errors;
+        offsets_t drift = drift_entry(2, real'(r));
+        flash.profile[8] = new(sigmas[s], real'(r), 0.0);
+        flash.write_page(8, row, 0, pages[0], pages[1], pages[2]);
+        wl = flash.line(8, row, 0);
+        fewest = best_uniform(wl, 2, real'(r), best_offset);
+        drift_errors = model_read(wl, 2, drift, real'(r), ones);
+        $display("sigma %4.1f retention %0d: uniform %0d at %0.5f, entry %0d %0d %0d %0d at %0.5f",
+                 sigmas[s], r, best_offset, rate(fewest), drift[0], drift[1], drift[2], drift[3],
+                 rate(drift_errors));
+      end
+    end
+  endtask
+
   task automatic run_all();
     payload_t pages[3];
     bit [63:0] lba[3];
@@ -246,7 +453,7 @@ module tb_models;
       int offsets[3] = '{0, -24, 24};
       for (int k = 0; k < 3; k++) begin
         plane_t expect_cw;
-        void'(flash.read(0, 24'h000100, 1, page, offsets[k], 3, planes));
+        void'(flash.read(0, 24'h000100, 1, page, flash.uniform(offsets[k]), 3, planes));
         payload_encode(pages[page], expect_cw);
         for (int w = 0; w < COLUMNS; w++) begin
           if (planes[0][w] != expect_cw[w]) begin
@@ -272,13 +479,13 @@ module tb_models;
         if (flash.delta4[k] >= AMPLITUDE_STEPS * VT_SCALE)
           fail($sformatf("four-level window %0d reaches a state mean", k));
       end
-      void'(flash.read(0, 24'h000100, 1, 1, 0, 4, planes));
+      void'(flash.read(0, 24'h000100, 1, 1, flash.uniform(0), 4, planes));
       if (plane_ones(planes[3]) != CW_BITS)
         fail("a noiseless cell fell inside a four-level window");
       flash.profile[2] = new(14.0, 8.0, 0.0);
       flash.write_page(2, 24'h000300, 0, pages[0], pages[1], pages[2]);
-      void'(flash.read(2, 24'h000300, 0, 1, -4, 4, planes));
-      void'(flash.read(2, 24'h000300, 0, 1, -4, 1, hard_planes));
+      void'(flash.read(2, 24'h000300, 0, 1, flash.uniform(-4), 4, planes));
+      void'(flash.read(2, 24'h000300, 0, 1, flash.uniform(-4), 1, hard_planes));
       foreach (bin_count[b]) bin_count[b] = 0;
       for (int w = 0; w < COLUMNS; w++) begin
         if (planes[0][w] != hard_planes[0][w]) begin
@@ -422,7 +629,11 @@ module tb_models;
       end
     end
 
+    // Per-threshold reads of an upper page under retention
+    check_threshold_offsets(pages);
+
     if ($test$plusargs("ladder4")) calibrate4(pages, lba);
+    if ($test$plusargs("thresholds")) scan_threshold_offsets(pages);
 
     if (errors == 0) begin
       $display("TEST PASSED");
