@@ -32,7 +32,7 @@ module tb_models;
     j.app_mask = app_mask;
     p.job = j;
     p.rounds_used = 1;
-    p.retry_index = 0;
+    model.start_job(p);
     return p;
   endfunction
 
@@ -58,27 +58,15 @@ module tb_models;
     order = "";
     forever begin
       ndb_round_log log = new();
+      int offsets[ndb_pkg::THRESHOLDS];
       log.req = new();
-      log.req.die = p.job.die;
-      log.req.row = p.job.row;
-      log.req.cw_index = p.job.cw_index;
-      log.req.page_type = p.job.page_type;
-      foreach (log.req.offsets[k])
-      log.req.offsets[k] = (k < flash.thresholds_of(p.job.page_type)) ? byte'(p.next_offset) : 0;
-      log.req.sense_count = p.next_sense;
+      ndb_ref_model::fill_request(p, log.req);
       log.status = ST_OK;
+      ndb_ref_model::offsets_of(p.next_word, offsets);
       void'(flash.read(
-          p.job.die,
-          p.job.row,
-          p.job.cw_index,
-          p.job.page_type,
-          flash.uniform(
-              p.next_offset
-          ),
-          p.next_sense,
-          log.planes
+          p.job.die, p.job.row, p.job.cw_index, p.job.page_type, offsets, p.next_sense, log.planes
       ));
-      order = {order, $sformatf(" %0d/%0d", p.next_offset, p.next_sense)};
+      order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
       p.rounds_used++;
       model.settle(p, log, 64'd1_000_000_000);
       o = p.candidates[0];
@@ -422,6 +410,8 @@ module tb_models;
     $display("checking the decoder model tables");
     if (model.self_check() != 0) fail("decoder model self-check");
     if (ndb_ref_rebuild_pkg::self_check(flash, model, seed) != 0) fail("rebuild model self-check");
+    if (ndb_scoreboard_pkg::retry_branch_self_check(model, flash) != 0)
+      fail("retry rewrite branch self-check");
 
     // Scoreboard counter totals with branches
     $display("checking the counter totals of jobs with branches");
