@@ -14,7 +14,7 @@ interface ndb_retry_if;
   // Entry 0 of every page kind, for first reads and member reads
   read_offsets_t [   PAGE_KINDS-1:0]           first;
 
-  modport table(input key_kind, rd_kind, rd_entry, output keys, rd_offsets, first);
+  modport regs(input key_kind, rd_kind, rd_entry, output keys, rd_offsets, first);
   modport est(output key_kind, rd_kind, rd_entry, input keys, rd_offsets);
   modport seq(input first);
 endinterface

@@ -365,7 +365,7 @@ module ndb_top
       .pslverr(pslverr),
       .irq(irq),
       .cfg(cfg),
-      .retry(retry_if.table),
+      .retry(retry_if.regs),
       .tbl(tbl_if.regs),
       .esc_rd(esc_rd_if.regs),
       .cpl_tail(cpl_tail),
