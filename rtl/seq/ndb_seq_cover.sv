@@ -6,30 +6,31 @@ module ndb_seq_cover
     parameter int unsigned NUM_JOBS       = 64,
     parameter int unsigned NUM_PLANE_BUFS = 16
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              fire,
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               fire,
     /* verilator lint_off UNUSEDSIGNAL */
     // Whole records are passed, and only a few of their fields are sampled
-    input seq_event_t                        p3_event,
-    input job_ctrl_t                         p3_ctrl,
-    input logic                              p3_ctrl_ok,
-    input logic                              p3_desc_ok,
-    input job_ctrl_t                         new_ctrl,
-    input seq_action_t                       act,
+    input seq_event_t                         p3_event,
+    input job_ctrl_t                          p3_ctrl,
+    input logic                               p3_ctrl_ok,
+    input logic                               p3_desc_ok,
+    input job_ctrl_t                          new_ctrl,
+    input seq_action_t                        act,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              rb_owned,
-    input logic                              p3_soft4,
-    input logic                              accept,
-    input job_id_t                           accept_job,
-    input logic                              accept_soft4,
-    input logic         [      NUM_JOBS-1:0] jobs_allocated,
-    input logic         [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input logic                              grant_waiting,
-    input sense_count_e                      grant_head_sense,
-    input logic                              grant_head_enough,
-    input logic                              grant_younger,
-    input logic         [      CREDIT_W-1:0] credits
+    input read_offsets_t                      first_copy,
+    input logic                               rb_owned,
+    input logic                               p3_soft4,
+    input logic                               accept,
+    input job_id_t                            accept_job,
+    input logic                               accept_soft4,
+    input logic          [      NUM_JOBS-1:0] jobs_allocated,
+    input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input logic                               grant_waiting,
+    input sense_count_e                       grant_head_sense,
+    input logic                               grant_head_enough,
+    input logic                               grant_younger,
+    input logic          [      CREDIT_W-1:0] credits
 );
 
   localparam int unsigned SlotW = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
@@ -86,6 +87,18 @@ module ndb_seq_cover
 
   cov_step_escalation :
   cover property (@(posedge clk) disable iff (!rst_n) escalate);
+
+  // Retry entries: a hard retry away from entry 0 above threshold 0, and soft reads that take
+  // the entry of an earlier round than the last hard one
+  cov_hard_retry_upper_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_HARD) && (p3_ctrl.retry != '0)
+      && (act.req_offsets[THRESHOLDS-1:1] != first_copy[THRESHOLDS-1:1]));
+
+  cov_soft_best_earlier_round :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_push && (p3_ctrl.step == STEP_HARD) && (new_ctrl.step == STEP_SOFT2)
+      && (new_ctrl.entry != p3_ctrl.entry));
 
   // Four-level reads
   cov_ladder_soft4_success :

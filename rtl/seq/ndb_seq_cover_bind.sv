@@ -13,6 +13,7 @@ bind ndb_sequencer ndb_seq_cover #(
     .p3_desc_ok       (p3_desc_ok),
     .new_ctrl         (new_ctrl),
     .act              (act),
+    .first_copy       (u_ladder.first_copy),
     .rb_owned         (rb_owned),
     .p3_soft4         (p3_soft4),
     .accept           (accept),

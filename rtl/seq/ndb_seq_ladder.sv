@@ -3,53 +3,52 @@ module ndb_seq_ladder
   import ndb_pkg::*;
   import ndb_seq_pkg::*;
 (
-    input logic                             valid,
+    input logic                              valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Payload fields that only the command builders read
-    input seq_event_t                       ev,
+    input seq_event_t                        ev,
     /* verilator lint_on UNUSEDSIGNAL */
-    input page_type_e                       page_type,
-    input logic                             desc_ok,
-    input job_ctrl_t                        ctrl,
-    input logic                             ctrl_ok,
-    input logic                             bank_owned,
-    input logic                             rb_owned,
-    input rebuild_sum_t                     rb_sum,
-    input logic                             desc_rebuild_en,
-    input logic                             soft4,
-    input logic         [        DIE_W-1:0] parity_die,
-    input logic                             soft_en,
-    input logic                             rebuild_en,
-    input logic         [RETRY_INDEX_W-1:0] retry_count,
-    input retry_table_t                     retry_table,
-    input est_answer_t                      est,
+    input page_type_e                        page_type,
+    input logic                              desc_ok,
+    input job_ctrl_t                         ctrl,
+    input logic                              ctrl_ok,
+    input logic                              bank_owned,
+    input logic                              rb_owned,
+    input rebuild_sum_t                      rb_sum,
+    input logic                              desc_rebuild_en,
+    input logic                              soft4,
+    input logic          [        DIE_W-1:0] parity_die,
+    input logic                              soft_en,
+    input logic                              rebuild_en,
+    input logic          [RETRY_INDEX_W-1:0] retry_count,
+    input read_offsets_t [   PAGE_KINDS-1:0] first,
+    input est_answer_t                       est,
 
     output job_ctrl_t   new_ctrl,
     output seq_action_t act
 );
 
-  // Retry table padded to every page code, so no select leaves it
-  typedef logic [(1<<PAGE_TYPE_W)-1:0][RETRY_ENTRIES-1:0][OFFSET_W-1:0] page_table_t;
-
-  page_table_t                      page_table;
-  phase_e                           expected;
-  logic                             out_of_phase;
-  logic                             table_bad;
-  logic                             soft_round;
-  logic         [RETRY_INDEX_W-1:0] retry_limit;
-  round_t                           hard_rounds;
-  logic         [  PAGE_TYPE_W-1:0] page;
-  logic         [       SYND_W-1:0] decode_synd;
-  read_offset_t                     best_offset;
-  logic                             do_start;
-  logic                             do_retry;
-  logic                             do_next;
-  logic                             do_leave_hard;
-  logic                             do_record;
-  logic                             do_escalate;
-  logic                             do_rebuild;
-  esc_reason_e                      reason;
-  rebuild_sum_t                     summary;
+  phase_e                            expected;
+  logic                              out_of_phase;
+  logic                              table_bad;
+  logic                              soft_round;
+  logic          [RETRY_INDEX_W-1:0] retry_limit;
+  round_t                            hard_rounds;
+  page_kind_t                        kind;
+  read_offsets_t                     first_copy;
+  logic          [       SYND_W-1:0] decode_synd;
+  logic                              round_best;
+  logic          [RETRY_INDEX_W-1:0] best_entry;
+  read_offsets_t                     best_offsets;
+  logic                              do_start;
+  logic                              do_retry;
+  logic                              do_next;
+  logic                              do_leave_hard;
+  logic                              do_record;
+  logic                              do_escalate;
+  logic                              do_rebuild;
+  esc_reason_e                       reason;
+  rebuild_sum_t                      summary;
 
   // Phase that each event completes
   always_comb begin
@@ -79,16 +78,18 @@ module ndb_seq_ladder
   assign retry_limit = (retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_count;
 
-  // Most rounds used before a new hard offset, one round kept for every soft read
+  // Most rounds used before a new hard entry, one round kept for every soft read
   assign hard_rounds = soft4 ? round_t'(MAX_ROUNDS - 4) : round_t'(MAX_ROUNDS - 3);
-  assign page = (page_type == PAGE_LOWER || page_type == PAGE_MIDDLE || page_type == PAGE_UPPER) ?
-      page_type : PAGE_LOWER;
-  assign page_table = page_table_t'(retry_table);
+
+  // Entry 0 of the job's page kind
+  assign kind = job_kind(page_type);
+  assign first_copy = first[kind];
 
   // The estimator's best has not seen this event's decode yet, so compare with it here
   assign decode_synd = (ev.kind == EV_DEC) ? ev.result.synd_weight : '0;
-  assign best_offset = (!est.best_valid || (decode_synd < est.best_synd)) ? ctrl.offset :
-      est.best_offset;
+  assign round_best = !est.best_valid || (decode_synd < est.best_synd);
+  assign best_entry = round_best ? ctrl.entry : est.best_entry;
+  assign best_offsets = round_best ? ctrl.offsets : est.best_offsets;
 
   always_comb begin
     new_ctrl      = ctrl;
@@ -117,8 +118,8 @@ module ndb_seq_ladder
             act.req_cancel = 1'b1;
             act.mres       = 1'b1;
           end else begin
-            act.req_send   = 1'b1;
-            act.req_offset = read_offset_t'(page_table[page][0]);
+            act.req_send    = 1'b1;
+            act.req_offsets = first_copy;
           end
         end
 
@@ -166,19 +167,19 @@ module ndb_seq_ladder
       act.ctrl_we = 1'b1;
       unique case (ev.kind)
         EV_ACCEPT: begin
-          new_ctrl        = '0;
-          new_ctrl.step   = STEP_HARD;
-          new_ctrl.offset = read_offset_t'(page_table[page][0]);
-          new_ctrl.sense  = SENSE_HARD;
+          new_ctrl         = '0;
+          new_ctrl.step    = STEP_HARD;
+          new_ctrl.offsets = first_copy;
+          new_ctrl.sense   = SENSE_HARD;
           if (!desc_ok) begin
             new_ctrl.table_err = 1'b1;
             do_escalate = 1'b1;
             reason = ESC_DESC_ERR;
           end else begin
-            act.est_upd    = 1'b1;
-            act.est_kind   = EST_UPD_START;
-            act.est_offset = new_ctrl.offset;
-            do_start       = 1'b1;
+            act.est_upd     = 1'b1;
+            act.est_kind    = EST_UPD_START;
+            act.est_offsets = new_ctrl.offsets;
+            do_start        = 1'b1;
           end
         end
 
@@ -190,7 +191,7 @@ module ndb_seq_ladder
             reason = ESC_DESC_ERR;
           end else begin
             act.req_send = 1'b1;
-            act.req_offset = ctrl.offset;
+            act.req_offsets = ctrl.offsets;
             new_ctrl.rounds = ctrl.rounds + 1'b1;
             new_ctrl.phase = PH_READ;
             new_ctrl.pbuf_held = 1'b1;
@@ -201,7 +202,7 @@ module ndb_seq_ladder
               act.est_upd            = 1'b1;
               act.est_kind           = EST_UPD_TRIED;
               act.est_retry          = ctrl.entry;
-              act.est_offset         = ctrl.offset;
+              act.est_offsets        = ctrl.offsets;
             end
           end
         end
@@ -213,10 +214,10 @@ module ndb_seq_ladder
           // The context has already returned the buffers of a failed round
           if (ev.xfer != XFER_OK) new_ctrl.pbuf_held = 1'b0;
           if (ev.hard_ok && !table_bad) begin
-            act.est_upd    = 1'b1;
-            act.est_kind   = EST_UPD_ONES;
-            act.est_offset = ctrl.offset;
-            act.est_ones   = ev.ones;
+            act.est_upd     = 1'b1;
+            act.est_kind    = EST_UPD_ONES;
+            act.est_offsets = ctrl.offsets;
+            act.est_ones    = ev.ones;
           end
           if (table_bad) begin
             do_record = 1'b1;
@@ -264,10 +265,10 @@ module ndb_seq_ladder
           new_ctrl.converged = ev.result.converged && !ev.result.dp_error;
           if (ev.result.dp_error) new_ctrl.xfer = XFER_DP_ERR;
           if (!table_bad && !ev.result.dp_error) begin
-            act.est_upd    = 1'b1;
-            act.est_kind   = EST_UPD_SYND;
-            act.est_offset = ctrl.offset;
-            act.est_synd   = ev.result.converged ? '0 : ev.result.synd_weight;
+            act.est_upd     = 1'b1;
+            act.est_kind    = EST_UPD_SYND;
+            act.est_offsets = ctrl.offsets;
+            act.est_synd    = ev.result.converged ? '0 : ev.result.synd_weight;
           end
           if (table_bad) begin
             act.bank_release = 1'b1;
@@ -448,7 +449,8 @@ module ndb_seq_ladder
       act.hist_rec.ones        = new_ctrl.ones;
       act.hist_rec.xfer        = new_ctrl.xfer;
       act.hist_rec.sense       = new_ctrl.sense;
-      act.hist_rec.offset      = new_ctrl.offset;
+      act.hist_rec.entry       = new_ctrl.entry;
+      act.hist_rec.offsets     = new_ctrl.offsets;
     end
 
     // Every request on the own die counts, and a 13th is never sent
@@ -457,7 +459,7 @@ module ndb_seq_ladder
       else do_escalate = 1'b1;
     end
 
-    // Start a new offset only while the soft step keeps its rounds
+    // Start a new entry only while the soft step keeps its rounds
     if (do_next) begin
       unique case (ctrl.step)
         STEP_HARD: begin
@@ -465,7 +467,7 @@ module ndb_seq_ladder
           if (act.next_used && est.next_valid) begin
             new_ctrl.retry         = ctrl.retry + 1'b1;
             new_ctrl.entry         = est.next_retry;
-            new_ctrl.offset        = est.next_offset;
+            new_ctrl.offsets       = est.next_offsets;
             new_ctrl.tried_pending = 1'b1;
             do_start               = 1'b1;
           end else begin
@@ -494,19 +496,20 @@ module ndb_seq_ladder
       endcase
     end
 
-    // Soft reads at the best offset when enabled and a round is left
+    // Soft reads with the best entry when enabled and a round is left
     if (do_leave_hard) begin
       if (soft_en && (new_ctrl.rounds < round_t'(MAX_ROUNDS))) begin
-        new_ctrl.step   = STEP_SOFT2;
-        new_ctrl.sense  = SENSE_SOFT2;
-        new_ctrl.offset = best_offset;
-        do_start        = 1'b1;
+        new_ctrl.step    = STEP_SOFT2;
+        new_ctrl.sense   = SENSE_SOFT2;
+        new_ctrl.entry   = best_entry;
+        new_ctrl.offsets = best_offsets;
+        do_start         = 1'b1;
       end else begin
         do_escalate = 1'b1;
       end
     end
 
-    // Queue a read of the current offset
+    // Queue a read of the current copy
     if (do_start) begin
       new_ctrl.phase       = PH_REQ_WAIT;
       new_ctrl.xfer        = XFER_NONE;

@@ -47,7 +47,7 @@ package ndb_seq_pkg;
     logic                      tried_pending;
     logic                      pbuf_held;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
-    read_offset_t              offset;
+    read_offsets_t             offsets;
     sense_count_e              sense;
     esc_reason_e               reason;
     xfer_status_e              xfer;
@@ -59,6 +59,12 @@ package ndb_seq_pkg;
   } job_ctrl_t;
 
   localparam int unsigned CTRL_W = $bits(job_ctrl_t);
+
+  // Page kind of a job, an unknown page code read as a lower page
+  function automatic page_kind_t job_kind(page_type_e page_type);
+    return (page_type inside {PAGE_LOWER, PAGE_MIDDLE, PAGE_UPPER}) ? page_kind(page_type) :
+        page_kind(PAGE_LOWER);
+  endfunction
   localparam int unsigned DESC_W = $bits(job_entry_t);
   localparam int unsigned DESC_WORD_W = 64;
   localparam int unsigned DESC_WORDS = (DESC_W + DESC_WORD_W - 1) / DESC_WORD_W;
@@ -139,7 +145,7 @@ package ndb_seq_pkg;
     logic                     est_upd;
     est_upd_e                 est_kind;
     logic [RETRY_INDEX_W-1:0] est_retry;
-    read_offset_t             est_offset;
+    read_offsets_t            est_offsets;
     logic [ONES_W-1:0]        est_ones;
     logic [SYND_W-1:0]        est_synd;
     logic                     next_used;
@@ -153,7 +159,7 @@ package ndb_seq_pkg;
     logic                     slot_release;
     logic                     completed;
     logic                     miscorrection;
-    read_offset_t             req_offset;
+    read_offsets_t            req_offsets;
     rebuild_sum_t             sum_data;
     logic                     rb_push;
     logic                     rb_sum_load;
@@ -164,13 +170,27 @@ package ndb_seq_pkg;
     sense_count_e             req_sense;
   } seq_action_t;
 
+  // Fields of a round record that the sequencer sets, apart from the entry and its offsets
+  typedef struct packed {
+    logic              valid;
+    logic              erased;
+    check_result_e     check;
+    logic              converged;
+    logic [SYND_W-1:0] synd_weight;
+    logic [ITER_W-1:0] iterations;
+    logic [ONES_W-1:0] ones;
+    xfer_status_e      xfer;
+    sense_count_e      sense;
+  } round_body_t;
+
   // Estimator answers for the job in the ladder stage
   typedef struct packed {
     logic                     next_valid;
     logic [RETRY_INDEX_W-1:0] next_retry;
-    read_offset_t             next_offset;
+    read_offsets_t            next_offsets;
     logic                     best_valid;
-    read_offset_t             best_offset;
+    logic [RETRY_INDEX_W-1:0] best_entry;
+    read_offsets_t            best_offsets;
     logic [SYND_W-1:0]        best_synd;
   } est_answer_t;
 

@@ -23,7 +23,8 @@ module ndb_sequencer
     output logic [      ROW_W-1:0] rd_req_row,
     output logic [ CW_INDEX_W-1:0] rd_req_cw_index,
     output logic [PAGE_TYPE_W-1:0] rd_req_page_type,
-    output logic [   OFFSET_W-1:0] rd_req_offset,
+    output logic                   rd_req_qlc,
+    output logic [  OFFSETS_W-1:0] rd_req_offsets,
     output logic [    SENSE_W-1:0] rd_req_sense_count,
     input  logic                   rd_credit,
 
@@ -41,13 +42,13 @@ module ndb_sequencer
     ndb_hist_if.seq    hist,
     ndb_est_if.seq     est,
     ndb_rb_if.seq      rb,
+    ndb_retry_if.seq   retry,
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The decoder and output settings go to other units
-    input  cfg_t         cfg,
+    input  cfg_t    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  retry_table_t retry_table,
-    output events_t      events
+    output events_t events
 );
 
   logic                              rd_req_valid_q;
@@ -191,17 +192,18 @@ module ndb_sequencer
   );
 
   // Ask the estimator about the job one stage ahead, because its answers come late in the cycle.
-  // The next offset is asked only at a decode result or a check, and the mapping pass since the
+  // The next entry is asked only at a decode result or a check, and the mapping pass since the
   // round's ones update outlasts the 8 cycles that the estimator needs to settle its choice.
   assign est.qry_job = p2_job;
 
   always_ff @(posedge clk) begin
-    est_answer_q.next_valid  <= est.qry_next_valid;
-    est_answer_q.next_retry  <= est.qry_next_retry;
-    est_answer_q.next_offset <= est.qry_next_offset;
-    est_answer_q.best_valid  <= est.qry_best_valid;
-    est_answer_q.best_offset <= est.qry_best_offset;
-    est_answer_q.best_synd   <= est.qry_best_synd;
+    est_answer_q.next_valid   <= est.qry_next_valid;
+    est_answer_q.next_retry   <= est.qry_next_retry;
+    est_answer_q.next_offsets <= est.qry_next_offsets;
+    est_answer_q.best_valid   <= est.qry_best_valid;
+    est_answer_q.best_entry   <= est.qry_best_entry;
+    est_answer_q.best_offsets <= est.qry_best_offsets;
+    est_answer_q.best_synd    <= est.qry_best_synd;
   end
 
   // Apply the event
@@ -221,7 +223,7 @@ module ndb_sequencer
       .soft_en        (cfg.soft_en),
       .rebuild_en     (cfg.rebuild_en),
       .retry_count    (cfg.retry_count),
-      .retry_table    (retry_table),
+      .first          (retry.first),
       .est            (est_answer_q),
       .new_ctrl       (new_ctrl),
       .act            (act)
@@ -342,6 +344,9 @@ module ndb_sequencer
   // Gate with reset so the port is quiet from the first reset cycle on
   assign rd_req_valid = rd_req_valid_q && rst_n;
 
+  // Read every die as TLC
+  assign rd_req_qlc   = 1'b0;
+
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin
       rd_req_tag         <= {p3_event.gen, p3_event.ctx};
@@ -349,7 +354,7 @@ module ndb_sequencer
       rd_req_row         <= p3_desc.row;
       rd_req_cw_index    <= p3_desc.cw_index;
       rd_req_page_type   <= p3_desc.page_type;
-      rd_req_offset      <= act.req_offset;
+      rd_req_offsets     <= act.req_offsets;
       rd_req_sense_count <= p3_event.sense;
       ctx.open_ctx       <= p3_event.ctx;
       ctx.open_gen       <= p3_event.gen;
@@ -362,6 +367,10 @@ module ndb_sequencer
 
 
   // Estimator statistics
+  page_kind_t upd_kind;
+
+  assign upd_kind = job_kind(p3_desc.page_type);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       est.upd_valid <= 1'b0;
@@ -372,20 +381,20 @@ module ndb_sequencer
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      est.upd_kind      <= act.est_kind;
-      est.upd_job       <= p3_event.job;
-      est.upd_page_type <= p3_desc.page_type;
-      est.upd_retry     <= act.est_retry;
-      est.upd_offset    <= act.est_offset;
-      est.upd_ones      <= act.est_ones;
-      est.upd_synd      <= act.est_synd;
+      est.upd_event   <= act.est_kind;
+      est.upd_job     <= p3_event.job;
+      est.upd_kind    <= upd_kind;
+      est.upd_retry   <= act.est_retry;
+      est.upd_offsets <= act.est_offsets;
+      est.upd_ones    <= act.est_ones;
+      est.upd_synd    <= act.est_synd;
     end
   end
 
-  // History records, held without their reserved bits, which are always zero
-  localparam int unsigned RecordUsedW = $bits(round_rec_t) - $bits(act.hist_rec.reserved);
-
-  logic [RecordUsedW-1:0] hist_rec_q;
+  // History records, held without their reserved and pad bits, which are always zero
+  round_body_t                       hist_body_q;
+  logic          [RETRY_INDEX_W-1:0] hist_entry_q;
+  read_offsets_t                     hist_offsets_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -399,15 +408,38 @@ module ndb_sequencer
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      hist.wr_job   <= p3_event.job;
-      hist.wr_round <= act.hist_round;
-      hist_rec_q    <= RecordUsedW'(act.hist_rec);
-      hist.sum_job  <= p3_event.job;
-      hist.sum_data <= act.sum_data;
+      hist.wr_job             <= p3_event.job;
+      hist.wr_round           <= act.hist_round;
+      hist_body_q.valid       <= act.hist_rec.valid;
+      hist_body_q.erased      <= act.hist_rec.erased;
+      hist_body_q.check       <= act.hist_rec.check;
+      hist_body_q.converged   <= act.hist_rec.converged;
+      hist_body_q.synd_weight <= act.hist_rec.synd_weight;
+      hist_body_q.iterations  <= act.hist_rec.iterations;
+      hist_body_q.ones        <= act.hist_rec.ones;
+      hist_body_q.xfer        <= act.hist_rec.xfer;
+      hist_body_q.sense       <= act.hist_rec.sense;
+      hist_entry_q            <= act.hist_rec.entry;
+      hist_offsets_q          <= act.hist_rec.offsets;
+      hist.sum_job            <= p3_event.job;
+      hist.sum_data           <= act.sum_data;
     end
   end
 
-  assign hist.wr_rec = round_rec_t'(hist_rec_q);
+  always_comb begin
+    hist.wr_rec             = '0;
+    hist.wr_rec.offsets     = hist_offsets_q;
+    hist.wr_rec.valid       = hist_body_q.valid;
+    hist.wr_rec.erased      = hist_body_q.erased;
+    hist.wr_rec.check       = hist_body_q.check;
+    hist.wr_rec.converged   = hist_body_q.converged;
+    hist.wr_rec.synd_weight = hist_body_q.synd_weight;
+    hist.wr_rec.iterations  = hist_body_q.iterations;
+    hist.wr_rec.ones        = hist_body_q.ones;
+    hist.wr_rec.xfer        = hist_body_q.xfer;
+    hist.wr_rec.sense       = hist_body_q.sense;
+    hist.wr_rec.entry       = hist_entry_q;
+  end
 
   // Event flags
   logic accepted_q;

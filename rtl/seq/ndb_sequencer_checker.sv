@@ -6,48 +6,53 @@ module ndb_sequencer_checker
     parameter int unsigned NUM_PLANE_BUFS = 16,
     parameter int unsigned NUM_DIES       = 16
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              job_ready,
-    input logic                              accept,
-    input job_id_t                           alloc_job,
-    input cfg_t                              cfg,
-    input retry_table_t                      retry_table,
-    input logic                              rd_req_valid,
-    input logic                              rd_rsp_ready,
-    input logic         [ EVENT_SOURCES-1:0] src_valid,
-    input logic         [ EVENT_SOURCES-1:0] src_ready,
-    input logic                              fire,
-    input seq_event_t                        p3_event,
-    input logic                              p3_desc_ok,
-    input job_desc_t                         p3_desc,
-    input logic                              p3_ctrl_ok,
-    input job_ctrl_t                         p3_ctrl,
-    input logic                              p3_soft4,
-    input job_ctrl_t                         new_ctrl,
-    input seq_action_t                       act,
-    input logic                              bank_owned,
-    input logic                              est_upd,
-    input est_upd_e                          est_kind,
-    input job_id_t                           est_job,
-    input logic                              refit_valid,
-    input logic                              refit_ready,
-    input job_id_t                           refit_job,
-    input sense_count_e                      refit_sense,
-    input pbuf_id_t     [    MAX_LEVELS-1:0] refit_pbuf,
-    input logic         [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input owner_t                            pbuf_owner  [NUM_PLANE_BUFS],
-    input logic                              mrd_valid,
-    input logic                              mrd_ready,
-    input job_id_t                           mrd_job,
-    input logic         [         DIE_W-1:0] mrd_die,
-    input logic                              mres_valid,
-    input job_id_t                           mres_job,
-    input logic         [         DIE_W-1:0] mres_die,
-    input logic                              start_valid,
-    input logic                              start_ready,
-    input job_id_t                           start_job,
-    input logic                              free_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               job_ready,
+    input logic                               accept,
+    input job_id_t                            alloc_job,
+    input cfg_t                               cfg,
+    input read_offsets_t [    PAGE_KINDS-1:0] retry_first,
+    input logic                               rd_req_valid,
+    input logic          [   PAGE_TYPE_W-1:0] rd_req_page_type,
+    input logic                               rd_req_qlc,
+    input logic          [     OFFSETS_W-1:0] rd_req_offsets,
+    input logic                               rd_rsp_ready,
+    input logic          [ EVENT_SOURCES-1:0] src_valid,
+    input logic          [ EVENT_SOURCES-1:0] src_ready,
+    input logic                               fire,
+    input seq_event_t                         p3_event,
+    input logic                               p3_desc_ok,
+    input job_desc_t                          p3_desc,
+    input logic                               p3_ctrl_ok,
+    input job_ctrl_t                          p3_ctrl,
+    input logic                               p3_soft4,
+    input job_ctrl_t                          new_ctrl,
+    input seq_action_t                        act,
+    input logic                               bank_owned,
+    input logic          [ RETRY_INDEX_W-1:0] est_next_retry,
+    input read_offsets_t                      est_next_offsets,
+    input logic                               est_upd,
+    input est_upd_e                           est_kind,
+    input job_id_t                            est_job,
+    input logic                               refit_valid,
+    input logic                               refit_ready,
+    input job_id_t                            refit_job,
+    input sense_count_e                       refit_sense,
+    input pbuf_id_t      [    MAX_LEVELS-1:0] refit_pbuf,
+    input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
+    input owner_t                             pbuf_owner      [NUM_PLANE_BUFS],
+    input logic                               mrd_valid,
+    input logic                               mrd_ready,
+    input job_id_t                            mrd_job,
+    input logic          [         DIE_W-1:0] mrd_die,
+    input logic                               mres_valid,
+    input job_id_t                            mres_job,
+    input logic          [         DIE_W-1:0] mres_die,
+    input logic                               start_valid,
+    input logic                               start_ready,
+    input job_id_t                            start_job,
+    input logic                               free_valid
 );
 
   localparam int unsigned NextSettle = 8;
@@ -57,59 +62,67 @@ module ndb_sequencer_checker
   localparam int unsigned DieSlots = 2 ** DIE_W;
   localparam int unsigned Activities = 14;
 
-  logic                             event_holds;
-  logic                             refit_owned;
-  logic                             load_owned;
-  logic         [         AgeW-1:0] next_age_q      [JobSlots];
-  logic         [     BufSlots-1:0] busy_all;
-  owner_t                           owner_all       [BufSlots];
-  owner_t                           event_owner;
-  logic         [     DieSlots-1:0] member_busy_q;
-  job_id_t                          member_job_q    [DieSlots];
-  logic                             job_members;
+  logic                                event_holds;
+  logic                                refit_owned;
+  logic                                load_owned;
+  logic            [         AgeW-1:0] next_age_q       [JobSlots];
+  logic            [     BufSlots-1:0] busy_all;
+  owner_t                              owner_all        [BufSlots];
+  owner_t                              event_owner;
+  logic            [     DieSlots-1:0] member_busy_q;
+  job_id_t                             member_job_q     [DieSlots];
+  logic                                job_members;
 
   // Ladder state of each job, kept from the events and actions alone
-  event_kind_e                      awaited_q       [JobSlots];
-  round_t                           sent_q          [JobSlots];
-  sense_count_e                     asked_sense_q   [JobSlots];
-  sense_count_e                     read_sense_q    [JobSlots];
-  read_offset_t                     read_offset_q   [JobSlots];
-  logic                             planned_q       [JobSlots];
-  read_offset_t                     planned_offset_q[JobSlots];
-  logic         [RETRY_INDEX_W-1:0] retries_q       [JobSlots];
-  logic         [RETRY_ENTRIES-1:0] tried_q         [JobSlots];
-  logic                             best_valid_q    [JobSlots];
-  logic         [       SYND_W-1:0] best_synd_q     [JobSlots];
-  read_offset_t                     best_offset_q   [JobSlots];
-  logic                             deep_q          [JobSlots];
-  logic                             rebuilding_q    [JobSlots];
+  event_kind_e                         awaited_q        [JobSlots];
+  round_t                              sent_q           [JobSlots];
+  sense_count_e                        asked_sense_q    [JobSlots];
+  sense_count_e                        read_sense_q     [JobSlots];
+  logic            [RETRY_INDEX_W-1:0] read_entry_q     [JobSlots];
+  read_offsets_t                       read_offsets_q   [JobSlots];
+  logic            [RETRY_INDEX_W-1:0] planned_entry_q  [JobSlots];
+  read_offsets_t                       planned_offsets_q[JobSlots];
+  logic            [RETRY_INDEX_W-1:0] retries_q        [JobSlots];
+  logic            [RETRY_ENTRIES-1:0] tried_q          [JobSlots];
+  logic                                best_valid_q     [JobSlots];
+  logic            [       SYND_W-1:0] best_synd_q      [JobSlots];
+  logic            [RETRY_INDEX_W-1:0] best_entry_q     [JobSlots];
+  read_offsets_t                       best_offsets_q   [JobSlots];
+  logic                                deep_q           [JobSlots];
+  logic                                rebuilding_q     [JobSlots];
 
   // The event's job as the checker sees it
-  job_id_t                          job;
-  logic                             own;
-  logic                             clean;
-  logic                             rebuilding;
-  logic                             deep;
-  round_t                           used;
-  sense_count_e                     read_sense;
-  sense_count_e                     deepest;
-  logic         [  PAGE_TYPE_W-1:0] page;
-  read_offset_t                     entry_offset;
-  logic         [RETRY_INDEX_W-1:0] retry_limit;
-  logic                             hard_room;
-  logic                             failed;
-  logic                             moved;
-  logic                             read_left;
-  sense_count_e                     next_sense;
-  logic                             ladder_end;
-  logic                             rebuild_allowed;
-  logic                             decoded;
-  logic         [       SYND_W-1:0] decode_weight;
-  logic                             decode_best;
-  read_offset_t                     best_now;
-  logic         [   Activities-1:0] started;
-  event_kind_e                      next_kind;
-  logic                             table_read_bad;
+  job_id_t                             job;
+  logic                                own;
+  logic                                clean;
+  logic                                rebuilding;
+  logic                                deep;
+  round_t                              used;
+  sense_count_e                        read_sense;
+  sense_count_e                        deepest;
+  page_kind_t                          kind;
+  read_offsets_t                       first_copy;
+  page_kind_t                          req_kind;
+  threshold_mask_t                     req_mask;
+  logic            [RETRY_INDEX_W-1:0] retry_limit;
+  logic                                hard_room;
+  logic                                failed;
+  logic                                moved;
+  logic                                read_left;
+  sense_count_e                        next_sense;
+  logic                                ladder_end;
+  logic                                rebuild_allowed;
+  logic                                decoded;
+  logic            [       SYND_W-1:0] decode_weight;
+  logic                                decode_best;
+  logic            [RETRY_INDEX_W-1:0] best_entry_now;
+  read_offsets_t                       best_offsets_now;
+  logic                                hard_retry;
+  logic                                req_sent_q;
+  read_offsets_t                       req_offsets_q;
+  logic            [   Activities-1:0] started;
+  event_kind_e                         next_kind;
+  logic                                table_read_bad;
 
   // Plane buffers that the event's job or member owns, and those that a refit names
   assign event_owner = owner_of(p3_event.job, p3_event.member);
@@ -162,7 +175,7 @@ module ndb_sequencer_checker
     end
   end
 
-  // Cycles since the last update that moves the job's next offset
+  // Cycles since the last update that moves the job's next entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < JobSlots; j++) next_age_q[j] <= '1;
@@ -186,12 +199,12 @@ module ndb_sequencer_checker
   assign used = sent_q[job];
   assign read_sense = read_sense_q[job];
   assign deepest = deep ? SENSE_SOFT4 : SENSE_SOFT3;
-  assign page = (int'(p3_desc.page_type) < PAGE_TYPES) ? p3_desc.page_type : PAGE_LOWER;
-  assign entry_offset = read_offset_t'(retry_table[page][0]);
+  assign kind = (int'(p3_desc.page_type) < PAGE_TYPES) ? page_kind(p3_desc.page_type) : '0;
+  assign first_copy = retry_first[kind];
   assign retry_limit = (cfg.retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : cfg.retry_count;
 
-  // A new hard offset leaves a round for every soft read of step 2
+  // A new hard entry leaves a round for every soft read of step 2
   assign hard_room = (retries_q[job] < retry_limit)
       && (int'(used) + 1 + (deep ? 3 : 2) <= int'(MAX_ROUNDS));
 
@@ -230,7 +243,10 @@ module ndb_sequencer_checker
   assign decoded = own && clean && (p3_event.kind == EV_DEC) && !p3_event.result.dp_error;
   assign decode_weight = p3_event.result.converged ? '0 : p3_event.result.synd_weight;
   assign decode_best = decoded && (!best_valid_q[job] || (decode_weight < best_synd_q[job]));
-  assign best_now = decode_best ? read_offset_q[job] : best_offset_q[job];
+  assign best_entry_now = decode_best ? read_entry_q[job] : best_entry_q[job];
+  assign best_offsets_now = decode_best ? read_offsets_q[job] : best_offsets_q[job];
+  assign hard_retry = moved && act.req_push && (read_sense == SENSE_HARD)
+      && (act.req_sense == SENSE_HARD);
 
   // Activity that the event starts, and the event that ends it
   assign started = {
@@ -281,7 +297,6 @@ module ndb_sequencer_checker
         awaited_q[j]    <= EV_ACCEPT;
         sent_q[j]       <= '0;
         retries_q[j]    <= '0;
-        planned_q[j]    <= 1'b0;
         best_valid_q[j] <= 1'b0;
         rebuilding_q[j] <= 1'b0;
         tried_q[j]      <= '0;
@@ -289,41 +304,46 @@ module ndb_sequencer_checker
     end else if (own) begin
       awaited_q[job] <= next_kind;
 
+      // Plan the copy of every read: entry 0, the estimator's next entry, the best entry, or
+      // the copy of the round before for a failed round and the deeper soft reads
       if (p3_event.kind == EV_ACCEPT) begin
-        sent_q[job]           <= '0;
-        retries_q[job]        <= '0;
-        tried_q[job]          <= RETRY_ENTRIES'(1);
-        best_valid_q[job]     <= 1'b0;
-        best_offset_q[job]    <= entry_offset;
-        rebuilding_q[job]     <= 1'b0;
-        planned_q[job]        <= 1'b1;
-        planned_offset_q[job] <= entry_offset;
+        sent_q[job]            <= '0;
+        retries_q[job]         <= '0;
+        tried_q[job]           <= RETRY_ENTRIES'(1);
+        best_valid_q[job]      <= 1'b0;
+        best_entry_q[job]      <= '0;
+        best_offsets_q[job]    <= first_copy;
+        rebuilding_q[job]      <= 1'b0;
+        planned_entry_q[job]   <= '0;
+        planned_offsets_q[job] <= first_copy;
       end else if (act.req_push && failed) begin
-        planned_q[job]        <= 1'b1;
-        planned_offset_q[job] <= read_offset_q[job];
-      end else if (act.req_push && moved && (read_sense == SENSE_HARD)
-                   && (act.req_sense == SENSE_HARD)) begin
-        planned_q[job] <= 1'b0;
-        retries_q[job] <= retries_q[job] + 1'b1;
+        planned_entry_q[job]   <= read_entry_q[job];
+        planned_offsets_q[job] <= read_offsets_q[job];
+      end else if (hard_retry) begin
+        retries_q[job]               <= retries_q[job] + 1'b1;
         tried_q[job][new_ctrl.entry] <= 1'b1;
+        planned_entry_q[job]         <= est_next_retry;
+        planned_offsets_q[job]       <= est_next_offsets;
       end else if (act.req_push && moved && (read_sense == SENSE_HARD)) begin
-        planned_q[job]        <= 1'b1;
-        planned_offset_q[job] <= best_now;
+        planned_entry_q[job]   <= best_entry_now;
+        planned_offsets_q[job] <= best_offsets_now;
       end else if (act.req_push) begin
-        planned_q[job]        <= 1'b1;
-        planned_offset_q[job] <= read_offset_q[job];
+        planned_entry_q[job]   <= read_entry_q[job];
+        planned_offsets_q[job] <= read_offsets_q[job];
       end
 
       if (act.req_push) asked_sense_q[job] <= act.req_sense;
       if (act.req_send) begin
-        sent_q[job]        <= sent_q[job] + 1'b1;
-        read_sense_q[job]  <= asked_sense_q[job];
-        read_offset_q[job] <= act.req_offset;
+        sent_q[job]         <= sent_q[job] + 1'b1;
+        read_sense_q[job]   <= asked_sense_q[job];
+        read_entry_q[job]   <= planned_entry_q[job];
+        read_offsets_q[job] <= act.req_offsets;
       end
       if (decode_best) begin
-        best_valid_q[job]  <= 1'b1;
-        best_synd_q[job]   <= decode_weight;
-        best_offset_q[job] <= read_offset_q[job];
+        best_valid_q[job]   <= 1'b1;
+        best_synd_q[job]    <= decode_weight;
+        best_entry_q[job]   <= read_entry_q[job];
+        best_offsets_q[job] <= read_offsets_q[job];
       end
       if (act.rb_push) rebuilding_q[job] <= 1'b1;
       if (act.slot_release) sent_q[job] <= '0;
@@ -419,22 +439,42 @@ module ndb_sequencer_checker
         next_sense
     );
 
-  // A new hard offset comes from an entry that the job has not tried
+  // A new hard entry is one that the job has not tried
   assert property (@(posedge clk) disable iff (!rst_n)
-      moved && act.req_push && (read_sense == SENSE_HARD) && (act.req_sense == SENSE_HARD)
-      |-> (new_ctrl.entry != '0) && !tried_q[job][new_ctrl.entry])
+      hard_retry |-> (new_ctrl.entry != '0) && !tried_q[job][new_ctrl.entry])
   else $error("ndb_sequencer: job %0d retries entry %0d again", job, new_ctrl.entry);
 
-  // The reads of a retry, of step 2 and of entry 0 go out at their offset
+  // Every read of the job's own die sends the copy that the ladder planned for it
   assert property (@(posedge clk) disable iff (!rst_n)
-      own && act.req_send && planned_q[job] |-> (act.req_offset == planned_offset_q[job]))
+      own && act.req_send |-> (act.req_offsets == planned_offsets_q[job]))
   else
     $error(
-        "ndb_sequencer: job %0d reads at offset %0d, the ladder's offset is %0d",
+        "ndb_sequencer: job %0d reads with offsets %h, the ladder's copy is %h",
         job,
-        act.req_offset,
-        planned_offset_q[job]
+        act.req_offsets,
+        planned_offsets_q[job]
     );
+
+  // A round's record names the entry and holds the offsets that its request sent, unless its
+  // control word was lost
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && p3_ctrl_ok && !p3_ctrl.table_err && act.hist_wr |-> (act.hist_rec.offsets == read_offsets_q[job])
+      && (act.hist_rec.entry == read_entry_q[job]) && (act.hist_rec.entry_pad == '0))
+  else
+    $error(
+        "ndb_sequencer: job %0d records entry %0d offsets %h, the round sent entry %0d offsets %h",
+        job,
+        act.hist_rec.entry,
+        act.hist_rec.offsets,
+        read_entry_q[job],
+        read_offsets_q[job]
+    );
+
+  // Round statistics carry the round's copy, the start that of entry 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && act.est_upd |-> (act.est_offsets == ((p3_event.kind == EV_ACCEPT) ? first_copy :
+      read_offsets_q[job])))
+  else $error("ndb_sequencer: job %0d reports offsets %h to the estimator", job, act.est_offsets);
 
   // Member reads: a hard read, then one soft read at the job's deepest sense count
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -443,8 +483,31 @@ module ndb_sequencer_checker
   else $error("ndb_sequencer: member read of job %0d at sense %0d", job, act.req_sense);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && p3_event.member.valid && act.req_send && p3_desc_ok |-> (act.req_offset == entry_offset))
-  else $error("ndb_sequencer: member read of job %0d at offset %0d", job, act.req_offset);
+      fire && p3_event.member.valid && act.req_send && p3_desc_ok |-> (act.req_offsets == first_copy))
+  else $error("ndb_sequencer: member read of job %0d with offsets %h", job, act.req_offsets);
+
+  // The port sends exactly the copy, 0 on thresholds that the page does not have, as TLC
+  always_ff @(posedge clk) begin
+    req_sent_q    <= rst_n && fire && act.req_send;
+    req_offsets_q <= act.req_offsets;
+  end
+
+  assign req_kind = (int'(rd_req_page_type) < PAGE_TYPES) ? page_kind_t'(rd_req_page_type) : '0;
+  assign req_mask = threshold_mask(req_kind);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> req_sent_q && (rd_req_offsets == req_offsets_q))
+  else
+    $error("ndb_sequencer: request offsets %h, the ladder sent %h", rd_req_offsets, req_offsets_q);
+
+  for (genvar t = 0; t < THRESHOLDS; t++) begin : g_absent_threshold
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req_valid && !req_mask[t] |-> (rd_req_offsets[t*OFFSET_W+:OFFSET_W] == '0))
+    else $error("ndb_sequencer: request offset %0d set on a page without that threshold", t);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !rd_req_qlc)
+  else $error("ndb_sequencer: request for a QLC read");
 
   // A used-up ladder goes on to the rebuild when enabled, or escalates with reason 1
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -575,12 +638,12 @@ module ndb_sequencer_checker
       fire && act.req_send && (p3_event.sense == SENSE_SOFT4) |-> p3_soft4)
   else $error("ndb_sequencer: job %0d sends a four-level read at depth 3", p3_event.job);
 
-  // The next offset was asked one cycle before the ladder stage, once it had settled
+  // The next entry was asked one cycle before the ladder stage, once it had settled
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && act.next_used |-> (next_age_q[p3_event.job] >= AgeW'(NextSettle)))
   else
     $error(
-        "ndb_sequencer: job %0d took its next offset %0d cycles after an update",
+        "ndb_sequencer: job %0d took its next entry %0d cycles after an update",
         p3_event.job,
         next_age_q[p3_event.job]
     );
