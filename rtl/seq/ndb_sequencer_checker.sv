@@ -119,6 +119,7 @@ module ndb_sequencer_checker
   read_offsets_t                       best_offsets_now;
   logic                                hard_retry;
   logic                                req_sent_q;
+  read_offsets_t                       upd_copy;
   read_offsets_t                       req_offsets_q;
   logic            [   Activities-1:0] started;
   event_kind_e                         next_kind;
@@ -470,10 +471,16 @@ module ndb_sequencer_checker
         read_offsets_q[job]
     );
 
-  // Round statistics carry the round's copy, the start that of entry 0
+  // Round statistics carry the round's copy, the start that of entry 0 and a new entry the copy
+  // that its first read sends
+  always_comb begin
+    upd_copy = read_offsets_q[job];
+    if (p3_event.kind == EV_ACCEPT) upd_copy = first_copy;
+    if (act.req_send) upd_copy = act.req_offsets;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      own && act.est_upd |-> (act.est_offsets == ((p3_event.kind == EV_ACCEPT) ? first_copy :
-      read_offsets_q[job])))
+      own && act.est_upd |-> (act.est_offsets == upd_copy))
   else $error("ndb_sequencer: job %0d reports offsets %h to the estimator", job, act.est_offsets);
 
   // Member reads: a hard read, then one soft read at the job's deepest sense count

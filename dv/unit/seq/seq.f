@@ -7,6 +7,7 @@
 ../../../rtl/if/ndb_hist_if.sv
 ../../../rtl/if/ndb_est_if.sv
 ../../../rtl/if/ndb_rb_if.sv
+../../../rtl/if/ndb_retry_if.sv
 ../../../rtl/common/ndb_fifo.sv
 ../../../rtl/common/ndb_arb_rr.sv
 ../../../rtl/common/ndb_crc_xor_tree.sv

@@ -72,31 +72,34 @@ module tb_seq;
     int     mdie1;
   } item_t;
 
-  logic                           clk;
-  logic                           rst_n;
+  logic                            clk;
+  logic                            rst_n;
 
   // DUT ports
-  logic                           job_valid;
-  logic                           job_ready;
-  job_desc_t                      job_desc;
-  logic                           rd_req_valid;
-  logic         [      TAG_W-1:0] rd_req_tag;
-  logic         [      DIE_W-1:0] rd_req_die;
-  logic         [      ROW_W-1:0] rd_req_row;
-  logic         [ CW_INDEX_W-1:0] rd_req_cw_index;
-  logic         [PAGE_TYPE_W-1:0] rd_req_page_type;
-  logic         [   OFFSET_W-1:0] rd_req_offset;
-  logic         [    SENSE_W-1:0] rd_req_sense_count;
-  logic                           rd_credit;
-  logic                           rd_rsp_valid;
-  logic                           rd_rsp_ready;
-  logic         [      TAG_W-1:0] rd_rsp_tag;
-  logic         [            1:0] rd_rsp_status;
-  cfg_t                           cfg;
-  cfg_t                           cfg_dut;
-  logic                           soft4_drive;
-  retry_table_t                   retry_table;
-  events_t                        events;
+  logic                            job_valid;
+  logic                            job_ready;
+  job_desc_t                       job_desc;
+  logic                            rd_req_valid;
+  logic          [      TAG_W-1:0] rd_req_tag;
+  logic          [      DIE_W-1:0] rd_req_die;
+  logic          [      ROW_W-1:0] rd_req_row;
+  logic          [ CW_INDEX_W-1:0] rd_req_cw_index;
+  logic          [PAGE_TYPE_W-1:0] rd_req_page_type;
+  logic                            rd_req_qlc;
+  logic          [  OFFSETS_W-1:0] rd_req_offsets;
+  logic          [    SENSE_W-1:0] rd_req_sense_count;
+  logic                            rd_credit;
+  logic                            rd_rsp_valid;
+  logic                            rd_rsp_ready;
+  logic          [      TAG_W-1:0] rd_rsp_tag;
+  logic          [            1:0] rd_rsp_status;
+  cfg_t                            cfg;
+  cfg_t                            cfg_dut;
+  logic                            soft4_drive;
+  events_t                         events;
+
+  // Retry table as the register block holds it, 0 on thresholds that a kind does not have
+  read_offsets_t                   retry_entries      [PAGE_KINDS][RETRY_ENTRIES];
 
   ndb_rd_ctx_if ctx_if ();
   ndb_dec_req_if dec_if ();
@@ -106,6 +109,11 @@ module tb_seq;
   ndb_hist_if hist_if ();
   ndb_est_if est_if ();
   ndb_rb_if rb_if ();
+  ndb_retry_if retry_if ();
+
+  always_comb begin
+    for (int k = 0; k < PAGE_KINDS; k++) retry_if.first[k] = retry_entries[k][0];
+  end
 
   ndb_sequencer #(
       .NUM_JOBS      (NumJobs),
@@ -124,7 +132,8 @@ module tb_seq;
       .rd_req_row        (rd_req_row),
       .rd_req_cw_index   (rd_req_cw_index),
       .rd_req_page_type  (rd_req_page_type),
-      .rd_req_offset     (rd_req_offset),
+      .rd_req_qlc        (rd_req_qlc),
+      .rd_req_offsets    (rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
       .rd_credit         (rd_credit),
       .rd_rsp_valid      (rd_rsp_valid),
@@ -139,8 +148,8 @@ module tb_seq;
       .hist              (hist_if.seq),
       .est               (est_if.seq),
       .rb                (rb_if.seq),
+      .retry             (retry_if.seq),
       .cfg               (cfg_dut),
-      .retry_table       (retry_table),
       .events            (events)
   );
 
@@ -159,61 +168,62 @@ module tb_seq;
   bit            credits_on;
   bit            unfiltered;
   bit            depth_toggle;
-  bit            map_hold             [     MaxInst];
+  bit            map_hold               [     MaxInst];
 
   // Job instances and their expected ends
-  job_desc_t     inst_desc            [     MaxInst];
-  scen_t         inst_scen            [     MaxInst] [   MAX_ROUNDS];
-  out_status_e   inst_out             [     MaxInst];
-  int            inst_slot            [     MaxInst];
-  int            inst_reqs            [     MaxInst];
-  int            inst_records         [     MaxInst];
-  end_kind_e     inst_end             [     MaxInst];
-  bit            inst_dead            [     MaxInst];
-  bit            inst_accepted        [     MaxInst];
-  bit            inst_desc_err        [     MaxInst];
-  int            inst_forced_sense    [     MaxInst];
-  bit            inst_soft4           [     MaxInst];
-  end_kind_e     exp_end              [     MaxInst];
-  esc_reason_e   exp_reason           [     MaxInst];
-  int            exp_rounds           [     MaxInst];
-  int            exp_offset           [     MaxInst] [   MAX_ROUNDS];
-  int            exp_sense            [     MaxInst] [   MAX_ROUNDS];
-  bit            exp_soft             [     MaxInst];
-  int            inst_pbuf            [     MaxInst] [   MAX_LEVELS];
-  int            inst_refits          [     MaxInst];
-  int            sent_offset          [     MaxInst] [   MAX_ROUNDS];
-  int            sent_sense           [     MaxInst] [   MAX_ROUNDS];
-  bit            inst_refit_done      [     MaxInst];
+  job_desc_t     inst_desc              [     MaxInst];
+  scen_t         inst_scen              [     MaxInst] [   MAX_ROUNDS];
+  out_status_e   inst_out               [     MaxInst];
+  int            inst_slot              [     MaxInst];
+  int            inst_reqs              [     MaxInst];
+  int            inst_records           [     MaxInst];
+  end_kind_e     inst_end               [     MaxInst];
+  bit            inst_dead              [     MaxInst];
+  bit            inst_accepted          [     MaxInst];
+  bit            inst_desc_err          [     MaxInst];
+  int            inst_forced_sense      [     MaxInst];
+  bit            inst_soft4             [     MaxInst];
+  end_kind_e     exp_end                [     MaxInst];
+  esc_reason_e   exp_reason             [     MaxInst];
+  int            exp_rounds             [     MaxInst];
+  read_offsets_t exp_offsets            [     MaxInst] [   MAX_ROUNDS];
+  int            exp_entry              [     MaxInst] [   MAX_ROUNDS];
+  int            exp_sense              [     MaxInst] [   MAX_ROUNDS];
+  bit            exp_soft               [     MaxInst];
+  int            inst_pbuf              [     MaxInst] [   MAX_LEVELS];
+  int            inst_refits            [     MaxInst];
+  read_offsets_t sent_offsets           [     MaxInst] [   MAX_ROUNDS];
+  int            sent_sense             [     MaxInst] [   MAX_ROUNDS];
+  bit            inst_refit_done        [     MaxInst];
   int            num_inst;
-  int            submit_queue         [           $];
-  int            slot_inst            [     NumJobs];
+  int            submit_queue           [           $];
+  int            slot_inst              [     NumJobs];
 
   // Stripe rebuild: member scripts, expected outcome and what the engine model sent
-  bit            inst_is_member       [     MaxInst];
-  int            inst_parent          [     MaxInst];
-  scen_t         member_scen          [     MaxInst] [      NumDies] [2];
-  check_result_e inst_rb_check        [     MaxInst];
-  bit            exp_rb               [     MaxInst];
-  bit            rb_done_seen         [     MaxInst];
-  bit            rb_ok_sent           [     MaxInst];
-  rebuild_sum_t  rb_sum_sent          [     MaxInst];
-  longint        inst_accept_cycle    [     MaxInst];
-  longint        inst_end_cycle       [     MaxInst];
-  int            member_inst          [     NumDies];
+  bit            inst_is_member         [     MaxInst];
+  int            inst_parent            [     MaxInst];
+  scen_t         member_scen            [     MaxInst] [      NumDies] [2];
+  check_result_e inst_rb_check          [     MaxInst];
+  bit            exp_rb                 [     MaxInst];
+  bit            rb_done_seen           [     MaxInst];
+  bit            rb_ok_sent             [     MaxInst];
+  rebuild_sum_t  rb_sum_sent            [     MaxInst];
+  longint        inst_accept_cycle      [     MaxInst];
+  longint        inst_end_cycle         [     MaxInst];
+  int            member_inst            [     NumDies];
 
   // Model state
-  plane_t        planes               [           $];
-  rsp_t          rsps                 [           $];
-  item_t         maps                 [           $];
-  item_t         decs                 [           $];
-  item_t         checks               [           $];
-  item_t         outs                 [           $];
-  item_t         escs                 [           $];
-  int            bank_owner           [    NumBanks];
-  bit            ctx_open             [      NumCtx];
-  int            ctx_gen              [      NumCtx];
-  int            ctx_inst             [      NumCtx];
+  plane_t        planes                 [           $];
+  rsp_t          rsps                   [           $];
+  item_t         maps                   [           $];
+  item_t         decs                   [           $];
+  item_t         checks                 [           $];
+  item_t         outs                   [           $];
+  item_t         escs                   [           $];
+  int            bank_owner             [    NumBanks];
+  bit            ctx_open               [      NumCtx];
+  int            ctx_gen                [      NumCtx];
+  int            ctx_inst               [      NumCtx];
   int            credit_balance;
   int            reads_in_channel;
   int unsigned   cycle;
@@ -227,49 +237,54 @@ module tb_seq;
   int unsigned   nand_expected;
   int unsigned   forward_hits;
   int unsigned   ready_low_full;
-  int unsigned   issue_order          [           $];
+  int unsigned   issue_order            [           $];
   int unsigned   soft4_rounds_sent;
-  int unsigned   member_reads_by_sense[MAX_LEVELS+1];
+  int unsigned   member_reads_by_sense  [MAX_LEVELS+1];
   int unsigned   both_depths_cycles;
   int unsigned   four_plane_waits;
+  int unsigned   member_offsets_checked;
+  int unsigned   first_writes;
+  read_offsets_t member_first           [  PAGE_KINDS];
 
   // Estimator model, per job slot, written from the estimator rules
-  bit            est_tried            [    JobSlots] [RETRY_ENTRIES];
-  int            est_page             [    JobSlots];
-  int            est_ones             [    JobSlots];
-  int            est_last_offset      [    JobSlots];
-  bit            est_best_valid       [    JobSlots];
-  int            est_best_offset      [    JobSlots];
-  int            est_best_synd        [    JobSlots];
-  longint        est_settle_due       [    JobSlots];
-  bit            ans_next_valid       [    JobSlots];
-  int            ans_next_retry       [    JobSlots];
-  int            ans_next_offset      [    JobSlots];
-  item_t         refits               [           $];
-  bit            refit_hold           [     NumBufs];
+  bit            est_tried              [    JobSlots] [RETRY_ENTRIES];
+  int            est_page               [    JobSlots];
+  int            est_ones               [    JobSlots];
+  int            est_last_key           [    JobSlots];
+  int            est_entry              [    JobSlots];
+  bit            est_best_valid         [    JobSlots];
+  int            est_best_entry         [    JobSlots];
+  read_offsets_t est_best_offsets       [    JobSlots];
+  int            est_best_synd          [    JobSlots];
+  longint        est_settle_due         [    JobSlots];
+  bit            ans_next_valid         [    JobSlots];
+  int            ans_next_retry         [    JobSlots];
+  read_offsets_t ans_next_offsets       [    JobSlots];
+  item_t         refits                 [           $];
+  bit            refit_hold             [     NumBufs];
   int unsigned   refit_delay;
   int unsigned   refits_done;
   int unsigned   reads_during_hold;
-  int unsigned   refit_status_seen    [           3];
+  int unsigned   refit_status_seen      [           3];
 
   // Rebuild engine model, written from the rebuild port's rules
-  int            rb_wait              [           $];
+  int            rb_wait                [           $];
   int            rb_owner;
   int            rb_state;
-  bit            rb_is_member         [     NumDies];
-  int            rb_tries             [     NumDies];
-  bit            rb_need              [     NumDies];
-  bit            rb_flight            [     NumDies];
-  longint        rb_flight_since      [     NumDies];
-  int            rb_issue_seq         [     NumDies];
-  bit            rb_passed            [     NumDies];
-  bit            rb_last_failed       [     NumDies];
-  bit            rb_retried           [     NumDies];
-  bit            rb_late              [     NumDies];
+  bit            rb_is_member           [     NumDies];
+  int            rb_tries               [     NumDies];
+  bit            rb_need                [     NumDies];
+  bit            rb_flight              [     NumDies];
+  longint        rb_flight_since        [     NumDies];
+  int            rb_issue_seq           [     NumDies];
+  bit            rb_passed              [     NumDies];
+  bit            rb_last_failed         [     NumDies];
+  bit            rb_retried             [     NumDies];
+  bit            rb_late                [     NumDies];
   bit            rb_ended;
   rebuild_end_e  rb_end;
-  item_t         rb_banks             [           $];
-  bit            engine_released      [    NumBanks];
+  item_t         rb_banks               [           $];
+  bit            engine_released        [    NumBanks];
   int            rb_pending_rel;
   int            rb_issue_count;
   int unsigned   rb_max_member_wait;
@@ -297,17 +312,38 @@ module tb_seq;
     return ($urandom_range(99) < ready_pct);
   endfunction
 
+  // Page kind of a job, an unknown page code read as a lower page
+  function automatic int kind_of(job_desc_t desc);
+    return (int'(desc.page_type) < PAGE_TYPES) ? int'(desc.page_type) : 0;
+  endfunction
+
+  // Thresholds that a page kind has: 1, 2 or 4
+  function automatic int thresholds_of(int kind);
+    return (kind == 0) ? 1 : ((kind == 1) ? 2 : 4);
+  endfunction
+
+  // Key of an entry: thresholds 0 and 2 added, 1 and 3 subtracted
+  function automatic int key_of(read_offsets_t offsets);
+    return int'(offsets[0]) - int'(offsets[1]) + int'(offsets[2]) - int'(offsets[3]);
+  endfunction
+
+  // Write one entry as the register block does, dropping absent thresholds
+  function automatic void write_entry(int kind, int e, read_offsets_t offsets);
+    for (int t = 0; t < THRESHOLDS; t++) if (t >= thresholds_of(kind)) offsets[t] = '0;
+    retry_entries[kind][e] = offsets;
+  endfunction
+
   // Next hard-retry entry by the estimator rules, -1 when every entry was tried
-  function automatic int pick_entry(int page, bit tried[RETRY_ENTRIES], int ones, int last_offset);
+  function automatic int pick_entry(int kind, bit tried[RETRY_ENTRIES], int ones, int last_key);
     int margin;
     margin = int'(cfg.ones_margin);
     if (ones > int'(HalfCells) + margin) begin
       for (int e = 1; e < RETRY_ENTRIES; e++) begin
-        if (!tried[e] && int'($signed(retry_table[page][e])) < last_offset) return e;
+        if (!tried[e] && key_of(retry_entries[kind][e]) < last_key) return e;
       end
     end else if (ones < int'(HalfCells) - margin) begin
       for (int e = 1; e < RETRY_ENTRIES; e++) begin
-        if (!tried[e] && int'($signed(retry_table[page][e])) > last_offset) return e;
+        if (!tried[e] && key_of(retry_entries[kind][e]) > last_key) return e;
       end
     end
     for (int e = 1; e < RETRY_ENTRIES; e++) if (!tried[e]) return e;
@@ -318,52 +354,58 @@ module tb_seq;
   function automatic void compute_expected(int i);
     int rounds;
     int retry;
-    int page;
+    int kind;
     int step;
-    int offset;
+    int entry;
+    read_offsets_t offsets;
     int last_ones;
-    int last_offset;
+    int last_key;
     bit best_valid;
-    int best_offset;
+    int best_entry;
+    read_offsets_t best_offsets;
     int best_synd;
     bit tried[RETRY_ENTRIES];
     bit leave_hard;
-    page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
+    kind = kind_of(inst_desc[i]);
     rounds = 0;
     retry = 0;
     step = 1;
-    offset = int'($signed(retry_table[page][0]));
+    entry = 0;
+    offsets = retry_entries[kind][0];
     last_ones = int'(HalfCells);
-    last_offset = offset;
+    last_key = key_of(offsets);
     best_valid = 1'b0;
-    best_offset = offset;
+    best_entry = 0;
+    best_offsets = offsets;
     best_synd = 0;
     foreach (tried[e]) tried[e] = (e == 0);
     exp_end[i]  = END_NONE;
     exp_soft[i] = 1'b0;
     while (exp_end[i] == END_NONE) begin
       scen_t s;
-      exp_offset[i][rounds] = offset;
+      exp_offsets[i][rounds] = offsets;
+      exp_entry[i][rounds] = entry;
       exp_sense[i][rounds] = step;
       s = inst_scen[i][rounds];
       rounds++;
       if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) begin
-        last_ones   = int'(s.ones);
-        last_offset = offset;
+        last_ones = int'(s.ones);
+        last_key  = key_of(offsets);
       end
       if (s.xfer == X_OK && !s.map_dp && !s.dec_dp) begin
         int weight;
         weight = s.converge ? 0 : int'(s.synd);
         if (!best_valid || weight < best_synd) begin
-          best_valid  = 1'b1;
-          best_offset = offset;
-          best_synd   = weight;
+          best_valid   = 1'b1;
+          best_entry   = entry;
+          best_offsets = offsets;
+          best_synd    = weight;
         end
       end
       leave_hard = 1'b0;
       if (s.xfer != X_OK && s.xfer != X_ERASED || s.xfer == X_OK && (s.map_dp || s.dec_dp)
           || s.xfer == X_OK && s.converge && s.check == CHK_DP_ERR) begin
-        // Channel or data-path failure, same step and offset again
+        // Channel or data-path failure, same step and copy again
         if (rounds >= MAX_ROUNDS) begin
           exp_end[i] = END_ESCALATE;
           exp_reason[i] = ESC_LADDER_DONE;
@@ -383,12 +425,13 @@ module tb_seq;
         // One round is kept for each soft read of step 2
         if (retry < int'(cfg.retry_count) && retry < int'(MAX_HARD_RETRIES)
             && rounds <= MAX_ROUNDS - 1 - (inst_soft4[i] ? 3 : 2)) begin
-          pick = pick_entry(page, tried, last_ones, last_offset);
+          pick = pick_entry(kind, tried, last_ones, last_key);
         end
         if (pick >= 0) begin
           retry++;
           tried[pick] = 1'b1;
-          offset = int'($signed(retry_table[page][pick]));
+          entry = pick;
+          offsets = retry_entries[kind][pick];
         end else begin
           leave_hard = 1'b1;
         end
@@ -402,8 +445,9 @@ module tb_seq;
       end
       if (leave_hard) begin
         if (cfg.soft_en && rounds < MAX_ROUNDS) begin
-          step   = 2;
-          offset = best_offset;
+          step    = 2;
+          entry   = best_entry;
+          offsets = best_offsets;
         end else begin
           exp_end[i] = END_ESCALATE;
           exp_reason[i] = ESC_LADDER_DONE;
@@ -469,7 +513,8 @@ module tb_seq;
     s = inst_scen[i][k];
     r = '0;
     r.valid = 1'b1;
-    r.offset = read_offset_t'(exp_offset[i][k]);
+    r.offsets = exp_offsets[i][k];
+    r.entry = RETRY_INDEX_W'(exp_entry[i][k]);
     r.sense = sense_count_e'(exp_sense[i][k]);
     r.xfer = expected_xfer(s);
     if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) r.ones = ONES_W'(s.ones);
@@ -621,16 +666,18 @@ module tb_seq;
     for (int b = 0; b < NumBufs; b++) refit_hold[b] = 1'b0;
     for (int j = 0; j < JobSlots; j++) begin
       for (int e = 0; e < RETRY_ENTRIES; e++) est_tried[j][e] = 1'b0;
-      est_page[j]        = 0;
-      est_ones[j]        = int'(HalfCells);
-      est_last_offset[j] = 0;
-      est_best_valid[j]  = 1'b0;
-      est_best_offset[j] = 0;
-      est_best_synd[j]   = 0;
-      est_settle_due[j]  = -1;
-      ans_next_valid[j]  = 1'b0;
-      ans_next_retry[j]  = 0;
-      ans_next_offset[j] = 0;
+      est_page[j]         = 0;
+      est_ones[j]         = int'(HalfCells);
+      est_last_key[j]     = 0;
+      est_entry[j]        = 0;
+      est_best_valid[j]   = 1'b0;
+      est_best_entry[j]   = 0;
+      est_best_offsets[j] = '0;
+      est_best_synd[j]    = 0;
+      est_settle_due[j]   = -1;
+      ans_next_valid[j]   = 1'b0;
+      ans_next_retry[j]   = 0;
+      ans_next_offsets[j] = '0;
     end
   endfunction
 
@@ -792,17 +839,13 @@ module tb_seq;
         if (k >= int'(MAX_ROUNDS)) harness.fail($sformatf("job %0d sends a 13th round", i));
         else if (!inst_desc_err[i] && k >= exp_rounds[i])
           harness.fail($sformatf("job %0d sends round %0d of %0d", i, k + 1, exp_rounds[i]));
-        else if (int'($signed(rd_req_offset)) != exp_offset[i][k]) begin
-          harness.fail($sformatf(
-                       "job %0d round %0d offset %0d, expected %0d",
-                       i,
-                       k,
-                       $signed(
-                           rd_req_offset
-                       ),
-                       exp_offset[i][k]
-                       ));
+        else if (rd_req_offsets != exp_offsets[i][k]) begin
+          harness.fail(
+              $sformatf(
+              "job %0d round %0d offsets %h, expected %h", i, k, rd_req_offsets, exp_offsets[i][k]
+              ));
         end
+        if (rd_req_qlc) harness.fail($sformatf("job %0d round %0d read as QLC", i, k));
         if (rd_req_die != inst_desc[i].die || rd_req_cw_index != inst_desc[i].cw_index
             || rd_req_page_type != inst_desc[i].page_type) begin
           harness.fail($sformatf("job %0d request address fields", i));
@@ -819,8 +862,8 @@ module tb_seq;
         end
         if (refits.size() > 0) reads_during_hold++;
         if (k < int'(MAX_ROUNDS)) begin
-          sent_offset[i][k] = int'($signed(rd_req_offset));
-          sent_sense[i][k]  = int'(rd_req_sense_count);
+          sent_offsets[i][k] = rd_req_offsets;
+          sent_sense[i][k]   = int'(rd_req_sense_count);
         end
         if (rd_req_sense_count == SENSE_SOFT4) soft4_rounds_sent++;
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
@@ -837,6 +880,9 @@ module tb_seq;
       ctx_open[ctx_if.close_ctx] = 1'b0;
       reads_in_channel--;
     end
+
+    // Keep entry 0 as the ladder saw it in this cycle, for the member reads sent in the next
+    for (int k = 0; k < PAGE_KINDS; k++) member_first[k] = retry_entries[k][0];
 
     // Plane events, as the ingress reports them
     ctx_if.evt_valid <= 1'b0;
@@ -1156,20 +1202,22 @@ module tb_seq;
     end
   endtask
 
-  // Answers are a function of the asked job, the next offset only once settled
-  assign est_if.qry_next_valid  = ans_next_valid[est_if.qry_job];
-  assign est_if.qry_next_retry  = RETRY_INDEX_W'(ans_next_retry[est_if.qry_job]);
-  assign est_if.qry_next_offset = read_offset_t'(ans_next_offset[est_if.qry_job]);
-  assign est_if.qry_best_valid  = est_best_valid[est_if.qry_job];
-  assign est_if.qry_best_offset = read_offset_t'(est_best_offset[est_if.qry_job]);
-  assign est_if.qry_best_synd   = SYND_W'(est_best_synd[est_if.qry_job]);
+  // Answers are a function of the asked job, the next entry only once settled
+  assign est_if.qry_next_valid   = ans_next_valid[est_if.qry_job];
+  assign est_if.qry_next_retry   = RETRY_INDEX_W'(ans_next_retry[est_if.qry_job]);
+  assign est_if.qry_next_offsets = ans_next_offsets[est_if.qry_job];
+  assign est_if.qry_best_valid   = est_best_valid[est_if.qry_job];
+  assign est_if.qry_best_entry   = RETRY_INDEX_W'(est_best_entry[est_if.qry_job]);
+  assign est_if.qry_best_offsets = est_best_offsets[est_if.qry_job];
+  assign est_if.qry_best_synd    = SYND_W'(est_best_synd[est_if.qry_job]);
 
+  // Copy the chosen entry from the table, as the estimator does once its choice has settled
   function automatic void settle_next(int j);
     int pick;
-    pick = pick_entry(est_page[j], est_tried[j], est_ones[j], est_last_offset[j]);
+    pick = pick_entry(est_page[j], est_tried[j], est_ones[j], est_last_key[j]);
     ans_next_valid[j] = (pick >= 0);
     ans_next_retry[j] = (pick >= 0) ? pick : 0;
-    ans_next_offset[j] = (pick >= 0) ? int'($signed(retry_table[est_page[j]][pick])) : 0;
+    ans_next_offsets[j] = (pick >= 0) ? retry_entries[est_page[j]][pick] : '0;
   endfunction
 
   // Estimator statistics and choices
@@ -1185,29 +1233,34 @@ module tb_seq;
       int i;
       j = int'(est_if.upd_job);
       // A job's slot is known from its first read on
-      i = (est_if.upd_kind == EST_UPD_START) ? -1 : inst_of_slot(j, "estimator update");
-      case (est_if.upd_kind)
+      i = (est_if.upd_event == EST_UPD_START) ? -1 : inst_of_slot(j, "estimator update");
+      case (est_if.upd_event)
         EST_UPD_START: begin
-          est_page[j] = (int'(est_if.upd_page_type) < PAGE_TYPES) ? int'(est_if.upd_page_type) : 0;
+          if (int'(est_if.upd_kind) >= PAGE_KINDS)
+            harness.fail($sformatf("slot %0d start of page kind %0d", j, est_if.upd_kind));
+          est_page[j] = (int'(est_if.upd_kind) < PAGE_KINDS) ? int'(est_if.upd_kind) : 0;
           for (int e = 0; e < RETRY_ENTRIES; e++) est_tried[j][e] = (e == 0);
-          est_ones[j]        = int'(HalfCells);
-          est_last_offset[j] = int'(est_if.upd_offset);
-          est_best_valid[j]  = 1'b0;
-          est_best_offset[j] = int'(est_if.upd_offset);
-          est_best_synd[j]   = 0;
+          est_ones[j]         = int'(HalfCells);
+          est_last_key[j]     = key_of(est_if.upd_offsets);
+          est_entry[j]        = 0;
+          est_best_valid[j]   = 1'b0;
+          est_best_entry[j]   = 0;
+          est_best_offsets[j] = est_if.upd_offsets;
+          est_best_synd[j]    = 0;
           if (est_if.upd_retry != 0) harness.fail("start update with a retry entry");
-          if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][0])))
-            harness.fail($sformatf("slot %0d start offset %0d", j, est_if.upd_offset));
+          if (est_if.upd_offsets != retry_entries[est_page[j]][0])
+            harness.fail($sformatf("slot %0d start offsets %h", j, est_if.upd_offsets));
         end
         EST_UPD_ONES: begin
-          est_ones[j]        = int'(est_if.upd_ones);
-          est_last_offset[j] = int'(est_if.upd_offset);
+          est_ones[j]     = int'(est_if.upd_ones);
+          est_last_key[j] = key_of(est_if.upd_offsets);
         end
         EST_UPD_SYND: begin
           if (!est_best_valid[j] || int'(est_if.upd_synd) < est_best_synd[j]) begin
-            est_best_valid[j]  = 1'b1;
-            est_best_offset[j] = int'(est_if.upd_offset);
-            est_best_synd[j]   = int'(est_if.upd_synd);
+            est_best_valid[j]   = 1'b1;
+            est_best_entry[j]   = est_entry[j];
+            est_best_offsets[j] = est_if.upd_offsets;
+            est_best_synd[j]    = int'(est_if.upd_synd);
           end
         end
         default: begin
@@ -1215,26 +1268,31 @@ module tb_seq;
           e = int'(est_if.upd_retry);
           if (e == 0 || est_tried[j][e])
             harness.fail($sformatf("slot %0d entry %0d tried twice", j, e));
-          if (int'(est_if.upd_offset) != int'($signed(retry_table[est_page[j]][e])))
-            harness.fail($sformatf("slot %0d tried entry %0d at offset %0d", j, e, est_if.upd_offset
-                         ));
+          if (est_if.upd_offsets != retry_entries[est_page[j]][e])
+            harness.fail($sformatf(
+                         "slot %0d tried entry %0d with offsets %h", j, e, est_if.upd_offsets));
           est_tried[j][e] = 1'b1;
+          est_entry[j] = e;
         end
       endcase
-      if (i >= 0 && inst_desc_err[i] == 0 && est_if.upd_kind == EST_UPD_ONES) begin
+      if (i >= 0 && inst_desc_err[i] == 0 && est_if.upd_event != EST_UPD_START) begin
         int k;
         k = inst_reqs[i] - 1;
-        if (k < 0 || int'(est_if.upd_ones) != int'(inst_scen[i][k].ones)
-            || int'(est_if.upd_offset) != exp_offset[i][k])
-          harness.fail($sformatf(
-                       "job %0d ones update %0d at %0d", i, est_if.upd_ones, est_if.upd_offset));
+        if (int'(est_if.upd_kind) != kind_of(inst_desc[i]))
+          harness.fail($sformatf("job %0d update of page kind %0d", i, est_if.upd_kind));
+        if (k < 0 || est_if.upd_offsets != exp_offsets[i][k])
+          harness.fail(
+              $sformatf(
+              "job %0d %s update with offsets %h", i, est_if.upd_event.name(), est_if.upd_offsets));
+        if (est_if.upd_event == EST_UPD_ONES && int'(est_if.upd_ones) != int'(inst_scen[i][k].ones))
+          harness.fail($sformatf("job %0d ones update %0d", i, est_if.upd_ones));
       end
-      // Show garbage until the next offset has settled
-      if (est_if.upd_kind != EST_UPD_SYND) begin
-        ans_next_valid[j]  = 1'($urandom());
-        ans_next_retry[j]  = $urandom_range(RETRY_ENTRIES - 1);
-        ans_next_offset[j] = $urandom_range(255) - 128;
-        est_settle_due[j]  = cycle + NextSettle - 1;
+      // Show garbage until the next entry has settled
+      if (est_if.upd_event != EST_UPD_SYND) begin
+        ans_next_valid[j]   = 1'($urandom());
+        ans_next_retry[j]   = $urandom_range(RETRY_ENTRIES - 1);
+        ans_next_offsets[j] = read_offsets_t'($urandom());
+        est_settle_due[j]   = cycle + NextSettle - 1;
       end
     end
   endtask
@@ -1358,20 +1416,24 @@ module tb_seq;
     int d;
     int a;
     int p;
-    int page;
+    int kind;
     d = int'(rd_req_die);
     if (rb_state != 1 || rb_owner != i || !rb_flight[d] || inst_slot[i] != slot) begin
       harness.fail($sformatf("job %0d read of die %0d with no member read asked", i, d));
       return -1;
     end
     a = rb_tries[d] - 1;
-    page = (int'(inst_desc[i].page_type) < PAGE_TYPES) ? int'(inst_desc[i].page_type) : 0;
+    kind = kind_of(inst_desc[i]);
     // The second read is at the job's deepest sense count
     if (int'(rd_req_sense_count) != ((a == 0) ? 1 : (inst_soft4[i] ? 4 : 3)))
       harness.fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
     if (rd_req_sense_count <= MAX_LEVELS) member_reads_by_sense[rd_req_sense_count]++;
-    if (int'($signed(rd_req_offset)) != int'($signed(retry_table[page][0])))
-      harness.fail($sformatf("member %0d offset %0d", d, $signed(rd_req_offset)));
+    // Entry 0 of the job's kind as the table held it when the read was started
+    if (rd_req_offsets != member_first[kind])
+      harness.fail($sformatf(
+                   "member %0d offsets %h, entry 0 is %h", d, rd_req_offsets, member_first[kind]));
+    if (rd_req_qlc) harness.fail($sformatf("member %0d read as QLC", d));
+    member_offsets_checked++;
     if (rd_req_cw_index != inst_desc[i].cw_index || rd_req_page_type != inst_desc[i].page_type)
       harness.fail($sformatf("member %0d request address fields", d));
     p = num_inst++;
@@ -1684,6 +1746,8 @@ module tb_seq;
              member_reads_by_sense[3], member_reads_by_sense[4]);
     $display("tb_seq: %0d cycles with both depths in flight, %0d with a four-plane request waiting",
              both_depths_cycles, four_plane_waits);
+    $display("tb_seq: %0d member reads checked against entry 0, %0d entry 0 writes during the run",
+             member_offsets_checked, first_writes);
   endtask
 
   // Jobs of both depths in flight, and a four-plane request that holds back a younger one

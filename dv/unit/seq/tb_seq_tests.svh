@@ -253,41 +253,66 @@ task automatic test_reset();
   check_ends(first_new);
 endtask
 
-// Reset values of the retry table
+// Reset values of the retry table: 0, -4, 4, -8, 8 and so on, on every threshold of the kind
 task automatic default_retry_table();
-  for (int p = 0; p < PAGE_TYPES; p++) begin
+  for (int k = 0; k < PAGE_KINDS; k++) begin
     for (int e = 0; e < RETRY_ENTRIES; e++) begin
-      retry_table[p][e] = OFFSET_W'(((e % 2 == 1) ? -4 : 4) * ((e + 1) / 2));
+      read_offset_t r;
+      r = OFFSET_W'(((e % 2 == 1) ? -4 : 4) * ((e + 1) / 2));
+      write_entry(k, e, {r, r, r, r});
     end
   end
 endtask
 
-// Sent offsets and sense counts against a list worked out by hand
-task automatic expect_rounds(int i, int offsets[7], int senses[7]);
+// Random entries, each threshold its own value
+task automatic random_retry_table();
+  for (int k = 0; k < PAGE_KINDS; k++) begin
+    for (int e = 0; e < RETRY_ENTRIES; e++) write_entry(k, e, read_offsets_t'($urandom()));
+  end
+endtask
+
+// One sent round against the entry worked out by hand, all four thresholds compared
+task automatic expect_entry(int i, int k, int entry);
+  read_offsets_t want;
+  want = retry_entries[kind_of(inst_desc[i])][entry];
+  if (sent_offsets[i][k] != want || exp_offsets[i][k] != want || exp_entry[i][k] != entry)
+    harness.fail($sformatf(
+                 "job %0d round %0d sent %h, reference entry %0d %h, worked out entry %0d %h",
+                 i,
+                 k,
+                 sent_offsets[i][k],
+                 exp_entry[i][k],
+                 exp_offsets[i][k],
+                 entry,
+                 want
+                 ));
+endtask
+
+// Sent entries and sense counts against a list worked out by hand
+task automatic expect_rounds(int i, int entries[$], int senses[$]);
   string got;
   got = "";
-  for (int k = 0; k < inst_reqs[i]; k++)
-    got = {got, $sformatf(" %0d/%0d", sent_offset[i][k], sent_sense[i][k])};
-  $display("tb_seq: job %0d offset/sense per round:%s", i, got);
-  if (inst_reqs[i] != $size(offsets))
+  for (int k = 0; k < inst_reqs[i] && k < int'(MAX_ROUNDS); k++)
+    got = {got, $sformatf(" %h/%0d", sent_offsets[i][k], sent_sense[i][k])};
+  $display("tb_seq: job %0d page kind %0d offsets/sense per round:%s", i, kind_of(inst_desc[i]),
+           got);
+  if (inst_reqs[i] != entries.size())
     harness.fail($sformatf(
-                 "job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], $size(offsets)));
-  if (exp_rounds[i] != $size(offsets))
+                 "job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], entries.size()));
+  if (exp_rounds[i] != entries.size())
     harness.fail($sformatf("job %0d reference has %0d rounds", i, exp_rounds[i]));
-  foreach (offsets[k]) begin
-    if (k < inst_reqs[i] && (sent_offset[i][k] != offsets[k] || sent_sense[i][k] != senses[k])) begin
+  foreach (entries[k]) begin
+    if (k >= inst_reqs[i]) break;
+    expect_entry(i, k, entries[k]);
+    if (sent_sense[i][k] != senses[k] || exp_sense[i][k] != senses[k])
       harness.fail($sformatf(
-                   "job %0d round %0d sent %0d/%0d, worked out %0d/%0d",
+                   "job %0d round %0d sense %0d, reference %0d, worked out %0d",
                    i,
                    k,
-                   sent_offset[i][k],
                    sent_sense[i][k],
-                   offsets[k],
+                   exp_sense[i][k],
                    senses[k]
                    ));
-    end
-    if (exp_offset[i][k] != offsets[k] || exp_sense[i][k] != senses[k])
-      harness.fail($sformatf("job %0d round %0d reference differs from the worked list", i, k));
   end
 endtask
 
@@ -327,14 +352,90 @@ task automatic test_soft_ladder();
   end
   wait_all_done(300_000);
 
-  // Entries 1, 3, 2 and 4 by the ones counts, then the tie goes to the earlier round
-  expect_rounds(jobs[0], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
-  // The last hard decode is the best, so it is compared in before the estimator has it
-  expect_rounds(jobs[1], '{0, -4, -8, 4, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3});
-  // An equal weight keeps the earlier round
-  expect_rounds(jobs[2], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
+  // A lower page takes entries 1, 3, 2 and 4 by the ones counts, then the tie goes to the
+  // earlier round
+  expect_rounds(jobs[0], '{0, 1, 3, 2, 4, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
+  // Middle reset entries all have key 0, so table order; the last hard decode is the best, so it
+  // is compared in before the estimator has it
+  expect_rounds(jobs[1], '{0, 1, 2, 3, 4, 4, 4}, '{1, 1, 1, 1, 1, 2, 3});
+  // Upper page in table order, and an equal weight keeps the earlier round
+  expect_rounds(jobs[2], '{0, 1, 2, 3, 4, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
   // A converged decode counts as weight 0
-  expect_rounds(jobs[3], '{0, -4, -8, 4, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3});
+  expect_rounds(jobs[3], '{0, 1, 3, 2, 4, 4, 4}, '{1, 1, 1, 1, 1, 2, 3});
+
+  soft_ladder_keys();
+endtask
+
+// Job of one page kind with scripted ones counts and weights
+function automatic int keyed_job(int kind, int ones[$], int synd[$]);
+  int i;
+  i = new_job(1'b0);
+  inst_desc[i].page_type = page_type_e'(kind);
+  for (int k = 0; k < MAX_ROUNDS; k++) begin
+    set_round(i, k, X_OK, 1'b0, CHK_NONE);
+    inst_scen[i][k].ones = (k < ones.size()) ? ones[k] : int'(HalfCells);
+    inst_scen[i][k].synd = (k < synd.size()) ? synd[k] : 900;
+  end
+  return i;
+endfunction
+
+// Entries with a different offset on every threshold, chosen by their keys. The table is
+// written while the block is idle, so the first reads copy the new entry 0.
+task automatic soft_ladder_keys();
+  int lower;
+  int middle;
+  int upper;
+  $display("tb_seq: second batch with entries that differ on every threshold");
+  for (int e = 0; e < RETRY_ENTRIES; e++) begin
+    read_offset_t r;
+    r = OFFSET_W'(e);
+    // Upper page keys: 24, -20, 2, 38, -29, then 6 e
+    write_entry(2, e, {-OFFSET_W'(2) * r, OFFSET_W'(2) * r, -r, r});
+    // Middle page keys: 8, -8, 13, 9, then -1
+    write_entry(1, e, {OFFSET_W'(8'h55), OFFSET_W'(8'h66), r + OFFSET_W'(1), r});
+    // Lower page keys: 5, -3, 9, -11, then 20 and up
+    write_entry(0, e, {OFFSET_W'(8'h77), OFFSET_W'(8'h11), OFFSET_W'(8'h22), r + OFFSET_W'(16)});
+  end
+  write_entry(2, 0, {OFFSET_W'(-9), OFFSET_W'(7), OFFSET_W'(-5), OFFSET_W'(3)});
+  write_entry(2, 1, {OFFSET_W'(40), OFFSET_W'(30), OFFSET_W'(20), OFFSET_W'(10)});
+  write_entry(2, 2, {OFFSET_W'(-4), OFFSET_W'(-3), OFFSET_W'(-2), OFFSET_W'(-1)});
+  write_entry(2, 3, {OFFSET_W'(3), OFFSET_W'(2), OFFSET_W'(1), OFFSET_W'(40)});
+  write_entry(2, 4, {OFFSET_W'(-16), OFFSET_W'(11), OFFSET_W'(6), OFFSET_W'(-50)});
+  write_entry(1, 0, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(-2), OFFSET_W'(6)});
+  write_entry(1, 1, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(9), OFFSET_W'(1)});
+  write_entry(1, 2, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(-20), OFFSET_W'(-7)});
+  write_entry(1, 3, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(3), OFFSET_W'(12)});
+  write_entry(0, 0, {OFFSET_W'(8'h7F), OFFSET_W'(8'h7F), OFFSET_W'(8'h7F), OFFSET_W'(5)});
+  write_entry(0, 1, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(-3)});
+  write_entry(0, 2, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(9)});
+  write_entry(0, 3, {OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(0), OFFSET_W'(-11)});
+
+  // Upper: key 24 with too many ones takes entry 1 (-20), too few then entry 2 (2), whose
+  // transfer fails and is sent again, too many then entry 4 (-29), in range entry 3; the best
+  // decode is that of round 1
+  upper = keyed_job(2, '{30000, 5000, 0, 30000, 18560, 18560}, '{300, 90, 0, 500, 120, 200});
+  set_round(upper, 2, X_CRC, 1'b1, CHK_PASS);
+  finish_job(upper);
+
+  // Middle: key 8 with too few ones takes entry 2 (13), too many entry 1 (-8), in range entry 3
+  // (9), too many entry 4 (-1); the best decode is that of round 3, and the three-level read
+  // passes
+  middle = keyed_job(1, '{5000, 30000, 18560, 30000, 18560}, '{400, 100, 100, 50, 300});
+  set_round(middle, 6, X_OK, 1'b1, CHK_PASS);
+  finish_job(middle);
+
+  // Lower: key 5 with too many ones takes entry 1 (-3), too many entry 3 (-11), in range entry 2
+  // (9), too few entry 4 (20), whose decode is the best
+  lower = keyed_job(0, '{30000, 30000, 18560, 5000, 18560}, '{300, 200, 100, 80, 10});
+  finish_job(lower);
+  wait_all_done(300_000);
+
+  // Absent thresholds read 0
+  if (retry_entries[0][0] != 32'h0000_0005 || retry_entries[1][1] != 32'h0000_0901)
+    harness.fail("retry table model keeps absent thresholds");
+  expect_rounds(upper, '{0, 1, 2, 2, 4, 3, 1, 1}, '{1, 1, 1, 1, 1, 1, 2, 3});
+  expect_rounds(middle, '{0, 2, 1, 3, 4, 3, 3}, '{1, 1, 1, 1, 1, 2, 3});
+  expect_rounds(lower, '{0, 1, 3, 2, 4, 4, 4}, '{1, 1, 1, 1, 1, 2, 3});
 endtask
 
 // Soft successes wait for their refit while other jobs read
@@ -534,12 +635,39 @@ task automatic rb_setup();
   cfg.retry_count = 2;
 endtask
 
-// Every member passes, results come back in any order
+bit rewriting = 1'b0;
+
+// Every own job has sent its first read, so its entry 0 copy is taken
+function automatic bit all_started();
+  for (int i = 0; i < num_inst; i++) begin
+    if (!inst_is_member[i] && !inst_dead[i] && inst_end[i] == END_NONE && inst_reqs[i] == 0)
+      return 1'b0;
+  end
+  return submit_queue.size() == 0;
+endfunction
+
+// Every member passes, results come back in any order. Entry 0 is rewritten while the
+// rebuilds run, so member reads copy it when they start, and own rounds keep their copy.
 task automatic test_rb_ok();
   rb_setup();
   delay_max = 40;
   for (int n = 0; n < 10; n++) finish_job(new_rb_job($urandom_range(2, NumDies - 1)));
+  rewriting = 1'b1;
+  fork
+    begin
+      while (!all_started()) @(negedge clk);
+      while (rewriting) begin
+        repeat ($urandom_range(20, 60)) @(negedge clk);
+        if (!rewriting) break;
+        for (int k = 0; k < PAGE_KINDS; k++) write_entry(k, 0, read_offsets_t'($urandom()));
+        first_writes++;
+      end
+    end
+  join_none
   wait_all_done(400_000);
+  rewriting = 1'b0;
+  if (first_writes == 0) harness.fail("entry 0 was never rewritten during the rebuilds");
+  if (member_offsets_checked == 0) harness.fail("no member read was checked");
   if (rb_dones != 10) harness.fail($sformatf("%0d rebuilds ended, expected 10", rb_dones));
   if (rb_out_of_order == 0) harness.fail("no member result came back out of issue order");
 endtask
@@ -692,12 +820,12 @@ function automatic int new_job4(bit mixed);
   return i;
 endfunction
 
-// Sense counts, and offsets when given, against a list worked out by hand
-task automatic expect_list(int i, int offsets[$], int senses[$]);
+// Sense counts, and entries when given, against a list worked out by hand
+task automatic expect_list(int i, int entries[$], int senses[$]);
   string got;
   got = "";
-  for (int k = 0; k < inst_reqs[i]; k++)
-    got = {got, $sformatf(" %0d/%0d", sent_offset[i][k], sent_sense[i][k])};
+  for (int k = 0; k < inst_reqs[i] && k < int'(MAX_ROUNDS); k++)
+    got = {got, $sformatf(" %h/%0d", sent_offsets[i][k], sent_sense[i][k])};
   $display("tb_seq: job %0d (depth %0d) offset/sense per round:%s", i, inst_soft4[i] ? 4 : 3, got);
   if (inst_reqs[i] != senses.size() || exp_rounds[i] != senses.size())
     harness.fail($sformatf(
@@ -718,15 +846,7 @@ task automatic expect_list(int i, int offsets[$], int senses[$]);
                    exp_sense[i][k],
                    senses[k]
                    ));
-    if (offsets.size() > 0 && (sent_offset[i][k] != offsets[k] || exp_offset[i][k] != offsets[k]))
-      harness.fail($sformatf(
-                   "job %0d round %0d offset %0d, reference %0d, worked out %0d",
-                   i,
-                   k,
-                   sent_offset[i][k],
-                   exp_offset[i][k],
-                   offsets[k]
-                   ));
+    if (entries.size() > 0) expect_entry(i, k, entries[k]);
   end
 endtask
 
@@ -790,21 +910,23 @@ task automatic test_soft4_ladder();
   end
   wait_all_done(400_000);
 
-  expect_list(jobs[0], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  // Page kinds 0, 1, 2 in turn: lower pages take entries 1, 3, 2, 4 by the ones counts, middle
+  // and upper reset entries have key 0 and go in table order
+  expect_list(jobs[0], '{0, 1, 3, 2, 4, 1, 1, 1}, '{1, 1, 1, 1, 1, 2, 3, 4});
   expect_end(jobs[0], END_ESCALATE);
-  expect_list(jobs[1], '{0, -4, -8, 4, 8, -4}, '{1, 1, 1, 1, 1, 2});
+  expect_list(jobs[1], '{0, 1, 2, 3, 4, 1}, '{1, 1, 1, 1, 1, 2});
   expect_end(jobs[1], END_COMPLETE);
-  expect_list(jobs[2], '{0, -4, -8, 4, 8, -4, -4}, '{1, 1, 1, 1, 1, 2, 3});
+  expect_list(jobs[2], '{0, 1, 2, 3, 4, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
   expect_end(jobs[2], END_COMPLETE);
-  expect_list(jobs[3], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_list(jobs[3], '{0, 1, 3, 2, 4, 1, 1, 1}, '{1, 1, 1, 1, 1, 2, 3, 4});
   expect_end(jobs[3], END_COMPLETE);
-  expect_list(jobs[4], '{0, -4, -8, 4, 8, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_list(jobs[4], '{0, 1, 2, 3, 4, 1, 1, 1}, '{1, 1, 1, 1, 1, 2, 3, 4});
   expect_end(jobs[4], END_ESCALATE);
-  expect_list(jobs[5], '{0, -4, -8, 4, 8, -4, -4, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4, 4, 4});
+  expect_list(jobs[5], '{0, 1, 2, 3, 4, 1, 1, 1, 1, 1}, '{1, 1, 1, 1, 1, 2, 3, 4, 4, 4});
   expect_end(jobs[5], END_COMPLETE);
-  expect_list(jobs[6], '{0, -4, -8, 4, 8, -4, -4, -4, -4}, '{1, 1, 1, 1, 1, 2, 3, 4, 4});
+  expect_list(jobs[6], '{0, 1, 3, 2, 4, 1, 1, 1, 1}, '{1, 1, 1, 1, 1, 2, 3, 4, 4});
   expect_end(jobs[6], END_ESCALATE);
-  expect_list(jobs[7], '{0, -4, -8, 4, 8, 8, 8, 8}, '{1, 1, 1, 1, 1, 2, 3, 4});
+  expect_list(jobs[7], '{0, 1, 2, 3, 4, 4, 4, 4}, '{1, 1, 1, 1, 1, 2, 3, 4});
   expect_end(jobs[7], END_ESCALATE);
 endtask
 
@@ -1069,9 +1191,7 @@ initial begin
   refits_done       = 0;
   reads_during_hold = 0;
   foreach (refit_status_seen[n]) refit_status_seen[n] = 0;
-  for (int p = 0; p < PAGE_TYPES; p++) begin
-    for (int e = 0; e < RETRY_ENTRIES; e++) retry_table[p][e] = OFFSET_W'($urandom());
-  end
+  random_retry_table();
   job_valid = 1'b0;
   job_desc = '0;
   rst_n = 1'b0;
