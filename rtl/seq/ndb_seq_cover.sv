@@ -17,8 +17,8 @@ module ndb_seq_cover
     input logic                               p3_desc_ok,
     input job_ctrl_t                          new_ctrl,
     input seq_action_t                        act,
-    /* verilator lint_on UNUSEDSIGNAL */
     input read_offsets_t                      first_copy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                               rb_owned,
     input logic                               p3_soft4,
     input logic                               accept,
