@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'evt_zeros'*"
 // The ingress keeps the end-of-transfer record one stage longer for its bound
 // checker, which tracks the plane buffers under write from it
 lint_off -rule UNUSEDSIGNAL -file "*ingress/ndb_ingress.sv" -match "*'rec4_*'*"
+
+// Entry 0 starts every job and is never a retry, so its key on the retry
+// table interface has no reader in the estimator
+lint_off -rule UNUSEDSIGNAL -file "*if/ndb_retry_if.sv" -match "*'keys'[9:0]*"

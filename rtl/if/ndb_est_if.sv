@@ -2,7 +2,8 @@
 interface ndb_est_if;
   import ndb_pkg::*;
 
-  // Round statistics, at most one a cycle, never refused
+  // Round statistics, at most one a cycle, never refused. The kind is read at
+  // START, and the entry index and offsets are those that the round sent.
   logic                              upd_valid;
   est_upd_e                          upd_event;
   job_id_t                           upd_job;

@@ -216,6 +216,7 @@ module ndb_seq_ladder
           if (ev.hard_ok && !table_bad) begin
             act.est_upd     = 1'b1;
             act.est_kind    = EST_UPD_ONES;
+            act.est_retry   = ctrl.entry;
             act.est_offsets = ctrl.offsets;
             act.est_ones    = ev.ones;
           end
@@ -267,6 +268,7 @@ module ndb_seq_ladder
           if (!table_bad && !ev.result.dp_error) begin
             act.est_upd     = 1'b1;
             act.est_kind    = EST_UPD_SYND;
+            act.est_retry   = ctrl.entry;
             act.est_offsets = ctrl.offsets;
             act.est_synd    = ev.result.converged ? '0 : ev.result.synd_weight;
           end
