@@ -94,14 +94,17 @@ Model                  What it does
 die array              TLC cells with Gaussian threshold voltages per state, retention shift
                        per die and read disturb per block. Each codeword position holds three
                        pages of random payload (user data, guard, application tag, reference
-                       tag, metadata, CRC-32C) through the systematic encoder. It reads at any
-                       offset and sense count and returns the hard plane and the soft planes
+                       tag, metadata, CRC-32C) through the systematic encoder. It reads with
+                       one offset per read threshold of the page, at any sense count, and
+                       returns the hard plane and the soft planes
                        of the windows δ1 and δ2, or for a four-level read of the windows
                        δ′1, δ′2 and δ′3 (0.16, 0.35 and 0.64 of the 40-step signal amplitude).
                        Positions can be left erased with a chosen number of cells that read
                        as 0.
 channel controller     Grants credits (never more than 32 outstanding), reads the die array
-                       for each request, and returns the planes as 291-beat transfers and one
+                       for each request with its four offsets (a request with the QLC flag
+                       set or a nonzero offset on a threshold that the page lacks is an
+                       error), and returns the planes as 291-beat transfers and one
                        response in random order. On command or at random it stalls, truncates,
                        drops ``TLAST``, corrupts a beat or the CRC, sends a wrong level or a
                        duplicate plane (each on any plane of the round, a level-3 plane in a
@@ -184,7 +187,9 @@ fails against the current RTL, and its lines in ``dv/tests.list`` carry
 Feature or rule                                 Test                         Status
 ==============================================  ===========================  =======
 Models: CRCs, encoder, noiseless reads at       ``top_models``               built
-several offsets, transfer CRC, reference
+several offsets, per-threshold reads of an
+upper page against counts of the programmed
+states, transfer CRC, reference
 model on clean, miscorrected and erased
 pages, and the scoreboard's counter totals
 for jobs with branches
@@ -193,9 +198,22 @@ unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``             built
 Random hard jobs on every die and page type,    ``top_hard_random``          built
 many in flight, both cores busy (large build)
-Hard retries at the estimator's offsets, retry  ``top_hard_random``,         built
+Hard retries at the estimator's entries, retry  ``top_hard_random``,         built
 count                                           ``top_miscorrect``,
                                                 ``top_soft_ladder``
+Retry table of three page kinds, one register   ``top_regs``, ``regs``       built
+an entry, absent threshold bytes read 0,
+reset values, keys, unmapped tail
+Upper page under retention: every uniform       ``top_tlc_per_threshold``    built
+offset fails its hard decode, a per-threshold
+entry reached by the key rule decodes, and a
+uniform table goes on to the next step
+Retry entries rewritten in bursts while jobs    ``top_retry_rewrite``        built
+retry: every request sends one whole entry,
+records and reports hold what was sent
+Report of a job of 12 rounds with               ``top_offsets_report``       built
+per-threshold entries: offset words, entry
+indexes, every other word
 End-to-end data compare (review R5)             every test with completions  built
 Credits, request fields, sense count 1          every test                   built
 Backpressure on the host bus, stream stalls,    ``top_stress``               built
@@ -209,7 +227,7 @@ Lost plane, lost response and late plane end    ``top_lost_plane``           bui
 the round by time-out (review R7)
 Late response and late plane of a failed round  ``top_late_items``           built
 are dropped and counted (review R6)
-Failed transfers retried at the same offset,    ``top_ladder_end``           built
+Failed transfers retried with the same copy,   ``top_ladder_end``           built
 up to round 12, then escalation
 Escalation after the hard steps, report words   ``top_ladder_end``,          built
 and every round record                          ``top_miscorrect``
@@ -232,7 +250,7 @@ Interrupt status, enable and ``irq``            every test                   bui
 Every counter after traffic, saturation from a  ``top_counters``             built
 preset near the top, ``CNT_CLEAR`` one and two
 cycles either side of a counted event
-``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``       known issue
+``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``       built
 counter cleared, event lost
 Escalation ring full, job waits holding its     ``top_esc_full``             built
 slot
@@ -255,19 +273,19 @@ with ``PSLVERR``, and in a hard-decision bank
 word under the output writer, which escalates
 with reason 3 before that word leaves, each
 counted in ``DP_ERRORS`` with ``DP_ERROR`` set
-Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         known issue
+Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         built
 no host write, ``DP_ERRORS`` and ``DP_ERROR``
-Two-level and three-level soft reads at the     ``top_soft_ladder``          built
-best offset, soft bins from the die array's δ1
+Two-level and three-level soft reads with the   ``top_soft_ladder``          built
+best entry, soft bins from the die array's δ1
 and δ2 windows, ladder order to escalation
 Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
 Hard, two-level and three-level decodes in the  ``top_soft_corrected``       built
 corrected check-node mode
 Decode at an iteration cap of 1 that converges  ``top_cap_converged``        built
 in the check pass (review R10)
-Estimator: next retry offset from the ones      ``top_soft_ladder``,         built
-count and margin, best offset by syndrome       ``top_hard_random``
-weight
+Estimator: next retry entry by key from the     ``top_soft_ladder``,         built
+ones count and margin, an equal key on neither  ``top_hard_random``,
+side, best entry by syndrome weight             ``est_stats``
 LLR refit after a soft success, skipped below   ``top_refit_zeros``,         built
 1,024 cells                                     ``top_soft_ladder``
 Firmware table write while jobs map with the    ``top_refit_commit``         built
@@ -656,4 +674,16 @@ Cover point                             What it covers                          
                                         failed its CRC
 ``cov_refit_wide_installed``            refit of a wide table written into the      ``llr_mapper``
                                         active copy
+``cov_choice_below``                    hard retry chosen below the last key        ``est_stats``
+``cov_choice_above``                    hard retry chosen above the last key        ``est_stats``
+``cov_choice_fallback``                 hard retry in table order, the asked side   ``est_stats``
+                                        empty
+``cov_choice_equal_passed``             untried entry with the last key passed      ``est_stats``
+                                        over
+``cov_hard_retry_upper_threshold``      hard retry whose copy differs from entry 0  ``seq_soft_ladder``
+                                        on a threshold above 0
+``cov_soft_best_earlier_round``         soft read with the best entry of an         ``seq_soft_ladder``
+                                        earlier round
+``cov_esc_all_offsets``                 report of 12 rounds with every offset word  ``escalation``
+                                        written
 ======================================  ==========================================  =================================

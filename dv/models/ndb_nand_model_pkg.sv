@@ -16,7 +16,6 @@ package ndb_nand_model_pkg;
   localparam real WINDOWS4[3] = '{0.16, 0.35, 0.64};
 
   // Offsets of one read, indexed by read threshold
-  localparam int THRESHOLDS = 4;
   typedef int offsets_t[THRESHOLDS];
 
   // Noise and drift of one die

@@ -66,7 +66,6 @@ package ndb_ref_model_pkg;
   localparam int REFIT_SCALE = 284;
   localparam int unsigned RETRY_ENTRIES = 16;
   localparam int unsigned PAGE_KINDS = 3;
-  localparam int unsigned THRESHOLDS = 4;
   localparam bit [15:0] RETRY_KIND_BYTES = 16'h40;
 
   // LLR tables: short ones for sense counts 1 to 3, wide ones for sense count 4

@@ -705,7 +705,7 @@ package ndb_ref_rebuild_pkg;
         req.row = row;
         req.cw_index = 2'd1;
         req.page_type = 2'(page);
-        for (int k = 0; k < ndb_pkg::THRESHOLDS; k++)
+        for (int k = 0; k < THRESHOLDS; k++)
           req.offsets[k] = byte'(model.regs.retry_table[page][0][8*k+:8]);
         req.qlc = 0;
         req.sense_count = 1;
@@ -737,7 +737,7 @@ package ndb_ref_rebuild_pkg;
         log.req = req;
         log.status = ST_OK;
         begin
-          int offsets[ndb_pkg::THRESHOLDS];
+          int offsets[THRESHOLDS];
           ndb_ref_model::offsets_of(ndb_ref_model::word_of(req.offsets), offsets);
           void'(flash.read(req.die, row, 2'd1, page, offsets, req.sense_count, log.planes));
         end

@@ -7,6 +7,7 @@ package ndb_tb_common_pkg;
   localparam int unsigned INFO_COLUMNS = 132;
   localparam int unsigned CW_BITS = COLUMNS * Z;
   localparam int unsigned PAYLOAD_BYTES = 4224;
+  localparam int THRESHOLDS = 4;
   localparam int unsigned USER_BYTES = 4096;
   localparam int unsigned GUARD_OFFSET = 4096;
   localparam int unsigned APP_TAG_OFFSET = 4098;

@@ -58,7 +58,7 @@ module tb_models;
     order = "";
     forever begin
       ndb_round_log log = new();
-      int offsets[ndb_pkg::THRESHOLDS];
+      int offsets[THRESHOLDS];
       log.req = new();
       ndb_ref_model::fill_request(p, log.req);
       log.status = ST_OK;
