@@ -142,7 +142,8 @@ package ndb_top_cover_tests_pkg;
           env.finish();
         end
         o = dry_run(jobs[0], order);
-        if (o.kind != O_OUTPUT || order != " 0/1" || !env.ref_model.dec.check_pass_ran) continue;
+        if (o.kind != O_OUTPUT || order != " 00000000/1" || !env.ref_model.dec.check_pass_ran)
+          continue;
         $display("[%0t] %s: model ladder%s -> %s, %0d iteration, check pass converged", $time,
                  jobs[0].describe(), order, o.kind.name(), o.iterations);
         env.submit(jobs[0]);
