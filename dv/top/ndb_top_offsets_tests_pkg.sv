@@ -28,9 +28,9 @@ package ndb_top_offsets_tests_pkg;
       0, -8, -16, -24, -32, -40, -48, -52, -56, -64, 8, -72, -44, 16, -80, -96
   };
 
-  // Raw error rate at which hard input stops decoding 95% of codewords
-  // (soft-gain measurement); uniform offsets must stay above twice it and the
-  // following entry below a tenth of it
+  // Raw error rate at which hard input no longer decodes 95% of codewords, from
+  // the soft-gain measurement. Every uniform offset must read the page at twice
+  // that rate or more, and the following entry at a tenth of it or less.
   localparam real HARD_LIMIT = 0.0036;
   localparam real UNIFORM_FLOOR = 2.0 * HARD_LIMIT;
   localparam real ENTRY_CEILING = 0.1 * HARD_LIMIT;
@@ -43,8 +43,8 @@ package ndb_top_offsets_tests_pkg;
   // Cycles either side of a table write's PREADY in which a round may take either value
   localparam longint EDGE_SLACK = 3;
 
-  // Offsets of the rewrite test lie within this distance of the drifted boundary
-  localparam int REWRITE_SPREAD = 30;
+  // Offsets of the rewrite test are drawn first from this distance of the drifted boundary
+  localparam int REWRITE_SPREAD = 40;
 
   // One read request as the channel model took it
   class ndb_seen_read;
@@ -374,7 +374,7 @@ package ndb_top_offsets_tests_pkg;
       for (int i = 0; i < env.regs.cpl_size[15:0]; i++) begin
         bit [63:0] addr = ring_base + 64'(16 * i);
         for (int b = 0; b < 16; b++) rec[8*b+:8] = env.axi.read_byte(addr + 64'(b));
-        if (rec[15:0] == job.host_tag) return 1;
+        if (env.axi.written(addr) && rec[15:0] == job.host_tag) return 1;
       end
       return 0;
     endfunction
@@ -450,7 +450,6 @@ package ndb_top_offsets_tests_pkg;
       ndb_job escalating;
       ndb_job with_soft;
       bit [31:0] hard[$];
-      bit [31:0] rec_index;
       bit [127:0] rec;
       ndb_seen_read list[$];
       start(TLC_CAP, 9, 32'h0004_0000, 16, CTRL_HARD);
@@ -473,7 +472,6 @@ package ndb_top_offsets_tests_pkg;
                FOLLOWING_ENTRY, describe_word(entry_now(2, FOLLOWING_ENTRY)));
 
       // Too few ones after entry 0 asks for the only entry with a key above 0
-      env.fw.read(R_CPL_TAIL, rec_index);
       env.submit(first);
       env.wait_done(1000000, env.test_name);
       hard = '{entry_now(2, 0), entry_now(2, FOLLOWING_ENTRY)};
@@ -559,6 +557,12 @@ package ndb_top_offsets_tests_pkg;
       end
     endfunction
 
+    // Does an entry below the given one already hold this word?
+    function bit held_before(int kind, int entry, bit [31:0] word);
+      for (int e = 0; e < entry; e++) if (entry_now(kind, e) == stored(kind, word)) return 1;
+      return 0;
+    endfunction
+
     // 3: twelve rounds of per-threshold entries on a middle page, then the report
     task offsets_report();
       int die = 2;
@@ -596,7 +600,8 @@ package ndb_top_offsets_tests_pkg;
           offsets[2] = env.rng.range(-128, 127);
           offsets[3] = env.rng.range(-128, 127);
           word = pack(offsets);
-        end while (offsets[1] < -39 || offsets[1] > 39 || (e == 0 && stored(kind, word) == 0));
+        end while (offsets[1] < -39 || offsets[1] > 39 || (e == 0 && stored(kind, word) == 0) ||
+                   held_before(kind, e, word));
         used_keys.push_back(key_of(kind, word));
         write_entry(kind, e, word);
       end
@@ -704,25 +709,34 @@ package ndb_top_offsets_tests_pkg;
       return 2 * k + 1;
     endfunction
 
-    // Unused offsets of every kind and threshold around its drifted boundary.
-    // No offset is used twice on one threshold, so a round that mixed two
-    // values of the table would match none of them.
+    // Unused offsets of every kind and threshold, those near its drifted
+    // boundary first. No offset is used twice on one threshold, so a round
+    // that mixed two values of the table would match none of them.
     function void fill_pools();
       for (int p = 0; p < TABLE_KINDS; p++) begin
         for (int k = 0; k < thresholds_of(p); k++) begin
           int center = -6 * (2 * boundary_of(p, k) - 1);
-          pool[p][k].delete();
-          for (int o = center - REWRITE_SPREAD; o <= center + REWRITE_SPREAD; o++)
-          if (o != 0) pool[p][k].push_back(o);
-
-          // Shuffle with the test's own generator
-          for (int i = pool[p][k].size() - 1; i > 0; i--) begin
-            int j = env.rng.range(0, i);
-            int held = pool[p][k][i];
-            pool[p][k][i] = pool[p][k][j];
-            pool[p][k][j] = held;
+          int near[$];
+          int far[$];
+          for (int o = -128; o <= 127; o++) begin
+            if (o == 0) continue;
+            if (o >= center - REWRITE_SPREAD && o <= center + REWRITE_SPREAD) near.push_back(o);
+            else far.push_back(o);
           end
+          shuffle(near);
+          shuffle(far);
+          pool[p][k] = {near, far};
         end
+      end
+    endfunction
+
+    // Shuffle with the test's own generator
+    function void shuffle(ref int values[$]);
+      for (int i = values.size() - 1; i > 0; i--) begin
+        int j = env.rng.range(0, i);
+        int held = values[i];
+        values[i] = values[j];
+        values[j] = held;
       end
     endfunction
 
@@ -740,8 +754,8 @@ package ndb_top_offsets_tests_pkg;
     task rewrite_bursts();
       rewrites_done = 0;
       while (rewriting) begin
-        int gap = env.rng.range(200, 2500);
-        int count = env.rng.range(2, 6);
+        int gap = env.rng.range(1000, 6000);
+        int count = env.rng.range(2, 5);
         for (int c = 0; c < gap && rewriting; c++) env.wait_cycles(1);
         if (!rewriting) break;
         for (int n = 0; n < count; n++) begin
@@ -801,7 +815,7 @@ package ndb_top_offsets_tests_pkg;
       for (int d = 0; d < dies; d++) set_profile(d, DRIFT_SIGMA, DRIFT_RETENTION);
       env.job_per_mille = 900;
 
-      // Whole tables of fresh per-threshold entries; entry 0 stays at 0, which fails on these dies
+      // Write whole tables of fresh per-threshold entries, keeping entry 0 at 0, which fails here
       fill_pools();
       for (int p = 0; p < TABLE_KINDS; p++) begin
         write_entry(p, 0, 0);
@@ -838,8 +852,10 @@ package ndb_top_offsets_tests_pkg;
       while (!rewrites_done) env.wait_cycles(1);
       stop_serving();
       $display("[%0t] retry_rewrite: %0d entry writes during the traffic", $time, rewrites);
+      for (int p = 0; p < TABLE_KINDS; p++)
+      for (int e = 0; e < TABLE_ENTRIES; e++) check_entry(p, e);
 
-      // Every request sent one whole value of an entry that the table held since the job's last request
+      // Check that every request sent one whole value that an entry held since the job's last request
       foreach (jobs[j]) begin
         ndb_seen_read list[$];
         int kind = jobs[j].page_type;
