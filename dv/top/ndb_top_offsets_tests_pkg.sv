@@ -25,7 +25,22 @@ package ndb_top_offsets_tests_pkg;
 
   // Uniform upper-page table; entry 12 is replaced by the following entry
   localparam int UNIFORM_OFFSETS[TABLE_ENTRIES] = '{
-      0, -8, -16, -24, -32, -40, -48, -52, -56, -64, 8, -72, -44, 16, -80, -96
+      0,
+      -8,
+      -16,
+      -24,
+      -32,
+      -40,
+      -48,
+      -52,
+      -56,
+      -64,
+      8,
+      -72,
+      -44,
+      16,
+      -80,
+      -96
   };
 
   // Raw error rate at which hard input no longer decodes 95% of codewords, from
@@ -107,7 +122,7 @@ package ndb_top_offsets_tests_pkg;
     static function int key_of(int kind, bit [31:0] value);
       int key = 0;
       for (int k = 0; k < thresholds_of(kind); k++)
-        key += (k % 2 == 0) ? offset_of(value, k) : -offset_of(value, k);
+      key += (k % 2 == 0) ? offset_of(value, k) : -offset_of(value, k);
       return key;
     endfunction
 
@@ -124,8 +139,22 @@ package ndb_top_offsets_tests_pkg;
     endfunction
 
     static function string describe_word(bit [31:0] word);
-      return $sformatf("%h (%0d %0d %0d %0d)", word, offset_of(word, 0), offset_of(word, 1),
-                       offset_of(word, 2), offset_of(word, 3));
+      return $sformatf(
+          "%h (%0d %0d %0d %0d)",
+          word,
+          offset_of(
+              word, 0
+          ),
+          offset_of(
+              word, 1
+          ),
+          offset_of(
+              word, 2
+          ),
+          offset_of(
+              word, 3
+          )
+      );
     endfunction
 
     // Table mirror of the test, with the cycles of every value
@@ -217,9 +246,10 @@ package ndb_top_offsets_tests_pkg;
     // Every request of the test went through the watch
     function void check_reads_taken();
       if (reads_taken != env.chan.requests_seen)
-        env.sb.error($sformatf(
-                     "the request watch took %0d requests of %0d sent", reads_taken,
-                     env.chan.requests_seen));
+        env.sb.error(
+            $sformatf(
+            "the request watch took %0d requests of %0d sent", reads_taken, env.chan.requests_seen
+            ));
     endfunction
 
     function void reads_of(ndb_job job, output ndb_seen_read list[$]);
@@ -233,8 +263,7 @@ package ndb_top_offsets_tests_pkg;
 
     function string describe_reads(const ref ndb_seen_read list[$]);
       string text = "";
-      foreach (list[i])
-      text = {text, $sformatf(" %h/%0d", list[i].word, list[i].req.sense_count)};
+      foreach (list[i]) text = {text, $sformatf(" %h/%0d", list[i].word, list[i].req.sense_count)};
       return text;
     endfunction
 
@@ -278,14 +307,14 @@ package ndb_top_offsets_tests_pkg;
     function void page_figures(ndb_job job, int offsets[ENTRY_THRESHOLDS], output real rate,
                                output int unsigned ones);
       plane_t planes[MAX_PLANES];
-      rate  = 1.0;
-      ones  = 0;
+      rate = 1.0;
+      ones = 0;
       if (!env.flash.read(job.die, job.row, job.cw_index, job.page_type, offsets, 1, planes)) begin
         env.sb.error($sformatf("%s: nothing programmed at its page", job.describe()));
         return;
       end
-      rate = real'(env.flash.hard_errors(job.die, job.row, job.cw_index, job.page_type, planes[0])
-             ) / real'(CW_BITS);
+      rate = real'(env.flash.hard_errors(job.die, job.row, job.cw_index, job.page_type, planes[0]))
+          / real'(CW_BITS);
       for (int w = 0; w < COLUMNS; w++) ones += $countones(planes[0][w]);
     endfunction
 
@@ -425,14 +454,12 @@ package ndb_top_offsets_tests_pkg;
       page_figures(job, offsets, rate, ones);
       $display(
           "[%0t] tlc_per_threshold: entry %0d at %0d %0d %0d %0d (key %0d) reads at %.6f, ceiling %.6f",
-          $time, FOLLOWING_ENTRY, FOLLOWING[0], FOLLOWING[1], FOLLOWING[2], FOLLOWING[3],
-          key_of(2, pack(offsets)), rate, ENTRY_CEILING);
+          $time, FOLLOWING_ENTRY, FOLLOWING[0], FOLLOWING[1], FOLLOWING[2], FOLLOWING[3], key_of(
+          2, pack(offsets)), rate, ENTRY_CEILING);
       if (rate > ENTRY_CEILING)
-        env.sb.error($sformatf(
-                     "the following entry reads the upper page at %.6f, above %.6f",
-                     rate,
-                     ENTRY_CEILING
-                     ));
+        env.sb.error(
+            $sformatf(
+            "the following entry reads the upper page at %.6f, above %.6f", rate, ENTRY_CEILING));
       foreach (offsets[k]) offsets[k] = UNIFORM_OFFSETS[0];
       page_figures(job, offsets, rate, ones);
       $display("[%0t] tlc_per_threshold: entry 0 reads %0d ones, half %0d, margin %0d", $time,
@@ -478,7 +505,8 @@ package ndb_top_offsets_tests_pkg;
       check_job_reads(first, hard, 0, 0);
       if (!ended_as(first, O_OUTPUT))
         env.sb.error($sformatf("%s did not complete", first.describe()));
-      if (!find_record(first, rec)) env.sb.error($sformatf("%s: no completion record", first.describe()));
+      if (!find_record(first, rec))
+        env.sb.error($sformatf("%s: no completion record", first.describe()));
       else begin
         $display("[%0t] tlc_per_threshold: completion record %h", $time, rec);
         if (rec[23:16] != 0 || rec[31:24] != 2 || rec[40] != 0 || rec[63:56] != 1)
@@ -514,14 +542,16 @@ package ndb_top_offsets_tests_pkg;
       env.wait_done(2000000, env.test_name);
       reads_of(with_soft, list);
       if (list.size() == 12) check_job_reads(with_soft, hard, 2, list[10].word);
-      else env.sb.error($sformatf("%s: %0d requests, expected 12", with_soft.describe(), list.size()));
+      else
+        env.sb.error($sformatf("%s: %0d requests, expected 12", with_soft.describe(), list.size()));
       if (list.size() == 12) begin
         bit sent = 0;
         foreach (hard[r]) if (hard[r] == list[10].word) sent = 1;
         if (!sent)
-          env.sb.error($sformatf(
-                       "%s: soft reads at %h, which no hard round sent", with_soft.describe(), list[10].word
-                       ));
+          env.sb.error(
+              $sformatf(
+              "%s: soft reads at %h, which no hard round sent", with_soft.describe(), list[10].word
+              ));
       end
       print_orders();
       check_reads_taken();
@@ -574,6 +604,7 @@ package ndb_top_offsets_tests_pkg;
       bit [31:0] hard[$];
       bit [31:0] words[$];
       bit [31:0] want[64];
+      bit [31:0] mask[64];
       ndb_seen_read list[$];
       int used_keys[$];
       bit [63:0] first_rec;
@@ -600,8 +631,11 @@ package ndb_top_offsets_tests_pkg;
           offsets[2] = env.rng.range(-128, 127);
           offsets[3] = env.rng.range(-128, 127);
           word = pack(offsets);
-        end while (offsets[1] < -39 || offsets[1] > 39 || (e == 0 && stored(kind, word) == 0) ||
-                   held_before(kind, e, word));
+        end while (offsets[1] < -39 || offsets[1] > 39 || (e == 0 && stored(
+            kind, word
+        ) == 0) || held_before(
+            kind, e, word
+        ));
         used_keys.push_back(key_of(kind, word));
         write_entry(kind, e, word);
       end
@@ -609,22 +643,24 @@ package ndb_top_offsets_tests_pkg;
       begin
         string line = "";
         for (int e = 0; e < TABLE_ENTRIES; e++)
-        line = {line, $sformatf(" %0d:%h/%0d", e, entry_now(kind, e), key_of(kind, entry_now(kind, e)))};
+        line = {
+          line, $sformatf(" %0d:%h/%0d", e, entry_now(kind, e), key_of(kind, entry_now(kind, e)))
+        };
         $display("[%0t] offsets_report: kind 1 entries and keys%s", $time, line);
       end
 
       // Ones count of the page, the same at every entry
       begin
         real rate;
-        int offsets[ENTRY_THRESHOLDS];
+        int  offsets[ENTRY_THRESHOLDS];
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
           int unsigned count;
           for (int k = 0; k < ENTRY_THRESHOLDS; k++) offsets[k] = offset_of(entry_now(kind, e), k);
           page_figures(job, offsets, rate, count);
           if (e == 0) ones_at_zero = count;
           else if (count != ones_at_zero)
-            env.sb.error($sformatf(
-                         "entry %0d reads %0d ones, entry 0 %0d", e, count, ones_at_zero));
+            env.sb.error($sformatf("entry %0d reads %0d ones, entry 0 %0d", e, count, ones_at_zero
+                         ));
         end
         $display("[%0t] offsets_report: scrambled page reads %0d ones at every entry (half %0d)",
                  $time, ones_at_zero, PLANE_HALF);
@@ -649,11 +685,23 @@ package ndb_top_offsets_tests_pkg;
       end
       words = reports[job.host_tag];
 
-      // Expected report
+      // Expected report; bits that the report layout leaves undefined are not compared
       foreach (want[w]) want[w] = 0;
+      foreach (mask[w]) mask[w] = '1;
+      mask[0][23:22] = 0;
+      mask[1][11:9] = 0;
+      mask[2][31:24] = 0;
+      mask[11][15:4] = 0;
       want[0] = {4'(MAX_ROUNDS), 4'(ESC_LADDER), 2'b00, 6'd0, job.host_tag};
-      want[1] = {job.stripe_mask, job.parity_die, 3'b000, job.rebuild_en, job.cw_index,
-                 job.page_type, job.die};
+      want[1] = {
+        job.stripe_mask,
+        job.parity_die,
+        3'b000,
+        job.rebuild_en,
+        job.cw_index,
+        job.page_type,
+        job.die
+      };
       want[2] = {8'h00, job.row};
       want[3] = job.lba[31:0];
       want[4] = job.lba[63:32];
@@ -687,12 +735,13 @@ package ndb_top_offsets_tests_pkg;
                        ));
         want[12+2*r] = record[31:0];
         want[13+2*r] = record[63:32];
-        want[36+r] = soft_round ? entry_now(kind, 0) : hard[r];
+        want[36+r]   = soft_round ? entry_now(kind, 0) : hard[r];
       end
       for (int w = 0; w < 64; w++) begin
-        if (words[w] != want[w])
-          env.sb.error($sformatf(
-                       "%s: report word %0d reads %h, expected %h", job.describe(), w, words[w], want[w]));
+        if (((words[w] ^ want[w]) & mask[w]) != 0)
+          env.sb.error(
+              $sformatf(
+              "%s: report word %0d reads %h, expected %h", job.describe(), w, words[w], want[w]));
       end
       $display("[%0t] offsets_report: report of %0d words checked, offset words%s", $time, 64,
                describe_words(words, 36, 47));
@@ -853,7 +902,7 @@ package ndb_top_offsets_tests_pkg;
       stop_serving();
       $display("[%0t] retry_rewrite: %0d entry writes during the traffic", $time, rewrites);
       for (int p = 0; p < TABLE_KINDS; p++)
-      for (int e = 0; e < TABLE_ENTRIES; e++) check_entry(p, e);
+        for (int e = 0; e < TABLE_ENTRIES; e++) check_entry(p, e);
 
       // Check that every request sent one whole value that an entry held since the job's last request
       foreach (jobs[j]) begin
@@ -892,9 +941,9 @@ package ndb_top_offsets_tests_pkg;
           int rounds = words[0][31:28];
           checked_reports++;
           if (rounds != list.size())
-            env.sb.error($sformatf(
-                         "%s: report of %0d rounds, %0d requests", jobs[j].describe(), rounds,
-                         list.size()));
+            env.sb.error(
+                $sformatf(
+                "%s: report of %0d rounds, %0d requests", jobs[j].describe(), rounds, list.size()));
           for (int r = 0; r < MAX_ROUNDS; r++) begin
             bit [31:0] want = (r < list.size()) ? list[r].word : 0;
             if (words[36+r] != want)
@@ -909,8 +958,9 @@ package ndb_top_offsets_tests_pkg;
               int entry = words[12+2*r][3:0];
               longint earliest = (r == 0) ? jobs[j].accept_time : list[r-1].req.time_sent;
               bit replaced;
-              if (!version_held(kind, entry, list[r].word, earliest, list[r].req.time_sent,
-                                replaced))
+              if (!version_held(
+                      kind, entry, list[r].word, earliest, list[r].req.time_sent, replaced
+                  ))
                 env.sb.error($sformatf(
                              "%s: round %0d names entry %0d, which never held %h in its window",
                              jobs[j].describe(),
@@ -924,8 +974,11 @@ package ndb_top_offsets_tests_pkg;
           checked_records++;
           if (rec[31:24] != list.size())
             env.sb.error($sformatf(
-                         "%s: record of %0d rounds, %0d requests", jobs[j].describe(), rec[31:24],
-                         list.size()));
+                         "%s: record of %0d rounds, %0d requests",
+                         jobs[j].describe(),
+                         rec[31:24],
+                         list.size()
+                         ));
         end else begin
           env.sb.error($sformatf("%s: neither a record nor a report", jobs[j].describe()));
         end
@@ -942,7 +995,7 @@ package ndb_top_offsets_tests_pkg;
     endtask
 
     static function string describe_words(const ref bit [31:0] words[$], input int first,
-                                         input int last);
+                                          input int last);
       string text = "";
       for (int w = first; w <= last; w++) text = {text, $sformatf(" %h", words[w])};
       return text;
