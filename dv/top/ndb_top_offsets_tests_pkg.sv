@@ -14,8 +14,8 @@ package ndb_top_offsets_tests_pkg;
   localparam int ENTRY_THRESHOLDS = 4;
   localparam int PLANE_HALF = 18560;
 
-  // Drift of the tests' dies: state s moves down by 12 s steps, so the
-  // boundaries b move by -6 (2b - 1) steps on average
+  // State s of the tests' dies moves down by 12 s steps, so boundary b moves
+  // by -6 (2b - 1) steps on average
   localparam real DRIFT_SIGMA = 8.0;
   localparam real DRIFT_RETENTION = 84.0;
 
@@ -23,7 +23,7 @@ package ndb_top_offsets_tests_pkg;
   localparam int FOLLOWING[ENTRY_THRESHOLDS] = '{-6, -30, -54, -78};
   localparam int FOLLOWING_ENTRY = 12;
 
-  // Uniform upper-page table; entry 12 is replaced by the following entry
+  // Uniform upper-page table, whose entry 12 the following entry replaces
   localparam int UNIFORM_OFFSETS[TABLE_ENTRIES] = '{
       0,
       -8,
@@ -345,25 +345,30 @@ package ndb_top_offsets_tests_pkg;
     endfunction
 
     // Escalation reports
-    // The test serves the rings itself so that it reads every report whole
-    // before the firmware model frees its entry.
+    // The test reads and frees the reports itself, so that it keeps every word
+    // of each one and hands the scoreboard the same words.
 
     task read_reports();
       bit [31:0] tail_reg;
-      int unsigned head = env.fw.esc_head;
       int unsigned tail;
       env.fw.read(R_ESC_TAIL, tail_reg);
       tail = tail_reg[4:0];
-      while (head != tail && tail < 2 * env.num_esc) begin
-        int unsigned entry = head % env.num_esc;
+      if (tail >= 2 * env.num_esc) env.sb.error($sformatf("ESC_TAIL %0d out of range", tail));
+      while (env.fw.esc_head != tail && tail < 2 * env.num_esc) begin
+        int unsigned entry = env.fw.esc_head % env.num_esc;
         bit [31:0] words[$];
+        bit [31:0] shown[REPORT_WORDS];
         for (int w = 0; w < 64; w++) begin
           bit [31:0] value;
           env.fw.read(R_ESC_RING + 16'(256 * entry + 4 * w), value);
           words.push_back(value);
         end
         reports[words[0][15:0]] = words;
-        head = (head + 1) % (2 * env.num_esc);
+        foreach (shown[w]) shown[w] = words[w];
+        env.fw.reports_read++;
+        env.sb.on_escalation(shown, env.clock.now);
+        env.fw.esc_head = (env.fw.esc_head + 1) % (2 * env.num_esc);
+        env.fw.write(R_ESC_HEAD, env.fw.esc_head);
       end
     endtask
 
@@ -379,7 +384,6 @@ package ndb_top_offsets_tests_pkg;
         end
         env.fw.drain_completions();
         read_reports();
-        env.fw.drain_escalations();
       end
       served = 1;
     endtask
@@ -517,7 +521,7 @@ package ndb_top_offsets_tests_pkg;
                        ));
       end
 
-      // Uniform entries only: ten hard reads in table order, then escalation
+      // Make the table uniform, so the job reads ten entries in table order and escalates
       write_entry(2, FOLLOWING_ENTRY, uniform_word(2, UNIFORM_OFFSETS[FOLLOWING_ENTRY]));
       check_entry(2, FOLLOWING_ENTRY);
       reads.delete();
@@ -558,8 +562,8 @@ package ndb_top_offsets_tests_pkg;
       finish_test(100000);
     endtask
 
-    // Estimator of the specification over a fixed table and the ones counts
-    // of the hard rounds: the entries of the hard rounds in order
+    // Entries of the hard rounds in order, as the estimator of the specification
+    // picks them from a fixed table and the ones counts of the rounds
     function void ladder_entries(int kind, int unsigned margin, int unsigned retries,
                                  int unsigned soft_kept, const ref int unsigned ones[$],
                                  output int entries[$]);
@@ -593,7 +597,7 @@ package ndb_top_offsets_tests_pkg;
       return 0;
     endfunction
 
-    // 3: twelve rounds of per-threshold entries on a middle page, then the report
+    // 2: twelve rounds of per-threshold entries on a middle page, then the report
     task offsets_report();
       int die = 2;
       int kind = 1;
@@ -685,7 +689,7 @@ package ndb_top_offsets_tests_pkg;
       end
       words = reports[job.host_tag];
 
-      // Expected report; bits that the report layout leaves undefined are not compared
+      // Build the expected report, leaving out bits that the report layout does not define
       foreach (want[w]) want[w] = 0;
       foreach (mask[w]) mask[w] = '1;
       mask[0][23:22] = 0;
@@ -722,7 +726,8 @@ package ndb_top_offsets_tests_pkg;
         record[36:31] = 6'(REPORT_CAP);
         record[54] = 1;
 
-        // Syndrome weight is the decoder's; the hard rounds read one plane, so theirs agree
+        // Take the syndrome weight from the decoder. The hard rounds read one plane, so
+        // their weights must agree.
         record[48:37] = seen_rec[48:37];
         if (seen_rec[48:37] == 0)
           env.sb.error($sformatf("round %0d of the report has syndrome weight 0", r));
@@ -745,7 +750,6 @@ package ndb_top_offsets_tests_pkg;
       end
       $display("[%0t] offsets_report: report of %0d words checked, offset words%s", $time, 64,
                describe_words(words, 36, 47));
-      env.fw.drain_escalations();
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -845,7 +849,7 @@ package ndb_top_offsets_tests_pkg;
       return 0;
     endfunction
 
-    // 2: many jobs in their hard retries while firmware rewrites entries
+    // 3: many jobs in their hard retries while firmware rewrites entries
     task retry_rewrite();
       int dies = (env.num_dies > 4) ? 4 : env.num_dies;
       int positions = (env.num_jobs > 16) ? 12 : 6;
@@ -876,7 +880,7 @@ package ndb_top_offsets_tests_pkg;
         for (int e = 0; e < TABLE_ENTRIES; e++) check_entry(p, e);
       end
 
-      // Every page kind of a position, on a few drifted dies
+      // Place jobs on every page kind of a position, on a few drifted dies
       for (int n = 0; n < positions; n++) begin
         ndb_job page[$];
         ndb_wordline line;
