@@ -501,8 +501,8 @@ Word       Content
            byte *k*, as the round sent them on ``rd_req_offsets``
 =========  ==============================================================
 
-Round records and offset words that the job did not use read 0. A round
-record holds:
+Bits of a word that the table does not name read 0, and so do round records
+and offset words that the job did not use. A round record holds:
 
 =======  ==================================================================
 Bits     Field
