@@ -573,8 +573,8 @@ A stripe is the set of dies in the job's stripe mask. The job's own die is
 the missing member. Every other die of the mask is a member, and the one
 named as parity die is the parity member. Stripe mask bits of dies that
 the build does not have are ignored. Member reads use the job's row,
-codeword index and page type, and entry 0 of the job's page kind, copied when
-the member read is started.
+codeword index and page type, and entry 0 of the job's page kind as it is
+when the member's read request is sent.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
 buffer are granted it in the order in which they asked, and a waiting job
