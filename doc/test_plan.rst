@@ -198,8 +198,8 @@ unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``             built
 Random hard jobs on every die and page type,    ``top_hard_random``          built
 many in flight, both cores busy (large build)
-Hard retries at the estimator's entries, retry  ``top_hard_random``,         built
-count                                           ``top_miscorrect``,
+Hard retries at the estimator's entries,       ``top_hard_random``,         built
+retry count                                     ``top_miscorrect``,
                                                 ``top_soft_ladder``
 Retry table of three page kinds, one register   ``top_regs``, ``regs``       built
 an entry, absent threshold bytes read 0,
