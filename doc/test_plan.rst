@@ -198,7 +198,7 @@ unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``             built
 Random hard jobs on every die and page type,    ``top_hard_random``          built
 many in flight, both cores busy (large build)
-Hard retries at the estimator's entries,       ``top_hard_random``,         built
+Hard retries at the estimator's entries,        ``top_hard_random``,         built
 retry count                                     ``top_miscorrect``,
                                                 ``top_soft_ladder``
 Retry table of three page kinds, one register   ``top_regs``, ``regs``       built
@@ -227,7 +227,7 @@ Lost plane, lost response and late plane end    ``top_lost_plane``           bui
 the round by time-out (review R7)
 Late response and late plane of a failed round  ``top_late_items``           built
 are dropped and counted (review R6)
-Failed transfers retried with the same copy,   ``top_ladder_end``           built
+Failed transfers retried with the same copy,    ``top_ladder_end``           built
 up to round 12, then escalation
 Escalation after the hard steps, report words   ``top_ladder_end``,          built
 and every round record                          ``top_miscorrect``
