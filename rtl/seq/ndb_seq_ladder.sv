@@ -81,7 +81,7 @@ module ndb_seq_ladder
   // Most rounds used before a new hard entry, one round kept for every soft read
   assign hard_rounds = soft4 ? round_t'(MAX_ROUNDS - 4) : round_t'(MAX_ROUNDS - 3);
 
-  // Entry 0 of the job's page kind, none for a page type that the job port never takes
+  // Entry 0 of the job's page kind, the compare only bounding the select for synthesis
   assign kind = job_kind(page_type);
   assign first_copy = (kind < page_kind_t'(PAGE_KINDS)) ? first[kind] : '0;
 
