@@ -46,7 +46,7 @@ Port                        Dir    Width  Description
 ``job_die``                 in     4      die of the codeword, below ``NUM_DIES``
 ``job_row``                 in     24     row (page) address on the die
 ``job_cw_index``            in     2      codeword within the page, 0 to 3
-``job_page_type``           in     2      0 lower, 1 middle, 2 upper
+``job_page_type``           in     2      0 lower, 1 middle, 2 upper, 3 top (QLC only)
 ``job_lba``                 in     64     logical block address
 ``job_app_tag``             in     16     expected application tag
 ``job_app_mask``            in     16     application tag compare mask
@@ -61,8 +61,7 @@ Port                        Dir    Width  Description
 ``rd_req_row``              out    24     row address
 ``rd_req_cw_index``         out    2      codeword within the page
 ``rd_req_page_type``        out    2      page type
-``rd_req_qlc``              out    1      cell type of the read, 0 TLC, 1 QLC; every die is
-                                          read as TLC, so it is 0
+``rd_req_qlc``              out    1      cell type of the read, 0 TLC, 1 QLC
 ``rd_req_offsets``          out    32     read voltage offsets, signed DAC steps, read
                                           threshold *k* in bits 8 *k* + 7 to 8 *k*
 ``rd_req_sense_count``      out    3      planes to return, 1 to 4
@@ -102,7 +101,7 @@ In the first cycle after ``rst_n`` rises, ``job_ready``, ``rd_rsp_ready``
 and ``sense_tready`` are high and a job, a response or a beat offered in
 that cycle is accepted. The register bus accepts an access in that cycle as
 well. Accesses to the LLR tables are extended with wait states until the
-tables hold their reset defaults, which takes ``NUM_DIES`` × 12 + 1
+tables hold their reset defaults, which takes ``NUM_DIES`` × 28 + 1
 cycles. Mapping passes wait for the same walk.
 
 Job port
@@ -111,9 +110,20 @@ Job port
 A job is accepted when ``job_valid`` and ``job_ready`` are both high.
 ``job_ready`` is low only in reset and while all ``NUM_JOBS`` slots are
 taken. The job takes the lowest free slot. ``job_data_addr`` and
-``job_meta_addr`` must be 16-byte aligned, ``job_die`` and
-``job_parity_die`` must be below ``NUM_DIES`` and ``job_page_type`` must be
-0, 1 or 2. The block's behaviour for any other value is not defined.
+``job_meta_addr`` must be 16-byte aligned, and ``job_die`` and
+``job_parity_die`` must be below ``NUM_DIES``. The block's behaviour for
+any other value is not defined.
+
+A job samples the cell type of its die from ``CELL_TYPE`` in the cycle in
+which it is accepted and keeps it for its whole life, its rebuild member
+reads included. Its cell type and page type make its page kind (see
+*Decoding and recovery specification, Cells and pages*), which selects its
+retry entries and LLR tables. Every page type is legal on a QLC die. A job
+with page type 3 on a die that it sampled as TLC is not read: it ends at
+once in an escalation report with reason 6 and no round, counted in
+``JOBS_ESCALATED`` and raised in ``IRQ_STATUS.ESC`` like any other report.
+Firmware must keep every die of a stripe of one cell type, because member
+reads use the cell type of the job.
 
 Every accepted job ends in exactly one completion record or one escalation
 report. A slot is freed only after that and after nothing of the job is in
@@ -138,8 +148,9 @@ four-level soft read. It is also the number of transfers (planes) that the
 round returns, at sense levels 0 to count − 1. The block never sends 0 or a
 value above 4.
 
-``rd_req_offsets`` holds the round's retry entry: one signed offset for each
-read threshold of the page, threshold 0 in the low byte (see *Decoding and
+``rd_req_qlc`` is the cell type that the job sampled, and with
+``rd_req_page_type`` it names the page kind. ``rd_req_offsets`` holds the
+round's retry entry: one signed offset for each read threshold of the page, threshold 0 in the low byte (see *Decoding and
 recovery specification, Cells and pages*). The bytes of thresholds that the
 page does not have are 0, and the channel controller ignores them. A round
 sends its whole entry as it was copied when the round was started, so a
@@ -274,8 +285,8 @@ registers at word-aligned addresses. ``PSTRB`` and ``PPROT`` are ignored, so
 every write writes a whole register. Every access takes one wait state, in
 which the block decodes the address registered in the setup phase, so a
 register access completes in the second cycle of its access phase.
-Accesses to the LLR tables and to the escalation ring window hold
-``PREADY`` low for a few cycles more.
+Accesses to the LLR tables, TLC and QLC, and to the escalation ring window
+hold ``PREADY`` low for a few cycles more.
 
 A write of ``LLR_COMMIT`` also completes after one wait state while the
 table store has room for the commit. The store queues up to four commits
@@ -288,9 +299,18 @@ so no commit is ever lost.
 not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
 entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
 register. An address that is not a multiple of 4 is not mapped. Reads of
-write-only fields return 0. A write of ``LLR_COMMIT`` with a table index at or
-above ``NUM_DIES`` × 9 (bit 8 clear) or ``NUM_DIES`` × 3 (bit 8 set) is
-ignored.
+write-only fields return 0. A write of ``LLR_COMMIT`` whose table index is
+at or above the number of tables of the set that bits 9 and 8 name is
+ignored:
+
+=====  =====  ============  ===================
+Bit 9  Bit 8  Set           Tables
+=====  =====  ============  ===================
+0      0      TLC, short    ``NUM_DIES`` × 9
+0      1      TLC, wide     ``NUM_DIES`` × 3
+1      0      QLC, short    ``NUM_DIES`` × 12
+1      1      QLC, wide     ``NUM_DIES`` × 4
+=====  =====  ============  ===================
 
 Register map
 ~~~~~~~~~~~~
@@ -321,10 +341,11 @@ Offset   Name                  Access  Reset         Fields
 0x034    ``ESC_TAIL``          RO      0             [4:0] escalation reports written, modulo 2 × entries
 0x038    ``ESC_HEAD``          RW      0             [4:0] escalation reports freed, modulo 2 × entries
 0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit, [8] wide table,
-                                                     [31:9] ignored
+                                                     [9] QLC table, [31:10] ignored
 0x040    ``IRQ_STATUS``        W1C     0             see below
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
+0x04C    ``CELL_TYPE``         RW      0             [15:0] cell type of die *d* in bit *d*, 0 TLC, 1 QLC
 0x100    ``JOBS_ACCEPTED``     RO      0             counter
 0x104    ``JOBS_COMPLETED``    RO      0             counter
 0x108    ``JOBS_ESCALATED``    RO      0             counter
@@ -346,80 +367,101 @@ Offset   Name                  Access  Reset         Fields
 0x144    ``ITERATIONS0``       RO      0             iterations run by core 0
 0x148    ``DECODES1``          RO      0             core 1, large build only
 0x14C    ``ITERATIONS1``       RO      0             core 1, large build only
-0x400    ``RETRY_TABLE``       RW      see below     16 entries of each of 3 page kinds, 48 registers
+0x400    ``RETRY_TABLE``       RW      see below     16 entries of each of 7 page kinds, 112 registers
 0x800    ``LLR_TABLE``         RW      see below     shadow LLR tables of sense counts 1 to 3, 2 registers
                                                      each
 0x1000   ``ESC_RING``          RO      0             escalation report window
 0x2000   ``LLR_TABLE4``        RW      see below     shadow LLR tables of sense count 4, 4 registers each
+0x3000   ``QLC_LLR_TABLE``     RW      see below     shadow QLC LLR tables of sense counts 1 to 3, 2
+                                                     registers each
+0x3800   ``QLC_LLR_TABLE4``    RW      see below     shadow QLC LLR tables of sense count 4, 4 registers each
 =======  ====================  ======  ============  ===========================================================
 
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
 from the second cycle after it on. When ``CNT_CLEAR`` is written in the same
 cycle as an event, the counter is cleared and the event is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
 
+The bits of ``CELL_TYPE`` of dies at or above ``NUM_DIES`` read 0 and are
+ignored on write. A write changes only the jobs accepted after it, and a job
+accepted in the cycle in which the write completes (``PREADY`` high) takes
+the value before the write.
+
 Retry table
 ~~~~~~~~~~~
 
-The retry table holds 16 entries for each page kind: 0 TLC lower, 1 TLC
-middle and 2 TLC upper, the page kind being the page type. Entry *e* of page
-kind *p* is the register at 0x400 + 64 *p* + 4 *e*, and its byte *k* holds
-the signed offset of read threshold *k*. Entry 0 is the entry of the first
-read. The bytes of thresholds that the page kind does not have read 0 and are
-ignored on write, so an entry of a lower page holds one offset, in bits 7:0,
-and an entry of a middle page two, in bits 15:0. A write replaces the whole
-entry and its key (see *Decoding and recovery specification, Estimator*) in
-one cycle. The addresses 0x4C0 to 0x7FF are not mapped.
+The retry table holds 16 entries for each page kind. Entry *e* of page kind
+*p* is the register at 0x400 + 64 *p* + 4 *e*, and its byte *k* holds the
+signed offset of read threshold *k*. Entry 0 is the entry of the first
+read. The bytes of thresholds that the page kind does not have read 0 and
+are ignored on write, so an entry of a TLC lower page holds one offset, in
+bits 7:0. A write replaces the whole entry, and its key (see *Decoding and
+recovery specification, Estimator*), in one cycle.
 
-Entry *e* of every page kind holds, at reset, the offset *r* =
-(−1)\ :sup:`e` × 4 × ⌈*e* / 2⌉ on every threshold of its page, that is 0,
-−4, 4, −8, 8 and so on:
+The reset values follow from the offset *r* = (−1)\ :sup:`e` × 4 ×
+⌈*e* / 2⌉ of entry *e*, that is 0, −4, 4, −8, 8 and so on. A TLC entry
+holds *r* on every threshold of its page. A QLC entry holds, for a threshold
+at state boundary *b*, 2 *r* *b* / 15 rounded to the nearest integer (no
+value falls halfway), so its offsets grow with the threshold's position as
+retention does. The reset values are:
 
-=====  ===========  ===========  ===========
-Entry  Kind 0       Kind 1       Kind 2
-=====  ===========  ===========  ===========
-0      0x0000_0000  0x0000_0000  0x0000_0000
-1      0x0000_00FC  0x0000_FCFC  0xFCFC_FCFC
-2      0x0000_0004  0x0000_0404  0x0404_0404
-3      0x0000_00F8  0x0000_F8F8  0xF8F8_F8F8
-4      0x0000_0008  0x0000_0808  0x0808_0808
-5      0x0000_00F4  0x0000_F4F4  0xF4F4_F4F4
-6      0x0000_000C  0x0000_0C0C  0x0C0C_0C0C
-7      0x0000_00F0  0x0000_F0F0  0xF0F0_F0F0
-8      0x0000_0010  0x0000_1010  0x1010_1010
-9      0x0000_00EC  0x0000_ECEC  0xECEC_ECEC
-10     0x0000_0014  0x0000_1414  0x1414_1414
-11     0x0000_00E8  0x0000_E8E8  0xE8E8_E8E8
-12     0x0000_0018  0x0000_1818  0x1818_1818
-13     0x0000_00E4  0x0000_E4E4  0xE4E4_E4E4
-14     0x0000_001C  0x0000_1C1C  0x1C1C_1C1C
-15     0x0000_00E0  0x0000_E0E0  0xE0E0_E0E0
-=====  ===========  ===========  ===========
+=====  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+Entry  Kind 0       Kind 1       Kind 2       Kind 3       Kind 4       Kind 5       Kind 6
+=====  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+0      0x0000_0000  0x0000_0000  0x0000_0000  0x0000_0000  0x0000_0000  0x0000_0000  0x0000_0000
+1      0x0000_00FC  0x0000_FCFC  0xFCFC_FCFC  0xFAFD_FEFF  0xF9FB_FCFE  0xF8FA_FBFD  0x00F9_FCFF
+2      0x0000_0004  0x0000_0404  0x0404_0404  0x0603_0201  0x0705_0402  0x0806_0503  0x0007_0401
+3      0x0000_00F8  0x0000_F8F8  0xF8F8_F8F8  0xF4FA_FCFF  0xF2F6_F9FD  0xF0F3_F5FB  0x00F1_F7FE
+4      0x0000_0008  0x0000_0808  0x0808_0808  0x0C06_0401  0x0E0A_0703  0x100D_0B05  0x000F_0902
+5      0x0000_00F4  0x0000_F4F4  0xF4F4_F4F4  0xEEF6_FAFE  0xEBF2_F5FB  0xE8ED_F0F8  0x00EA_F3FD
+6      0x0000_000C  0x0000_0C0C  0x0C0C_0C0C  0x120A_0602  0x150E_0B05  0x1813_1008  0x0016_0D03
+7      0x0000_00F0  0x0000_F0F0  0xF0F0_F0F0  0xE9F3_F7FE  0xE4ED_F1FA  0xE0E6_EBF5  0x00E2_EFFC
+8      0x0000_0010  0x0000_1010  0x1010_1010  0x170D_0902  0x1C13_0F06  0x201A_150B  0x001E_1104
+9      0x0000_00EC  0x0000_ECEC  0xECEC_ECEC  0xE3F0_F5FD  0xDDE8_EDF8  0xD8E0_E5F3  0x00DB_EBFB
+10     0x0000_0014  0x0000_1414  0x1414_1414  0x1D10_0B03  0x2318_1308  0x2820_1B0D  0x0025_1505
+11     0x0000_00E8  0x0000_E8E8  0xE8E8_E8E8  0xDDED_F3FD  0xD6E3_EAF6  0xD0DA_E0F0  0x00D3_E6FA
+12     0x0000_0018  0x0000_1818  0x1818_1818  0x2313_0D03  0x2A1D_160A  0x3026_2010  0x002D_1A06
+13     0x0000_00E4  0x0000_E4E4  0xE4E4_E4E4  0xD7EA_F1FC  0xCFDE_E6F5  0xC8D3_DBED  0x00CC_E2F9
+14     0x0000_001C  0x0000_1C1C  0x1C1C_1C1C  0x2916_0F04  0x3122_1A0B  0x382D_2513  0x0034_1E07
+15     0x0000_00E0  0x0000_E0E0  0xE0E0_E0E0  0xD1E6_EFFC  0xC9DA_E2F3  0xC0CD_D5EB  0x00C4_DEF7
+=====  ===========  ===========  ===========  ===========  ===========  ===========  ===========
 
-With the table at its reset values a lower page is read at the same offsets
-and in the same order as by a block with one offset per read. Middle and
-upper reset entries all have key 0, so those pages take their retries in
-table order until firmware writes entries with per-threshold offsets.
+With the table at its reset values, a TLC lower page is read at the same
+offsets and in the same order as by a block with one offset per read. TLC
+middle and upper reset entries all have key 0, so those pages take their
+retries in table order until firmware writes entries with per-threshold
+offsets. QLC reset entries have keys that grow with *e*, of the sign
+opposite to *r*.
 
 LLR tables
 ~~~~~~~~~~
 
-Each die, page type and sense count has a table of signed 5-bit LLRs,
+Each die, page kind and sense count has a table of signed 5-bit LLRs,
 indexed by the soft bin (see *Decoding and recovery specification, Soft
 bins*). Tables of sense counts 1 to 3 have 8 entries and are called short,
-tables of sense count 4 have 16 and are called wide.
+tables of sense count 4 have 16 and are called wide. A die has TLC and QLC
+tables side by side, and a job maps and refits only the tables of the cell
+type that it sampled.
 
-Short table *t* = (die × 3 + page type) × 3 + sense count − 1 occupies the
-registers at 0x800 + 8 *t* (entries 0 to 3) and 0x804 + 8 *t* (entries 4 to
-7). Wide table *w* = die × 3 + page type occupies the four registers at
-0x2000 + 16 *w* + 4 *k*, register *k* holding entries 4 *k* to 4 *k* + 3.
-In every table register, entry *e* sits in bits 4:0 of byte *e* mod 4. The
-other bits read 0 and are ignored on write, and a written value of −16 is
-stored as −15.
+=====  =============================================  ==================================
+Cell   Short table (sense counts 1 to 3)              Wide table (sense count 4)
+=====  =============================================  ==================================
+TLC    *t* = (die × 3 + page type) × 3 + sense count  *w* = die × 3 + page type, at
+       − 1, at 0x800 + 8 *t*                          0x2000 + 16 *w*
+QLC    *t* = (die × 4 + page type) × 3 + sense count  *w* = die × 4 + page type, at
+       − 1, at 0x3000 + 8 *t*                         0x3800 + 16 *w*
+=====  =============================================  ==================================
+
+A short table occupies two registers, the first holding entries 0 to 3 and
+the second entries 4 to 7. A wide table occupies four, register *k* holding
+entries 4 *k* to 4 *k* + 3. In every table register, entry *e* sits in bits
+4:0 of byte *e* mod 4. The other bits read 0 and are ignored on write, and a
+written value of −16 is stored as −15.
 
 These registers are the shadow copy. Writing them changes nothing in use.
 Writing *t* to ``LLR_COMMIT`` with bit 8 clear copies short shadow table *t*
 into the active set, and writing *w* with bit 8 set copies wide shadow table
-*w*. Every such write with a table index in range is applied, in the order
+*w*, from the TLC tables with bit 9 clear and from the QLC tables with bit 9
+set. Every such write with a table index in range is applied, in the order
 written, and back-to-back writes are paced with wait states as described
 under Register bus. A mapping pass reads its active table once, when it
 starts, so a commit takes effect from the next codeword on and a codeword is
@@ -447,7 +489,8 @@ bit of 0 and − for a hard bit of 1. The defaults are the exact channel LLRs
 at the reference raw bit error rate, in LLR units, as *Decoding and recovery
 specification, Accuracy reference* gives them for every sense count. Every
 entry has a default, including the bins that a read of that sense count
-cannot produce.
+cannot produce. A QLC table has the default of the TLC tables of its sense
+count.
 
 Interrupts
 ~~~~~~~~~~
@@ -487,7 +530,8 @@ Word       Content
 =========  ==============================================================
 0          [15:0] host tag, [21:16] job slot, [27:24] reason, [31:28] rounds
 1          [3:0] die, [5:4] page type, [7:6] codeword index,
-           [8] rebuild enable, [15:12] parity die, [31:16] stripe mask
+           [8] rebuild enable, [9] cell type (0 TLC, 1 QLC), [15:12] parity
+           die, [31:16] stripe mask
 2          [23:0] row address
 3, 4       LBA bits 31:0, 63:32
 5          [15:0] application tag, [31:16] application tag mask
@@ -535,9 +579,10 @@ data-path error in the rebuild buffer, 4 when the rebuilt codeword failed
 its checks and 5 when the stripe has no other member.
 
 The reasons are 1 recovery ladder used up, 2 host write error, 3 data-path
-error on output, 4 rebuild failed and 5 job descriptor corrupted. A report
-with reason 5 carries the slot number, and its descriptor words hold whatever
-was read. Every stored word of the ring carries a CRC-32C. A read that
+error on output, 4 rebuild failed, 5 job descriptor corrupted and 6 page
+type 3 on a die sampled as TLC. A report with reason 5 carries the slot
+number, and its descriptor words hold whatever was read. A report with
+reason 6 has no rounds. Every stored word of the ring carries a CRC-32C. A read that
 finds a mismatch ends with ``PSLVERR`` and counts a data-path error. A round
 record that fails its own CRC-32C in the job history sets word 11 bit 0 and
 counts a data-path error as well.
@@ -596,8 +641,13 @@ flight                                         time-out from its request to its 
                                                cycle after the write completes (``PREADY`` high) takes the
                                                new value, and one sent in that cycle or earlier the old
                                                value
+``CELL_TYPE`` written while jobs on the die    sampled when a job is accepted, like ``CTRL`` bit 3;
+are in flight                                  a job in flight keeps its cell type and page kind,
+                                               so it goes on with the retry entries and tables of
+                                               that kind, its refits included, and tables of the
+                                               other cell type are not touched
 Shadow table write during a pass               no effect until the table is committed
-Commit during a pass                           takes effect from the next pass
+Commit during a pass, TLC or QLC table         takes effect from the next pass
 ``RETRY_TABLE`` entry written while jobs use   the entry and its key change together; a round sends
 it                                             the whole entry as copied when it was started, old or
                                                new, and its record and offset word hold what it sent;

@@ -2,10 +2,10 @@ Decoding and recovery specification
 ===================================
 
 This page fixes the arithmetic and the rules that the block follows between
-its ports: the code, the payload layout, the CRCs, the quantization of soft
-reads, the decoder's messages at every iteration, the recovery ladder and the
-estimator. The ports and registers are specified in *Interface
-specification*.
+its ports: the code, the payload layout, the CRCs, the pages of TLC and QLC
+cells, the quantization of soft reads, the decoder's messages at every
+iteration, the recovery ladder and the estimator. The ports and registers
+are specified in *Interface specification*.
 
 The code
 --------
@@ -73,30 +73,61 @@ the application tag with the job's expected tag under its mask (bits that are
 Cells and pages
 ---------------
 
-A TLC die stores three bits a cell in eight threshold-voltage states, 0 (the
-erased state) to 7 counted upward, separated by seven state boundaries:
-boundary *b* lies between states *b* − 1 and *b*. Each page type reads one
-bit of the cell, and the code is fixed as follows:
+A TLC die stores three bits a cell and a QLC die four, each bit in a page of
+its own. A cell is programmed to one of 8 (TLC) or 16 (QLC)
+threshold-voltage states, numbered upward from the erased state 0, and state
+boundary *b* lies between states *b* − 1 and *b*. A page is read by sensing
+at each of its read thresholds, which sit at some of the state boundaries.
+Read threshold *k* of a page is its *k*-th threshold counted upward from 0.
+The word level is kept for sense levels (see *Soft bins*).
 
-=========  ========================  =================  ===================
-Page type  Bit by state 0 to 7       State boundaries   Read thresholds
-=========  ========================  =================  ===================
-0 lower    1 1 1 1 0 0 0 0           4                  0
-1 middle   1 1 0 0 0 0 1 1           2, 6               0, 1
-2 upper    1 0 0 1 1 0 0 1           1, 3, 5, 7         0, 1, 2, 3
-=========  ========================  =================  ===================
+Each die has a cell type, and a job's cell type and page type make its page
+kind, which selects its retry entries and LLR tables.
 
-The erased state reads 1 on every page and every page bit is 1 in exactly
-four states. Read threshold *k* of a page is its *k*-th boundary counted
-upward. Going up, a page bit changes from 1 to 0 across thresholds 0 and 2
-and from 0 to 1 across thresholds 1 and 3. Raising a threshold 0 or 2
-therefore adds ones to the hard plane, and raising a threshold 1 or 3 takes
-ones away. A read carries one offset for each read threshold of its page.
-The word *level* names only a sense level of a soft read (see *Soft bins*),
-never a threshold.
+====  =====  =========  =========================================
+Kind  Cell   Page type  State boundaries of read thresholds 0 to 3
+====  =====  =========  =========================================
+0     TLC    0 lower    4
+1     TLC    1 middle   2, 6
+2     TLC    2 upper    1, 3, 5, 7
+3     QLC    0 lower    1, 4, 6, 11
+4     QLC    1 middle   3, 7, 9, 13
+5     QLC    2 upper    5, 10, 12, 15
+6     QLC    3 top      2, 8, 14
+====  =====  =========  =========================================
 
-The page kind of a job is its page type: 0 TLC lower, 1 TLC middle and 2
-TLC upper. Retry entries are kept per page kind.
+The bits of the pages follow from the thresholds, because a page's bit is 1
+in the erased state and changes at each of its thresholds going up. Both
+codes are Gray codes, in which adjacent states differ in one page, the
+erased state reads 1 on every page and every page bit is 1 in exactly half
+the states.
+
+=====  =======  =======  =======  =======  =======  =======  =======
+State  TLC L    TLC M    TLC U    QLC L    QLC M    QLC U    QLC T
+=====  =======  =======  =======  =======  =======  =======  =======
+0      1        1        1        1        1        1        1
+1      1        1        0        0        1        1        1
+2      1        0        0        0        1        1        0
+3      1        0        1        0        0        1        0
+4      0        0        1        1        0        1        0
+5      0        0        0        1        0        0        0
+6      0        1        0        0        0        0        0
+7      0        1        1        0        1        0        0
+8                                 0        1        0        1
+9                                 0        0        0        1
+10                                0        0        1        1
+11                                1        0        1        1
+12                                1        0        0        1
+13                                1        1        0        1
+14                                1        1        0        0
+15                                1        1        1        0
+=====  =======  =======  =======  =======  =======  =======  =======
+
+A page's bit therefore changes from 1 to 0 going up across read thresholds 0
+and 2, and from 0 to 1 across thresholds 1 and 3. Raising threshold 0 or 2
+turns cells into ones, and raising threshold 1 or 3 turns cells into zeros.
+Every read carries one offset for each read threshold of the page, and the
+channel controller moves each threshold by its own offset.
 
 Soft bins
 ---------
@@ -104,8 +135,9 @@ Soft bins
 A read of sense count *c* returns *c* planes, at sense levels 0 to *c* − 1.
 Plane 0 is the hard bit of each cell, 1 meaning that the cell was read as a
 1. Planes 1, 2 and 3 are the soft bits s1, s2 and s3. A soft bit is 1 when
-the cell lies outside the read window of its level around each read
-threshold, so a soft bit of 1 marks a reliable cell. Each sense count has
+the cell lies outside the read window of its level around every read
+threshold of the page, each at its own offset, so a soft bit of 1 marks a
+reliable cell. Each sense count has
 windows of its own, widening with the level: reads of sense counts 2 and 3
 use δ1 for level 1 and δ2 > δ1 for level 2, and a read of sense count 4 has
 three windows δ′1 < δ′2 < δ′3 of its own, chosen together from the channel
@@ -116,7 +148,7 @@ implements this rule, with windows of its own in read-offset steps.
 The bin of a cell is the 4-bit value {s3, s2, s1, h}, bin *b* = h + 2 s1 +
 4 s2 + 8 s3, with 0 for the planes that the round does not have, so the bins
 of reads of sense counts 1 to 3 lie below 8. The mapper turns bin *b* into
-the LLR of entry *b* of the table of the job's die, page type and sense
+the LLR of entry *b* of the table of the job's die, page kind and sense
 count. Tables of sense counts 1 to 3 have 8 entries and the table of sense
 count 4 has 16, because noisy sensing can give any of the 16 codes.
 
@@ -418,8 +450,8 @@ Recovery ladder
 
 Every job on its own die follows the same ladder:
 
-1. A hard read at retry-table entry 0 with hard decode, then hard retries at
-   entries chosen by the estimator, up to ``RETRY_CTRL`` retries.
+1. A hard read at entry 0 of the job's page kind with hard decode, then hard
+   retries at entries chosen by the estimator, up to ``RETRY_CTRL`` retries.
 2. When ``CTRL`` bit 1 is set, a two-level soft read, then a three-level
    soft read and, when the job's deepest soft read is four-level, a
    four-level soft read, all with the best entry so far, each with soft
@@ -438,6 +470,11 @@ the job is accepted and holds for the whole job, its rebuild member reads
 included, so a write of the bit changes only the jobs accepted after it.
 With the bit at 0 the ladder is exactly that of a block without four-level
 reads.
+
+The job's cell type is sampled in the same way, from ``CELL_TYPE`` when the
+job is accepted, and holds for the whole job, its rebuild member reads
+included. A job with page type 3 on a die that it sampled as TLC runs no
+step: it escalates at once with reason 6 and no round.
 
 A round that failed on the channel or the data path (a transfer error, a
 NAND error status, a time-out, or a data-path error in mapping or decoding)
@@ -494,13 +531,17 @@ for every page kind, whatever its data. A write to ``RETRY_TABLE`` applies
 to the choices that follow it, and a round already started keeps the entry
 that it copied.
 
-On a lower page, and on any page with one read threshold, the key of an
-entry is its one offset, and offsets and keys order the entries alike, so
-the choice is exactly that of a block with one offset per read: too many
-ones asks for a lower threshold and too few for a higher one. On middle and
-upper pages the reset entries move every threshold together and have key 0,
-so those pages take their retries in table order until firmware writes
-entries with per-threshold offsets.
+On a TLC lower page, the one page kind with one read threshold, the key of
+an entry is its one offset, and offsets and keys order the entries alike,
+so the choice is exactly that of a block with one offset per read: too many
+ones asks for a lower threshold and too few for a higher one. On TLC middle
+and upper pages the reset entries move every threshold together and have
+key 0, so those pages take their retries in table order until firmware
+writes entries with per-threshold offsets. QLC reset entries move each
+threshold in proportion to its state boundary, so their keys are not 0:
+under retention a four-threshold QLC page reads too few ones and walks
+entries 1, 3, 5 and so on, toward larger downward moves, and a QLC top page
+reads too many ones and walks the same entries by the other side.
 
 The best entry is the entry of the round whose decode had the lowest
 syndrome weight, the earlier round on a tie, with the offsets that the round
@@ -515,7 +556,7 @@ Refit
 ~~~~~
 
 After a soft decode that converged and passed its checks, the estimator
-refits the LLR table of the job's die, page type and sense count, with 8
+refits the LLR table of the job's die, page kind and sense count, with 8
 bins for a two-level or three-level read and 16 for a four-level read. Over the
 information columns (bits 0 to 33,791) it counts, for every bin *b*, the
 cells that decoded to 0 (n0(*b*)) and to 1 (n1(*b*)), and the totals N0 and
@@ -542,7 +583,7 @@ Every entry of the table, 8 or 16, is written, including bins that the sense
 count cannot produce.
 
 The refitted table is written into the active copy, at a point between two
-mapping passes, so the next codeword of that die, page type and sense count
+mapping passes, so the next codeword of that die, page kind and sense count
 is mapped with it. The shadow copy keeps what firmware wrote, so a later
 firmware commit replaces the refit. If a firmware commit of the same
 table lands in the same cycle, the refit is applied first and the commit
@@ -573,8 +614,8 @@ A stripe is the set of dies in the job's stripe mask. The job's own die is
 the missing member. Every other die of the mask is a member, and the one
 named as parity die is the parity member. Stripe mask bits of dies that
 the build does not have are ignored. Member reads use the job's row,
-codeword index and page type, and entry 0 of the job's page kind as it is
-when the member's read request is sent.
+codeword index, page type and cell type, and entry 0 of the job's page
+kind as it is when the member's read request is sent.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
 buffer are granted it in the order in which they asked, and a waiting job

@@ -10,6 +10,7 @@ interface ndb_dec_req_if;
   pbuf_id_t     [MAX_LEVELS-1:0] req_pbuf;
   logic         [     DIE_W-1:0] req_die;
   page_type_e                    req_page_type;
+  cell_type_e                    req_cell;
   member_t                       req_member;
 
   // Mapping pass finished: plane buffers no longer read by the mapper
@@ -34,7 +35,8 @@ interface ndb_dec_req_if;
   bank_id_t                      rel_bank;
 
   modport seq(
-      output req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_member,
+      output req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_cell,
+      req_member,
       input req_ready,
       input map_valid, map_job, map_dp_error, map_member,
       output map_ready,
@@ -43,7 +45,8 @@ interface ndb_dec_req_if;
       output rel_valid, rel_core, rel_bank
   );
   modport sched(
-      input req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_member,
+      input req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_cell,
+      req_member,
       output req_ready,
       output map_valid, map_job, map_dp_error, map_member,
       input map_ready,

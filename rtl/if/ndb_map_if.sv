@@ -9,6 +9,7 @@ interface ndb_map_if;
   pbuf_id_t     [MAX_LEVELS-1:0] cmd_pbuf;
   logic         [     DIE_W-1:0] cmd_die;
   page_type_e                    cmd_page_type;
+  cell_type_e                    cmd_cell;
   core_id_t                      cmd_core;
   bank_id_t                      cmd_bank;
 
@@ -19,12 +20,14 @@ interface ndb_map_if;
   logic                          done_dp_error;
 
   modport sched(
-      output cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_core, cmd_bank,
+      output cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
+      cmd_bank,
       input cmd_ready,
       input done_valid, done_job, done_core, done_bank, done_dp_error
   );
   modport mapper(
-      input cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_core, cmd_bank,
+      input cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
+      cmd_bank,
       output cmd_ready,
       output done_valid, done_job, done_core, done_bank, done_dp_error
   );

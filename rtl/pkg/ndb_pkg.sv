@@ -94,6 +94,7 @@ package ndb_pkg;
   localparam int unsigned CW_INDEX_W = 2;
   localparam int unsigned PAGE_TYPE_W = 2;
   localparam int unsigned PAGE_TYPES = 3;
+  localparam int unsigned QLC_PAGE_TYPES = 4;
   localparam int unsigned LBA_W = 64;
   localparam int unsigned REF_TAG_W = 32;
   localparam int unsigned APP_TAG_W = 16;
@@ -111,8 +112,8 @@ package ndb_pkg;
   localparam int unsigned THRESHOLDS = 4;
   localparam int unsigned OFFSETS_W = THRESHOLDS * OFFSET_W;
   localparam int unsigned KEY_W = 10;
-  localparam int unsigned PAGE_KINDS = 3;
-  localparam int unsigned KIND_W = 2;
+  localparam int unsigned PAGE_KINDS = PAGE_TYPES + QLC_PAGE_TYPES;
+  localparam int unsigned KIND_W = 3;
   localparam int unsigned MAX_HARD_RETRIES = MAX_ROUNDS - 3;
   localparam int unsigned ONES_W = 16;
   localparam int unsigned CREDIT_W = 6;
@@ -172,8 +173,15 @@ package ndb_pkg;
   typedef enum logic [PAGE_TYPE_W-1:0] {
     PAGE_LOWER  = 2'd0,
     PAGE_MIDDLE = 2'd1,
-    PAGE_UPPER  = 2'd2
+    PAGE_UPPER  = 2'd2,
+    PAGE_TOP    = 2'd3
   } page_type_e;
+
+  // Cell type of a die, sampled by a job at acceptance
+  typedef enum logic {
+    CELL_TLC = 1'b0,
+    CELL_QLC = 1'b1
+  } cell_type_e;
 
   typedef enum logic [SENSE_W-1:0] {
     SENSE_NONE  = 3'd0,
@@ -243,7 +251,8 @@ package ndb_pkg;
     ESC_HOST_WRITE_ERR = 4'd2,
     ESC_OUT_DP_ERR     = 4'd3,
     ESC_REBUILD_FAILED = 4'd4,
-    ESC_DESC_ERR       = 4'd5
+    ESC_DESC_ERR       = 4'd5,
+    ESC_PAGE_TYPE      = 4'd6
   } esc_reason_e;
 
   typedef enum logic {
@@ -349,6 +358,7 @@ package ndb_pkg;
     logic                     soft_en;
     logic                     soft4_en;
     logic                     rebuild_en;
+    logic [MAX_DIES-1:0]      cell_type;
     logic [ONES_W-1:0]        erased_threshold;
     logic [TIMEOUT_W-1:0]     round_timeout;
     logic [RETRY_INDEX_W-1:0] retry_count;
@@ -359,17 +369,35 @@ package ndb_pkg;
     logic [ESC_ID_W:0]        esc_head;
   } cfg_t;
 
-  // Page kind of a job
-  function automatic page_kind_t page_kind(input page_type_e page_type);
-    return page_kind_t'(page_type);
+  // Page kind of a job: TLC lower, middle, upper 0 to 2, QLC lower to top 3 to 6
+  function automatic page_kind_t page_kind(input cell_type_e cell_type, input page_type_e page_type);
+    return (cell_type == CELL_QLC) ? page_kind_t'(PAGE_TYPES) + page_kind_t'(page_type) :
+        page_kind_t'(page_type);
+  endfunction
+
+  // Page type 3 exists on QLC dies only
+  function automatic logic page_legal(input cell_type_e cell_type, input page_type_e page_type);
+    return (cell_type == CELL_QLC) || (page_type != PAGE_TOP);
   endfunction
 
   // Read thresholds that a page kind has
   function automatic threshold_mask_t threshold_mask(input page_kind_t kind);
     case (kind)
-      2'd0:    return 4'b0001;
-      2'd1:    return 4'b0011;
+      3'd0:    return 4'b0001;
+      3'd1:    return 4'b0011;
+      3'd6:    return 4'b0111;
       default: return 4'b1111;
+    endcase
+  endfunction
+
+  // State boundary of read threshold k of a QLC page kind
+  function automatic int unsigned qlc_boundary(input page_kind_t kind, input int unsigned k);
+    case (kind)
+      3'd3:    return (k == 0) ? 1 : (k == 1) ? 4 : (k == 2) ? 6 : 11;
+      3'd4:    return (k == 0) ? 3 : (k == 1) ? 7 : (k == 2) ? 9 : 13;
+      3'd5:    return (k == 0) ? 5 : (k == 1) ? 10 : (k == 2) ? 12 : 15;
+      3'd6:    return (k == 0) ? 2 : (k == 1) ? 8 : (k == 2) ? 14 : 0;
+      default: return 0;
     endcase
   endfunction
 
@@ -379,15 +407,21 @@ package ndb_pkg;
         retry_key_t'(offsets[3]);
   endfunction
 
-  // Reset value of a retry entry: 0, -4, 4, -8, 8 and so on on every threshold
+  // Reset value of a retry entry. Entry e has r = 0, -4, 4, -8, 8 and so on.
+  // A TLC entry holds r on every threshold of its page, a QLC entry holds
+  // 2 r b / 15 rounded to nearest on the threshold at state boundary b.
   function automatic read_offsets_t retry_reset(input page_kind_t kind, input int unsigned entry);
     read_offsets_t   offsets;
     threshold_mask_t mask;
     int              r;
+    int              mag;
     mask = threshold_mask(kind);
     r    = 4 * int'((entry + 1) / 2);
-    if (entry % 2 == 1) r = -r;
-    for (int k = 0; k < THRESHOLDS; k++) offsets[k] = mask[k] ? read_offset_t'(r) : '0;
+    for (int k = 0; k < THRESHOLDS; k++) begin
+      mag = (int'(kind) < PAGE_TYPES) ? r : (4 * r * int'(qlc_boundary(kind, k)) + 15) / 30;
+      if (entry % 2 == 1) mag = -mag;
+      offsets[k] = mask[k] ? read_offset_t'(mag) : '0;
+    end
     return offsets;
   endfunction
 

@@ -62,8 +62,8 @@ package ndb_seq_pkg;
 
   // Page kind of a job, an unknown page code read as a lower page
   function automatic page_kind_t job_kind(page_type_e page_type);
-    return (page_type inside {PAGE_LOWER, PAGE_MIDDLE, PAGE_UPPER}) ? page_kind(page_type) :
-        page_kind(PAGE_LOWER);
+    return (page_type inside {PAGE_LOWER, PAGE_MIDDLE, PAGE_UPPER}) ?
+        page_kind(CELL_TLC, page_type) : page_kind(CELL_TLC, PAGE_LOWER);
   endfunction
   localparam int unsigned DESC_W = $bits(job_entry_t);
   localparam int unsigned DESC_WORD_W = 64;

@@ -200,7 +200,7 @@ module ndb_sequencer_checker
   assign used = sent_q[job];
   assign read_sense = read_sense_q[job];
   assign deepest = deep ? SENSE_SOFT4 : SENSE_SOFT3;
-  assign kind = (int'(p3_desc.page_type) < PAGE_TYPES) ? page_kind(p3_desc.page_type) : '0;
+  assign kind = (int'(p3_desc.page_type) < PAGE_TYPES) ? page_kind(CELL_TLC, p3_desc.page_type) : '0;
   assign first_copy = retry_first[kind];
   assign retry_limit = (cfg.retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : cfg.retry_count;
