@@ -69,16 +69,17 @@ module ndb_regs
   localparam logic [APB_ADDR_W-1:0] AddrIrqStatus = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] AddrIrqEnable = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 16'h0048;
-
-  // Wide LLR tables, 16 bytes a table from this base
-  localparam logic [APB_ADDR_W-1:0] AddrLlrTable4 = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] AddrCellType = 16'h004C;
 
   // Window bases, as the address bits above each window
   localparam logic [9:0] CounterPage = 10'h004;
   localparam logic [11:0] CorePage = 12'h014;
-  localparam logic [7:0] RetryPage = 8'h04;
+  localparam logic [6:0] RetryPage = 7'h02;
   localparam logic [4:0] TablePage = 5'h01;
   localparam logic [3:0] RingPage = 4'h1;
+  localparam logic [3:0] Table4Page = 4'h2;
+  localparam logic [4:0] QlcTablePage = 5'h06;
+  localparam logic [4:0] QlcTable4Page = 5'h07;
 
   // Reset values
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
@@ -104,6 +105,8 @@ module ndb_regs
   localparam int DpErrorCounter = 9;
   localparam int NumWideTables = NUM_DIES * PAGE_TYPES;
   localparam int NumTables = NumWideTables * SHORT_TABLE_SENSES;
+  localparam int NumQlcWideTables = NUM_DIES * QLC_PAGE_TYPES;
+  localparam int NumQlcTables = NumQlcWideTables * SHORT_TABLE_SENSES;
   localparam int IrqBits = 7;
   localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
   localparam int IterCapW = 5;
@@ -130,17 +133,11 @@ module ndb_regs
   } cpl_tail_reg_t;
 
   typedef struct packed {
-    logic [APB_DATA_W-tbl.TABLE_INDEX_W-2:0] reserved;
+    logic [APB_DATA_W-tbl.TABLE_INDEX_W-3:0] reserved;
+    cell_type_e                              cell_type;
     logic                                    wide;
     logic [tbl.TABLE_INDEX_W-1:0]            table_index;
   } llr_commit_reg_t;
-
-  // Word offset into the wide table window
-  typedef struct packed {
-    logic [APB_ADDR_W-tbl.TABLE_INDEX_W-5:0] reserved;
-    logic [tbl.TABLE_INDEX_W-1:0]            table_index;
-    logic [1:0]                              word;
-  } table4_offset_t;
 
   typedef enum logic [1:0] {
     TARGET_NONE,
@@ -183,8 +180,13 @@ module ndb_regs
   logic                                      core_hit;
   logic                                      retry_hit;
   logic                                      table_hit;
-  table4_offset_t                            table4_offset;
   logic                                      table4_hit;
+  logic                                      qlc_table_hit;
+  logic                                      qlc_table4_hit;
+  cell_type_e                                window_cell;
+  logic                                      window_wide;
+  logic            [  tbl.TABLE_INDEX_W-1:0] window_table;
+  logic            [   tbl.TABLE_WORD_W-1:0] window_word;
   logic                                      ring_hit;
   logic            [           CounterW-1:0] event_read;
   logic            [           CounterW-1:0] core_read;
@@ -205,6 +207,7 @@ module ndb_regs
   logic            [       RING_INDEX_W-1:0] cpl_size_q;
   logic            [       RING_INDEX_W-1:0] cpl_head_q;
   logic            [             ESC_ID_W:0] esc_head_q;
+  logic            [           NUM_DIES-1:0] cell_type_q;
 
   logic            [       RING_INDEX_W-1:0] cpl_tail_prev_q;
   logic                                      cpl_phase_q;
@@ -225,10 +228,12 @@ module ndb_regs
   logic                                      tbl_req_valid_q;
   logic            [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
   logic                                      tbl_wide_q;
+  cell_type_e                                tbl_cell_q;
   logic            [   tbl.TABLE_WORD_W-1:0] tbl_word_q;
   logic            [         APB_DATA_W-1:0] tbl_wdata_q;
   logic                                      commit_valid_q;
   logic                                      commit_wide_q;
+  cell_type_e                                commit_cell_q;
   logic                                      commit_in_range;
   logic            [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
 
@@ -253,14 +258,28 @@ module ndb_regs
   end
   assign counter_hit = (addr_q[15:6] == CounterPage) && (int'(addr_q[5:2]) < NumEventCounters);
   assign core_hit = (addr_q[15:4] == CorePage) && (int'(addr_q[3]) < NUM_CORES);
-  assign retry_kind = addr_q[7:6];
+  assign retry_kind = addr_q[8:6];
   assign retry_entry = addr_q[5:2];
-  assign retry_hit = (addr_q[15:8] == RetryPage) && (int'(retry_kind) < PAGE_KINDS);
-  assign table_hit = (addr_q[15:11] == TablePage) && (int'(addr_q[10:3]) < NumTables);
-  assign table4_offset = addr_q[APB_ADDR_W-1:2] - AddrLlrTable4[APB_ADDR_W-1:2];
-  assign table4_hit = (addr_q >= AddrLlrTable4)
-                   && (int'({table4_offset.reserved, table4_offset.table_index}) < NumWideTables);
+  assign retry_hit = (addr_q[15:9] == RetryPage) && (int'(retry_kind) < PAGE_KINDS);
   assign ring_hit = (addr_q[15:12] == RingPage) && (int'(addr_q[11:8]) < NUM_ESC_ENTRIES);
+
+  // Bound each LLR table window by the tables of the build's dies
+  assign table_hit = (addr_q[15:11] == TablePage) && (int'(addr_q[10:3]) < NumTables);
+  assign table4_hit = (addr_q[15:12] == Table4Page) && (int'(addr_q[11:4]) < NumWideTables);
+  assign qlc_table_hit = (addr_q[15:11] == QlcTablePage) && (int'(addr_q[10:3]) < NumQlcTables);
+  assign qlc_table4_hit = (addr_q[15:11] == QlcTable4Page)
+                       && (int'(addr_q[10:4]) < NumQlcWideTables);
+
+  // Name the table set, table and word of the window access
+  assign window_cell = (qlc_table_hit || qlc_table4_hit) ? CELL_QLC : CELL_TLC;
+  assign window_wide = table4_hit || qlc_table4_hit;
+  assign window_word = window_wide ? addr_q[3:2] : {1'b0, addr_q[2]};
+
+  always_comb begin
+    if (table4_hit) window_table = addr_q[11:4];
+    else if (qlc_table4_hit) window_table = {1'b0, addr_q[10:4]};
+    else window_table = addr_q[10:3];
+  end
 
   // Decode the access and gather read data
   always_comb begin
@@ -307,6 +326,7 @@ module ndb_regs
         AddrIrqStatus: read_value = 32'(irq_status_q);
         AddrIrqEnable: read_value = 32'(irq_enable_q);
         AddrCntClear: read_value = '0;
+        AddrCellType: read_value = 32'(cell_type_q);
         default: begin
           if (counter_hit) begin
             read_only  = 1'b1;
@@ -316,7 +336,7 @@ module ndb_regs
             read_value = core_read;
           end else if (retry_hit) begin
             read_value = retry_value;
-          end else if (table4_hit || table_hit) begin
+          end else if (table_hit || table4_hit || qlc_table_hit || qlc_table4_hit) begin
             target = TARGET_TABLE;
           end else if (ring_hit) begin
             target    = TARGET_RING;
@@ -418,9 +438,10 @@ module ndb_regs
   // Latch the window request fields while the address is decoded
   always_ff @(posedge clk) begin
     if (bus_state_q == BUS_DECODE) begin
-      tbl_wide_q  <= table4_hit;
-      tbl_table_q <= table4_hit ? table4_offset.table_index : addr_q[10:3];
-      tbl_word_q  <= table4_hit ? table4_offset.word : {1'b0, addr_q[2]};
+      tbl_wide_q  <= window_wide;
+      tbl_cell_q  <= window_cell;
+      tbl_table_q <= window_table;
+      tbl_word_q  <= window_word;
       tbl_wdata_q <= pwdata;
       esc_entry_q <= addr_q[8+:ESC_ID_W];
       esc_word_q  <= addr_q[7:2];
@@ -457,6 +478,7 @@ module ndb_regs
       cpl_head_q         <= '0;
       esc_head_q         <= '0;
       irq_enable_q       <= '0;
+      cell_type_q        <= '0;
     end else if (reg_write) begin
       case (addr_q)
         AddrCtrl: ctrl_q <= pwdata[CtrlW-1:0];
@@ -478,6 +500,7 @@ module ndb_regs
         AddrCplHead: cpl_head_q <= pwdata[RING_INDEX_W-1:0];
         AddrEscHead: esc_head_q <= (ESC_ID_W + 1)'(pwdata[EscIndexW-1:0]);
         AddrIrqEnable: irq_enable_q <= pwdata[IrqBits-1:0];
+        AddrCellType: cell_type_q <= pwdata[NUM_DIES-1:0];
         default: ;
       endcase
     end
@@ -495,18 +518,27 @@ module ndb_regs
       .retry(retry)
   );
 
-  // Send a commit of a table in range
-  assign commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumWideTables)
-                                             : (int'(commit_wdata.table_index) < NumTables);
+  // Send a commit of a table in range of the set that bits 9 and 8 name
+  always_comb begin
+    if (commit_wdata.cell_type == CELL_QLC) begin
+      commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumQlcWideTables)
+                                          : (int'(commit_wdata.table_index) < NumQlcTables);
+    end else begin
+      commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumWideTables)
+                                          : (int'(commit_wdata.table_index) < NumTables);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_q <= 1'b0;
       commit_wide_q  <= 1'b0;
+      commit_cell_q  <= CELL_TLC;
       commit_table_q <= '0;
     end else begin
       commit_valid_q <= reg_write && (addr_q == AddrLlrCommit) && commit_in_range;
       commit_wide_q  <= commit_wdata.wide;
+      commit_cell_q  <= commit_wdata.cell_type;
       commit_table_q <= commit_wdata.table_index;
     end
   end
@@ -515,11 +547,13 @@ module ndb_regs
   assign tbl.req_valid    = tbl_req_valid_q;
   assign tbl.req_write    = write_q;
   assign tbl.req_wide     = tbl_wide_q;
+  assign tbl.req_cell     = tbl_cell_q;
   assign tbl.req_table    = tbl_table_q;
   assign tbl.req_word     = tbl_word_q;
   assign tbl.req_wdata    = tbl_wdata_q;
   assign tbl.commit_valid = commit_valid_q;
   assign tbl.commit_wide  = commit_wide_q;
+  assign tbl.commit_cell  = commit_cell_q;
   assign tbl.commit_table = commit_table_q;
 
   // Drive the ring window
@@ -654,5 +688,10 @@ module ndb_regs
   assign cfg.cpl_size = cpl_size_q;
   assign cfg.cpl_head = cpl_head_q;
   assign cfg.esc_head = esc_head_q;
+
+  // Present the cell types, dies past the build as TLC
+  // A write lands at the end of its PREADY cycle, so a job accepted in that
+  // cycle still samples the old value, as the register map requires.
+  assign cfg.cell_type = MAX_DIES'(cell_type_q);
 
 endmodule

@@ -12,6 +12,7 @@ module ndb_regs_retry_checker
     input page_kind_t                        key_kind,
     input retry_key_t    [RETRY_ENTRIES-1:0] kind_keys,
     input page_kind_t                        rd_kind,
+    input logic          [RETRY_INDEX_W-1:0] rd_entry,
     input read_offsets_t                     rd_offsets,
     input read_offsets_t [   PAGE_KINDS-1:0] first
 );
@@ -31,12 +32,15 @@ module ndb_regs_retry_checker
   for (genvar page = 0; page < PAGE_KINDS; page++) begin : g_kind
     localparam read_offsets_t Absent = absent_bytes(page_kind_t'(page));
 
+    retry_key_t [RETRY_ENTRIES-1:0] stored_keys;
+
     for (genvar index = 0; index < RETRY_ENTRIES; index++) begin : g_entry
       read_offsets_t stored;
       retry_key_t    stored_key;
 
-      assign stored     = offsets[page][index];
-      assign stored_key = keys[page][index];
+      assign stored             = offsets[page][index];
+      assign stored_key         = keys[page][index];
+      assign stored_keys[index] = keys[page][index];
 
       assert property (@(posedge clk) disable iff (!rst_n) stored_key == retry_key(stored))
       else
@@ -57,6 +61,15 @@ module ndb_regs_retry_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) first[page] == offsets[page][0])
     else $error("ndb_regs: entry 0 of kind %0d not presented", page);
+
+    // The port shows the stored keys and offsets of the kind it names
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(key_kind) == page |-> kind_keys == stored_keys)
+    else $error("ndb_regs: keys of kind %0d not presented", page);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(rd_kind) == page |-> rd_offsets == offsets[page][rd_entry])
+    else $error("ndb_regs: kind %0d entry %0d not presented", page, rd_entry);
   end
 
   // Absent thresholds read 0 on the register bus and the table port

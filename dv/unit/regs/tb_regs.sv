@@ -9,13 +9,20 @@ module tb_regs;
   parameter int NUM_ESC_ENTRIES = 16;
   localparam int NUM_TABLES = NUM_DIES * 9;
   localparam int NUM_WIDE_TABLES = NUM_DIES * 3;
+  localparam int NUM_QLC_TABLES = NUM_DIES * 12;
+  localparam int NUM_QLC_WIDE_TABLES = NUM_DIES * 4;
+  localparam logic [15:0] TABLE_BASE = 16'h800;
   localparam logic [15:0] TABLE4_BASE = 16'h2000;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam logic [15:0] QLC_TABLE_BASE = 16'h3000;
+  localparam logic [15:0] QLC_TABLE4_BASE = 16'h3800;
+  localparam logic [15:0] CELL_TYPE_ADDR = 16'h04C;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int JobCounters = 16;
   localparam int IrqBits = 7;
-  localparam int RetryKinds = 3;
+  localparam int RetryKinds = 7;
   localparam int RetryEntries = 16;
   localparam logic [15:0] RETRY_BASE = 16'h400;
+  localparam logic [31:0] CellTypeMask = 32'((64'd1 << NUM_DIES) - 1);
 
   // Access types of the register map
   typedef enum int {
@@ -115,10 +122,26 @@ module tb_regs;
       .cycle(cycle)
   );
 
-  // Model: the retry table as the specification gives it. A kind has one,
-  // two or four read thresholds, one byte each from the low byte up.
+  // Model: the retry table as the specification gives it. A kind has one to
+  // four read thresholds, one byte each from the low byte up, at the state
+  // boundaries of the table of cells and pages.
+  function automatic int kind_boundary(int kind, int k);
+    int boundaries[7][4] = '{
+        '{4, 0, 0, 0},
+        '{2, 6, 0, 0},
+        '{1, 3, 5, 7},
+        '{1, 4, 6, 11},
+        '{3, 7, 9, 13},
+        '{5, 10, 12, 15},
+        '{2, 8, 14, 0}
+    };
+    return boundaries[kind][k];
+  endfunction
+
   function automatic int kind_thresholds(int kind);
-    return (kind == 0) ? 1 : (kind == 1) ? 2 : 4;
+    int count = 0;
+    for (int k = 0; k < 4; k++) if (kind_boundary(kind, k) != 0) count++;
+    return count;
   endfunction
 
   function automatic logic [31:0] kind_mask(int kind);
@@ -130,13 +153,51 @@ module tb_regs;
     return 16'(int'(RETRY_BASE) + 64 * kind + 4 * entry);
   endfunction
 
-  // Entry e holds (-1)^e x 4 x ceil(e / 2) on every threshold of its kind
+  // Entry e has r = (-1)^e x 4 x ceil(e / 2). A TLC entry holds r on every
+  // threshold of its kind, a QLC entry 2 r b / 15 rounded to nearest on the
+  // threshold at boundary b, taken here in real arithmetic.
   function automatic logic [31:0] retry_reset_word(int kind, int entry);
     int r = 4 * ((entry + 1) / 2);
     logic [31:0] value = '0;
     if (entry % 2 == 1) r = -r;
-    for (int k = 0; k < kind_thresholds(kind); k++) value[8*k+:8] = 8'(r);
+    for (int k = 0; k < kind_thresholds(kind); k++) begin
+      int offset = (kind < 3) ? r : int'(2.0 * real'(r) * real'(kind_boundary(kind, k)) / 15.0);
+      value[8*k+:8] = 8'(offset);
+    end
     return value;
+  endfunction
+
+  // Check the reset rule against entries of the interface specification's
+  // reset table, each given as kind, entry and value
+  function automatic void check_reset_rule();
+    logic [39:0] points[12] = '{
+        {4'd0, 4'd15, 32'h0000_00E0},
+        {4'd1, 4'd6, 32'h0000_0C0C},
+        {4'd2, 4'd9, 32'hECEC_ECEC},
+        {4'd3, 4'd1, 32'hFAFD_FEFF},
+        {4'd3, 4'd12, 32'h2313_0D03},
+        {4'd4, 4'd2, 32'h0705_0402},
+        {4'd4, 4'd13, 32'hCFDE_E6F5},
+        {4'd5, 4'd7, 32'hE0E6_EBF5},
+        {4'd5, 4'd15, 32'hC0CD_D5EB},
+        {4'd6, 4'd3, 32'h00F1_F7FE},
+        {4'd6, 4'd12, 32'h002D_1A06},
+        {4'd6, 4'd15, 32'h00C4_DEF7}
+    };
+    foreach (points[i]) begin
+      int kind = int'(points[i][39:36]);
+      int entry = int'(points[i][35:32]);
+      logic [31:0] value = retry_reset_word(kind, entry);
+      if (value !== points[i][31:0]) begin
+        harness.fail($sformatf(
+                     "reset rule gives kind %0d entry %0d 0x%08h, the table 0x%08h",
+                     kind,
+                     entry,
+                     value,
+                     points[i][31:0]
+                     ));
+      end
+    end
   endfunction
 
   // Key: o0 - o1 + o2 - o3 over the thresholds of the kind
@@ -189,6 +250,7 @@ module tb_regs;
     regs_model.push_back('{"IRQ_STATUS", 16'h040, ACC_W1C, 32'h0, 32'h7F});
     regs_model.push_back('{"IRQ_ENABLE", 16'h044, ACC_RW, 32'h0, 32'h7F});
     regs_model.push_back('{"CNT_CLEAR", 16'h048, ACC_WO, 32'h0, 32'h0});
+    regs_model.push_back('{"CELL_TYPE", CELL_TYPE_ADDR, ACC_RW, 32'h0, CellTypeMask});
     for (int c = 0; c < JobCounters; c++) begin
       regs_model.push_back('{$sformatf("COUNTER%0d", c), 16'(16'h100 + 4 * c), ACC_RO, 0, 0});
     end
@@ -267,17 +329,55 @@ module tb_regs;
     if (error) harness.fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
   endtask
 
-  // Table window stand-in for the mapper: shadow words, wait states, late
-  // responses, and an error answer on the words marked bad
-  logic [31:0] table_mem[NUM_TABLES*2];
-  logic [31:0] wide_mem[NUM_WIDE_TABLES*4];
+  // Table window stand-in for the mapper: shadow words of the four table
+  // sets, wait states, late responses, and an error answer on the words
+  // marked bad. A set is numbered 2 x cell type + wide.
+  localparam int SetSpan = 4096;
+  logic [31:0] shadow_mem[int];
   bit bad_mem[int];
   int table_requests = 0;
   int table_commits = 0;
   int last_commit = -1;
   bit last_commit_wide = 0;
-  int table_walk_cycles = NUM_DIES * 12 + 1;
+  cell_type_e last_commit_cell = CELL_TLC;
+  int last_req_set = -1;
+  int last_req_table = -1;
+  int last_req_word = -1;
+  int table_walk_cycles = NUM_DIES * 28 + 1;
   int walk_left = 0;
+
+  function automatic int set_tables(int set);
+    case (set)
+      0: return NUM_TABLES;
+      1: return NUM_WIDE_TABLES;
+      2: return NUM_QLC_TABLES;
+      default: return NUM_QLC_WIDE_TABLES;
+    endcase
+  endfunction
+
+  function automatic int set_words(int set);
+    return (set % 2 == 1) ? 4 : 2;
+  endfunction
+
+  function automatic logic [15:0] set_base(int set);
+    case (set)
+      0: return TABLE_BASE;
+      1: return TABLE4_BASE;
+      2: return QLC_TABLE_BASE;
+      default: return QLC_TABLE4_BASE;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] table_addr(int set, int table_index, int word);
+    return 16'(int'(set_base(set)) + 4 * set_words(set) * table_index + 4 * word);
+  endfunction
+
+  // Word of a set as the stand-in holds it, a pattern until written
+  function automatic logic [31:0] shadow_word(int set, int index);
+    int key = set * SetSpan + index;
+    if (shadow_mem.exists(key)) return shadow_mem[key];
+    return 32'hA500_0000 | (32'(set) << 16) | 32'(index);
+  endfunction
 
   // Hold the window off while the stand-in walks its defaults after reset
   always @(posedge clk) begin
@@ -290,35 +390,30 @@ module tb_regs;
     tbl.rsp_valid = 1'b0;
     tbl.rsp_error = 1'b0;
     tbl.rsp_rdata = '0;
-    for (int i = 0; i < NUM_TABLES * 2; i++) table_mem[i] = 32'hA500_0000 | 32'(i);
-    for (int i = 0; i < NUM_WIDE_TABLES * 4; i++) wide_mem[i] = 32'hC400_0000 | 32'(i);
     forever begin
       @(negedge clk);
       if (tbl.req_valid && walk_left == 0) begin
+        int set;
         int index;
-        int key;
+        bit in_range;
         logic [31:0] rdata;
         bit write;
         bit bad;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         tbl.req_ready = 1'b1;
         write = tbl.req_write;
-        if (tbl.req_wide) begin
-          index = 4 * int'(tbl.req_table) + int'(tbl.req_word);
-          key   = NUM_TABLES * 2 + index;
-          if (index >= NUM_WIDE_TABLES * 4)
-            harness.fail($sformatf("wide table request for index %0d", index));
-          else if (write) wide_mem[index] = tbl.req_wdata;
-          rdata = (write || index >= NUM_WIDE_TABLES * 4) ? 32'hDEAD_BEEF : wide_mem[index];
-        end else begin
-          index = 2 * int'(tbl.req_table) + int'(tbl.req_word);
-          key   = index;
-          if (index >= NUM_TABLES * 2 || tbl.req_word > 1)
-            harness.fail($sformatf("table request for index %0d", index));
-          else if (write) table_mem[index] = tbl.req_wdata;
-          rdata = (write || index >= NUM_TABLES * 2) ? 32'hDEAD_BEEF : table_mem[index];
-        end
-        bad = !write && bad_mem.exists(key);
+        set = 2 * int'(tbl.req_cell) + int'(tbl.req_wide);
+        index = set_words(set) * int'(tbl.req_table) + int'(tbl.req_word);
+        in_range = int'(tbl.req_table) < set_tables(set) && int'(tbl.req_word) < set_words(set);
+        last_req_set = set;
+        last_req_table = int'(tbl.req_table);
+        last_req_word = int'(tbl.req_word);
+        if (!in_range) begin
+          harness.fail($sformatf(
+                       "set %0d request for table %0d word %0d", set, tbl.req_table, tbl.req_word));
+        end else if (write) shadow_mem[set*SetSpan+index] = tbl.req_wdata;
+        rdata = (write || !in_range) ? 32'hDEAD_BEEF : shadow_word(set, index);
+        bad   = !write && bad_mem.exists(set * SetSpan + index);
         table_requests++;
         @(negedge clk);
         tbl.req_ready = 1'b0;
@@ -358,7 +453,7 @@ module tb_regs;
       end
       if (tbl.commit_valid) begin
         int sent;
-        sent = 256 * int'(tbl.commit_wide) + int'(tbl.commit_table);
+        sent = 512 * int'(tbl.commit_cell) + 256 * int'(tbl.commit_wide) + int'(tbl.commit_table);
         if (commit_queue.size() == CommitDepth)
           harness.fail($sformatf("commit of 0x%03h sent to a full queue", sent));
         else commit_queue.push_back(sent);
@@ -379,6 +474,7 @@ module tb_regs;
       table_commits    <= table_commits + 1;
       last_commit      <= int'(tbl.commit_table);
       last_commit_wide <= tbl.commit_wide;
+      last_commit_cell <= tbl.commit_cell;
     end
   end
 
@@ -434,15 +530,17 @@ module tb_regs;
       harness.fail("cfg retry/timeout");
     if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40)
       harness.fail("cfg cpl size/erased");
+    if (cfg.cell_type !== '0) harness.fail($sformatf("cfg cell type 0x%04h", cfg.cell_type));
+    check_reset_rule();
     retry_model_reset();
     check_retry_port("reset");
   endtask
 
   // Check the retry table port against the model: the keys of every kind,
-  // every entry of every kind, and entry 0 of each kind. Kind 3 reads 0.
+  // every entry of every kind, and entry 0 of each kind. Kind 7 reads 0.
   task automatic check_retry_port(string what);
     for (int p = 0; p <= RetryKinds; p++) begin
-      retry_if.key_kind = 2'(p);
+      retry_if.key_kind = 3'(p);
       #1;
       for (int e = 0; e < RetryEntries; e++) begin
         int expected = (p < RetryKinds) ? retry_key_of(p, retry_model[p][e]) : 0;
@@ -459,7 +557,7 @@ module tb_regs;
       end
       for (int e = 0; e < RetryEntries; e++) begin
         logic [31:0] expected = (p < RetryKinds) ? retry_model[p][e] : '0;
-        retry_if.rd_kind  = 2'(p);
+        retry_if.rd_kind  = 3'(p);
         retry_if.rd_entry = 4'(e);
         #1;
         if (retry_if.rd_offsets !== expected) begin
@@ -530,7 +628,7 @@ module tb_regs;
   int retry_watch_cycles = 0;
 
   always @(negedge clk) begin
-    if (rst_n && retry_watch && retry_if.key_kind == retry_if.rd_kind && retry_if.rd_kind < 2'd3)
+    if (rst_n && retry_watch && retry_if.key_kind == retry_if.rd_kind && int'(retry_if.rd_kind) < RetryKinds)
     begin
       int expected;
       expected = retry_key_of(int'(retry_if.rd_kind), retry_if.rd_offsets);
@@ -571,8 +669,19 @@ module tb_regs;
     retry_write(1, 6, 32'h0000_7F80, "key range");
     retry_write(2, 7, 32'h807F_807F, "key range");
     retry_write(2, 8, 32'h7F80_7F80, "key range");
+    retry_write(5, 9, 32'h807F_807F, "key range");
+    retry_write(6, 10, 32'h807F_807F, "key range");
+    retry_write(6, 11, 32'h7F80_7F80, "key range");
     if (retry_key_of(2, retry_model[2][7]) != 510 || retry_key_of(2, retry_model[2][8]) != -510)
       harness.fail("key range model");
+    if (retry_key_of(
+            5, retry_model[5][9]
+        ) != 510 || retry_key_of(
+            6, retry_model[6][10]
+        ) != 382 || retry_key_of(
+            6, retry_model[6][11]
+        ) != -383)
+      harness.fail("QLC key range model");
     check_retry_port("key range");
 
     // An entry and its key change in the same cycle
@@ -582,8 +691,8 @@ module tb_regs;
       int p = $urandom_range(0, RetryKinds - 1);
       int e = $urandom_range(0, RetryEntries - 1);
       logic [31:0] value = $urandom();
-      retry_if.key_kind = 2'(p);
-      retry_if.rd_kind = 2'(p);
+      retry_if.key_kind = 3'(p);
+      retry_if.rd_kind = 3'(p);
       retry_if.rd_entry = 4'(e);
       // Change at least one present threshold
       value[7:0] = retry_model[p][e][7:0] ^ 8'(1 + $urandom_range(0, 254));
@@ -609,15 +718,15 @@ module tb_regs;
     bit error;
     int waits;
     int holes = 0;
-    $display("[retry] PSLVERR from 0x4C0 to 0x7FC");
-    for (int addr = 16'h4C0; addr <= 16'h7FC; addr += 4) begin
+    $display("[retry] PSLVERR from 0x5C0 to 0x7FC");
+    for (int addr = 16'h5C0; addr <= 16'h7FC; addr += 4) begin
       apb(1'b0, 16'(addr), '0, data, error, waits);
       if (!error || data !== '0) harness.fail($sformatf("read of unmapped 0x%03h", addr));
       apb(1'b1, 16'(addr), 32'hFFFF_FFFF, data, error, waits);
       if (!error) harness.fail($sformatf("write of unmapped 0x%03h without PSLVERR", addr));
       holes++;
     end
-    if (holes != 208) harness.fail($sformatf("%0d addresses past the retry table", holes));
+    if (holes != 144) harness.fail($sformatf("%0d addresses past the retry table", holes));
     check_retry_reads("after unmapped writes");
     check_retry_port("after unmapped writes");
   endtask
@@ -708,19 +817,27 @@ module tb_regs;
   // Test: unmapped addresses give PSLVERR and change nothing
   task automatic test_unmapped();
     logic [15:0] holes[$] = '{
-        16'h04C,
+        16'h04E,
+        16'h050,
         16'h0FC,
         16'h150,
         16'h3FC,
-        16'h4C0,
-        16'h4FC,
+        16'h5C0,
+        16'h5FC,
         16'h7FC,
-        16'(16'h800 + 8 * NUM_TABLES),
+        16'(TABLE_BASE + 8 * NUM_TABLES),
         16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES),
         16'(TABLE4_BASE + 16 * NUM_WIDE_TABLES + 12),
         16'(TABLE4_BASE + 16'h0FFC),
-        16'(TABLE4_BASE + 16'h1000),
         16'(TABLE4_BASE + 2),
+        16'(QLC_TABLE_BASE + 8 * NUM_QLC_TABLES),
+        16'(QLC_TABLE_BASE + 16'h07FC),
+        16'(QLC_TABLE_BASE + 1),
+        16'(QLC_TABLE4_BASE + 16 * NUM_QLC_WIDE_TABLES),
+        16'(QLC_TABLE4_BASE + 16 * NUM_QLC_WIDE_TABLES + 12),
+        16'(QLC_TABLE4_BASE + 16'h07FC),
+        16'(QLC_TABLE4_BASE + 3),
+        16'h4000,
         16'h0FFC,
         16'hFFFC,
         16'h0001,
@@ -764,13 +881,13 @@ module tb_regs;
       int t = $urandom_range(0, NUM_TABLES - 1);
       int w = $urandom_range(0, 1);
       logic [31:0] value = $urandom();
-      apb(1'b1, 16'(32'h800 + 8 * t + 4 * w), value, data, error, waits);
+      apb(1'b1, table_addr(0, t, w), value, data, error, waits);
       if (error) harness.fail("table write PSLVERR");
       if (waits < 2) harness.fail($sformatf("table write with only %0d wait states", waits));
       expected[2*t+w] = value;
     end
     foreach (expected[index]) begin
-      apb(1'b0, 16'(16'h800 + 4 * index), '0, data, error, waits);
+      apb(1'b0, 16'(TABLE_BASE + 4 * index), '0, data, error, waits);
       if (error || data !== expected[index]) begin
         harness.fail($sformatf(
                      "table word %0d read 0x%08h, expected 0x%08h", index, data, expected[index]));
@@ -820,9 +937,10 @@ module tb_regs;
     expect_write_ok(16'h03C, 32'h100 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT wide out of range");
     repeat (2) @(posedge clk);
     if (table_commits != 2) harness.fail("commit of a wide table out of range was sent");
-    expect_write_ok(16'h03C, 32'hFFFF_FE00 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT short, upper bits");
+    expect_write_ok(16'h03C, 32'hFFFF_FC00 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT short, upper bits");
     repeat (2) @(posedge clk);
-    if (table_commits != 3 || last_commit != NUM_WIDE_TABLES || last_commit_wide)
+    if (table_commits != 3 || last_commit != NUM_WIDE_TABLES || last_commit_wide
+        || last_commit_cell != CELL_TLC)
       harness.fail("short commit with upper bits set not sent");
 
     // A table word failing its CRC answers with PSLVERR and 0, on both windows
@@ -832,20 +950,212 @@ module tb_regs;
       int w = $urandom_range(0, NUM_WIDE_TABLES - 1);
       int errors_before = table_requests;
       bad_mem[2*t+1] = 1;
-      bad_mem[NUM_TABLES*2+4*w+2] = 1;
-      apb(1'b0, 16'(16'h800 + 8 * t + 4), '0, data, error, waits);
+      bad_mem[SetSpan+4*w+2] = 1;
+      apb(1'b0, table_addr(0, t, 1), '0, data, error, waits);
       if (!error || data !== '0)
         harness.fail("bad short table word read without PSLVERR or with data");
       apb(1'b0, 16'(TABLE4_BASE + 16 * w + 8), '0, data, error, waits);
       if (!error || data !== '0)
         harness.fail("bad wide table word read without PSLVERR or with data");
       apb(1'b0, 16'(TABLE4_BASE + 16 * w + 4), '0, data, error, waits);
-      if (error || data !== wide_mem[4*w+1]) harness.fail("good wide table word beside a bad one");
-      apb(1'b1, 16'(16'h800 + 8 * t + 4), 32'h0102_0304, data, error, waits);
+      if (error || data !== shadow_word(1, 4 * w + 1))
+        harness.fail("good wide table word beside a bad one");
+      apb(1'b1, table_addr(0, t, 1), 32'h0102_0304, data, error, waits);
       if (error) harness.fail("write of a bad table word answered with PSLVERR");
       if (table_requests != errors_before + 4) harness.fail("table error accesses not all sent");
       bad_mem.delete();
     end
+  endtask
+
+  // Access one word of a table set and check what reached the stand-in
+  task automatic window_access(int set, int table_index, int word, bit write, string what);
+    logic [31:0] value = $urandom();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int requests = table_requests;
+    apb(write, table_addr(set, table_index, word), value, data, error, waits);
+    if (error) begin
+      harness.fail($sformatf(
+                   "%s: set %0d table %0d word %0d got PSLVERR", what, set, table_index, word));
+    end
+    if (table_requests != requests + 1 || last_req_set != set || last_req_table != table_index
+        || last_req_word != word) begin
+      harness.fail($sformatf(
+                   "%s: set %0d table %0d word %0d reached set %0d table %0d word %0d",
+                   what,
+                   set,
+                   table_index,
+                   word,
+                   last_req_set,
+                   last_req_table,
+                   last_req_word
+                   ));
+    end
+    if (!write && data !== shadow_word(set, set_words(set) * table_index + word)) begin
+      harness.fail($sformatf(
+                   "%s: set %0d table %0d word %0d read 0x%08h, expected 0x%08h",
+                   what,
+                   set,
+                   table_index,
+                   word,
+                   data,
+                   shadow_word(
+                       set, set_words(set) * table_index + word
+                   )
+                   ));
+    end
+  endtask
+
+  // Expect PSLVERR and no table request on an address
+  task automatic window_refused(logic [15:0] addr, string what);
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int requests = table_requests;
+    apb(1'b0, addr, '0, data, error, waits);
+    if (!error || data !== '0) harness.fail($sformatf("%s: read of 0x%04h accepted", what, addr));
+    apb(1'b1, addr, $urandom(), data, error, waits);
+    if (!error) harness.fail($sformatf("%s: write of 0x%04h accepted", what, addr));
+    if (table_requests != requests) begin
+      harness.fail($sformatf("%s: 0x%04h reached the table store", what, addr));
+    end
+  endtask
+
+  // Test: the edges of the four table windows, the set and cell type that
+  // each sends, and the QLC windows read back
+  task automatic test_table_sets();
+    $display("[table sets] first and last table of each window, and the first one past it");
+    for (int set = 0; set < 4; set++) begin
+      int last = set_tables(set) - 1;
+      $display("[table sets] set %0d: tables 0 to %0d at 0x%04h", set, last, set_base(set));
+      for (int word = 0; word < set_words(set); word++) begin
+        window_access(set, 0, word, 1'b1, "first table write");
+        window_access(set, 0, word, 1'b0, "first table read");
+        window_access(set, last, word, 1'b1, "last table write");
+        window_access(set, last, word, 1'b0, "last table read");
+        window_refused(table_addr(set, last + 1, word), "first table past the window");
+      end
+    end
+
+    // The TLC wide window ends at 0x2FFF and the QLC short one takes 0x3000 on
+    $display("[table sets] 0x3000 and above belong to the QLC windows");
+    for (int w = 0; w < NUM_WIDE_TABLES; w += 5) begin
+      window_access(2, 2 * w, 0, 1'b0, "QLC short table at a TLC wide offset");
+    end
+    window_access(2, 0, 1, 1'b0, "QLC short table word 1");
+    window_refused(16'h2FFC, "last word of the TLC wide window");
+
+    // Random words of the QLC windows, written then read back
+    $display("[table sets] QLC tables written and read back");
+    for (int i = 0; i < 40; i++) begin
+      int set = 2 + (i % 2);
+      int table_index = $urandom_range(0, set_tables(set) - 1);
+      int word = $urandom_range(0, set_words(set) - 1);
+      window_access(set, table_index, word, 1'b1, "QLC table fill");
+      window_access(set, table_index, word, 1'b0, "QLC table read-back");
+    end
+  endtask
+
+  // Test: LLR_COMMIT of each set, bit 9 naming the cell type and the index
+  // bounded by the tables of the set
+  task automatic test_commit_sets();
+    $display("[commit sets] first, last and first-past-the-end index of each set");
+    repeat (16) @(posedge clk);
+    check_commits = 1'b1;
+    for (int set = 0; set < 4; set++) begin
+      int count = set_tables(set);
+      int indexes[3] = '{0, count - 1, count};
+      foreach (indexes[i]) begin
+        int index = indexes[i];
+        int commits_before = table_commits;
+        logic [31:0] value = 32'(256 * set + index);
+        bit in_range = index < count && index < 256;
+        if (in_range) expected_commits.push_back(256 * set + index);
+        // Bits 31:10 are ignored
+        if (i == 1) value |= 32'hFFFF_FC00;
+        expect_write_ok(16'h03C, value, $sformatf("LLR_COMMIT set %0d", set));
+        repeat (3) @(posedge clk);
+        if (table_commits != commits_before + int'(in_range)) begin
+          harness.fail($sformatf(
+                       "LLR_COMMIT of set %0d index %0d sent %0d commits",
+                       set,
+                       index,
+                       table_commits - commits_before
+                       ));
+        end else if (in_range && (last_commit != index || last_commit_wide != (set % 2 == 1)
+                     || last_commit_cell != cell_type_e'(set / 2))) begin
+          harness.fail($sformatf(
+                       "LLR_COMMIT of set %0d index %0d sent table %0d wide %0d cell %0d",
+                       set,
+                       index,
+                       last_commit,
+                       last_commit_wide,
+                       last_commit_cell
+                       ));
+        end
+      end
+    end
+    repeat (16) @(posedge clk);
+    if (expected_commits.size() != 0) harness.fail("an LLR_COMMIT of a set sent no commit");
+    check_commits = 1'b0;
+  endtask
+
+  // Write CELL_TYPE and watch its output through the access: it keeps the
+  // old value up to the end of the PREADY cycle and takes the new one after
+  task automatic cell_type_write(logic [31:0] value, string what);
+    logic [MAX_DIES-1:0] held = cfg.cell_type;
+    logic [MAX_DIES-1:0] expected = MAX_DIES'(value & CellTypeMask);
+    logic [31:0] unused;
+    bit error;
+    int waits;
+    int watched = 0;
+    bit ready_seen = 0;
+    fork
+      apb(1'b1, CELL_TYPE_ADDR, value, unused, error, waits);
+      begin
+        while (!ready_seen) begin
+          @(negedge clk);
+          if (psel) begin
+            watched++;
+            ready_seen = penable && pready;
+            if (cfg.cell_type !== held) begin
+              harness.fail($sformatf(
+                           "%s: cell type 0x%04h before the write completed, held 0x%04h",
+                           what,
+                           cfg.cell_type,
+                           held
+                           ));
+            end
+          end
+        end
+      end
+    join
+    if (error) harness.fail($sformatf("%s: CELL_TYPE write got PSLVERR", what));
+    if (watched < 3)
+      harness.fail($sformatf("%s: CELL_TYPE write watched %0d cycles", what, watched));
+    if (cfg.cell_type !== expected) begin
+      harness.fail($sformatf(
+                   "%s: cell type 0x%04h after writing 0x%08h, expected 0x%04h",
+                   what,
+                   cfg.cell_type,
+                   value,
+                   expected
+                   ));
+    end
+    expect_read(CELL_TYPE_ADDR, value & CellTypeMask, what);
+  endtask
+
+  // Test: CELL_TYPE writes, the bits of dies past the build, and the cycle
+  // in which the output changes
+  task automatic test_cell_type();
+    $display("[cell type] writes, bits past NUM_DIES and the change after PREADY");
+    cell_type_write(32'hFFFF_FFFF, "all ones");
+    cell_type_write(32'h0000_0000, "all zeros");
+    cell_type_write(32'hFFFF_FFFF & ~CellTypeMask, "bits past the build only");
+    cell_type_write(32'(1) << (NUM_DIES - 1), "last die");
+    for (int i = 0; i < 12; i++) cell_type_write($urandom(), "random");
+    cell_type_write(32'h0000_0000, "cleared");
   endtask
 
   // Test: ring window with wait states, errors and read-only writes
@@ -1243,6 +1553,9 @@ module tb_regs;
     test_retry_table();
     test_retry_unmapped();
     test_table_window();
+    test_table_sets();
+    test_commit_sets();
+    test_cell_type();
     test_ring_window();
     test_back_to_back();
     test_commit_pace();
