@@ -25,6 +25,7 @@
 #define NDB_IRQ_STATUS            0x040u
 #define NDB_IRQ_ENABLE            0x044u
 #define NDB_CNT_CLEAR             0x048u
+#define NDB_CELL_TYPE             0x04Cu
 
 /* Counters, 32 bits, saturating, read-only */
 #define NDB_JOBS_ACCEPTED         0x100u
@@ -51,6 +52,8 @@
 #define NDB_LLR_TABLE_BASE        0x800u
 #define NDB_LLR_TABLE4_BASE       0x2000u
 #define NDB_ESC_RING_BASE         0x1000u
+#define NDB_QLC_LLR_TABLE_BASE    0x3000u
+#define NDB_QLC_LLR_TABLE4_BASE   0x3800u
 
 /* Reset values */
 #define NDB_ID_VALUE              0x4E444201u
@@ -69,6 +72,7 @@
 #define NDB_ESC_HEAD_RESET        0x00000000u
 #define NDB_IRQ_STATUS_RESET      0x00000000u
 #define NDB_IRQ_ENABLE_RESET      0x00000000u
+#define NDB_CELL_TYPE_RESET       0x00000000u
 
 /* BUILD */
 #define NDB_BUILD_CORES_SHIFT     0
@@ -145,10 +149,11 @@
 #define NDB_ESC_INDEX_SHIFT       0
 #define NDB_ESC_INDEX_MASK        0x0000001Fu
 
-/* LLR_COMMIT */
+/* LLR_COMMIT: bit 8 names the wide tables and bit 9 the QLC tables */
 #define NDB_LLR_COMMIT_SHIFT      0
 #define NDB_LLR_COMMIT_MASK       0x000000FFu
 #define NDB_LLR_COMMIT_WIDE       0x00000100u
+#define NDB_LLR_COMMIT_QLC        0x00000200u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NDB_IRQ_CPL               0x00000001u
@@ -163,11 +168,32 @@
 /* CNT_CLEAR */
 #define NDB_CNT_CLEAR_ALL         0x00000001u
 
-/* Page kinds, the page type of a TLC die */
+/* CELL_TYPE: bit d holds the cell type of die d. The bits of dies at or
+ * above the build's die count read 0 and are ignored on write. */
+#define NDB_CELL_TLC              0u
+#define NDB_CELL_QLC              1u
+#define NDB_CELL_TYPE_DIE(die)    (1u << (uint32_t)(die))
+
+/* Page types; top exists on QLC dies only */
 #define NDB_PAGE_LOWER            0u
 #define NDB_PAGE_MIDDLE           1u
 #define NDB_PAGE_UPPER            2u
-#define NDB_PAGE_KINDS            3u
+#define NDB_PAGE_TOP              3u
+#define NDB_TLC_PAGE_TYPES        3u
+#define NDB_QLC_PAGE_TYPES        4u
+
+/* Page kinds: TLC lower, middle and upper 0 to 2, QLC lower to top 3 to 6 */
+#define NDB_PAGE_KINDS            7u
+#define NDB_PAGE_KIND(qlc, page) \
+  ((qlc) ? NDB_TLC_PAGE_TYPES + (uint32_t)(page) : (uint32_t)(page))
+
+/* State boundaries of read thresholds 0 to 3 of a kind, 4 bits each from
+ * the low end, 0 where the kind has no such threshold */
+#define NDB_KIND_BOUNDARIES(kind) \
+  ((kind) == 0u ? 0x0004u : (kind) == 1u ? 0x0062u : (kind) == 2u ? 0x7531u : \
+   (kind) == 3u ? 0xB641u : (kind) == 4u ? 0xD973u : (kind) == 5u ? 0xFCA5u : 0x0E82u)
+#define NDB_KIND_BOUNDARY(kind, threshold) \
+  ((NDB_KIND_BOUNDARIES(kind) >> (4u * (uint32_t)(threshold))) & 0xFu)
 
 /* Read thresholds: one signed offset a threshold, threshold k in byte k of a
  * retry register and of an escalation offset word */
@@ -177,21 +203,35 @@
 #define NDB_THRESHOLD_OFFSET(word, threshold) \
   ((int8_t)(((uint32_t)(word) >> NDB_THRESHOLD_SHIFT(threshold)) & NDB_THRESHOLD_MASK))
 #define NDB_KIND_THRESHOLDS(kind) \
-  ((kind) == NDB_PAGE_LOWER ? 1u : (kind) == NDB_PAGE_MIDDLE ? 2u : 4u)
+  ((kind) == 0u ? 1u : (kind) == 1u ? 2u : (kind) == 6u ? 3u : 4u)
 
 /* Retry table: 16 entries a page kind, one register an entry. The bytes of
  * thresholds that the kind does not have read 0 and are ignored on write. */
 #define NDB_RETRY_ENTRIES         16u
 #define NDB_RETRY_KIND_BYTES      64u
-#define NDB_RETRY_TABLE_END       0x4C0u
+#define NDB_RETRY_TABLE_END       0x5C0u
 #define NDB_RETRY_REG(kind, entry) \
   (NDB_RETRY_TABLE_BASE + NDB_RETRY_KIND_BYTES * (uint32_t)(kind) + 4u * (uint32_t)(entry))
 #define NDB_RETRY_KIND_MASK(kind) \
-  ((kind) == NDB_PAGE_LOWER ? 0x000000FFu : (kind) == NDB_PAGE_MIDDLE ? 0x0000FFFFu : 0xFFFFFFFFu)
+  ((kind) == 0u ? 0x000000FFu : (kind) == 1u ? 0x0000FFFFu : \
+   (kind) == 6u ? 0x00FFFFFFu : 0xFFFFFFFFu)
+
+/* Reset entries: entry e has r = 0, -4, 4, -8, 8 and so on. A TLC entry
+ * holds r on every threshold, a QLC entry 2 r b / 15 rounded to nearest on
+ * the threshold at state boundary b (no value falls halfway). */
 #define NDB_RETRY_RESET_OFFSET(entry) \
   ((int8_t)(((entry) % 2u) ? -(int)(4u * (((entry) + 1u) / 2u)) : (int)(4u * ((entry) / 2u))))
+#define NDB_RETRY_RESET_MAG(kind, entry, threshold) \
+  ((kind) < NDB_TLC_PAGE_TYPES ? 4u * (((entry) + 1u) / 2u) : \
+   (16u * (((entry) + 1u) / 2u) * NDB_KIND_BOUNDARY((kind), (threshold)) + 15u) / 30u)
+#define NDB_RETRY_RESET_BYTE(kind, entry, threshold) \
+  ((uint32_t)(uint8_t)(((entry) % 2u) ? -(int)NDB_RETRY_RESET_MAG((kind), (entry), (threshold)) \
+                                      : (int)NDB_RETRY_RESET_MAG((kind), (entry), (threshold))) \
+   << NDB_THRESHOLD_SHIFT(threshold))
 #define NDB_RETRY_RESET(kind, entry) \
-  ((0x01010101u * (uint32_t)(uint8_t)NDB_RETRY_RESET_OFFSET(entry)) & NDB_RETRY_KIND_MASK(kind))
+  ((NDB_RETRY_RESET_BYTE((kind), (entry), 0u) | NDB_RETRY_RESET_BYTE((kind), (entry), 1u) | \
+    NDB_RETRY_RESET_BYTE((kind), (entry), 2u) | NDB_RETRY_RESET_BYTE((kind), (entry), 3u)) & \
+   NDB_RETRY_KIND_MASK(kind))
 
 /* Key of a retry entry as stored, from -510 to 510 */
 #define NDB_RETRY_KEY(word) \
@@ -215,6 +255,20 @@
 #define NDB_LLR4_REG(table, entry) \
   (NDB_LLR_TABLE4_BASE + 16u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
 #define NDB_LLR4_COMMIT(table)    (NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
+
+/* QLC LLR tables, beside the TLC ones of the same die, committed with bit 9
+ * of LLR_COMMIT set. A QLC table resets to the TLC default of its sense
+ * count. */
+#define NDB_QLC_LLR_TABLE(die, page, sense) \
+  (((uint32_t)(die) * 4u + (uint32_t)(page)) * 3u + (uint32_t)(sense) - 1u)
+#define NDB_QLC_LLR_REG(table, entry) \
+  (NDB_QLC_LLR_TABLE_BASE + 8u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_QLC_LLR_COMMIT(table) (NDB_LLR_COMMIT_QLC | (uint32_t)(table))
+#define NDB_QLC_LLR_TABLE4(die, page) ((uint32_t)(die) * 4u + (uint32_t)(page))
+#define NDB_QLC_LLR4_REG(table, entry) \
+  (NDB_QLC_LLR_TABLE4_BASE + 16u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_QLC_LLR4_COMMIT(table) \
+  (NDB_LLR_COMMIT_QLC | NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
 
 /* LLR scale and reset magnitudes: one unit is 0.625 in natural-log units,
  * the sign is + for a hard bit of 0, and the magnitude takes the soft bits
@@ -254,6 +308,8 @@
 #define NDB_ESC_W1_CW_MASK        0x000000C0u
 #define NDB_ESC_W1_REBUILD_SHIFT  8
 #define NDB_ESC_W1_REBUILD_MASK   0x00000100u
+#define NDB_ESC_W1_CELL_SHIFT     9
+#define NDB_ESC_W1_CELL           0x00000200u
 #define NDB_ESC_W1_PARITY_SHIFT   12
 #define NDB_ESC_W1_PARITY_MASK    0x0000F000u
 #define NDB_ESC_W1_STRIPE_SHIFT   16
@@ -304,6 +360,7 @@
 #define NDB_ESC_OUT_DP_ERR        3u
 #define NDB_ESC_REBUILD_FAILED    4u
 #define NDB_ESC_DESC_ERR          5u
+#define NDB_ESC_PAGE_TYPE         6u
 
 /* Round record fields, as shifts and masks of the 64-bit record. The entry
  * of a soft read is that of the best round, and bits 7:4 read 0. */
