@@ -344,7 +344,7 @@ module tb_regs;
   int last_req_table = -1;
   int last_req_word = -1;
   int table_walk_cycles = NUM_DIES * 28 + 1;
-  int walk_left = 0;
+  int walk_left = NUM_DIES * 28 + 1;
 
   function automatic int set_tables(int set);
     case (set)
@@ -392,7 +392,8 @@ module tb_regs;
     tbl.rsp_rdata = '0;
     forever begin
       @(negedge clk);
-      if (tbl.req_valid && walk_left == 0) begin
+      // Take no request in reset, where the outputs start at random values
+      if (rst_n && tbl.req_valid && walk_left == 0) begin
         int set;
         int index;
         bit in_range;
@@ -491,7 +492,7 @@ module tb_regs;
     esc_rd.rsp_error = 1'b0;
     forever begin
       @(negedge clk);
-      if (esc_rd.req_valid) begin
+      if (rst_n && esc_rd.req_valid) begin
         int entry;
         int word;
         entry = int'(esc_rd.req_entry);
