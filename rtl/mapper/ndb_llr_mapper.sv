@@ -17,7 +17,9 @@ module ndb_llr_mapper
 );
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned TableIndexW = 8;
+  localparam int unsigned StoreIndexW = $clog2(NUM_DIES * PAGE_KINDS * SHORT_TABLE_SENSES);
+  localparam int unsigned TlcWideTables = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShortTables = TlcWideTables * SHORT_TABLE_SENSES;
   localparam int unsigned LastColumn = LLR_WORDS - 1;
 
   typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
@@ -39,7 +41,7 @@ module ndb_llr_mapper
   logic       [ MAX_LEVELS-1:0]                   slot_levels_q     [Slots];
   pbuf_id_t   [ MAX_LEVELS-1:0]                   slot_pbuf_q       [Slots];
   logic                                           slot_wide_q       [Slots];
-  logic       [TableIndexW-1:0]                   slot_table_q      [Slots];
+  logic       [StoreIndexW-1:0]                   slot_table_q      [Slots];
   logic                                           slot_fetched_q    [Slots];
   logic                                           slot_ready_q      [Slots];
   table_t                                         slot_entries_q    [Slots];
@@ -91,14 +93,23 @@ module ndb_llr_mapper
     endcase
   endfunction
 
-  // Short table t = (die * 3 + page type) * 3 + sense count - 1, wide table
-  // w = die * 3 + page type
-  function automatic logic [TableIndexW-1:0] table_of(
-      input logic [DIE_W-1:0] die, input page_type_e page, input sense_count_e sense);
-    logic [TableIndexW-1:0] die_page;
-    die_page = (TableIndexW'(die) << 1) + TableIndexW'(die) + TableIndexW'(page);
-    if (sense == SENSE_SOFT4) return die_page;
-    return (die_page << 1) + die_page + TableIndexW'(sense) - 1'b1;
+  // Short table t = (die * pages + page type) * 3 + sense count - 1, wide
+  // table w = die * pages + page type, with 3 pages on a TLC die and 4 on a
+  // QLC die; the store keeps the QLC tables of each size behind the TLC ones
+  function automatic logic [StoreIndexW-1:0] table_of(
+      input cell_type_e cell_type, input logic [DIE_W-1:0] die, input page_type_e page,
+      input sense_count_e sense);
+    logic                   qlc;
+    logic [StoreIndexW-1:0] die_page;
+    logic [StoreIndexW-1:0] short_base;
+    logic [StoreIndexW-1:0] wide_base;
+    qlc = (cell_type == CELL_QLC);
+    die_page = qlc ? (StoreIndexW'(die) << 2) + StoreIndexW'(page)
+             : (StoreIndexW'(die) << 1) + StoreIndexW'(die) + StoreIndexW'(page);
+    short_base = qlc ? StoreIndexW'(TlcShortTables) : '0;
+    wide_base = qlc ? StoreIndexW'(TlcWideTables) : '0;
+    if (sense == SENSE_SOFT4) return wide_base + die_page;
+    return short_base + (die_page << 1) + die_page + StoreIndexW'(sense) - 1'b1;
   endfunction
 
   ndb_llr_tables #(
@@ -202,7 +213,9 @@ module ndb_llr_mapper
       slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense);
       slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
       slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
-      slot_table_q[load_ptr_q]  <= table_of(map.cmd_die, map.cmd_page_type, map.cmd_sense);
+      slot_table_q[load_ptr_q]  <= table_of(
+          map.cmd_cell, map.cmd_die, map.cmd_page_type, map.cmd_sense
+      );
     end
     if (fetch_rsp_valid) slot_entries_q[fetch_slot_q] <= fetch_entries;
   end

@@ -1,7 +1,9 @@
 // LLR mapper checker bind
 
 bind ndb_llr_mapper ndb_llr_mapper_checker #(
-    .NUM_DIES(NUM_DIES)
+    .NUM_DIES(NUM_DIES),
+    .SLOTS   (Slots),
+    .INDEX_W (StoreIndexW)
 ) u_llr_mapper_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -11,6 +13,9 @@ bind ndb_llr_mapper ndb_llr_mapper_checker #(
     .cmd_sense        (map.cmd_sense),
     .cmd_die          (map.cmd_die),
     .cmd_page_type    (map.cmd_page_type),
+    .cmd_cell         (map.cmd_cell),
+    .load_slot        (load_ptr_q),
+    .slot_table       (slot_table_q),
     .done_valid       (map.done_valid),
     .pbuf_req_valid   (pbuf.req_valid),
     .pbuf_req_level_en(pbuf.req_level_en),
@@ -25,5 +30,6 @@ bind ndb_llr_mapper ndb_llr_mapper_checker #(
     .refit_ready      (refit.ready),
     .refit_die        (refit.die),
     .refit_page_type  (refit.page_type),
+    .refit_cell       (refit.cell_type),
     .refit_sense      (refit.sense)
 );

@@ -3,7 +3,9 @@
 module ndb_llr_mapper_checker
   import ndb_pkg::*;
 #(
-    parameter int unsigned NUM_DIES = MAX_DIES
+    parameter int unsigned NUM_DIES = MAX_DIES,
+    parameter int unsigned SLOTS    = 2,
+    parameter int unsigned INDEX_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +16,11 @@ module ndb_llr_mapper_checker
     input sense_count_e             cmd_sense,
     input logic         [DIE_W-1:0] cmd_die,
     input page_type_e               cmd_page_type,
+    input cell_type_e               cmd_cell,
     input logic                     done_valid,
+
+    input logic               load_slot,
+    input logic [INDEX_W-1:0] slot_table[SLOTS],
 
     input logic                        pbuf_req_valid,
     input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
@@ -31,8 +37,14 @@ module ndb_llr_mapper_checker
     input logic                     refit_ready,
     input logic         [DIE_W-1:0] refit_die,
     input page_type_e               refit_page_type,
+    input cell_type_e               refit_cell,
     input sense_count_e             refit_sense
 );
+
+  localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShort = TlcWide * SHORT_TABLE_SENSES;
+  localparam int unsigned QlcWide = NUM_DIES * QLC_PAGE_TYPES;
+  localparam int unsigned QlcShort = QlcWide * SHORT_TABLE_SENSES;
 
   logic       [1:0] passes_open;
   logic       [1:0] tbl_open;
@@ -50,13 +62,51 @@ module ndb_llr_mapper_checker
   // Commands name a real table
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> (cmd_sense != SENSE_NONE) && (int'(cmd_sense) <= int'(SENSE_SOFT4))
-                    && (cmd_page_type != 2'd3) && (int'(cmd_die) < NUM_DIES))
+                    && page_legal(cmd_cell, cmd_page_type) && (int'(cmd_die) < NUM_DIES))
   else $error("ndb_llr_mapper: command names no table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_sense != SENSE_NONE) && (int'(refit_sense) <= int'(SENSE_SOFT4))
-                      && (refit_page_type != 2'd3) && (int'(refit_die) < NUM_DIES))
+                      && page_legal(refit_cell, refit_page_type) && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
+
+  // A pass reads a table of its own cell type
+  logic       loaded_q;
+  logic       loaded_slot_q;
+  cell_type_e loaded_cell_q;
+  logic       loaded_wide_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= cmd_valid && cmd_ready;
+    end
+    loaded_slot_q <= load_slot;
+    loaded_cell_q <= cmd_cell;
+    loaded_wide_q <= (cmd_sense == SENSE_SOFT4);
+  end
+
+  function automatic logic in_store_set(input cell_type_e cell_type, input logic wide,
+                                        input int unsigned index);
+    case ({
+      cell_type, wide
+    })
+      2'b00:   return index < TlcShort;
+      2'b01:   return index < TlcWide;
+      2'b10:   return (index >= TlcShort) && (index < TlcShort + QlcShort);
+      default: return (index >= TlcWide) && (index < TlcWide + QlcWide);
+    endcase
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q |-> in_store_set(loaded_cell_q, loaded_wide_q, int'(slot_table[loaded_slot_q])))
+  else
+    $error(
+        "ndb_llr_mapper: pass of cell type %0d reads store index %0d",
+        loaded_cell_q,
+        slot_table[loaded_slot_q]
+    );
 
   // A refit waits for its turn, which the same-cycle rule with commits needs
   assert property (@(posedge clk) disable iff (!rst_n) refit_valid && !refit_ready |=> refit_valid)

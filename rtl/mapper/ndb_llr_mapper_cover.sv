@@ -3,19 +3,23 @@
 module ndb_llr_mapper_cover
   import ndb_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = 2,
-    localparam int unsigned TableIndexW = 8
+    parameter int unsigned NUM_DIES = MAX_DIES,
+    parameter int unsigned SLOTS    = 2,
+    parameter int unsigned INDEX_W  = 9
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   commit_install,
     input logic                   commit_refused,
     input logic                   commit_wide,
-    input logic [TableIndexW-1:0] commit_table,
+    input logic [    INDEX_W-1:0] commit_table,
+    input logic                   fetch_take,
+    input logic                   fetch_wide,
+    input logic [    INDEX_W-1:0] fetch_table,
     input logic                   slot_busy     [SLOTS],
     input logic                   slot_fetched  [SLOTS],
     input logic                   slot_wide     [SLOTS],
-    input logic [TableIndexW-1:0] slot_table    [SLOTS],
+    input logic [    INDEX_W-1:0] slot_table    [SLOTS],
     input logic                   pass_end,
     input logic                   pass_wide,
     input logic                   pass_error,
@@ -28,7 +32,21 @@ module ndb_llr_mapper_cover
     input logic                   register_error
 );
 
+  localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShort = TlcWide * SHORT_TABLE_SENSES;
+
   logic old_table_in_use;
+  logic op_qlc;
+  logic fetch_qlc;
+
+  // A QLC table sits behind the TLC tables of its size
+  function automatic logic qlc_index(input logic wide, input logic [INDEX_W-1:0] index);
+    return wide ? (int'(index) >= TlcWide) : (int'(index) >= TlcShort);
+  endfunction
+
+  // The engine holds the table of a commit or refit in one register
+  assign op_qlc    = qlc_index(commit_wide, commit_table);
+  assign fetch_qlc = qlc_index(fetch_wide, fetch_table);
 
   // A pass that has read the committed table and still writes its bank
   always_comb begin
@@ -47,6 +65,20 @@ module ndb_llr_mapper_cover
   cov_tbl_commit_wide_while_mapping :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit_install && commit_wide && old_table_in_use);
+
+  // QLC tables in use
+  cov_tbl_qlc_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_take && fetch_qlc);
+
+  cov_tbl_qlc_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_install && op_qlc);
+
+  cov_tbl_qlc_refit :
+  cover property (@(posedge clk) disable iff (!rst_n) refit_install && op_qlc);
+
+  cov_tbl_qlc_commit_while_mapping :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_install && op_qlc && old_table_in_use);
 
   // Wide tables in use
   cov_map_wide_pass :

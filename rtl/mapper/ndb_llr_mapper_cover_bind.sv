@@ -1,7 +1,9 @@
 // Cover point bind for the LLR mapper
 
 bind ndb_llr_mapper ndb_llr_mapper_cover #(
-    .SLOTS(Slots)
+    .NUM_DIES(NUM_DIES),
+    .SLOTS   (Slots),
+    .INDEX_W (StoreIndexW)
 ) u_llr_mapper_cover (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -9,6 +11,9 @@ bind ndb_llr_mapper ndb_llr_mapper_cover #(
     .commit_refused(u_tables.commit_refused),
     .commit_wide   (u_tables.op_wide_q),
     .commit_table  (u_tables.op_table_q),
+    .fetch_take    (fetch_valid && fetch_ready),
+    .fetch_wide    (slot_wide_q[fetch_ptr_q]),
+    .fetch_table   (slot_table_q[fetch_ptr_q]),
     .slot_busy     (slot_busy_q),
     .slot_fetched  (slot_fetched_q),
     .slot_wide     (slot_wide_q),

@@ -4,7 +4,8 @@ module ndb_llr_tables
   import ndb_pkg::*;
 #(
     parameter  int unsigned NUM_DIES    = MAX_DIES,
-    localparam int unsigned TableIndexW = 8
+    localparam int unsigned TableIndexW = 8,
+    localparam int unsigned StoreIndexW = $clog2(NUM_DIES * PAGE_KINDS * SHORT_TABLE_SENSES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +20,7 @@ module ndb_llr_tables
     input  logic                         fetch_valid,
     output logic                         fetch_ready,
     input  logic                         fetch_wide,
-    input  logic [      TableIndexW-1:0] fetch_table,
+    input  logic [      StoreIndexW-1:0] fetch_table,
     output logic                         fetch_rsp_valid,
     output llr_t [LLR_TABLE_ENTRIES-1:0] fetch_entries,
     output logic                         fetch_error,
@@ -28,11 +29,15 @@ module ndb_llr_tables
     output logic table_error
 );
 
-  localparam int unsigned WideTables = NUM_DIES * PAGE_TYPES;
-  localparam int unsigned ShortTables = WideTables * SHORT_TABLE_SENSES;
-  localparam int unsigned ShortAddrW = $clog2(ShortTables);
-  localparam int unsigned WideAddrW = (WideTables > 1) ? $clog2(WideTables) : 1;
-  localparam int unsigned WalkW = (ShortAddrW > WideAddrW) ? ShortAddrW : WideAddrW;
+  // TLC tables first, then QLC tables, in each copy
+  localparam int unsigned TlcWideTables = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShortTables = TlcWideTables * SHORT_TABLE_SENSES;
+  localparam int unsigned QlcWideTables = NUM_DIES * QLC_PAGE_TYPES;
+  localparam int unsigned QlcShortTables = QlcWideTables * SHORT_TABLE_SENSES;
+  localparam int unsigned WideTables = TlcWideTables + QlcWideTables;
+  localparam int unsigned ShortTables = TlcShortTables + QlcShortTables;
+  localparam int unsigned WideAddrW = $clog2(WideTables);
+  localparam int unsigned WalkW = StoreIndexW;
   localparam int unsigned ShortEntriesW = SHORT_TABLE_ENTRIES * LLR_W;
   localparam int unsigned WideEntriesW = LLR_TABLE_ENTRIES * LLR_W;
   localparam int unsigned ShortWordW = ShortEntriesW + CRC_W;
@@ -41,7 +46,7 @@ module ndb_llr_tables
   localparam int unsigned EntriesPerReg = 4;
   localparam int unsigned RspEntriesW = EntriesPerReg * LLR_W;
   localparam int unsigned CommitDepth = 4;
-  localparam int unsigned CommitW = TableIndexW + 1;
+  localparam int unsigned CommitW = TableIndexW + 2;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
 
   typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
@@ -119,17 +124,35 @@ module ndb_llr_tables
     return kept;
   endfunction
 
-  function automatic logic in_range(input logic wide, input logic [TableIndexW-1:0] index);
+  // Check a register-side index against the table count of its set
+  function automatic logic in_set(input cell_type_e cell_type, input logic wide,
+                                  input logic [TableIndexW-1:0] index);
+    case ({
+      cell_type, wide
+    })
+      2'b00:   return int'(index) < TlcShortTables;
+      2'b01:   return int'(index) < TlcWideTables;
+      2'b10:   return int'(index) < QlcShortTables;
+      default: return int'(index) < QlcWideTables;
+    endcase
+  endfunction
+
+  // Place a QLC table behind the TLC tables of its size
+  function automatic logic [StoreIndexW-1:0] store_index(input cell_type_e cell_type,
+                                                         input logic wide,
+                                                         input logic [TableIndexW-1:0] index);
+    logic [StoreIndexW-1:0] base;
+    base = wide ? StoreIndexW'(TlcWideTables) : StoreIndexW'(TlcShortTables);
+    return (cell_type == CELL_QLC) ? base + StoreIndexW'(index) : StoreIndexW'(index);
+  endfunction
+
+  function automatic logic fetch_in_range(input logic wide, input logic [StoreIndexW-1:0] index);
     return wide ? (int'(index) < WideTables) : (int'(index) < ShortTables);
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Indexes past the table count are refused before any access uses them
-  function automatic logic [ShortAddrW-1:0] short_address(input logic [TableIndexW-1:0] index);
-    return ShortAddrW'(index);
-  endfunction
-
-  function automatic logic [WideAddrW-1:0] wide_address(input logic [TableIndexW-1:0] index);
+  function automatic logic [WideAddrW-1:0] wide_address(input logic [StoreIndexW-1:0] index);
     return WideAddrW'(index);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -158,6 +181,9 @@ module ndb_llr_tables
   logic   [CommitCountW-1:0] commit_count;
   logic   [CommitCountW-1:0] commit_count_next;
   logic   [CommitCountW-1:0] commits_early_q;
+  cell_type_e                commit_head_cell;
+  logic   [ StoreIndexW-1:0] commit_head_index;
+  logic                      commit_head_in_range;
 
   // Engine
   op_e                       op_q;
@@ -165,16 +191,18 @@ module ndb_llr_tables
   logic                      op_done;
   logic                      idle;
   logic                      op_wide_q;
-  logic   [ TableIndexW-1:0] op_table_q;
+  logic   [ StoreIndexW-1:0] op_table_q;
   logic                      op_in_range_q;
   logic                      refit_wide;
-  logic   [ TableIndexW-1:0] refit_table;
+  logic   [ StoreIndexW-1:0] refit_table;
+  logic                      refit_in_range;
   table_t                    refit_entries;
   table_t                    refit_entries_q;
   logic                      fw_pending_q;
   logic                      fw_write_q;
   logic                      fw_wide_q;
-  logic   [ TableIndexW-1:0] fw_table_q;
+  logic   [ StoreIndexW-1:0] fw_table_q;
+  logic                      fw_in_range_q;
   logic   [             1:0] fw_word_q;
   logic   [  APB_DATA_W-1:0] fw_wdata_q;
   logic                      refit_take;
@@ -186,12 +214,12 @@ module ndb_llr_tables
   logic                      shadow_en;
   logic                      shadow_we;
   logic                      shadow_wide;
-  logic   [ TableIndexW-1:0] shadow_index;
+  logic   [ StoreIndexW-1:0] shadow_index;
   word_t                     shadow_wdata;
   logic                      active_en;
   logic                      active_we;
   logic                      active_wide;
-  logic   [ TableIndexW-1:0] active_index;
+  logic   [ StoreIndexW-1:0] active_index;
   word_t                     active_wdata;
   logic   [  ShortWordW-1:0] shadow_short_rdata;
   logic   [   WideWordW-1:0] shadow_wide_rdata;
@@ -283,7 +311,7 @@ module ndb_llr_tables
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (commit_push),
-      .push_data  ({tbl.commit_wide, tbl.commit_table}),
+      .push_data  ({tbl.commit_cell, tbl.commit_wide, tbl.commit_table}),
       .full       (commit_full),
       .almost_full(commit_almost_full),
       .pop        (commit_pop),
@@ -292,8 +320,11 @@ module ndb_llr_tables
       .count      (commit_count)
   );
 
-  assign commit_head_wide  = commit_head[TableIndexW];
+  assign commit_head_cell = cell_type_e'(commit_head[TableIndexW+1]);
+  assign commit_head_wide = commit_head[TableIndexW];
   assign commit_head_table = commit_head[TableIndexW-1:0];
+  assign commit_head_index = store_index(commit_head_cell, commit_head_wide, commit_head_table);
+  assign commit_head_in_range = in_set(commit_head_cell, commit_head_wide, commit_head_table);
 
   // Offer room while two places are free
   // The register block sends a commit two cycles after it sees room, so the
@@ -350,11 +381,12 @@ module ndb_llr_tables
 
   always_ff @(posedge clk) begin
     if (tbl.req_valid && tbl.req_ready) begin
-      fw_write_q <= tbl.req_write;
-      fw_wide_q  <= tbl.req_wide;
-      fw_table_q <= tbl.req_table;
-      fw_word_q  <= tbl.req_word;
-      fw_wdata_q <= tbl.req_wdata;
+      fw_write_q    <= tbl.req_write;
+      fw_wide_q     <= tbl.req_wide;
+      fw_table_q    <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_table);
+      fw_in_range_q <= in_set(tbl.req_cell, tbl.req_wide, tbl.req_table);
+      fw_word_q     <= tbl.req_word;
+      fw_wdata_q    <= tbl.req_wdata;
     end
   end
 
@@ -384,14 +416,23 @@ module ndb_llr_tables
     end
   end
 
-  // Name the refitted table: t = (die * 3 + page type) * 3 + sense - 1 for a
-  // short table, w = die * 3 + page type for a wide one
+  // Name the refitted table: t = (die * pages + page type) * 3 + sense - 1
+  // for a short table, w = die * pages + page type for a wide one, with 3
+  // pages on a TLC die and 4 on a QLC die, each set behind the TLC tables
   always_comb begin
-    logic [TableIndexW-1:0] die_page;
-    die_page = (TableIndexW'(refit.die) << 1) + TableIndexW'(refit.die) + TableIndexW'(refit.page_type);
+    logic [StoreIndexW-1:0] die_pages;
+    logic [StoreIndexW-1:0] die_page;
+    logic [StoreIndexW-1:0] short_base;
+    logic [StoreIndexW-1:0] wide_base;
+    die_pages = (refit.cell_type == CELL_QLC) ? StoreIndexW'(refit.die) << 2
+              : (StoreIndexW'(refit.die) << 1) + StoreIndexW'(refit.die);
+    die_page = die_pages + StoreIndexW'(refit.page_type);
+    short_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcShortTables) : '0;
+    wide_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcWideTables) : '0;
     refit_wide = (refit.sense == SENSE_SOFT4);
-    refit_table = refit_wide ? die_page
-                : (die_page << 1) + die_page + TableIndexW'(refit.sense) - 1'b1;
+    refit_table = refit_wide ? wide_base + die_page
+                : short_base + (die_page << 1) + die_page + StoreIndexW'(refit.sense) - 1'b1;
+    refit_in_range = (int'(refit.die) < NUM_DIES) && page_legal(refit.cell_type, refit.page_type);
     for (int e = 0; e < LLR_TABLE_ENTRIES; e++) refit_entries[e] = clamp(refit.entries[e]);
     refit_entries = trim(refit_wide, refit_entries);
   end
@@ -399,23 +440,25 @@ module ndb_llr_tables
   always_ff @(posedge clk) begin
     if (op_q == OP_NONE) begin
       if (commit_take) begin
-        op_wide_q  <= commit_head_wide;
-        op_table_q <= commit_head_table;
+        op_wide_q     <= commit_head_wide;
+        op_table_q    <= commit_head_index;
+        op_in_range_q <= commit_head_in_range;
       end else if (refit_take) begin
-        op_wide_q  <= refit_wide;
-        op_table_q <= refit_table;
+        op_wide_q     <= refit_wide;
+        op_table_q    <= refit_table;
+        op_in_range_q <= refit_in_range;
       end else if (fetch_take) begin
-        op_wide_q  <= fetch_wide;
-        op_table_q <= fetch_table;
+        op_wide_q     <= fetch_wide;
+        op_table_q    <= fetch_table;
+        op_in_range_q <= fetch_in_range(fetch_wide, fetch_table);
       end else begin
-        op_wide_q  <= fw_wide_q;
-        op_table_q <= fw_table_q;
+        op_wide_q     <= fw_wide_q;
+        op_table_q    <= fw_table_q;
+        op_in_range_q <= fw_in_range_q;
       end
     end
     if (refit_take) refit_entries_q <= refit_entries;
   end
-
-  assign op_in_range_q = in_range(op_wide_q, op_table_q);
 
   // Shadow port: walk, commit read, register read and write-back
   always_comb begin
@@ -428,14 +471,14 @@ module ndb_llr_tables
       shadow_en    = 1'b1;
       shadow_we    = 1'b1;
       shadow_wide  = walk_write_wide_q;
-      shadow_index = TableIndexW'(walk_addr_q);
+      shadow_index = walk_addr_q;
       shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_take) begin
-      shadow_en    = in_range(commit_head_wide, commit_head_table);
+      shadow_en    = commit_head_in_range;
       shadow_wide  = commit_head_wide;
-      shadow_index = commit_head_table;
+      shadow_index = commit_head_index;
     end else if (fw_take) begin
-      shadow_en    = in_range(fw_wide_q, fw_table_q);
+      shadow_en    = fw_in_range_q;
       shadow_wide  = fw_wide_q;
       shadow_index = fw_table_q;
     end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd2)) begin
@@ -455,7 +498,7 @@ module ndb_llr_tables
       active_en    = 1'b1;
       active_we    = 1'b1;
       active_wide  = walk_write_wide_q;
-      active_index = TableIndexW'(walk_addr_q);
+      active_index = walk_addr_q;
       active_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_install) begin
       active_en = 1'b1;
@@ -465,7 +508,7 @@ module ndb_llr_tables
       active_we    = 1'b1;
       active_wdata = '{crc: write_crc, entries: refit_entries_q};
     end else if (fetch_take) begin
-      active_en    = in_range(fetch_wide, fetch_table);
+      active_en    = fetch_in_range(fetch_wide, fetch_table);
       active_wide  = fetch_wide;
       active_index = fetch_table;
     end
@@ -479,7 +522,7 @@ module ndb_llr_tables
       .clk  (clk),
       .en   (shadow_en && !shadow_wide),
       .we   (shadow_we),
-      .addr (short_address(shadow_index)),
+      .addr (shadow_index),
       .wdata({shadow_wdata.crc, shadow_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
       .rdata(shadow_short_rdata)
   );
@@ -503,7 +546,7 @@ module ndb_llr_tables
       .clk  (clk),
       .en   (active_en && !active_wide),
       .we   (active_we),
-      .addr (short_address(active_index)),
+      .addr (active_index),
       .wdata({active_wdata.crc, active_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
       .rdata(active_short_rdata)
   );

@@ -1,8 +1,12 @@
 // LLR table store checker
 
-module ndb_llr_tables_checker #(
-    parameter int unsigned DEPTH   = 4,
-    parameter int unsigned COUNT_W = 3
+module ndb_llr_tables_checker
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NUM_DIES = MAX_DIES,
+    parameter int unsigned DEPTH    = 4,
+    parameter int unsigned COUNT_W  = 3,
+    parameter int unsigned INDEX_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,8 +15,39 @@ module ndb_llr_tables_checker #(
     input logic               commit_full,
     input logic               commit_room,
     input logic [COUNT_W-1:0] commit_count,
-    input logic [COUNT_W-1:0] commits_early
+    input logic [COUNT_W-1:0] commits_early,
+
+    input logic                     commit_take,
+    input cell_type_e               commit_cell,
+    input logic                     commit_wide,
+    input logic                     refit_take,
+    input cell_type_e               refit_cell,
+    input logic                     refit_wide,
+    input logic                     commit_install,
+    input logic                     refit_install,
+    input logic       [INDEX_W-1:0] op_table
 );
+
+  localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShort = TlcWide * SHORT_TABLE_SENSES;
+  localparam int unsigned QlcWide = NUM_DIES * QLC_PAGE_TYPES;
+  localparam int unsigned QlcShort = QlcWide * SHORT_TABLE_SENSES;
+
+  cell_type_e op_cell_q;
+  logic       op_wide_q;
+
+  // Store index range of each set, QLC tables behind the TLC ones
+  function automatic logic in_store_set(input cell_type_e cell_type, input logic wide,
+                                        input int unsigned index);
+    case ({
+      cell_type, wide
+    })
+      2'b00:   return index < TlcShort;
+      2'b01:   return index < TlcWide;
+      2'b10:   return (index >= TlcShort) && (index < TlcShort + QlcShort);
+      default: return (index >= TlcWide) && (index < TlcWide + QlcWide);
+    endcase
+  endfunction
 
   // Every commit finds a free place in the queue
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> !commit_full)
@@ -28,6 +63,38 @@ module ndb_llr_tables_checker #(
   else
     $error(
         "ndb_llr_tables: %0d commits ahead of the refit, %0d queued", commits_early, commit_count
+    );
+
+  // Keep the set of the commit or refit that the engine took
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      op_cell_q <= commit_cell;
+      op_wide_q <= commit_wide;
+    end else if (refit_take) begin
+      op_cell_q <= refit_cell;
+      op_wide_q <= refit_wide;
+    end
+  end
+
+  // Installed tables lie in the set that the commit or refit named
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_install |-> in_store_set(op_cell_q, op_wide_q, int'(op_table)))
+  else
+    $error(
+        "ndb_llr_tables: commit installed at store index %0d, outside cell type %0d wide %0d",
+        op_table,
+        op_cell_q,
+        op_wide_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_install |-> in_store_set(op_cell_q, op_wide_q, int'(op_table)))
+  else
+    $error(
+        "ndb_llr_tables: refit installed at store index %0d, outside cell type %0d wide %0d",
+        op_table,
+        op_cell_q,
+        op_wide_q
     );
 
 endmodule
