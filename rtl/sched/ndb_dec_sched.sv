@@ -53,6 +53,7 @@ module ndb_dec_sched
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
+    cell_type_e                cell_type;
     member_t                   member;
   } wait_req_t;
 
@@ -153,6 +154,7 @@ module ndb_dec_sched
           pbuf: req.req_pbuf,
           die: req.req_die,
           page_type: req.req_page_type,
+          cell_type: req.req_cell,
           member: req.req_member
       };
 
@@ -228,6 +230,7 @@ module ndb_dec_sched
       map.cmd_pbuf      <= queue_head.pbuf;
       map.cmd_die       <= queue_head.die;
       map.cmd_page_type <= queue_head.page_type;
+      map.cmd_cell      <= queue_head.cell_type;
       map.cmd_core      <= pick_core;
       map.cmd_bank      <= pick_bank;
     end
