@@ -46,6 +46,7 @@ module ndb_llr_mapper
   logic                                           slot_ready_q      [Slots];
   table_t                                         slot_entries_q    [Slots];
   logic                                           slot_error_q      [Slots];
+  logic       [StoreIndexW-1:0]                   cmd_table;
   logic                                           load_ptr_q;
   logic                                           fetch_ptr_q;
   logic                                           fetch_slot_q;
@@ -130,6 +131,9 @@ module ndb_llr_mapper
       .table_error    (table_error)
   );
 
+  // Name the table of a command by its cell type
+  assign cmd_table     = table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type, map.cmd_sense);
+
   // Accept a command into a free slot, also while the other pass runs
   assign map.cmd_ready = init_done && !slot_busy_q[load_ptr_q] && rst_n;
 
@@ -213,9 +217,7 @@ module ndb_llr_mapper
       slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense);
       slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
       slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
-      slot_table_q[load_ptr_q]  <= table_of(
-          map.cmd_cell, map.cmd_die, map.cmd_page_type, map.cmd_sense
-      );
+      slot_table_q[load_ptr_q]  <= cmd_table;
     end
     if (fetch_rsp_valid) slot_entries_q[fetch_slot_q] <= fetch_entries;
   end

@@ -62,12 +62,16 @@ module ndb_llr_mapper_checker
   // Commands name a real table
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> (cmd_sense != SENSE_NONE) && (int'(cmd_sense) <= int'(SENSE_SOFT4))
-                    && page_legal(cmd_cell, cmd_page_type) && (int'(cmd_die) < NUM_DIES))
+                    && page_legal(
+      cmd_cell, cmd_page_type
+  ) && (int'(cmd_die) < NUM_DIES))
   else $error("ndb_llr_mapper: command names no table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_sense != SENSE_NONE) && (int'(refit_sense) <= int'(SENSE_SOFT4))
-                      && page_legal(refit_cell, refit_page_type) && (int'(refit_die) < NUM_DIES))
+                      && page_legal(
+      refit_cell, refit_page_type
+  ) && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
 
   // A pass reads a table of its own cell type
@@ -99,8 +103,9 @@ module ndb_llr_mapper_checker
     endcase
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      loaded_q |-> in_store_set(loaded_cell_q, loaded_wide_q, int'(slot_table[loaded_slot_q])))
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> in_store_set(
+      loaded_cell_q, loaded_wide_q, int'(slot_table[loaded_slot_q])
+  ))
   else
     $error(
         "ndb_llr_mapper: pass of cell type %0d reads store index %0d",

@@ -7,29 +7,29 @@ module ndb_llr_mapper_cover
     parameter int unsigned SLOTS    = 2,
     parameter int unsigned INDEX_W  = 9
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   commit_install,
-    input logic                   commit_refused,
-    input logic                   commit_wide,
-    input logic [    INDEX_W-1:0] commit_table,
-    input logic                   fetch_take,
-    input logic                   fetch_wide,
-    input logic [    INDEX_W-1:0] fetch_table,
-    input logic                   slot_busy     [SLOTS],
-    input logic                   slot_fetched  [SLOTS],
-    input logic                   slot_wide     [SLOTS],
-    input logic [    INDEX_W-1:0] slot_table    [SLOTS],
-    input logic                   pass_end,
-    input logic                   pass_wide,
-    input logic                   pass_error,
-    input logic                   refit_install,
-    input logic                   refit_wide,
-    input logic                   read_refused,
-    input logic                   write_repair,
-    input logic                   plane_error,
-    input logic                   fetch_error,
-    input logic                   register_error
+    input logic               clk,
+    input logic               rst_n,
+    input logic               commit_install,
+    input logic               commit_refused,
+    input logic               commit_wide,
+    input logic [INDEX_W-1:0] commit_table,
+    input logic               fetch_take,
+    input logic               fetch_wide,
+    input logic [INDEX_W-1:0] fetch_table,
+    input logic               slot_busy     [SLOTS],
+    input logic               slot_fetched  [SLOTS],
+    input logic               slot_wide     [SLOTS],
+    input logic [INDEX_W-1:0] slot_table    [SLOTS],
+    input logic               pass_end,
+    input logic               pass_wide,
+    input logic               pass_error,
+    input logic               refit_install,
+    input logic               refit_wide,
+    input logic               read_refused,
+    input logic               write_repair,
+    input logic               plane_error,
+    input logic               fetch_error,
+    input logic               register_error
 );
 
   localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
@@ -77,8 +77,7 @@ module ndb_llr_mapper_cover
   cover property (@(posedge clk) disable iff (!rst_n) refit_install && op_qlc);
 
   cov_tbl_qlc_commit_while_mapping :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      commit_install && op_qlc && old_table_in_use);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_install && op_qlc && old_table_in_use);
 
   // Wide tables in use
   cov_map_wide_pass :

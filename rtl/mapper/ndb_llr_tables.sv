@@ -138,9 +138,8 @@ module ndb_llr_tables
   endfunction
 
   // Place a QLC table behind the TLC tables of its size
-  function automatic logic [StoreIndexW-1:0] store_index(input cell_type_e cell_type,
-                                                         input logic wide,
-                                                         input logic [TableIndexW-1:0] index);
+  function automatic logic [StoreIndexW-1:0] store_index(
+      input cell_type_e cell_type, input logic wide, input logic [TableIndexW-1:0] index);
     logic [StoreIndexW-1:0] base;
     base = wide ? StoreIndexW'(TlcWideTables) : StoreIndexW'(TlcShortTables);
     return (cell_type == CELL_QLC) ? base + StoreIndexW'(index) : StoreIndexW'(index);
@@ -158,105 +157,105 @@ module ndb_llr_tables
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset walk
-  logic                      walking_q;
-  logic                      walk_wide_q;
-  logic   [       WalkW-1:0] walk_ptr_q;
-  logic   [             1:0] walk_phase_q;
-  table_t                    walk_default;
-  logic                      walk_write_q;
-  logic                      walk_write_wide_q;
-  logic   [       WalkW-1:0] walk_addr_q;
-  table_t                    walk_entries_q;
+  logic                          walking_q;
+  logic                          walk_wide_q;
+  logic       [       WalkW-1:0] walk_ptr_q;
+  logic       [             1:0] walk_phase_q;
+  table_t                        walk_default;
+  logic                          walk_write_q;
+  logic                          walk_write_wide_q;
+  logic       [       WalkW-1:0] walk_addr_q;
+  table_t                        walk_entries_q;
 
   // Commits queue behind each other
-  logic                      commit_push;
-  logic                      commit_full;
-  logic                      commit_accept;
-  logic                      commit_room_q;
-  logic                      commit_pop;
-  logic                      commit_empty;
-  logic   [     CommitW-1:0] commit_head;
-  logic                      commit_head_wide;
-  logic   [ TableIndexW-1:0] commit_head_table;
-  logic   [CommitCountW-1:0] commit_count;
-  logic   [CommitCountW-1:0] commit_count_next;
-  logic   [CommitCountW-1:0] commits_early_q;
-  cell_type_e                commit_head_cell;
-  logic   [ StoreIndexW-1:0] commit_head_index;
-  logic                      commit_head_in_range;
+  logic                          commit_push;
+  logic                          commit_full;
+  logic                          commit_accept;
+  logic                          commit_room_q;
+  logic                          commit_pop;
+  logic                          commit_empty;
+  logic       [     CommitW-1:0] commit_head;
+  logic                          commit_head_wide;
+  logic       [ TableIndexW-1:0] commit_head_table;
+  logic       [CommitCountW-1:0] commit_count;
+  logic       [CommitCountW-1:0] commit_count_next;
+  logic       [CommitCountW-1:0] commits_early_q;
+  cell_type_e                    commit_head_cell;
+  logic       [ StoreIndexW-1:0] commit_head_index;
+  logic                          commit_head_in_range;
 
   // Engine
-  op_e                       op_q;
-  logic   [             1:0] step_q;
-  logic                      op_done;
-  logic                      idle;
-  logic                      op_wide_q;
-  logic   [ StoreIndexW-1:0] op_table_q;
-  logic                      op_in_range_q;
-  logic                      refit_wide;
-  logic   [ StoreIndexW-1:0] refit_table;
-  logic                      refit_in_range;
-  table_t                    refit_entries;
-  table_t                    refit_entries_q;
-  logic                      fw_pending_q;
-  logic                      fw_write_q;
-  logic                      fw_wide_q;
-  logic   [ StoreIndexW-1:0] fw_table_q;
-  logic                      fw_in_range_q;
-  logic   [             1:0] fw_word_q;
-  logic   [  APB_DATA_W-1:0] fw_wdata_q;
-  logic                      refit_take;
-  logic                      fetch_take;
-  logic                      fw_take;
-  logic                      commit_take;
+  op_e                           op_q;
+  logic       [             1:0] step_q;
+  logic                          op_done;
+  logic                          idle;
+  logic                          op_wide_q;
+  logic       [ StoreIndexW-1:0] op_table_q;
+  logic                          op_in_range_q;
+  logic                          refit_wide;
+  logic       [ StoreIndexW-1:0] refit_table;
+  logic                          refit_in_range;
+  table_t                        refit_entries;
+  table_t                        refit_entries_q;
+  logic                          fw_pending_q;
+  logic                          fw_write_q;
+  logic                          fw_wide_q;
+  logic       [ StoreIndexW-1:0] fw_table_q;
+  logic                          fw_in_range_q;
+  logic       [             1:0] fw_word_q;
+  logic       [  APB_DATA_W-1:0] fw_wdata_q;
+  logic                          refit_take;
+  logic                          fetch_take;
+  logic                          fw_take;
+  logic                          commit_take;
 
   // RAM ports
-  logic                      shadow_en;
-  logic                      shadow_we;
-  logic                      shadow_wide;
-  logic   [ StoreIndexW-1:0] shadow_index;
-  word_t                     shadow_wdata;
-  logic                      active_en;
-  logic                      active_we;
-  logic                      active_wide;
-  logic   [ StoreIndexW-1:0] active_index;
-  word_t                     active_wdata;
-  logic   [  ShortWordW-1:0] shadow_short_rdata;
-  logic   [   WideWordW-1:0] shadow_wide_rdata;
-  logic   [  ShortWordW-1:0] active_short_rdata;
-  logic   [   WideWordW-1:0] active_wide_rdata;
-  word_t                     shadow_rdata;
-  word_t                     active_rdata;
+  logic                          shadow_en;
+  logic                          shadow_we;
+  logic                          shadow_wide;
+  logic       [ StoreIndexW-1:0] shadow_index;
+  word_t                         shadow_wdata;
+  logic                          active_en;
+  logic                          active_we;
+  logic                          active_wide;
+  logic       [ StoreIndexW-1:0] active_index;
+  word_t                         active_wdata;
+  logic       [  ShortWordW-1:0] shadow_short_rdata;
+  logic       [   WideWordW-1:0] shadow_wide_rdata;
+  logic       [  ShortWordW-1:0] active_short_rdata;
+  logic       [   WideWordW-1:0] active_wide_rdata;
+  word_t                         shadow_rdata;
+  word_t                         active_rdata;
 
   // CRC units and results
-  logic                      write_crc_in;
-  table_t                    write_crc_entries;
-  crc_t                      write_crc;
-  logic                      check_crc_in;
-  word_t                     check_word;
-  word_t                     check_word_q;
-  crc_t                      check_crc;
-  logic                      check_bad;
-  table_t                    merged;
-  table_t                    merged_q;
-  logic                      rsp_valid_q;
-  logic                      rsp_error_q;
-  logic   [ RspEntriesW-1:0] rsp_entries_q;
-  logic                      fetch_rsp_q;
-  logic                      fetch_bad_q;
-  table_t                    fetch_entries_q;
-  logic                      commit_install;
-  logic                      commit_refused;
-  logic                      read_refused;
-  logic                      write_repair;
-  logic                      refit_install;
-  logic                      table_error_q;
+  logic                          write_crc_in;
+  table_t                        write_crc_entries;
+  crc_t                          write_crc;
+  logic                          check_crc_in;
+  word_t                         check_word;
+  word_t                         check_word_q;
+  crc_t                          check_crc;
+  logic                          check_bad;
+  table_t                        merged;
+  table_t                        merged_q;
+  logic                          rsp_valid_q;
+  logic                          rsp_error_q;
+  logic       [ RspEntriesW-1:0] rsp_entries_q;
+  logic                          fetch_rsp_q;
+  logic                          fetch_bad_q;
+  table_t                        fetch_entries_q;
+  logic                          commit_install;
+  logic                          commit_refused;
+  logic                          read_refused;
+  logic                          write_repair;
+  logic                          refit_install;
+  logic                          table_error_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      commit_almost_full;
+  logic                          commit_almost_full;
   // The CRC units follow the engine steps exactly
-  logic                      write_crc_valid;
-  logic                      check_crc_valid;
+  logic                          write_crc_valid;
+  logic                          check_crc_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk every short table, then every wide one, one table a cycle

@@ -77,8 +77,9 @@ module ndb_llr_tables_checker
   end
 
   // Installed tables lie in the set that the commit or refit named
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_install |-> in_store_set(op_cell_q, op_wide_q, int'(op_table)))
+  assert property (@(posedge clk) disable iff (!rst_n) commit_install |-> in_store_set(
+      op_cell_q, op_wide_q, int'(op_table)
+  ))
   else
     $error(
         "ndb_llr_tables: commit installed at store index %0d, outside cell type %0d wide %0d",
@@ -87,8 +88,9 @@ module ndb_llr_tables_checker
         op_wide_q
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refit_install |-> in_store_set(op_cell_q, op_wide_q, int'(op_table)))
+  assert property (@(posedge clk) disable iff (!rst_n) refit_install |-> in_store_set(
+      op_cell_q, op_wide_q, int'(op_table)
+  ))
   else
     $error(
         "ndb_llr_tables: refit installed at store index %0d, outside cell type %0d wide %0d",
