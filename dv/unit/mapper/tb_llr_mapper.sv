@@ -7,7 +7,14 @@ module tb_llr_mapper;
   localparam int unsigned NumDies = 16;
   localparam int unsigned Tables = NumDies * 9;
   localparam int unsigned WideTables = NumDies * 3;
-  localparam int unsigned Keys = Tables + WideTables;
+  localparam int unsigned TlcKeys = Tables + WideTables;
+  localparam int unsigned QlcTables = NumDies * 12;
+  localparam int unsigned QlcWideTables = NumDies * 4;
+  localparam int unsigned QlcWideKey = TlcKeys + QlcTables;
+  localparam int unsigned Keys = TlcKeys + QlcTables + QlcWideTables;
+  localparam int unsigned StoreShort = Tables + QlcTables;
+  localparam int unsigned StoreWide = WideTables + QlcWideTables;
+  localparam int unsigned WalkCycles = NumDies * 28 + 1;
   localparam int unsigned ShortWordW = 8 * LLR_W + 32;
   localparam int unsigned WideWordW = 16 * LLR_W + 32;
   localparam int unsigned NumBufs = 16;
@@ -65,7 +72,9 @@ module tb_llr_mapper;
   logic [PLANE_WORD_W-1:0] planes[NumBufs][PLANE_WORDS];
   logic bad_word[NumBufs][PLANE_WORDS];
 
-  // Table model, short table t at key t and wide table w at key Tables + w
+  // Table model: TLC short table t at key t, TLC wide table w at key
+  // Tables + w, QLC short table t at key TlcKeys + t and QLC wide table w at
+  // key QlcWideKey + w
   table_t shadow[Keys];
   version_t versions[Keys][$];
   logic active_bad[Keys];
@@ -116,33 +125,54 @@ module tb_llr_mapper;
   endfunction
 
   // Keys of the table model
-  function automatic int unsigned table_of(input int unsigned die, input int unsigned page,
-                                           input int unsigned sense);
+  function automatic int unsigned table_of(input cell_type_e cell_type, input int unsigned die,
+                                           input int unsigned page, input int unsigned sense);
+    if (cell_type == CELL_QLC) begin
+      return (sense == 4) ? QlcWideKey + die * 4 + page : TlcKeys + (die * 4 + page) * 3 + sense - 1;
+    end
     return (sense == 4) ? Tables + die * 3 + page : (die * 3 + page) * 3 + sense - 1;
   endfunction
 
-  function automatic logic key_wide(input int unsigned k);
-    return k >= Tables;
+  function automatic cell_type_e key_cell(input int unsigned k);
+    return (k >= TlcKeys) ? CELL_QLC : CELL_TLC;
   endfunction
 
+  function automatic logic key_wide(input int unsigned k);
+    return (k >= QlcWideKey) || ((k >= Tables) && (k < TlcKeys));
+  endfunction
+
+  // Index of the table within its set, as the registers and LLR_COMMIT name it
   function automatic int unsigned key_index(input int unsigned k);
-    return (k >= Tables) ? k - Tables : k;
+    if (k >= QlcWideKey) return k - QlcWideKey;
+    if (k >= TlcKeys) return k - TlcKeys;
+    if (k >= Tables) return k - Tables;
+    return k;
+  endfunction
+
+  function automatic int unsigned key_pages(input int unsigned k);
+    return (key_cell(k) == CELL_QLC) ? 4 : 3;
   endfunction
 
   function automatic int unsigned key_die(input int unsigned k);
-    return (k >= Tables) ? (k - Tables) / 3 : k / 9;
+    return key_wide(k) ? key_index(k) / key_pages(k) : key_index(k) / (3 * key_pages(k));
   endfunction
 
   function automatic int unsigned key_page(input int unsigned k);
-    return (k >= Tables) ? (k - Tables) % 3 : (k / 3) % 3;
+    return key_wide(k) ? key_index(k) % key_pages(k) : (key_index(k) / 3) % key_pages(k);
   endfunction
 
   function automatic int unsigned key_sense(input int unsigned k);
-    return (k >= Tables) ? 4 : k % 3 + 1;
+    return key_wide(k) ? 4 : key_index(k) % 3 + 1;
   endfunction
 
   function automatic int unsigned key_entries(input int unsigned k);
-    return (k >= Tables) ? 16 : 8;
+    return key_wide(k) ? 16 : 8;
+  endfunction
+
+  // Word of the table in its RAM, the QLC tables behind the TLC ones
+  function automatic int unsigned key_word(input int unsigned k);
+    if (key_cell(k) == CELL_TLC) return key_index(k);
+    return key_index(k) + (key_wide(k) ? WideTables : Tables);
   endfunction
 
   function automatic int unsigned random_key();
@@ -150,14 +180,15 @@ module tb_llr_mapper;
   endfunction
 
   function automatic int unsigned random_wide_key();
-    return Tables + $urandom_range(WideTables - 1);
+    return ($urandom_range(1) == 0) ? Tables + $urandom_range(WideTables - 1) :
+        QlcWideKey + $urandom_range(QlcWideTables - 1);
   endfunction
 
   // Flip one stored bit of a table word
   function automatic void flip_word(input logic active, input int unsigned k,
                                     input int unsigned flip);
     int unsigned i;
-    i = key_index(k);
+    i = key_word(k);
     if (active && key_wide(k))
       dut.u_tables.u_active_wide.g_flop.mem[i][flip] = !dut.u_tables.u_active_wide.g_flop.mem[i][flip];
     else if (active)
@@ -193,11 +224,11 @@ module tb_llr_mapper;
 
   // Random start state of the table RAMs
   initial begin
-    for (int t = 0; t < Tables; t++) begin
+    for (int t = 0; t < StoreShort; t++) begin
       dut.u_tables.u_shadow_short.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
       dut.u_tables.u_active_short.g_flop.mem[t] = {$urandom(), $urandom(), $urandom()};
     end
-    for (int w = 0; w < WideTables; w++) begin
+    for (int w = 0; w < StoreWide; w++) begin
       dut.u_tables.u_shadow_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
       dut.u_tables.u_active_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
@@ -338,13 +369,13 @@ module tb_llr_mapper;
   endtask
 
   // Send one mapping command
-  task automatic send_pass(input int unsigned die, input int unsigned page,
-                           input int unsigned sense, input int bad_column);
+  task automatic send_pass(input cell_type_e cell_type, input int unsigned die,
+                           input int unsigned page, input int unsigned sense, input int bad_column);
     pass_t pass;
     pass.job   = job_id_t'($urandom());
     pass.sense = sense_count_e'(sense);
     for (int l = 0; l < MAX_LEVELS; l++) pass.pbuf[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
-    pass.table_index     = table_of(die, page, sense);
+    pass.table_index     = table_of(cell_type, die, page, sense);
     pass.core            = core_id_t'($urandom());
     pass.bank            = bank_id_t'($urandom());
     pass.bad_column      = bad_column;
@@ -354,6 +385,7 @@ module tb_llr_mapper;
     map_if.cmd_pbuf      = pass.pbuf;
     map_if.cmd_die       = DIE_W'(die);
     map_if.cmd_page_type = page_type_e'(page);
+    map_if.cmd_cell      = cell_type;
     map_if.cmd_core      = pass.core;
     map_if.cmd_bank      = pass.bank;
     #4;
@@ -396,6 +428,7 @@ module tb_llr_mapper;
     tbl.req_valid = 1'b1;
     tbl.req_write = write;
     tbl.req_wide  = key_wide(k);
+    tbl.req_cell  = key_cell(k);
     tbl.req_table = 8'(key_index(k));
     tbl.req_word  = 2'(word);
     tbl.req_wdata = wdata;
@@ -414,10 +447,16 @@ module tb_llr_mapper;
     error = tbl.rsp_error;
   endtask
 
-  task automatic present_commit(input int unsigned k);
+  task automatic present_raw_commit(input cell_type_e cell_type, input logic wide,
+                                    input int unsigned index);
     tbl.commit_valid = 1'b1;
-    tbl.commit_wide  = key_wide(k);
-    tbl.commit_table = 8'(key_index(k));
+    tbl.commit_wide  = wide;
+    tbl.commit_cell  = cell_type;
+    tbl.commit_table = 8'(index);
+  endtask
+
+  task automatic present_commit(input int unsigned k);
+    present_raw_commit(key_cell(k), key_wide(k), key_index(k));
   endtask
 
   // Send a commit once the table store has room for it
@@ -484,10 +523,10 @@ module tb_llr_mapper;
     table_t want;
     entries = '0;
     if (key_wide(k)) begin
-      word = dut.u_tables.u_active_wide.g_flop.mem[key_index(k)];
+      word = dut.u_tables.u_active_wide.g_flop.mem[key_word(k)];
       entries = word[WideWordW-33:0];
     end else begin
-      word = WideWordW'(dut.u_tables.u_active_short.g_flop.mem[key_index(k)]);
+      word = WideWordW'(dut.u_tables.u_active_short.g_flop.mem[key_word(k)]);
       entries[SHORT_TABLE_ENTRIES-1:0] = word[ShortWordW-33:0];
     end
     want = versions[k][$].entries;
@@ -524,6 +563,7 @@ module tb_llr_mapper;
     refit.valid     = 1'b1;
     refit.die       = DIE_W'(key_die(k));
     refit.page_type = page_type_e'(key_page(k));
+    refit.cell_type = key_cell(k);
     refit.sense     = sense_count_e'(key_sense(k));
     refit.entries   = entries;
   endtask
@@ -548,7 +588,7 @@ module tb_llr_mapper;
   endfunction
 
   task automatic send_key_pass(input int unsigned k, input int bad_column);
-    send_pass(key_die(k), key_page(k), key_sense(k), bad_column);
+    send_pass(key_cell(k), key_die(k), key_page(k), key_sense(k), bad_column);
   endtask
 
   // Keys of tables other than k, each once
@@ -710,6 +750,158 @@ module tb_llr_mapper;
     end
   endtask
 
+  // TLC and QLC tables of one die, page type and sense count, given distinct
+  // entries, committed and refitted in turn: each pass must map with the
+  // table of its own cell type
+  task automatic qlc_tables();
+    $display("[%0d] QLC tables beside the TLC tables of the same die", cycle);
+    for (int n = 0; n < 32; n++) begin
+      int unsigned die;
+      int unsigned page;
+      int unsigned sense;
+      int unsigned k_tlc;
+      int unsigned k_qlc;
+      int unsigned k_refit;
+      int unsigned k_other;
+      logic [31:0] rdata;
+      logic error;
+      table_t entries;
+      die   = $urandom_range(NumDies - 1);
+      page  = $urandom_range(2);
+      sense = n % 4 + 1;
+      k_tlc = table_of(CELL_TLC, die, page, sense);
+      k_qlc = table_of(CELL_QLC, die, page, sense);
+
+      // Write both shadow tables with entries that tell them apart
+      write_new_table(k_tlc);
+      write_new_table(k_qlc);
+      while (stored(
+          k_qlc, shadow[k_qlc]
+      ) == stored(
+          k_tlc, shadow[k_tlc]
+      )) begin
+        tbl_access(1'b1, k_qlc, 0, random_word(), rdata, error);
+      end
+      check_shadow(k_tlc);
+      check_shadow(k_qlc);
+
+      // Commit both, in either order, and map with each cell type
+      if (n % 2 == 0) begin
+        commit(k_tlc);
+        commit(k_qlc);
+      end else begin
+        commit(k_qlc);
+        commit(k_tlc);
+      end
+      wait_idle();
+      repeat (12) step();
+      check_active(k_tlc);
+      check_active(k_qlc);
+      send_key_pass(k_tlc, -1);
+      send_key_pass(k_qlc, -1);
+      wait_idle();
+
+      // Refit one of the two, which leaves the other as it was
+      k_refit = (n % 4 < 2) ? k_qlc : k_tlc;
+      k_other = (k_refit == k_qlc) ? k_tlc : k_qlc;
+      entries = distinct_refit(k_refit);
+      while (entries == versions[k_other][$].entries) entries = distinct_refit(k_refit);
+      send_refit(k_refit, entries);
+      repeat (4) step();
+      check_active(k_tlc);
+      check_active(k_qlc);
+      send_key_pass(k_other, -1);
+      send_key_pass(k_refit, -1);
+      wait_idle();
+    end
+
+    // The top page, which only QLC dies have, with commits landing during its passes
+    $display("[%0d] QLC top page tables", cycle);
+    for (int n = 0; n < 16; n++) begin
+      int unsigned k;
+      int unsigned delay;
+      k = table_of(CELL_QLC, $urandom_range(NumDies - 1), 3, n % 4 + 1);
+      write_new_table(k);
+      delay = $urandom_range(0, 320);
+      fork
+        begin
+          repeat (delay) step();
+          commit(k);
+        end
+        begin
+          send_key_pass(k, -1);
+          send_key_pass(k, -1);
+        end
+      join
+      wait_idle();
+      check_active(k);
+      send_refit(k, distinct_refit(k));
+      repeat (4) step();
+      send_key_pass(k, -1);
+      wait_idle();
+      check_active(k);
+    end
+  endtask
+
+  // LLR_COMMIT with an index at the last table of its set is applied, and
+  // with an index at or above the set's table count is ignored, even where
+  // that index would land on a table of the other cell type
+  task automatic commit_ranges();
+    int unsigned counts[4] = '{Tables, WideTables, QlcTables, QlcWideTables};
+    int unsigned firsts[4] = '{0, Tables, TlcKeys, QlcWideKey};
+    $display("[%0d] LLR_COMMIT index ranges of the four sets", cycle);
+    for (int set = 0; set < 4; set++) begin
+      cell_type_e cell_type;
+      logic wide;
+      int unsigned k_last;
+      int unsigned indexes[3];
+      int unsigned errors_before;
+      cell_type = cell_type_e'(set / 2);
+      wide = (set % 2 == 1);
+      k_last = firsts[set] + counts[set] - 1;
+      if (key_cell(
+              k_last
+          ) != cell_type || key_wide(
+              k_last
+          ) != wide || key_index(
+              k_last
+          ) != counts[set] - 1)
+        harness.fail($sformatf("table model has key %0d outside set %0d", k_last, set));
+
+      // The last table of the set is committed
+      write_new_table(k_last);
+      commit(k_last);
+
+      // Give every table that an ignored index could reach new shadow entries
+      for (int k = 0; k < Keys; k++) begin
+        if (key_wide(k) == wide && key_cell(k) != cell_type && versions[k][$].entries == shadow[k])
+          write_new_table(k);
+      end
+
+      // Indexes at the count, past it and at the top of the field
+      indexes[0] = counts[set];
+      indexes[1] = $urandom_range(counts[set], 255);
+      indexes[2] = 255;
+      errors_before = seen_table_errors;
+      foreach (indexes[i]) begin
+        while (!tbl.commit_room) step();
+        present_raw_commit(cell_type, wide, indexes[i]);
+        step();
+        tbl.commit_valid = 1'b0;
+      end
+      wait_idle();
+      repeat (16) step();
+      if (seen_table_errors != errors_before)
+        harness.fail($sformatf("ignored commits of set %0d counted errors", set));
+      $display(
+          "[%0d] set %0d (cell type %0d, wide %0d): index %0d applied, %0d, %0d and %0d ignored",
+          cycle, set, cell_type, wide, counts[set] - 1, indexes[0], indexes[1], indexes[2]);
+      for (int k = 0; k < Keys; k++) if (key_wide(k) == wide) check_active(k);
+      send_key_pass(k_last, -1);
+      wait_idle();
+    end
+  endtask
+
   // Counts that every run checks at its end
   task automatic end_checks();
     if (seen_mapper_errors != exp_mapper_errors) begin
@@ -764,28 +956,52 @@ module tb_llr_mapper;
     repeat (5) step();
     rst_n = 1'b1;
 
-    // The reset walk fills every table within NUM_DIES x 12 cycles plus a few
+    // The reset walk holds register accesses and passes for NUM_DIES x 28 + 1
+    // clock edges after reset is released
     begin
       int unsigned start;
       start = cycle;
-      while (!tbl.req_ready) step();
-      $display("[%0d] tables ready %0d cycles after reset, %0d tables", cycle, cycle - start, Keys);
-      if (cycle - start > NumDies * 12 + 4)
+      while (!tbl.req_ready && cycle - start <= 2 * WalkCycles) begin
+        if (map_if.cmd_ready) harness.fail("mapping command taken during the reset walk");
+        step();
+      end
+      if (!map_if.cmd_ready) harness.fail("mapping commands still held after the reset walk");
+      $display("[%0d] tables ready %0d cycles after reset, %0d tables, expected %0d cycles", cycle,
+               cycle - start, Keys, WalkCycles);
+      if (cycle - start != WalkCycles)
         harness.fail($sformatf("reset walk took %0d cycles", cycle - start));
     end
 
-    // Defaults after reset, every table
+    // Defaults after reset, every table, a QLC one as the TLC one of its sense count
     $display("[%0d] default tables", cycle);
-    for (int k = 0; k < Keys; k++) check_shadow(k);
-    for (int p = 0; p < 8; p++)
-    send_pass($urandom_range(NumDies - 1), $urandom_range(2), p % 4 + 1, -1);
+    for (int k = 0; k < Keys; k++) begin
+      check_shadow(k);
+      check_active(k);
+    end
+    for (int p = 0; p < 8; p++) begin
+      cell_type_e  cell_type;
+      int unsigned page;
+      cell_type = cell_type_e'(p / 4);
+      page = $urandom_range((cell_type == CELL_QLC) ? 3 : 2);
+      send_pass(cell_type, $urandom_range(NumDies - 1), page, p % 4 + 1, -1);
+    end
     wait_idle();
+
+    // QLC tables alone
+    if (test_name == "qlc") begin
+      qlc_tables();
+      commit_ranges();
+      end_checks();
+    end
 
     // Held refits alone
     if (test_name == "held_refit") begin
       held_refits();
       end_checks();
     end
+
+    qlc_tables();
+    commit_ranges();
 
     // Firmware writes, read-back and commit of every table
     $display("[%0d] write, read and commit every table", cycle);

@@ -111,7 +111,11 @@ module tb_dec_sched;
   logic job_busy[NumJobs];
   sense_count_e job_sense[NumJobs];
   pbuf_id_t [MAX_LEVELS-1:0] job_pbuf[NumJobs];
+  logic [DIE_W-1:0] job_die[NumJobs];
+  page_type_e job_page_type[NumJobs];
+  cell_type_e job_cell[NumJobs];
   int unsigned maps_by_sense[MAX_LEVELS+1];
+  int unsigned maps_by_cell[2];
   job_id_t req_order[$];
   job_id_t map_done_order[$];
   dec_note_t dec_done_order[$];
@@ -293,7 +297,11 @@ module tb_dec_sched;
       job_sense[job] = dec_req.req_sense;
       job_pbuf[job] = dec_req.req_pbuf;
       dec_req.req_die = DIE_W'($urandom());
-      dec_req.req_page_type = page_type_e'($urandom_range(2));
+      dec_req.req_cell = cell_type_e'($urandom_range(1));
+      dec_req.req_page_type = page_type_e'($urandom_range((dec_req.req_cell == CELL_QLC) ? 3 : 2));
+      job_die[job] = dec_req.req_die;
+      job_page_type[job] = dec_req.req_page_type;
+      job_cell[job] = dec_req.req_cell;
       step();
       while (!dec_req.req_ready) step();
       req_order.push_back(job);
@@ -510,6 +518,22 @@ module tb_dec_sched;
                        job_sense[want]
                        ));
         if (int'(map_if.cmd_sense) <= MAX_LEVELS) maps_by_sense[map_if.cmd_sense]++;
+
+        // The pass names the table of its request's die, page type and cell type
+        if (map_if.cmd_die !== job_die[want] || map_if.cmd_page_type !== job_page_type[want]
+            || map_if.cmd_cell !== job_cell[want]) begin
+          harness.fail($sformatf(
+                       "mapping of job %0d for die %0d page type %0d cell type %0d, requested %0d %0d %0d",
+                       want,
+                       map_if.cmd_die,
+                       map_if.cmd_page_type,
+                       map_if.cmd_cell,
+                       job_die[want],
+                       job_page_type[want],
+                       job_cell[want]
+                       ));
+        end
+        maps_by_cell[map_if.cmd_cell]++;
         if (m_llr[core][bank] != M_FREE)
           harness.fail($sformatf("mapping into core %0d bank %0d that is not free", core, bank));
         m_llr[core][bank] = M_MAPPING;
@@ -991,6 +1015,10 @@ module tb_dec_sched;
              maps_by_sense[2], maps_by_sense[3], maps_by_sense[4]);
     for (int c = 1; c <= MAX_LEVELS; c++)
     if (maps_by_sense[c] == 0) harness.fail($sformatf("no mapping pass of sense count %0d", c));
+    $display("[%0d] mapping passes by cell type: %0d TLC, %0d QLC", cycle, maps_by_cell[CELL_TLC],
+             maps_by_cell[CELL_QLC]);
+    foreach (maps_by_cell[c])
+    if (maps_by_cell[c] == 0) harness.fail($sformatf("no mapping pass of cell type %0d", c));
     harness.finish("mismatches");
   end
 
