@@ -124,20 +124,9 @@ module ndb_llr_tables
     return kept;
   endfunction
 
-  // Check a register-side index against the table count of its set
-  function automatic logic in_set(input cell_type_e cell_type, input logic wide,
-                                  input logic [TableIndexW-1:0] index);
-    case ({
-      cell_type, wide
-    })
-      2'b00:   return int'(index) < TlcShortTables;
-      2'b01:   return int'(index) < TlcWideTables;
-      2'b10:   return int'(index) < QlcShortTables;
-      default: return int'(index) < QlcWideTables;
-    endcase
-  endfunction
-
   // Place a QLC table behind the TLC tables of its size
+  // The register block passes only indexes below the table count of their
+  // set, for accesses and commits alike, so they are not checked again here.
   function automatic logic [StoreIndexW-1:0] store_index(
       input cell_type_e cell_type, input logic wide, input logic [TableIndexW-1:0] index);
     logic [StoreIndexW-1:0] base;
@@ -182,7 +171,6 @@ module ndb_llr_tables
   logic       [CommitCountW-1:0] commits_early_q;
   cell_type_e                    commit_head_cell;
   logic       [ StoreIndexW-1:0] commit_head_index;
-  logic                          commit_head_in_range;
 
   // Engine
   op_e                           op_q;
@@ -201,7 +189,6 @@ module ndb_llr_tables
   logic                          fw_write_q;
   logic                          fw_wide_q;
   logic       [ StoreIndexW-1:0] fw_table_q;
-  logic                          fw_in_range_q;
   logic       [             1:0] fw_word_q;
   logic       [  APB_DATA_W-1:0] fw_wdata_q;
   logic                          refit_take;
@@ -319,11 +306,10 @@ module ndb_llr_tables
       .count      (commit_count)
   );
 
-  assign commit_head_cell = cell_type_e'(commit_head[TableIndexW+1]);
-  assign commit_head_wide = commit_head[TableIndexW];
+  assign commit_head_cell  = cell_type_e'(commit_head[TableIndexW+1]);
+  assign commit_head_wide  = commit_head[TableIndexW];
   assign commit_head_table = commit_head[TableIndexW-1:0];
   assign commit_head_index = store_index(commit_head_cell, commit_head_wide, commit_head_table);
-  assign commit_head_in_range = in_set(commit_head_cell, commit_head_wide, commit_head_table);
 
   // Offer room while two places are free
   // The register block sends a commit two cycles after it sees room, so the
@@ -380,12 +366,11 @@ module ndb_llr_tables
 
   always_ff @(posedge clk) begin
     if (tbl.req_valid && tbl.req_ready) begin
-      fw_write_q    <= tbl.req_write;
-      fw_wide_q     <= tbl.req_wide;
-      fw_table_q    <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_table);
-      fw_in_range_q <= in_set(tbl.req_cell, tbl.req_wide, tbl.req_table);
-      fw_word_q     <= tbl.req_word;
-      fw_wdata_q    <= tbl.req_wdata;
+      fw_write_q <= tbl.req_write;
+      fw_wide_q  <= tbl.req_wide;
+      fw_table_q <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_table);
+      fw_word_q  <= tbl.req_word;
+      fw_wdata_q <= tbl.req_wdata;
     end
   end
 
@@ -441,7 +426,7 @@ module ndb_llr_tables
       if (commit_take) begin
         op_wide_q     <= commit_head_wide;
         op_table_q    <= commit_head_index;
-        op_in_range_q <= commit_head_in_range;
+        op_in_range_q <= 1'b1;
       end else if (refit_take) begin
         op_wide_q     <= refit_wide;
         op_table_q    <= refit_table;
@@ -453,7 +438,7 @@ module ndb_llr_tables
       end else begin
         op_wide_q     <= fw_wide_q;
         op_table_q    <= fw_table_q;
-        op_in_range_q <= fw_in_range_q;
+        op_in_range_q <= 1'b1;
       end
     end
     if (refit_take) refit_entries_q <= refit_entries;
@@ -473,11 +458,11 @@ module ndb_llr_tables
       shadow_index = walk_addr_q;
       shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_take) begin
-      shadow_en    = commit_head_in_range;
+      shadow_en    = 1'b1;
       shadow_wide  = commit_head_wide;
       shadow_index = commit_head_index;
     end else if (fw_take) begin
-      shadow_en    = fw_in_range_q;
+      shadow_en    = 1'b1;
       shadow_wide  = fw_wide_q;
       shadow_index = fw_table_q;
     end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd2)) begin

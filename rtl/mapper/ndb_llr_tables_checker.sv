@@ -3,10 +3,11 @@
 module ndb_llr_tables_checker
   import ndb_pkg::*;
 #(
-    parameter int unsigned NUM_DIES = MAX_DIES,
-    parameter int unsigned DEPTH    = 4,
-    parameter int unsigned COUNT_W  = 3,
-    parameter int unsigned INDEX_W  = 9
+    parameter int unsigned NUM_DIES      = MAX_DIES,
+    parameter int unsigned DEPTH         = 4,
+    parameter int unsigned COUNT_W       = 3,
+    parameter int unsigned INDEX_W       = 9,
+    parameter int unsigned TABLE_INDEX_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,15 @@ module ndb_llr_tables_checker
     input logic               commit_room,
     input logic [COUNT_W-1:0] commit_count,
     input logic [COUNT_W-1:0] commits_early,
+
+    input logic                           tbl_req_valid,
+    input cell_type_e                     tbl_req_cell,
+    input logic                           tbl_req_wide,
+    input logic       [TABLE_INDEX_W-1:0] tbl_req_table,
+    input logic                           tbl_commit_valid,
+    input cell_type_e                     tbl_commit_cell,
+    input logic                           tbl_commit_wide,
+    input logic       [TABLE_INDEX_W-1:0] tbl_commit_table,
 
     input logic                     commit_take,
     input cell_type_e               commit_cell,
@@ -48,6 +58,42 @@ module ndb_llr_tables_checker
       default: return (index >= TlcWide) && (index < TlcWide + QlcWide);
     endcase
   endfunction
+
+  // Register-side index below the table count of its set
+  function automatic logic in_set(input cell_type_e cell_type, input logic wide,
+                                  input int unsigned index);
+    case ({
+      cell_type, wide
+    })
+      2'b00:   return index < TlcShort;
+      2'b01:   return index < TlcWide;
+      2'b10:   return index < QlcShort;
+      default: return index < QlcWide;
+    endcase
+  endfunction
+
+  // The register block ignores accesses and commits past the table count
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> in_set(
+      tbl_req_cell, tbl_req_wide, int'(tbl_req_table)
+  ))
+  else
+    $error(
+        "ndb_llr_tables: register access to table %0d of cell type %0d wide %0d",
+        tbl_req_table,
+        tbl_req_cell,
+        tbl_req_wide
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_commit_valid |-> in_set(
+      tbl_commit_cell, tbl_commit_wide, int'(tbl_commit_table)
+  ))
+  else
+    $error(
+        "ndb_llr_tables: commit of table %0d of cell type %0d wide %0d",
+        tbl_commit_table,
+        tbl_commit_cell,
+        tbl_commit_wide
+    );
 
   // Every commit finds a free place in the queue
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> !commit_full)

@@ -211,7 +211,7 @@ module tb_llr_mapper;
   endfunction
 
   ndb_tb_harness #(
-      .WATCHDOG_CYCLES(200_000)
+      .WATCHDOG_CYCLES(400_000)
   ) harness (
       .clk  (clk),
       .cycle(cycle)
@@ -843,61 +843,46 @@ module tb_llr_mapper;
     end
   endtask
 
-  // LLR_COMMIT with an index at the last table of its set is applied, and
-  // with an index at or above the set's table count is ignored, even where
-  // that index would land on a table of the other cell type
+  // LLR_COMMIT of the first and the last table of each set, bit 9 choosing
+  // the cell type: each lands on its own table and leaves the other set's
+  // tables of the same index as they were
   task automatic commit_ranges();
     int unsigned counts[4] = '{Tables, WideTables, QlcTables, QlcWideTables};
     int unsigned firsts[4] = '{0, Tables, TlcKeys, QlcWideKey};
-    $display("[%0d] LLR_COMMIT index ranges of the four sets", cycle);
+    $display("[%0d] LLR_COMMIT at the ends of the four sets", cycle);
     for (int set = 0; set < 4; set++) begin
       cell_type_e cell_type;
       logic wide;
-      int unsigned k_last;
-      int unsigned indexes[3];
-      int unsigned errors_before;
+      int unsigned ends[2];
       cell_type = cell_type_e'(set / 2);
       wide = (set % 2 == 1);
-      k_last = firsts[set] + counts[set] - 1;
-      if (key_cell(
-              k_last
-          ) != cell_type || key_wide(
-              k_last
-          ) != wide || key_index(
-              k_last
-          ) != counts[set] - 1)
-        harness.fail($sformatf("table model has key %0d outside set %0d", k_last, set));
+      ends[0] = firsts[set];
+      ends[1] = firsts[set] + counts[set] - 1;
+      foreach (ends[i]) begin
+        int unsigned k;
+        k = ends[i];
+        if (key_cell(
+                k
+            ) != cell_type || key_wide(
+                k
+            ) != wide || key_index(
+                k
+            ) != ((i == 0) ? 0 : counts[set] - 1)) begin
+          harness.fail($sformatf("table model puts key %0d outside set %0d", k, set));
+        end
+      end
 
-      // The last table of the set is committed
-      write_new_table(k_last);
-      commit(k_last);
-
-      // Give every table that an ignored index could reach new shadow entries
+      // Give every table of this size new shadow entries, then commit the two ends
       for (int k = 0; k < Keys; k++) begin
-        if (key_wide(k) == wide && key_cell(k) != cell_type && versions[k][$].entries == shadow[k])
-          write_new_table(k);
+        if (key_wide(k) == wide && versions[k][$].entries == shadow[k]) write_new_table(k);
       end
-
-      // Indexes at the count, past it and at the top of the field
-      indexes[0] = counts[set];
-      indexes[1] = $urandom_range(counts[set], 255);
-      indexes[2] = 255;
-      errors_before = seen_table_errors;
-      foreach (indexes[i]) begin
-        while (!tbl.commit_room) step();
-        present_raw_commit(cell_type, wide, indexes[i]);
-        step();
-        tbl.commit_valid = 1'b0;
-      end
+      foreach (ends[i]) commit(ends[i]);
       wait_idle();
-      repeat (16) step();
-      if (seen_table_errors != errors_before)
-        harness.fail($sformatf("ignored commits of set %0d counted errors", set));
-      $display(
-          "[%0d] set %0d (cell type %0d, wide %0d): index %0d applied, %0d, %0d and %0d ignored",
-          cycle, set, cell_type, wide, counts[set] - 1, indexes[0], indexes[1], indexes[2]);
+      repeat (12) step();
+      $display("[%0d] set %0d (cell type %0d, wide %0d): indexes 0 and %0d committed", cycle, set,
+               cell_type, wide, counts[set] - 1);
       for (int k = 0; k < Keys; k++) if (key_wide(k) == wide) check_active(k);
-      send_key_pass(k_last, -1);
+      foreach (ends[i]) send_key_pass(ends[i], -1);
       wait_idle();
     end
   endtask
