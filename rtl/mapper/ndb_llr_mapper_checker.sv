@@ -50,6 +50,8 @@ module ndb_llr_mapper_checker
   logic       [1:0] tbl_open;
   logic             writing_q;
   word_addr_t       next_addr_q;
+  logic             cmd_page_legal;
+  logic             refit_page_legal;
 
   // Keep ready and valid outputs low in reset, and until the defaults are in
   assert property (@(posedge clk) !rst_n |-> !cmd_ready && !done_valid && !llr_wr_valid && !tbl_req_ready
@@ -59,26 +61,27 @@ module ndb_llr_mapper_checker
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cmd_ready && !tbl_req_ready && !refit_ready)
   else $error("ndb_llr_mapper: port ready before the default tables are written");
 
-  // Commands name a real table
+  // Commands name a real table, page type 3 on QLC dies only
+  assign cmd_page_legal   = page_legal(cmd_cell, cmd_page_type);
+  assign refit_page_legal = page_legal(refit_cell, refit_page_type);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> (cmd_sense != SENSE_NONE) && (int'(cmd_sense) <= int'(SENSE_SOFT4))
-                    && page_legal(
-      cmd_cell, cmd_page_type
-  ) && (int'(cmd_die) < NUM_DIES))
+                    && cmd_page_legal && (int'(cmd_die) < NUM_DIES))
   else $error("ndb_llr_mapper: command names no table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_sense != SENSE_NONE) && (int'(refit_sense) <= int'(SENSE_SOFT4))
-                      && page_legal(
-      refit_cell, refit_page_type
-  ) && (int'(refit_die) < NUM_DIES))
+                      && refit_page_legal && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
 
   // A pass reads a table of its own cell type
-  logic       loaded_q;
-  logic       loaded_slot_q;
-  cell_type_e loaded_cell_q;
-  logic       loaded_wide_q;
+  logic                     loaded_q;
+  logic                     loaded_slot_q;
+  cell_type_e               loaded_cell_q;
+  logic                     loaded_wide_q;
+  logic       [INDEX_W-1:0] loaded_index;
+  logic                     loaded_in_set;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,6 +94,7 @@ module ndb_llr_mapper_checker
     loaded_wide_q <= (cmd_sense == SENSE_SOFT4);
   end
 
+  // Store index range of each set, QLC tables behind the TLC ones
   function automatic logic in_store_set(input cell_type_e cell_type, input logic wide,
                                         input int unsigned index);
     case ({
@@ -103,14 +107,13 @@ module ndb_llr_mapper_checker
     endcase
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> in_store_set(
-      loaded_cell_q, loaded_wide_q, int'(slot_table[loaded_slot_q])
-  ))
+  assign loaded_index  = slot_table[loaded_slot_q];
+  assign loaded_in_set = in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
+
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> loaded_in_set)
   else
     $error(
-        "ndb_llr_mapper: pass of cell type %0d reads store index %0d",
-        loaded_cell_q,
-        slot_table[loaded_slot_q]
+        "ndb_llr_mapper: pass of cell type %0d reads store index %0d", loaded_cell_q, loaded_index
     );
 
   // A refit waits for its turn, which the same-cycle rule with commits needs
