@@ -73,24 +73,13 @@ module ndb_est_stats
   // Update
   logic                                upd_best_valid;
   logic            [       SYND_W-1:0] upd_best_synd;
-  page_kind_t                          upd_job_kind;
-  page_kind_t                          upd_key_kind;
   logic                                upd_better;
-
-  // Key of the sent offsets
-  logic                                key_valid_q;
-  job_id_t                             key_job_q;
-  page_kind_t                          key_kind_q;
-  read_offsets_t                       key_offsets_q;
-  threshold_mask_t                     key_mask;
-  read_offsets_t                       key_sent;
-  retry_key_t                          key_value;
+  logic                                upd_keyed;
+  retry_key_t                          upd_key;
 
   // Job under evaluation
   logic                                changed_q;
   job_id_t                             changed_job_q;
-  logic                                eval_pending_q;
-  job_id_t                             eval_job_q;
   logic            [       SweepW-1:0] sweep_q;
   job_id_t                             eval_job;
   retry_mask_t                         eval_tried;
@@ -143,45 +132,24 @@ module ndb_est_stats
   always_comb begin
     upd_best_valid = 1'b0;
     upd_best_synd  = '0;
-    upd_job_kind   = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (upd_job == JOB_ID_W'(j)) begin
         upd_best_valid = best_valid_q[j];
         upd_best_synd  = best_synd_q[j];
-        upd_job_kind   = kind_q[j];
       end
     end
   end
 
-  assign upd_better   = !upd_best_valid || (upd_synd < upd_best_synd);
+  assign upd_better = !upd_best_valid || (upd_synd < upd_best_synd);
 
-  // Key the sent offsets a cycle after the update, without the thresholds
-  // that the page lacks. The kind passes the job mux first, and the sum and
-  // the job's write enable do not fit behind it in the same cycle.
-  assign upd_key_kind = (upd_event == EST_UPD_START) ? upd_kind : upd_job_kind;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) key_valid_q <= 1'b0;
-    else key_valid_q <= upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES));
-  end
-
-  always_ff @(posedge clk) begin
-    key_job_q     <= upd_job;
-    key_kind_q    <= upd_key_kind;
-    key_offsets_q <= upd_offsets;
-  end
-
-  assign key_mask = threshold_mask(key_kind_q);
-
-  always_comb begin
-    for (int k = 0; k < THRESHOLDS; k++) key_sent[k] = key_mask[k] ? key_offsets_q[k] : '0;
-  end
-
-  assign key_value = retry_key(key_sent);
+  // Key the sent offsets as they arrive. They are not masked by kind here:
+  // the sequencer sends 0 on every threshold that the page lacks.
+  assign upd_keyed  = upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES));
+  assign upd_key    = retry_key(upd_offsets);
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < NUM_JOBS; j++) begin
-      if (key_valid_q && (key_job_q == JOB_ID_W'(j))) last_key_q[j] <= key_value;
+      if (upd_keyed && (upd_job == JOB_ID_W'(j))) last_key_q[j] <= upd_key;
     end
   end
 
@@ -240,27 +208,24 @@ module ndb_est_stats
     end
   end
 
-  // Evaluate the job updated two cycles ago, once its key is in, otherwise
-  // the next job in turn, so that a retry-table write reaches every job's
-  // choice without an update
+  // Evaluate the job updated in the cycle before, otherwise the next job in
+  // turn, so that a retry-table write reaches every job's choice without an
+  // update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      changed_q      <= 1'b0;
-      eval_pending_q <= 1'b0;
-      sweep_q        <= '0;
+      changed_q <= 1'b0;
+      sweep_q   <= '0;
     end else begin
-      changed_q      <= upd_valid && (upd_event != EST_UPD_SYND);
-      eval_pending_q <= changed_q;
-      if (!eval_pending_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
+      changed_q <= upd_valid && (upd_event != EST_UPD_SYND);
+      if (!changed_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     changed_job_q <= upd_job;
-    eval_job_q    <= changed_job_q;
   end
 
-  assign eval_job = eval_pending_q ? eval_job_q : JOB_ID_W'(sweep_q);
+  assign eval_job = changed_q ? changed_job_q : JOB_ID_W'(sweep_q);
 
   always_comb begin
     eval_tried      = '0;

@@ -14,6 +14,7 @@ module ndb_est_stats_checker
     input logic     [ONES_W-1:0] ones_margin,
 
     input logic                           s1_valid_q,
+    input page_kind_t                     s1_kind_q,
     input logic       [RETRY_ENTRIES-1:1] s1_untried_q,
     input logic                           s1_ones_valid_q,
     input logic       [       ONES_W-1:0] s1_ones_q,
@@ -27,7 +28,7 @@ module ndb_est_stats_checker
 );
 
   localparam int unsigned HalfCells = CW_BITS / 2;
-  localparam int unsigned StoreDelay = 5;
+  localparam int unsigned StoreDelay = 4;
   localparam int unsigned PipeDepth = 2;
 
   typedef logic [RETRY_ENTRIES-1:1] retry_mask_t;
@@ -102,6 +103,10 @@ module ndb_est_stats_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> $past(s1_valid_q, PipeDepth))
   else $error("ndb_est_stats: choice stored without its keys");
+
+  // Keys are taken for a page kind that the table has
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> int'(s1_kind_q) < PAGE_KINDS)
+  else $error("ndb_est_stats: keys of page kind %0d", s1_kind_q);
 
   // A stored choice is untried, and on its side unless the side is empty
   assert property (@(posedge clk) disable iff (!rst_n)
