@@ -37,6 +37,7 @@ module ndb_estimator
   job_id_t                               job_q;
   logic          [            DIE_W-1:0] die_q;
   page_type_e                            page_type_q;
+  cell_type_e                            cell_q;
   sense_count_e                          sense_q;
   pbuf_id_t      [       MAX_LEVELS-1:0] pbuf_q;
   core_id_t                              core_q;
@@ -129,6 +130,7 @@ module ndb_estimator
       job_q       <= est.refit_job;
       die_q       <= est.refit_die;
       page_type_q <= est.refit_page_type;
+      cell_q      <= est.refit_cell;
       sense_q     <= est.refit_sense;
       pbuf_q      <= est.refit_pbuf;
       core_q      <= est.refit_core;
@@ -322,6 +324,7 @@ module ndb_estimator
   assign refit.valid     = (state_q == REFIT_SEND) && rst_n;
   assign refit.die       = die_q;
   assign refit.page_type = page_type_q;
+  assign refit.cell_type = cell_q;
   assign refit.sense     = sense_q;
   assign refit.entries   = llr_entries;
 

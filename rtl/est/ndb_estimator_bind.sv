@@ -6,12 +6,16 @@ bind ndb_estimator ndb_estimator_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .upd_valid        (est.upd_valid),
+    .upd_event        (est.upd_event),
     .upd_job          (est.upd_job),
+    .upd_kind         (est.upd_kind),
+    .upd_offsets      (est.upd_offsets),
     .qry_next_valid   (est.qry_next_valid),
     .qry_next_retry   (est.qry_next_retry),
     .refit_valid      (est.refit_valid),
     .refit_ready      (est.refit_ready),
     .refit_job        (est.refit_job),
+    .refit_cell       (est.refit_cell),
     .refit_sense      (est.refit_sense),
     .done_valid       (est.done_valid),
     .done_ready       (est.done_ready),
@@ -30,6 +34,7 @@ bind ndb_estimator ndb_estimator_checker #(
     .table_entries    (refit.entries),
     .table_die        (refit.die),
     .table_page_type  (refit.page_type),
+    .table_cell       (refit.cell_type),
     .table_sense      (refit.sense)
 );
 
@@ -41,6 +46,7 @@ bind ndb_est_stats ndb_est_stats_checker u_stats_checker (
     .upd_job        (upd_job),
     .ones_margin    (ones_margin),
     .s1_valid_q     (s1_valid_q),
+    .s1_kind_q      (s1_kind_q),
     .s1_untried_q   (s1_untried_q),
     .s1_ones_valid_q(s1_ones_valid_q),
     .s1_ones_q      (s1_ones_q),

@@ -9,13 +9,17 @@ module ndb_estimator_checker
     input logic rst_n,
 
     input logic                        upd_valid,
+    input est_upd_e                    upd_event,
     input job_id_t                     upd_job,
+    input page_kind_t                  upd_kind,
+    input read_offsets_t               upd_offsets,
     input logic                        qry_next_valid,
     input logic    [RETRY_INDEX_W-1:0] qry_next_retry,
 
     input logic          refit_valid,
     input logic          refit_ready,
     input job_id_t       refit_job,
+    input cell_type_e    refit_cell,
     input sense_count_e  refit_sense,
     input logic          done_valid,
     input logic          done_ready,
@@ -36,6 +40,7 @@ module ndb_estimator_checker
     input llr_t         [LLR_TABLE_ENTRIES-1:0] table_entries,
     input logic         [            DIE_W-1:0] table_die,
     input page_type_e                           table_page_type,
+    input cell_type_e                           table_cell,
     input sense_count_e                         table_sense
 );
 
@@ -47,6 +52,12 @@ module ndb_estimator_checker
   logic    [ReadsW-1:0] hd_reads_q;
   logic    [ReadsW-1:0] pbuf_reads_q;
   logic                 table_sent_q;
+  cell_type_e           refit_cell_q;
+  logic                 kind_known_q  [NUM_JOBS];
+  page_kind_t           kind_q        [NUM_JOBS];
+  page_kind_t           offsets_kind;
+  threshold_mask_t      offsets_mask;
+  logic                 offsets_known;
 
   // Keep ready and valid outputs low in reset
   assert property (@(posedge clk) !rst_n |-> !refit_ready && !done_valid && !hd_req_valid && !pbuf_req_valid
@@ -59,6 +70,61 @@ module ndb_estimator_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) qry_next_valid |-> qry_next_retry != '0)
   else $error("ndb_estimator: entry 0 offered as a retry");
+
+  // Keep the kind of every started job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NUM_JOBS; j++) kind_known_q[j] <= 1'b0;
+    end else if (upd_valid && (upd_event == EST_UPD_START)) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (upd_job == JOB_ID_W'(j)) kind_known_q[j] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid && (upd_event == EST_UPD_START)) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (upd_job == JOB_ID_W'(j)) kind_q[j] <= upd_kind;
+      end
+    end
+  end
+
+  // Look up the kind that the update's offsets belong to
+  always_comb begin
+    offsets_kind  = upd_kind;
+    offsets_known = (upd_event == EST_UPD_START);
+    if (upd_event != EST_UPD_START) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (upd_job == JOB_ID_W'(j)) begin
+          offsets_kind  = kind_q[j];
+          offsets_known = kind_known_q[j];
+        end
+      end
+    end
+  end
+
+  assign offsets_mask = threshold_mask(offsets_kind);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid && (upd_event == EST_UPD_START) |-> int'(upd_kind) < PAGE_KINDS)
+  else $error("ndb_estimator: job %0d started with page kind %0d", upd_job, upd_kind);
+
+  // The last key is taken unmasked, so the sent offsets of thresholds that
+  // the page lacks must arrive as 0
+  for (genvar k = 0; k < THRESHOLDS; k++) begin : g_absent_offset
+    assert property (@(posedge clk) disable iff (!rst_n)
+        upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES)) && offsets_known
+        && !offsets_mask[k] |-> upd_offsets[k] == '0)
+    else
+      $error(
+          "ndb_estimator: job %0d kind %0d sent offset %0d on absent threshold %0d",
+          upd_job,
+          offsets_kind,
+          upd_offsets[k],
+          k
+      );
+  end
 
   // Track the refit in progress
   always_ff @(posedge clk) begin
@@ -77,7 +143,10 @@ module ndb_estimator_checker
   end
 
   always_ff @(posedge clk) begin
-    if (refit_valid && refit_ready) refit_job_q <= refit_job;
+    if (refit_valid && refit_ready) begin
+      refit_job_q  <= refit_job;
+      refit_cell_q <= refit_cell;
+    end
   end
 
   // One refit at a time, each with one done
@@ -107,6 +176,8 @@ module ndb_estimator_checker
   ) && $stable(
       table_page_type
   ) && $stable(
+      table_cell
+  ) && $stable(
       table_sense
   ))
   else $error("ndb_estimator: table dropped or changed before ready");
@@ -124,6 +195,10 @@ module ndb_estimator_checker
       hd_req_addr
   ))
   else $error("ndb_estimator: bank read dropped or moved before ready");
+
+  // A table names the cell type of its refit
+  assert property (@(posedge clk) disable iff (!rst_n) table_valid |-> table_cell == refit_cell_q)
+  else $error("ndb_estimator: table for cell type %0d, refit of %0d", table_cell, refit_cell_q);
 
   // Table entries stay in the channel LLR range
   for (genvar b = 0; b < LLR_TABLE_ENTRIES; b++) begin : g_entry
