@@ -6,6 +6,7 @@ module ndb_est_stats_cover
     input logic                     clk,
     input logic                     rst_n,
     input logic                     s2_valid_q,
+    input logic [       KIND_W-1:0] s2_kind_q,
     input logic [              1:0] s2_side_q,
     input logic [RETRY_ENTRIES-1:1] s2_untried_q,
     input logic [RETRY_ENTRIES-1:1] s2_below_q,
@@ -19,6 +20,7 @@ module ndb_est_stats_cover
   logic [RETRY_ENTRIES-1:1] side_mask;
   logic [RETRY_ENTRIES-1:1] equal;
   logic [RETRY_ENTRIES-1:1] before_pick;
+  logic                     qlc_kind;
 
   // Entries of the asked side, those of equal key and those ahead of the pick
   always_comb begin
@@ -26,6 +28,8 @@ module ndb_est_stats_cover
     equal     = s2_untried_q & ~s2_below_q & ~s2_above_q;
     for (int e = 1; e < RETRY_ENTRIES; e++) before_pick[e] = (RETRY_INDEX_W'(e) < s2_pick);
   end
+
+  assign qlc_kind = (int'(s2_kind_q) >= PAGE_TYPES) && (int'(s2_kind_q) < PAGE_KINDS);
 
   // Retry taken below the last key
   cov_choice_below :
@@ -48,5 +52,24 @@ module ndb_est_stats_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       s2_valid_q && ((s2_side_q == SideBelow) || (s2_side_q == SideAbove)) && (side_mask != '0)
       && ((equal & before_pick) != '0));
+
+  // The same choices on a QLC page kind
+  cov_choice_below_qlc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && qlc_kind && (s2_side_q == SideBelow) && (s2_below_q != '0));
+
+  cov_choice_above_qlc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && qlc_kind && (s2_side_q == SideAbove) && (s2_above_q != '0));
+
+  cov_choice_fallback_qlc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && qlc_kind && ((s2_side_q == SideBelow) || (s2_side_q == SideAbove))
+      && (side_mask == '0) && (s2_untried_q != '0));
+
+  cov_choice_equal_passed_qlc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && qlc_kind && ((s2_side_q == SideBelow) || (s2_side_q == SideAbove))
+      && (side_mask != '0) && ((equal & before_pick) != '0));
 
 endmodule

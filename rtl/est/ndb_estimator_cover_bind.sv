@@ -16,6 +16,7 @@ bind ndb_est_stats ndb_est_stats_cover u_stats_cover (
     .clk         (clk),
     .rst_n       (rst_n),
     .s2_valid_q  (s2_valid_q),
+    .s2_kind_q   (s2_kind_q),
     .s2_side_q   (s2_side_q),
     .s2_untried_q(s2_untried_q),
     .s2_below_q  (s2_below_q),
