@@ -43,6 +43,7 @@ module tb_estimator;
     job_id_t                   job;
     logic [DIE_W-1:0]          die;
     page_type_e                page;
+    cell_type_e                cell_type;
     sense_count_e              sense;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     core_id_t                  core;
@@ -96,6 +97,7 @@ module tb_estimator;
   bit query_random;
   int unsigned rule_checks[6];
   int unsigned kind_checks[PAGE_KINDS];
+  int unsigned walk_checks;
   int unsigned one_offset_checks;
   int unsigned ties_passed;
   int unsigned best_ties;
@@ -123,6 +125,7 @@ module tb_estimator;
   int unsigned wide_applied;
   int unsigned wide_skipped;
   int unsigned wide_empty_bins;
+  int unsigned cell_refits[2];
 
   function automatic crc_t crc32c(input logic [PLANE_WORD_W-1:0] word);
     crc_t state;
@@ -165,13 +168,41 @@ module tb_estimator;
   endfunction
 
 
-  // Thresholds of a page kind: lower pages have one, middle pages two, upper pages four
+  // Thresholds of a page kind: TLC lower one, TLC middle two, QLC top three, the rest four
   function automatic bit has_threshold(input int unsigned kind, input int unsigned threshold);
     case (kind)
       0: return threshold == 0;
       1: return threshold < 2;
+      6: return threshold < 3;
       default: return 1'b1;
     endcase
+  endfunction
+
+  // State boundary of each read threshold of a QLC page kind
+  function automatic int unsigned boundary(input int unsigned kind, input int unsigned threshold);
+    int unsigned boundaries[4][4] = '{
+        '{1, 4, 6, 11},
+        '{3, 7, 9, 13},
+        '{5, 10, 12, 15},
+        '{2, 8, 14, 0}
+    };
+    return boundaries[kind-3][threshold];
+  endfunction
+
+  // Reset entry: r = 0, -4, 4, -8, ... on every TLC threshold, 2 r b / 15 rounded on a QLC one
+  function automatic read_offsets_t reset_entry(input int unsigned kind, input int unsigned entry);
+    read_offsets_t offsets;
+    int r;
+    r = 4 * ((entry + 1) / 2);
+    if (entry % 2 == 1) r = -r;
+    for (int k = 0; k < THRESHOLDS; k++) begin
+      real exact;
+      int value;
+      exact = (kind < 3) ? real'(r) : 2.0 * real'(r) * real'(boundary(kind, k)) / 15.0;
+      value = (exact < 0.0) ? -int'($floor(-exact + 0.5)) : int'($floor(exact + 0.5));
+      offsets[k] = has_threshold(kind, k) ? read_offset_t'(value) : '0;
+    end
+    return offsets;
   endfunction
 
   // Key of a set of offsets: even thresholds added, odd ones subtracted, absent ones left out
@@ -262,12 +293,7 @@ module tb_estimator;
       case (shape)
         1:
         for (int k = 0; k < THRESHOLDS; k++) offsets[k] = read_offset_t'($urandom_range(0, 6) - 3);
-        4: begin
-          int r;
-          r = 4 * ((e + 1) / 2);
-          if (e % 2 == 1) r = -r;
-          offsets = signed_offsets(kind, r, r);
-        end
+        4: offsets = reset_entry(kind, e);
         5: offsets = same;
         default: offsets = read_offsets_t'($urandom());
       endcase
@@ -524,8 +550,7 @@ module tb_estimator;
       5: return signed_offsets(kind, 127, -128);
       6: return signed_offsets(kind, -128, 127);
       7: return kind_offsets(kind, read_offsets_t'($urandom()));
-      // Bytes of absent thresholds are ignored
-      8: return read_offsets_t'($urandom());
+      8: return reset_entry(kind, $urandom_range(0, RETRY_ENTRIES - 1));
       default: return signed_offsets(kind, $urandom_range(0, 6) - 3, $urandom_range(0, 6) - 3);
     endcase
   endfunction
@@ -696,6 +721,129 @@ module tb_estimator;
     query_random = 1'b1;
   endtask
 
+  // Compare the reset rule with words of the retry table's reset values as the interface lists them
+  task automatic check_reset_rule();
+    int unsigned kinds[12] = '{2, 0, 3, 4, 5, 6, 3, 6, 3, 4, 5, 6};
+    int unsigned entries[12] = '{15, 3, 1, 1, 1, 1, 8, 8, 15, 15, 15, 15};
+    logic [31:0] words[12] = '{
+        32'hE0E0_E0E0,
+        32'h0000_00F8,
+        32'hFAFD_FEFF,
+        32'hF9FB_FCFE,
+        32'hF8FA_FBFD,
+        32'h00F9_FCFF,
+        32'h170D_0902,
+        32'h001E_1104,
+        32'hD1E6_EFFC,
+        32'hC9DA_E2F3,
+        32'hC0CD_D5EB,
+        32'h00C4_DEF7
+    };
+    foreach (words[i]) begin
+      if (reset_entry(kinds[i], entries[i]) !== read_offsets_t'(words[i]))
+        harness.fail($sformatf(
+                     "reset rule gives kind %0d entry %0d as %h, listed as %h",
+                     kinds[i],
+                     entries[i],
+                     reset_entry(kinds[i], entries[i]),
+                     words[i]
+                     ));
+    end
+    $display("tb_estimator: reset rule agrees with %0d listed reset words", $size(words));
+  endtask
+
+  // Drive one update of a job and take it away in the next cycle
+  task automatic send_update(input int unsigned j, input est_upd_e upd_event, input int unsigned kind,
+                             input int unsigned retry, input read_offsets_t offsets,
+                             input int unsigned ones);
+    est_if.upd_valid   = 1'b1;
+    est_if.upd_event   = upd_event;
+    est_if.upd_job     = job_id_t'(j);
+    est_if.upd_kind    = page_kind_t'(kind);
+    est_if.upd_retry   = RETRY_INDEX_W'(retry);
+    est_if.upd_offsets = offsets;
+    est_if.upd_ones    = ONES_W'(ones);
+    step();
+    est_if.upd_valid = 1'b0;
+  endtask
+
+  // Walk one job of every kind through its whole reset row, each read finding too few ones or
+  // too many. Each choice is checked against the model, and the first ones against the order that
+  // the specification gives: retention moves the four-threshold QLC pages and the TLC lower page
+  // toward more ones and the QLC top page toward fewer, and they walk entries 1, 3, 5 and so on.
+  task automatic reset_table_walks();
+    query_random = 1'b0;
+    quiet_jobs();
+    for (int p = 0; p < PAGE_KINDS; p++) begin
+      for (int e = 0; e < RETRY_ENTRIES; e++) retry_entries[p][e] = reset_entry(p, e);
+    end
+    for (int j = 0; j < NumJobs; j++) jobs[j].stable_cycle = cycle + NumJobs + ChoiceLatency;
+    repeat (NumJobs + ChoiceLatency + 4) step();
+    for (int p = 0; p < PAGE_KINDS; p++) begin
+      for (int few = 0; few < 2; few++) begin
+        int unsigned j;
+        int unsigned ones;
+        int unsigned sent;
+        bit odd_walk;
+        j = (2 * p + few) % ActiveJobs;
+        ones = few ? HalfCells - ones_margin - 1 - $urandom_range(0, 500) :
+            HalfCells + ones_margin + 1 + $urandom_range(0, 500);
+        // Raising threshold 0 gives more ones, so a page short of ones asks for a higher key
+        odd_walk = (p == 0) ? !few : (p == 6) ? !few : (p >= 3) ? few : 1'b0;
+        est_if.qry_job = job_id_t'(j);
+        send_update(j, EST_UPD_START, p, 0, retry_entries[p][0], 0);
+        sent = 0;
+        for (int i = 0; i < RETRY_ENTRIES; i++) begin
+          bit valid;
+          int unsigned entry;
+          rule_e rule;
+          bit tie_passed;
+          int unsigned listed;
+          send_update(j, EST_UPD_ONES, p, sent, retry_entries[p][sent], ones);
+          repeat (ChoiceLatency - 1) step();
+          @(negedge clk);
+          model_next(jobs[j], 1'b0, valid, entry, rule, tie_passed);
+          walk_checks++;
+          if (!choice_matches(j))
+            harness.fail($sformatf(
+                         "kind %0d walk step %0d: valid %0d entry %0d, model valid %0d entry %0d",
+                         p,
+                         i,
+                         est_if.qry_next_valid,
+                         est_if.qry_next_retry,
+                         valid,
+                         entry
+                         ));
+          if (i == RETRY_ENTRIES - 1) begin
+            if (est_if.qry_next_valid !== 1'b0)
+              harness.fail($sformatf("kind %0d walk offered entry %0d with every entry tried", p,
+                                     est_if.qry_next_retry));
+            break;
+          end
+          // Keys of 0 leave TLC middle and upper pages in table order
+          listed = (p == 1 || p == 2) ? i + 1 : odd_walk ? 2 * i + 1 : 2 * i + 2;
+          if ((p == 1 || p == 2 || (odd_walk && i < 8) || (!odd_walk && i < 7)) &&
+              (est_if.qry_next_valid !== 1'b1 || est_if.qry_next_retry !== RETRY_INDEX_W'(listed)))
+            harness.fail($sformatf(
+                         "kind %0d with too %s ones took entry %0d at step %0d, expected %0d",
+                         p,
+                         few ? "few" : "many",
+                         est_if.qry_next_retry,
+                         i,
+                         listed
+                         ));
+          sent = est_if.qry_next_retry;
+          step();
+          send_update(j, EST_UPD_TRIED, p, sent, '0, 0);
+        end
+      end
+    end
+    $display("tb_estimator: %0d choices checked on reset-table walks of every kind", walk_checks);
+    fill_table();
+    quiet_jobs();
+    query_random = 1'b1;
+  endtask
+
   // Fill the buffers and the bank of one refit and give the expected result. With holes set, a
   // four-level read leaves some bins without a cell.
   function automatic void prepare_refit(inout refit_model_t refit_cmd, input int unsigned shape,
@@ -812,6 +960,7 @@ module tb_estimator;
     est_if.refit_job       = refit_cmd.job;
     est_if.refit_die       = refit_cmd.die;
     est_if.refit_page_type = refit_cmd.page;
+    est_if.refit_cell      = refit_cmd.cell_type;
     est_if.refit_sense     = refit_cmd.sense;
     est_if.refit_pbuf      = refit_cmd.pbuf;
     est_if.refit_core      = refit_cmd.core;
@@ -834,7 +983,10 @@ module tb_estimator;
     int unsigned  first;
     refit_cmd.job = job_id_t'($urandom_range(0, NumJobs - 1));
     refit_cmd.die = DIE_W'($urandom());
-    refit_cmd.page = page_type_e'($urandom_range(0, PAGE_TYPES - 1));
+    refit_cmd.cell_type = cell_type_e'($urandom_range(0, 1));
+    refit_cmd.page = page_type_e'($urandom_range(
+        0, (refit_cmd.cell_type == CELL_QLC) ? QLC_PAGE_TYPES - 1 : PAGE_TYPES - 1
+    ));
     refit_cmd.sense = sense_count_e
         '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT4));
     if (sense != SENSE_NONE) refit_cmd.sense = sense;
@@ -860,14 +1012,21 @@ module tb_estimator;
             harness.fail($sformatf(
                          "job %0d sent a table, expected status %0d", expected.job, expected.status
                          ));
-          if (refit.die !== expected.die || refit.page_type !== expected.page || refit.sense !== expected.sense)
+          if (refit.die !== expected.die || refit.page_type !== expected.page ||
+              refit.cell_type !== expected.cell_type || refit.sense !== expected.sense)
             harness.fail($sformatf(
-                         "job %0d table for die %0d page %0d sense %0d",
+                         "job %0d table for die %0d page %0d cell type %0d sense %0d, expected %0d %0d %0d %0d",
                          expected.job,
                          refit.die,
                          refit.page_type,
-                         refit.sense
+                         refit.cell_type,
+                         refit.sense,
+                         expected.die,
+                         expected.page,
+                         expected.cell_type,
+                         expected.sense
                          ));
+          cell_refits[expected.cell_type]++;
           for (int b = 0; b < LLR_TABLE_ENTRIES; b++) begin
             if (refit.entries[b] !== expected.entries[b])
               harness.fail($sformatf(
@@ -992,6 +1151,7 @@ module tb_estimator;
       est_if.refit_job       = refit_cmd.job;
       est_if.refit_die       = refit_cmd.die;
       est_if.refit_page_type = refit_cmd.page;
+      est_if.refit_cell      = refit_cmd.cell_type;
       est_if.refit_sense     = refit_cmd.sense;
       est_if.refit_pbuf      = refit_cmd.pbuf;
       est_if.refit_core      = refit_cmd.core;
@@ -1036,6 +1196,8 @@ module tb_estimator;
 
     case (test_name)
       "stats": begin
+        check_reset_rule();
+        reset_table_walks();
         // Random updates over several tables, each written while the updates pause
         for (int pass = 0; pass < 4; pass++) begin
           updates_on = 1'b1;
@@ -1061,15 +1223,17 @@ module tb_estimator;
             rule_checks[RULE_BELOW], rule_checks[RULE_ABOVE], rule_checks[RULE_WITHIN],
             rule_checks[RULE_SIDE_EMPTY], rule_checks[RULE_NONE_LEFT], rule_checks[RULE_NO_ONES]);
         $display(
-            "tb_estimator: kinds checked %0d %0d %0d, %0d equal keys passed over, %0d one-offset checks",
-            kind_checks[0], kind_checks[1], kind_checks[2], ties_passed, one_offset_checks);
+            "tb_estimator: kinds checked %0d %0d %0d %0d %0d %0d %0d, %0d equal keys passed over, %0d one-offset checks",
+            kind_checks[0], kind_checks[1], kind_checks[2], kind_checks[3], kind_checks[4],
+            kind_checks[5], kind_checks[6], ties_passed, one_offset_checks);
         $display("tb_estimator: best checked %0d times, %0d ties", best_checks, best_ties);
         if (rule_checks[RULE_BELOW] == 0 || rule_checks[RULE_ABOVE] == 0 || rule_checks[RULE_WITHIN] == 0 ||
             rule_checks[RULE_SIDE_EMPTY] == 0 || rule_checks[RULE_NONE_LEFT] == 0 || best_ties == 0 ||
             ties_passed == 0 || one_offset_checks == 0)
           harness.fail("a choice rule was never checked");
-        if (kind_checks[0] == 0 || kind_checks[1] == 0 || kind_checks[2] == 0)
-          harness.fail("a page kind was never checked");
+        foreach (kind_checks[p]) begin
+          if (kind_checks[p] == 0) harness.fail($sformatf("page kind %0d was never checked", p));
+        end
         if (settle_changed == 0) harness.fail("no update changed a choice, settling not measured");
         if (settle_max > ChoiceLatency)
           harness.fail($sformatf(
@@ -1077,6 +1241,7 @@ module tb_estimator;
                        ));
         if (rewrite_mixed == 0)
           harness.fail("no rewrite landed between the keys and the entry read");
+        if (walk_checks == 0) harness.fail("no reset-table walk was checked");
       end
       "refit": begin
         updates_on = 1'b1;
@@ -1091,6 +1256,10 @@ module tb_estimator;
           harness.fail("an outcome was never seen");
         if (wide_applied == 0 || wide_skipped == 0 || wide_empty_bins == 0)
           harness.fail("a four-level refit outcome or an empty bin was never seen");
+        $display("tb_estimator: tables sent for %0d TLC and %0d QLC refits", cell_refits[CELL_TLC],
+                 cell_refits[CELL_QLC]);
+        if (cell_refits[CELL_TLC] == 0 || cell_refits[CELL_QLC] == 0)
+          harness.fail("a table of one cell type was never sent");
       end
       "reset": begin
         updates_on = 1'b1;
