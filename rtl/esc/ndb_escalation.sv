@@ -43,6 +43,7 @@ module ndb_escalation
   esc_reason_e                   reason_q;
   round_t                        rounds_q;
   job_desc_t                     desc_q;
+  cell_type_e                    cell_q;
   round_t                        rounds_clamped;
 
   // Ring indexes
@@ -104,6 +105,7 @@ module ndb_escalation
       reason_q <= esc.req_reason;
       rounds_q <= rounds_clamped;
       desc_q   <= esc.req_desc;
+      cell_q   <= esc.req_cell;
     end
   end
 
@@ -254,6 +256,7 @@ module ndb_escalation
           pair_data[37:36] = desc_q.page_type;
           pair_data[39:38] = desc_q.cw_index;
           pair_data[40]    = desc_q.rebuild_en;
+          pair_data[41]    = cell_q;
           pair_data[47:44] = desc_q.parity_die;
           pair_data[63:48] = desc_q.stripe_mask;
         end
