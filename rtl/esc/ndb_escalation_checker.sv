@@ -13,11 +13,15 @@ module ndb_escalation_checker
     input logic              rst_n,
     input logic              req_valid,
     input logic              req_ready,
+    input esc_reason_e       req_reason,
+    input round_t            req_rounds,
+    input cell_type_e        req_cell,
     input logic              done_valid,
     input logic              ring_full,
     input logic [IndexW-1:0] tail,
     input logic [IndexW-1:0] used,
     input logic              hist_rd_valid,
+    input round_t            hist_rd_round,
     input logic              hist_rsp_valid,
     input logic              rd_outstanding,
     input logic              window_req_valid,
@@ -38,8 +42,9 @@ module ndb_escalation_checker
   localparam int ReportWords = 2 * ReportPairs;
 
   // Round of each half of a written pair, or MAX_ROUNDS past the rounds
-  int low_round;
-  int high_round;
+  int         low_round;
+  int         high_round;
+  cell_type_e cell_q;
 
   always_comb begin
     low_round  = MAX_ROUNDS;
@@ -51,6 +56,11 @@ module ndb_escalation_checker
       low_round  = int'(pair) - FirstRecordPair;
       high_round = low_round;
     end
+  end
+
+  // Keep the cell type of the report under way
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) cell_q <= req_cell;
   end
 
   // Nothing is offered or taken in reset
@@ -88,6 +98,20 @@ module ndb_escalation_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) hist_rsp_valid |-> rd_outstanding)
   else $error("ndb_escalation: history answer with no read in flight");
+
+  // A page type report has no round
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && (req_reason == ESC_PAGE_TYPE) |-> req_rounds == '0)
+  else $error("ndb_escalation: reason 6 report with %0d rounds", req_rounds);
+
+  // History reads name a round of the report or the rebuild summary
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_rd_valid |-> (int'(hist_rd_round) == MAX_ROUNDS) || (hist_rd_round < rounds))
+  else $error("ndb_escalation: history read of round %0d in a report of %0d", hist_rd_round, rounds);
+
+  // Word 1 carries the cell type of the request
+  assert property (@(posedge clk) disable iff (!rst_n) pair_written && (pair == '0) |-> pair_data[41] == cell_q)
+  else $error("ndb_escalation: cell type %0d in word 1, request of %0d", pair_data[41], cell_q);
 
   // Record and offset words of rounds the job did not use are written as 0
   assert property (@(posedge clk) disable iff (!rst_n)

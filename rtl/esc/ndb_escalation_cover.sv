@@ -15,6 +15,8 @@ module ndb_escalation_cover
     input logic                    pair_written,
     input logic   [PairIndexW-1:0] pair,
     input round_t                  rounds,
+    input esc_reason_e             reason,
+    input cell_type_e              cell_type,
     input logic                    done_valid
 );
 
@@ -35,6 +37,16 @@ module ndb_escalation_cover
   cov_esc_all_offsets :
   cover property (@(posedge clk) disable iff (!rst_n)
       done_valid && int'(rounds) == MAX_ROUNDS && offset_pairs == OffsetPairs);
+
+  // A report of page type 3 on a TLC die, with no round
+  cov_esc_page_type :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && (reason == ESC_PAGE_TYPE) && (rounds == '0));
+
+  // A QLC job's report of every round
+  cov_esc_qlc_all_rounds :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && (cell_type == CELL_QLC) && int'(rounds) == MAX_ROUNDS);
 
   // A job waits with its report while firmware has not drained the ring
   cov_esc_ring_full :

@@ -11,5 +11,7 @@ bind ndb_escalation ndb_escalation_cover u_escalation_cover (
     .pair_written (pair_written),
     .pair         (pair),
     .rounds       (rounds_q),
+    .reason       (reason_q),
+    .cell_type    (cell_q),
     .done_valid   (done_valid_q)
 );
