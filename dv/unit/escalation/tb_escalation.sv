@@ -14,6 +14,7 @@ module tb_escalation;
   localparam int REPORT_WORDS = 48;
   localparam int ENTRY_WORDS = 64;
   localparam int RING_PAIRS = REPORT_WORDS / 2;
+  localparam int PAGE_TYPE_REPORT_CYCLES = 100;
 
   // One report as the sequencer asks for it, with the history it reads
   typedef struct {
@@ -21,6 +22,7 @@ module tb_escalation;
     esc_reason_e         reason;
     int                  rounds;
     job_desc_t           desc;
+    cell_type_e          cell_type;
     logic [RECORD_W-1:0] records[13];
     bit                  record_error[13];
   } report_t;
@@ -130,7 +132,8 @@ module tb_escalation;
       return {
         r.desc.stripe_mask,
         r.desc.parity_die,
-        3'b000,
+        2'b00,
+        1'(r.cell_type),
         r.desc.rebuild_en,
         r.desc.cw_index,
         2'(r.desc.page_type),
@@ -191,7 +194,8 @@ module tb_escalation;
     r.desc.die = 4'($urandom());
     r.desc.row = 24'($urandom());
     r.desc.cw_index = 2'($urandom());
-    r.desc.page_type = page_type_e'($urandom_range(0, 2));
+    r.cell_type = cell_type_e'($urandom_range(0, 1));
+    r.desc.page_type = page_type_e'($urandom_range(0, (r.cell_type == CELL_QLC) ? 3 : 2));
     r.desc.lba = {32'($urandom()), 32'($urandom())};
     r.desc.app_tag = 16'($urandom());
     r.desc.app_mask = 16'($urandom());
@@ -320,6 +324,7 @@ module tb_escalation;
     esc.req_reason = r.reason;
     esc.req_rounds = round_t'(r.rounds);
     esc.req_desc   = r.desc;
+    esc.req_cell   = r.cell_type;
     @(negedge clk);
     while (!esc.req_ready) @(negedge clk);
     @(posedge clk);
@@ -354,6 +359,7 @@ module tb_escalation;
     esc.req_reason = ESC_LADDER_DONE;
     esc.req_rounds = '0;
     esc.req_desc   = '0;
+    esc.req_cell   = CELL_TLC;
   end
 
   // Firmware stand-in: read the oldest report and free it
@@ -396,6 +402,38 @@ module tb_escalation;
     expect_reg(16'h108, 32'(done_count), "JOBS_ESCALATED");
     expect_reg(16'h040, 32'h2, "IRQ_STATUS");
     reg_write(16'h040, 32'h2);
+  endtask
+
+  // Test: word 1 carries the cell type of reports of both cell types
+  task automatic test_cell_type();
+    $display("[cell type] reports of 12 rounds from TLC and QLC jobs");
+    for (int i = 0; i < 4; i++) begin
+      report_t r = random_report(12, -1);
+      r.cell_type = cell_type_e'(i % 2);
+      r.desc.page_type = page_type_e'((r.cell_type == CELL_QLC) ? PAGE_TOP : PAGE_UPPER);
+      request(r);
+      consume_one();
+    end
+  endtask
+
+  // Test: page type 3 on a TLC die is reported with reason 6 and no round. Only the rebuild
+  // summary is read, the record and offset words read 0, and the report does not wait.
+  task automatic test_page_type();
+    $display("[page type] reason 6 reports with no round");
+    for (int i = 0; i < 3; i++) begin
+      report_t r = random_report(0, (i == 2) ? SUMMARY_ROUND : -1);
+      int unsigned start;
+      r.reason = ESC_PAGE_TYPE;
+      r.cell_type = CELL_TLC;
+      r.desc.page_type = PAGE_TOP;
+      r.desc.rebuild_en = 1'b0;
+      start = cycle;
+      request(r);
+      if (cycle - start > PAGE_TYPE_REPORT_CYCLES)
+        harness.fail($sformatf("reason 6 report took %0d cycles", cycle - start));
+      consume_one();
+    end
+    reg_write(16'h040, 32'h3F);
   endtask
 
   // Test: a full ring holds the next request until firmware frees an entry
@@ -518,6 +556,7 @@ module tb_escalation;
         esc.req_reason = r.reason;
         esc.req_rounds = 4'd12;
         esc.req_desc   = r.desc;
+        esc.req_cell   = r.cell_type;
         current = r;
         current_valid = 1'b1;
         expected_round = 0;
@@ -565,6 +604,8 @@ module tb_escalation;
     last_bus_time = $time;
     expect_reg(16'h034, 32'h0, "ESC_TAIL at reset");
     test_contents();
+    test_cell_type();
+    test_page_type();
     test_full();
     test_wrap();
     test_history_error();
