@@ -9,23 +9,23 @@ module ndb_escalation_checker
     localparam int PairW = 64,
     localparam int WordIndexW = 6
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              req_valid,
-    input logic              req_ready,
-    input esc_reason_e       req_reason,
-    input round_t            req_rounds,
-    input cell_type_e        req_cell,
-    input logic              done_valid,
-    input logic              ring_full,
-    input logic [IndexW-1:0] tail,
-    input logic [IndexW-1:0] used,
-    input logic              hist_rd_valid,
-    input round_t            hist_rd_round,
-    input logic              hist_rsp_valid,
-    input logic              rd_outstanding,
-    input logic              window_req_valid,
-    input logic              window_rsp_valid,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     req_valid,
+    input logic                     req_ready,
+    input esc_reason_e              req_reason,
+    input round_t                   req_rounds,
+    input cell_type_e               req_cell,
+    input logic                     done_valid,
+    input logic                     ring_full,
+    input logic        [IndexW-1:0] tail,
+    input logic        [IndexW-1:0] used,
+    input logic                     hist_rd_valid,
+    input round_t                   hist_rd_round,
+    input logic                     hist_rsp_valid,
+    input logic                     rd_outstanding,
+    input logic                     window_req_valid,
+    input logic                     window_rsp_valid,
 
     // Report pairs on their way to the ring, and window answers
     input logic                    pair_written,
@@ -107,7 +107,8 @@ module ndb_escalation_checker
   // History reads name a round of the report or the rebuild summary
   assert property (@(posedge clk) disable iff (!rst_n)
       hist_rd_valid |-> (int'(hist_rd_round) == MAX_ROUNDS) || (hist_rd_round < rounds))
-  else $error("ndb_escalation: history read of round %0d in a report of %0d", hist_rd_round, rounds);
+  else
+    $error("ndb_escalation: history read of round %0d in a report of %0d", hist_rd_round, rounds);
 
   // Word 1 carries the cell type of the request
   assert property (@(posedge clk) disable iff (!rst_n) pair_written && (pair == '0) |-> pair_data[41] == cell_q)

@@ -5,19 +5,19 @@ module ndb_escalation_cover
 #(
     localparam int PairIndexW = 5
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    req_valid,
-    input logic                    req_ready,
-    input logic                    ring_full,
-    input logic                    ring_error,
-    input logic                    history_error,
-    input logic                    pair_written,
-    input logic   [PairIndexW-1:0] pair,
-    input round_t                  rounds,
-    input esc_reason_e             reason,
-    input cell_type_e              cell_type,
-    input logic                    done_valid
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input logic                         ring_full,
+    input logic                         ring_error,
+    input logic                         history_error,
+    input logic                         pair_written,
+    input logic        [PairIndexW-1:0] pair,
+    input round_t                       rounds,
+    input esc_reason_e                  reason,
+    input cell_type_e                   cell_type,
+    input logic                         done_valid
 );
 
   localparam int FirstOffsetPair = 6 + MAX_ROUNDS;

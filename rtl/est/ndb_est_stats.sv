@@ -57,67 +57,67 @@ module ndb_est_stats
   } side_e;
 
   // Job state
-  entry_mask_t                         tried_q         [NUM_JOBS];
-  page_kind_t                          kind_q          [NUM_JOBS];
-  logic                                ones_valid_q    [NUM_JOBS];
-  logic            [       ONES_W-1:0] ones_q          [NUM_JOBS];
-  retry_key_t                          last_key_q      [NUM_JOBS];
-  logic                                best_valid_q    [NUM_JOBS];
-  logic            [RETRY_INDEX_W-1:0] best_entry_q    [NUM_JOBS];
-  read_offsets_t                       best_offsets_q  [NUM_JOBS];
-  logic            [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
-  logic                                next_valid_q    [NUM_JOBS];
-  logic            [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
-  read_offsets_t                       next_offsets_q  [NUM_JOBS];
+  entry_mask_t                       tried_q         [NUM_JOBS];
+  page_kind_t                        kind_q          [NUM_JOBS];
+  logic                              ones_valid_q    [NUM_JOBS];
+  logic          [       ONES_W-1:0] ones_q          [NUM_JOBS];
+  retry_key_t                        last_key_q      [NUM_JOBS];
+  logic                              best_valid_q    [NUM_JOBS];
+  logic          [RETRY_INDEX_W-1:0] best_entry_q    [NUM_JOBS];
+  read_offsets_t                     best_offsets_q  [NUM_JOBS];
+  logic          [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
+  logic                              next_valid_q    [NUM_JOBS];
+  logic          [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
+  read_offsets_t                     next_offsets_q  [NUM_JOBS];
 
   // Update
-  logic                                upd_best_valid;
-  logic            [       SYND_W-1:0] upd_best_synd;
-  logic                                upd_better;
-  logic                                upd_keyed;
-  retry_key_t                          upd_key;
+  logic                              upd_best_valid;
+  logic          [       SYND_W-1:0] upd_best_synd;
+  logic                              upd_better;
+  logic                              upd_keyed;
+  retry_key_t                        upd_key;
 
   // Job under evaluation
-  logic                                changed_q;
-  job_id_t                             changed_job_q;
-  logic            [       SweepW-1:0] sweep_q;
-  job_id_t                             eval_job;
-  retry_mask_t                         eval_tried;
-  page_kind_t                          eval_kind;
-  logic                                eval_ones_valid;
-  logic            [       ONES_W-1:0] eval_ones;
-  retry_key_t                          eval_last;
+  logic                              changed_q;
+  job_id_t                           changed_job_q;
+  logic          [       SweepW-1:0] sweep_q;
+  job_id_t                           eval_job;
+  retry_mask_t                       eval_tried;
+  page_kind_t                        eval_kind;
+  logic                              eval_ones_valid;
+  logic          [       ONES_W-1:0] eval_ones;
+  retry_key_t                        eval_last;
 
   // Stage 1: keys of the job's kind
-  logic                                s1_valid_q;
-  job_id_t                             s1_job_q;
-  page_kind_t                          s1_kind_q;
-  retry_mask_t                         s1_untried_q;
-  logic                                s1_ones_valid_q;
-  logic            [       ONES_W-1:0] s1_ones_q;
-  retry_key_t                          s1_last_q;
-  key_row_t                            s1_keys_q;
-  side_e                               s1_side;
-  retry_mask_t                         s1_below;
-  retry_mask_t                         s1_above;
+  logic                              s1_valid_q;
+  job_id_t                           s1_job_q;
+  page_kind_t                        s1_kind_q;
+  retry_mask_t                       s1_untried_q;
+  logic                              s1_ones_valid_q;
+  logic          [       ONES_W-1:0] s1_ones_q;
+  retry_key_t                        s1_last_q;
+  key_row_t                          s1_keys_q;
+  side_e                             s1_side;
+  retry_mask_t                       s1_below;
+  retry_mask_t                       s1_above;
 
   // Stage 2: side masks
-  logic                                s2_valid_q;
-  job_id_t                             s2_job_q;
-  page_kind_t                          s2_kind_q;
-  side_e                               s2_side_q;
-  retry_mask_t                         s2_untried_q;
-  retry_mask_t                         s2_below_q;
-  retry_mask_t                         s2_above_q;
-  retry_mask_t                         s2_pick_mask;
-  logic            [RETRY_INDEX_W-1:0] s2_pick;
+  logic                              s2_valid_q;
+  job_id_t                           s2_job_q;
+  page_kind_t                        s2_kind_q;
+  side_e                             s2_side_q;
+  retry_mask_t                       s2_untried_q;
+  retry_mask_t                       s2_below_q;
+  retry_mask_t                       s2_above_q;
+  retry_mask_t                       s2_pick_mask;
+  logic          [RETRY_INDEX_W-1:0] s2_pick;
 
   // Stage 3: entry read
-  logic                                s3_valid_q;
-  job_id_t                             s3_job_q;
-  page_kind_t                          s3_kind_q;
-  logic                                s3_any_q;
-  logic            [RETRY_INDEX_W-1:0] s3_pick_q;
+  logic                              s3_valid_q;
+  job_id_t                           s3_job_q;
+  page_kind_t                        s3_kind_q;
+  logic                              s3_any_q;
+  logic          [RETRY_INDEX_W-1:0] s3_pick_q;
 
   function automatic logic [RETRY_INDEX_W-1:0] first_set(input retry_mask_t mask);
     logic [RETRY_INDEX_W-1:0] index;

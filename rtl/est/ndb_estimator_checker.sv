@@ -8,13 +8,13 @@ module ndb_estimator_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                        upd_valid,
-    input est_upd_e                    upd_event,
-    input job_id_t                     upd_job,
-    input page_kind_t                  upd_kind,
-    input read_offsets_t               upd_offsets,
-    input logic                        qry_next_valid,
-    input logic    [RETRY_INDEX_W-1:0] qry_next_retry,
+    input logic                              upd_valid,
+    input est_upd_e                          upd_event,
+    input job_id_t                           upd_job,
+    input page_kind_t                        upd_kind,
+    input read_offsets_t                     upd_offsets,
+    input logic                              qry_next_valid,
+    input logic          [RETRY_INDEX_W-1:0] qry_next_retry,
 
     input logic          refit_valid,
     input logic          refit_ready,
@@ -47,17 +47,17 @@ module ndb_estimator_checker
   localparam int unsigned OpenW = 2;
   localparam int unsigned ReadsW = 3;
 
-  logic                 refit_open_q;
-  job_id_t              refit_job_q;
-  logic    [ReadsW-1:0] hd_reads_q;
-  logic    [ReadsW-1:0] pbuf_reads_q;
-  logic                 table_sent_q;
-  cell_type_e           refit_cell_q;
-  logic                 kind_known_q  [NUM_JOBS];
-  page_kind_t           kind_q        [NUM_JOBS];
-  page_kind_t           offsets_kind;
-  threshold_mask_t      offsets_mask;
-  logic                 offsets_known;
+  logic                         refit_open_q;
+  job_id_t                      refit_job_q;
+  logic            [ReadsW-1:0] hd_reads_q;
+  logic            [ReadsW-1:0] pbuf_reads_q;
+  logic                         table_sent_q;
+  cell_type_e                   refit_cell_q;
+  logic                         kind_known_q  [NUM_JOBS];
+  page_kind_t                   kind_q        [NUM_JOBS];
+  page_kind_t                   offsets_kind;
+  threshold_mask_t              offsets_mask;
+  logic                         offsets_known;
 
   // Keep ready and valid outputs low in reset
   assert property (@(posedge clk) !rst_n |-> !refit_ready && !done_valid && !hd_req_valid && !pbuf_req_valid

@@ -197,7 +197,7 @@ module tb_estimator;
     if (entry % 2 == 1) r = -r;
     for (int k = 0; k < THRESHOLDS; k++) begin
       real exact;
-      int value;
+      int  value;
       exact = (kind < 3) ? real'(r) : 2.0 * real'(r) * real'(boundary(kind, k)) / 15.0;
       value = (exact < 0.0) ? -int'($floor(-exact + 0.5)) : int'($floor(exact + 0.5));
       offsets[k] = has_threshold(kind, k) ? read_offset_t'(value) : '0;
@@ -745,7 +745,9 @@ module tb_estimator;
                      "reset rule gives kind %0d entry %0d as %h, listed as %h",
                      kinds[i],
                      entries[i],
-                     reset_entry(kinds[i], entries[i]),
+                     reset_entry(
+                         kinds[i], entries[i]
+                     ),
                      words[i]
                      ));
     end
@@ -753,9 +755,9 @@ module tb_estimator;
   endtask
 
   // Drive one update of a job and take it away in the next cycle
-  task automatic send_update(input int unsigned j, input est_upd_e upd_event, input int unsigned kind,
-                             input int unsigned retry, input read_offsets_t offsets,
-                             input int unsigned ones);
+  task automatic send_update(input int unsigned j, input est_upd_e upd_event,
+                             input int unsigned kind, input int unsigned retry,
+                             input read_offsets_t offsets, input int unsigned ones);
     est_if.upd_valid   = 1'b1;
     est_if.upd_event   = upd_event;
     est_if.upd_job     = job_id_t'(j);
@@ -816,8 +818,10 @@ module tb_estimator;
                          ));
           if (i == RETRY_ENTRIES - 1) begin
             if (est_if.qry_next_valid !== 1'b0)
-              harness.fail($sformatf("kind %0d walk offered entry %0d with every entry tried", p,
-                                     est_if.qry_next_retry));
+              harness.fail(
+                  $sformatf(
+                  "kind %0d walk offered entry %0d with every entry tried", p, est_if.qry_next_retry
+                  ));
             break;
           end
           // Keys of 0 leave TLC middle and upper pages in table order
@@ -984,9 +988,8 @@ module tb_estimator;
     refit_cmd.job = job_id_t'($urandom_range(0, NumJobs - 1));
     refit_cmd.die = DIE_W'($urandom());
     refit_cmd.cell_type = cell_type_e'($urandom_range(0, 1));
-    refit_cmd.page = page_type_e'($urandom_range(
-        0, (refit_cmd.cell_type == CELL_QLC) ? QLC_PAGE_TYPES - 1 : PAGE_TYPES - 1
-    ));
+    refit_cmd.page = page_type_e'(
+        $urandom_range(0, (refit_cmd.cell_type == CELL_QLC) ? QLC_PAGE_TYPES - 1 : PAGE_TYPES - 1));
     refit_cmd.sense = sense_count_e
         '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT4));
     if (sense != SENSE_NONE) refit_cmd.sense = sense;
