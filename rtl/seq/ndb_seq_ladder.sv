@@ -9,6 +9,7 @@ module ndb_seq_ladder
     input seq_event_t                        ev,
     /* verilator lint_on UNUSEDSIGNAL */
     input page_type_e                        page_type,
+    input cell_type_e                        cell_type,
     input logic                              desc_ok,
     input job_ctrl_t                         ctrl,
     input logic                              ctrl_ok,
@@ -82,7 +83,7 @@ module ndb_seq_ladder
   assign hard_rounds = soft4 ? round_t'(MAX_ROUNDS - 4) : round_t'(MAX_ROUNDS - 3);
 
   // Entry 0 of the job's page kind, the compare only bounding the select for synthesis
-  assign kind = job_kind(page_type);
+  assign kind = page_kind(cell_type, page_type);
   assign first_copy = (kind < page_kind_t'(PAGE_KINDS)) ? first[kind] : '0;
 
   // The estimator's best has not seen this event's decode yet, so compare with it here
@@ -175,6 +176,10 @@ module ndb_seq_ladder
             new_ctrl.table_err = 1'b1;
             do_escalate = 1'b1;
             reason = ESC_DESC_ERR;
+          end else if (!page_legal(cell_type, page_type)) begin
+            // A top page on a TLC die is never read, and the estimator never hears of it
+            do_escalate = 1'b1;
+            reason = ESC_PAGE_TYPE;
           end else begin
             act.est_upd     = 1'b1;
             act.est_kind    = EST_UPD_START;

@@ -29,10 +29,11 @@ package ndb_seq_pkg;
     STEP_SOFT4   = 3'd4
   } step_e;
 
-  // Descriptor as stored, with the deepest soft read sampled at acceptance
+  // Descriptor as stored, with the deepest soft read and the die's cell type sampled at acceptance
   typedef struct packed {
-    logic      soft4;
-    job_desc_t desc;
+    cell_type_e cell_type;
+    logic       soft4;
+    job_desc_t  desc;
   } job_entry_t;
 
   // Control word kept per job slot in the job table
@@ -60,11 +61,6 @@ package ndb_seq_pkg;
 
   localparam int unsigned CTRL_W = $bits(job_ctrl_t);
 
-  // Page kind of a job, an unknown page code read as a lower page
-  function automatic page_kind_t job_kind(page_type_e page_type);
-    return (page_type inside {PAGE_LOWER, PAGE_MIDDLE, PAGE_UPPER}) ?
-        page_kind(CELL_TLC, page_type) : page_kind(CELL_TLC, PAGE_LOWER);
-  endfunction
   localparam int unsigned DESC_W = $bits(job_entry_t);
   localparam int unsigned DESC_WORD_W = 64;
   localparam int unsigned DESC_WORDS = (DESC_W + DESC_WORD_W - 1) / DESC_WORD_W;
@@ -228,6 +224,7 @@ package ndb_seq_pkg;
     job_id_t     job;
     esc_reason_e reason;
     round_t      rounds;
+    cell_type_e  cell_type;
     job_desc_t   desc;
   } esc_cmd_t;
 
@@ -235,6 +232,7 @@ package ndb_seq_pkg;
     job_id_t                   job;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
+    cell_type_e                cell_type;
     sense_count_e              sense;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     core_id_t                  core;
@@ -249,6 +247,7 @@ package ndb_seq_pkg;
     pbuf_id_t [MAX_LEVELS-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
+    cell_type_e                cell_type;
     member_t                   member;
   } dec_cmd_t;
 

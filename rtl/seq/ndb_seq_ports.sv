@@ -16,6 +16,7 @@ module ndb_seq_ports
     input  seq_action_t  act,
     input  seq_event_t   p3_event,
     input  job_desc_t    p3_desc,
+    input  cell_type_e   p3_cell,
     input  job_ctrl_t    p3_ctrl,
     input  job_ctrl_t    new_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -311,6 +312,7 @@ module ndb_seq_ports
     esc_build.job         = p3_event.job;
     esc_build.reason      = new_ctrl.reason;
     esc_build.rounds      = new_ctrl.rounds;
+    esc_build.cell_type   = p3_cell;
     esc_build.desc        = p3_desc;
 
     dec_build             = '0;
@@ -320,12 +322,14 @@ module ndb_seq_ports
     dec_build.pbuf        = p3_event.pbuf;
     dec_build.die         = p3_event.member.valid ? p3_event.member.die : p3_desc.die;
     dec_build.page_type   = p3_desc.page_type;
+    dec_build.cell_type   = p3_cell;
     dec_build.member      = p3_event.member;
 
     refit_build           = '0;
     refit_build.job       = p3_event.job;
     refit_build.die       = p3_desc.die;
     refit_build.page_type = p3_desc.page_type;
+    refit_build.cell_type = p3_cell;
     refit_build.sense     = p3_ctrl.sense;
     refit_build.pbuf      = p3_ctrl.pbuf;
     refit_build.core      = bank_index[BankIdxW-1:BANK_ID_W];
@@ -361,6 +365,7 @@ module ndb_seq_ports
   assign dec.req_pbuf      = dec_cmd.pbuf;
   assign dec.req_die       = dec_cmd.die;
   assign dec.req_page_type = dec_cmd.page_type;
+  assign dec.req_cell      = dec_cmd.cell_type;
   assign dec.req_member    = dec_cmd.member;
 
   // Check command
@@ -427,6 +432,7 @@ module ndb_seq_ports
   assign est.refit_job       = refit_cmd.job;
   assign est.refit_die       = refit_cmd.die;
   assign est.refit_page_type = refit_cmd.page_type;
+  assign est.refit_cell      = refit_cmd.cell_type;
   assign est.refit_sense     = refit_cmd.sense;
   assign est.refit_pbuf      = refit_cmd.pbuf;
   assign est.refit_core      = refit_cmd.core;
@@ -505,6 +511,7 @@ module ndb_seq_ports
   assign esc.req_reason = esc_cmd.reason;
   assign esc.req_rounds = esc_cmd.rounds;
   assign esc.req_desc   = esc_cmd.desc;
+  assign esc.req_cell   = esc_cmd.cell_type;
 
   // Escalation done has no ready, and each job escalates at most once
   /* verilator lint_off PINCONNECTEMPTY */

@@ -76,6 +76,7 @@ module ndb_sequencer
   seq_event_t                        p3_event;
   job_desc_t                         p3_desc;
   logic                              p3_soft4;
+  cell_type_e                        p3_cell;
   logic                              p3_desc_ok;
   job_ctrl_t                         p3_ctrl;
   logic                              p3_ctrl_ok;
@@ -129,6 +130,7 @@ module ndb_sequencer
       .accept_job  (alloc_job),
       .accept_desc (job_desc),
       .accept_soft4(cfg.soft4_en),
+      .accept_cell (cell_type_e'(cfg.cell_type[job_desc.die])),
       .stored_valid(stored_valid),
       .stored_job  (stored_job),
       .ev_valid    (ev_valid),
@@ -138,6 +140,7 @@ module ndb_sequencer
       .p3_event    (p3_event),
       .p3_desc     (p3_desc),
       .p3_soft4    (p3_soft4),
+      .p3_cell     (p3_cell),
       .p3_desc_ok  (p3_desc_ok),
       .p3_ctrl     (p3_ctrl),
       .p3_ctrl_ok  (p3_ctrl_ok),
@@ -211,6 +214,7 @@ module ndb_sequencer
       .valid          (p3_valid),
       .ev             (p3_event),
       .page_type      (p3_desc.page_type),
+      .cell_type      (p3_cell),
       .desc_ok        (p3_desc_ok),
       .ctrl           (p3_ctrl),
       .ctrl_ok        (p3_ctrl_ok),
@@ -242,6 +246,7 @@ module ndb_sequencer
       .act       (act),
       .p3_event  (p3_event),
       .p3_desc   (p3_desc),
+      .p3_cell   (p3_cell),
       .p3_ctrl   (p3_ctrl),
       .new_ctrl  (new_ctrl),
       .bank_owned(bank_owned),
@@ -344,9 +349,6 @@ module ndb_sequencer
   // Gate with reset so the port is quiet from the first reset cycle on
   assign rd_req_valid = rd_req_valid_q && rst_n;
 
-  // Read every die as TLC
-  assign rd_req_qlc   = 1'b0;
-
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin
       rd_req_tag         <= {p3_event.gen, p3_event.ctx};
@@ -354,6 +356,7 @@ module ndb_sequencer
       rd_req_row         <= p3_desc.row;
       rd_req_cw_index    <= p3_desc.cw_index;
       rd_req_page_type   <= p3_desc.page_type;
+      rd_req_qlc         <= p3_cell;
       rd_req_offsets     <= act.req_offsets;
       rd_req_sense_count <= p3_event.sense;
       ctx.open_ctx       <= p3_event.ctx;
@@ -369,7 +372,7 @@ module ndb_sequencer
   // Estimator statistics
   page_kind_t upd_kind;
 
-  assign upd_kind = job_kind(p3_desc.page_type);
+  assign upd_kind = page_kind(p3_cell, p3_desc.page_type);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
