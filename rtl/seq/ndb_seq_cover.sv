@@ -21,9 +21,13 @@ module ndb_seq_cover
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                               rb_owned,
     input logic                               p3_soft4,
+    input cell_type_e                         p3_cell,
+    input page_type_e                         p3_page_type,
     input logic                               accept,
     input job_id_t                            accept_job,
     input logic                               accept_soft4,
+    input logic          [         DIE_W-1:0] accept_die,
+    input logic          [      MAX_DIES-1:0] cell_types,
     input logic          [      NUM_JOBS-1:0] jobs_allocated,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
     input logic                               grant_waiting,
@@ -41,6 +45,9 @@ module ndb_seq_cover
   logic decode_failed;
   logic ladder_done;
   logic [NUM_JOBS-1:0] depth4_q;
+  logic accept_q;
+  logic [DIE_W-1:0] accept_die_q;
+  logic accept_cell_q;
 
   assign job_event = fire && !p3_event.member.valid;
   assign escalate = job_event && act.esc_push;
@@ -58,6 +65,22 @@ module ndb_seq_cover
       depth4_q <= '0;
     end else if (accept) begin
       depth4_q[SlotW'(accept_job)] <= accept_soft4;
+    end
+  end
+
+  // Cell type of the die as the job took it, to compare with the cycle after
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      accept_die_q  <= accept_die;
+      accept_cell_q <= cell_types[accept_die];
     end
   end
 
@@ -149,6 +172,31 @@ module ndb_seq_cover
   cov_esc_descriptor_error :
   cover property (@(posedge clk) disable iff (!rst_n)
       escalate && (new_ctrl.reason == ESC_DESC_ERR));
+
+  cov_esc_page_type :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      escalate && (new_ctrl.reason == ESC_PAGE_TYPE));
+
+  // QLC dies: a read of every page type, a retried transfer, a member read, and a cell type
+  // written in the cycle that a job of the die was accepted
+  for (genvar p = 0; p < QLC_PAGE_TYPES; p++) begin : g_qlc_page
+    cov_qlc_read :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        job_event && act.req_send && (p3_cell == CELL_QLC) && (p3_page_type == page_type_e'(p)));
+  end
+
+  cov_qlc_xfer_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_cell == CELL_QLC) && (p3_event.kind == EV_ROUND)
+      && (p3_event.xfer != XFER_OK) && act.req_push);
+
+  cov_qlc_member_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid && act.req_send && (p3_cell == CELL_QLC));
+
+  cov_cell_type_write_at_accept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept_q && (cell_types[accept_die_q] != accept_cell_q));
 
   // Rebuild ends, the first as the rebuilt codeword goes to its check
   cov_rebuild_end_rebuilt :

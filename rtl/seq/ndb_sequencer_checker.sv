@@ -11,6 +11,7 @@ module ndb_sequencer_checker
     input logic                               job_ready,
     input logic                               accept,
     input job_id_t                            alloc_job,
+    input job_desc_t                          job_desc,
     input cfg_t                               cfg,
     input read_offsets_t [    PAGE_KINDS-1:0] retry_first,
     input logic                               rd_req_valid,
@@ -24,6 +25,7 @@ module ndb_sequencer_checker
     input seq_event_t                         p3_event,
     input logic                               p3_desc_ok,
     input job_desc_t                          p3_desc,
+    input cell_type_e                         p3_cell,
     input logic                               p3_ctrl_ok,
     input job_ctrl_t                          p3_ctrl,
     input logic                               p3_soft4,
@@ -35,9 +37,18 @@ module ndb_sequencer_checker
     input logic                               est_upd,
     input est_upd_e                           est_kind,
     input job_id_t                            est_job,
+    input page_kind_t                         est_upd_kind,
+    input logic                               dec_req_valid,
+    input job_id_t                            dec_req_job,
+    input cell_type_e                         dec_req_cell,
+    input logic                               esc_req_valid,
+    input job_id_t                            esc_req_job,
+    input esc_reason_e                        esc_req_reason,
+    input cell_type_e                         esc_req_cell,
     input logic                               refit_valid,
     input logic                               refit_ready,
     input job_id_t                            refit_job,
+    input cell_type_e                         refit_cell,
     input sense_count_e                       refit_sense,
     input pbuf_id_t      [    MAX_LEVELS-1:0] refit_pbuf,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
@@ -89,6 +100,7 @@ module ndb_sequencer_checker
   logic            [RETRY_INDEX_W-1:0] best_entry_q     [JobSlots];
   read_offsets_t                       best_offsets_q   [JobSlots];
   logic                                deep_q           [JobSlots];
+  cell_type_e                          cell_q           [JobSlots];
   logic                                rebuilding_q     [JobSlots];
 
   // The event's job as the checker sees it
@@ -100,9 +112,13 @@ module ndb_sequencer_checker
   round_t                              used;
   sense_count_e                        read_sense;
   sense_count_e                        deepest;
+  cell_type_e                          cell_type;
   page_kind_t                          kind;
+  logic                                legal;
   read_offsets_t                       first_copy;
-  page_kind_t                          req_kind;
+  page_kind_t                          req_kind_q;
+  cell_type_e                          req_cell_q;
+  page_kind_t                          upd_kind_q;
   threshold_mask_t                     req_mask;
   logic            [RETRY_INDEX_W-1:0] retry_limit;
   logic                                hard_room;
@@ -200,7 +216,9 @@ module ndb_sequencer_checker
   assign used = sent_q[job];
   assign read_sense = read_sense_q[job];
   assign deepest = deep ? SENSE_SOFT4 : SENSE_SOFT3;
-  assign kind = (int'(p3_desc.page_type) < PAGE_TYPES) ? page_kind(CELL_TLC, p3_desc.page_type) : '0;
+  assign cell_type = cell_q[job];
+  assign kind = page_kind(cell_type, p3_desc.page_type);
+  assign legal = page_legal(cell_type, p3_desc.page_type);
   assign first_copy = retry_first[kind];
   assign retry_limit = (cfg.retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : cfg.retry_count;
@@ -286,9 +304,12 @@ module ndb_sequencer_checker
 
   assign table_read_bad = own && !p3_desc_ok && (p3_event.kind != EV_OUT);
 
-  // Sample the deepest soft read at acceptance
+  // Sample the deepest soft read and the die's cell type at acceptance
   always_ff @(posedge clk) begin
-    if (accept) deep_q[alloc_job] <= cfg.soft4_en;
+    if (accept) begin
+      deep_q[alloc_job] <= cfg.soft4_en;
+      cell_q[alloc_job] <= cell_type_e'(cfg.cell_type[job_desc.die]);
+    end
   end
 
   // Follow each job through its activities and reads
@@ -414,9 +435,26 @@ module ndb_sequencer_checker
 
   // A job starts with a hard read at retry-table entry 0
   assert property (@(posedge clk) disable iff (!rst_n)
-      own && (p3_event.kind == EV_ACCEPT) && p3_desc_ok
+      own && (p3_event.kind == EV_ACCEPT) && p3_desc_ok && legal
       |-> act.req_push && (act.req_sense == SENSE_HARD) && (new_ctrl.step == STEP_HARD))
   else $error("ndb_sequencer: job %0d does not start with a hard read", job);
+
+  // A top page on a TLC die escalates at once with reason 6, no round and no estimator start
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && (p3_event.kind == EV_ACCEPT) && p3_desc_ok && !legal
+      |-> act.esc_push && (new_ctrl.reason == ESC_PAGE_TYPE) && (new_ctrl.rounds == '0)
+      && !act.req_push && !act.rb_push && !act.est_upd && !act.hist_wr)
+  else $error("ndb_sequencer: job %0d with page type 3 on a TLC die goes on", job);
+
+  // No read of any kind leaves for a page that the die does not have
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_desc_ok && (act.req_push || act.req_send) |-> legal)
+  else $error("ndb_sequencer: job %0d reads page type 3 on a TLC die", job);
+
+  // The stored cell type is the one sampled at acceptance
+  assert property (@(posedge clk) disable iff (!rst_n) fire && p3_desc_ok |-> (p3_cell == cell_type))
+  else
+    $error("ndb_sequencer: job %0d reads cell type %0d, accepted as %0d", job, p3_cell, cell_type);
 
   // A read is asked only at the start, after a failed round or after a decode that moves on
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -493,14 +531,16 @@ module ndb_sequencer_checker
       fire && p3_event.member.valid && act.req_send && p3_desc_ok |-> (act.req_offsets == first_copy))
   else $error("ndb_sequencer: member read of job %0d with offsets %h", job, act.req_offsets);
 
-  // The port sends exactly the copy, 0 on thresholds that the page does not have, as TLC
+  // The port sends exactly the copy, 0 on thresholds that the job's page kind does not have,
+  // and the job's cell type
   always_ff @(posedge clk) begin
     req_sent_q    <= rst_n && fire && act.req_send;
     req_offsets_q <= act.req_offsets;
+    req_kind_q    <= kind;
+    req_cell_q    <= cell_type;
   end
 
-  assign req_kind = (int'(rd_req_page_type) < PAGE_TYPES) ? page_kind_t'(rd_req_page_type) : '0;
-  assign req_mask = threshold_mask(req_kind);
+  assign req_mask = threshold_mask(req_kind_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid |-> req_sent_q && (rd_req_offsets == req_offsets_q))
@@ -513,8 +553,38 @@ module ndb_sequencer_checker
     else $error("ndb_sequencer: request offset %0d set on a page without that threshold", t);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !rd_req_qlc)
-  else $error("ndb_sequencer: request for a QLC read");
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> (rd_req_qlc == req_cell_q))
+  else $error("ndb_sequencer: request cell type %0d, the job sampled %0d", rd_req_qlc, req_cell_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> page_legal(
+      cell_type_e'(rd_req_qlc), page_type_e'(rd_req_page_type)
+  ))
+  else $error("ndb_sequencer: request for page type 3 of a TLC die");
+
+  // Estimator updates name the job's page kind
+  always_ff @(posedge clk) begin
+    if (fire) upd_kind_q <= kind;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) est_upd |-> (est_upd_kind == upd_kind_q))
+  else $error("ndb_sequencer: update of job %0d names page kind %0d", est_job, est_upd_kind);
+
+  // Decode, refit and escalation requests carry the cell type that the job sampled. A report
+  // with reason 5 carries whatever its corrupted descriptor word held.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_req_valid |-> (dec_req_cell == cell_q[dec_req_job]))
+  else
+    $error(
+        "ndb_sequencer: decode request of job %0d with cell type %0d", dec_req_job, dec_req_cell
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_valid |-> (refit_cell == cell_q[refit_job]))
+  else $error("ndb_sequencer: refit of job %0d with cell type %0d", refit_job, refit_cell);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      esc_req_valid && (esc_req_reason != ESC_DESC_ERR) |-> (esc_req_cell == cell_q[esc_req_job]))
+  else $error("ndb_sequencer: escalation of job %0d with cell type %0d", esc_req_job, esc_req_cell);
 
   // A used-up ladder goes on to the rebuild when enabled, or escalates with reason 1
   assert property (@(posedge clk) disable iff (!rst_n)
