@@ -96,6 +96,7 @@ module tb_seq;
   cfg_t                            cfg;
   cfg_t                            cfg_dut;
   logic                            soft4_drive;
+  logic          [   MAX_DIES-1:0] cell_drive;
   events_t                         events;
 
   // Retry table as the register block holds it, 0 on thresholds that a kind does not have
@@ -153,10 +154,11 @@ module tb_seq;
       .events            (events)
   );
 
-  // CTRL bit 3 as the job port offers each job, everything else from the test
+  // CTRL bit 3 and CELL_TYPE as the job port offers each job, everything else from the test
   always_comb begin
-    cfg_dut          = cfg;
-    cfg_dut.soft4_en = soft4_drive;
+    cfg_dut           = cfg;
+    cfg_dut.soft4_en  = soft4_drive;
+    cfg_dut.cell_type = cell_drive;
   end
 
   // Test settings
@@ -168,6 +170,7 @@ module tb_seq;
   bit            credits_on;
   bit            unfiltered;
   bit            depth_toggle;
+  bit            cell_toggle;
   bit            map_hold               [     MaxInst];
 
   // Job instances and their expected ends
@@ -183,6 +186,7 @@ module tb_seq;
   bit            inst_desc_err          [     MaxInst];
   int            inst_forced_sense      [     MaxInst];
   bit            inst_soft4             [     MaxInst];
+  cell_type_e    inst_cell              [     MaxInst];
   end_kind_e     exp_end                [     MaxInst];
   esc_reason_e   exp_reason             [     MaxInst];
   int            exp_rounds             [     MaxInst];
@@ -244,6 +248,11 @@ module tb_seq;
   int unsigned   four_plane_waits;
   int unsigned   member_offsets_checked;
   int unsigned   first_writes;
+  int unsigned   cell_writes_at_accept;
+  int unsigned   page_type_escalations;
+  int unsigned   qlc_reads_by_page      [QLC_PAGE_TYPES];
+  int unsigned   qlc_member_reads;
+  int unsigned   qlc_refits;
   read_offsets_t member_first           [  PAGE_KINDS];
 
   // Estimator model, per job slot, written from the estimator rules
@@ -312,14 +321,40 @@ module tb_seq;
     return ($urandom_range(99) < ready_pct);
   endfunction
 
-  // Page kind of a job, an unknown page code read as a lower page
-  function automatic int kind_of(job_desc_t desc);
-    return (int'(desc.page_type) < PAGE_TYPES) ? int'(desc.page_type) : 0;
+  // Page kind of a job: TLC lower to upper 0 to 2, QLC lower to top 3 to 6
+  function automatic int kind_of(int i);
+    return (inst_cell[i] == CELL_QLC) ? 3 + int'(inst_desc[i].page_type) :
+        int'(inst_desc[i].page_type);
   endfunction
 
-  // Thresholds that a page kind has: 1, 2 or 4
-  function automatic int thresholds_of(int kind);
-    return (kind == 0) ? 1 : ((kind == 1) ? 2 : 4);
+  // A TLC die has no top page
+  function automatic bit readable(int i);
+    return (inst_cell[i] == CELL_QLC) || (inst_desc[i].page_type != PAGE_TOP);
+  endfunction
+
+  // Read thresholds of a page kind: one on a TLC lower page, two on a middle page, three on a
+  // QLC top page and four on the others
+  function automatic bit has_threshold(int kind, int t);
+    case (kind)
+      0: return t < 1;
+      1: return t < 2;
+      6: return t < 3;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // State boundary of read threshold t of a QLC kind, from the QLC Gray code
+  function automatic int boundary_of(int kind, int t);
+    int lower[4] = '{1, 4, 6, 11};
+    int middle[4] = '{3, 7, 9, 13};
+    int upper[4] = '{5, 10, 12, 15};
+    int top[4] = '{2, 8, 14, 0};
+    case (kind)
+      3: return lower[t];
+      4: return middle[t];
+      5: return upper[t];
+      default: return top[t];
+    endcase
   endfunction
 
   // Key of an entry: thresholds 0 and 2 added, 1 and 3 subtracted
@@ -329,7 +364,7 @@ module tb_seq;
 
   // Write one entry as the register block does, dropping absent thresholds
   function automatic void write_entry(int kind, int e, read_offsets_t offsets);
-    for (int t = 0; t < THRESHOLDS; t++) if (t >= thresholds_of(kind)) offsets[t] = '0;
+    for (int t = 0; t < THRESHOLDS; t++) if (!has_threshold(kind, t)) offsets[t] = '0;
     retry_entries[kind][e] = offsets;
   endfunction
 
@@ -366,7 +401,7 @@ module tb_seq;
     int best_synd;
     bit tried[RETRY_ENTRIES];
     bit leave_hard;
-    kind = kind_of(inst_desc[i]);
+    kind = kind_of(i);
     rounds = 0;
     retry = 0;
     step = 1;
@@ -381,6 +416,15 @@ module tb_seq;
     foreach (tried[e]) tried[e] = (e == 0);
     exp_end[i]  = END_NONE;
     exp_soft[i] = 1'b0;
+    exp_rb[i]   = 1'b0;
+
+    // A top page on a TLC die is not read: reason 6 at once, with no round
+    if (!readable(i)) begin
+      exp_end[i]    = END_ESCALATE;
+      exp_reason[i] = ESC_PAGE_TYPE;
+      exp_rounds[i] = 0;
+      return;
+    end
     while (exp_end[i] == END_NONE) begin
       scen_t s;
       exp_offsets[i][rounds] = offsets;
@@ -555,6 +599,7 @@ module tb_seq;
     inst_desc_err[i] = 1'b0;
     inst_forced_sense[i] = 0;
     inst_soft4[i] = 1'b0;
+    inst_cell[i] = CELL_TLC;
     inst_refits[i] = 0;
     inst_refit_done[i] = 1'b0;
     for (int l = 0; l < MAX_LEVELS; l++) inst_pbuf[i][l] = -1;
@@ -777,17 +822,28 @@ module tb_seq;
       harness.fail("job_ready high with every slot taken");
     if (!job_ready && job_valid && live_jobs() >= int'(NumJobs)) ready_low_full++;
     if (job_valid && job_ready) begin
-      inst_accept_cycle[submit_queue[0]] = cycle;
-      inst_accepted[submit_queue.pop_front()] = 1'b1;
+      int i;
+      i = submit_queue.pop_front();
+      inst_accept_cycle[i] = cycle;
+      inst_accepted[i] = 1'b1;
       job_valid <= 1'b0;
       if (depth_toggle) soft4_drive <= 1'($urandom());
+      // A CELL_TYPE write that completes in the acceptance cycle shows from the next cycle on
+      if (cell_toggle && $urandom_range(1)) begin
+        cell_drive <= cell_drive ^ (MAX_DIES'(1) << inst_desc[i].die);
+        cell_writes_at_accept++;
+      end
+      // A job that is never read names its slot only here
+      if (exp_rounds[i] == 0) bind_slot(i, int'(dut.alloc_job));
     end else if (!job_valid && submit_queue.size() > 0 && $urandom_range(99) < 50) begin
       job_valid   <= 1'b1;
       job_desc    <= inst_desc[submit_queue[0]];
       soft4_drive <= inst_soft4[submit_queue[0]];
-    end else if (!job_valid && depth_toggle) begin
-      // Only the value at acceptance counts, so the bit may change at any other time
-      soft4_drive <= 1'($urandom());
+      cell_drive[inst_desc[submit_queue[0]].die] <= inst_cell[submit_queue[0]];
+    end else if (!job_valid) begin
+      // Only the values at acceptance count, so the bits may change at any other time
+      if (depth_toggle) soft4_drive <= 1'($urandom());
+      if (cell_toggle) cell_drive <= MAX_DIES'($urandom());
     end
 
     // Credits and requests
@@ -827,10 +883,7 @@ module tb_seq;
         harness.fail($sformatf("request for unknown row %h", rd_req_row));
       end else begin
         if (inst_slot[i] < 0) begin
-          if (slot_inst[slot] >= 0)
-            harness.fail($sformatf("slot %0d given to two live jobs", slot));
-          inst_slot[i] = slot;
-          slot_inst[slot] = i;
+          bind_slot(i, slot);
         end else if (inst_slot[i] != slot) begin
           harness.fail($sformatf("job %0d moved from slot %0d to %0d", i, inst_slot[i], slot));
         end
@@ -845,7 +898,9 @@ module tb_seq;
               "job %0d round %0d offsets %h, expected %h", i, k, rd_req_offsets, exp_offsets[i][k]
               ));
         end
-        if (rd_req_qlc) harness.fail($sformatf("job %0d round %0d read as QLC", i, k));
+        if (rd_req_qlc != inst_cell[i])
+          harness.fail($sformatf("job %0d round %0d cell type %0d", i, k, rd_req_qlc));
+        if (rd_req_qlc) qlc_reads_by_page[rd_req_page_type]++;
         if (rd_req_die != inst_desc[i].die || rd_req_cw_index != inst_desc[i].cw_index
             || rd_req_page_type != inst_desc[i].page_type) begin
           harness.fail($sformatf("job %0d request address fields", i));
@@ -932,6 +987,12 @@ module tb_seq;
     refit_model();
   endtask
 
+  function automatic void bind_slot(int i, int slot);
+    if (slot_inst[slot] >= 0) harness.fail($sformatf("slot %0d given to two live jobs", slot));
+    inst_slot[i] = slot;
+    slot_inst[slot] = i;
+  endfunction
+
   // Jobs accepted and not yet ended hold a slot each
   function automatic int live_jobs();
     int count;
@@ -955,7 +1016,8 @@ module tb_seq;
       if (i >= 0) begin
         if (mdie1 == 0 && int'(dec_if.req_round) != inst_reqs[i] - 1)
           harness.fail($sformatf("job %0d decode round %0d", i, dec_if.req_round));
-        if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type) begin
+        if (dec_if.req_die != inst_desc[i].die || dec_if.req_page_type != inst_desc[i].page_type
+            || dec_if.req_cell != inst_cell[i]) begin
           harness.fail("decode request address");
         end
         if (inst_forced_sense[i] == 0 && int'(dec_if.req_sense) != exp_sense[i][inst_reqs[i]-1])
@@ -1178,6 +1240,9 @@ module tb_seq;
                          "job %0d reason %0d, expected %0d", i, esc_if.req_reason, exp_reason[i]));
           if (esc_if.req_desc != inst_desc[i])
             harness.fail($sformatf("job %0d escalation descriptor", i));
+          if (esc_if.req_cell != inst_cell[i])
+            harness.fail($sformatf("job %0d escalation cell type %0d", i, esc_if.req_cell));
+          if (esc_if.req_reason == ESC_PAGE_TYPE) page_type_escalations++;
           if (exp_rb[i] && !rb_done_seen[i])
             harness.fail($sformatf("job %0d escalated before its rebuild ended", i));
         end
@@ -1236,6 +1301,8 @@ module tb_seq;
       i = (est_if.upd_event == EST_UPD_START) ? -1 : inst_of_slot(j, "estimator update");
       case (est_if.upd_event)
         EST_UPD_START: begin
+          if (slot_inst[j] >= 0 && exp_rounds[slot_inst[j]] == 0)
+            harness.fail($sformatf("job %0d that is never read starts the estimator", slot_inst[j]));
           if (int'(est_if.upd_kind) >= PAGE_KINDS)
             harness.fail($sformatf("slot %0d start of page kind %0d", j, est_if.upd_kind));
           est_page[j] = (int'(est_if.upd_kind) < PAGE_KINDS) ? int'(est_if.upd_kind) : 0;
@@ -1278,7 +1345,7 @@ module tb_seq;
       if (i >= 0 && inst_desc_err[i] == 0 && est_if.upd_event != EST_UPD_START) begin
         int k;
         k = inst_reqs[i] - 1;
-        if (int'(est_if.upd_kind) != kind_of(inst_desc[i]))
+        if (int'(est_if.upd_kind) != kind_of(i))
           harness.fail($sformatf("job %0d update of page kind %0d", i, est_if.upd_kind));
         if (k < 0 || est_if.upd_offsets != exp_offsets[i][k])
           harness.fail(
@@ -1314,6 +1381,7 @@ module tb_seq;
           harness.fail($sformatf("job %0d refit of round %0d", i, k));
         end
         if (est_if.refit_die != inst_desc[i].die || est_if.refit_page_type != inst_desc[i].page_type
+            || est_if.refit_cell != inst_cell[i]
             || int'(est_if.refit_sense) != exp_sense[i][k]) begin
           harness.fail($sformatf("job %0d refit fields", i));
         end
@@ -1326,6 +1394,7 @@ module tb_seq;
         if (bank_owner[{est_if.refit_core, est_if.refit_bank}] != int'(est_if.refit_job))
           harness.fail($sformatf("job %0d refit of a bank it does not own", i));
         inst_refits[i]++;
+        if (est_if.refit_cell == CELL_QLC) qlc_refits++;
         it.due   = cycle + refit_delay + rand_delay();
         it.slot  = int'(est_if.refit_job);
         it.inst  = i;
@@ -1423,7 +1492,7 @@ module tb_seq;
       return -1;
     end
     a = rb_tries[d] - 1;
-    kind = kind_of(inst_desc[i]);
+    kind = kind_of(i);
     // The second read is at the job's deepest sense count
     if (int'(rd_req_sense_count) != ((a == 0) ? 1 : (inst_soft4[i] ? 4 : 3)))
       harness.fail($sformatf("member %0d read %0d sense %0d", d, a, rd_req_sense_count));
@@ -1432,13 +1501,15 @@ module tb_seq;
     if (rd_req_offsets != member_first[kind])
       harness.fail($sformatf(
                    "member %0d offsets %h, entry 0 is %h", d, rd_req_offsets, member_first[kind]));
-    if (rd_req_qlc) harness.fail($sformatf("member %0d read as QLC", d));
+    if (rd_req_qlc != inst_cell[i]) harness.fail($sformatf("member %0d cell type %0d", d, rd_req_qlc));
+    if (rd_req_qlc) qlc_member_reads++;
     member_offsets_checked++;
     if (rd_req_cw_index != inst_desc[i].cw_index || rd_req_page_type != inst_desc[i].page_type)
       harness.fail($sformatf("member %0d request address fields", d));
     p = num_inst++;
     inst_desc[p] = inst_desc[i];
     inst_desc[p].die = DIE_W'(d);
+    inst_cell[p] = inst_cell[i];
     inst_is_member[p] = 1'b1;
     inst_parent[p] = i;
     inst_scen[p][0] = member_scen[i][d][a];
@@ -1748,6 +1819,11 @@ module tb_seq;
              both_depths_cycles, four_plane_waits);
     $display("tb_seq: %0d member reads checked against entry 0, %0d entry 0 writes during the run",
              member_offsets_checked, first_writes);
+    $display("tb_seq: QLC reads by page type %0d/%0d/%0d/%0d, %0d QLC member reads, %0d QLC refits",
+             qlc_reads_by_page[0], qlc_reads_by_page[1], qlc_reads_by_page[2],
+             qlc_reads_by_page[3], qlc_member_reads, qlc_refits);
+    $display("tb_seq: %0d reason 6 escalations, %0d cell type writes at acceptance",
+             page_type_escalations, cell_writes_at_accept);
   endtask
 
   // Jobs of both depths in flight, and a four-plane request that holds back a younger one

@@ -253,15 +253,30 @@ task automatic test_reset();
   check_ends(first_new);
 endtask
 
-// Reset values of the retry table: 0, -4, 4, -8, 8 and so on, on every threshold of the kind
+// Reset values of the retry table from r = 0, -4, 4, -8, 8 and so on: r on every threshold of a
+// TLC kind, and 2 r b / 15 rounded to the nearest on a QLC threshold at state boundary b
 task automatic default_retry_table();
   for (int k = 0; k < PAGE_KINDS; k++) begin
     for (int e = 0; e < RETRY_ENTRIES; e++) begin
-      read_offset_t r;
-      r = OFFSET_W'(((e % 2 == 1) ? -4 : 4) * ((e + 1) / 2));
-      write_entry(k, e, {r, r, r, r});
+      int r;
+      read_offsets_t entry;
+      r = ((e % 2 == 1) ? -4 : 4) * ((e + 1) / 2);
+      for (int t = 0; t < THRESHOLDS; t++) begin
+        int scaled;
+        scaled = 2 * r * boundary_of(k, t);
+        if (k < 3) entry[t] = OFFSET_W'(r);
+        else if (scaled >= 0) entry[t] = OFFSET_W'((scaled + 7) / 15);
+        else entry[t] = OFFSET_W'(-((-scaled + 7) / 15));
+      end
+      write_entry(k, e, entry);
     end
   end
+
+  // Compare a few entries with the reset table of the interface specification
+  if (retry_entries[3][1] != 32'hFAFD_FEFF || retry_entries[4][4] != 32'h0E0A_0703
+      || retry_entries[5][12] != 32'h3026_2010 || retry_entries[6][15] != 32'h00C4_DEF7
+      || retry_entries[2][9] != 32'hECEC_ECEC || retry_entries[0][14] != 32'h0000_001C)
+    harness.fail("reset retry entries differ from the specified table");
 endtask
 
 // Random entries, each threshold its own value
@@ -274,7 +289,7 @@ endtask
 // One sent round against the entry worked out by hand, all four thresholds compared
 task automatic expect_entry(int i, int k, int entry);
   read_offsets_t want;
-  want = retry_entries[kind_of(inst_desc[i])][entry];
+  want = retry_entries[kind_of(i)][entry];
   if (sent_offsets[i][k] != want || exp_offsets[i][k] != want || exp_entry[i][k] != entry)
     harness.fail($sformatf(
                  "job %0d round %0d sent %h, reference entry %0d %h, worked out entry %0d %h",
@@ -294,7 +309,7 @@ task automatic expect_rounds(int i, int entries[$], int senses[$]);
   got = "";
   for (int k = 0; k < inst_reqs[i] && k < int'(MAX_ROUNDS); k++)
     got = {got, $sformatf(" %h/%0d", sent_offsets[i][k], sent_sense[i][k])};
-  $display("tb_seq: job %0d page kind %0d offsets/sense per round:%s", i, kind_of(inst_desc[i]),
+  $display("tb_seq: job %0d page kind %0d offsets/sense per round:%s", i, kind_of(i),
            got);
   if (inst_reqs[i] != entries.size())
     harness.fail($sformatf(
@@ -1076,6 +1091,148 @@ task automatic test_grant4();
   if (four_plane_waits == 0) harness.fail("no four-plane request waited with a younger one behind");
 endtask
 
+// Job on a QLC die, of any page type unless one is given
+function automatic int new_qlc_job(bit mixed, int page = -1);
+  int i;
+  i = new_job(mixed);
+  inst_cell[i] = CELL_QLC;
+  inst_desc[i].page_type = page_type_e'((page < 0) ? $urandom_range(QLC_PAGE_TYPES - 1) : page);
+  return i;
+endfunction
+
+// Top page on a TLC die, which is never read
+function automatic int new_top_tlc_job();
+  int i;
+  i = new_job(1'b1);
+  inst_desc[i].page_type = PAGE_TOP;
+  inst_desc[i].rebuild_en = 1'b1;
+  return i;
+endfunction
+
+// Rounds of QLC jobs that failed on the channel and were read again
+function automatic int qlc_transfer_retries();
+  int count;
+  count = 0;
+  for (int i = 0; i < num_inst; i++) begin
+    if (inst_is_member[i] || inst_cell[i] != CELL_QLC) continue;
+    for (int k = 0; k + 1 < inst_reqs[i] && k < int'(MAX_ROUNDS); k++) begin
+      if (!(inst_scen[i][k].xfer inside {X_OK, X_ERASED})) count++;
+    end
+  end
+  return count;
+endfunction
+
+// QLC jobs of every page type beside TLC jobs, with CELL_TYPE rewritten between acceptances
+// and in the acceptance cycle, then retries by the QLC reset entries and a QLC stripe rebuild
+task automatic test_qlc();
+  int lower;
+  int top;
+  int upper;
+  int lower_ones[5] = '{5000, 5000, 5000, 5000, 5000};
+  int top_ones[5] = '{60000, 60000, 60000, 60000, 60000};
+  int synd[5] = '{300, 120, 500, 600, 700};
+  int retries;
+
+  // Random entries of all seven kinds, each job's copies checked against its own kind
+  cell_toggle = 1'b1;
+  delay_max = 30;
+  ready_pct = 60;
+  credit_limit = 4;
+  for (int n = 0; n < 48; n++) begin
+    if (n % 2 == 0) finish_job(new_qlc_job(1'b1, (n / 2) % QLC_PAGE_TYPES));
+    else finish_job(new_job(1'b1));
+  end
+  wait_all_done(600_000);
+  retries = qlc_transfer_retries();
+  $display("tb_seq: %0d QLC rounds read again after a failed transfer", retries);
+  for (int p = 0; p < QLC_PAGE_TYPES; p++) begin
+    if (qlc_reads_by_page[p] == 0) harness.fail($sformatf("no QLC read of page type %0d", p));
+  end
+  if (retries == 0) harness.fail("no QLC round was read again after a failed transfer");
+  if (cell_writes_at_accept == 0) harness.fail("CELL_TYPE was never written at an acceptance");
+
+  // Under retention a QLC lower page reads too few ones and a top page too many, and both walk
+  // the odd entries, worked out from the reset keys
+  cell_toggle = 1'b0;
+  delay_max = 12;
+  ready_pct = 75;
+  credit_limit = 32;
+  default_retry_table();
+  cfg.ones_margin = 1000;
+  cfg.retry_count = 4;
+  lower = new_qlc_job(1'b0, 0);
+  top = new_qlc_job(1'b0, 3);
+  for (int k = 0; k < MAX_ROUNDS; k++) begin
+    set_round(lower, k, X_OK, 1'b0, CHK_NONE);
+    set_round(top, k, X_OK, 1'b0, CHK_NONE);
+    inst_scen[lower][k].ones = (k < 5) ? lower_ones[k] : int'(HalfCells);
+    inst_scen[top][k].ones = (k < 5) ? top_ones[k] : int'(HalfCells);
+    inst_scen[lower][k].synd = (k < 5) ? synd[k] : 900;
+    inst_scen[top][k].synd = (k < 5) ? synd[k] : 900;
+  end
+  finish_job(lower);
+  finish_job(top);
+
+  // A QLC upper page that succeeds at its first soft read is refitted as QLC
+  upper = new_qlc_job(1'b0, 2);
+  for (int k = 0; k < MAX_ROUNDS; k++) set_round(upper, k, X_OK, 1'b0, CHK_NONE);
+  set_round(upper, 5, X_OK, 1'b1, CHK_PASS);
+  finish_job(upper);
+  wait_all_done(300_000);
+  expect_rounds(lower, '{0, 1, 3, 5, 7, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
+  expect_rounds(top, '{0, 1, 3, 5, 7, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
+  if (qlc_refits == 0) harness.fail("no QLC refit");
+
+  // Member reads of a QLC stripe take the job's cell type and kind
+  rb_setup();
+  for (int n = 0; n < 6; n++) begin
+    int i;
+    i = new_rb_job($urandom_range(2, NumDies - 1));
+    inst_cell[i] = CELL_QLC;
+    inst_desc[i].page_type = page_type_e'(n % QLC_PAGE_TYPES);
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+  if (qlc_member_reads == 0) harness.fail("no member read of a QLC stripe");
+endtask
+
+// Top pages on TLC dies end at once with reason 6, among jobs that are read, QLC top pages
+// included, with the rebuild allowed by CTRL and by every top page job
+task automatic test_page3_tlc();
+  int tops;
+  tops = 0;
+  cfg.rebuild_en = 1'b1;
+  cell_toggle = 1'b1;
+  delay_max = 20;
+  for (int n = 0; n < 40; n++) begin
+    int i;
+    case (n % 4)
+      0: begin
+        i = new_top_tlc_job();
+        tops++;
+      end
+      1: i = new_qlc_job(1'b1, 3);
+      2: i = new_qlc_job(1'b1);
+      default: i = new_job(1'b1);
+    endcase
+    finish_job(i);
+  end
+  // A burst of top pages on one TLC die, accepted back to back
+  for (int n = 0; n < 6; n++) begin
+    int i;
+    i = new_top_tlc_job();
+    inst_desc[i].die = '0;
+    tops++;
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+  $display("tb_seq: %0d top pages on TLC dies, %0d escalated with reason 6", tops,
+           page_type_escalations);
+  if (page_type_escalations != tops)
+    harness.fail($sformatf("%0d reason 6 escalations, expected %0d", page_type_escalations, tops));
+  if (rb_dones != 0) harness.fail("a top page on a TLC die went to the rebuild");
+endtask
+
 task automatic test_random();
   delay_max = 30;
   ready_pct = 60;
@@ -1085,7 +1242,7 @@ task automatic test_random();
 endtask
 
 // Test names, each run by its own process
-localparam string TestNames[29] = '{
+localparam string TestNames[31] = '{
   "full",
   "b2b",
   "credits",
@@ -1114,7 +1271,9 @@ localparam string TestNames[29] = '{
   "rb_early",
   "rb_off",
   "rb_mixed",
-  "rb_reset"
+  "rb_reset",
+  "qlc",
+  "page3_tlc"
 };
 
 bit setup_done = 1'b0;
@@ -1166,6 +1325,8 @@ string setup_randstate;
 `NDB_SEQ_TEST("rb_off", test_rb_off)
 `NDB_SEQ_TEST("rb_mixed", test_rb_mixed)
 `NDB_SEQ_TEST("rb_reset", test_rb_reset)
+`NDB_SEQ_TEST("qlc", test_qlc)
+`NDB_SEQ_TEST("page3_tlc", test_page3_tlc)
 
 `undef NDB_SEQ_TEST
 
@@ -1181,7 +1342,9 @@ initial begin
   credits_on        = 1'b1;
   unfiltered        = 1'b0;
   depth_toggle      = 1'b0;
+  cell_toggle       = 1'b0;
   soft4_drive       = 1'b0;
+  cell_drive        = '0;
   cfg               = '0;
   cfg.round_timeout = Timeout;
   cfg.retry_count   = 4;
