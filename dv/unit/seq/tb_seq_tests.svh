@@ -309,8 +309,7 @@ task automatic expect_rounds(int i, int entries[$], int senses[$]);
   got = "";
   for (int k = 0; k < inst_reqs[i] && k < int'(MAX_ROUNDS); k++)
     got = {got, $sformatf(" %h/%0d", sent_offsets[i][k], sent_sense[i][k])};
-  $display("tb_seq: job %0d page kind %0d offsets/sense per round:%s", i, kind_of(i),
-           got);
+  $display("tb_seq: job %0d page kind %0d offsets/sense per round:%s", i, kind_of(i), got);
   if (inst_reqs[i] != entries.size())
     harness.fail($sformatf(
                  "job %0d sent %0d rounds, worked out %0d", i, inst_reqs[i], entries.size()));
