@@ -790,8 +790,9 @@ module tb_estimator;
         j = (2 * p + few) % ActiveJobs;
         ones = few ? HalfCells - ones_margin - 1 - $urandom_range(0, 500) :
             HalfCells + ones_margin + 1 + $urandom_range(0, 500);
-        // Raising threshold 0 gives more ones, so a page short of ones asks for a higher key
-        odd_walk = (p == 0) ? !few : (p == 6) ? !few : (p >= 3) ? few : 1'b0;
+        // Odd reset entries have keys below 0 on the TLC lower and QLC top pages, above 0 on the
+        // other QLC pages, and the asked side takes them in order
+        odd_walk = (p == 0 || p == 6) ? !few : (p >= 3) ? few : 1'b0;
         est_if.qry_job = job_id_t'(j);
         send_update(j, EST_UPD_START, p, 0, retry_entries[p][0], 0);
         sent = 0;
