@@ -1182,7 +1182,9 @@ task automatic test_qlc();
   expect_rounds(top, '{0, 1, 3, 5, 7, 1, 1}, '{1, 1, 1, 1, 1, 2, 3});
   if (qlc_refits == 0) harness.fail("no QLC refit");
 
-  // Member reads of a QLC stripe take the job's cell type and kind
+  // Member reads of a QLC stripe take the job's cell type and kind. Reset entries 0 are all 0,
+  // so random entries tell the kinds apart.
+  random_retry_table();
   rb_setup();
   for (int n = 0; n < 6; n++) begin
     int i;
