@@ -9,7 +9,7 @@ unit and the corrected mode added A1 to A7, and the review of the unit layout
 constraints and of four-level soft input added R14, R15 and A8, a review
 of the four-level register-transfer logic added R16, and the top-level
 counter and data-path error tests added R17 and R18. The review of
-per-threshold read offsets added R19 and R21 to R23. Each finding below was
+QLC pages with per-level offsets added R19 to R23. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -187,7 +187,12 @@ not covered yet.
      - Retry entries ranked by the plain sum of their offsets steer against the ones count. A page's read thresholds alternate between 1-to-0 and 0-to-1, so raising threshold 0 adds ones and raising threshold 1 takes them away. Entries {+8, 0, 0, 0} and {0, +8, 0, 0} have the same sum and opposite effects, and under retention the ones count of an upper page falls, so the plain-sum rule looks among entries that move the page the wrong way.
      - Serious
      - Entries are ranked by a key that adds the offsets of thresholds 0 and 2 and subtracts those of 1 and 3. An entry whose key equals the last key lies on neither side. On a page with one threshold the key is the offset, so the choice is the one-offset rule exactly.
-     - ``est_stats`` and ``est_stats_seed6`` (every choice against an independent model of the rule, ties included, and the one-offset rule on lower pages), and ``top_tlc_per_threshold`` in both builds (an upper page under retention recovered at a per-threshold entry that the rule reaches, and a uniform table that does not recover it).
+     - ``est_stats``, ``est_stats_seed6`` and ``est_stats_seed11`` (every choice of all seven page kinds against an independent model of the rule, ties included, the one-offset rule on TLC lower pages, and the walk over each kind's reset entries), ``top_tlc_per_threshold`` in both builds (a TLC upper page under retention recovered at a per-threshold entry that the rule reaches, and a uniform table that does not recover it), and ``top_qlc_retention_hard`` and ``top_qlc_retention_uniform`` in both builds (every QLC page type under retention recovered by hard retries that the rule reaches over the reset table, and a uniform table that goes on to soft reads or escalates).
+   * - R20
+     - LLR tables shared by a die's two cell types are refitted across them. A TLC middle-page job fails its hard reads, firmware sets the die to QLC and commits QLC tables, and the job's soft read is then mapped with the QLC table while its refit later writes a TLC-fitted table over firmware's QLC one, at a time that firmware cannot see.
+     - Serious
+     - Tables are kept per die, page kind and sense count, and a job samples its die's cell type when it is accepted, so each job maps and refits only the tables of its own cell type. The TLC tables keep their registers, and the QLC tables have register windows of their own and a cell-type bit in ``LLR_COMMIT``.
+     - ``llr_mapper_qlc`` (TLC and QLC tables of one die, page type and sense count written with different values, committed and refitted, and each mapped with its own cell type), ``seq_qlc`` (the cell type sampled at acceptance and carried on decodes and refits) and ``top_cell_type_change`` in both builds (a die set to QLC while a TLC job on it is in soft reads, with a refit on each side).
    * - R21
      - One read port on the retry table forces a search: the choice needs the keys of up to 16 entries, and reading them one at a time is a 16-cycle walk, while the entries and keys of all page kinds held as one array would pass the size limit for flops.
      - Minor
