@@ -183,78 +183,115 @@ will be written with it. Status *known issue* means that the test exists and
 fails against the current RTL, and its lines in ``dv/tests.list`` carry
 ``known_issue``.
 
-==============================================  ===========================  =======
-Feature or rule                                 Test                         Status
-==============================================  ===========================  =======
-Models: CRCs, encoder, noiseless reads at       ``top_models``               built
+==============================================  ==============================  =======
+Feature or rule                                 Test                            Status
+==============================================  ==============================  =======
+Models: CRCs, encoder, noiseless reads at       ``top_models``                  built
 several offsets, per-threshold reads of an
 upper page against counts of the programmed
 states, transfer CRC, reference
 model on clean, miscorrected and erased
 pages, and the scoreboard's counter totals
 for jobs with branches
-Register reset values, read-back, PSLVERR on    ``top_regs``                 built
+Register reset values, read-back, PSLVERR on    ``top_regs``                    built
 unmapped addresses and read-only writes
-One hard job end to end                         ``top_hard_one``             built
-Random hard jobs on every die and page type,    ``top_hard_random``          built
+One hard job end to end                         ``top_hard_one``                built
+Random hard jobs on every die and page type,    ``top_hard_random``             built
 many in flight, both cores busy (large build)
-Hard retries at the estimator's entries,        ``top_hard_random``,         built
+Hard retries at the estimator's entries,        ``top_hard_random``,            built
 retry count                                     ``top_miscorrect``,
                                                 ``top_soft_ladder``
-Retry table of three page kinds, one register   ``top_regs``, ``regs``       built
-an entry, absent threshold bytes read 0,
-reset values, keys, unmapped tail
-Upper page under retention: every uniform       ``top_tlc_per_threshold``    built
+Retry table of seven page kinds, one register   ``top_regs``, ``regs``,         built
+an entry, absent threshold bytes read 0,        ``regs_small``
+reset values of TLC and QLC kinds, keys,
+unmapped tail
+``CELL_TYPE`` reset, mask and write, sampled    ``regs``, ``seq_qlc``,          built
+when a job is accepted, a write in the          ``top_cell_type_change``
+acceptance cycle not seen
+QLC jobs of every page type read and returned   ``top_qlc_pages``               built
+at entry 0
+QLC pages under retention recovered by hard     ``top_qlc_retention_hard``      built
+retries that the key rule reaches over the
+reset table, and at once when firmware writes
+one per-threshold entry into a uniform table
+(review R19)
+QLC pages under retention with a uniform        ``top_qlc_retention_uniform``   built
+table: every hard decode fails, the job goes
+on to soft reads or escalates with reason 1
+QLC soft reads at sense counts 2, 3 and 4, a    ``top_qlc_soft``                built
+refit of a QLC table and the next codeword
+mapped with it
+Stripe rebuild of a QLC page, member reads      ``top_qlc_rebuild``,            built
+with the job's cell type and QLC entry 0        ``seq_qlc``
+Page type 3 on a TLC die: reason 6, no read,    ``top_qlc_page3_tlc``,          built
+counted and raised; page type 3 on a QLC die    ``seq_page3_tlc``
+read
+A die's cell type changed while a TLC job on    ``top_cell_type_change``        built
+it is in soft reads, with a refit on each
+side (review R20)
+QLC table commit while a job maps with the      ``top_qlc_table_commit``,       built
+old table                                       ``llr_mapper_qlc``
+Report of a QLC job of 12 rounds: records,      ``top_qlc_escalation``,         built
+offset words, entry indexes and the cell type   ``escalation``
+bit of word 1
+TLC and QLC tables of one die, page type and    ``llr_mapper_qlc`` (unit        built
+sense count kept apart in mapping, commits      level)
+and refits; commit ranges of the four sets
+Random soft traffic on TLC and QLC dies, cell   ``top_soft_random``             built
+types changed between epochs, page type 3 on
+both, with backpressure, channel faults and a
+reset in mid-traffic
+Upper page under retention: every uniform       ``top_tlc_per_threshold``       built
 offset fails its hard decode, a per-threshold
 entry reached by the key rule decodes, and a
 uniform table goes on to the next step
-Retry entries rewritten in bursts while jobs    ``top_retry_rewrite``        built
+Retry entries rewritten in bursts while jobs    ``top_retry_rewrite``           built
 retry: every request sends one whole entry,
 records and reports hold what was sent
-Report of a job of 12 rounds with               ``top_offsets_report``       built
+Report of a job of 12 rounds with               ``top_offsets_report``          built
 per-threshold entries: offset words, entry
 indexes, every other word
-End-to-end data compare (review R5)             every test with completions  built
-Credits, request fields, sense count 1          every test                   built
-Backpressure on the host bus, stream stalls,    ``top_stress``               built
+End-to-end data compare (review R5)             every test with completions     built
+Credits, request fields, sense count 1          every test                      built
+Backpressure on the host bus, stream stalls,    ``top_stress``                  built
 response stalls, slow credits, random initial
 state
-Truncated transfer, missing ``TLAST``, bad      ``top_stress``               built
+Truncated transfer, missing ``TLAST``, bad      ``top_stress``                  built
 beat, bad CRC, wrong level, duplicate plane
-NAND error and abort responses                  ``top_stress``,              built
+NAND error and abort responses                  ``top_stress``,                 built
                                                 ``top_ladder_end``
-Lost plane, lost response and late plane end    ``top_lost_plane``           built
+Lost plane, lost response and late plane end    ``top_lost_plane``              built
 the round by time-out (review R7)
-Late response and late plane of a failed round  ``top_late_items``           built
+Late response and late plane of a failed round  ``top_late_items``              built
 are dropped and counted (review R6)
-Failed transfers retried with the same copy,    ``top_ladder_end``           built
+Failed transfers retried with the same copy,    ``top_ladder_end``              built
 up to round 12, then escalation
-Escalation after the hard steps, report words   ``top_ladder_end``,          built
+Escalation after the hard steps, report words   ``top_ladder_end``,             built
 and every round record                          ``top_miscorrect``
-Miscorrection caught by the reference tag, and  ``top_miscorrect``           built
+Miscorrection caught by the reference tag, and  ``top_miscorrect``              built
 by the application tag under its mask
-Erased page at and past the threshold, with     ``top_erased``               built
+Erased page at and past the threshold, with     ``top_erased``                  built
 the default and a written threshold
-Shadow write without commit changes nothing,    ``top_table_commit``         built
+Shadow write without commit changes nothing,    ``top_table_commit``            built
 commit during traffic takes effect between
 passes
-Reset with every slot full, job, response,      ``top_reset_full``           built
+Reset with every slot full, job, response,      ``top_reset_full``              built
 beat, credit and register access in the first
 cycle after reset
-Host write errors on data, metadata and the     ``top_host_errors``          built
+Host write errors on data, metadata and the     ``top_host_errors``             built
 completion record
-Completion ring full, phase bit, ``CPL_HEAD``   ``top_stress`` (ring of 8)   built
-Escalation ring read through the window,        every test with escalations  built
+Completion ring full, phase bit, ``CPL_HEAD``   ``top_stress`` (ring of 8)      built
+Escalation ring read through the window,        every test with escalations     built
 ``ESC_HEAD`` advance
-Interrupt status, enable and ``irq``            every test                   built
-Every counter after traffic, saturation from a  ``top_counters``             built
+Interrupt status, enable and ``irq``            every test                      built
+Every counter after traffic, saturation from a  ``top_counters``                built
 preset near the top, ``CNT_CLEAR`` one and two
 cycles either side of a counted event
-``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``       built
+``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``          built
 counter cleared, event lost
-Escalation ring full, job waits holding its     ``top_esc_full``             built
+Escalation ring full, job waits holding its     ``top_esc_full``                built
 slot
-Settings written during traffic at exact        ``top_cfg_traffic``          built
+Settings written during traffic at exact        ``top_cfg_traffic``             built
 cycles. Cap, offsets and check-node mode 200
 cycles after a probe's round is complete, with
 the probe alone in the block. Retry count and
@@ -265,7 +302,7 @@ hard plane's ``TLAST`` three and two cycles
 before ``PREADY``. Round time-out with
 ``PREADY`` in a request's cycle and in the
 cycle before
-Data-path errors injected in a plane buffer     ``top_dp_errors``            built
+Data-path errors injected in a plane buffer     ``top_dp_errors``               built
 word, whose round is sent again, in the job
 history, which sets report word 11 bit 0, in
 the escalation ring, whose every read ends
@@ -273,130 +310,130 @@ with ``PSLVERR``, and in a hard-decision bank
 word under the output writer, which escalates
 with reason 3 before that word leaves, each
 counted in ``DP_ERRORS`` with ``DP_ERROR`` set
-Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``         built
+Job table word failing its CRC-32C: reason 5,   ``top_dp_job_table``            built
 no host write, ``DP_ERRORS`` and ``DP_ERROR``
-Two-level and three-level soft reads with the   ``top_soft_ladder``          built
+Two-level and three-level soft reads with the   ``top_soft_ladder``             built
 best entry, soft bins from the die array's δ1
 and δ2 windows, ladder order to escalation
-Soft step disabled by ``CTRL``                  ``top_soft_disabled``        built
-Hard, two-level and three-level decodes in the  ``top_soft_corrected``       built
+Soft step disabled by ``CTRL``                  ``top_soft_disabled``           built
+Hard, two-level and three-level decodes in the  ``top_soft_corrected``          built
 corrected check-node mode
-Decode at an iteration cap of 1 that converges  ``top_cap_converged``        built
+Decode at an iteration cap of 1 that converges  ``top_cap_converged``           built
 in the check pass (review R10)
-Estimator: next retry entry by key from the     ``top_soft_ladder``,         built
+Estimator: next retry entry by key from the     ``top_soft_ladder``,            built
 ones count and margin, an equal key on neither  ``top_hard_random``,
 side, best entry by syndrome weight             ``est_stats``
-LLR refit after a soft success, skipped below   ``top_refit_zeros``,         built
+LLR refit after a soft success, skipped below   ``top_refit_zeros``,            built
 1,024 cells                                     ``top_soft_ladder``
-Firmware table write while jobs map with the    ``top_refit_commit``         built
+Firmware table write while jobs map with the    ``top_refit_commit``            built
 old table, firmware commits around a refit of
 the same table
-Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,  built
+Firmware commit and refit in one cycle, of one  ``llr_mapper`` (unit level,     built
 table (the commit lands last) and of two        the ports cannot force the
 tables, short or wide, also while the table     cycle)
 store is busy with a register access
-Firmware commit of a table while a refit of     ``llr_mapper_held_refit``    built
+Firmware commit of a table while a refit of     ``llr_mapper_held_refit``       built
 the same table waits behind queued commits or   (unit level, two seeds),
 beside a mapping pass: a commit that lands      ``top_commit_held_refit``
 after the refit or in its cycle is in force,
 a commit ahead of the refit gives way to it,
 and ``REFITS`` counts the refit
-Mapping passes of sense count 4 with wide       ``llr_mapper``,              built
+Mapping passes of sense count 4 with wide       ``llr_mapper``,                 built
 tables, commits of a wide table while a pass    ``llr_mapper_seed5`` (unit
 maps with the old one, refits of wide tables    level)
-Shadow table failing its CRC-32C: register      ``llr_mapper``,              built
+Shadow table failing its CRC-32C: register      ``llr_mapper``,                 built
 read ends with ``PSLVERR`` and 0, a register    ``llr_mapper_seed5``,
 write stores its entries over zeros with a      ``regs``, ``regs_small``
 fresh CRC, a commit installs nothing; each      (unit level)
 counts a data-path error
-Back-to-back ``LLR_COMMIT`` writes, short and   ``llr_mapper``, ``regs``     built
+Back-to-back ``LLR_COMMIT`` writes, short and   ``llr_mapper``, ``regs``        built
 wide, paced with wait states and every one      (unit level)
 installed in order, with a refit offered right
 after the last
-Reset walk of every table within ``NUM_DIES``   ``llr_mapper`` (unit level)  built
-× 12 cycles plus a few
-``CTRL`` bit 3, ``LLR_COMMIT`` bit 8 and its    ``regs``, ``regs_small``     built
-index check, the wide table window and          (unit level)
-``PSLVERR`` above ``NUM_DIES`` × 3
-Reset in a soft round and in a refit, access    ``top_soft_reset``           built
+Reset walk of every TLC and QLC table in        ``llr_mapper`` (unit level)     built
+``NUM_DIES`` × 28 + 1 cycles
+``CTRL`` bit 3, ``LLR_COMMIT`` bits 8 and 9     ``regs``, ``regs_small``        built
+and their index checks, the TLC and QLC table   (unit level)
+windows and ``PSLVERR`` past each
+Reset in a soft round and in a refit, access    ``top_soft_reset``              built
 in the first cycle after reset
-Three-plane read whose first plane fails while  ``top_soft_late_items``      built
+Three-plane read whose first plane fails while  ``top_soft_late_items``         built
 the context is reused (review R6, soft form)
-Age-ordered grants with a soft job among hard   ``top_soft_starvation``      built
+Age-ordered grants with a soft job among hard   ``top_soft_starvation``         built
 jobs (review R4)
-Stripe rebuild of a lost codeword from a full   ``top_rb_recover``           built
+Stripe rebuild of a lost codeword from a full   ``top_rb_recover``              built
 and a narrow stripe, members in any order, and
 after a failed transfer finds every round used
-Rebuild ends 2 and 5 with a member failing      ``top_rb_two_fail``          built
+Rebuild ends 2 and 5 with a member failing      ``top_rb_two_fail``             built
 both reads on the channel or in decode, report
 words 10 and 11
-Member passing its three-level second read      ``top_rb_member_retry``      built
-Data-path error halfway through a member's      ``top_rebuild_resume``       built
+Member passing its three-level second read      ``top_rb_member_retry``         built
+Data-path error halfway through a member's      ``top_rebuild_resume``          built
 XOR, retry resumes at that word (review S6)
-Rebuild after reset, after another rebuild and  ``top_rb_back_to_back``      built
+Rebuild after reset, after another rebuild and  ``top_rb_back_to_back``         built
 after a reset that follows one (review R3)
-Rebuild ending with member reads in flight,     ``top_rb_early_end``         built
+Rebuild ending with member reads in flight,     ``top_rb_early_end``            built
 late results decoded and discarded (review R8)
-Dead member die: two reads, no third (review    ``top_rb_dead_member``       built
+Dead member die: two reads, no third (review    ``top_rb_dead_member``          built
 R9)
-Two jobs asking for the rebuild buffer among    ``top_rb_contention``        built
+Two jobs asking for the rebuild buffer among    ``top_rb_contention``           built
 ordinary traffic on every die
-Reset during a rebuild, access in the first     ``top_rb_reset``             built
+Reset during a rebuild, access in the first     ``top_rb_reset``                built
 cycle after
-Rebuild end 3: a CRC error on a rebuild buffer  ``top_rb_buffer_error``      built
+Rebuild end 3: a CRC error on a rebuild buffer  ``top_rb_buffer_error``         built
 word read by the checker or by a member's XOR,
 reason 4, one data-path error, no host data
-Rebuild end 4: a rebuilt codeword that fails    ``top_rb_check_fail``        built
+Rebuild end 4: a rebuilt codeword that fails    ``top_rb_check_fail``           built
 its reference tag, or its application tag
 under a mask, reason 4, no host data
-Member whose hard plane looks erased: decoded,  ``top_rb_erased_member``     built
+Member whose hard plane looks erased: decoded,  ``top_rb_erased_member``        built
 counted in ``ERASED_PAGES`` and read again, or
 read twice and the rebuild ends with end 2
-Refit after a soft read of a block of zeros     ``top_refit_zeros``          built
+Refit after a soft read of a block of zeros     ``top_refit_zeros``             built
 keeps the weak-bin signs (review S1)
-Soft round keeps its plane buffers until its    ``top_refit_buffers``        built
+Soft round keeps its plane buffers until its    ``top_refit_buffers``           built
 refit ends while other jobs wait for buffers
 (review S5)
-Four-level read after failed two-level and      ``top_soft4_recover``        built
+Four-level read after failed two-level and      ``top_soft4_recover``           built
 three-level reads, wide table refit, wide
 shadow write, read-back and commit
 (``LLR_COMMIT`` bit 8), in each check-node
 mode (``top_soft4_recover_corrected``)
-Every soft read failing at depth 4, then        ``top_soft4_exhausted``      built
+Every soft read failing at depth 4, then        ``top_soft4_exhausted``         built
 escalation with all round records, or stripe
 rebuild
-CRC error and truncation on any plane of a      ``top_soft4_xfer_retry``     built
+CRC error and truncation on any plane of a      ``top_soft4_xfer_retry``        built
 four-level read, a level-3 plane in a
 three-level read, each retried at the same
 step
-``CTRL`` bit 3 written with jobs in flight,     ``top_soft4_depth_change``   built
+``CTRL`` bit 3 written with jobs in flight,     ``top_soft4_depth_change``      built
 each job keeps the depth it was accepted with
-Depth 4 with ``RETRY_CTRL`` 9: hard retries     ``top_soft4_bound12``        built
+Depth 4 with ``RETRY_CTRL`` 9: hard retries     ``top_soft4_bound12``           built
 cut to 8, every soft read runs, no 13th round,
 a failed transfer in step 2 leaves no round
 for the four-level read
-Rebuild member whose hard read fails, soft      ``top_soft4_member``         built
+Rebuild member whose hard read fails, soft      ``top_soft4_member``            built
 read at sense count 4
-Level-3 plane in a hard, a two-level and a      ``top_level3_in_soft3``      built
+Level-3 plane in a hard, a two-level and a      ``top_level3_in_soft3``         built
 three-level round: level error, one
 ``XFER_ERRORS`` count, the round sent again at
 the same step, also for a job whose deepest
 read is four-level
-Four-level rounds holding every plane buffer    ``top_soft4_buffers``        built
+Four-level rounds holding every plane buffer    ``top_soft4_buffers``           built
 while one-plane requests wait, requests sent
 in the order in which they started waiting
-Wide table committed while a four-level         ``top_soft4_table_commit``   built
+Wide table committed while a four-level         ``top_soft4_table_commit``      built
 codeword maps with the old one, which decodes
 it, and the next codeword maps with the new
-Refit of a wide table after a four-level        ``top_soft4_refit``          built
+Refit of a wide table after a four-level        ``top_soft4_refit``             built
 success, counted in ``REFITS`` and used by the
 next four-level codeword, shadow unchanged
-Short and wide shadow table failing its         ``top_tbl_crc_repair``       built
+Short and wide shadow table failing its         ``top_tbl_crc_repair``          built
 CRC-32C: reads end with ``PSLVERR``, the
 commit is refused, a register write zeroes the
 rest of the table, and a full rewrite and a
 commit repair it
-Hard, two-level, three-level and four-level     ``top_soft_random``          built
+Hard, two-level, three-level and four-level     ``top_soft_random``             built
 reads in both check-node modes in one run,
 with a hard, a soft and a four-level job and
 a short and a wide commit placed in every
@@ -405,9 +442,9 @@ wide tables for random dies and page types
 while codewords flow, refits, a stripe
 rebuild, page noise around the reference rate
 and random backpressure
-The same with table commits on pages that have  ``top_soft_random_busy``     built
+The same with table commits on pages that have  ``top_soft_random_busy``        built
 a job in flight (``+busy_tables``)
-==============================================  ===========================  =======
+==============================================  ==============================  =======
 
 Proofs
 ------
