@@ -68,16 +68,17 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# Aim the hold repair of the mapper, the output writer, the rebuild engine
-# and the v2c FIFO higher
+# Aim the hold repair of the mapper, the output writer, the rebuild engine,
+# the v2c FIFO and the sequencer higher
 # Their trees at BC end 50 to 110 ps ahead of the top-level figure, so their
 # output paths need hold buffers. With the common margin one output of the
 # mapper and of the writer met hold by 15 to 18 ps after global routing and
 # missed it by 0.2 ps after detailed routing, the rebuild engine missed it by
-# 1.0 ps in one run of two, and the FIFO missed it by 4.0 ps. The FIFO's tree
-# ends at 157 to 182 ps, and its worst hold path with this margin is its
-# count register to the count output (13.7 ps).
-EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer ndb_rebuild ndb_dec_v2c_fifo
+# 1.0 ps in one run of two, the FIFO missed it by 4.0 ps and the sequencer,
+# with the cell type of QLC dies, by 7.6 ps. The FIFO's tree ends at 157 to
+# 182 ps, and its worst hold path with this margin is its count register to
+# the count output (13.7 ps).
+EARLY_TREE_HOLD_UNITS = ndb_llr_mapper ndb_out_writer ndb_rebuild ndb_dec_v2c_fifo ndb_sequencer
 ifneq ($(filter $(DESIGN_NAME),$(EARLY_TREE_HOLD_UNITS)),)
 export HOLD_SLACK_MARGIN = 40
 endif
