@@ -91,20 +91,26 @@ The models sit in ``dv/models``:
 =====================  ======================================================================
 Model                  What it does
 =====================  ======================================================================
-die array              TLC cells with Gaussian threshold voltages per state, retention shift
-                       per die and read disturb per block. Each codeword position holds three
+die array              TLC and QLC cells with Gaussian threshold voltages per state, retention
+                       shift per die and read disturb per block. A TLC die has 8 states 80
+                       steps apart and retention of R s / 7 on state s, a QLC die 16 states
+                       40 steps apart and R s / 15. The Gray code of each cell type is held
+                       as the state boundaries of each page's read thresholds, as the
+                       specification gives them. Each codeword position holds three or four
                        pages of random payload (user data, guard, application tag, reference
-                       tag, metadata, CRC-32C) through the systematic encoder. It reads with
-                       one offset per read threshold of the page, at any sense count, and
-                       returns the hard plane and the soft planes
-                       of the windows δ1 and δ2, or for a four-level read of the windows
-                       δ′1, δ′2 and δ′3 (0.16, 0.35 and 0.64 of the 40-step signal amplitude).
-                       Positions can be left erased with a chosen number of cells that read
-                       as 0.
+                       tag, metadata, CRC-32C) through the systematic encoder, and keeps the
+                       cell type that it was written with. It reads with one offset per
+                       read threshold of the page, at any sense count, and returns the hard
+                       plane and the soft planes of the windows around the nearest
+                       threshold: δ1 and δ2 (8 and 16 steps, 4 and 8 on QLC dies), or for a
+                       four-level read δ′1, δ′2 and δ′3 (0.16, 0.35 and 0.64 of the signal
+                       amplitude of 40 steps, 20 on QLC dies). Positions can be left erased
+                       with a chosen number of cells that read as 0.
 channel controller     Grants credits (never more than 32 outstanding), reads the die array
-                       for each request with its four offsets (a request with the QLC flag
-                       set or a nonzero offset on a threshold that the page lacks is an
-                       error), and returns the planes as 291-beat transfers and one
+                       for each request with its four offsets (a QLC flag that differs from
+                       the cell type of the position, page type 3 on a TLC position, or a
+                       nonzero offset on a threshold that the page kind lacks is an error),
+                       and returns the planes as 291-beat transfers and one
                        response in random order. On command or at random it stalls, truncates,
                        drops ``TLAST``, corrupts a beat or the CRC, sends a wrong level or a
                        duplicate plane (each on any plane of the round, a level-3 plane in a
