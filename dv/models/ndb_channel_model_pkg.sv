@@ -233,15 +233,33 @@ package ndb_channel_model_pkg;
       return rounds.size() == 0 && streaming == null && responding == null;
     endfunction
 
-    // Every die is read as TLC, and the bytes of thresholds that the page lacks are sent as 0
+    // A request names the cell type of the line it reads and a page type of
+    // that cell type, and sends 0 in the bytes of thresholds that the page lacks
     function void check_cell_fields(ndb_read_req req);
-      if (req.qlc)
-        error($sformatf("request tag %02h for die %0d asks for a QLC read", req.tag, req.die));
-      for (int k = flash.thresholds_of(int'(req.page_type)); k < THRESHOLDS; k++) begin
+      ndb_wordline wl = flash.line(req.die, req.row, req.cw_index);
+      string cell_type = flash.cell_name(req.qlc);
+      int present = flash.thresholds_of_cell(req.qlc, int'(req.page_type));
+      if (wl != null && wl.qlc != req.qlc) begin
+        string line_cell = flash.cell_name(wl.qlc);
+        error($sformatf(
+              "request tag %02h for die %0d row %06h cw %0d reads a %s line as %s",
+              req.tag,
+              req.die,
+              req.row,
+              req.cw_index,
+              line_cell,
+              cell_type
+              ));
+      end
+      if (!req.qlc && req.page_type == 3)
+        error($sformatf(
+              "request tag %02h for die %0d asks for page type 3 of a TLC read", req.tag, req.die));
+      for (int k = present; k < THRESHOLDS; k++) begin
         if (req.offsets[k] != 0)
           error($sformatf(
-                "request tag %02h on page type %0d sends offset %0d at absent threshold %0d",
+                "request tag %02h on %s page type %0d sends offset %0d at absent threshold %0d",
                 req.tag,
+                cell_type,
                 req.page_type,
                 req.offsets[k],
                 k
@@ -340,12 +358,21 @@ package ndb_channel_model_pkg;
               req.sense_count,
               round.log.planes
           )) begin
-        error($sformatf(
-              "request for die %0d row %06h cw %0d, which holds nothing",
-              req.die,
-              req.row,
-              req.cw_index
-              ));
+        if (flash.has_line(req.die, req.row, req.cw_index))
+          error($sformatf(
+                "request for die %0d row %06h cw %0d page type %0d, which the line lacks",
+                req.die,
+                req.row,
+                req.cw_index,
+                req.page_type
+                ));
+        else
+          error($sformatf(
+                "request for die %0d row %06h cw %0d, which holds nothing",
+                req.die,
+                req.row,
+                req.cw_index
+                ));
       end
       round.fault = choose_fault(req, late_delay, level, wrong_tuser);
       round.late_delay = late_delay;
@@ -566,6 +593,7 @@ package ndb_channel_model_pkg;
     // One clock edge: sample the port, then drive the next cycle, whose reset
     // level next_rst_n gives
     task step(longint now, bit next_rst_n);
+      while (flash.errors.size() != 0) error({"NAND model: ", flash.errors.pop_front()});
       if (!vif.rst_n) reset_state();
       else observe(now);
       if (!next_rst_n) begin

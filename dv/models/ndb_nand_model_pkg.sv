@@ -1,4 +1,4 @@
-// TLC die array model
+// TLC and QLC die array model
 
 package ndb_nand_model_pkg;
   import ndb_tb_common_pkg::*;
@@ -6,10 +6,25 @@ package ndb_nand_model_pkg;
   // Threshold voltages are held in eighths of a DAC step
   localparam int VT_SCALE = 8;
   localparam int STATES = 8;
+  localparam int QLC_STATES = 16;
+  localparam int MAX_STATES = 16;
+  localparam int MAX_PAGE_TYPES = 4;
 
   // Half the spacing of two state means, in DAC steps: the signal amplitude
   // that the read windows are given in
   localparam int AMPLITUDE_STEPS = 40;
+  localparam int QLC_AMPLITUDE_STEPS = 20;
+
+  // Windows of reads of sense counts 2 and 3 on a QLC die, in DAC steps
+  localparam int QLC_DELTA1 = 4;
+  localparam int QLC_DELTA2 = 8;
+
+  // Cell codes as the state boundaries of the read thresholds of each page
+  // type, by cell type (TLC, QLC); 0 ends a short list
+  localparam int BOUNDARIES[2][MAX_PAGE_TYPES][THRESHOLDS] = '{
+      '{'{4, 0, 0, 0}, '{2, 6, 0, 0}, '{1, 3, 5, 7}, '{0, 0, 0, 0}},
+      '{'{1, 4, 6, 11}, '{3, 7, 9, 13}, '{5, 10, 12, 15}, '{2, 8, 14, 0}}
+  };
 
   // Windows of the four-level read, in units of the signal amplitude, as the
   // accuracy study chose them
@@ -24,62 +39,97 @@ package ndb_nand_model_pkg;
     real erased_sigma;
     real retention;  // downward shift of the top state, DAC steps
     real disturb;  // upward shift of erased cells per read of the block, DAC steps
+    bit  qlc;  // cell type of lines written from now on
 
     function new(real sigma_value = 6.0, real retention_value = 0.0, real disturb_value = 0.0);
       sigma = sigma_value;
       erased_sigma = 4.0;
       retention = retention_value;
       disturb = disturb_value;
+      qlc = 0;
     endfunction
   endclass
 
-  // The cells behind one codeword of a wordline, holding all three pages
+  // The cells behind one codeword of a wordline, holding all of its pages
   class ndb_wordline;
     bit       [ 3:0] die;
     bit       [23:0] row;
     bit       [ 1:0] cw_index;
     bit              erased;
-    payload_t        payload  [ 3];
-    plane_t          codeword [ 3];
-    byte             state    [];
-    int              vt       [];
+    bit              qlc;
+    payload_t        payload  [MAX_PAGE_TYPES];
+    plane_t          codeword [MAX_PAGE_TYPES];
+    byte             state    [            ];
+    int              vt       [            ];
 
     function new();
       state = new[CW_BITS];
       vt = new[CW_BITS];
     endfunction
+
+    function int pages();
+      return qlc ? 4 : 3;
+    endfunction
   endclass
 
   class ndb_nand_model;
     ndb_rng               rng;
-    ndb_die_profile       profile        [    16];
-    ndb_wordline          lines[bit                [29:0]];
-    int unsigned          block_reads[bit          [19:0]];
-    int                   mean           [STATES];
-    int                   threshold      [   1:7];
+    ndb_die_profile       profile        [        16];
+    ndb_wordline          lines[bit                    [29:0]];
+    int unsigned          block_reads[bit              [19:0]];
+    int                   mean           [    STATES];
+    int                   threshold      [      1: 7];
     int                   delta1;
     int                   delta2;
-    int                   delta4         [   1:3];
+    int                   delta4         [      1: 3];
+    int                   qlc_mean       [QLC_STATES];
+    int                   qlc_threshold  [      1:15];
+    int                   qlc_delta4     [      1: 3];
     int unsigned          reads;
+    string                errors         [         $];
 
-    // Gray code: state by {lower, middle, upper} bits
-    int                   state_of_bits  [     8]           = '{5, 4, 6, 7, 2, 3, 1, 0};
-    bit             [2:0] bits_of_state  [STATES];
+    // Gray codes by cell type: state by page bits, page type 0 in the top bit,
+    // and page bits by state
+    int                   state_of_bits  [         2]          [MAX_STATES];
+    bit             [3:0] bits_of_state  [         2]          [MAX_STATES];
 
     function new(int unsigned seed);
       rng = new(seed ^ 32'h4E41_4E44);
       for (int d = 0; d < 16; d++) profile[d] = new();
+
+      // TLC levels
       mean[0] = -60;
       for (int s = 1; s < STATES; s++) mean[s] = 80 * s - 40;
       for (int k = 1; k <= 7; k++) threshold[k] = 80 * k - 80;
       delta1 = 8;
       delta2 = 16;
 
+      // QLC levels
+      qlc_mean[0] = -60;
+      for (int s = 1; s < QLC_STATES; s++) qlc_mean[s] = 40 * s - 20;
+      for (int b = 1; b < QLC_STATES; b++) qlc_threshold[b] = 40 * (b - 1);
+
       // Keep the four-level windows in eighths of a step, since they fall between steps
-      for (int k = 1; k <= 3; k++)
+      for (int k = 1; k <= 3; k++) begin
         delta4[k] = $rtoi(WINDOWS4[k-1] * AMPLITUDE_STEPS * VT_SCALE + 0.5);
+        qlc_delta4[k] = $rtoi(WINDOWS4[k-1] * QLC_AMPLITUDE_STEPS * VT_SCALE + 0.5);
+      end
       reads = 0;
-      for (int b = 0; b < 8; b++) bits_of_state[state_of_bits[b]] = 3'(b);
+
+      // Page bits of every state, from the boundary lists
+      for (int c = 0; c < 2; c++) begin
+        int pages = pages_of(c[0]);
+        for (int s = 0; s < states_of(c[0]); s++) begin
+          bit [3:0] bits = '0;
+          for (int t = 0; t < pages; t++) bits[pages-1-t] = page_bit_of_cell(c[0], s, t);
+          bits_of_state[c][s] = bits;
+          state_of_bits[c][bits] = s;
+        end
+      end
+    endfunction
+
+    function void error(string text);
+      errors.push_back(text);
     endfunction
 
     function bit [29:0] key(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
@@ -95,63 +145,169 @@ package ndb_nand_model_pkg;
       return lines[key(die, row, cw_index)];
     endfunction
 
-    // Bit of a page type for each state: lower is bit 2, middle 1, upper 0
-    function bit page_bit(int s, int page);
-      return bits_of_state[s][2-page];
+    // Cell type geometry
+    function int states_of(bit qlc);
+      return qlc ? QLC_STATES : STATES;
     endfunction
 
-    // Program three pages of payload into one codeword's cells
-    function void write_page(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
-                             const ref payload_t lower, const ref payload_t middle,
-                             const ref payload_t upper);
+    function int pages_of(bit qlc);
+      return qlc ? 4 : 3;
+    endfunction
+
+    function string cell_name(bit qlc);
+      return qlc ? "QLC" : "TLC";
+    endfunction
+
+    function int mean_of(bit qlc, int s);
+      return qlc ? qlc_mean[s] : mean[s];
+    endfunction
+
+    // Read thresholds of a page type of a cell type, 0 for a page type it lacks
+    function int thresholds_of_cell(bit qlc, int page);
+      int count = 0;
+      if (page < 0 || page >= MAX_PAGE_TYPES) return 0;
+      for (int k = 0; k < THRESHOLDS; k++) if (BOUNDARIES[qlc][page][k] != 0) count++;
+      return count;
+    endfunction
+
+    // State boundary of read threshold k of a page type of a cell type
+    function int boundary_of_cell(bit qlc, int page, int k);
+      return BOUNDARIES[qlc][page][k];
+    endfunction
+
+    // Voltage of a state boundary at offset 0, in DAC steps
+    function int boundary_level(bit qlc, int b);
+      return qlc ? qlc_threshold[b] : threshold[b];
+    endfunction
+
+    // Bit of a page type in a state: 1 when erased, flipping at each of its thresholds
+    function bit page_bit_of_cell(bit qlc, int s, int page);
+      bit value = 1;
+      for (int k = 0; k < thresholds_of_cell(qlc, page); k++)
+      if (s >= boundary_of_cell(qlc, page, k)) value = !value;
+      return value;
+    endfunction
+
+    // Bit of a page type for each TLC state
+    function bit page_bit(int s, int page);
+      return page_bit_of_cell(0, s, page);
+    endfunction
+
+    // Read thresholds of a TLC page type
+    function int thresholds_of(int page);
+      return thresholds_of_cell(0, page);
+    endfunction
+
+    // State boundary of read threshold k of a TLC page type
+    function int boundary_of(int page, int k);
+      return boundary_of_cell(0, page, k);
+    endfunction
+
+    // Program one codeword's cells from the payload of each page type
+    function void program_cells(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, bit qlc,
+                                const ref payload_t pages[MAX_PAGE_TYPES]);
       ndb_wordline wl = new();
       ndb_die_profile p = profile[die];
+      int page_count = pages_of(qlc);
       wl.die = die;
       wl.row = row;
       wl.cw_index = cw_index;
       wl.erased = 0;
-      wl.payload[0] = lower;
-      wl.payload[1] = middle;
-      wl.payload[2] = upper;
-      for (int t = 0; t < 3; t++) payload_encode(wl.payload[t], wl.codeword[t]);
+      wl.qlc = qlc;
+      for (int t = 0; t < page_count; t++) begin
+        wl.payload[t] = pages[t];
+        payload_encode(wl.payload[t], wl.codeword[t]);
+      end
       for (int n = 0; n < CW_BITS; n++) begin
-        bit [2:0] bits;
+        bit [3:0] bits = '0;
         int s;
         real sigma;
-        bits[2] = wl.codeword[0][n/Z][n%Z];
-        bits[1] = wl.codeword[1][n/Z][n%Z];
-        bits[0] = wl.codeword[2][n/Z][n%Z];
-        s = state_of_bits[bits];
+        for (int t = 0; t < page_count; t++) bits[page_count-1-t] = wl.codeword[t][n/Z][n%Z];
+        s = state_of_bits[qlc][bits];
         sigma = (s == 0) ? p.erased_sigma : p.sigma;
         wl.state[n] = byte'(s);
-        wl.vt[n] = $rtoi((real'(mean[s]) + sigma * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+        wl.vt[n] = $rtoi((real'(mean_of(qlc, s)) + sigma * rng.gauss()) * VT_SCALE + 1000000.5) -
+            1000000;
       end
       lines[key(die, row, cw_index)] = wl;
     endfunction
 
-    // Leave a codeword's cells erased, with some cells that read as 0 on one page type
+    // Program three pages of payload into one codeword's cells of a TLC die
+    function void write_page(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                             const ref payload_t lower, const ref payload_t middle,
+                             const ref payload_t upper);
+      payload_t pages[MAX_PAGE_TYPES];
+      if (profile[die].qlc) begin
+        error($sformatf(
+              "write_page on die %0d row %06h cw %0d, whose profile is QLC", die, row, cw_index));
+        return;
+      end
+      pages[0] = lower;
+      pages[1] = middle;
+      pages[2] = upper;
+      program_cells(die, row, cw_index, 0, pages);
+    endfunction
+
+    // Program four pages of payload into one codeword's cells of a QLC die
+    function void write_page4(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                              const ref payload_t lower, const ref payload_t middle,
+                              const ref payload_t upper, const ref payload_t top);
+      payload_t pages[MAX_PAGE_TYPES];
+      if (!profile[die].qlc) begin
+        error($sformatf(
+              "write_page4 on die %0d row %06h cw %0d, whose profile is TLC", die, row, cw_index));
+        return;
+      end
+      pages[0] = lower;
+      pages[1] = middle;
+      pages[2] = upper;
+      pages[3] = top;
+      program_cells(die, row, cw_index, 1, pages);
+    endfunction
+
+    // Leave a codeword's cells erased, with some cells that read as 0 on one
+    // page type. The cell type is the die's.
     function void erase(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                         int stray_zeros);
       ndb_wordline wl = new();
-      int stray_state = (page == 0) ? 4 : (page == 1) ? 2 : 1;
+      bit qlc = profile[die].qlc;
+      int stray_state;
       int placed = 0;
+      if (page < 0 || page >= pages_of(qlc)) begin
+        error($sformatf(
+              "erase of die %0d row %06h cw %0d with strays on page type %0d of a %s die",
+              die,
+              row,
+              cw_index,
+              page,
+              cell_name(
+                  qlc
+              )
+              ));
+        return;
+      end
+
+      // The lowest state that reads 0 on the page sits at its first threshold
+      stray_state = boundary_of_cell(qlc, page, 0);
       wl.die = die;
       wl.row = row;
       wl.cw_index = cw_index;
       wl.erased = 1;
-      for (int t = 0; t < 3; t++) begin
+      wl.qlc = qlc;
+      for (int t = 0; t < pages_of(qlc); t++) begin
         for (int k = 0; k < PAYLOAD_BYTES; k++) wl.payload[t][k] = 8'hFF;
         for (int w = 0; w < COLUMNS; w++) wl.codeword[t][w] = '1;
       end
       for (int n = 0; n < CW_BITS; n++) begin
         wl.state[n] = 0;
-        wl.vt[n] = $rtoi((real'(mean[0]) + 4.0 * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+        wl.vt[n] = $rtoi((real'(mean_of(qlc, 0)) + 4.0 * rng.gauss()) * VT_SCALE + 1000000.5) -
+            1000000;
       end
       while (placed < stray_zeros) begin
         int n = rng.range(0, CW_BITS - 1);
         if (wl.state[n] != 0) continue;
         wl.state[n] = byte'(stray_state);
-        wl.vt[n] = mean[stray_state] * VT_SCALE;
+        wl.vt[n] = mean_of(qlc, stray_state) * VT_SCALE;
         placed++;
       end
       lines[key(die, row, cw_index)] = wl;
@@ -172,50 +328,53 @@ package ndb_nand_model_pkg;
       if (dies[parity_die]) write_page(parity_die, row, cw_index, parity[0], parity[1], parity[2]);
     endfunction
 
-    // XOR of the stored payloads of a set of dies at one position, for checks
+    // The same for a stripe of QLC dies, with four page types
+    function void write_stripe4(bit [15:0] dies, bit [3:0] parity_die, bit [23:0] row,
+                                bit [1:0] cw_index, const ref payload_t data[16][4]);
+      payload_t parity[4];
+      for (int t = 0; t < 4; t++) for (int k = 0; k < PAYLOAD_BYTES; k++) parity[t][k] = 8'h00;
+      for (int d = 0; d < 16; d++) begin
+        if (!dies[d] || d == int'(parity_die)) continue;
+        for (int t = 0; t < 4; t++)
+        for (int k = 0; k < PAYLOAD_BYTES; k++) parity[t][k] ^= data[d][t][k];
+        write_page4(4'(d), row, cw_index, data[d][0], data[d][1], data[d][2], data[d][3]);
+      end
+      if (dies[parity_die])
+        write_page4(parity_die, row, cw_index, parity[0], parity[1], parity[2], parity[3]);
+    endfunction
+
+    // XOR of the stored payloads of a set of dies at one position, for checks;
+    // lines without the page type add nothing
     function void stripe_xor(bit [15:0] dies, bit [23:0] row, bit [1:0] cw_index, int page,
                              ref payload_t sum);
       foreach (sum[k]) sum[k] = 8'h00;
       for (int d = 0; d < 16; d++) begin
         ndb_wordline wl = line(4'(d), row, cw_index);
-        if (!dies[d] || wl == null) continue;
+        if (!dies[d] || wl == null || page >= wl.pages()) continue;
         foreach (sum[k]) sum[k] ^= wl.payload[page][k];
       end
     endfunction
 
-    // Spread a codeword's cells over every state, so reads return noise while
-    // the stored payload stays what the stripe needs
+    // Spread a codeword's cells over every state of its cell type, so reads
+    // return noise while the stored payload stays what the stripe needs
     function void scramble(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index);
       ndb_wordline wl = line(die, row, cw_index);
       if (wl == null) return;
       for (int n = 0; n < CW_BITS; n++) begin
-        int s = rng.range(0, STATES - 1);
+        int s = rng.range(0, states_of(wl.qlc) - 1);
         wl.state[n] = byte'(s);
-        wl.vt[n] = mean[s] * VT_SCALE;
+        wl.vt[n] = mean_of(wl.qlc, s) * VT_SCALE;
       end
     endfunction
 
-    // Drift of one state on a die and block, in eighths of a step
-    function int drift(int s, bit [3:0] die, bit [19:0] block_key);
+    // Drift of one state on a die and block, in eighths of a step. Retention
+    // moves the top state of either cell type by the profile's figure.
+    function int drift(int s, bit [3:0] die, bit [19:0] block_key, bit qlc = 0);
       ndb_die_profile p = profile[die];
-      real shift = -p.retention * real'(s) / 7.0;
+      real shift = qlc ? -p.retention * real'(s) / 15.0 : -p.retention * real'(s) / 7.0;
       if (s == 0 && block_reads.exists(block_key))
         shift += p.disturb * real'(block_reads[block_key]);
       return $rtoi(shift * VT_SCALE + 1000000.5) - 1000000;
-    endfunction
-
-    // Read thresholds of a page type
-    function int thresholds_of(int page);
-      if (page == 0) return 1;
-      if (page == 1) return 2;
-      return 4;
-    endfunction
-
-    // State boundary of read threshold k of a page type
-    function int boundary_of(int page, int k);
-      if (page == 0) return 4;
-      if (page == 1) return (k == 0) ? 2 : 6;
-      return 2 * k + 1;
     endfunction
 
     // The same offset at every read threshold
@@ -225,26 +384,35 @@ package ndb_nand_model_pkg;
       return offsets;
     endfunction
 
+    // Windows of the soft levels of a read, in eighths of a step
+    function void windows_of(bit qlc, int sense_count, output int window[1:3]);
+      if (sense_count == 4) window = qlc ? qlc_delta4 : delta4;
+      else if (qlc) window = '{QLC_DELTA1 * VT_SCALE, QLC_DELTA2 * VT_SCALE, 0};
+      else window = '{delta1 * VT_SCALE, delta2 * VT_SCALE, 0};
+    endfunction
+
     // Sense one page with an offset per read threshold, returning sense_count
     // planes. Offsets of thresholds that the page does not have are ignored.
+    // A read of a page type that the line's cell type lacks returns 0.
     function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                       int offsets[THRESHOLDS], int sense_count, ref plane_t planes[MAX_PLANES]);
       ndb_wordline wl;
       int edges[$];
-      int shift[STATES];
+      int shift[MAX_STATES];
       int window[1:3];
       bit [19:0] block_key = {die, row[23:8]};
       if (!has_line(die, row, cw_index)) return 0;
       wl = lines[key(die, row, cw_index)];
-      for (int s = 0; s < STATES; s++) shift[s] = drift(s, die, block_key);
+      if (page < 0 || page >= wl.pages()) return 0;
+      for (int s = 0; s < states_of(wl.qlc); s++) shift[s] = drift(s, die, block_key, wl.qlc);
 
       // Place each read threshold at its boundary moved by its own offset
-      for (int k = 0; k < thresholds_of(page); k++)
-      edges.push_back((threshold[boundary_of(page, k)] + offsets[k]) * VT_SCALE);
+      for (int k = 0; k < thresholds_of_cell(wl.qlc, page); k++)
+      edges.push_back((boundary_level(wl.qlc, boundary_of_cell(wl.qlc, page, k)
+                      ) + offsets[k]) * VT_SCALE);
 
-      // Pick the windows of the sense count, in eighths of a step
-      if (sense_count == 4) window = delta4;
-      else window = '{delta1 * VT_SCALE, delta2 * VT_SCALE, 0};
+      // A soft bit is 0 inside its window around the nearest threshold
+      windows_of(wl.qlc, sense_count, window);
       for (int w = 0; w < COLUMNS; w++) begin
         col_t bits[MAX_PLANES];
         for (int i = 0; i < Z; i++) begin
@@ -273,10 +441,23 @@ package ndb_nand_model_pkg;
     function int unsigned hard_errors(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                                       const ref plane_t hard);
       ndb_wordline wl = line(die, row, cw_index);
-      int unsigned errors = 0;
+      int unsigned count = 0;
       if (wl == null) return 0;
-      for (int w = 0; w < COLUMNS; w++) errors += $countones(hard[w] ^ wl.codeword[page][w]);
-      return errors;
+      if (page < 0 || page >= wl.pages()) begin
+        error($sformatf(
+              "hard errors asked of page type %0d of a %s line, die %0d row %06h cw %0d",
+              page,
+              cell_name(
+                  wl.qlc
+              ),
+              die,
+              row,
+              cw_index
+              ));
+        return CW_BITS;
+      end
+      for (int w = 0; w < COLUMNS; w++) count += $countones(hard[w] ^ wl.codeword[page][w]);
+      return count;
     endfunction
 
   endclass
