@@ -3,6 +3,7 @@
 module tb_models;
   import ndb_tb_common_pkg::*;
   import ndb_nand_model_pkg::*;
+  import ndb_channel_model_pkg::*;
   import ndb_ref_model_pkg::*;
   import ndb_scoreboard_pkg::*;
 
@@ -194,6 +195,16 @@ module tb_models;
   string page_bits[3] = '{"11110000", "11000011", "10011001"};
   int page_thresholds[3] = '{1, 2, 4};
   int page_boundaries[3][4] = '{'{4, 0, 0, 0}, '{2, 6, 0, 0}, '{1, 3, 5, 7}};
+  string qlc_page_bits[4] = '{
+      "1000110000011111",
+      "1110000110000111",
+      "1111100000110001",
+      "1100000011111100"
+  };
+
+  // TLC code as the NAND model held it before it had QLC dies, state by
+  // {lower, middle, upper} bits, which the TLC tests were written against
+  int tlc_state_of_bits[8] = '{5, 4, 6, 7, 2, 3, 1, 0};
 
   // Retention and sigma of the per-threshold figures, and the per-threshold
   // entry of a TLC upper page that follows the drift of boundaries 1, 3, 5, 7
@@ -204,26 +215,84 @@ module tb_models;
   // Hard decoder limit on the raw bit error rate
   localparam real HARD_LIMIT = 0.0036;
 
+  function automatic string cell_bits(bit qlc, int page);
+    return qlc ? qlc_page_bits[page] : page_bits[page];
+  endfunction
+
+  // Read thresholds of a page, at the states where its bit changes
+  function automatic void bit_boundaries(bit qlc, int page, output int boundaries[$]);
+    string bits = cell_bits(qlc, page);
+    boundaries.delete();
+    for (int s = 1; s < bits.len(); s++) if (bits[s] != bits[s-1]) boundaries.push_back(s);
+  endfunction
+
+  // Voltage of a state boundary at offset 0, in DAC steps
+  function automatic int boundary_steps(bit qlc, int b);
+    return qlc ? 40 * (b - 1) : 80 * (b - 1);
+  endfunction
+
+  // Threshold voltage of a cell after retention, in eighths of a step
+  function automatic int drifted_vt(ndb_wordline wl, int n, real retention);
+    real top_state = wl.qlc ? 15.0 : 7.0;
+    int  s = wl.state[n];
+    return wl.vt[n] + int'($floor(-retention * real'(s) * VT_SCALE / top_state + 0.5));
+  endfunction
+
+  // Read thresholds of a page at their offsets, in eighths of a step
+  function automatic void page_edges(bit qlc, int page, int offsets[4], output int edges[$]);
+    int boundaries[$];
+    bit_boundaries(qlc, page, boundaries);
+    edges.delete();
+    foreach (boundaries[k])
+    edges.push_back((boundary_steps(qlc, boundaries[k]) + offsets[k]) * VT_SCALE);
+  endfunction
+
   // Ones count and raw bit errors of a hard read, computed from the programmed
   // states and the drift of the profile without the NAND model's read
   function automatic void expected_read(ndb_wordline wl, int page, int offsets[4], real retention,
                                         output int unsigned ones, output int unsigned errors);
+    string bits = cell_bits(wl.qlc, page);
+    int boundaries[$];
     int edges[$];
     ones   = 0;
     errors = 0;
-    for (int k = 0; k < page_thresholds[page]; k++)
-    edges.push_back((flash.threshold[page_boundaries[page][k]] + offsets[k]) * VT_SCALE);
+    bit_boundaries(wl.qlc, page, boundaries);
+    page_edges(wl.qlc, page, offsets, edges);
     for (int n = 0; n < CW_BITS; n++) begin
       int s = wl.state[n];
-      int v = wl.vt[n] + int'($floor(-retention * real'(s) * VT_SCALE / 7.0 + 0.5));
+      int v = drifted_vt(wl, n, retention);
       int region = 0;
       int read_state;
       bit read_bit;
       foreach (edges[k]) if (v >= edges[k]) region++;
-      read_state = (region == 0) ? 0 : page_boundaries[page][region-1];
-      read_bit   = page_bits[page][read_state] == "1";
+      read_state = (region == 0) ? 0 : boundaries[region-1];
+      read_bit   = bits[read_state] == "1";
       ones += read_bit;
-      errors += read_bit != (page_bits[page][s] == "1");
+      errors += read_bit != (bits[s] == "1");
+    end
+  endfunction
+
+  // Planes of a read computed from the cells: each soft bit is 0 inside its
+  // window around the nearest read threshold, windows in eighths of a step
+  function automatic void expected_planes(ndb_wordline wl, int page, int offsets[4], real retention,
+                                          int sense_count, ref plane_t planes[MAX_PLANES]);
+    int edges  [$];
+    int windows[3];
+    if (sense_count == 4) windows = wl.qlc ? '{26, 56, 102} : '{51, 112, 205};
+    else windows = wl.qlc ? '{32, 64, 0} : '{64, 128, 0};
+    page_edges(wl.qlc, page, offsets, edges);
+    for (int n = 0; n < CW_BITS; n++) begin
+      int v = drifted_vt(wl, n, retention);
+      int region = 0;
+      int nearest = 32'h7FFF_FFFF;
+      foreach (edges[k]) begin
+        int distance = (v >= edges[k]) ? v - edges[k] : edges[k] - v;
+        if (v >= edges[k]) region++;
+        if (distance < nearest) nearest = distance;
+      end
+      planes[0][n/Z][n%Z] = (region % 2) == 0;
+      for (int l = 1; l < MAX_PLANES; l++)
+      planes[l][n/Z][n%Z] = (l < sense_count) ? (nearest > windows[l-1]) : 1'b0;
     end
   endfunction
 
@@ -282,6 +351,49 @@ module tb_models;
 
   function automatic real rate(int unsigned errors);
     return real'(errors) / real'(CW_BITS);
+  endfunction
+
+  // Gaussian distribution function, with erfc as Abramowitz and Stegun 7.1.26
+  function automatic real gauss_cdf(real x);
+    real z = ((x < 0.0) ? -x : x) / $sqrt(2.0);
+    real t = 1.0 / (1.0 + 0.3275911 * z);
+    real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 +
+        t * (-1.453152027 + t * 1.061405429))));
+    real tail = 0.5 * poly * $exp(-z * z);
+    return (x < 0.0) ? tail : 1.0 - tail;
+  endfunction
+
+  // Raw bit error rate of a QLC page from the state distributions, all
+  // states equally likely
+  function automatic real analytic_rate(int page, offsets_t offsets, real sigma, real erased_sigma,
+                                        real retention);
+    string bits = qlc_page_bits[page];
+    int boundaries[$];
+    real edges[$];
+    real wrong = 0.0;
+    bit_boundaries(1, page, boundaries);
+    foreach (boundaries[k]) edges.push_back(real'(boundary_steps(1, boundaries[k]) + offsets[k]));
+    for (int s = 0; s < 16; s++) begin
+      real centre = ((s == 0) ? -60.0 : 40.0 * s - 20.0) - retention * s / 15.0;
+      real spread = (s == 0) ? erased_sigma : sigma;
+      for (int region = 0; region <= edges.size(); region++) begin
+        real low = (region == 0) ? 0.0 : gauss_cdf((edges[region-1] - centre) / spread);
+        real high = (region == edges.size()) ? 1.0 : gauss_cdf((edges[region] - centre) / spread);
+        bit  read_bit = (region % 2) == 0;
+        if (read_bit != (bits[s] == "1")) wrong += high - low;
+      end
+    end
+    return wrong / 16.0;
+  endfunction
+
+  // Reset retry entry e of a QLC page: 2 r b / 15 on a threshold at boundary b
+  function automatic offsets_t qlc_reset_entry(int page, int e);
+    int r = (e % 2 == 1) ? -4 * ((e + 1) / 2) : 4 * (e / 2);
+    offsets_t entry = flash.uniform(0);
+    int boundaries[$];
+    bit_boundaries(1, page, boundaries);
+    foreach (boundaries[k]) entry[k] = int'($floor(2.0 * r * boundaries[k] / 15.0 + 0.5));
+    return entry;
   endfunction
 
   // Reads with one offset per read threshold
@@ -391,6 +503,498 @@ module tb_models;
                  rate(drift_errors));
       end
     end
+  endtask
+
+  // Retention and sigma of the QLC figures, and the analytic raw bit error
+  // rates of QLC pages there, each with the unit of its last digit: the best
+  // offset applied to every threshold, and reset entry 9
+  localparam real QLC_RETENTION = 44.0;
+  localparam real QLC_SIGMA = 6.0;
+  localparam real QLC_UNIFORM_RATE[4] = '{0.0111, 0.0331, 0.0336, 0.0549};
+  localparam real QLC_UNIFORM_UNIT = 0.0001;
+  localparam real QLC_ENTRY9_RATE[4] = '{0.00047, 0.00058, 0.00070, 0.00054};
+  localparam real QLC_ENTRY9_UNIT = 0.00001;
+
+  // Deviations of a sampled error count that the checks allow
+  localparam real SAMPLE_DEVIATIONS = 4.0;
+
+  // A cell's state follows its data and its noise is its own, so the raw
+  // errors of a page are binomial over the codeword's cells at the analytic
+  // rate. Four deviations leave a correct model about one failure in 16,000
+  // checks: about ±81 errors around 412 at 0.0111, and ±17 around 17 at 0.00047.
+  function automatic bit count_fits(int unsigned count, real expected_rate, output real low,
+                                    output real high);
+    real expected = expected_rate * CW_BITS;
+    real spread = SAMPLE_DEVIATIONS * $sqrt(expected * (1.0 - expected_rate));
+    low  = expected - spread;
+    high = expected + spread;
+    return real'(count) >= low && real'(count) <= high;
+  endfunction
+
+  function automatic real distance(real a, real b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  function automatic string offsets_text(offsets_t offsets);
+    return $sformatf("%0d %0d %0d %0d", offsets[0], offsets[1], offsets[2], offsets[3]);
+  endfunction
+
+  function automatic bit same_planes(const ref plane_t a[MAX_PLANES],
+                                     const ref plane_t b[MAX_PLANES]);
+    for (int l = 0; l < MAX_PLANES; l++)
+    for (int w = 0; w < COLUMNS; w++) if (a[l][w] != b[l][w]) return 0;
+    return 1;
+  endfunction
+
+  // NAND model errors raised since the last call, expected or not
+  function automatic int unsigned take_flash_errors(int unsigned expected, string step);
+    int unsigned count = flash.errors.size();
+    foreach (flash.errors[k]) $display("  NAND model: %s", flash.errors[k]);
+    flash.errors.delete();
+    if (count != expected)
+      fail($sformatf("%s raised %0d NAND model errors, expected %0d", step, count, expected));
+    return count;
+  endfunction
+
+  // Page bits, thresholds and Gray property of both cell codes
+  task automatic check_cell_codes();
+    $display("checking the TLC and QLC cell codes");
+    for (int c = 0; c < 2; c++) begin
+      bit qlc = c[0];
+      int states = qlc ? 16 : 8;
+      int pages = qlc ? 4 : 3;
+      for (int page = 0; page < 4; page++) begin
+        int boundaries[$];
+        int ones = 0;
+        if (page == pages) begin
+          if (flash.thresholds_of_cell(qlc, page) != 0)
+            fail($sformatf("TLC page type 3 has %0d thresholds", flash.thresholds_of_cell(qlc, page)
+                 ));
+          continue;
+        end
+        bit_boundaries(qlc, page, boundaries);
+        if (flash.thresholds_of_cell(qlc, page) != boundaries.size())
+          fail($sformatf(
+               "%s page type %0d has %0d thresholds in the model, %0d in the page table",
+               flash.cell_name(
+                   qlc
+               ),
+               page,
+               flash.thresholds_of_cell(
+                   qlc, page
+               ),
+               boundaries.size()
+               ));
+        foreach (boundaries[k])
+        if (flash.boundary_of_cell(qlc, page, k) != boundaries[k])
+          fail($sformatf(
+               "%s page type %0d threshold %0d at boundary %0d, expected %0d",
+               flash.cell_name(
+                   qlc
+               ),
+               page,
+               k,
+               flash.boundary_of_cell(
+                   qlc, page, k
+               ),
+               boundaries[k]
+               ));
+        for (int s = 0; s < states; s++) begin
+          bit want = cell_bits(qlc, page) [s] == "1";
+          ones += want;
+          if (flash.page_bit_of_cell(qlc, s, page) != want)
+            fail($sformatf(
+                 "%s state %0d reads %0d on page type %0d",
+                 flash.cell_name(
+                     qlc
+                 ),
+                 s,
+                 flash.page_bit_of_cell(
+                     qlc, s, page
+                 ),
+                 page
+                 ));
+        end
+        if (ones != states / 2)
+          fail($sformatf("%s page type %0d is 1 in %0d states", flash.cell_name(qlc), page, ones));
+        if (cell_bits(qlc, page) [0] != "1")
+          fail($sformatf("%s page type %0d reads 0 when erased", flash.cell_name(qlc), page));
+      end
+
+      // Neighbouring states differ on one page, and the codes name each state once
+      for (int s = 0; s < states; s++) begin
+        bit [3:0] bits = flash.bits_of_state[c][s];
+        if (flash.state_of_bits[c][bits] != s)
+          fail($sformatf(
+               "%s state %0d has bits %b, which name state %0d",
+               flash.cell_name(
+                   qlc
+               ),
+               s,
+               bits,
+               flash.state_of_bits[c][bits]
+               ));
+        if (s > 0 && $countones(bits ^ flash.bits_of_state[c][s-1]) != 1)
+          fail($sformatf(
+               "%s states %0d and %0d differ on %0d pages",
+               flash.cell_name(
+                   qlc
+               ),
+               s - 1,
+               s,
+               $countones(
+                   bits ^ flash.bits_of_state[c][s-1]
+               )
+               ));
+      end
+    end
+    for (int bits = 0; bits < 8; bits++)
+      if (flash.state_of_bits[0][bits] != tlc_state_of_bits[bits])
+        fail($sformatf(
+             "TLC bits %03b name state %0d, the TLC tests' code has %0d",
+             bits,
+             flash.state_of_bits[0][bits],
+             tlc_state_of_bits[bits]
+             ));
+    for (int page = 0; page < 3; page++) begin
+      if (flash.thresholds_of(page) != page_thresholds[page])
+        fail($sformatf("thresholds_of(%0d) is %0d", page, flash.thresholds_of(page)));
+      for (int k = 0; k < page_thresholds[page]; k++)
+      if (flash.boundary_of(page, k) != page_boundaries[page][k])
+        fail($sformatf("boundary_of(%0d, %0d) is %0d", page, k, flash.boundary_of(page, k)));
+    end
+  endtask
+
+  // Programming, reads and errors of QLC dies
+  task automatic check_qlc(const ref payload_t pages[3]);
+    payload_t qlc_pages[4];
+    bit [31:0] words[PAYLOAD_BYTES/4];
+    bit [23:0] row = 24'h000900;
+    plane_t planes[MAX_PLANES];
+    plane_t want[MAX_PLANES];
+    ndb_wordline wl;
+    ndb_channel_model chan;
+    for (int t = 0; t < 3; t++) qlc_pages[t] = pages[t];
+    rng.fill_words(words);
+    payload_fill(words, qlc_pages[3], {rng.u32(), rng.u32()}, 16'(rng.u32()));
+
+    check_cell_codes();
+
+    // Cell type at write time
+    $display("checking the cell type of QLC writes");
+    flash.profile[9] = new(0.0, 0.0, 0.0);
+    flash.profile[9].erased_sigma = 0.0;
+    flash.write_page4(9, row, 0, qlc_pages[0], qlc_pages[1], qlc_pages[2], qlc_pages[3]);
+    void'(take_flash_errors(1, "write_page4 on a TLC die"));
+    if (flash.has_line(9, row, 0)) fail("write_page4 on a TLC die wrote a line");
+    flash.profile[9].qlc = 1;
+    flash.write_page4(9, row, 0, qlc_pages[0], qlc_pages[1], qlc_pages[2], qlc_pages[3]);
+    void'(take_flash_errors(0, "write_page4 on a QLC die"));
+    wl = flash.line(9, row, 0);
+    if (wl == null || !wl.qlc || wl.pages() != 4) fail("write_page4 left no QLC line");
+    flash.write_page(9, row, 0, pages[0], pages[1], pages[2]);
+    void'(take_flash_errors(1, "write_page on a QLC die"));
+    if (flash.line(9, row, 0) != wl) fail("write_page on a QLC die replaced the line");
+    if (wl == null) return;
+    foreach (qlc_pages[t])
+      if (wl.payload[t] != qlc_pages[t]) fail($sformatf("QLC payload %0d differs", t));
+
+    // A noiseless QLC die reads every page exactly
+    $display("checking noiseless QLC reads");
+    for (int page = 0; page < 4; page++) begin
+      int offsets[3] = '{0, -12, 12};
+      plane_t expect_cw;
+      payload_encode(qlc_pages[page], expect_cw);
+      foreach (offsets[k]) begin
+        void'(flash.read(9, row, 0, page, flash.uniform(offsets[k]), 4, planes));
+        for (int w = 0; w < COLUMNS; w++) begin
+          if (planes[0][w] != expect_cw[w]) begin
+            fail($sformatf("QLC page %0d offset %0d column %0d differs", page, offsets[k], w));
+            break;
+          end
+        end
+        if (offsets[k] == 0 && plane_ones(planes[3]) != CW_BITS)
+          fail($sformatf("a noiseless QLC cell of page %0d fell inside a four-level window", page));
+        void'(flash.read(9, row, 0, page, flash.uniform(offsets[k]), 3, planes));
+        if (offsets[k] == 0 && plane_ones(planes[2]) != CW_BITS)
+          fail($sformatf("a noiseless QLC cell of page %0d fell inside the delta2 window", page));
+      end
+      if (flash.hard_errors(9, row, 0, page, expect_cw) != 0)
+        fail($sformatf("hard errors of QLC page %0d against its own codeword", page));
+    end
+
+    // Reads of a line keep its cell type when the profile changes
+    flash.profile[9].qlc = 0;
+    if (!flash.read(9, row, 0, 3, flash.uniform(0), 1, planes))
+      fail("a QLC line stopped reading page type 3 when its die's profile turned TLC");
+    else if (flash.hard_errors(9, row, 0, 3, planes[0]) != 0)
+      fail("a QLC line read as TLC after its die's profile turned TLC");
+    void'(take_flash_errors(0, "a QLC line read under a TLC profile"));
+    flash.profile[9].qlc = 1;
+
+    // Page type 3 of a TLC line
+    if (flash.read(7, 24'h000700, 0, 3, flash.uniform(0), 1, planes))
+      fail("a TLC line returned page type 3");
+    void'(flash.hard_errors(7, 24'h000700, 0, 3, planes[0]));
+    void'(take_flash_errors(1, "hard errors of page type 3 of a TLC line"));
+
+    // Ones count and planes of a fresh noisy die, against the cells
+    $display("checking a fresh QLC die");
+    flash.profile[10] = new();
+    flash.profile[10].qlc = 1;
+    flash.write_page4(10, row, 0, qlc_pages[0], qlc_pages[1], qlc_pages[2], qlc_pages[3]);
+    wl = flash.line(10, row, 0);
+    for (int page = 0; page < 4; page++) begin
+      int unsigned ones;
+      int unsigned errors_seen = model_read(wl, page, flash.uniform(0), 0.0, ones);
+      real half = real'(CW_BITS) / 2.0;
+      real spread = 5.0 * $sqrt(real'(CW_BITS)) / 2.0;
+
+      // Random data gives each bit 1 at one half, so the ones count is binomial
+      $display("  page %0d at offset 0: %0d ones, %0d errors", page, ones, errors_seen);
+      if (real'(ones) < half - spread || real'(ones) > half + spread)
+        fail($sformatf(
+             "QLC page %0d reads %0d ones at offset 0, not within %0.0f of %0.0f",
+             page,
+             ones,
+             spread,
+             half
+             ));
+      for (int sense = 1; sense <= 4; sense++) begin
+        offsets_t offsets;
+        foreach (offsets[k]) offsets[k] = rng.range(-6, 6);
+        void'(flash.read(10, row, 0, page, offsets, sense, planes));
+        expected_planes(wl, page, offsets, 0.0, sense, want);
+        if (!same_planes(planes, want))
+          fail($sformatf(
+               "QLC page %0d sense count %0d offsets %0d %0d %0d %0d: planes differ",
+               page,
+               sense,
+               offsets[0],
+               offsets[1],
+               offsets[2],
+               offsets[3]
+               ));
+      end
+    end
+
+    // Erased QLC lines with strays on each page type
+    $display("checking erased QLC pages");
+    for (int page = 0; page < 4; page++) begin
+      bit [23:0] erased_row = 24'(row + 16 + page);
+      int stray = 40 + page;
+      flash.erase(9, erased_row, 0, page, stray);
+      wl = flash.line(9, erased_row, 0);
+      if (wl == null || !wl.qlc || !wl.erased) begin
+        fail($sformatf("erase with strays on page type %0d left no erased QLC line", page));
+        continue;
+      end
+      void'(flash.read(9, erased_row, 0, page, flash.uniform(rng.range(-12, 12)), 1, planes));
+      if (CW_BITS - plane_ones(planes[0]) != stray)
+        fail($sformatf(
+             "erased QLC page %0d reads %0d zeros, %0d strays placed",
+             page,
+             CW_BITS - plane_ones(
+                 planes[0]
+             ),
+             stray
+             ));
+      for (int k = 0; k < PAYLOAD_BYTES; k++)
+      if (wl.payload[3][k] != 8'hFF) begin
+        fail("an erased QLC line holds a top payload other than all ones");
+        break;
+      end
+    end
+    void'(take_flash_errors(0, "erase of QLC lines"));
+
+    // QLC stripe: every page type of the members XORs to zero
+    $display("checking a QLC stripe");
+    begin
+      payload_t data[16][4];
+      payload_t sum;
+      bit [15:0] dies = 16'hF000;
+      bit [23:0] stripe_row = 24'h000A00;
+      for (int d = 12; d < 15; d++) begin
+        flash.profile[d] = new();
+        flash.profile[d].qlc = 1;
+        for (int t = 0; t < 4; t++)
+        for (int k = 0; k < PAYLOAD_BYTES; k++) data[d][t][k] = 8'(rng.u32());
+      end
+      flash.profile[15] = new();
+      flash.profile[15].qlc = 1;
+      flash.write_stripe4(dies, 15, stripe_row, 1, data);
+      void'(take_flash_errors(0, "a QLC stripe"));
+      for (int t = 0; t < 4; t++) begin
+        flash.stripe_xor(dies, stripe_row, 1, t, sum);
+        foreach (sum[k])
+        if (sum[k] != 0) begin
+          fail($sformatf("QLC stripe page type %0d does not XOR to zero", t));
+          break;
+        end
+        for (int d = 12; d < 15; d++) begin
+          ndb_wordline member = flash.line(4'(d), stripe_row, 1);
+          if (member.payload[t] != data[d][t])
+            fail($sformatf("QLC stripe member %0d page type %0d differs", d, t));
+        end
+      end
+
+      // A scrambled member spreads over all 16 states and keeps its payload
+      flash.scramble(12, stripe_row, 1);
+      wl = flash.line(12, stripe_row, 1);
+      begin
+        int unsigned seen[16] = '{default: 0};
+        int distinct = 0;
+        for (int n = 0; n < CW_BITS; n++) begin
+          if (wl.state[n] < 0 || wl.state[n] > 15) begin
+            fail($sformatf("scrambled QLC cell in state %0d", wl.state[n]));
+            break;
+          end
+          seen[wl.state[n]]++;
+        end
+        foreach (seen[s]) distinct += seen[s] != 0;
+        if (distinct != 16) fail($sformatf("a scrambled QLC line uses %0d states", distinct));
+        if (wl.payload[3] != data[12][3]) fail("scramble changed a QLC payload");
+      end
+    end
+
+    // Raw bit error rates under retention against the analytic rates
+    $display("checking QLC raw bit error rates at sigma %0.1f retention %0.1f", QLC_SIGMA,
+             QLC_RETENTION);
+    flash.profile[11] = new(QLC_SIGMA, QLC_RETENTION, 0.0);
+    flash.profile[11].qlc = 1;
+    flash.write_page4(11, row, 0, qlc_pages[0], qlc_pages[1], qlc_pages[2], qlc_pages[3]);
+    wl = flash.line(11, row, 0);
+    for (int page = 0; page < 4; page++) begin
+      offsets_t entry = qlc_reset_entry(page, 9);
+      real entry_rate = analytic_rate(page, entry, QLC_SIGMA, 4.0, QLC_RETENTION);
+      real uniform_rate = 1.0;
+      int uniform_offset = 0;
+      int best_offset;
+      int unsigned fewest;
+      int unsigned entry_errors;
+      int unsigned ones;
+      real low;
+      real high;
+
+      // Analytic figures, from the state distributions alone
+      for (int offset = -128; offset <= 127; offset++) begin
+        real value = analytic_rate(page, flash.uniform(offset), QLC_SIGMA, 4.0, QLC_RETENTION);
+        if (value < uniform_rate) begin
+          uniform_rate   = value;
+          uniform_offset = offset;
+        end
+      end
+      $display("  page %0d analytic: best uniform offset %0d at %0.5f, entry 9 %s at %0.5f", page,
+               uniform_offset, uniform_rate, offsets_text(entry), entry_rate);
+      if (distance(uniform_rate, QLC_UNIFORM_RATE[page]) > 0.6 * QLC_UNIFORM_UNIT)
+        fail($sformatf(
+             "page %0d analytic best uniform rate %0.5f, listed as %0.4f",
+             page,
+             uniform_rate,
+             QLC_UNIFORM_RATE[page]
+             ));
+      if (distance(entry_rate, QLC_ENTRY9_RATE[page]) > 0.6 * QLC_ENTRY9_UNIT)
+        fail($sformatf(
+             "page %0d analytic entry 9 rate %0.6f, listed as %0.5f",
+             page,
+             entry_rate,
+             QLC_ENTRY9_RATE[page]
+             ));
+
+      // Sampled by the model's reads, each checked against the cells
+      fewest = best_uniform(wl, page, QLC_RETENTION, best_offset);
+      entry_errors = model_read(wl, page, entry, QLC_RETENTION, ones);
+      $display(
+          "  page %0d model: best uniform offset %0d, %0d errors at %0.5f; entry 9, %0d at %0.5f",
+          page, best_offset, fewest, rate(fewest), entry_errors, rate(entry_errors));
+      if (!count_fits(fewest, uniform_rate, low, high))
+        fail($sformatf(
+             "page %0d best uniform offset gave %0d errors, expected %0.0f to %0.0f",
+             page,
+             fewest,
+             low,
+             high
+             ));
+      if (!count_fits(entry_errors, entry_rate, low, high))
+        fail($sformatf(
+             "page %0d entry 9 gave %0d errors, expected %0.0f to %0.0f",
+             page,
+             entry_errors,
+             low,
+             high
+             ));
+      for (int sense = 2; sense <= 4; sense++) begin
+        void'(flash.read(11, row, 0, page, entry, sense, planes));
+        expected_planes(wl, page, entry, QLC_RETENTION, sense, want);
+        if (!same_planes(planes, want))
+          fail($sformatf(
+               "QLC page %0d sense count %0d at entry 9 under retention: planes differ", page, sense
+               ));
+      end
+    end
+
+    // Channel model: cell type, page kind and offsets of requests
+    $display("checking the channel model's QLC request checks");
+    chan = new(null, flash, seed);
+    begin
+      // Die, row, cell type, page type, offsets of thresholds 0 to 3, and
+      // whether the channel model must refuse the request
+      int cases[9][9] = '{
+          '{11, 'h900, 1, 3, -5, -21, -37, 0, 0},
+          '{11, 'h900, 1, 3, -5, -21, -37, 2, 1},
+          '{11, 'h900, 1, 0, -3, -11, -16, -29, 0},
+          '{11, 'h900, 0, 0, -3, 0, 0, 0, 1},
+          '{11, 'h900, 1, 1, 0, 0, 0, 0, 0},
+          '{7, 'h700, 1, 2, 4, 4, 4, 4, 1},
+          '{7, 'h700, 0, 3, 0, 0, 0, 0, 1},
+          '{7, 'h700, 0, 0, 4, 1, 0, 0, 1},
+          '{7, 'h700, 0, 2, 4, 4, 4, 4, 0}
+      };
+      foreach (cases[c]) begin
+        ndb_read_req req = new();
+        int unsigned errors_before = chan.errors.size();
+        bit refused;
+        req.tag = 8'(c);
+        req.die = 4'(cases[c][0]);
+        req.row = 24'(cases[c][1]);
+        req.cw_index = 0;
+        req.qlc = cases[c][2] != 0;
+        req.page_type = 2'(cases[c][3]);
+        foreach (req.offsets[k]) req.offsets[k] = byte'(cases[c][4+k]);
+        req.sense_count = 1;
+        chan.check_cell_fields(req);
+        refused = chan.errors.size() != errors_before;
+        $display("  die %0d %s page type %0d offsets %0d %0d %0d %0d: %s", req.die,
+                 flash.cell_name(req.qlc), req.page_type, cases[c][4], cases[c][5], cases[c][6],
+                 cases[c][7], refused ? chan.errors[$] : "accepted");
+        if (refused != (cases[c][8] != 0))
+          fail($sformatf("channel model %s request case %0d", refused ? "refused" : "accepted", c));
+      end
+
+      // A round reads with all four offsets of its request
+      for (int page = 0; page < 4; page++) begin
+        ndb_read_req req = new();
+        offsets_t entry = qlc_reset_entry(page, 9);
+        int unsigned errors_before = chan.errors.size();
+        req.tag = 8'(16 + page);
+        req.die = 11;
+        req.row = row;
+        req.cw_index = 0;
+        req.qlc = 1;
+        req.page_type = 2'(page);
+        foreach (req.offsets[k]) req.offsets[k] = byte'(entry[k]);
+        req.sense_count = 4;
+        req.time_sent   = 0;
+        chan.start_round(req, 1);
+        expected_planes(flash.line(11, row, 0), page, entry, QLC_RETENTION, 4, want);
+        if (!same_planes(chan.rounds[$].log.planes, want))
+          fail($sformatf(
+               "channel round of QLC page %0d read other planes than its offsets give", page));
+        if (chan.errors.size() != errors_before)
+          fail($sformatf("channel round of QLC page %0d: %s", page, chan.errors[$]));
+      end
+    end
+    void'(take_flash_errors(0, "the QLC checks"));
   endtask
 
   task automatic run_all();
@@ -621,6 +1225,8 @@ module tb_models;
 
     // Per-threshold reads of an upper page under retention
     check_threshold_offsets(pages);
+
+    check_qlc(pages);
 
     if ($test$plusargs("ladder4")) calibrate4(pages, lba);
     if ($test$plusargs("thresholds")) scan_threshold_offsets(pages);
