@@ -183,6 +183,7 @@ package ndb_apb_fw_pkg;
     function void sampled(bit [15:0] addr, bit [31:0] data, longint ready_edge);
       last_write_edge = ready_edge;
       if (addr == R_ROUND_TIMEOUT && chan != null) chan.timeout_written(data, ready_edge);
+      if (addr == R_CELL_TYPE) regs.cell_sampled(ready_edge);
       if (addr != R_ERASED_THRESHOLD) return;
       regs.threshold_sampled(ready_edge);
 
@@ -263,13 +264,32 @@ package ndb_apb_fw_pkg;
       ndb_ref_model::offsets_of(value, offsets);
     endtask
 
-    // Write one LLR shadow table, entries by bin
+    // Set the cell type of every die, bit d for die d, 1 for QLC
+    task set_cell_type(bit [15:0] cells);
+      write(R_CELL_TYPE, 32'(cells));
+    endtask
+
+    // Write one short LLR shadow table of the mirror's numbering, TLC or QLC, entries by bin
     task write_llr_table(int unsigned table_index, int entries[8]);
       for (int half = 0; half < 2; half++) begin
         bit [31:0] value = 0;
         for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(entries[4*half+k]);
-        write(R_LLR_TABLE + 16'(8 * table_index + 4 * half), value);
+        write(regs.table_addr(table_index, 4 * half), value);
       end
+    endtask
+
+    // Write any shadow table of the mirror's numbering, 8 or 16 entries by bin
+    task write_table(int unsigned table_index, int entries[WIDE_ENTRIES]);
+      for (int first = 0; first < int'(regs.entries_of(table_index)); first += 4) begin
+        bit [31:0] value = 0;
+        for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(entries[first+k]);
+        write(regs.table_addr(table_index, first), value);
+      end
+    endtask
+
+    // Commit any table of the mirror's numbering
+    task commit_table(int unsigned table_index);
+      write(R_LLR_COMMIT, regs.commit_value(table_index));
     endtask
 
     // Write one wide LLR shadow table of die x 3 + page type, entries by bin

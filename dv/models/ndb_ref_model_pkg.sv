@@ -24,12 +24,18 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_IRQ_STATUS = 16'h040;
   localparam bit [15:0] R_IRQ_ENABLE = 16'h044;
   localparam bit [15:0] R_CNT_CLEAR = 16'h048;
+  localparam bit [15:0] R_CELL_TYPE = 16'h04C;
   localparam bit [15:0] R_COUNTERS = 16'h100;
   localparam bit [15:0] R_DECODES0 = 16'h140;
   localparam bit [15:0] R_RETRY_TABLE = 16'h400;
   localparam bit [15:0] R_LLR_TABLE = 16'h800;
   localparam bit [15:0] R_LLR_TABLE4 = 16'h2000;
   localparam bit [15:0] R_ESC_RING = 16'h1000;
+  localparam bit [15:0] R_QLC_LLR_TABLE = 16'h3000;
+  localparam bit [15:0] R_QLC_LLR_TABLE4 = 16'h3800;
+
+  // Escalation reason of page type 3 on a die sampled as TLC
+  localparam int unsigned ESC_PAGE_TYPE = 6;
 
   // Counter order from 0x100
   typedef enum int {
@@ -65,7 +71,9 @@ package ndb_ref_model_pkg;
   localparam int unsigned REFIT_MIN_COUNT = 1024;
   localparam int REFIT_SCALE = 284;
   localparam int unsigned RETRY_ENTRIES = 16;
-  localparam int unsigned PAGE_KINDS = 3;
+  localparam int unsigned PAGE_KINDS = 7;
+  localparam int unsigned TLC_PAGE_KINDS = 3;
+  localparam int unsigned QLC_PAGE_TYPES = 4;
   localparam bit [15:0] RETRY_KIND_BYTES = 16'h40;
 
   // LLR tables: short ones for sense counts 1 to 3, wide ones for sense count 4
@@ -75,6 +83,13 @@ package ndb_ref_model_pkg;
   localparam int unsigned WIDE_TABLE_BYTES = 16;
   localparam int unsigned WIDE_SENSE = 4;
   localparam int unsigned COMMIT_WIDE_BIT = 8;
+  localparam int unsigned COMMIT_QLC_BIT = 9;
+
+  // Tables of one die: TLC short and wide, QLC short and wide
+  localparam int unsigned TLC_SHORT_PER_DIE = 9;
+  localparam int unsigned TLC_WIDE_PER_DIE = 3;
+  localparam int unsigned QLC_SHORT_PER_DIE = 12;
+  localparam int unsigned QLC_WIDE_PER_DIE = 4;
 
   // ERASED_THRESHOLD writes that the register mirror remembers
   localparam int unsigned THRESHOLD_HISTORY = 16;
@@ -121,11 +136,12 @@ package ndb_ref_model_pkg;
     bit          [31:0] cpl_head;
     bit          [31:0] esc_head;
     bit          [31:0] irq_enable;
+    bit          [15:0] cell_type;
     // Retry entries as they read back, and the word each last write replaced
     bit          [31:0] retry_table      [PAGE_KINDS][RETRY_ENTRIES];
     bit          [31:0] retry_before     [PAGE_KINDS][RETRY_ENTRIES];
     longint             retry_time       [PAGE_KINDS][RETRY_ENTRIES];
-    // Short tables 0 to NUM_DIES x 9 - 1, then the wide tables
+    // TLC short tables from 0, then TLC wide, QLC short and QLC wide tables
     int                 llr_shadow       [ ] [WIDE_ENTRIES];
     int                 llr_active       [ ] [WIDE_ENTRIES];
     int                 llr_previous     [ ] [WIDE_ENTRIES];
@@ -145,6 +161,10 @@ package ndb_ref_model_pkg;
     bit          [31:0] threshold_before [$];
     longint             threshold_edge   [$];
 
+    // CELL_TYPE writes in the same form
+    bit          [15:0] cell_before      [$];
+    longint             cell_edge        [$];
+
     function new(int unsigned cores, int unsigned jobs, int unsigned dies,
                  int unsigned esc_entries);
       num_cores = cores;
@@ -163,12 +183,37 @@ package ndb_ref_model_pkg;
       reset();
     endfunction
 
+    // TLC short tables, the first table set
     function int unsigned short_count();
-      return num_dies * 9;
+      return num_dies * TLC_SHORT_PER_DIE;
+    endfunction
+
+    function int unsigned tlc_count();
+      return num_dies * (TLC_SHORT_PER_DIE + TLC_WIDE_PER_DIE);
+    endfunction
+
+    function int unsigned qlc_short_count();
+      return num_dies * QLC_SHORT_PER_DIE;
     endfunction
 
     function int unsigned table_count();
-      return num_dies * 12;
+      return tlc_count() + num_dies * (QLC_SHORT_PER_DIE + QLC_WIDE_PER_DIE);
+    endfunction
+
+    function bit is_qlc_table(int unsigned table_id);
+      return table_id >= tlc_count();
+    endfunction
+
+    function bit is_wide(int unsigned table_id);
+      if (is_qlc_table(table_id)) return table_id >= tlc_count() + qlc_short_count();
+      return table_id >= short_count();
+    endfunction
+
+    // Index of a table within its set, as LLR_COMMIT names it
+    function int unsigned set_index(int unsigned table_id);
+      if (!is_qlc_table(table_id)) return is_wide(table_id) ? table_id - short_count() : table_id;
+      return is_wide(table_id) ? table_id - tlc_count() - qlc_short_count() :
+          table_id - tlc_count();
     endfunction
 
     // Reset LLR of a bin for a sense count. A wide entry takes the three-level
@@ -188,13 +233,13 @@ package ndb_ref_model_pkg;
       return hard ? -magnitude : magnitude;
     endfunction
 
-    // Sense count of a table
+    // Sense count of a table; a QLC table has the defaults of its sense count
     function int sense_of(int unsigned table_id);
-      return (table_id >= short_count()) ? WIDE_SENSE : table_id % 3 + 1;
+      return is_wide(table_id) ? WIDE_SENSE : set_index(table_id) % 3 + 1;
     endfunction
 
     function int unsigned entries_of(int unsigned table_id);
-      return (table_id >= short_count()) ? WIDE_ENTRIES : SHORT_ENTRIES;
+      return is_wide(table_id) ? WIDE_ENTRIES : SHORT_ENTRIES;
     endfunction
 
     function void reset();
@@ -212,6 +257,9 @@ package ndb_ref_model_pkg;
       cpl_head = 0;
       esc_head = 0;
       irq_enable = 0;
+      cell_type = 0;
+      cell_before.delete();
+      cell_edge.delete();
       for (int kind = 0; kind < PAGE_KINDS; kind++) begin
         for (int e = 0; e < RETRY_ENTRIES; e++) begin
           retry_table[kind][e]  = retry_reset_word(kind, e);
@@ -241,26 +289,53 @@ package ndb_ref_model_pkg;
       return retry_ctrl[3:0];
     endfunction
 
-    // Bytes of a retry entry that its page kind has: one, two or four thresholds
-    static function bit [31:0] threshold_bytes(int kind);
-      if (kind == 0) return 32'h0000_00FF;
-      if (kind == 1) return 32'h0000_FFFF;
-      return 32'hFFFF_FFFF;
+    // Page kind of a cell type and page type: TLC 0 to 2, QLC 3 to 6
+    static function int kind_of(bit qlc, int page_type);
+      return qlc ? int'(TLC_PAGE_KINDS) + page_type : page_type;
     endfunction
 
-    // Reset entry e: (-1)^e x 4 x ceil(e / 2) on every threshold of the page
+    // State boundary of read threshold k of a page kind, 0 where it has none
+    static function int boundary_of(int kind, int k);
+      int boundaries[PAGE_KINDS][THRESHOLDS] = '{
+          '{4, 0, 0, 0},
+          '{2, 6, 0, 0},
+          '{1, 3, 5, 7},
+          '{1, 4, 6, 11},
+          '{3, 7, 9, 13},
+          '{5, 10, 12, 15},
+          '{2, 8, 14, 0}
+      };
+      if (kind < 0 || kind >= PAGE_KINDS || k < 0 || k >= THRESHOLDS) return 0;
+      return boundaries[kind][k];
+    endfunction
+
+    // Bytes of a retry entry that its page kind has
+    static function bit [31:0] threshold_bytes(int kind);
+      bit [31:0] bytes = 0;
+      for (int k = 0; k < THRESHOLDS; k++) if (boundary_of(kind, k) != 0) bytes[8*k+:8] = 8'hFF;
+      return bytes;
+    endfunction
+
+    // Reset entry e from r = (-1)^e x 4 x ceil(e / 2): r on every TLC
+    // threshold, 2 r b / 15 to the nearest integer on a QLC threshold at
+    // boundary b. The magnitude is rounded, since no value falls halfway.
     static function bit [31:0] retry_reset_word(int kind, int e);
-      int offset = 4 * ((e + 1) / 2);
-      bit [31:0] word;
-      if (e % 2 == 1) offset = -offset;
-      for (int k = 0; k < THRESHOLDS; k++) word[8*k+:8] = 8'(offset);
-      return word & threshold_bytes(kind);
+      int magnitude = 4 * ((e + 1) / 2);
+      bit [31:0] word = 0;
+      for (int k = 0; k < THRESHOLDS; k++) begin
+        int b = boundary_of(kind, k);
+        int offset = (kind < TLC_PAGE_KINDS) ? magnitude : (4 * magnitude * b + 15) / 30;
+        if (e % 2 == 1) offset = -offset;
+        if (b != 0) word[8*k+:8] = 8'(offset);
+      end
+      return word;
     endfunction
 
     // Page kind and entry of a retry table register, or -1 outside the table
     static function int retry_of_addr(bit [15:0] addr, output int entry);
       entry = 0;
-      if (addr < R_RETRY_TABLE || addr >= R_RETRY_TABLE + PAGE_KINDS * RETRY_KIND_BYTES) return -1;
+      if (addr < R_RETRY_TABLE || int'(addr) >= int'(R_RETRY_TABLE) + PAGE_KINDS * RETRY_KIND_BYTES)
+        return -1;
       entry = ((addr - R_RETRY_TABLE) % RETRY_KIND_BYTES) / 4;
       return (addr - R_RETRY_TABLE) / RETRY_KIND_BYTES;
     endfunction
@@ -280,17 +355,29 @@ package ndb_ref_model_pkg;
       return {cpl_base_hi, cpl_base_lo[31:4], 4'h0};
     endfunction
 
-    function int unsigned table_index(int die, int page_type, int sense_count);
+    // Table of a die, page type and sense count, of the cell type given
+    function int unsigned table_index(int die, int page_type, int sense_count, bit qlc = 0);
+      if (qlc && sense_count == WIDE_SENSE)
+        return tlc_count() + qlc_short_count() + die * QLC_PAGE_TYPES + page_type;
+      if (qlc) return tlc_count() + (die * QLC_PAGE_TYPES + page_type) * 3 + sense_count - 1;
       if (sense_count == WIDE_SENSE) return short_count() + die * 3 + page_type;
       return (die * 3 + page_type) * 3 + sense_count - 1;
     endfunction
 
-    // Table and first entry of a table register, or -1 outside both windows.
-    // The windows never overlap, so ambiguous stays clear.
+    // Table and first entry of a table register, or -1 outside the four
+    // windows. The windows never overlap, so ambiguous stays clear.
     function int table_of_addr(bit [15:0] addr, output int first, output bit ambiguous);
-      bit in_short = addr >= R_LLR_TABLE && addr < R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * short_count());
-      bit in_wide = addr >= R_LLR_TABLE4 && addr < R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * 3 * num_dies);
-      ambiguous = in_short && in_wide;
+      int unsigned tlc_wide = num_dies * TLC_WIDE_PER_DIE;
+      int unsigned qlc_wide = num_dies * QLC_WIDE_PER_DIE;
+      bit in_short = addr >= R_LLR_TABLE &&
+          int'(addr) < int'(R_LLR_TABLE) + SHORT_TABLE_BYTES * short_count();
+      bit in_wide = addr >= R_LLR_TABLE4 && addr < R_QLC_LLR_TABLE &&
+          int'(addr) < int'(R_LLR_TABLE4) + WIDE_TABLE_BYTES * tlc_wide;
+      bit in_qlc_short = addr >= R_QLC_LLR_TABLE && addr < R_QLC_LLR_TABLE4 &&
+          int'(addr) < int'(R_QLC_LLR_TABLE) + SHORT_TABLE_BYTES * qlc_short_count();
+      bit in_qlc_wide = addr >= R_QLC_LLR_TABLE4 &&
+          int'(addr) < int'(R_QLC_LLR_TABLE4) + WIDE_TABLE_BYTES * qlc_wide;
+      ambiguous = int'(in_short) + int'(in_wide) + int'(in_qlc_short) + int'(in_qlc_wide) > 1;
       first = 0;
       if (in_short) begin
         first = ((addr - R_LLR_TABLE) % SHORT_TABLE_BYTES) / 4 * 4;
@@ -300,14 +387,33 @@ package ndb_ref_model_pkg;
         first = ((addr - R_LLR_TABLE4) % WIDE_TABLE_BYTES) / 4 * 4;
         return short_count() + (addr - R_LLR_TABLE4) / WIDE_TABLE_BYTES;
       end
+      if (in_qlc_short) begin
+        first = ((addr - R_QLC_LLR_TABLE) % SHORT_TABLE_BYTES) / 4 * 4;
+        return tlc_count() + (addr - R_QLC_LLR_TABLE) / SHORT_TABLE_BYTES;
+      end
+      if (in_qlc_wide) begin
+        first = ((addr - R_QLC_LLR_TABLE4) % WIDE_TABLE_BYTES) / 4 * 4;
+        return tlc_count() + qlc_short_count() + (addr - R_QLC_LLR_TABLE4) / WIDE_TABLE_BYTES;
+      end
       return -1;
     endfunction
 
     // Register address of the entries of a table from first on
     function bit [15:0] table_addr(int unsigned table_id, int first);
-      if (table_id >= short_count())
-        return R_LLR_TABLE4 + 16'(WIDE_TABLE_BYTES * (table_id - short_count()) + first);
-      return R_LLR_TABLE + 16'(SHORT_TABLE_BYTES * table_id + first);
+      int unsigned index = set_index(table_id);
+      bit [15:0] base;
+      int unsigned bytes = is_wide(table_id) ? WIDE_TABLE_BYTES : SHORT_TABLE_BYTES;
+      if (is_qlc_table(table_id)) base = is_wide(table_id) ? R_QLC_LLR_TABLE4 : R_QLC_LLR_TABLE;
+      else base = is_wide(table_id) ? R_LLR_TABLE4 : R_LLR_TABLE;
+      return base + 16'(bytes * index + first);
+    endfunction
+
+    // LLR_COMMIT value that copies a table
+    function bit [31:0] commit_value(int unsigned table_id);
+      bit [31:0] value = 32'(set_index(table_id));
+      value[COMMIT_WIDE_BIT] = is_wide(table_id);
+      value[COMMIT_QLC_BIT]  = is_qlc_table(table_id);
+      return value;
     endfunction
 
     // Short table window below the escalation ring, or the wide table window
@@ -318,7 +424,12 @@ package ndb_ref_model_pkg;
     // Table that an LLR_COMMIT value copies, or -1 when the write is ignored
     function int commit_target(bit [31:0] data);
       int unsigned index = data[7:0];
-      if (data[COMMIT_WIDE_BIT]) return (index < 3 * num_dies) ? int'(short_count() + index) : -1;
+      if (data[COMMIT_QLC_BIT] && data[COMMIT_WIDE_BIT])
+        return (index < num_dies * QLC_WIDE_PER_DIE) ?
+            int'(tlc_count() + qlc_short_count() + index) : -1;
+      if (data[COMMIT_QLC_BIT]) return (index < qlc_short_count()) ? int'(tlc_count() + index) : -1;
+      if (data[COMMIT_WIDE_BIT])
+        return (index < num_dies * TLC_WIDE_PER_DIE) ? int'(short_count() + index) : -1;
       return (index < short_count()) ? int'(index) : -1;
     endfunction
 
@@ -346,14 +457,14 @@ package ndb_ref_model_pkg;
         bit ambiguous;
         return table_of_addr(addr, first, ambiguous) >= 0;
       end
-      if (addr >= R_RETRY_TABLE) return addr < R_RETRY_TABLE + PAGE_KINDS * RETRY_KIND_BYTES;
+      if (addr >= R_RETRY_TABLE) return int'(addr) < int'(R_RETRY_TABLE) + PAGE_KINDS * RETRY_KIND_BYTES;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
       if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
       case (addr)
         R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL: return !write;
         R_CTRL, R_ITER_CAP, R_OFFSETS, R_ERASED_THRESHOLD, R_ROUND_TIMEOUT, R_RETRY_CTRL,
         R_CPL_BASE_LO, R_CPL_BASE_HI, R_CPL_SIZE, R_CPL_HEAD, R_ESC_HEAD, R_LLR_COMMIT,
-        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR:
+        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE:
         return 1;
         default: return 0;
       endcase
@@ -395,6 +506,7 @@ package ndb_ref_model_pkg;
         R_CPL_HEAD: return cpl_head & 32'hFFFF;
         R_ESC_HEAD: return esc_head & 32'h1F;
         R_IRQ_ENABLE: return irq_enable & 32'h7F;
+        R_CELL_TYPE: return 32'(cell_type & die_bits());
         R_LLR_COMMIT, R_CNT_CLEAR: return 0;
         default: begin
           known = 0;
@@ -456,6 +568,15 @@ package ndb_ref_model_pkg;
         R_CPL_HEAD: cpl_head = data & 32'hFFFF;
         R_ESC_HEAD: esc_head = data & 32'h1F;
         R_IRQ_ENABLE: irq_enable = data & 32'h7F;
+        R_CELL_TYPE: begin
+          cell_before.push_back(cell_type);
+          cell_edge.push_back(-1);
+          if (cell_edge.size() > THRESHOLD_HISTORY) begin
+            void'(cell_before.pop_front());
+            void'(cell_edge.pop_front());
+          end
+          cell_type = data[15:0] & die_bits();
+        end
         R_LLR_COMMIT: begin
           int t = commit_target(data);
           if (t >= 0 && !shadow_bad[t]) begin
@@ -499,6 +620,40 @@ package ndb_ref_model_pkg;
     // Deepest soft read of a job accepted now
     function int deepest_read();
       return ctrl[3] ? WIDE_SENSE : 3;
+    endfunction
+
+    // Bits of CELL_TYPE that the build has dies for
+    function bit [15:0] die_bits();
+      return 16'((32'(1) << num_dies) - 1);
+    endfunction
+
+    // Cell type of a die as the mirror holds it now, 1 for QLC
+    function bit cell_of(int die);
+      return cell_type[die];
+    endfunction
+
+    // The oldest CELL_TYPE write without an edge had its PREADY sampled at ready_edge
+    function void cell_sampled(longint ready_edge);
+      foreach (cell_edge[i]) begin
+        if (cell_edge[i] < 0) begin
+          cell_edge[i] = ready_edge;
+          return;
+        end
+      end
+    endfunction
+
+    // Cell type that a job on the die accepted at the edge given samples. A
+    // write whose PREADY edge is not known yet was taken in this very cycle,
+    // since its edge is learned at the falling edge after it, and a job
+    // accepted with it takes the value before it, as does one accepted with
+    // a write whose PREADY is at that edge or later.
+    function bit cell_at_accept(int die, longint accept_edge);
+      bit [15:0] value = cell_type;
+      for (int i = cell_edge.size() - 1; i >= 0; i--) begin
+        if (cell_edge[i] >= 0 && cell_edge[i] < accept_edge) break;
+        value = cell_before[i];
+      end
+      return value[die];
     endfunction
   endclass
 
@@ -560,6 +715,9 @@ package ndb_ref_model_pkg;
   class ndb_job_pred;
     ndb_job              job;
     job_state_e          state;
+
+    // Cell type sampled at acceptance, 1 for QLC, kept for the whole job
+    bit                  qlc;
     int unsigned         rounds_used;
     int unsigned         retry_index;
     int unsigned         reason;
@@ -618,6 +776,7 @@ package ndb_ref_model_pkg;
     string               dropped             [            $];
 
     function new();
+      qlc = 0;
       foreach (tried[e]) tried[e] = (e == 0);
       have_ones = 0;
       last_ones = 0;
@@ -636,6 +795,16 @@ package ndb_ref_model_pkg;
       refit_held = 0;
       first_data_aw = -1;
       path = "";
+    endfunction
+
+    // Page kind of the job: its cell type and page type
+    function int kind();
+      return ndb_reg_mirror::kind_of(qlc, job.page_type);
+    endfunction
+
+    // Page type 3 on a die sampled as TLC: no read, reason 6 at once
+    function bit page_illegal();
+      return !qlc && job.page_type == 3;
     endfunction
 
     // Take over the ladder history of another branch of the same job
@@ -694,9 +863,9 @@ package ndb_ref_model_pkg;
       return errors;
     endfunction
 
-    // Retry table reset words as the register map lists them, by entry then page kind
+    // Retry table reset words as the register map lists them, by entry then TLC page kind
     static function bit [31:0] listed_reset(int kind, int entry);
-      bit [31:0] listed[RETRY_ENTRIES][PAGE_KINDS] = '{
+      bit [31:0] listed[RETRY_ENTRIES][TLC_PAGE_KINDS] = '{
           '{32'h0000_0000, 32'h0000_0000, 32'h0000_0000},
           '{32'h0000_00FC, 32'h0000_FCFC, 32'hFCFC_FCFC},
           '{32'h0000_0004, 32'h0000_0404, 32'h0404_0404},
@@ -717,6 +886,24 @@ package ndb_ref_model_pkg;
       return listed[entry][kind];
     endfunction
 
+    // A few QLC reset words as the register map lists them: kind, entry, word
+    static function void listed_qlc_resets(ref int kinds[$], ref int entries[$],
+                                           ref bit [31:0] words[$]);
+      kinds   = '{3, 3, 4, 4, 5, 5, 6, 6, 6};
+      entries = '{1, 14, 2, 9, 7, 15, 1, 8, 13};
+      words   = '{
+          32'hFAFD_FEFF,
+          32'h2916_0F04,
+          32'h0705_0402,
+          32'hDDE8_EDF8,
+          32'hE0E6_EBF5,
+          32'hC0CD_D5EB,
+          32'h00F9_FCFF,
+          32'h001E_1104,
+          32'h00CC_E2F9
+      };
+    endfunction
+
     // Report a self-check failure and count it
     static function int expect_int(string what, int seen, int want);
       if (seen == want) return 0;
@@ -733,7 +920,7 @@ package ndb_ref_model_pkg;
       bit known;
 
       // Reset words from the rule against the listed table
-      for (int kind = 0; kind < PAGE_KINDS; kind++) begin
+      for (int kind = 0; kind < TLC_PAGE_KINDS; kind++) begin
         for (int e = 0; e < RETRY_ENTRIES; e++) begin
           bit [15:0] addr = ndb_reg_mirror::retry_addr(kind, e);
           if (scratch.read_value(addr, known) != listed_reset(kind, e) || !known) begin
@@ -744,19 +931,88 @@ package ndb_ref_model_pkg;
         end
       end
 
+      begin
+        int kinds[$];
+        int entries[$];
+        bit [31:0] words[$];
+        listed_qlc_resets(kinds, entries, words);
+        foreach (kinds[i]) begin
+          bit [15:0] addr = ndb_reg_mirror::retry_addr(kinds[i], entries[i]);
+          if (scratch.read_value(addr, known) != words[i] || !known) begin
+            $display("ERROR: retry self-check: kind %0d entry %0d resets to %h, listed %h",
+                     kinds[i], entries[i], scratch.read_value(addr, known), words[i]);
+            errors++;
+          end
+        end
+      end
+
       // Register map: bytes of absent thresholds, and the unmapped tail
       void'(scratch.write(16'h0400, 32'hAABB_CCDD, 0));
       void'(scratch.write(16'h0444, 32'hAABB_CCDD, 0));
       void'(scratch.write(16'h04BC, 32'hAABB_CCDD, 0));
+      void'(scratch.write(16'h04C8, 32'hAABB_CCDD, 0));
+      void'(scratch.write(16'h05BC, 32'hAABB_CCDD, 0));
       errors += expect_int("lower entry 0 after a full write", int'(scratch.retry_table[0][0]),
                            32'h0000_00DD);
       errors += expect_int("middle entry 1 after a full write", int'(scratch.retry_table[1][1]),
                            32'h0000_CCDD);
       errors += expect_int("upper entry 15 after a full write", int'(scratch.retry_table[2][15]),
                            32'hAABB_CCDD);
+      errors += expect_int("QLC lower entry 2 after a full write", int'(scratch.retry_table[3][2]),
+                           32'hAABB_CCDD);
+      errors += expect_int("QLC top entry 15 after a full write", int'(scratch.retry_table[6][15]),
+                           32'h00BB_CCDD);
       errors += expect_int("0x4BC mapped", scratch.mapped(16'h04BC, 1), 1);
-      errors += expect_int("0x4C0 mapped", scratch.mapped(16'h04C0, 0), 0);
+      errors += expect_int("0x4C0 mapped", scratch.mapped(16'h04C0, 0), 1);
+      errors += expect_int("0x5BC mapped", scratch.mapped(16'h05BC, 1), 1);
+      errors += expect_int("0x5C0 mapped", scratch.mapped(16'h05C0, 0), 0);
       errors += expect_int("0x7FC mapped", scratch.mapped(16'h07FC, 1), 0);
+
+      // CELL_TYPE: dies of the build only, and the value before a write in its PREADY cycle
+      void'(scratch.write(R_CELL_TYPE, 32'hFFFF_FF05, 100));
+      errors += expect_int("CELL_TYPE after writing FFFFFF05", int'(scratch.read_value(
+                           R_CELL_TYPE, known)), 32'h0000_0005);
+      scratch.cell_sampled(100);
+      void'(scratch.write(R_CELL_TYPE, 32'h0000_0004, 110));
+      errors += expect_int("die 2 accepted before the first PREADY", scratch.cell_at_accept(
+                           2, 100), 0);
+      errors += expect_int("die 2 accepted after the first PREADY", scratch.cell_at_accept(
+                           2, 101), 1);
+      errors += expect_int("die 0 accepted with an unsampled write", scratch.cell_at_accept(
+                           0, 110), 1);
+      scratch.cell_sampled(110);
+      errors += expect_int("die 0 accepted after the second PREADY", scratch.cell_at_accept(
+                           0, 111), 0);
+
+      // Table windows: LLR_TABLE4 ends below 0x3000, QLC windows by index
+      begin
+        int first;
+        bit ambiguous;
+        errors += expect_int("TLC wide table 23 at 0x2170", scratch.table_of_addr(
+                             16'h2170, first, ambiguous), 9 * 8 + 23);
+        errors += expect_int("0x2180 mapped", scratch.mapped(16'h2180, 0), 0);
+        errors += expect_int("0x2FFC mapped", scratch.mapped(16'h2FFC, 1), 0);
+        errors += expect_int("QLC short table 95 at 0x32FC", scratch.table_of_addr(
+                             16'h32FC, first, ambiguous), 12 * 8 + 95);
+        errors += expect_int("0x3300 mapped", scratch.mapped(16'h3300, 0), 0);
+        errors += expect_int("QLC wide table 31 at 0x39FC", scratch.table_of_addr(
+                             16'h39FC, first, ambiguous), 24 * 8 + 31);
+        errors += expect_int("first entry at 0x39FC", first, 12);
+        errors += expect_int("0x3A00 mapped", scratch.mapped(16'h3A00, 0), 0);
+        errors += expect_int("QLC table of die 7 top sense 3", scratch.table_index(7, 3, 3, 1),
+                             12 * 8 + 95);
+        errors += expect_int("QLC wide table of die 7 top", scratch.table_index(7, 3, 4, 1),
+                             24 * 8 + 31);
+        errors += expect_int("commit of the QLC wide table of die 7 top", int'(
+                             scratch.commit_value(scratch.table_index(7, 3, 4, 1))), 32'h31F);
+        errors += expect_int("QLC short commit target", scratch.commit_target(32'h25F), 12 * 8 + 95);
+        errors += expect_int("QLC short commit out of range", scratch.commit_target(32'h260), -1);
+        errors += expect_int("QLC wide commit out of range", scratch.commit_target(32'h320), -1);
+        errors += expect_int("QLC wide default", scratch.llr_shadow[scratch.table_index(
+                             3, 3, 4, 1)][5], ndb_reg_mirror::default_llr(4, 5));
+        errors += expect_int("QLC hard default", scratch.llr_shadow[scratch.table_index(
+                             3, 1, 1, 1)][2], ndb_reg_mirror::default_llr(1, 2));
+      end
 
       // Keys: thresholds 0 and 2 added, 1 and 3 subtracted, -510 to 510
       errors += expect_int("key of 000000FC", key_of(32'h0000_00FC), -4);
@@ -805,6 +1061,28 @@ package ndb_ref_model_pkg;
       errors += expect_int("lower page choice on too many ones", choose_entry(p), 1);
       p.last_ones = HALF_CELLS - 17;
       errors += expect_int("lower page choice on too few ones", choose_entry(p), 2);
+
+      // QLC reset keys: a four-threshold page short of ones walks entries 1, 3, 5, and a
+      // top page with too many ones walks the same entries
+      p.qlc = 1;
+      p.last_key = 0;
+      p.last_ones = HALF_CELLS - 1000;
+      errors += expect_int("key of QLC lower entry 1", key_of(scratch.retry_table[3][1]), 4);
+      errors += expect_int("QLC lower choice on too few ones", choose_entry(p), 1);
+      p.tried[1] = 1;
+      p.last_key = key_of(scratch.retry_table[3][1]);
+      errors += expect_int("QLC lower second choice on too few ones", choose_entry(p), 3);
+      foreach (p.tried[e]) p.tried[e] = (e == 0);
+      p.job.page_type = 2'd3;
+      p.last_key = 0;
+      p.last_ones = HALF_CELLS + 1000;
+      errors += expect_int("key of QLC top entry 1", key_of(scratch.retry_table[6][1]), -4);
+      errors += expect_int("QLC top choice on too many ones", choose_entry(p), 1);
+      p.tried[1] = 1;
+      p.last_key = key_of(scratch.retry_table[6][1]);
+      errors += expect_int("QLC top second choice on too many ones", choose_entry(p), 3);
+      p.qlc = 0;
+      errors += expect_int("page type 3 on TLC is illegal", p.page_illegal(), 1);
       regs = saved;
       return errors;
     endfunction
@@ -829,7 +1107,7 @@ package ndb_ref_model_pkg;
 
     // Retry entry of a job's page kind as the table holds it now
     function bit [31:0] entry_word(ndb_job_pred p, int unsigned index);
-      return regs.retry_table[p.job.page_type][index];
+      return regs.retry_table[p.kind()][index];
     endfunction
 
     // Key of an entry: thresholds 0 and 2 added, 1 and 3 subtracted
@@ -855,7 +1133,7 @@ package ndb_ref_model_pkg;
       req.row = p.job.row;
       req.cw_index = p.job.cw_index;
       req.page_type = p.job.page_type;
-      req.qlc = 0;
+      req.qlc = p.qlc;
       for (int k = 0; k < THRESHOLDS; k++) req.offsets[k] = byte'(p.next_word[8*k+:8]);
       req.sense_count = p.next_sense;
     endfunction
@@ -895,7 +1173,7 @@ package ndb_ref_model_pkg;
     // the list given, and a round still deciding gets a candidate for each.
     function void retry_written(ndb_job_pred p, int kind, int entry, ref ndb_job_pred added[$]);
       int unsigned indexes[$];
-      if (p.job.page_type != kind) return;
+      if (p.kind() != kind) return;
 
       // Next request due: the first read or a chosen hard retry
       if (p.state == J_ROUND && p.next_sense == 1 && (p.rounds_used == 0 || p.next_chosen)) begin
@@ -1148,7 +1426,7 @@ package ndb_ref_model_pkg;
         o.miscorrection = (o.check != CHK_PASS);
         if (!o.miscorrection && sense > 1) begin
           o.soft_decode = 1;
-          o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense);
+          o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense, p.qlc);
           o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
         end
       end
@@ -1174,7 +1452,7 @@ package ndb_ref_model_pkg;
     // used. The pass starts once the last plane is in, so a table changed after that, or
     // shortly before it while the commit may still be on its way, is a candidate as well.
     function void settle(ndb_job_pred p, ndb_round_log log, longint now);
-      int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count);
+      int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count, p.qlc);
       int llr_table[WIDE_ENTRIES];
       p.candidates.delete();
       p.last_log = log;
@@ -1228,7 +1506,7 @@ package ndb_ref_model_pkg;
       int unsigned t;
       int llr_table[WIDE_ENTRIES];
       if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK) return;
-      t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
+      t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc);
       llr_table = regs.llr_active[t];
       add_candidate(p, p.last_log, llr_table, "changed later");
     endfunction
@@ -1269,7 +1547,7 @@ package ndb_ref_model_pkg;
     function void settle_alternate(ndb_job_pred p, ndb_outcome o);
       int unsigned t;
       if (!o.decoded || p.last_log == null) return;
-      t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count);
+      t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc);
       if (!regs.alternate_valid[t] || p.last_log.planes_done <= regs.commit_time[t] + commit_window)
         return;
 
@@ -1325,7 +1603,7 @@ package ndb_ref_model_pkg;
       end
       words[0] = {4'(p.rounds_used), 4'(p.reason), 2'b00, 6'(slot), j.host_tag};
       words[1] = {
-        j.stripe_mask, j.parity_die, 3'b000, j.rebuild_en, j.cw_index, j.page_type, j.die
+        j.stripe_mask, j.parity_die, 2'b00, p.qlc, j.rebuild_en, j.cw_index, j.page_type, j.die
       };
       words[2] = {8'h00, j.row};
       words[3] = j.lba[31:0];

@@ -234,10 +234,11 @@ package ndb_ref_rebuild_pkg;
       end
       if (rb.first_request < 0) rb.first_request = now;
 
-      // Entry 0 of the job's page kind, old or new when it was written since the rebuild began
+      // The job's cell type, and entry 0 of its page kind, old or new when it
+      // was written since the rebuild began
       sent = ndb_ref_model::word_of(req.offsets);
-      want = regs.retry_table[rb.p.job.page_type][0];
-      if (req.qlc || !regs.retry_copy_fits(rb.p.job.page_type, 0, sent, rb.start_time))
+      want = regs.retry_table[rb.p.kind()][0];
+      if (req.qlc != rb.p.qlc || !regs.retry_copy_fits(rb.p.kind(), 0, sent, rb.start_time))
         error($sformatf(
               "%s: member die %0d read with qlc %0d offsets %08h, expected entry 0 %08h",
               rb.p.job.describe(),
@@ -287,7 +288,7 @@ package ndb_ref_rebuild_pkg;
     // Decode a member read with its die's table; converged and checked
     function bit member_decode(ndb_rb_member m, ndb_rb_pred rb, ndb_round_log log,
                                output int unsigned iterations, output bit miscorrection);
-      int unsigned t = regs.table_index(m.die, rb.p.job.page_type, log.req.sense_count);
+      int unsigned t = regs.table_index(m.die, rb.p.job.page_type, log.req.sense_count, rb.p.qlc);
       int llr_table[WIDE_ENTRIES] = regs.llr_active[t];
       ndb_dec_model_pkg::ndb_dec_model dec = regs_model.dec;
       int unsigned check;

@@ -268,6 +268,7 @@ package ndb_scoreboard_pkg;
       ndb_job_pred p = new();
       ndb_wordline wl = flash.line(job.die, job.row, job.cw_index);
       p.job = job;
+      p.qlc = regs.cell_at_accept(job.die, now);
       p.state = J_ROUND;
       p.rounds_used = 0;
       p.reason = 0;
@@ -282,7 +283,11 @@ package ndb_scoreboard_pkg;
         p.rec[r] = 0;
         p.rec_mask[r] = '1;
       end
-      if (wl == null) begin
+      if (p.page_illegal()) begin
+        p.state  = J_ESCALATE;
+        p.reason = ESC_PAGE_TYPE;
+        p.has_page = 0;
+      end else if (wl == null) begin
         error($sformatf("%s: no page programmed for it", job.describe()));
         p.has_page = 0;
       end else begin
@@ -300,7 +305,7 @@ package ndb_scoreboard_pkg;
       end
       jobs.push_back(p);
       expected[CNT_ACCEPTED]++;
-      note($sformatf("accepted %s", job.describe()));
+      note($sformatf("accepted %s as %s", job.describe(), p.qlc ? "QLC" : "TLC"));
       return p;
     endfunction
 
@@ -699,15 +704,17 @@ package ndb_scoreboard_pkg;
       bit [31:0] word = ndb_ref_model::word_of(req.offsets);
       check_resources(req);
 
-      // Every die is read as TLC, and a page has only its own thresholds
-      if (req.qlc)
-        error($sformatf("read request die %0d row %06h with rd_req_qlc set", req.die, req.row));
-      if ((word & ~ndb_reg_mirror::threshold_bytes(req.page_type)) != 0)
+      // A page kind has only its own thresholds, and page type 3 only QLC
+      if (!req.qlc && req.page_type == 3)
+        error($sformatf("read request die %0d row %06h of page type 3 as TLC", req.die, req.row));
+      else if ((word & ~ndb_reg_mirror::threshold_bytes(ndb_reg_mirror::kind_of(
+                   req.qlc, req.page_type
+               ))) != 0)
         error($sformatf(
-              "read request die %0d row %06h page %0d sends offsets %08h on thresholds it lacks",
+              "read request die %0d row %06h page kind %0d sends offsets %08h on thresholds it lacks",
               req.die,
               req.row,
-              req.page_type,
+              ndb_reg_mirror::kind_of(req.qlc, req.page_type),
               word
               ));
 
@@ -745,6 +752,9 @@ package ndb_scoreboard_pkg;
         return;
       end
       p.last_activity = now;
+      if (req.qlc != p.qlc)
+        error($sformatf("%s: read request with rd_req_qlc %0d, the job sampled cell type %0d",
+                        p.job.describe(), req.qlc, p.qlc));
       if (p.state == J_DECIDE && !resolve(p, shown_request(req))) begin
         error($sformatf(
               "%s: request at offsets %08h, expected%s%s",
@@ -948,7 +958,7 @@ package ndb_scoreboard_pkg;
         foreach (all[b]) begin
           ndb_job_pred p = all[b];
           if (p.state == J_DECIDE && p.last_log != null && regs.table_index(
-                  p.job.die, p.job.page_type, p.last_log.req.sense_count
+                  p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc
               ) == table_index)
             ref_model.table_committed(p);
         end
@@ -1371,8 +1381,9 @@ package ndb_scoreboard_pkg;
 
   // A job of the retry self-check on its own page, its next request due
   function automatic ndb_job_pred retry_check_job(ndb_scoreboard sb, int unsigned uid, int page,
-                                                  job_state_e state);
+                                                  job_state_e state, bit qlc = 0);
     ndb_job_pred p = new();
+    p.qlc = qlc;
     p.job = new();
     p.job.uid = uid;
     p.job.die = 4'd0;
@@ -1402,14 +1413,16 @@ package ndb_scoreboard_pkg;
 
   // Retry entries written while jobs can copy them: the old and the new
   // whole entry pass, a mix of the two fails, and so do bytes of absent
-  // thresholds and a QLC read. Returns the number of failed checks.
+  // thresholds and a read of the other cell type. Returns the number of
+  // failed checks.
   function automatic int retry_branch_self_check(ndb_ref_model model, ndb_nand_model flash);
     ndb_reg_mirror regs = model.regs;
     ndb_scoreboard sb = new(model, flash, 16);
-    bit [31:0] saved_table[3][16] = regs.retry_table;
-    bit [31:0] saved_before[3][16] = regs.retry_before;
-    longint saved_time[3][16] = regs.retry_time;
+    bit [31:0] saved_table[PAGE_KINDS][RETRY_ENTRIES] = regs.retry_table;
+    bit [31:0] saved_before[PAGE_KINDS][RETRY_ENTRIES] = regs.retry_before;
+    longint saved_time[PAGE_KINDS][RETRY_ENTRIES] = regs.retry_time;
     bit [31:0] saved_ctrl = regs.retry_ctrl;
+    bit [15:0] saved_cells = regs.cell_type;
     int failures = 0;
     ndb_job_pred p;
     ndb_outcome o;
@@ -1488,8 +1501,8 @@ package ndb_scoreboard_pkg;
       failures++;
     end
 
-    // Bytes of an absent threshold and a QLC read
-    $display("  an offset on an absent threshold and a QLC read, which the scoreboard must refuse");
+    // Bytes of an absent threshold and a read of the other cell type
+    $display("  an offset on an absent threshold and a read of the other cell type, which the scoreboard must refuse");
     p = retry_check_job(sb, 5, 0, J_ROUND);
     errors_before = sb.error_count;
     sb.on_request(retry_check_req(p, regs.retry_table[0][0] | 32'h0000_0100), 50);
@@ -1501,14 +1514,111 @@ package ndb_scoreboard_pkg;
     errors_before = sb.error_count;
     sb.on_request(retry_check_req(p, regs.retry_table[2][0], 1), 50);
     if (sb.error_count == errors_before) begin
-      $display("ERROR: retry branch self-check: a read with rd_req_qlc set passed");
+      $display("ERROR: retry branch self-check: a TLC job's read with rd_req_qlc set passed");
       failures++;
+    end
+    p = retry_check_job(sb, 7, 3, J_ROUND, 1);
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, regs.retry_table[6][0] | 32'h0100_0000, 1), 50);
+    if (sb.error_count == errors_before) begin
+      $display("ERROR: retry branch self-check: a QLC top-page read with threshold 3 passed");
+      failures++;
+    end
+    p = retry_check_job(sb, 8, 1, J_ROUND, 1);
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, regs.retry_table[4][0], 0), 50);
+    if (sb.error_count == errors_before) begin
+      $display("ERROR: retry branch self-check: a QLC job's read with rd_req_qlc clear passed");
+      failures++;
+    end
+
+    // QLC reads of every page type at entry 0, then a chosen retry of the job's kind
+    $display("  QLC reads of every page type at entry 0 of their kind, then a hard retry");
+    for (int page = 0; page < QLC_PAGE_TYPES; page++) begin
+      void'(regs.write(ndb_reg_mirror::retry_addr(TLC_PAGE_KINDS + page, 0), 32'h0403_0201, 60));
+      p = retry_check_job(sb, 10 + page, page, J_ROUND, 1);
+      errors_before = sb.error_count;
+      sb.on_request(retry_check_req(p, regs.retry_table[TLC_PAGE_KINDS+page][0], 1), 70);
+      if (sb.error_count != errors_before || p.sent_word[0] != regs.retry_table[p.kind()][0]) begin
+        $display("ERROR: retry branch self-check: QLC page type %0d entry 0 refused: %s", page,
+                 sb.first_error);
+        failures++;
+      end
+    end
+    p.state = J_ROUND;
+    p.have_ones = 1;
+    p.last_ones = HALF_CELLS + 1000;
+    p.last_key = ndb_ref_model::key_of(regs.retry_table[6][0]);
+    p.retry_index = model.choose_entry(p);
+    p.tried[p.retry_index] = 1;
+    p.next_word = model.entry_word(p, p.retry_index);
+    p.next_chosen = 1;
+    errors_before = sb.error_count;
+    sb.on_request(retry_check_req(p, regs.retry_table[6][1], 1), 80);
+    if (sb.error_count != errors_before || p.retry_index != 1) begin
+      $display("ERROR: retry branch self-check: QLC top retry at entry %0d refused: %s",
+               p.retry_index, sb.first_error);
+      failures++;
+    end
+
+    // Page type 3 on a die sampled as TLC: reason 6 at once, no read, counted
+    $display("  page type 3 on a TLC die and on a die written QLC in the acceptance cycle");
+    regs.cell_type = 0;
+    begin
+      ndb_job j = new();
+      bit [31:0] report[REPORT_WORDS];
+      int unsigned escalated = sb.expected[CNT_ESCALATED];
+      j.uid = 20;
+      j.host_tag = 16'h7E57;
+      j.die = 4'd2;
+      j.row = 24'h00E100;
+      j.page_type = 2'd3;
+      j.stripe_mask = 16'h0006;
+      j.rebuild_en = 1;
+      p = sb.job_accepted(j, 90);
+      if (p.state != J_ESCALATE || p.reason != ESC_PAGE_TYPE) begin
+        $display("ERROR: retry branch self-check: page type 3 on TLC left state %s reason %0d",
+                 p.state.name(), p.reason);
+        failures++;
+      end
+      foreach (report[w]) report[w] = 0;
+      report[0] = {4'd0, 4'(ESC_PAGE_TYPE), 2'b00, 6'd0, j.host_tag};
+      report[1] = {j.stripe_mask, 4'd0, 2'b00, 1'b0, 1'b1, 2'd0, 2'd3, 4'd2};
+      report[2] = 32'(j.row);
+      errors_before = sb.error_count;
+      sb.on_escalation(report, 95);
+      if (sb.error_count != errors_before || sb.expected[CNT_ESCALATED] != escalated + 1) begin
+        $display("ERROR: retry branch self-check: the reason 6 report was refused: %s",
+                 sb.first_error);
+        failures++;
+      end
+
+      // Written in the acceptance cycle: the job takes TLC, and reason 6
+      void'(regs.write(R_CELL_TYPE, 32'h0000_0004, 100));
+      j = new j;
+      j.uid = 21;
+      j.host_tag = 16'h7E58;
+      p = sb.job_accepted(j, 100);
+      if (p.qlc != 0 || p.state != J_ESCALATE) begin
+        $display("ERROR: retry branch self-check: a job accepted with the CELL_TYPE write took %0d",
+                 p.qlc);
+        failures++;
+      end
+      p.state = J_DONE;
+      regs.cell_sampled(100);
+      if (regs.cell_at_accept(2, 101) != 1) begin
+        $display("ERROR: retry branch self-check: a job accepted after the CELL_TYPE write takes TLC");
+        failures++;
+      end
     end
 
     regs.retry_table = saved_table;
     regs.retry_before = saved_before;
     regs.retry_time = saved_time;
     regs.retry_ctrl = saved_ctrl;
+    regs.cell_type = saved_cells;
+    regs.cell_before.delete();
+    regs.cell_edge.delete();
     return failures;
   endfunction
 
