@@ -364,6 +364,10 @@ package ndb_ref_model_pkg;
       return (die * 3 + page_type) * 3 + sense_count - 1;
     endfunction
 
+    function int unsigned qlc_table_index(int die, int page_type, int sense_count);
+      return table_index(die, page_type, sense_count, 1);
+    endfunction
+
     // Table and first entry of a table register, or -1 outside the four
     // windows. The windows never overlap, so ambiguous stays clear.
     function int table_of_addr(bit [15:0] addr, output int first, output bit ambiguous);
