@@ -624,6 +624,126 @@ package ndb_ref_rebuild_pkg;
     endfunction
   endclass
 
+  // A QLC stripe: a top-page job's members are read as QLC at entry 0 of its
+  // kind and combine, and a member read as TLC is refused
+  function automatic int qlc_self_check(ndb_nand_model flash, ndb_ref_model model,
+                                        ndb_rb_model rb, ndb_rng rng, bit [23:0] row);
+    localparam bit [15:0] DIES = 16'h3C00;
+    localparam int LOST = 11;
+    localparam int PARITY = 13;
+    payload_t data[16][4];
+    bit [31:0] words[PAYLOAD_BYTES/4];
+    ndb_die_profile saved[16];
+    int failures = 0;
+    int unsigned next_uid = 32'hF100_0000;
+    ndb_rb_pred made;
+
+    $display("rebuild model self-check: QLC stripe");
+    for (int d = 0; d < 16; d++) begin
+      saved[d] = flash.profile[d];
+      if (!DIES[d]) continue;
+      flash.profile[d] = new();
+      flash.profile[d].qlc = 1;
+      for (int t = 0; t < 4; t++) begin
+        rng.fill_words(words);
+        payload_fill(words, data[d][t], {rng.u32(), rng.u32()}, 16'(rng.u32()));
+      end
+    end
+    flash.write_stripe4(DIES, 4'(PARITY), row, 2'd2, data);
+
+    for (int page = 3; page >= 2; page--) begin
+      ndb_job_pred p = new();
+      ndb_job j = new();
+      int kind = ndb_reg_mirror::kind_of(1, page);
+      j.uid = 32'hF100_0000 + page;
+      j.die = 4'(LOST);
+      j.row = row;
+      j.cw_index = 2'd2;
+      j.page_type = 2'(page);
+      j.lba = {
+        data[LOST][page][4100], data[LOST][page][4101], data[LOST][page][4102], data[LOST][page][4103]
+      };
+      j.app_tag = payload_app_tag(data[LOST][page]);
+      j.app_mask = 16'hFFFF;
+      j.stripe_mask = DIES;
+      j.parity_die = 4'(PARITY);
+      j.rebuild_en = 1;
+      p.job = j;
+      p.qlc = 1;
+      p.has_page = 1;
+      p.stored_payload = data[LOST][page];
+      rb.start(p, 1000);
+
+      // The top page: every member read as QLC, settled in a random order
+      if (page == 3) begin
+        ndb_read_req reqs[$];
+        for (int d = 0; d < 16; d++) begin
+          ndb_read_req req;
+          if (!DIES[d] || d == LOST) continue;
+          req = new();
+          req.uid = next_uid++;
+          req.die = 4'(d);
+          req.row = row;
+          req.cw_index = 2'd2;
+          req.page_type = 2'(page);
+          req.qlc = 1;
+          for (int k = 0; k < THRESHOLDS; k++)
+            req.offsets[k] = byte'(model.regs.retry_table[kind][0][8*k+:8]);
+          req.sense_count = 1;
+          if (!rb.on_request(req, 1010)) begin
+            failures++;
+            $display("ERROR: QLC member read on die %0d not claimed", d);
+          end
+          reqs.push_back(req);
+        end
+        reqs.shuffle();
+        foreach (reqs[i]) begin
+          ndb_round_log log = new();
+          int offsets[THRESHOLDS];
+          int unsigned decodes;
+          int unsigned iterations;
+          int unsigned miscorrections;
+          int unsigned erased;
+          log.req = reqs[i];
+          log.status = ST_OK;
+          ndb_ref_model::offsets_of(ndb_ref_model::word_of(reqs[i].offsets), offsets);
+          void'(flash.read(reqs[i].die, row, 2'd2, page, offsets, 1, log.planes));
+          rb.on_settle(log, 1100, decodes, iterations, miscorrections, erased);
+        end
+        made = rb.rebuild_of(p);
+        if (made.end_code != RB_COMBINED || rb.errors.size() != 0 || p.state != J_OUTPUT) begin
+          failures++;
+          $display("ERROR: QLC top page rebuild ended %0d in state %s, model errors: %p",
+                   made.end_code, p.state.name(), rb.errors);
+        end
+        rb.errors.delete();
+        continue;
+      end
+
+      // The upper page: a member read as TLC at the TLC entry 0 is refused
+      begin
+        ndb_read_req req = new();
+        req.uid = next_uid++;
+        req.die = 4'(10);
+        req.row = row;
+        req.cw_index = 2'd2;
+        req.page_type = 2'(page);
+        req.qlc = 0;
+        for (int k = 0; k < THRESHOLDS; k++)
+          req.offsets[k] = byte'(model.regs.retry_table[page][0][8*k+:8]);
+        req.sense_count = 1;
+        void'(rb.on_request(req, 1200));
+        if (rb.errors.size() == 0) begin
+          failures++;
+          $display("ERROR: a TLC member read of a QLC job passed");
+        end
+        rb.errors.delete();
+      end
+    end
+    foreach (saved[d]) flash.profile[d] = saved[d];
+    return failures;
+  endfunction
+
   // Self-check on a model-made stripe: every member order and failure below has
   // a known account
   function automatic int self_check(ndb_nand_model flash, ndb_ref_model model, int unsigned seed);
@@ -820,6 +940,7 @@ package ndb_ref_rebuild_pkg;
       end
       rb.errors.delete();
     end
+    failures += qlc_self_check(flash, model, rb, rng, row ^ 24'h00_0800);
     model.regs.ctrl = saved_ctrl;
     if (late_decodes == 0) begin
       failures++;
