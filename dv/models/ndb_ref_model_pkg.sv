@@ -461,7 +461,8 @@ package ndb_ref_model_pkg;
         bit ambiguous;
         return table_of_addr(addr, first, ambiguous) >= 0;
       end
-      if (addr >= R_RETRY_TABLE) return int'(addr) < int'(R_RETRY_TABLE) + PAGE_KINDS * RETRY_KIND_BYTES;
+      if (addr >= R_RETRY_TABLE)
+        return int'(addr) < int'(R_RETRY_TABLE) + PAGE_KINDS * RETRY_KIND_BYTES;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
       if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
       case (addr)
@@ -1009,7 +1010,8 @@ package ndb_ref_model_pkg;
                              24 * 8 + 31);
         errors += expect_int("commit of the QLC wide table of die 7 top", int'(
                              scratch.commit_value(scratch.table_index(7, 3, 4, 1))), 32'h31F);
-        errors += expect_int("QLC short commit target", scratch.commit_target(32'h25F), 12 * 8 + 95);
+        errors += expect_int("QLC short commit target", scratch.commit_target(32'h25F),
+                             12 * 8 + 95);
         errors += expect_int("QLC short commit out of range", scratch.commit_target(32'h260), -1);
         errors += expect_int("QLC wide commit out of range", scratch.commit_target(32'h320), -1);
         errors += expect_int("QLC wide default", scratch.llr_shadow[scratch.table_index(

@@ -661,7 +661,10 @@ package ndb_ref_rebuild_pkg;
       j.cw_index = 2'd2;
       j.page_type = 2'(page);
       j.lba = {
-        data[LOST][page][4100], data[LOST][page][4101], data[LOST][page][4102], data[LOST][page][4103]
+        data[LOST][page][4100],
+        data[LOST][page][4101],
+        data[LOST][page][4102],
+        data[LOST][page][4103]
       };
       j.app_tag = payload_app_tag(data[LOST][page]);
       j.app_mask = 16'hFFFF;

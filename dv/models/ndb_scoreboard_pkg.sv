@@ -711,7 +711,7 @@ package ndb_scoreboard_pkg;
                    req.qlc, req.page_type
                ))) != 0)
         error($sformatf(
-              "read request die %0d row %06h page kind %0d sends offsets %08h on thresholds it lacks",
+              "read request die %0d row %06h page kind %0d sends offsets %08h on absent thresholds",
               req.die,
               req.row,
               ndb_reg_mirror::kind_of(req.qlc, req.page_type),
@@ -1502,7 +1502,8 @@ package ndb_scoreboard_pkg;
     end
 
     // Bytes of an absent threshold and a read of the other cell type
-    $display("  an offset on an absent threshold and a read of the other cell type, which the scoreboard must refuse");
+    $display({"  an offset on an absent threshold and a read of the other cell type, ",
+              "which the scoreboard must refuse"});
     p = retry_check_job(sb, 5, 0, J_ROUND);
     errors_before = sb.error_count;
     sb.on_request(retry_check_req(p, regs.retry_table[0][0] | 32'h0000_0100), 50);
@@ -1607,7 +1608,7 @@ package ndb_scoreboard_pkg;
       p.state = J_DONE;
       regs.cell_sampled(100);
       if (regs.cell_at_accept(2, 101) != 1) begin
-        $display("ERROR: retry branch self-check: a job accepted after the CELL_TYPE write takes TLC");
+        $display("ERROR: retry branch self-check: a job accepted after the write takes TLC");
         failures++;
       end
     end
