@@ -113,6 +113,18 @@ package ndb_top_env_pkg;
       flash.write_page(4'(die), row, 2'(cw_index), pages[0], pages[1], pages[2]);
     endfunction
 
+    // Program one codeword position of a QLC die with four random payloads, one per page type
+    function void program_cell4(int die, bit [23:0] row, int cw_index, bit [63:0] lba[4],
+                                bit [15:0] app_tag[4]);
+      payload_t pages[4];
+      bit [31:0] words[PAYLOAD_BYTES/4];
+      for (int t = 0; t < 4; t++) begin
+        rng.fill_words(words);
+        payload_fill(words, pages[t], lba[t], app_tag[t]);
+      end
+      flash.write_page4(4'(die), row, 2'(cw_index), pages[0], pages[1], pages[2], pages[3]);
+    endfunction
+
     function ndb_job make_job(int die, bit [23:0] row, int cw_index, int page_type, bit [63:0] lba,
                               bit [15:0] app_tag, bit [15:0] app_mask);
       ndb_job j = new();
@@ -152,6 +164,28 @@ package ndb_top_env_pkg;
               700
           ) ? app_tag[t] : ((app_tag[t] & mask) | (16'(rng.u32()) & ~mask));
           jobs.push_back(make_job(die, row, cw_index, t, lba[t], tag, mask));
+        end
+      end
+    endfunction
+
+    // Program a QLC codeword position and make jobs for the chosen page types,
+    // each with its own application tag under a full mask
+    function void add_qlc_page_jobs(int die, int page_mask, output ndb_job jobs[$]);
+      bit [23:0] row = new_row(die);
+      int cw_index = rng.range(0, 3);
+      bit [63:0] lba[4];
+      bit [15:0] app_tag[4];
+      jobs.delete();
+      for (int t = 0; t < 4; t++) begin
+        lba[t] = {rng.u32(), rng.u32()};
+        app_tag[t] = 16'(rng.u32());
+      end
+      program_cell4(die, row, cw_index, lba, app_tag);
+      for (int t = 0; t < 4; t++) begin
+        if (page_mask[t]) begin
+          ndb_job j = make_job(die, row, cw_index, t, lba[t], app_tag[t], 16'hFFFF);
+          j.rebuild_en = 0;
+          jobs.push_back(j);
         end
       end
     endfunction
