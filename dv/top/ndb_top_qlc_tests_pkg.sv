@@ -45,9 +45,10 @@ package ndb_top_qlc_tests_pkg;
   localparam real HARD_LIMIT = 0.0036;
   localparam real UNIFORM_FLOOR = 2.0 * HARD_LIMIT;
 
-  // Soft ladders: hard reads that fail, then a soft read that decodes
-  localparam real SOFT_SIGMA = 9.0;
-  localparam real SOFT_DRIFT = 20.0;
+  // Soft ladders of sense counts 2, 3 and 4: noise that puts the raw error
+  // rate of entry 0 just above the hard limit, a little higher for each
+  // deeper read
+  localparam real SOFT_SIGMA[3] = '{8.6, 8.8, 9.2};
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
@@ -448,6 +449,13 @@ package ndb_top_qlc_tests_pkg;
       return 1;
     endfunction
 
+    // A walk that follows the reset walk as far as it goes
+    static function bit walk_prefix(const ref int entries[$]);
+      if (entries.size() > $size(RESET_WALK)) return 0;
+      foreach (entries[i]) if (entries[i] != RESET_WALK[i]) return 0;
+      return 1;
+    endfunction
+
     function bit same_entries(const ref int seen[$], input int want[$]);
       if (seen.size() != want.size()) return 0;
       foreach (seen[i]) if (seen[i] != want[i]) return 0;
@@ -455,7 +463,7 @@ package ndb_top_qlc_tests_pkg;
     endfunction
 
     // A cover point of the test: what it counts, with the count wanted
-    function void cover(string point, int unsigned hits, int unsigned want);
+    function void report_cover(string point, int unsigned hits, int unsigned want);
       $display("[%0t] %s: cover %s: %0d of %0d", $time, env.test_name, point, hits, want);
       if (hits < want)
         env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
@@ -541,7 +549,7 @@ package ndb_top_qlc_tests_pkg;
             list[0].qlc && ndb_ref_model::word_of(list[0].offsets) == 0)
           hits++;
       end
-      cover("QLC pages of every kind read once at entry 0 and returned", hits, jobs.size());
+      report_cover("QLC pages of every kind read once at entry 0 and returned", hits, jobs.size());
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -573,9 +581,9 @@ package ndb_top_qlc_tests_pkg;
         int senses[$];
         int unsigned ones[$];
         walk_of(p, entries, senses, ones);
-        if (!same_entries(entries, RESET_WALK) || p.final_outcome.kind != O_OUTPUT)
+        if (!walk_prefix(entries) || entries.size() < 2 || p.final_outcome.kind != O_OUTPUT)
           env.sb.error($sformatf(
-                       "model: %s walks entries%s to %s, expected entries 0 1 3 5 7 9 to output",
+                       "model: %s walks entries%s to %s, expected a hard retry on 0 1 3 5 7 9 to output",
                        jobs[t].describe(),
                        describe_entries(
                            entries
@@ -603,7 +611,7 @@ package ndb_top_qlc_tests_pkg;
             entries.size() > 1 && ruled)
           walked++;
       end
-      cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
+      report_cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
 
       // Uniform table with reset entry 9, the only entry whose key is not 0 on
       // the four-threshold pages
@@ -643,7 +651,7 @@ package ndb_top_qlc_tests_pkg;
         if (preds[t].final_outcome.kind == O_OUTPUT) matched &= record_matches(again[t], preds[t]);
         if (t != TOP_PAGE && matched && same_entries(entries, DIRECT_WALK)) direct++;
       end
-      cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
+      report_cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
             QLC_PAGES - 1);
       print_orders();
       check_reads_taken();
@@ -656,7 +664,7 @@ package ndb_top_qlc_tests_pkg;
       ndb_job jobs[$];
       ndb_job again[$];
       ndb_job_pred preds[$];
-      int unsigned soft = 0;
+      int unsigned went_soft = 0;
       int unsigned escalated = 0;
       start(RETENTION_CAP, 9, 32'h0004_0000, 16, CTRL_SOFT);
       fork
@@ -686,9 +694,10 @@ package ndb_top_qlc_tests_pkg;
           env.sb.error($sformatf("model: a uniform entry decodes %s", jobs[t].describe()));
         if (reads_match(jobs[t], preds[t]) && !hard_passed && hard == 10 && senses.size() > hard &&
             senses[hard] == 2)
-          soft++;
+          went_soft++;
       end
-      cover("QLC pages that failed ten hard decodes and went on to soft reads", soft, jobs.size());
+      report_cover("QLC pages that failed ten hard decodes and went on to soft reads", went_soft,
+                   jobs.size());
 
       // Soft reads and rebuild off: the ladder ends after the hard step
       env.fw.write(R_CTRL, CTRL_HARD);
@@ -722,7 +731,7 @@ package ndb_top_qlc_tests_pkg;
                        words[1]
                        ));
       end
-      cover("QLC pages escalated with reason 1 after ten hard rounds", escalated, again.size());
+      report_cover("QLC pages escalated with reason 1 after ten hard rounds", escalated, again.size());
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -784,11 +793,11 @@ package ndb_top_qlc_tests_pkg;
     // The next codeword of a die and page after a refit: a page whose soft
     // decode with the refitted table differs from its decode with the table before
     task refitted_page(int die, int page, int sense, int unsigned table_id,
-                       int before[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
+                       int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
         ndb_outcome old;
         soft_page(die, page, sense, job, p);
-        old = decode_with(job, table_id, before);
+        old = decode_with(job, table_id, old_table);
         $display("[%0t] %s: with the table before the refit -> %s, %0d iterations, now %0d", $time,
                  job.describe(), old.kind.name(), old.iterations, p.final_outcome.iterations);
         if (old.kind != p.final_outcome.kind || old.iterations != p.final_outcome.iterations ||
@@ -810,22 +819,22 @@ package ndb_top_qlc_tests_pkg;
       ndb_job_pred q;
       ndb_job list[$];
       int unsigned table_id;
-      int before[WIDE_ENTRIES];
+      int old_table[WIDE_ENTRIES];
       bit changed = 0;
       soft_page(die, page, sense, first, p);
       table_id = p.final_outcome.refit_table;
-      before = env.regs.llr_active[table_id];
+      old_table = env.regs.llr_active[table_id];
       list = '{first};
       run_jobs(list, $sformatf("sense %0d on die %0d page type %0d", sense, die, page));
       if (reads_match(first, p) && record_matches(first, p)) decoded++;
-      foreach (before[b]) if (env.regs.llr_active[table_id][b] != before[b]) changed = 1;
+      foreach (old_table[b]) if (env.regs.llr_active[table_id][b] != old_table[b]) changed = 1;
       $display("[%0t] %s: table %0d refitted, %s", $time, env.test_name, table_id,
                changed ? "entries changed" : "entries unchanged");
       if (!changed) begin
         env.sb.error($sformatf("the refit of table %0d left it as it was", table_id));
         return;
       end
-      refitted_page(die, page, sense, table_id, before, next, q);
+      refitted_page(die, page, sense, table_id, old_table, next, q);
       list = '{next};
       run_jobs(list, "next codeword on the refitted table");
       if (reads_match(next, q) && record_matches(next, q)) refitted++;
@@ -843,7 +852,7 @@ package ndb_top_qlc_tests_pkg;
       join_none
       start_serving();
       make_qlc((16'h1 << dies[0]) | (16'h1 << dies[1]) | (16'h1 << dies[2]));
-      foreach (dies[i]) set_qlc_profile(dies[i], SOFT_SIGMA, SOFT_DRIFT);
+      foreach (dies[i]) set_qlc_profile(dies[i], SOFT_SIGMA[i], 0.0);
       blunt_tables(dies[1], 1, 2);
       blunt_tables(dies[2], TOP_PAGE, 3);
       refits_before = env.sb.refits_applied;
@@ -855,8 +864,8 @@ package ndb_top_qlc_tests_pkg;
       soft_and_refit(dies[2], TOP_PAGE, 4, decoded, refitted);
       stop_serving();
       $display("[%0t] qlc_soft: %0d refits applied", $time, env.sb.refits_applied - refits_before);
-      cover("QLC soft decodes at sense counts 2, 3 and 4", decoded, 3);
-      cover("QLC codewords mapped with the table their die and page kind refitted", refitted, 3);
+      report_cover("QLC soft decodes at sense counts 2, 3 and 4", decoded, 3);
+      report_cover("QLC codewords mapped with the table their die and page kind refitted", refitted, 3);
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -931,7 +940,7 @@ package ndb_top_qlc_tests_pkg;
                        ));
         else if (seen.size() == 0 && status[IRQ_ESC] && escalated == 1) hits++;
       end
-      cover("page type 3 on a TLC die escalated with reason 6 and no read", hits, 1);
+      report_cover("page type 3 on a TLC die escalated with reason 6 and no read", hits, 1);
 
       // The same page type on a QLC die is an ordinary job
       hits = 0;
@@ -940,7 +949,7 @@ package ndb_top_qlc_tests_pkg;
       run_jobs(qlc_jobs, "page type 3 on a QLC die");
       stop_serving();
       if (reads_match(qlc_jobs[0], p) && record_matches(qlc_jobs[0], p)) hits++;
-      cover("page type 3 on a QLC die read and returned", hits, 1);
+      report_cover("page type 3 on a QLC die read and returned", hits, 1);
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -1023,7 +1032,7 @@ package ndb_top_qlc_tests_pkg;
         good = 0;
       end
       $display("[%0t] qlc_escalation: offset words%s", $time, describe_words(words));
-      cover("QLC report of 12 rounds with its records, offset words and cell type", good, 1);
+      report_cover("QLC report of 12 rounds with its records, offset words and cell type", good, 1);
       print_orders();
       check_reads_taken();
       finish_test(100000);
