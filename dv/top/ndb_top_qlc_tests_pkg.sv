@@ -19,7 +19,8 @@ package ndb_top_qlc_tests_pkg;
 
   // Register and report fields of QLC dies
   localparam bit [15:0] CELL_TYPE_REG = 16'h04C;
-  localparam int unsigned CNT_ESCALATED_REG = 16'h108;
+  localparam bit [15:0] QLC_LLR_TABLE_REG = 16'h3000;
+  localparam int unsigned COMMIT_QLC_BIT = 9;
   localparam int unsigned REASON_TOP_ON_TLC = 6;
   localparam int unsigned REPORT_CELL_BIT = 9;
   localparam int unsigned REPORT_ALL_WORDS = 64;
@@ -52,6 +53,7 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
+  localparam int unsigned REFIT_TRIES = 6;
 
   // Every decode of these dies fails
   localparam real DEAD_QLC_SIGMA = 18.0;
@@ -59,6 +61,9 @@ package ndb_top_qlc_tests_pkg;
 
   // Longest run of one phase of a test, in cycles
   localparam longint PHASE_LIMIT = 3_000_000;
+
+  // Cycles that a job with no round may take to write its report
+  localparam longint REPORT_WAIT = 2000;
 
   class ndb_top_qlc_tests extends ndb_top_tests;
     ndb_read_req reads[$];
@@ -160,7 +165,7 @@ package ndb_top_qlc_tests_pkg;
       qlc_dies |= dies;
       env.fw.write(CELL_TYPE_REG, 32'(qlc_dies));
       env.fw.read(CELL_TYPE_REG, value);
-      if (value != 32'(qlc_dies) & ((32'h1 << env.num_dies) - 1))
+      if (value != (32'(qlc_dies) & ((32'h1 << env.num_dies) - 1)))
         env.sb.error($sformatf("CELL_TYPE reads %h after writing %h", value, qlc_dies));
       for (int d = 0; d < env.num_dies; d++) if (qlc_dies[d]) env.flash.profile[d].qlc = 1;
       $display("[%0t] %s: CELL_TYPE %h", $time, env.test_name, value);
@@ -612,6 +617,12 @@ package ndb_top_qlc_tests_pkg;
           walked++;
       end
       report_cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
+      begin
+        int unsigned full = 0;
+        foreach (preds[t]) if (preds[t].rounds_used == $size(RESET_WALK)) full++;
+        $display("[%0t] qlc_retention_hard: %0d of %0d pages walk all of 0 1 3 5 7 9", $time, full,
+                 preds.size());
+      end
 
       // Uniform table with reset entry 9, the only entry whose key is not 0 on
       // the four-threshold pages
@@ -746,14 +757,14 @@ package ndb_top_qlc_tests_pkg;
     // table, so that those reads carry no soft information
     task blunt_tables(int die, int page, int deepest_blunt);
       for (int sense = 2; sense <= deepest_blunt; sense++) begin
-        bit [15:0] base = R_QLC_LLR_TABLE + 16'(8 * ((die * 4 + page) * 3 + sense - 1));
+        bit [15:0] base = QLC_LLR_TABLE_REG + 16'(8 * ((die * 4 + page) * 3 + sense - 1));
         for (int half = 0; half < 2; half++) begin
           bit [31:0] value = 0;
           for (int k = 0; k < 4; k++)
           value[8*k+:5] = 5'(ndb_reg_mirror::default_llr(1, 4 * half + k));
           env.fw.write(base + 16'(4 * half), value);
         end
-        env.fw.write(R_LLR_COMMIT, (32'h1 << 9) | 32'((die * 4 + page) * 3 + sense - 1));
+        env.fw.write(R_LLR_COMMIT, (32'h1 << COMMIT_QLC_BIT) | 32'((die * 4 + page) * 3 + sense - 1));
       end
     endtask
 
@@ -794,7 +805,7 @@ package ndb_top_qlc_tests_pkg;
     // decode with the refitted table differs from its decode with the table before
     task refitted_page(int die, int page, int sense, int unsigned table_id,
                        int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
-      for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
+      for (int attempt = 0; attempt < REFIT_TRIES; attempt++) begin
         ndb_outcome old;
         soft_page(die, page, sense, job, p);
         old = decode_with(job, table_id, old_table);
@@ -875,7 +886,6 @@ package ndb_top_qlc_tests_pkg;
     task qlc_page3_tlc();
       int tlc_die = 2;
       int qlc_die = 5 % env.num_dies;
-      ndb_job list[$];
       ndb_job tlc_job;
       ndb_job qlc_jobs[$];
       ndb_job_pred p;
@@ -901,13 +911,28 @@ package ndb_top_qlc_tests_pkg;
         tlc_job.stripe_mask = 16'hFFFF;
       end
 
-      // Firmware leaves the interrupt set, so that the test sees what the report raised
+      // Firmware leaves the ring and the interrupt alone until the report is
+      // written, so that the test sees what the report raised
       env.fw.stop_service();
       env.fw.write(R_IRQ_STATUS, 32'hFF);
-      list = '{tlc_job};
-      run_jobs(list, "page type 3 on a TLC die");
+      env.submit(tlc_job);
+      $display("[%0t] qlc_page3_tlc: %s on TLC die %0d", $time, tlc_job.describe(), tlc_die);
+      begin
+        bit [31:0] tail;
+        longint since = env.clock.now;
+        do begin
+          env.wait_cycles(50);
+          env.fw.read(R_ESC_TAIL, tail);
+        end while (tail[4:0] == 0 && env.clock.now - since < REPORT_WAIT);
+        if (tail[4:0] != 1)
+          env.sb.error($sformatf("ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0],
+                                 env.clock.now - since));
+        else
+          $display("[%0t] qlc_page3_tlc: report written within %0d cycles", $time,
+                   env.clock.now - since);
+      end
       env.fw.read(R_IRQ_STATUS, status);
-      env.fw.read(CNT_ESCALATED_REG, escalated);
+      env.fw.read(R_COUNTERS + 16'(4 * CNT_ESCALATED), escalated);
       $display("[%0t] qlc_page3_tlc: IRQ_STATUS %h, JOBS_ESCALATED %0d, irq %0d", $time, status,
                escalated, env.fw.vif.irq);
       if (!status[IRQ_ESC]) env.sb.error("IRQ_STATUS.ESC not set by the report");
@@ -916,8 +941,7 @@ package ndb_top_qlc_tests_pkg;
       env.fw.irq_seen |= status;
       env.fw.write(R_IRQ_STATUS, status);
       start_serving();
-      env.wait_cycles(2000);
-      read_reports();
+      env.wait_done(PHASE_LIMIT, env.test_name);
       reads_of(tlc_job, seen);
       if (seen.size() != 0)
         env.sb.error($sformatf("%s: %0d read requests, expected none", tlc_job.describe(),
@@ -1007,11 +1031,11 @@ package ndb_top_qlc_tests_pkg;
       // Records, entry indexes and offset words against the model and the requests
       for (int r = 0; r < MAX_ROUNDS; r++) begin
         bit [63:0] record = {words[13+2*r], words[12+2*r]};
-        bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'hX;
+        bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'h0;
         bit [31:0] table_word = (senses[r] == 1) ? env.regs.retry_table[kind][entries[r]] : sent;
         if (((record ^ p.rec[r]) & p.rec_mask[r]) != 0 || record[3:0] != entries[r] ||
-            words[REPORT_OFFSETS+r] != p.sent_word[r] || words[REPORT_OFFSETS+r] !== sent ||
-            sent != table_word) begin
+            words[REPORT_OFFSETS+r] != p.sent_word[r] || words[REPORT_OFFSETS+r] != sent ||
+            sent != table_word || r >= list.size()) begin
           env.sb.error($sformatf(
                        "%s: round %0d record %h offset word %h, model %h entry %0d offsets %h, request %h",
                        jobs[0].describe(),
