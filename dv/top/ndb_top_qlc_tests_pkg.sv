@@ -17,11 +17,7 @@ package ndb_top_qlc_tests_pkg;
   localparam int PLANE_HALF = 18560;
   localparam int TOP_PAGE = 3;
 
-  // Register and report fields of QLC dies
-  localparam bit [15:0] CELL_TYPE_REG = 16'h04C;
-  localparam bit [15:0] QLC_LLR_TABLE_REG = 16'h3000;
-  localparam int unsigned COMMIT_QLC_BIT = 9;
-  localparam int unsigned REASON_TOP_ON_TLC = 6;
+  // Report fields of QLC dies
   localparam int unsigned REPORT_CELL_BIT = 9;
   localparam int unsigned REPORT_ALL_WORDS = 64;
 
@@ -163,8 +159,8 @@ package ndb_top_qlc_tests_pkg;
     task make_qlc(bit [15:0] dies);
       bit [31:0] value;
       qlc_dies |= dies;
-      env.fw.write(CELL_TYPE_REG, 32'(qlc_dies));
-      env.fw.read(CELL_TYPE_REG, value);
+      env.fw.write(R_CELL_TYPE, 32'(qlc_dies));
+      env.fw.read(R_CELL_TYPE, value);
       if (value != (32'(qlc_dies) & ((32'h1 << env.num_dies) - 1)))
         env.sb.error($sformatf("CELL_TYPE reads %h after writing %h", value, qlc_dies));
       for (int d = 0; d < env.num_dies; d++) if (qlc_dies[d]) env.flash.profile[d].qlc = 1;
@@ -333,6 +329,7 @@ package ndb_top_qlc_tests_pkg;
     function ndb_job_pred model_ladder(ndb_job job);
       ndb_job_pred p = new();
       p.job = job;
+      p.qlc = env.regs.cell_of(job.die);
       p.deepest = env.regs.deepest_read();
       p.rounds_used = 0;
       env.ref_model.start_job(p);
@@ -748,23 +745,18 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // LLR table of a QLC die, page type and sense count in the model's mirror
-    function int unsigned qlc_table(int die, int page, int sense);
-      return env.regs.qlc_table_index(die, page, sense);
-    endfunction
-
     // Give the QLC tables of some sense counts of a die's page the hard
     // table, so that those reads carry no soft information
     task blunt_tables(int die, int page, int deepest_blunt);
       for (int sense = 2; sense <= deepest_blunt; sense++) begin
-        bit [15:0] base = QLC_LLR_TABLE_REG + 16'(8 * ((die * 4 + page) * 3 + sense - 1));
+        int unsigned table_id = env.regs.qlc_table_index(die, page, sense);
         for (int half = 0; half < 2; half++) begin
           bit [31:0] value = 0;
           for (int k = 0; k < 4; k++)
           value[8*k+:5] = 5'(ndb_reg_mirror::default_llr(1, 4 * half + k));
-          env.fw.write(base + 16'(4 * half), value);
+          env.fw.write(env.regs.table_addr(table_id, 4 * half), value);
         end
-        env.fw.write(R_LLR_COMMIT, (32'h1 << COMMIT_QLC_BIT) | 32'((die * 4 + page) * 3 + sense - 1));
+        env.fw.write(R_LLR_COMMIT, env.regs.commit_value(table_id));
       end
     endtask
 
@@ -954,7 +946,7 @@ package ndb_top_qlc_tests_pkg;
         for (int w = 12; w < REPORT_ALL_WORDS; w++) if (words[w] != 0) clean = 0;
         $display("[%0t] qlc_page3_tlc: report words 0 to 2 %h %h %h", $time, words[0], words[1],
                  words[2]);
-        if (words[0][27:24] != REASON_TOP_ON_TLC || words[0][31:28] != 0 ||
+        if (words[0][27:24] != ESC_PAGE_TYPE || words[0][31:28] != 0 ||
             words[1][REPORT_CELL_BIT] || words[1][5:4] != TOP_PAGE || !clean)
           env.sb.error($sformatf(
                        "%s: report word 0 %h word 1 %h, expected reason 6, no round, TLC, page type 3, records and offsets 0",
