@@ -11,9 +11,7 @@ package ndb_top_qlc_tests_pkg;
 
   localparam int QLC_KIND_FIRST = 3;
   localparam int QLC_PAGES = 4;
-  localparam int TLC_PAGES = 3;
   localparam int TABLE_ENTRIES = 16;
-  localparam int ENTRY_THRESHOLDS = 4;
   localparam int PLANE_HALF = 18560;
   localparam int TOP_PAGE = 3;
 
@@ -27,8 +25,8 @@ package ndb_top_qlc_tests_pkg;
   // A QLC die that decodes every page at entry 0 on its first decode
   localparam real QLC_CLEAN_SIGMA = 4.0;
 
-  // Retention of design review R19: the reset entries walk 1, 3, 5 and so on
-  // toward larger moves, and entry 9 is the first that decodes
+  // Retention under which the reset entries walk 1, 3, 5 and so on toward
+  // larger moves, as far as entry 9, before one decodes
   localparam real RETENTION_SIGMA = 6.0;
   localparam real RETENTION_DRIFT = 44.0;
   localparam int WALK_ENTRY = 9;
@@ -183,7 +181,7 @@ package ndb_top_qlc_tests_pkg;
     endtask
 
     // Firmware's uniform table, entry e holding the offset of reset entry e on
-    // every threshold, with the reset entries listed kept
+    // every threshold, except one entry left at its reset value (none for -1)
     task write_uniform_tables(int kept_entry);
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
@@ -195,6 +193,23 @@ package ndb_top_qlc_tests_pkg;
         $display("[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name,
                  kept_entry);
       else $display("[%0t] %s: QLC tables wholly uniform", $time, env.test_name);
+    endtask
+
+    // QLC entries read back at their reset values
+    task check_reset_tables();
+      int unsigned wrong = 0;
+      for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
+        for (int e = 0; e < TABLE_ENTRIES; e++) begin
+          bit [31:0] value;
+          env.fw.read(retry_addr(kind, e), value);
+          if (value != reset_word(kind, e)) begin
+            wrong++;
+            env.sb.error($sformatf("retry entry %0d of kind %0d reads %h, reset value %h", e, kind,
+                                   value, reset_word(kind, e)));
+          end
+        end
+      end
+      $display("[%0t] %s: QLC reset entries read back, %0d wrong", $time, env.test_name, wrong);
     endtask
 
     // Request watch
@@ -571,6 +586,7 @@ package ndb_top_qlc_tests_pkg;
       join_none
       start_serving();
       make_qlc(16'h1 << die);
+      check_reset_tables();
       set_qlc_profile(die, RETENTION_SIGMA, RETENTION_DRIFT);
       env.add_qlc_page_jobs(die, 4'hF, jobs);
       foreach (jobs[t]) uniform_screen(jobs[t]);
