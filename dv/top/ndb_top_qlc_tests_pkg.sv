@@ -31,7 +31,6 @@ package ndb_top_qlc_tests_pkg;
   localparam real RETENTION_DRIFT = 44.0;
   localparam int WALK_ENTRY = 9;
   localparam int RESET_WALK[6] = '{0, 1, 3, 5, 7, 9};
-  localparam int DIRECT_WALK[2] = '{0, 9};
   localparam int unsigned RETENTION_CAP = 8;
 
   // Raw error rate at which hard input no longer decodes 95% of codewords, from
@@ -473,10 +472,9 @@ package ndb_top_qlc_tests_pkg;
       return 1;
     endfunction
 
-    function bit same_entries(const ref int seen[$], input int want[$]);
-      if (seen.size() != want.size()) return 0;
-      foreach (seen[i]) if (seen[i] != want[i]) return 0;
-      return 1;
+    // Entry 0, then straight to the kept reset entry
+    static function bit direct_walk(const ref int entries[$]);
+      return entries.size() == 2 && entries[0] == 0 && entries[1] == WALK_ENTRY;
     endfunction
 
     // A cover point of the test: what it counts, with the count wanted
@@ -648,7 +646,7 @@ package ndb_top_qlc_tests_pkg;
         int senses[$];
         int unsigned ones[$];
         walk_of(p, entries, senses, ones);
-        if (t != TOP_PAGE && (!same_entries(entries, DIRECT_WALK) ||
+        if (t != TOP_PAGE && (!direct_walk(entries) ||
                               p.final_outcome.kind != O_OUTPUT))
           env.sb.error($sformatf(
                        "model: %s walks entries%s to %s, expected entries 0 9 to output",
@@ -673,7 +671,7 @@ package ndb_top_qlc_tests_pkg;
                  describe_entries(entries));
         matched = reads_match(again[t], preds[t]);
         if (preds[t].final_outcome.kind == O_OUTPUT) matched &= record_matches(again[t], preds[t]);
-        if (t != TOP_PAGE && matched && same_entries(entries, DIRECT_WALK)) direct++;
+        if (t != TOP_PAGE && matched && direct_walk(entries)) direct++;
       end
       report_cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
             QLC_PAGES - 1);
