@@ -57,78 +57,67 @@ module ndb_est_stats
   } side_e;
 
   // Job state
-  entry_mask_t                         tried_q         [NUM_JOBS];
-  page_kind_t                          kind_q          [NUM_JOBS];
-  logic                                ones_valid_q    [NUM_JOBS];
-  logic            [       ONES_W-1:0] ones_q          [NUM_JOBS];
-  retry_key_t                          last_key_q      [NUM_JOBS];
-  logic                                best_valid_q    [NUM_JOBS];
-  logic            [RETRY_INDEX_W-1:0] best_entry_q    [NUM_JOBS];
-  read_offsets_t                       best_offsets_q  [NUM_JOBS];
-  logic            [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
-  logic                                next_valid_q    [NUM_JOBS];
-  logic            [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
-  read_offsets_t                       next_offsets_q  [NUM_JOBS];
+  entry_mask_t                       tried_q         [NUM_JOBS];
+  page_kind_t                        kind_q          [NUM_JOBS];
+  logic                              ones_valid_q    [NUM_JOBS];
+  logic          [       ONES_W-1:0] ones_q          [NUM_JOBS];
+  retry_key_t                        last_key_q      [NUM_JOBS];
+  logic                              best_valid_q    [NUM_JOBS];
+  logic          [RETRY_INDEX_W-1:0] best_entry_q    [NUM_JOBS];
+  read_offsets_t                     best_offsets_q  [NUM_JOBS];
+  logic          [       SYND_W-1:0] best_synd_q     [NUM_JOBS];
+  logic                              next_valid_q    [NUM_JOBS];
+  logic          [RETRY_INDEX_W-1:0] next_retry_q    [NUM_JOBS];
+  read_offsets_t                     next_offsets_q  [NUM_JOBS];
 
   // Update
-  logic                                upd_best_valid;
-  logic            [       SYND_W-1:0] upd_best_synd;
-  page_kind_t                          upd_job_kind;
-  page_kind_t                          upd_key_kind;
-  logic                                upd_better;
-
-  // Key of the sent offsets
-  logic                                key_valid_q;
-  job_id_t                             key_job_q;
-  page_kind_t                          key_kind_q;
-  read_offsets_t                       key_offsets_q;
-  threshold_mask_t                     key_mask;
-  read_offsets_t                       key_sent;
-  retry_key_t                          key_value;
+  logic                              upd_best_valid;
+  logic          [       SYND_W-1:0] upd_best_synd;
+  logic                              upd_better;
+  logic                              upd_keyed;
+  retry_key_t                        upd_key;
 
   // Job under evaluation
-  logic                                changed_q;
-  job_id_t                             changed_job_q;
-  logic                                eval_pending_q;
-  job_id_t                             eval_job_q;
-  logic            [       SweepW-1:0] sweep_q;
-  job_id_t                             eval_job;
-  retry_mask_t                         eval_tried;
-  page_kind_t                          eval_kind;
-  logic                                eval_ones_valid;
-  logic            [       ONES_W-1:0] eval_ones;
-  retry_key_t                          eval_last;
+  logic                              changed_q;
+  job_id_t                           changed_job_q;
+  logic          [       SweepW-1:0] sweep_q;
+  job_id_t                           eval_job;
+  retry_mask_t                       eval_tried;
+  page_kind_t                        eval_kind;
+  logic                              eval_ones_valid;
+  logic          [       ONES_W-1:0] eval_ones;
+  retry_key_t                        eval_last;
 
   // Stage 1: keys of the job's kind
-  logic                                s1_valid_q;
-  job_id_t                             s1_job_q;
-  page_kind_t                          s1_kind_q;
-  retry_mask_t                         s1_untried_q;
-  logic                                s1_ones_valid_q;
-  logic            [       ONES_W-1:0] s1_ones_q;
-  retry_key_t                          s1_last_q;
-  key_row_t                            s1_keys_q;
-  side_e                               s1_side;
-  retry_mask_t                         s1_below;
-  retry_mask_t                         s1_above;
+  logic                              s1_valid_q;
+  job_id_t                           s1_job_q;
+  page_kind_t                        s1_kind_q;
+  retry_mask_t                       s1_untried_q;
+  logic                              s1_ones_valid_q;
+  logic          [       ONES_W-1:0] s1_ones_q;
+  retry_key_t                        s1_last_q;
+  key_row_t                          s1_keys_q;
+  side_e                             s1_side;
+  retry_mask_t                       s1_below;
+  retry_mask_t                       s1_above;
 
   // Stage 2: side masks
-  logic                                s2_valid_q;
-  job_id_t                             s2_job_q;
-  page_kind_t                          s2_kind_q;
-  side_e                               s2_side_q;
-  retry_mask_t                         s2_untried_q;
-  retry_mask_t                         s2_below_q;
-  retry_mask_t                         s2_above_q;
-  retry_mask_t                         s2_pick_mask;
-  logic            [RETRY_INDEX_W-1:0] s2_pick;
+  logic                              s2_valid_q;
+  job_id_t                           s2_job_q;
+  page_kind_t                        s2_kind_q;
+  side_e                             s2_side_q;
+  retry_mask_t                       s2_untried_q;
+  retry_mask_t                       s2_below_q;
+  retry_mask_t                       s2_above_q;
+  retry_mask_t                       s2_pick_mask;
+  logic          [RETRY_INDEX_W-1:0] s2_pick;
 
   // Stage 3: entry read
-  logic                                s3_valid_q;
-  job_id_t                             s3_job_q;
-  page_kind_t                          s3_kind_q;
-  logic                                s3_any_q;
-  logic            [RETRY_INDEX_W-1:0] s3_pick_q;
+  logic                              s3_valid_q;
+  job_id_t                           s3_job_q;
+  page_kind_t                        s3_kind_q;
+  logic                              s3_any_q;
+  logic          [RETRY_INDEX_W-1:0] s3_pick_q;
 
   function automatic logic [RETRY_INDEX_W-1:0] first_set(input retry_mask_t mask);
     logic [RETRY_INDEX_W-1:0] index;
@@ -143,45 +132,24 @@ module ndb_est_stats
   always_comb begin
     upd_best_valid = 1'b0;
     upd_best_synd  = '0;
-    upd_job_kind   = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (upd_job == JOB_ID_W'(j)) begin
         upd_best_valid = best_valid_q[j];
         upd_best_synd  = best_synd_q[j];
-        upd_job_kind   = kind_q[j];
       end
     end
   end
 
-  assign upd_better   = !upd_best_valid || (upd_synd < upd_best_synd);
+  assign upd_better = !upd_best_valid || (upd_synd < upd_best_synd);
 
-  // Key the sent offsets a cycle after the update, without the thresholds
-  // that the page lacks. The kind passes the job mux first, and the sum and
-  // the job's write enable do not fit behind it in the same cycle.
-  assign upd_key_kind = (upd_event == EST_UPD_START) ? upd_kind : upd_job_kind;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) key_valid_q <= 1'b0;
-    else key_valid_q <= upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES));
-  end
-
-  always_ff @(posedge clk) begin
-    key_job_q     <= upd_job;
-    key_kind_q    <= upd_key_kind;
-    key_offsets_q <= upd_offsets;
-  end
-
-  assign key_mask = threshold_mask(key_kind_q);
-
-  always_comb begin
-    for (int k = 0; k < THRESHOLDS; k++) key_sent[k] = key_mask[k] ? key_offsets_q[k] : '0;
-  end
-
-  assign key_value = retry_key(key_sent);
+  // Key the sent offsets as they arrive. They are not masked by kind here:
+  // the sequencer sends 0 on every threshold that the page lacks.
+  assign upd_keyed  = upd_valid && ((upd_event == EST_UPD_START) || (upd_event == EST_UPD_ONES));
+  assign upd_key    = retry_key(upd_offsets);
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < NUM_JOBS; j++) begin
-      if (key_valid_q && (key_job_q == JOB_ID_W'(j))) last_key_q[j] <= key_value;
+      if (upd_keyed && (upd_job == JOB_ID_W'(j))) last_key_q[j] <= upd_key;
     end
   end
 
@@ -240,27 +208,24 @@ module ndb_est_stats
     end
   end
 
-  // Evaluate the job updated two cycles ago, once its key is in, otherwise
-  // the next job in turn, so that a retry-table write reaches every job's
-  // choice without an update
+  // Evaluate the job updated in the cycle before, otherwise the next job in
+  // turn, so that a retry-table write reaches every job's choice without an
+  // update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      changed_q      <= 1'b0;
-      eval_pending_q <= 1'b0;
-      sweep_q        <= '0;
+      changed_q <= 1'b0;
+      sweep_q   <= '0;
     end else begin
-      changed_q      <= upd_valid && (upd_event != EST_UPD_SYND);
-      eval_pending_q <= changed_q;
-      if (!eval_pending_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
+      changed_q <= upd_valid && (upd_event != EST_UPD_SYND);
+      if (!changed_q) sweep_q <= (sweep_q == SweepW'(NUM_JOBS - 1)) ? '0 : sweep_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     changed_job_q <= upd_job;
-    eval_job_q    <= changed_job_q;
   end
 
-  assign eval_job = eval_pending_q ? eval_job_q : JOB_ID_W'(sweep_q);
+  assign eval_job = changed_q ? changed_job_q : JOB_ID_W'(sweep_q);
 
   always_comb begin
     eval_tried      = '0;

@@ -3,7 +3,9 @@
 module ndb_llr_mapper_checker
   import ndb_pkg::*;
 #(
-    parameter int unsigned NUM_DIES = MAX_DIES
+    parameter int unsigned NUM_DIES = MAX_DIES,
+    parameter int unsigned SLOTS    = 2,
+    parameter int unsigned INDEX_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +16,11 @@ module ndb_llr_mapper_checker
     input sense_count_e             cmd_sense,
     input logic         [DIE_W-1:0] cmd_die,
     input page_type_e               cmd_page_type,
+    input cell_type_e               cmd_cell,
     input logic                     done_valid,
+
+    input logic               load_slot,
+    input logic [INDEX_W-1:0] slot_table[SLOTS],
 
     input logic                        pbuf_req_valid,
     input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
@@ -31,13 +37,21 @@ module ndb_llr_mapper_checker
     input logic                     refit_ready,
     input logic         [DIE_W-1:0] refit_die,
     input page_type_e               refit_page_type,
+    input cell_type_e               refit_cell,
     input sense_count_e             refit_sense
 );
+
+  localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
+  localparam int unsigned TlcShort = TlcWide * SHORT_TABLE_SENSES;
+  localparam int unsigned QlcWide = NUM_DIES * QLC_PAGE_TYPES;
+  localparam int unsigned QlcShort = QlcWide * SHORT_TABLE_SENSES;
 
   logic       [1:0] passes_open;
   logic       [1:0] tbl_open;
   logic             writing_q;
   word_addr_t       next_addr_q;
+  logic             cmd_page_legal;
+  logic             refit_page_legal;
 
   // Keep ready and valid outputs low in reset, and until the defaults are in
   assert property (@(posedge clk) !rst_n |-> !cmd_ready && !done_valid && !llr_wr_valid && !tbl_req_ready
@@ -47,16 +61,60 @@ module ndb_llr_mapper_checker
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cmd_ready && !tbl_req_ready && !refit_ready)
   else $error("ndb_llr_mapper: port ready before the default tables are written");
 
-  // Commands name a real table
+  // Commands name a real table, page type 3 on QLC dies only
+  assign cmd_page_legal   = page_legal(cmd_cell, cmd_page_type);
+  assign refit_page_legal = page_legal(refit_cell, refit_page_type);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> (cmd_sense != SENSE_NONE) && (int'(cmd_sense) <= int'(SENSE_SOFT4))
-                    && (cmd_page_type != 2'd3) && (int'(cmd_die) < NUM_DIES))
+                    && cmd_page_legal && (int'(cmd_die) < NUM_DIES))
   else $error("ndb_llr_mapper: command names no table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_sense != SENSE_NONE) && (int'(refit_sense) <= int'(SENSE_SOFT4))
-                      && (refit_page_type != 2'd3) && (int'(refit_die) < NUM_DIES))
+                      && refit_page_legal && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
+
+  // A pass reads a table of its own cell type
+  logic                     loaded_q;
+  logic                     loaded_slot_q;
+  cell_type_e               loaded_cell_q;
+  logic                     loaded_wide_q;
+  logic       [INDEX_W-1:0] loaded_index;
+  logic                     loaded_in_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= cmd_valid && cmd_ready;
+    end
+    loaded_slot_q <= load_slot;
+    loaded_cell_q <= cmd_cell;
+    loaded_wide_q <= (cmd_sense == SENSE_SOFT4);
+  end
+
+  // Store index range of each set, QLC tables behind the TLC ones
+  function automatic logic in_store_set(input cell_type_e cell_type, input logic wide,
+                                        input int unsigned index);
+    case ({
+      cell_type, wide
+    })
+      2'b00:   return index < TlcShort;
+      2'b01:   return index < TlcWide;
+      2'b10:   return (index >= TlcShort) && (index < TlcShort + QlcShort);
+      default: return (index >= TlcWide) && (index < TlcWide + QlcWide);
+    endcase
+  endfunction
+
+  assign loaded_index  = slot_table[loaded_slot_q];
+  assign loaded_in_set = in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
+
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> loaded_in_set)
+  else
+    $error(
+        "ndb_llr_mapper: pass of cell type %0d reads store index %0d", loaded_cell_q, loaded_index
+    );
 
   // A refit waits for its turn, which the same-cycle rule with commits needs
   assert property (@(posedge clk) disable iff (!rst_n) refit_valid && !refit_ready |=> refit_valid)
