@@ -46,7 +46,7 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
-  localparam int unsigned REFIT_TRIES = 6;
+  localparam int unsigned REFIT_TRIES = 8;
 
   // Every decode of these dies fails
   localparam real DEAD_QLC_SIGMA = 18.0;
@@ -807,22 +807,29 @@ package ndb_top_qlc_tests_pkg;
       return p.final_outcome;
     endfunction
 
-    // The next codeword of a die and page after a refit: a page whose soft
-    // decode with the refitted table differs from its decode with the table before
-    task refitted_page(int die, int page, int sense, int unsigned table_id,
+    // The next codeword of a die and page after a refit: the first job's page
+    // again or a fresh one, whose decode with the refitted table differs from
+    // its decode with the table before
+    task refitted_page(ndb_job first, int sense, int unsigned table_id,
                        int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < REFIT_TRIES; attempt++) begin
         ndb_outcome old;
-        soft_page(die, page, sense, job, p);
+        if (attempt == 0) begin
+          job = same_page_job(first);
+          p = show_ladder(job);
+        end else begin
+          soft_page(first.die, first.page_type, sense, job, p);
+        end
         old = decode_with(job, table_id, old_table);
         $display("[%0t] %s: with the table before the refit -> %s, %0d iterations, now %0d", $time,
                  job.describe(), old.kind.name(), old.iterations, p.final_outcome.iterations);
-        if (old.kind != p.final_outcome.kind || old.iterations != p.final_outcome.iterations ||
-            old.soft_decode != p.final_outcome.soft_decode)
+        if (p.final_outcome.kind == O_OUTPUT && p.final_outcome.soft_decode &&
+            p.final_outcome.sense == sense && (old.kind != p.final_outcome.kind ||
+            old.iterations != p.final_outcome.iterations || old.soft_decode != p.final_outcome.soft_decode))
           return;
       end
       env.sb.error($sformatf("model: no page on die %0d tells the refitted table from the old one",
-                             die));
+                             first.die));
       env.finish();
     endtask
 
@@ -851,7 +858,7 @@ package ndb_top_qlc_tests_pkg;
         env.sb.error($sformatf("the refit of table %0d left it as it was", table_id));
         return;
       end
-      refitted_page(die, page, sense, table_id, old_table, next, q);
+      refitted_page(first, sense, table_id, old_table, next, q);
       list = '{next};
       run_jobs(list, "next codeword on the refitted table");
       if (reads_match(next, q) && record_matches(next, q)) refitted++;
