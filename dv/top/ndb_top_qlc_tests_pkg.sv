@@ -39,14 +39,14 @@ package ndb_top_qlc_tests_pkg;
   localparam real HARD_LIMIT = 0.0036;
   localparam real UNIFORM_FLOOR = 2.0 * HARD_LIMIT;
 
-  // Soft ladders of sense counts 2, 3 and 4: noise that puts the raw error
-  // rate of entry 0 just above the hard limit, a little higher for each
-  // deeper read
-  localparam real SOFT_SIGMA[3] = '{8.6, 8.8, 9.2};
+  // Soft ladders of sense counts 2, 3 and 4: noise under which every hard
+  // read fails and the soft read decodes in several iterations, so that a
+  // refitted table changes the iteration count of some codewords
+  localparam real SOFT_SIGMA[3] = '{10.0, 10.5, 11.5};
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
-  localparam int unsigned REFIT_TRIES = 8;
+  localparam int unsigned REFIT_TRIES = 10;
 
   // Every decode of these dies fails
   localparam real DEAD_QLC_SIGMA = 18.0;
