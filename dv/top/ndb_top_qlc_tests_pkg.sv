@@ -98,7 +98,12 @@ package ndb_top_qlc_tests_pkg;
 
     // State boundary of read threshold k of a page kind
     static function int boundary_of(int kind, int k);
-      int qlc_boundaries[4][4] = '{'{1, 4, 6, 11}, '{3, 7, 9, 13}, '{5, 10, 12, 15}, '{2, 8, 14, 0}};
+      int qlc_boundaries[4][4] = '{
+          '{1, 4, 6, 11},
+          '{3, 7, 9, 13},
+          '{5, 10, 12, 15},
+          '{2, 8, 14, 0}
+      };
       if (kind == 0) return 4;
       if (kind == 1) return (k == 0) ? 2 : 6;
       if (kind == 2) return 2 * k + 1;
@@ -175,8 +180,9 @@ package ndb_top_qlc_tests_pkg;
       env.fw.write(retry_addr(kind, entry), word);
       env.fw.read(retry_addr(kind, entry), value);
       if (value != word)
-        env.sb.error($sformatf("retry entry %0d of kind %0d reads %h after writing %h", entry, kind,
-                               value, word));
+        env.sb.error(
+            $sformatf(
+            "retry entry %0d of kind %0d reads %h after writing %h", entry, kind, value, word));
     endtask
 
     // Firmware's uniform table, entry e holding the offset of reset entry e on
@@ -189,8 +195,9 @@ package ndb_top_qlc_tests_pkg;
         end
       end
       if (kept_entry >= 0)
-        $display("[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name,
-                 kept_entry);
+        $display(
+            "[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name, kept_entry
+        );
       else $display("[%0t] %s: QLC tables wholly uniform", $time, env.test_name);
     endtask
 
@@ -203,8 +210,15 @@ package ndb_top_qlc_tests_pkg;
           env.fw.read(retry_addr(kind, e), value);
           if (value != reset_word(kind, e)) begin
             wrong++;
-            env.sb.error($sformatf("retry entry %0d of kind %0d reads %h, reset value %h", e, kind,
-                                   value, reset_word(kind, e)));
+            env.sb.error($sformatf(
+                         "retry entry %0d of kind %0d reads %h, reset value %h",
+                         e,
+                         kind,
+                         value,
+                         reset_word(
+                             kind, e
+                         )
+                         ));
           end
         end
       end
@@ -231,16 +245,24 @@ package ndb_top_qlc_tests_pkg;
       bit [31:0] word = ndb_ref_model::word_of(req.offsets);
       int kind = kind_of(req.qlc, req.page_type);
       bit [31:0] present = (kind == 0) ? 32'h0000_00FF : (kind == 1) ? 32'h0000_FFFF :
-          (thresholds_of(kind) == 3) ? 32'h00FF_FFFF : 32'hFFFF_FFFF;
+          (thresholds_of(
+          kind
+      ) == 3) ? 32'h00FF_FFFF : 32'hFFFF_FFFF;
       reads_taken++;
       if (req.qlc != qlc_dies[req.die])
-        env.sb.error($sformatf("read of die %0d row %06h sent with rd_req_qlc %0d, CELL_TYPE bit %0d",
-                               req.die, req.row, req.qlc, qlc_dies[req.die]));
+        env.sb.error($sformatf(
+                     "read of die %0d row %06h sent with rd_req_qlc %0d, CELL_TYPE bit %0d",
+                     req.die,
+                     req.row,
+                     req.qlc,
+                     qlc_dies[req.die]
+                     ));
       if (!req.qlc && req.page_type == TOP_PAGE)
         env.sb.error($sformatf("read of page type 3 on TLC die %0d row %06h", req.die, req.row));
       if ((word & ~present) != 0)
-        env.sb.error($sformatf("read of page kind %0d sends %08h on thresholds it does not have",
-                               kind, word));
+        env.sb.error($sformatf(
+                     "read of page kind %0d sends %08h on thresholds it does not have", kind, word
+                     ));
       reads.push_back(req);
     endfunction
 
@@ -401,7 +423,9 @@ package ndb_top_qlc_tests_pkg;
           )
         };
       end
-      return {text, " -> ", p.final_outcome.kind.name(), p.final_outcome.soft_decode ? " soft" : ""};
+      return {
+        text, " -> ", p.final_outcome.kind.name(), p.final_outcome.soft_decode ? " soft" : ""
+      };
     endfunction
 
     function ndb_job_pred show_ladder(ndb_job job);
@@ -416,8 +440,9 @@ package ndb_top_qlc_tests_pkg;
       bit same = 1;
       reads_of(job, list);
       if (list.size() != p.rounds_used) begin
-        env.sb.error($sformatf("%s: %0d requests, the model sends %0d", job.describe(),
-                               list.size(), p.rounds_used));
+        env.sb.error(
+            $sformatf(
+            "%s: %0d requests, the model sends %0d", job.describe(), list.size(), p.rounds_used));
         return 0;
       end
       foreach (list[r]) begin
@@ -480,14 +505,14 @@ package ndb_top_qlc_tests_pkg;
     // A cover point of the test: what it counts, with the count wanted
     function void report_cover(string point, int unsigned hits, int unsigned want);
       $display("[%0t] %s: cover %s: %0d of %0d", $time, env.test_name, point, hits, want);
-      if (hits < want)
-        env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
+      if (hits < want) env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
     endfunction
 
     // Another job on the same page
     function ndb_job same_page_job(ndb_job first);
-      ndb_job job = env.make_job(first.die, first.row, first.cw_index, first.page_type, first.lba,
-                                 first.app_tag, 16'hFFFF);
+      ndb_job job = env.make_job(
+          first.die, first.row, first.cw_index, first.page_type, first.lba, first.app_tag, 16'hFFFF
+      );
       job.rebuild_en = 0;
       return job;
     endfunction
@@ -499,8 +524,9 @@ package ndb_top_qlc_tests_pkg;
         env.sb.error($sformatf("%s: nothing programmed at its page", job.describe()));
         return 1.0;
       end
-      return real'(env.flash.hard_errors(job.die, job.row, job.cw_index, job.page_type, planes[0]))
-          / real'(CW_BITS);
+      return real'(env.flash.hard_errors(
+          job.die, job.row, job.cw_index, job.page_type, planes[0]
+      )) / real'(CW_BITS);
     endfunction
 
     // Every uniform offset reads a retention page above the floor
@@ -560,8 +586,13 @@ package ndb_top_qlc_tests_pkg;
       foreach (jobs[i]) begin
         ndb_read_req list[$];
         reads_of(jobs[i], list);
-        if (reads_match(jobs[i], preds[i]) && record_matches(jobs[i], preds[i]) &&
-            list[0].qlc && ndb_ref_model::word_of(list[0].offsets) == 0)
+        if (reads_match(
+                jobs[i], preds[i]
+            ) && record_matches(
+                jobs[i], preds[i]
+            ) && list[0].qlc && ndb_ref_model::word_of(
+                list[0].offsets
+            ) == 0)
           hits++;
       end
       report_cover("QLC pages of every kind read once at entry 0 and returned", hits, jobs.size());
@@ -621,13 +652,17 @@ package ndb_top_qlc_tests_pkg;
           bit too_few = ones[r-1] < PLANE_HALF;
           if ((too_few && step <= 0) || (!too_few && step >= 0)) ruled = 0;
         end
-        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t,
-                 describe_entries(entries));
-        if (reads_match(jobs[t], preds[t]) && record_matches(jobs[t], preds[t]) &&
-            entries.size() > 1 && ruled)
+        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t, describe_entries(
+                 entries));
+        if (reads_match(
+                jobs[t], preds[t]
+            ) && record_matches(
+                jobs[t], preds[t]
+            ) && entries.size() > 1 && ruled)
           walked++;
       end
-      report_cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
+      report_cover("QLC pages recovered by hard retries on the ones-count rule", walked,
+                   jobs.size());
       begin
         int unsigned full = 0;
         foreach (preds[t]) if (preds[t].rounds_used == $size(RESET_WALK)) full++;
@@ -646,8 +681,7 @@ package ndb_top_qlc_tests_pkg;
         int senses[$];
         int unsigned ones[$];
         walk_of(p, entries, senses, ones);
-        if (t != TOP_PAGE && (!direct_walk(entries) ||
-                              p.final_outcome.kind != O_OUTPUT))
+        if (t != TOP_PAGE && (!direct_walk(entries) || p.final_outcome.kind != O_OUTPUT))
           env.sb.error($sformatf(
                        "model: %s walks entries%s to %s, expected entries 0 9 to output",
                        job.describe(),
@@ -667,14 +701,14 @@ package ndb_top_qlc_tests_pkg;
         int unsigned ones[$];
         bit matched;
         walk_of(preds[t], entries, senses, ones);
-        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t,
-                 describe_entries(entries));
+        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t, describe_entries(
+                 entries));
         matched = reads_match(again[t], preds[t]);
         if (preds[t].final_outcome.kind == O_OUTPUT) matched &= record_matches(again[t], preds[t]);
         if (t != TOP_PAGE && matched && direct_walk(entries)) direct++;
       end
       report_cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
-            QLC_PAGES - 1);
+                   QLC_PAGES - 1);
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -714,8 +748,9 @@ package ndb_top_qlc_tests_pkg;
         end
         if (hard_passed)
           env.sb.error($sformatf("model: a uniform entry decodes %s", jobs[t].describe()));
-        if (reads_match(jobs[t], preds[t]) && !hard_passed && hard == 10 && senses.size() > hard &&
-            senses[hard] == 2)
+        if (reads_match(
+                jobs[t], preds[t]
+            ) && !hard_passed && hard == 10 && senses.size() > hard && senses[hard] == 2)
           went_soft++;
       end
       report_cover("QLC pages that failed ten hard decodes and went on to soft reads", went_soft,
@@ -741,9 +776,10 @@ package ndb_top_qlc_tests_pkg;
         words = reports[again[t].host_tag];
         $display("[%0t] qlc_retention_uniform: page type %0d report word 0 %h word 1 %h", $time, t,
                  words[0], words[1]);
-        if (reads_match(again[t], preds[t]) && preds[t].final_outcome.kind == O_ESCALATE &&
-            words[0][27:24] == ESC_LADDER && words[0][31:28] == 10 &&
-            words[1][REPORT_CELL_BIT])
+        if (reads_match(
+                again[t], preds[t]
+            ) && preds[t].final_outcome.kind == O_ESCALATE && words[0][27:24] == ESC_LADDER &&
+                words[0][31:28] == 10 && words[1][REPORT_CELL_BIT])
           escalated++;
         else
           env.sb.error($sformatf(
@@ -753,7 +789,8 @@ package ndb_top_qlc_tests_pkg;
                        words[1]
                        ));
       end
-      report_cover("QLC pages escalated with reason 1 after ten hard rounds", escalated, again.size());
+      report_cover("QLC pages escalated with reason 1 after ten hard rounds", escalated,
+                   again.size());
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -781,7 +818,7 @@ package ndb_top_qlc_tests_pkg;
         ndb_job jobs[$];
         env.add_qlc_page_jobs(die, 1 << page, jobs);
         job = jobs[0];
-        p = show_ladder(job);
+        p   = show_ladder(job);
         if (p.final_outcome.kind == O_OUTPUT && p.final_outcome.soft_decode &&
             p.final_outcome.sense == sense && !p.final_outcome.refit_skip)
           return;
@@ -797,8 +834,7 @@ package ndb_top_qlc_tests_pkg;
     endtask
 
     // The model's soft decode of a job with one table in place of the active one
-    function ndb_outcome decode_with(ndb_job job, int unsigned table_id,
-                                     int entries[WIDE_ENTRIES]);
+    function ndb_outcome decode_with(ndb_job job, int unsigned table_id, int entries[WIDE_ENTRIES]);
       int kept[WIDE_ENTRIES] = env.regs.llr_active[table_id];
       ndb_job_pred p;
       env.regs.llr_active[table_id] = entries;
@@ -810,13 +846,13 @@ package ndb_top_qlc_tests_pkg;
     // The next codeword of a die and page after a refit: the first job's page
     // again or a fresh one, whose decode with the refitted table differs from
     // its decode with the table before
-    task refitted_page(ndb_job first, int sense, int unsigned table_id,
-                       int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
+    task refitted_page(ndb_job first, int sense, int unsigned table_id, int old_table[WIDE_ENTRIES],
+                       output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < REFIT_TRIES; attempt++) begin
         ndb_outcome old;
         if (attempt == 0) begin
           job = same_page_job(first);
-          p = show_ladder(job);
+          p   = show_ladder(job);
         end else begin
           soft_page(first.die, first.page_type, sense, job, p);
         end
@@ -828,8 +864,9 @@ package ndb_top_qlc_tests_pkg;
             old.iterations != p.final_outcome.iterations || old.soft_decode != p.final_outcome.soft_decode))
           return;
       end
-      env.sb.error($sformatf("model: no page on die %0d tells the refitted table from the old one",
-                             first.die));
+      env.sb.error($sformatf(
+                   "model: no page on die %0d tells the refitted table from the old one", first.die
+                   ));
       env.finish();
     endtask
 
@@ -889,7 +926,8 @@ package ndb_top_qlc_tests_pkg;
       stop_serving();
       $display("[%0t] qlc_soft: %0d refits applied", $time, env.sb.refits_applied - refits_before);
       report_cover("QLC soft decodes at sense counts 2, 3 and 4", decoded, 3);
-      report_cover("QLC codewords mapped with the table their die and page kind refitted", refitted, 3);
+      report_cover("QLC codewords mapped with the table their die and page kind refitted", refitted,
+                   3);
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -938,11 +976,14 @@ package ndb_top_qlc_tests_pkg;
           env.fw.read(R_ESC_TAIL, tail);
         end while (tail[4:0] == 0 && env.clock.now - since < REPORT_WAIT);
         if (tail[4:0] != 1)
-          env.sb.error($sformatf("ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0],
-                                 env.clock.now - since));
+          env.sb.error(
+              $sformatf(
+              "ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0], env.clock.now - since
+              ));
         else
-          $display("[%0t] qlc_page3_tlc: report written within %0d cycles", $time,
-                   env.clock.now - since);
+          $display(
+              "[%0t] qlc_page3_tlc: report written within %0d cycles", $time, env.clock.now - since
+          );
       end
       env.fw.read(R_IRQ_STATUS, status);
       env.fw.read(R_COUNTERS + 16'(4 * CNT_ESCALATED), escalated);
@@ -950,15 +991,16 @@ package ndb_top_qlc_tests_pkg;
                escalated, env.fw.vif.irq);
       if (!status[IRQ_ESC]) env.sb.error("IRQ_STATUS.ESC not set by the report");
       if (!env.fw.vif.irq) env.sb.error("irq low with IRQ_STATUS.ESC set and enabled");
-      if (escalated != 1) env.sb.error($sformatf("JOBS_ESCALATED reads %0d, expected 1", escalated));
+      if (escalated != 1)
+        env.sb.error($sformatf("JOBS_ESCALATED reads %0d, expected 1", escalated));
       env.fw.irq_seen |= status;
       env.fw.write(R_IRQ_STATUS, status);
       start_serving();
       env.wait_done(PHASE_LIMIT, env.test_name);
       reads_of(tlc_job, seen);
       if (seen.size() != 0)
-        env.sb.error($sformatf("%s: %0d read requests, expected none", tlc_job.describe(),
-                               seen.size()));
+        env.sb.error($sformatf(
+                     "%s: %0d read requests, expected none", tlc_job.describe(), seen.size()));
       if (!reports.exists(tlc_job.host_tag)) begin
         env.sb.error($sformatf("%s: no escalation report", tlc_job.describe()));
       end else begin
@@ -1015,8 +1057,12 @@ package ndb_top_qlc_tests_pkg;
       env.add_qlc_page_jobs(die, 1 << page, jobs);
       p = show_ladder(jobs[0]);
       if (p.rounds_used != MAX_ROUNDS || p.final_outcome.kind != O_ESCALATE)
-        env.sb.error($sformatf("model: %s ends after %0d rounds as %s, expected 12 and escalation",
-                               jobs[0].describe(), p.rounds_used, p.final_outcome.kind.name()));
+        env.sb.error($sformatf(
+                     "model: %s ends after %0d rounds as %s, expected 12 and escalation",
+                     jobs[0].describe(),
+                     p.rounds_used,
+                     p.final_outcome.kind.name()
+                     ));
       run_jobs(jobs, "twelve rounds on a QLC upper page");
       stop_serving();
       good &= reads_match(jobs[0], p);
@@ -1064,10 +1110,10 @@ package ndb_top_qlc_tests_pkg;
         end
       end
       for (int w = REPORT_WORDS; w < REPORT_ALL_WORDS; w++)
-      if (words[w] != 0) begin
-        env.sb.error($sformatf("report word %0d reads %h, expected 0", w, words[w]));
-        good = 0;
-      end
+        if (words[w] != 0) begin
+          env.sb.error($sformatf("report word %0d reads %h, expected 0", w, words[w]));
+          good = 0;
+        end
       $display("[%0t] qlc_escalation: offset words%s", $time, describe_words(words));
       report_cover("QLC report of 12 rounds with its records, offset words and cell type", good, 1);
       print_orders();
