@@ -19,14 +19,13 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned REPORT_CELL_BIT = 9;
   localparam int unsigned REPORT_ALL_WORDS = 64;
 
-  // CTRL bit 3: the deepest soft read is four-level
+  // Four-level soft reads
   localparam bit [31:0] CTRL_DEEP4 = 32'h8;
 
-  // A QLC die that decodes every page at entry 0 on its first decode
+  // Clean QLC dies
   localparam real QLC_CLEAN_SIGMA = 4.0;
 
-  // Retention under which the reset entries walk 1, 3, 5 and so on toward
-  // larger moves, as far as entry 9, before one decodes
+  // Retention of the reset walk
   localparam real RETENTION_SIGMA = 6.0;
   localparam real RETENTION_DRIFT = 44.0;
   localparam int WALK_ENTRY = 9;
@@ -48,14 +47,14 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned PAGE_TRIES = 16;
   localparam int unsigned REFIT_TRIES = 10;
 
-  // Every decode of these dies fails
+  // Undecodable QLC dies
   localparam real DEAD_QLC_SIGMA = 18.0;
   localparam int unsigned ESCALATION_CAP = 4;
 
-  // Longest run of one phase of a test, in cycles
+  // Phase time limit
   localparam longint PHASE_LIMIT = 3_000_000;
 
-  // Cycles that a job with no round may take to write its report
+  // Report wait without a round
   localparam longint REPORT_WAIT = 2000;
 
   class ndb_top_qlc_tests extends ndb_top_tests;
@@ -96,7 +95,7 @@ package ndb_top_qlc_tests_pkg;
       return 4;
     endfunction
 
-    // State boundary of read threshold k of a page kind
+    // Threshold boundaries
     static function int boundary_of(int kind, int k);
       int qlc_boundaries[4][4] = '{
           '{1, 4, 6, 11},
@@ -115,7 +114,7 @@ package ndb_top_qlc_tests_pkg;
       return (entry % 2) ? -magnitude : magnitude;
     endfunction
 
-    // Reset entry of a page kind, from the retry table rule of the register map
+    // Reset entries by rule
     static function bit [31:0] reset_word(int kind, int entry);
       bit [31:0] word = 0;
       int r = reset_offset(entry);
@@ -157,7 +156,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Cell types
 
-    // Set the cell type of some dies to QLC, in the register and in the NAND model
+    // QLC dies
     task make_qlc(bit [15:0] dies);
       bit [31:0] value;
       qlc_dies |= dies;
@@ -174,7 +173,7 @@ package ndb_top_qlc_tests_pkg;
       env.flash.profile[die].qlc = qlc_dies[die];
     endfunction
 
-    // Write whole entries of the QLC kinds and read them back
+    // Entry writes
     task write_entry(int kind, int entry, bit [31:0] word);
       bit [31:0] value;
       env.fw.write(retry_addr(kind, entry), word);
@@ -185,8 +184,7 @@ package ndb_top_qlc_tests_pkg;
             "retry entry %0d of kind %0d reads %h after writing %h", entry, kind, value, word));
     endtask
 
-    // Firmware's uniform table, entry e holding the offset of reset entry e on
-    // every threshold, except one entry left at its reset value (none for -1)
+    // Uniform QLC tables
     task write_uniform_tables(int kept_entry);
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
@@ -201,7 +199,7 @@ package ndb_top_qlc_tests_pkg;
       else $display("[%0t] %s: QLC tables wholly uniform", $time, env.test_name);
     endtask
 
-    // QLC entries read back at their reset values
+    // Reset entry read-back
     task check_reset_tables();
       int unsigned wrong = 0;
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
@@ -341,14 +339,14 @@ package ndb_top_qlc_tests_pkg;
       read_reports();
     endtask
 
-    // Run a phase's jobs to their end with the test serving the rings
+    // Phase run
     task run_jobs(const ref ndb_job jobs[$], input string what);
       foreach (jobs[i]) env.submit(jobs[i]);
       $display("[%0t] %s: %s, %0d jobs", $time, env.test_name, what, jobs.size());
       env.wait_done(PHASE_LIMIT, env.test_name);
     endtask
 
-    // Completion record of a job in the ring, by its tag
+    // Completion record by tag
     function bit find_record(ndb_job job, output bit [127:0] rec);
       for (int i = 0; i < env.regs.cpl_size[15:0]; i++) begin
         bit [63:0] addr = ring_base + 64'(16 * i);
@@ -360,8 +358,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Reference model ladders
 
-    // The ladder of a job on the reference model alone, with the registers and
-    // tables as they are now
+    // Model ladder of a job
     function ndb_job_pred model_ladder(ndb_job job);
       ndb_job_pred p = new();
       p.job = job;
@@ -392,7 +389,7 @@ package ndb_top_qlc_tests_pkg;
       end
     endfunction
 
-    // Entries, sense counts and ones counts of a model ladder's rounds
+    // Walk of a ladder
     static function void walk_of(ndb_job_pred p, output int entries[$], output int senses[$],
                                  output int unsigned ones[$]);
       entries.delete();
@@ -434,7 +431,7 @@ package ndb_top_qlc_tests_pkg;
       return p;
     endfunction
 
-    // The block's requests of a job against the model's ladder, round by round
+    // Requests against the model
     function bit reads_match(ndb_job job, ndb_job_pred p);
       ndb_read_req list[$];
       bit same = 1;
@@ -467,7 +464,7 @@ package ndb_top_qlc_tests_pkg;
       return same;
     endfunction
 
-    // The completion record of a job against the model's ladder
+    // Record against the model
     function bit record_matches(ndb_job job, ndb_job_pred p);
       bit [127:0] rec;
       int last = p.rounds_used - 1;
@@ -490,25 +487,25 @@ package ndb_top_qlc_tests_pkg;
       return 1;
     endfunction
 
-    // A walk that follows the reset walk as far as it goes
+    // Reset walk prefix
     static function bit walk_prefix(const ref int entries[$]);
       if (entries.size() > $size(RESET_WALK)) return 0;
       foreach (entries[i]) if (entries[i] != RESET_WALK[i]) return 0;
       return 1;
     endfunction
 
-    // Entry 0, then straight to the kept reset entry
+    // Direct walk
     static function bit direct_walk(const ref int entries[$]);
       return entries.size() == 2 && entries[0] == 0 && entries[1] == WALK_ENTRY;
     endfunction
 
-    // A cover point of the test: what it counts, with the count wanted
+    // Cover point report
     function void report_cover(string point, int unsigned hits, int unsigned want);
       $display("[%0t] %s: cover %s: %0d of %0d", $time, env.test_name, point, hits, want);
       if (hits < want) env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
     endfunction
 
-    // Another job on the same page
+    // Job on the same page
     function ndb_job same_page_job(ndb_job first);
       ndb_job job = env.make_job(
           first.die, first.row, first.cw_index, first.page_type, first.lba, first.app_tag, 16'hFFFF
@@ -517,7 +514,7 @@ package ndb_top_qlc_tests_pkg;
       return job;
     endfunction
 
-    // Raw error rate of a hard read of a job's page at some offsets, on the NAND model
+    // Raw error rate of a page
     function real page_rate(ndb_job job, int offsets[THRESHOLDS]);
       plane_t planes[MAX_PLANES];
       if (!env.flash.read(job.die, job.row, job.cw_index, job.page_type, offsets, 1, planes)) begin
@@ -529,7 +526,7 @@ package ndb_top_qlc_tests_pkg;
       )) / real'(CW_BITS);
     endfunction
 
-    // Every uniform offset reads a retention page above the floor
+    // Uniform offset screen
     function void uniform_screen(ndb_job job);
       real lowest = 1.0;
       int lowest_at = 0;
@@ -557,7 +554,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Tests
 
-    // 1: every page type of fresh QLC dies, read once at entry 0
+    // 1: QLC pages at entry 0
     task qlc_pages();
       int dies[2] = '{1, env.num_dies - 1};
       ndb_job jobs[$];
@@ -601,7 +598,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 2: design review R19, retention on every QLC page type
+    // 2: retention on QLC pages
     task qlc_retention_hard();
       int die = 3;
       ndb_job jobs[$];
@@ -620,8 +617,7 @@ package ndb_top_qlc_tests_pkg;
       env.add_qlc_page_jobs(die, 4'hF, jobs);
       foreach (jobs[t]) uniform_screen(jobs[t]);
 
-      // Reset table: walks by the ones-count rule, up on the four-threshold
-      // pages and down on the top page
+      // Reset table walks
       foreach (jobs[t]) begin
         ndb_job_pred p = show_ladder(jobs[t]);
         int entries[$];
@@ -714,7 +710,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 3: a wholly uniform table, with soft reads and then with every step off
+    // 3: wholly uniform tables
     task qlc_retention_uniform();
       int die = 4 % env.num_dies;
       ndb_job jobs[$];
@@ -811,8 +807,7 @@ package ndb_top_qlc_tests_pkg;
       end
     endtask
 
-    // A fresh page of a die whose model ladder ends on a soft decode of the
-    // sense count wanted
+    // Soft page search
     task soft_page(int die, int page, int sense, output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
         ndb_job jobs[$];
@@ -833,7 +828,7 @@ package ndb_top_qlc_tests_pkg;
       env.finish();
     endtask
 
-    // The model's soft decode of a job with one table in place of the active one
+    // Decode with another table
     function ndb_outcome decode_with(ndb_job job, int unsigned table_id, int entries[WIDE_ENTRIES]);
       int kept[WIDE_ENTRIES] = env.regs.llr_active[table_id];
       ndb_job_pred p;
@@ -870,8 +865,7 @@ package ndb_top_qlc_tests_pkg;
       env.finish();
     endtask
 
-    // One soft sense count: a page that decodes there, its refit, and the next
-    // codeword of that die and page mapped with the refitted table
+    // One soft sense count
     task soft_and_refit(int die, int page, int sense, ref int unsigned decoded,
                         ref int unsigned refitted);
       ndb_job first;
@@ -901,7 +895,7 @@ package ndb_top_qlc_tests_pkg;
       if (reads_match(next, q) && record_matches(next, q)) refitted++;
     endtask
 
-    // 4: QLC soft reads of every sense count, each with a refit that the next codeword uses
+    // 4: QLC soft reads and refits
     task qlc_soft();
       int dies[3] = '{5 % env.num_dies, 6 % env.num_dies, 7 % env.num_dies};
       int unsigned decoded = 0;
@@ -933,7 +927,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 5: page type 3 on a TLC die ends at once, and on a QLC die is read
+    // 5: page type 3 on both cell types
     task qlc_page3_tlc();
       int tlc_die = 2;
       int qlc_die = 5 % env.num_dies;
@@ -952,7 +946,7 @@ package ndb_top_qlc_tests_pkg;
       set_profile(tlc_die, CLEAN_SIGMA, 0.0);
       set_qlc_profile(qlc_die, QLC_CLEAN_SIGMA, 0.0);
 
-      // A TLC page position, asked for as page type 3
+      // Page type 3 on TLC
       begin
         ndb_job page[$];
         env.add_page_jobs(tlc_die, 3'b001, page);
@@ -1021,7 +1015,7 @@ package ndb_top_qlc_tests_pkg;
       end
       report_cover("page type 3 on a TLC die escalated with reason 6 and no read", hits, 1);
 
-      // The same page type on a QLC die is an ordinary job
+      // Page type 3 on QLC
       hits = 0;
       env.add_qlc_page_jobs(qlc_die, 4'b1000, qlc_jobs);
       p = show_ladder(qlc_jobs[0]);
@@ -1034,7 +1028,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 6: a QLC job of twelve rounds and its report
+    // 6: twelve-round QLC report
     task qlc_escalation();
       int die = 6 % env.num_dies;
       int page = 2;
@@ -1087,7 +1081,7 @@ package ndb_top_qlc_tests_pkg;
         good = 0;
       end
 
-      // Records, entry indexes and offset words against the model and the requests
+      // Records and offset words
       for (int r = 0; r < MAX_ROUNDS; r++) begin
         bit [63:0] record = {words[13+2*r], words[12+2*r]};
         bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'h0;
