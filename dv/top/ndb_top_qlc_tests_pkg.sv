@@ -883,9 +883,8 @@ package ndb_top_qlc_tests_pkg;
       run_jobs(list, $sformatf("sense %0d on die %0d page type %0d", sense, die, page));
       if (reads_match(first, p) && record_matches(first, p)) decoded++;
       foreach (old_table[b]) if (env.regs.llr_active[table_id][b] != old_table[b]) changed = 1;
-      $display("[%0t] %s: table %0d refitted, %s", $time, env.test_name, table_id,
-               changed ? "entries changed" : "entries unchanged");
-      if (!changed) begin
+      if (changed) $display("[%0t] %s: table %0d refitted", $time, env.test_name, table_id);
+      else begin
         env.sb.error($sformatf("the refit of table %0d left it as it was", table_id));
         return;
       end
