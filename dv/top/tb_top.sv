@@ -17,6 +17,7 @@ module tb_top #(
   import ndb_top_random_tests_pkg::*;
   import ndb_top_misc_tests_pkg::*;
   import ndb_top_offsets_tests_pkg::*;
+  import ndb_top_qlc_tables_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -211,6 +212,7 @@ module tb_top #(
     ndb_top_random_tests random_tests;
     ndb_top_misc_tests misc_tests;
     ndb_top_offsets_tests offsets_tests;
+    ndb_top_qlc_tables_tests qlc_tables_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -233,7 +235,10 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_offsets_tests::handles(test_name)) begin
+    if (ndb_top_qlc_tables_tests::handles(test_name)) begin
+      qlc_tables_tests = new(env);
+      qlc_tables_tests.run_test(test_name);
+    end else if (ndb_top_offsets_tests::handles(test_name)) begin
       offsets_tests = new(env);
       offsets_tests.run_test(test_name);
     end else if (ndb_top_random_tests::handles(test_name)) begin
