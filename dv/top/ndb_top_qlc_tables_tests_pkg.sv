@@ -46,7 +46,7 @@ package ndb_top_qlc_tables_tests_pkg;
   // ends too late, by a step that halves at every turn
   localparam int unsigned SEARCH_TRIES = 32;
   localparam real TLC_SEARCH_SIGMA = 17.0;
-  localparam real QLC_SEARCH_SIGMA = 8.0;
+  localparam real QLC_SEARCH_SIGMA = 8.5;
   localparam real SEARCH_STEP_SHARE = 0.25;
   localparam real SEARCH_STEP_MIN = 0.25;
 
