@@ -28,14 +28,29 @@ package ndb_top_random_tests_pkg;
   localparam real HARD_RATE_HIGH = 0.2;
   localparam int unsigned HARD_PAGES_PER_MILLE = 300;
 
-  // Share of the cells of each page type next to one of its read thresholds
-  localparam real PAGE_WEIGHT[3] = '{0.25, 0.5, 0.875};
+  // Share of the cells of each page type next to one of its read thresholds,
+  // by cell type; the erased state's narrow spread leaves boundary 1 out
+  localparam real PAGE_WEIGHT[2][4] = '{'{0.25, 0.5, 0.875, 0.0}, '{0.4375, 0.5, 0.5, 0.375}};
+
+  // Retention moves neighbouring states apart by the top state's drift over
+  // this many state gaps
+  localparam real STATE_GAPS[2] = '{7.0, 15.0};
+
+  // Dies drawn QLC at each epoch, and the share of page type 3 among the
+  // pages of a QLC die. A page type 3 job on a TLC die escalates with
+  // reason 6 without a read.
+  localparam int unsigned QLC_DIES_PER_MILLE = 400;
+  localparam int unsigned TLC_TOP_PER_MILLE = 30;
+
+  // Page slots of the table and busy bookkeeping: cell type, die and page type
+  localparam int SLOT_PAGES = 4;
+  localparam int SLOT_CELL = 64;
 
   // Largest retention drift of a die, in DAC steps
   localparam real RETENTION_MAX = 40.0;
 
-  // Noise of the dies of a stripe, which read cleanly at every offset
-  localparam real STRIPE_SIGMA = 8.0;
+  // Noise of the dies of a stripe, which read cleanly at every offset, by cell type
+  localparam real STRIPE_SIGMA[2] = '{8.0, 4.0};
 
   // Jobs of one epoch, between two changes of the decode settings
   localparam int unsigned EPOCH_JOBS = 6;
@@ -76,6 +91,8 @@ package ndb_top_random_tests_pkg;
     PLACE_HARD,
     PLACE_SOFT,
     PLACE_FOUR_LEVEL,
+    PLACE_QLC_TOP,
+    PLACE_TLC_TOP,
     PLACE_SHORT_COMMIT,
     PLACE_WIDE_COMMIT,
     PLACE_KINDS
@@ -119,15 +136,18 @@ package ndb_top_random_tests_pkg;
     // Firmware may change the tables of a page with a job in flight
     bit                          busy_tables;
 
-    // Pages, as die x 3 + page type, whose soft tables are blunt this epoch
-    int                          blunt_pages        [      $];
+    // Page slots whose soft tables are blunt this epoch
+    int                          blunt_pages         [          $];
+
+    // Cell types of the dies this epoch, as CELL_TYPE holds them
+    bit                   [15:0] qlc_dies;
 
     // Epoch and feed position of each placed job and commit, and the placed
     // jobs, whose tables firmware leaves alone until they end
-    int                          place_epoch        [PLACE_KINDS];
-    int unsigned                 place_at           [PLACE_KINDS];
-    bit                          placed             [PLACE_KINDS];
-    ndb_job                      placed_jobs        [      $];
+    int                          place_epoch         [PLACE_KINDS];
+    int unsigned                 place_at            [PLACE_KINDS];
+    bit                          placed              [PLACE_KINDS];
+    ndb_job                      placed_jobs         [          $];
 
     // One table change at a time, from the table process or a placed commit
     semaphore                    table_lock;
@@ -135,7 +155,7 @@ package ndb_top_random_tests_pkg;
     // Epoch settings
     bit                   [31:0] epoch_ctrl;
     int unsigned                 epoch_cap;
-    real                         retention          [     16];
+    real                         retention           [         16];
 
     // What the run did
     int unsigned                 short_commits;
@@ -145,8 +165,8 @@ package ndb_top_random_tests_pkg;
     int unsigned                 blunted;
     int unsigned                 stripe_jobs;
     int unsigned                 rebuilds_wanted;
-    int unsigned                 ended_by_sense     [      2] [5];
-    int unsigned                 soft_by_sense      [      2] [5];
+    int unsigned                 ended_by_sense      [          2] [5];
+    int unsigned                 soft_by_sense       [          2] [5];
     int unsigned                 four_level_reads;
     int unsigned                 escalated;
     int unsigned                 rebuilt;
@@ -154,7 +174,13 @@ package ndb_top_random_tests_pkg;
     real                         rate_min;
     real                         rate_max;
     int unsigned                 rate_count;
-    int unsigned                 variant_count      [V_KINDS];
+    int unsigned                 variant_count       [    V_KINDS];
+    int unsigned                 qlc_outputs;
+    int unsigned                 qlc_top_outputs;
+    int unsigned                 qlc_soft_outputs;
+    int unsigned                 tlc_top_escalations;
+    int unsigned                 cell_changes;
+    int unsigned                 qlc_commits;
 
     function new(ndb_top_env environment);
       super.new(environment);
@@ -183,6 +209,13 @@ package ndb_top_random_tests_pkg;
         soft_by_sense[m][s]  = 0;
       end
       foreach (variant_count[v]) variant_count[v] = 0;
+      qlc_dies = 0;
+      qlc_outputs = 0;
+      qlc_top_outputs = 0;
+      qlc_soft_outputs = 0;
+      tlc_top_escalations = 0;
+      cell_changes = 0;
+      qlc_commits = 0;
       foreach (retention[d]) retention[d] = 0.0;
       foreach (placed[k]) begin
         place_epoch[k] = -1;
@@ -200,27 +233,29 @@ package ndb_top_random_tests_pkg;
 
     // Noise deviation that puts a page's hard bit at a raw rate, where the
     // die's drift narrows the gap between two neighbouring states
-    function real sigma_for(int page, real rate, real drift);
-      real half_gap = real'(AMPLITUDE_STEPS) - drift / 14.0;
-      return half_gap / gauss_tail_inverse(rate / PAGE_WEIGHT[page]);
+    function real sigma_for(bit qlc, int page, real rate, real drift);
+      real amplitude = qlc ? real'(QLC_AMPLITUDE_STEPS) : real'(AMPLITUDE_STEPS);
+      real half_gap = amplitude - drift / (2.0 * STATE_GAPS[qlc]);
+      return half_gap / gauss_tail_inverse(rate / PAGE_WEIGHT[qlc][page]);
     endfunction
 
     // Hard-bit errors of a stored page at an offset, from its cells and
-    // without a read, so the die model's read count stays as the block sees it
+    // without a read, so the die model's read count stays as the block sees it.
+    // The die model gives the thresholds and the drift of the line's cell type.
     function int unsigned page_errors(ndb_wordline wl, int page, int offset);
       int levels[$];
-      int shift[STATES];
+      int shift[MAX_STATES];
       int unsigned errors = 0;
-      if (page == 0) levels = '{4};
-      else if (page == 1) levels = '{2, 6};
-      else levels = '{1, 3, 5, 7};
-      for (int s = 0; s < STATES; s++)
-      shift[s] = $rtoi(
-          -env.flash.profile[wl.die].retention * real'(s) / 7.0 * VT_SCALE + 1000000.5) - 1000000;
+      bit [19:0] block_key = {wl.die, wl.row[23:8]};
+      for (int k = 0; k < env.flash.thresholds_of_cell(wl.qlc, page); k++)
+      levels.push_back(env.flash.boundary_level(wl.qlc, env.flash.boundary_of_cell(wl.qlc, page, k)
+                       ));
+      for (int s = 0; s < env.flash.states_of(wl.qlc); s++)
+      shift[s] = env.flash.drift(s, wl.die, block_key, wl.qlc);
       for (int n = 0; n < CW_BITS; n++) begin
         int v = wl.vt[n] + shift[int'(wl.state[n])];
         bit h = 1;
-        foreach (levels[k]) if (v >= (env.flash.threshold[levels[k]] + offset) * VT_SCALE) h = !h;
+        foreach (levels[k]) if (v >= (levels[k] + offset) * VT_SCALE) h = !h;
         if (h != wl.codeword[page][n/Z][n%Z]) errors++;
       end
       return errors;
@@ -248,28 +283,98 @@ package ndb_top_random_tests_pkg;
       return REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
     endfunction
 
-    // Program a fresh codeword position with the job's page at a raw rate,
-    // and make the job
+    // A die's noise profile, with the die's cell type for the lines written next
+    function void set_die_profile(int die, real sigma, real drift);
+      env.flash.profile[die] = new(sigma, drift, 0.0);
+      env.flash.profile[die].qlc = qlc_dies[die];
+    endfunction
+
+    // Program a fresh codeword position of the die's cell type with the job's
+    // page at a raw rate, and make the job
     function ndb_job noisy_job(int die, int page, real rate, output real measured);
       ndb_job job;
+      bit qlc = qlc_dies[die];
+      bit [23:0] row = env.new_row(die);
+      int cw_index = env.rng.range(0, 3);
+      bit [63:0] lba[4];
+      bit [15:0] app_tag[4];
+      int best_offset;
+      for (int t = 0; t < 4; t++) begin
+        lba[t] = {env.rng.u32(), env.rng.u32()};
+        app_tag[t] = 16'(env.rng.u32());
+      end
+      set_die_profile(die, sigma_for(qlc, page, rate, retention[die]), retention[die]);
+      if (qlc) begin
+        env.program_cell4(die, row, cw_index, lba, app_tag);
+      end else begin
+        bit [63:0] tlc_lba[3];
+        bit [15:0] tlc_tag[3];
+        foreach (tlc_lba[t]) begin
+          tlc_lba[t] = lba[t];
+          tlc_tag[t] = app_tag[t];
+        end
+        env.program_cell(die, row, cw_index, tlc_lba, tlc_tag);
+      end
+      job = env.make_job(die, row, cw_index, page, lba[page], app_tag[page], 16'hFFFF);
+      job.rebuild_en = 0;
+      measured = best_rate(job, best_offset);
+      $display("[%0t] %s: %s, drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
+               $time, job.describe(), qlc ? "QLC" : "TLC", rate, env.flash.profile[die].sigma,
+               retention[die], measured, best_offset);
+      return job;
+    endfunction
+
+    // A page type 3 job on a TLC die, at a programmed position, which the
+    // block ends with reason 6 and no read
+    function ndb_job tlc_top_job(int die);
       bit [23:0] row = env.new_row(die);
       int cw_index = env.rng.range(0, 3);
       bit [63:0] lba[3];
       bit [15:0] app_tag[3];
-      int best_offset;
-      for (int t = 0; t < 3; t++) begin
+      ndb_job job;
+      foreach (lba[t]) begin
         lba[t] = {env.rng.u32(), env.rng.u32()};
         app_tag[t] = 16'(env.rng.u32());
       end
-      env.flash.profile[die] = new(sigma_for(page, rate, retention[die]), retention[die], 0.0);
+      set_die_profile(die, STRIPE_SIGMA[0], retention[die]);
       env.program_cell(die, row, cw_index, lba, app_tag);
-      job = env.make_job(die, row, cw_index, page, lba[page], app_tag[page], 16'hFFFF);
+      job = env.make_job(die, row, cw_index, 3, {env.rng.u32(), env.rng.u32()}, 16'(env.rng.u32()),
+                         16'hFFFF);
       job.rebuild_en = 0;
-      measured = best_rate(job, best_offset);
-      $display("[%0t] %s: drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
-               $time, job.describe(), rate, env.flash.profile[die].sigma, retention[die], measured,
-               best_offset);
+      $display("[%0t] %s: page type 3 on a TLC die", $time, job.describe());
       return job;
+    endfunction
+
+    // The model's ladder of a job with the tables active now, with the cell
+    // type that the job would sample if it were accepted now
+    function ndb_outcome dry_run(ndb_job job, output string order, input int deepest = 0);
+      ndb_job_pred p = new();
+      ndb_outcome  o;
+      p.job = job;
+      p.qlc = env.regs.cell_of(int'(job.die));
+      p.deepest = (deepest == 0) ? env.regs.deepest_read() : deepest;
+      p.rounds_used = 0;
+      env.ref_model.start_job(p);
+      order = "";
+      forever begin
+        ndb_round_log log = new();
+        int offsets[THRESHOLDS];
+        log.req = new();
+        ndb_ref_model::fill_request(p, log.req);
+        ndb_ref_model::offsets_of(p.next_word, offsets);
+        log.status = ST_OK;
+        log.planes_done = env.clock.now + 64'd1_000_000_000;
+        log.time_settled = log.planes_done;
+        void'(env.flash.read(
+            job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
+        ));
+        order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
+        p.rounds_used++;
+        env.ref_model.settle(p, log, log.time_settled);
+        o = p.candidates[0];
+        env.ref_model.apply(p, o);
+        if (o.kind != O_NEXT) return o;
+      end
     endfunction
 
     function void add_rate(real measured);
@@ -281,9 +386,18 @@ package ndb_top_random_tests_pkg;
 
     // Jobs
 
+    // Page slot of a cell type, die and page type, and the page types of a die now
+    static function int slot_of(bit qlc, int die, int page);
+      return SLOT_CELL * int'(qlc) + SLOT_PAGES * die + page;
+    endfunction
+
+    function int pages_of(int die);
+      return qlc_dies[die] ? 4 : 3;
+    endfunction
+
     // A page with a job live, offered or waiting at the port
     function bit page_busy(int die, int page);
-      if (changing_page == 3 * die + page) return 1;
+      if (changing_page == slot_of(qlc_dies[die], die, page)) return 1;
       foreach (env.pending[i])
       if (env.pending[i].die == 4'(die) && env.pending[i].page_type == 2'(page)) return 1;
       if (env.offering != null && env.offering.die == 4'(die) && env.offering.page_type == 2'(page))
@@ -298,16 +412,20 @@ package ndb_top_random_tests_pkg;
     // Draw one blunt page, and take it if it is free and its tables settled
     function bit draw_blunt_page(output int die, output int page);
       int pick = blunt_pages[env.rng.range(0, blunt_pages.size()-1)];
-      die  = pick / 3;
-      page = pick % 3;
-      return !page_busy(die, page) && tables_settled(die, page);
+      die  = (pick % SLOT_CELL) / SLOT_PAGES;
+      page = pick % SLOT_PAGES;
+      return pick / SLOT_CELL == int'(qlc_dies[die]) && !page_busy(
+          die, page
+      ) && tables_settled(
+          die, page
+      );
     endfunction
 
     // Draw up to 32 random pages for a free one
     function bit draw_random_page(bit settled, output int die, output int page);
       for (int tries = 0; tries < 32; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
-        page = env.rng.range(0, 2);
+        page = env.rng.range(0, pages_of(die) - 1);
         if (!page_busy(die, page) && (!settled || tables_settled(die, page))) return 1;
       end
       return 0;
@@ -330,6 +448,8 @@ package ndb_top_random_tests_pkg;
         PLACE_HARD: return "hard job";
         PLACE_SOFT: return "soft job";
         PLACE_FOUR_LEVEL: return "four-level job";
+        PLACE_QLC_TOP: return "QLC page type 3 job";
+        PLACE_TLC_TOP: return "TLC page type 3 job";
         PLACE_SHORT_COMMIT: return "short commit";
         default: return "wide commit";
       endcase
@@ -355,7 +475,9 @@ package ndb_top_random_tests_pkg;
     task feed(int unsigned count, int epoch);
       int unsigned fed = 0;
       longint start_time = env.clock.now;
-      while (fed < count || placed_left(epoch)) begin
+      while (fed < count || placed_left(
+          epoch
+      )) begin
         int die;
         int page;
         place_e kind = place_due(epoch, fed, 0);
@@ -372,7 +494,7 @@ package ndb_top_random_tests_pkg;
             placed[kind] = 1;
             if (job != null) begin
               placed_jobs.push_back(job);
-              add_rate(measured);
+              if (kind != PLACE_TLC_TOP) add_rate(measured);
               env.submit(job);
               fed++;
             end
@@ -380,8 +502,12 @@ package ndb_top_random_tests_pkg;
             env.wait_cycles(env.rng.range(20, 200));
           end
         end else if (env.pending.size() < 3 && fed < count && free_page(die, page)) begin
-          job = noisy_job(die, page, draw_rate(), measured);
-          add_rate(measured);
+          if (!qlc_dies[die] && !page_busy(die, 3) && env.rng.chance(TLC_TOP_PER_MILLE)) begin
+            job = tlc_top_job(die);
+          end else begin
+            job = noisy_job(die, page, draw_rate(), measured);
+            add_rate(measured);
+          end
           env.submit(job);
           fed++;
         end else begin
@@ -424,14 +550,28 @@ package ndb_top_random_tests_pkg;
       if (kind == PLACE_FOUR_LEVEL && attempt % 2 == 0 && blunt_pages.size() != 0) begin
         if (draw_blunt_page(die, page)) return 1;
       end
+      if (kind == PLACE_QLC_TOP || kind == PLACE_TLC_TOP) begin
+        page = 3;
+        for (int tries = 0; tries < 32; tries++) begin
+          die = env.rng.range(0, env.num_dies - 1);
+          if (qlc_dies[die] == (kind == PLACE_QLC_TOP) && !page_busy(
+                  die, page
+              ) && tables_settled(
+                  die, page
+              ))
+            return 1;
+        end
+        return 0;
+      end
       return draw_random_page(1'b1, die, page);
     endfunction
 
     // No table of the page waits on a held refit or on the race of a refit
     // and a commit, either of which would leave the model's dry run unsure
     function bit tables_settled(int die, int page);
+      if (page >= pages_of(die)) return 1;
       for (int sense = 1; sense <= 4; sense++) begin
-        int unsigned t = env.regs.table_index(die, page, sense);
+        int unsigned t = env.regs.table_index(die, page, sense, qlc_dies[die]);
         if (env.regs.refit_open[t] || env.regs.alternate_valid[t]) return 0;
       end
       return 1;
@@ -443,13 +583,15 @@ package ndb_top_random_tests_pkg;
         PLACE_FOUR_LEVEL:
         if (!blunt)
           return REFERENCE_RATE * (FOUR_RATE_LOW + (FOUR_RATE_HIGH - FOUR_RATE_LOW) * env.rng.uniform());
+        PLACE_QLC_TOP:
+        return REFERENCE_RATE * (HARD_RATE_HIGH + (RATE_LOW - HARD_RATE_HIGH) * env.rng.uniform());
         default: ;
       endcase
       return REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
     endfunction
 
     function bit blunt_page(int die, int page);
-      foreach (blunt_pages[k]) if (blunt_pages[k] == 3 * die + page) return 1;
+      foreach (blunt_pages[k]) if (blunt_pages[k] == slot_of(qlc_dies[die], die, page)) return 1;
       return 0;
     endfunction
 
@@ -467,11 +609,19 @@ package ndb_top_random_tests_pkg;
           job = null;
           return 0;
         end
+
+        // The block reads nothing of a page type 3 job on a TLC die
+        if (kind == PLACE_TLC_TOP) begin
+          job = tlc_top_job(die);
+          measured = 0.0;
+          return 1;
+        end
         job = noisy_job(die, page, place_rate(kind, blunt_page(die, page)), measured);
-        o = dry_run(job, order);
+        o   = dry_run(job, order);
         case (kind)
           PLACE_HARD: fits = o.kind == O_OUTPUT && o.sense == 1;
           PLACE_SOFT: fits = o.kind == O_OUTPUT && o.soft_decode;
+          PLACE_QLC_TOP: fits = o.kind == O_OUTPUT;
           default: fits = has_four_level(order);
         endcase
         order = {order, " -> ", o.kind.name()};
@@ -481,8 +631,8 @@ package ndb_top_random_tests_pkg;
                  attempt, job.describe(), order);
         if (fits) return 1;
       end
-      env.sb.error($sformatf("no page gave the %s its ladder in %0d tries", place_name(kind),
-                             PLACE_TRIES));
+      env.sb.error($sformatf(
+                   "no page gave the %s its ladder in %0d tries", place_name(kind), PLACE_TRIES));
       job = null;
       return 1;
     endfunction
@@ -499,52 +649,97 @@ package ndb_top_random_tests_pkg;
       forever begin
         for (int tries = 0; tries < 16; tries++) begin
           int die = env.rng.range(0, env.num_dies - 1);
-          int page = env.rng.range(0, 2);
+          int page = env.rng.range(0, pages_of(die) - 1);
           int sense = wide ? 4 : env.rng.range(1, 3);
           variant_e variant = variant_e'(env.rng.range(0, V_KINDS - 1));
           if (reserved_dies[die] || placed_live(die, page)) continue;
           if (!busy_tables && page_busy(die, page)) continue;
           if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
-          $display("[%0t] soft_random: %s, die %0d page %0d sense %0d", $time,
-                   place_name(wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT), die, page, sense);
-          change_table(die, page, sense, variant, 1);
+          $display("[%0t] soft_random: %s, %s die %0d page %0d sense %0d", $time, place_name(
+                   wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT), qlc_dies[die] ? "QLC" : "TLC",
+                   die, page, sense);
+          change_table(qlc_dies[die], die, page, sense, variant, 1);
           return;
         end
         if (env.clock.now - start_time > EPOCH_CYCLES) begin
-          env.sb.error($sformatf("no page free for the %s in %0d cycles",
-                                 place_name(wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT),
-                                 EPOCH_CYCLES));
+          env.sb.error($sformatf(
+                       "no page free for the %s in %0d cycles",
+                       place_name(
+                           wide ? PLACE_WIDE_COMMIT : PLACE_SHORT_COMMIT
+                       ),
+                       EPOCH_CYCLES
+                       ));
           return;
         end
         env.wait_cycles(env.rng.range(20, 200));
       end
     endtask
 
-    // A lost codeword of a stripe whose other dies read cleanly
+    // A lost codeword of a stripe whose other dies read cleanly. Every die of
+    // the stripe takes one cell type, written before any job of the epoch.
     task stripe_job_start();
       ndb_stripe s;
       bit [15:0] dies;
+      bit qlc = env.rng.chance(QLC_DIES_PER_MILLE);
       int own;
       int page;
       int size = env.rng.range(3, (env.num_dies > 6) ? 6 : env.num_dies);
       ndb_job job;
       dies = stripes.random_dies(size);
+      for (int d = 0; d < env.num_dies; d++) if (dies[d]) qlc_dies[d] = qlc;
+      write_cell_types();
       for (int d = 0; d < env.num_dies; d++) begin
         if (!dies[d]) continue;
         retention[d] = 0.0;
-        env.flash.profile[d] = new(STRIPE_SIGMA, 0.0, 0.0);
+        set_die_profile(d, STRIPE_SIGMA[qlc], 0.0);
       end
-      s = stripes.make_stripe(dies);
-      own = s.data_die(env.rng);
-      page = env.rng.range(0, 2);
-      reserved_dies |= dies & ~(16'(1) << own);
-      job = stripes.stripe_job(s, own, page, 1);
+      if (qlc) begin
+        job = qlc_stripe_job(dies);
+      end else begin
+        s = stripes.make_stripe(dies);
+        own = s.data_die(env.rng);
+        page = env.rng.range(0, 2);
+        job = stripes.stripe_job(s, own, page, 1);
+      end
+      reserved_dies |= dies & ~(16'(1) << job.die);
       stripe_jobs++;
       if ((epoch_ctrl & CTRL_REBUILD_ON) != 0) rebuilds_wanted++;
-      $display("[%0t] soft_random: %0d-die stripe %04h, die %0d lost, page %0d", $time, size, dies,
-               own, page);
+      $display("[%0t] soft_random: %0d-die %s stripe %04h, die %0d lost, page %0d", $time, size,
+               qlc ? "QLC" : "TLC", dies, job.die, job.page_type);
       env.submit(job);
     endtask
+
+    // A QLC stripe with fresh payloads, and the job of its lost data die
+    function ndb_job qlc_stripe_job(bit [15:0] dies);
+      payload_t data[16][4];
+      bit [63:0] lba[16][4];
+      bit [15:0] app_tag[16][4];
+      bit [31:0] words[PAYLOAD_BYTES/4];
+      bit [23:0] row = stripes.next_stripe_row;
+      int cw_index = env.rng.range(0, 3);
+      int parity;
+      int own;
+      int page = env.rng.range(0, 3);
+      ndb_job job;
+      stripes.next_stripe_row += 24'(env.rng.range(1, 40));
+      do parity = env.rng.range(0, env.num_dies - 1); while (!dies[parity]);
+      do own = env.rng.range(0, env.num_dies - 1); while (!dies[own] || own == parity);
+      for (int d = 0; d < 16; d++) begin
+        for (int t = 0; t < 4; t++) begin
+          lba[d][t] = {env.rng.u32(), env.rng.u32()};
+          app_tag[d][t] = 16'(env.rng.u32());
+          env.rng.fill_words(words);
+          payload_fill(words, data[d][t], lba[d][t], app_tag[d][t]);
+        end
+      end
+      env.flash.write_stripe4(dies, 4'(parity), row, 2'(cw_index), data);
+      job = env.make_job(own, row, cw_index, page, lba[own][page], app_tag[own][page], 16'hFFFF);
+      job.stripe_mask = dies;
+      job.parity_die = 4'(parity);
+      job.rebuild_en = 1;
+      env.flash.scramble(4'(own), row, 2'(cw_index));
+      return job;
+    endfunction
 
     // Tables
 
@@ -573,41 +768,33 @@ package ndb_top_random_tests_pkg;
       end
     endfunction
 
-    // Write one shadow table, then commit it none, once or twice
-    task change_table(int die, int page, int sense, variant_e variant, int commits);
+    // Write one shadow table of a cell type, then commit it none, once or twice
+    task change_table(bit qlc, int die, int page, int sense, variant_e variant, int commits);
       int entries[WIDE_ENTRIES];
-      int unsigned t = env.regs.table_index(die, page, sense);
+      int unsigned t = env.regs.table_index(die, page, sense, qlc);
       table_lock.get(1);
-      changing_page = 3 * die + page;
+      changing_page = slot_of(qlc, die, page);
       make_entries(sense, variant, entries);
       variant_count[variant]++;
       shadow_writes++;
-      if (sense == 4) begin
-        env.fw.write_llr_table4(3 * die + page, entries);
-      end else begin
-        int narrow[8];
-        foreach (narrow[b]) narrow[b] = entries[b];
-        env.fw.write_llr_table(t, narrow);
-      end
+      env.fw.write_table(t, entries);
       if (env.rng.chance(300)) begin
         for (int k = 0; k < ((sense == 4) ? 16 : 8); k += 4)
         env.fw.check_reg(env.regs.table_addr(t, k));
       end
       if (commits == 0) uncommitted_writes++;
       for (int c = 0; c < commits; c++) begin
-        if (sense == 4) begin
-          env.fw.commit_wide(3 * die + page);
-          wide_commits++;
-        end else begin
-          env.fw.write(R_LLR_COMMIT, t);
-          short_commits++;
-        end
+        env.fw.commit_table(t);
+        if (sense == 4) wide_commits++;
+        else short_commits++;
+        if (qlc) qlc_commits++;
       end
       changing_page = -1;
       table_lock.put(1);
       env.sb.note($sformatf(
-                  "table %0d (die %0d page %0d sense %0d) %s, %0d commits",
+                  "table %0d (%s die %0d page %0d sense %0d) %s, %0d commits",
                   t,
+                  qlc ? "QLC" : "TLC",
                   die,
                   page,
                   sense,
@@ -620,6 +807,7 @@ package ndb_top_random_tests_pkg;
     task table_process();
       table_running = 1;
       while (table_traffic) begin
+        bit qlc;
         int die;
         int page;
         int sense;
@@ -627,12 +815,12 @@ package ndb_top_random_tests_pkg;
         variant_e variant;
         env.wait_cycles(env.rng.range(TABLE_GAP_MIN, TABLE_GAP_MAX));
         if (!table_traffic) break;
-        if (!table_page(die, page, sense)) continue;
+        if (!table_page(qlc, die, page, sense)) continue;
         if (sense == 0) sense = env.rng.range(1, 4);
         variant = variant_e'(env.rng.range(0, V_KINDS - 1));
         if (sense == 1 && variant == V_BLUNT) variant = V_JITTER;
         commits = env.rng.chance(100) ? 0 : env.rng.chance(150) ? 2 : 1;
-        change_table(die, page, sense, variant, commits);
+        change_table(qlc, die, page, sense, variant, commits);
       end
       table_running = 0;
     endtask
@@ -643,7 +831,7 @@ package ndb_top_random_tests_pkg;
     // would leave it on the wrong history, and pages with a job in flight are
     // left alone unless +busy_tables asks for them. The pages of placed jobs
     // are always left alone, so that their ladders end as the model found.
-    function bit table_page(output int die, output int page, output int sense);
+    function bit table_page(output bit qlc, output int die, output int page, output int sense);
       sense = 0;
 
       // With +busy_tables, half the changes go to the table of the round that
@@ -652,12 +840,14 @@ package ndb_top_random_tests_pkg;
         ndb_job_pred live[$];
         foreach (env.sb.jobs[i]) begin
           ndb_job_pred p = env.sb.jobs[i];
-          if (p.state != J_DONE && !reserved_dies[p.job.die] &&
-              !placed_live(int'(p.job.die), int'(p.job.page_type)))
+          if (p.state != J_DONE && !reserved_dies[p.job.die] && !placed_live(
+                  int'(p.job.die), int'(p.job.page_type)
+              ) && (p.qlc || p.job.page_type != 3))
             live.push_back(p);
         end
         if (live.size() != 0) begin
           ndb_job_pred p = live[env.rng.range(0, live.size()-1)];
+          qlc   = p.qlc;
           die   = int'(p.job.die);
           page  = int'(p.job.page_type);
           sense = p.next_sense;
@@ -666,7 +856,8 @@ package ndb_top_random_tests_pkg;
       end
       for (int tries = 0; tries < 16; tries++) begin
         die  = env.rng.range(0, env.num_dies - 1);
-        page = env.rng.range(0, 2);
+        qlc  = qlc_dies[die];
+        page = env.rng.range(0, pages_of(die) - 1);
         if (reserved_dies[die] || placed_live(die, page)) continue;
         if (busy_tables || !page_busy(die, page)) return 1;
       end
@@ -700,20 +891,42 @@ package ndb_top_random_tests_pkg;
     task blunt_some(int pages);
       int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 3 : 2;
       foreach (blunt_pages[k]) begin
+        int slot = blunt_pages[k];
         for (int sense = 2; sense <= 3; sense++)
-        change_table(blunt_pages[k] / 3, blunt_pages[k] % 3, sense, V_DEFAULT, 1);
+        change_table(slot / SLOT_CELL, (slot % SLOT_CELL) / SLOT_PAGES, slot % SLOT_PAGES, sense,
+                     V_DEFAULT, 1);
       end
       blunt_pages.delete();
       for (int k = 0; k < pages; k++) begin
         int die = env.rng.range(0, env.num_dies - 1);
-        int page = env.rng.range(0, 2);
-        for (int sense = 2; sense <= deepest; sense++) change_table(die, page, sense, V_BLUNT, 1);
-        blunt_pages.push_back(3 * die + page);
+        int page = env.rng.range(0, pages_of(die) - 1);
+        for (int sense = 2; sense <= deepest; sense++)
+        change_table(qlc_dies[die], die, page, sense, V_BLUNT, 1);
+        blunt_pages.push_back(slot_of(qlc_dies[die], die, page));
         blunted++;
       end
     endtask
 
     // Epochs
+
+    // CELL_TYPE and the die model take the cell types of the dies
+    task write_cell_types();
+      env.fw.write(R_CELL_TYPE, 32'(qlc_dies));
+      env.fw.check_reg(R_CELL_TYPE);
+      for (int d = 0; d < env.num_dies; d++) env.flash.profile[d].qlc = qlc_dies[d];
+    endtask
+
+    // Cell types of an epoch: some dies of each, and from the second epoch on
+    // at least one die of another type than in the epoch before
+    task draw_cell_types(int epoch);
+      bit [15:0] previous = qlc_dies;
+      bit [15:0] all = 16'((32'(1) << env.num_dies) - 1);
+      for (int d = 0; d < env.num_dies; d++) qlc_dies[d] = env.rng.chance(QLC_DIES_PER_MILLE);
+      while (qlc_dies == 0 || qlc_dies == all || (epoch != 0 && qlc_dies == previous))
+        qlc_dies[env.rng.range(0, env.num_dies-1)] ^= 1'b1;
+      if (epoch != 0) cell_changes += $countones(qlc_dies ^ previous);
+      write_cell_types();
+    endtask
 
     // Decode and ladder settings, written while nothing is in flight
     task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
@@ -738,6 +951,7 @@ package ndb_top_random_tests_pkg;
       for (int d = 0; d < env.num_dies; d++)
         retention[d] = env.rng.chance(300) ? 0.0 : RETENTION_MAX * env.rng.uniform();
       reserved_dies = 0;
+      draw_cell_types(epoch);
 
       // Busy ports
       env.chan.stall_per_mille = env.rng.range(0, 300);
@@ -752,9 +966,9 @@ package ndb_top_random_tests_pkg;
       env.axi.b_delay_max = env.rng.range(0, 60);
       env.job_per_mille = env.rng.range(300, 1000);
       $display(
-          "[%0t] soft_random: epoch %0d, CTRL %h (%s, deepest read %0d, rebuild %0d, soft steps %0d), cap %0d, %0d retries, margin %0d, beta %0d, beta_c %0d",
+          "[%0t] soft_random: epoch %0d, CTRL %h (%s, deepest read %0d, rebuild %0d, soft steps %0d), cap %0d, %0d retries, margin %0d, beta %0d, beta_c %0d, QLC dies %04h",
           $time, epoch, epoch_ctrl, mode_name, four_level ? 4 : 3, rebuild_on, soft_on, epoch_cap,
-          retries, margin, beta, beta_corrected);
+          retries, margin, beta, beta_corrected, qlc_dies);
     endtask
 
     // Sort the ended jobs of an epoch by how they ended
@@ -770,21 +984,22 @@ package ndb_top_random_tests_pkg;
         else if (o != null && o.kind == O_OUTPUT) begin
           ended_by_sense[corrected][o.sense]++;
           if (o.soft_decode) soft_by_sense[corrected][o.sense]++;
+          if (p.qlc) qlc_outputs++;
+          if (p.qlc && p.job.page_type == 3) qlc_top_outputs++;
+          if (p.qlc && o.soft_decode) qlc_soft_outputs++;
         end else if (p.reason != 0) escalated++;
+        if (!p.qlc && p.job.page_type == 3 && p.reason == ESC_PAGE_TYPE && p.rounds_used == 0)
+          tlc_top_escalations++;
       end
     endfunction
 
     // End of the run
 
-    // Every shadow table reads back as firmware wrote it
+    // Every shadow table of both cell types reads back as firmware wrote it
     task check_all_tables();
-      for (int t = 0; t < env.regs.short_count(); t++) begin
-        env.fw.check_reg(env.regs.table_addr(t, 0));
-        env.fw.check_reg(env.regs.table_addr(t, 4));
-      end
-      for (int w = 0; w < 3 * env.num_dies; w++) begin
-        for (int k = 0; k < WIDE_ENTRIES; k += 4)
-        env.fw.check_reg(env.regs.table_addr(env.regs.short_count() + w, k));
+      for (int t = 0; t < env.regs.table_count(); t++) begin
+        for (int k = 0; k < int'(env.regs.entries_of(t)); k += 4)
+        env.fw.check_reg(env.regs.table_addr(t, k));
       end
     endtask
 
@@ -855,6 +1070,22 @@ package ndb_top_random_tests_pkg;
             $sformatf(
             "%0d short and %0d wide commits, expected both kinds", short_commits, wide_commits));
       if (four_level_reads == 0) env.sb.error("no four-level read was sent");
+
+      // Cover points of the cell types
+      cover_point("qlc_outputs", qlc_outputs, "QLC jobs completed");
+      cover_point("qlc_top_outputs", qlc_top_outputs, "QLC page type 3 jobs completed");
+      cover_point("tlc_top_reason6", tlc_top_escalations,
+                  "page type 3 jobs on TLC dies escalated with reason 6 and no round");
+      cover_point("cell_type_changes", cell_changes,
+                  "dies of another cell type than the epoch before");
+      cover_point("qlc_commits", qlc_commits, "QLC table commits");
+      $display("[%0t] soft_random: %0d QLC soft completions", $time, qlc_soft_outputs);
+    endfunction
+
+    // A cover point of the run: a line for it, and an error when not hit
+    function void cover_point(string name, int unsigned hits, string what);
+      $display("[%0t] soft_random: cover %s: %0d, %s", $time, name, hits, what);
+      if (hits == 0) env.sb.error($sformatf("cover %s not hit: %s", name, what));
     endfunction
 
     function int unsigned epoch_jobs(int unsigned count, int epochs, int epoch);
@@ -870,12 +1101,12 @@ package ndb_top_random_tests_pkg;
       for (int k = 0; k < PLACE_KINDS; k++) begin
         place_e kind = place_e'(k);
         int epoch = env.rng.range(0, epochs - 1);
-        if (kind == PLACE_FOUR_LEVEL) epoch = deep[env.rng.range(0, deep.size() - 1)];
+        if (kind == PLACE_FOUR_LEVEL) epoch = deep[env.rng.range(0, deep.size()-1)];
         place_epoch[k] = epoch;
         place_at[k] = env.rng.range(0, epoch_jobs(count, epochs, epoch));
         placed[k] = 0;
-        $display("[%0t] soft_random: %s placed in epoch %0d at job %0d", $time,
-                 place_name(kind), epoch, place_at[k]);
+        $display("[%0t] soft_random: %s placed in epoch %0d at job %0d", $time, place_name(kind),
+                 epoch, place_at[k]);
       end
     endfunction
 
@@ -904,7 +1135,9 @@ package ndb_top_random_tests_pkg;
         bit four_level = four_level_first ^ epoch[0] ^ epoch[1];
         bit rebuild_on = epoch == rebuild_epoch;
         bit soft_on = epoch == 0 || epoch == place_epoch[PLACE_SOFT] ||
-            epoch == place_epoch[PLACE_FOUR_LEVEL] || !env.rng.chance(100);
+            epoch == place_epoch[PLACE_FOUR_LEVEL] || !env.rng.chance(
+            100
+        );
         set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
         blunt_some(env.rng.range(2, 4));
         table_traffic = 1;
