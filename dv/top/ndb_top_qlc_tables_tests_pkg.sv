@@ -69,14 +69,13 @@ package ndb_top_qlc_tables_tests_pkg;
 
   // One programmed stripe of one cell type
   class ndb_cell_stripe;
-    bit              qlc;
-    bit       [15:0] dies;
-    bit       [ 3:0] parity_die;
-    bit       [23:0] row;
-    bit       [ 1:0] cw_index;
-    bit       [63:0] lba        [16][QLC_PAGE_TYPES];
-    bit       [15:0] app_tag    [16][QLC_PAGE_TYPES];
-    payload_t        data       [16][QLC_PAGE_TYPES];
+    bit        qlc;
+    bit [15:0] dies;
+    bit [ 3:0] parity_die;
+    bit [23:0] row;
+    bit [ 1:0] cw_index;
+    bit [63:0] lba        [16][QLC_PAGE_TYPES];
+    bit [15:0] app_tag    [16][QLC_PAGE_TYPES];
 
     function int data_die(ndb_rng rng);
       int picked;
@@ -421,6 +420,7 @@ package ndb_top_qlc_tables_tests_pkg;
     // set to the cell type given
     task make_cell_stripe(bit qlc, bit [15:0] dies, output ndb_cell_stripe s);
       bit [31:0] words[PAYLOAD_BYTES/4];
+      payload_t qlc_data[16][4];
       payload_t tlc_data[16][3];
       int parity;
       s = new();
@@ -441,11 +441,11 @@ package ndb_top_qlc_tables_tests_pkg;
           s.lba[d][t] = {env.rng.u32(), env.rng.u32()};
           s.app_tag[d][t] = 16'(env.rng.u32());
           env.rng.fill_words(words);
-          payload_fill(words, s.data[d][t], s.lba[d][t], s.app_tag[d][t]);
-          if (t < TLC_PAGE_TYPES) tlc_data[d][t] = s.data[d][t];
+          payload_fill(words, qlc_data[d][t], s.lba[d][t], s.app_tag[d][t]);
+          if (t < TLC_PAGE_TYPES) tlc_data[d][t] = qlc_data[d][t];
         end
       end
-      if (qlc) env.flash.write_stripe4(dies, s.parity_die, s.row, s.cw_index, s.data);
+      if (qlc) env.flash.write_stripe4(dies, s.parity_die, s.row, s.cw_index, qlc_data);
       else env.flash.write_stripe(dies, s.parity_die, s.row, s.cw_index, tlc_data);
     endtask
 
