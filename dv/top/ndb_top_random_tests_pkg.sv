@@ -687,6 +687,13 @@ package ndb_top_random_tests_pkg;
       ndb_job job;
       dies = stripes.random_dies(size);
       for (int d = 0; d < env.num_dies; d++) if (dies[d]) qlc_dies[d] = qlc;
+
+      // Keep a die of the other type outside the stripe for the placed jobs
+      if ((qlc_dies & all_dies()) == (qlc ? all_dies() : 16'h0)) begin
+        int other;
+        do other = env.rng.range(0, env.num_dies - 1); while (dies[other]);
+        qlc_dies[other] = !qlc;
+      end
       write_cell_types();
       for (int d = 0; d < env.num_dies; d++) begin
         if (!dies[d]) continue;
@@ -909,6 +916,10 @@ package ndb_top_random_tests_pkg;
 
     // Epochs
 
+    function bit [15:0] all_dies();
+      return 16'((32'(1) << env.num_dies) - 1);
+    endfunction
+
     // CELL_TYPE and the die model take the cell types of the dies
     task write_cell_types();
       env.fw.write(R_CELL_TYPE, 32'(qlc_dies));
@@ -920,7 +931,7 @@ package ndb_top_random_tests_pkg;
     // at least one die of another type than in the epoch before
     task draw_cell_types(int epoch);
       bit [15:0] previous = qlc_dies;
-      bit [15:0] all = 16'((32'(1) << env.num_dies) - 1);
+      bit [15:0] all = all_dies();
       for (int d = 0; d < env.num_dies; d++) qlc_dies[d] = env.rng.chance(QLC_DIES_PER_MILLE);
       while (qlc_dies == 0 || qlc_dies == all || (epoch != 0 && qlc_dies == previous))
         qlc_dies[env.rng.range(0, env.num_dies-1)] ^= 1'b1;
