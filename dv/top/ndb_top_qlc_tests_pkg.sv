@@ -11,16 +11,11 @@ package ndb_top_qlc_tests_pkg;
 
   localparam int QLC_KIND_FIRST = 3;
   localparam int QLC_PAGES = 4;
-  localparam int TLC_PAGES = 3;
   localparam int TABLE_ENTRIES = 16;
-  localparam int ENTRY_THRESHOLDS = 4;
   localparam int PLANE_HALF = 18560;
   localparam int TOP_PAGE = 3;
 
-  // Register and report fields of QLC dies
-  localparam bit [15:0] CELL_TYPE_REG = 16'h04C;
-  localparam int unsigned CNT_ESCALATED_REG = 16'h108;
-  localparam int unsigned REASON_TOP_ON_TLC = 6;
+  // Report fields of QLC dies
   localparam int unsigned REPORT_CELL_BIT = 9;
   localparam int unsigned REPORT_ALL_WORDS = 64;
 
@@ -30,13 +25,12 @@ package ndb_top_qlc_tests_pkg;
   // A QLC die that decodes every page at entry 0 on its first decode
   localparam real QLC_CLEAN_SIGMA = 4.0;
 
-  // Retention of design review R19: the reset entries walk 1, 3, 5 and so on
-  // toward larger moves, and entry 9 is the first that decodes
+  // Retention under which the reset entries walk 1, 3, 5 and so on toward
+  // larger moves, as far as entry 9, before one decodes
   localparam real RETENTION_SIGMA = 6.0;
   localparam real RETENTION_DRIFT = 44.0;
   localparam int WALK_ENTRY = 9;
   localparam int RESET_WALK[6] = '{0, 1, 3, 5, 7, 9};
-  localparam int DIRECT_WALK[2] = '{0, 9};
   localparam int unsigned RETENTION_CAP = 8;
 
   // Raw error rate at which hard input no longer decodes 95% of codewords, from
@@ -52,6 +46,7 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
+  localparam int unsigned REFIT_TRIES = 6;
 
   // Every decode of these dies fails
   localparam real DEAD_QLC_SIGMA = 18.0;
@@ -59,6 +54,9 @@ package ndb_top_qlc_tests_pkg;
 
   // Longest run of one phase of a test, in cycles
   localparam longint PHASE_LIMIT = 3_000_000;
+
+  // Cycles that a job with no round may take to write its report
+  localparam longint REPORT_WAIT = 2000;
 
   class ndb_top_qlc_tests extends ndb_top_tests;
     ndb_read_req reads[$];
@@ -158,9 +156,9 @@ package ndb_top_qlc_tests_pkg;
     task make_qlc(bit [15:0] dies);
       bit [31:0] value;
       qlc_dies |= dies;
-      env.fw.write(CELL_TYPE_REG, 32'(qlc_dies));
-      env.fw.read(CELL_TYPE_REG, value);
-      if (value != 32'(qlc_dies) & ((32'h1 << env.num_dies) - 1))
+      env.fw.write(R_CELL_TYPE, 32'(qlc_dies));
+      env.fw.read(R_CELL_TYPE, value);
+      if (value != (32'(qlc_dies) & ((32'h1 << env.num_dies) - 1)))
         env.sb.error($sformatf("CELL_TYPE reads %h after writing %h", value, qlc_dies));
       for (int d = 0; d < env.num_dies; d++) if (qlc_dies[d]) env.flash.profile[d].qlc = 1;
       $display("[%0t] %s: CELL_TYPE %h", $time, env.test_name, value);
@@ -182,7 +180,7 @@ package ndb_top_qlc_tests_pkg;
     endtask
 
     // Firmware's uniform table, entry e holding the offset of reset entry e on
-    // every threshold, with the reset entries listed kept
+    // every threshold, except one entry left at its reset value (none for -1)
     task write_uniform_tables(int kept_entry);
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
@@ -194,6 +192,23 @@ package ndb_top_qlc_tests_pkg;
         $display("[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name,
                  kept_entry);
       else $display("[%0t] %s: QLC tables wholly uniform", $time, env.test_name);
+    endtask
+
+    // QLC entries read back at their reset values
+    task check_reset_tables();
+      int unsigned wrong = 0;
+      for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
+        for (int e = 0; e < TABLE_ENTRIES; e++) begin
+          bit [31:0] value;
+          env.fw.read(retry_addr(kind, e), value);
+          if (value != reset_word(kind, e)) begin
+            wrong++;
+            env.sb.error($sformatf("retry entry %0d of kind %0d reads %h, reset value %h", e, kind,
+                                   value, reset_word(kind, e)));
+          end
+        end
+      end
+      $display("[%0t] %s: QLC reset entries read back, %0d wrong", $time, env.test_name, wrong);
     endtask
 
     // Request watch
@@ -328,6 +343,7 @@ package ndb_top_qlc_tests_pkg;
     function ndb_job_pred model_ladder(ndb_job job);
       ndb_job_pred p = new();
       p.job = job;
+      p.qlc = env.regs.cell_of(job.die);
       p.deepest = env.regs.deepest_read();
       p.rounds_used = 0;
       env.ref_model.start_job(p);
@@ -456,10 +472,9 @@ package ndb_top_qlc_tests_pkg;
       return 1;
     endfunction
 
-    function bit same_entries(const ref int seen[$], input int want[$]);
-      if (seen.size() != want.size()) return 0;
-      foreach (seen[i]) if (seen[i] != want[i]) return 0;
-      return 1;
+    // Entry 0, then straight to the kept reset entry
+    static function bit direct_walk(const ref int entries[$]);
+      return entries.size() == 2 && entries[0] == 0 && entries[1] == WALK_ENTRY;
     endfunction
 
     // A cover point of the test: what it counts, with the count wanted
@@ -569,6 +584,7 @@ package ndb_top_qlc_tests_pkg;
       join_none
       start_serving();
       make_qlc(16'h1 << die);
+      check_reset_tables();
       set_qlc_profile(die, RETENTION_SIGMA, RETENTION_DRIFT);
       env.add_qlc_page_jobs(die, 4'hF, jobs);
       foreach (jobs[t]) uniform_screen(jobs[t]);
@@ -612,6 +628,12 @@ package ndb_top_qlc_tests_pkg;
           walked++;
       end
       report_cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
+      begin
+        int unsigned full = 0;
+        foreach (preds[t]) if (preds[t].rounds_used == $size(RESET_WALK)) full++;
+        $display("[%0t] qlc_retention_hard: %0d of %0d pages walk all of 0 1 3 5 7 9", $time, full,
+                 preds.size());
+      end
 
       // Uniform table with reset entry 9, the only entry whose key is not 0 on
       // the four-threshold pages
@@ -624,7 +646,7 @@ package ndb_top_qlc_tests_pkg;
         int senses[$];
         int unsigned ones[$];
         walk_of(p, entries, senses, ones);
-        if (t != TOP_PAGE && (!same_entries(entries, DIRECT_WALK) ||
+        if (t != TOP_PAGE && (!direct_walk(entries) ||
                               p.final_outcome.kind != O_OUTPUT))
           env.sb.error($sformatf(
                        "model: %s walks entries%s to %s, expected entries 0 9 to output",
@@ -649,7 +671,7 @@ package ndb_top_qlc_tests_pkg;
                  describe_entries(entries));
         matched = reads_match(again[t], preds[t]);
         if (preds[t].final_outcome.kind == O_OUTPUT) matched &= record_matches(again[t], preds[t]);
-        if (t != TOP_PAGE && matched && same_entries(entries, DIRECT_WALK)) direct++;
+        if (t != TOP_PAGE && matched && direct_walk(entries)) direct++;
       end
       report_cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
             QLC_PAGES - 1);
@@ -737,23 +759,18 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // LLR table of a QLC die, page type and sense count in the model's mirror
-    function int unsigned qlc_table(int die, int page, int sense);
-      return env.regs.qlc_table_index(die, page, sense);
-    endfunction
-
     // Give the QLC tables of some sense counts of a die's page the hard
     // table, so that those reads carry no soft information
     task blunt_tables(int die, int page, int deepest_blunt);
       for (int sense = 2; sense <= deepest_blunt; sense++) begin
-        bit [15:0] base = R_QLC_LLR_TABLE + 16'(8 * ((die * 4 + page) * 3 + sense - 1));
+        int unsigned table_id = env.regs.qlc_table_index(die, page, sense);
         for (int half = 0; half < 2; half++) begin
           bit [31:0] value = 0;
           for (int k = 0; k < 4; k++)
           value[8*k+:5] = 5'(ndb_reg_mirror::default_llr(1, 4 * half + k));
-          env.fw.write(base + 16'(4 * half), value);
+          env.fw.write(env.regs.table_addr(table_id, 4 * half), value);
         end
-        env.fw.write(R_LLR_COMMIT, (32'h1 << 9) | 32'((die * 4 + page) * 3 + sense - 1));
+        env.fw.write(R_LLR_COMMIT, env.regs.commit_value(table_id));
       end
     endtask
 
@@ -794,7 +811,7 @@ package ndb_top_qlc_tests_pkg;
     // decode with the refitted table differs from its decode with the table before
     task refitted_page(int die, int page, int sense, int unsigned table_id,
                        int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
-      for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
+      for (int attempt = 0; attempt < REFIT_TRIES; attempt++) begin
         ndb_outcome old;
         soft_page(die, page, sense, job, p);
         old = decode_with(job, table_id, old_table);
@@ -875,7 +892,6 @@ package ndb_top_qlc_tests_pkg;
     task qlc_page3_tlc();
       int tlc_die = 2;
       int qlc_die = 5 % env.num_dies;
-      ndb_job list[$];
       ndb_job tlc_job;
       ndb_job qlc_jobs[$];
       ndb_job_pred p;
@@ -901,13 +917,28 @@ package ndb_top_qlc_tests_pkg;
         tlc_job.stripe_mask = 16'hFFFF;
       end
 
-      // Firmware leaves the interrupt set, so that the test sees what the report raised
+      // Firmware leaves the ring and the interrupt alone until the report is
+      // written, so that the test sees what the report raised
       env.fw.stop_service();
       env.fw.write(R_IRQ_STATUS, 32'hFF);
-      list = '{tlc_job};
-      run_jobs(list, "page type 3 on a TLC die");
+      env.submit(tlc_job);
+      $display("[%0t] qlc_page3_tlc: %s on TLC die %0d", $time, tlc_job.describe(), tlc_die);
+      begin
+        bit [31:0] tail;
+        longint since = env.clock.now;
+        do begin
+          env.wait_cycles(50);
+          env.fw.read(R_ESC_TAIL, tail);
+        end while (tail[4:0] == 0 && env.clock.now - since < REPORT_WAIT);
+        if (tail[4:0] != 1)
+          env.sb.error($sformatf("ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0],
+                                 env.clock.now - since));
+        else
+          $display("[%0t] qlc_page3_tlc: report written within %0d cycles", $time,
+                   env.clock.now - since);
+      end
       env.fw.read(R_IRQ_STATUS, status);
-      env.fw.read(CNT_ESCALATED_REG, escalated);
+      env.fw.read(R_COUNTERS + 16'(4 * CNT_ESCALATED), escalated);
       $display("[%0t] qlc_page3_tlc: IRQ_STATUS %h, JOBS_ESCALATED %0d, irq %0d", $time, status,
                escalated, env.fw.vif.irq);
       if (!status[IRQ_ESC]) env.sb.error("IRQ_STATUS.ESC not set by the report");
@@ -916,8 +947,7 @@ package ndb_top_qlc_tests_pkg;
       env.fw.irq_seen |= status;
       env.fw.write(R_IRQ_STATUS, status);
       start_serving();
-      env.wait_cycles(2000);
-      read_reports();
+      env.wait_done(PHASE_LIMIT, env.test_name);
       reads_of(tlc_job, seen);
       if (seen.size() != 0)
         env.sb.error($sformatf("%s: %0d read requests, expected none", tlc_job.describe(),
@@ -930,7 +960,7 @@ package ndb_top_qlc_tests_pkg;
         for (int w = 12; w < REPORT_ALL_WORDS; w++) if (words[w] != 0) clean = 0;
         $display("[%0t] qlc_page3_tlc: report words 0 to 2 %h %h %h", $time, words[0], words[1],
                  words[2]);
-        if (words[0][27:24] != REASON_TOP_ON_TLC || words[0][31:28] != 0 ||
+        if (words[0][27:24] != ESC_PAGE_TYPE || words[0][31:28] != 0 ||
             words[1][REPORT_CELL_BIT] || words[1][5:4] != TOP_PAGE || !clean)
           env.sb.error($sformatf(
                        "%s: report word 0 %h word 1 %h, expected reason 6, no round, TLC, page type 3, records and offsets 0",
@@ -1007,11 +1037,11 @@ package ndb_top_qlc_tests_pkg;
       // Records, entry indexes and offset words against the model and the requests
       for (int r = 0; r < MAX_ROUNDS; r++) begin
         bit [63:0] record = {words[13+2*r], words[12+2*r]};
-        bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'hX;
+        bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'h0;
         bit [31:0] table_word = (senses[r] == 1) ? env.regs.retry_table[kind][entries[r]] : sent;
         if (((record ^ p.rec[r]) & p.rec_mask[r]) != 0 || record[3:0] != entries[r] ||
-            words[REPORT_OFFSETS+r] != p.sent_word[r] || words[REPORT_OFFSETS+r] !== sent ||
-            sent != table_word) begin
+            words[REPORT_OFFSETS+r] != p.sent_word[r] || words[REPORT_OFFSETS+r] != sent ||
+            sent != table_word || r >= list.size()) begin
           env.sb.error($sformatf(
                        "%s: round %0d record %h offset word %h, model %h entry %0d offsets %h, request %h",
                        jobs[0].describe(),
