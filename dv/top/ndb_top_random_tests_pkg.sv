@@ -181,6 +181,8 @@ package ndb_top_random_tests_pkg;
     int unsigned                 tlc_top_escalations;
     int unsigned                 cell_changes;
     int unsigned                 qlc_commits;
+    int unsigned                 ring_entries;
+    int unsigned                 reset_live_jobs;
 
     function new(ndb_top_env environment);
       super.new(environment);
@@ -216,6 +218,7 @@ package ndb_top_random_tests_pkg;
       tlc_top_escalations = 0;
       cell_changes = 0;
       qlc_commits = 0;
+      reset_live_jobs = 0;
       foreach (retention[d]) retention[d] = 0.0;
       foreach (placed[k]) begin
         place_epoch[k] = -1;
@@ -982,6 +985,35 @@ package ndb_top_random_tests_pkg;
           retries, margin, beta, beta_corrected, qlc_dies);
     endtask
 
+    // Reset with jobs of both cell types in flight, before the first epoch's
+    // own traffic, so that every count of the run starts after it. Firmware
+    // then programs the block again.
+    task reset_in_traffic();
+      int unsigned count = env.rng.range(3, 6);
+      longint start_time = env.clock.now;
+      for (int n = 0; n < count; n++) begin
+        int  die;
+        int  page;
+        real measured;
+        if (draw_random_page(1'b0, die, page))
+          env.submit(noisy_job(die, page, draw_rate(), measured));
+      end
+      while (env.chan.rounds.size() == 0 && env.clock.now - start_time < EPOCH_CYCLES)
+        env.wait_cycles(10);
+      env.wait_cycles(env.rng.range(0, 4000));
+      reset_live_jobs = env.sb.live_jobs();
+      $display("[%0t] soft_random: reset with %0d jobs live and %0d reads in service", $time,
+               reset_live_jobs, env.chan.rounds.size());
+      env.fw.stop_service();
+      env.assert_reset(env.rng.range(2, 6));
+      env.release_reset();
+      env.wait_cycles(2);
+      env.fw.configure(CTRL_SOFT_ON, 16, 2, 32'h0004_0000, ring_base, ring_entries);
+      fork
+        env.fw.service();
+      join_none
+    endtask
+
     // Sort the ended jobs of an epoch by how they ended
     function void tally(bit corrected, int first_job);
       for (int i = first_job; i < env.sb.jobs.size(); i++) begin
@@ -1090,6 +1122,7 @@ package ndb_top_random_tests_pkg;
       cover_point("cell_type_changes", cell_changes,
                   "dies of another cell type than the epoch before");
       cover_point("qlc_commits", qlc_commits, "QLC table commits");
+      cover_point("reset_in_traffic", reset_live_jobs, "jobs live at the reset in mid-traffic");
       $display("[%0t] soft_random: %0d QLC soft completions", $time, qlc_soft_outputs);
     endfunction
 
@@ -1128,7 +1161,8 @@ package ndb_top_random_tests_pkg;
       bit corrected_first = env.rng.chance(500);
       bit four_level_first = env.rng.chance(500);
       int rebuild_epoch = env.rng.range(0, epochs - 1);
-      start(16, 2, 32'h0004_0000, env.rng.range(4, 32), CTRL_SOFT_ON);
+      ring_entries = env.rng.range(4, 32);
+      start(16, 2, 32'h0004_0000, ring_entries, CTRL_SOFT_ON);
       env.fw.poll_min = 100;
       env.fw.poll_max = 1200;
       if (env.sb.verbose) begin
@@ -1150,6 +1184,10 @@ package ndb_top_random_tests_pkg;
             100
         );
         set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
+        if (epoch == 0) begin
+          reset_in_traffic();
+          set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
+        end
         blunt_some(env.rng.range(2, 4));
         table_traffic = 1;
         fork
