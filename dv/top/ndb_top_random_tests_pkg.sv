@@ -49,6 +49,12 @@ package ndb_top_random_tests_pkg;
   // Largest retention drift of a die, in DAC steps
   localparam real RETENTION_MAX = 40.0;
 
+  // Share of the drawn drift that a QLC die takes. QLC states sit twice as
+  // close, and the hard retries of a short ladder reach entries 1 and 3 only,
+  // whose top threshold moves 7.5 and 15 steps; a full drift left every QLC
+  // page of a run to escalation.
+  localparam real QLC_RETENTION_SHARE = 0.3;
+
   // Noise of the dies of a stripe, which read cleanly at every offset, by cell type
   localparam real STRIPE_SIGMA[2] = '{8.0, 4.0};
 
@@ -286,6 +292,11 @@ package ndb_top_random_tests_pkg;
       return REFERENCE_RATE * (RATE_LOW + (RATE_HIGH - RATE_LOW) * env.rng.uniform());
     endfunction
 
+    // Retention drift of a die's next lines, by its cell type
+    function real drift_of(int die);
+      return qlc_dies[die] ? QLC_RETENTION_SHARE * retention[die] : retention[die];
+    endfunction
+
     // A die's noise profile, with the die's cell type for the lines written next
     function void set_die_profile(int die, real sigma, real drift);
       env.flash.profile[die] = new(sigma, drift, 0.0);
@@ -306,7 +317,7 @@ package ndb_top_random_tests_pkg;
         lba[t] = {env.rng.u32(), env.rng.u32()};
         app_tag[t] = 16'(env.rng.u32());
       end
-      set_die_profile(die, sigma_for(qlc, page, rate, retention[die]), retention[die]);
+      set_die_profile(die, sigma_for(qlc, page, rate, drift_of(die)), drift_of(die));
       if (qlc) begin
         env.program_cell4(die, row, cw_index, lba, app_tag);
       end else begin
@@ -323,7 +334,7 @@ package ndb_top_random_tests_pkg;
       measured = best_rate(job, best_offset);
       $display("[%0t] %s: %s, drawn rate %.4f, sigma %.1f, drift %.1f, measured %.4f at offset %0d",
                $time, job.describe(), qlc ? "QLC" : "TLC", rate, env.flash.profile[die].sigma,
-               retention[die], measured, best_offset);
+               drift_of(die), measured, best_offset);
       return job;
     endfunction
 
@@ -539,7 +550,8 @@ package ndb_top_random_tests_pkg;
 
     // A free page for a placed job. Late tries for a hard job take the lower
     // page of the die that drifted least, whose one threshold keeps the most
-    // margin at offset 0, and half the tries for a four-level job take a
+    // margin at offset 0, late tries for a QLC page type 3 job the QLC die
+    // that drifted least, and half the tries for a four-level job take a
     // blunt page.
     function bit place_page(place_e kind, int attempt, output int die, output int page);
       if (kind == PLACE_HARD && attempt >= PLACE_TRIES / 3) begin
@@ -552,6 +564,18 @@ package ndb_top_random_tests_pkg;
       end
       if (kind == PLACE_FOUR_LEVEL && attempt % 2 == 0 && blunt_pages.size() != 0) begin
         if (draw_blunt_page(die, page)) return 1;
+      end
+      if (kind == PLACE_QLC_TOP && attempt >= PLACE_TRIES / 3) begin
+        die  = -1;
+        page = 3;
+        for (int d = 0; d < env.num_dies; d++)
+        if (qlc_dies[d] && !page_busy(
+                d, page
+            ) && tables_settled(
+                d, page
+            ) && (die < 0 || retention[d] < retention[die]))
+          die = d;
+        return die >= 0;
       end
       if (kind == PLACE_QLC_TOP || kind == PLACE_TLC_TOP) begin
         page = 3;
