@@ -19,14 +19,13 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned REPORT_CELL_BIT = 9;
   localparam int unsigned REPORT_ALL_WORDS = 64;
 
-  // CTRL bit 3: the deepest soft read is four-level
+  // Four-level soft reads
   localparam bit [31:0] CTRL_DEEP4 = 32'h8;
 
-  // A QLC die that decodes every page at entry 0 on its first decode
+  // Clean QLC dies
   localparam real QLC_CLEAN_SIGMA = 4.0;
 
-  // Retention under which the reset entries walk 1, 3, 5 and so on toward
-  // larger moves, as far as entry 9, before one decodes
+  // Retention of the reset walk
   localparam real RETENTION_SIGMA = 6.0;
   localparam real RETENTION_DRIFT = 44.0;
   localparam int WALK_ENTRY = 9;
@@ -39,23 +38,23 @@ package ndb_top_qlc_tests_pkg;
   localparam real HARD_LIMIT = 0.0036;
   localparam real UNIFORM_FLOOR = 2.0 * HARD_LIMIT;
 
-  // Soft ladders of sense counts 2, 3 and 4: noise that puts the raw error
-  // rate of entry 0 just above the hard limit, a little higher for each
-  // deeper read
-  localparam real SOFT_SIGMA[3] = '{8.6, 8.8, 9.2};
+  // Soft ladders of sense counts 2, 3 and 4: noise under which every hard
+  // read fails and the soft read decodes in several iterations, so that a
+  // refitted table changes the iteration count of some codewords
+  localparam real SOFT_SIGMA[3] = '{10.0, 10.5, 11.5};
   localparam int unsigned SOFT_CAP = 16;
   localparam int unsigned SOFT_RETRIES = 1;
   localparam int unsigned PAGE_TRIES = 16;
-  localparam int unsigned REFIT_TRIES = 6;
+  localparam int unsigned REFIT_TRIES = 10;
 
-  // Every decode of these dies fails
+  // Undecodable QLC dies
   localparam real DEAD_QLC_SIGMA = 18.0;
   localparam int unsigned ESCALATION_CAP = 4;
 
-  // Longest run of one phase of a test, in cycles
+  // Phase time limit
   localparam longint PHASE_LIMIT = 3_000_000;
 
-  // Cycles that a job with no round may take to write its report
+  // Report wait without a round
   localparam longint REPORT_WAIT = 2000;
 
   class ndb_top_qlc_tests extends ndb_top_tests;
@@ -96,9 +95,14 @@ package ndb_top_qlc_tests_pkg;
       return 4;
     endfunction
 
-    // State boundary of read threshold k of a page kind
+    // Threshold boundaries
     static function int boundary_of(int kind, int k);
-      int qlc_boundaries[4][4] = '{'{1, 4, 6, 11}, '{3, 7, 9, 13}, '{5, 10, 12, 15}, '{2, 8, 14, 0}};
+      int qlc_boundaries[4][4] = '{
+          '{1, 4, 6, 11},
+          '{3, 7, 9, 13},
+          '{5, 10, 12, 15},
+          '{2, 8, 14, 0}
+      };
       if (kind == 0) return 4;
       if (kind == 1) return (k == 0) ? 2 : 6;
       if (kind == 2) return 2 * k + 1;
@@ -110,7 +114,7 @@ package ndb_top_qlc_tests_pkg;
       return (entry % 2) ? -magnitude : magnitude;
     endfunction
 
-    // Reset entry of a page kind, from the retry table rule of the register map
+    // Reset entries by rule
     static function bit [31:0] reset_word(int kind, int entry);
       bit [31:0] word = 0;
       int r = reset_offset(entry);
@@ -152,7 +156,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Cell types
 
-    // Set the cell type of some dies to QLC, in the register and in the NAND model
+    // QLC dies
     task make_qlc(bit [15:0] dies);
       bit [31:0] value;
       qlc_dies |= dies;
@@ -169,18 +173,18 @@ package ndb_top_qlc_tests_pkg;
       env.flash.profile[die].qlc = qlc_dies[die];
     endfunction
 
-    // Write whole entries of the QLC kinds and read them back
+    // Entry writes
     task write_entry(int kind, int entry, bit [31:0] word);
       bit [31:0] value;
       env.fw.write(retry_addr(kind, entry), word);
       env.fw.read(retry_addr(kind, entry), value);
       if (value != word)
-        env.sb.error($sformatf("retry entry %0d of kind %0d reads %h after writing %h", entry, kind,
-                               value, word));
+        env.sb.error(
+            $sformatf(
+            "retry entry %0d of kind %0d reads %h after writing %h", entry, kind, value, word));
     endtask
 
-    // Firmware's uniform table, entry e holding the offset of reset entry e on
-    // every threshold, except one entry left at its reset value (none for -1)
+    // Uniform QLC tables
     task write_uniform_tables(int kept_entry);
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
@@ -189,12 +193,13 @@ package ndb_top_qlc_tests_pkg;
         end
       end
       if (kept_entry >= 0)
-        $display("[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name,
-                 kept_entry);
+        $display(
+            "[%0t] %s: QLC tables uniform, reset entry %0d kept", $time, env.test_name, kept_entry
+        );
       else $display("[%0t] %s: QLC tables wholly uniform", $time, env.test_name);
     endtask
 
-    // QLC entries read back at their reset values
+    // Reset entry read-back
     task check_reset_tables();
       int unsigned wrong = 0;
       for (int kind = QLC_KIND_FIRST; kind < QLC_KIND_FIRST + QLC_PAGES; kind++) begin
@@ -203,8 +208,15 @@ package ndb_top_qlc_tests_pkg;
           env.fw.read(retry_addr(kind, e), value);
           if (value != reset_word(kind, e)) begin
             wrong++;
-            env.sb.error($sformatf("retry entry %0d of kind %0d reads %h, reset value %h", e, kind,
-                                   value, reset_word(kind, e)));
+            env.sb.error($sformatf(
+                         "retry entry %0d of kind %0d reads %h, reset value %h",
+                         e,
+                         kind,
+                         value,
+                         reset_word(
+                             kind, e
+                         )
+                         ));
           end
         end
       end
@@ -231,16 +243,24 @@ package ndb_top_qlc_tests_pkg;
       bit [31:0] word = ndb_ref_model::word_of(req.offsets);
       int kind = kind_of(req.qlc, req.page_type);
       bit [31:0] present = (kind == 0) ? 32'h0000_00FF : (kind == 1) ? 32'h0000_FFFF :
-          (thresholds_of(kind) == 3) ? 32'h00FF_FFFF : 32'hFFFF_FFFF;
+          (thresholds_of(
+          kind
+      ) == 3) ? 32'h00FF_FFFF : 32'hFFFF_FFFF;
       reads_taken++;
       if (req.qlc != qlc_dies[req.die])
-        env.sb.error($sformatf("read of die %0d row %06h sent with rd_req_qlc %0d, CELL_TYPE bit %0d",
-                               req.die, req.row, req.qlc, qlc_dies[req.die]));
+        env.sb.error($sformatf(
+                     "read of die %0d row %06h sent with rd_req_qlc %0d, CELL_TYPE bit %0d",
+                     req.die,
+                     req.row,
+                     req.qlc,
+                     qlc_dies[req.die]
+                     ));
       if (!req.qlc && req.page_type == TOP_PAGE)
         env.sb.error($sformatf("read of page type 3 on TLC die %0d row %06h", req.die, req.row));
       if ((word & ~present) != 0)
-        env.sb.error($sformatf("read of page kind %0d sends %08h on thresholds it does not have",
-                               kind, word));
+        env.sb.error($sformatf(
+                     "read of page kind %0d sends %08h on thresholds it does not have", kind, word
+                     ));
       reads.push_back(req);
     endfunction
 
@@ -319,14 +339,14 @@ package ndb_top_qlc_tests_pkg;
       read_reports();
     endtask
 
-    // Run a phase's jobs to their end with the test serving the rings
+    // Phase run
     task run_jobs(const ref ndb_job jobs[$], input string what);
       foreach (jobs[i]) env.submit(jobs[i]);
       $display("[%0t] %s: %s, %0d jobs", $time, env.test_name, what, jobs.size());
       env.wait_done(PHASE_LIMIT, env.test_name);
     endtask
 
-    // Completion record of a job in the ring, by its tag
+    // Completion record by tag
     function bit find_record(ndb_job job, output bit [127:0] rec);
       for (int i = 0; i < env.regs.cpl_size[15:0]; i++) begin
         bit [63:0] addr = ring_base + 64'(16 * i);
@@ -338,8 +358,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Reference model ladders
 
-    // The ladder of a job on the reference model alone, with the registers and
-    // tables as they are now
+    // Model ladder of a job
     function ndb_job_pred model_ladder(ndb_job job);
       ndb_job_pred p = new();
       p.job = job;
@@ -370,7 +389,7 @@ package ndb_top_qlc_tests_pkg;
       end
     endfunction
 
-    // Entries, sense counts and ones counts of a model ladder's rounds
+    // Walk of a ladder
     static function void walk_of(ndb_job_pred p, output int entries[$], output int senses[$],
                                  output int unsigned ones[$]);
       entries.delete();
@@ -401,7 +420,9 @@ package ndb_top_qlc_tests_pkg;
           )
         };
       end
-      return {text, " -> ", p.final_outcome.kind.name(), p.final_outcome.soft_decode ? " soft" : ""};
+      return {
+        text, " -> ", p.final_outcome.kind.name(), p.final_outcome.soft_decode ? " soft" : ""
+      };
     endfunction
 
     function ndb_job_pred show_ladder(ndb_job job);
@@ -410,14 +431,15 @@ package ndb_top_qlc_tests_pkg;
       return p;
     endfunction
 
-    // The block's requests of a job against the model's ladder, round by round
+    // Requests against the model
     function bit reads_match(ndb_job job, ndb_job_pred p);
       ndb_read_req list[$];
       bit same = 1;
       reads_of(job, list);
       if (list.size() != p.rounds_used) begin
-        env.sb.error($sformatf("%s: %0d requests, the model sends %0d", job.describe(),
-                               list.size(), p.rounds_used));
+        env.sb.error(
+            $sformatf(
+            "%s: %0d requests, the model sends %0d", job.describe(), list.size(), p.rounds_used));
         return 0;
       end
       foreach (list[r]) begin
@@ -442,7 +464,7 @@ package ndb_top_qlc_tests_pkg;
       return same;
     endfunction
 
-    // The completion record of a job against the model's ladder
+    // Record against the model
     function bit record_matches(ndb_job job, ndb_job_pred p);
       bit [127:0] rec;
       int last = p.rounds_used - 1;
@@ -465,45 +487,46 @@ package ndb_top_qlc_tests_pkg;
       return 1;
     endfunction
 
-    // A walk that follows the reset walk as far as it goes
+    // Reset walk prefix
     static function bit walk_prefix(const ref int entries[$]);
       if (entries.size() > $size(RESET_WALK)) return 0;
       foreach (entries[i]) if (entries[i] != RESET_WALK[i]) return 0;
       return 1;
     endfunction
 
-    // Entry 0, then straight to the kept reset entry
+    // Direct walk
     static function bit direct_walk(const ref int entries[$]);
       return entries.size() == 2 && entries[0] == 0 && entries[1] == WALK_ENTRY;
     endfunction
 
-    // A cover point of the test: what it counts, with the count wanted
+    // Cover point report
     function void report_cover(string point, int unsigned hits, int unsigned want);
       $display("[%0t] %s: cover %s: %0d of %0d", $time, env.test_name, point, hits, want);
-      if (hits < want)
-        env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
+      if (hits < want) env.sb.error($sformatf("cover %s: %0d of %0d", point, hits, want));
     endfunction
 
-    // Another job on the same page
+    // Job on the same page
     function ndb_job same_page_job(ndb_job first);
-      ndb_job job = env.make_job(first.die, first.row, first.cw_index, first.page_type, first.lba,
-                                 first.app_tag, 16'hFFFF);
+      ndb_job job = env.make_job(
+          first.die, first.row, first.cw_index, first.page_type, first.lba, first.app_tag, 16'hFFFF
+      );
       job.rebuild_en = 0;
       return job;
     endfunction
 
-    // Raw error rate of a hard read of a job's page at some offsets, on the NAND model
+    // Raw error rate of a page
     function real page_rate(ndb_job job, int offsets[THRESHOLDS]);
       plane_t planes[MAX_PLANES];
       if (!env.flash.read(job.die, job.row, job.cw_index, job.page_type, offsets, 1, planes)) begin
         env.sb.error($sformatf("%s: nothing programmed at its page", job.describe()));
         return 1.0;
       end
-      return real'(env.flash.hard_errors(job.die, job.row, job.cw_index, job.page_type, planes[0]))
-          / real'(CW_BITS);
+      return real'(env.flash.hard_errors(
+          job.die, job.row, job.cw_index, job.page_type, planes[0]
+      )) / real'(CW_BITS);
     endfunction
 
-    // Every uniform offset reads a retention page above the floor
+    // Uniform offset screen
     function void uniform_screen(ndb_job job);
       real lowest = 1.0;
       int lowest_at = 0;
@@ -531,7 +554,7 @@ package ndb_top_qlc_tests_pkg;
 
     // Tests
 
-    // 1: every page type of fresh QLC dies, read once at entry 0
+    // 1: QLC pages at entry 0
     task qlc_pages();
       int dies[2] = '{1, env.num_dies - 1};
       ndb_job jobs[$];
@@ -560,8 +583,13 @@ package ndb_top_qlc_tests_pkg;
       foreach (jobs[i]) begin
         ndb_read_req list[$];
         reads_of(jobs[i], list);
-        if (reads_match(jobs[i], preds[i]) && record_matches(jobs[i], preds[i]) &&
-            list[0].qlc && ndb_ref_model::word_of(list[0].offsets) == 0)
+        if (reads_match(
+                jobs[i], preds[i]
+            ) && record_matches(
+                jobs[i], preds[i]
+            ) && list[0].qlc && ndb_ref_model::word_of(
+                list[0].offsets
+            ) == 0)
           hits++;
       end
       report_cover("QLC pages of every kind read once at entry 0 and returned", hits, jobs.size());
@@ -570,7 +598,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 2: design review R19, retention on every QLC page type
+    // 2: retention on QLC pages
     task qlc_retention_hard();
       int die = 3;
       ndb_job jobs[$];
@@ -589,8 +617,7 @@ package ndb_top_qlc_tests_pkg;
       env.add_qlc_page_jobs(die, 4'hF, jobs);
       foreach (jobs[t]) uniform_screen(jobs[t]);
 
-      // Reset table: walks by the ones-count rule, up on the four-threshold
-      // pages and down on the top page
+      // Reset table walks
       foreach (jobs[t]) begin
         ndb_job_pred p = show_ladder(jobs[t]);
         int entries[$];
@@ -621,13 +648,17 @@ package ndb_top_qlc_tests_pkg;
           bit too_few = ones[r-1] < PLANE_HALF;
           if ((too_few && step <= 0) || (!too_few && step >= 0)) ruled = 0;
         end
-        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t,
-                 describe_entries(entries));
-        if (reads_match(jobs[t], preds[t]) && record_matches(jobs[t], preds[t]) &&
-            entries.size() > 1 && ruled)
+        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t, describe_entries(
+                 entries));
+        if (reads_match(
+                jobs[t], preds[t]
+            ) && record_matches(
+                jobs[t], preds[t]
+            ) && entries.size() > 1 && ruled)
           walked++;
       end
-      report_cover("QLC pages recovered by hard retries on the ones-count rule", walked, jobs.size());
+      report_cover("QLC pages recovered by hard retries on the ones-count rule", walked,
+                   jobs.size());
       begin
         int unsigned full = 0;
         foreach (preds[t]) if (preds[t].rounds_used == $size(RESET_WALK)) full++;
@@ -646,8 +677,7 @@ package ndb_top_qlc_tests_pkg;
         int senses[$];
         int unsigned ones[$];
         walk_of(p, entries, senses, ones);
-        if (t != TOP_PAGE && (!direct_walk(entries) ||
-                              p.final_outcome.kind != O_OUTPUT))
+        if (t != TOP_PAGE && (!direct_walk(entries) || p.final_outcome.kind != O_OUTPUT))
           env.sb.error($sformatf(
                        "model: %s walks entries%s to %s, expected entries 0 9 to output",
                        job.describe(),
@@ -667,20 +697,20 @@ package ndb_top_qlc_tests_pkg;
         int unsigned ones[$];
         bit matched;
         walk_of(preds[t], entries, senses, ones);
-        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t,
-                 describe_entries(entries));
+        $display("[%0t] qlc_retention_hard: page type %0d walk%s", $time, t, describe_entries(
+                 entries));
         matched = reads_match(again[t], preds[t]);
         if (preds[t].final_outcome.kind == O_OUTPUT) matched &= record_matches(again[t], preds[t]);
         if (t != TOP_PAGE && matched && direct_walk(entries)) direct++;
       end
       report_cover("four-threshold QLC pages that reached entry 9 straight from entry 0", direct,
-            QLC_PAGES - 1);
+                   QLC_PAGES - 1);
       print_orders();
       check_reads_taken();
       finish_test(100000);
     endtask
 
-    // 3: a wholly uniform table, with soft reads and then with every step off
+    // 3: wholly uniform tables
     task qlc_retention_uniform();
       int die = 4 % env.num_dies;
       ndb_job jobs[$];
@@ -714,8 +744,9 @@ package ndb_top_qlc_tests_pkg;
         end
         if (hard_passed)
           env.sb.error($sformatf("model: a uniform entry decodes %s", jobs[t].describe()));
-        if (reads_match(jobs[t], preds[t]) && !hard_passed && hard == 10 && senses.size() > hard &&
-            senses[hard] == 2)
+        if (reads_match(
+                jobs[t], preds[t]
+            ) && !hard_passed && hard == 10 && senses.size() > hard && senses[hard] == 2)
           went_soft++;
       end
       report_cover("QLC pages that failed ten hard decodes and went on to soft reads", went_soft,
@@ -741,9 +772,10 @@ package ndb_top_qlc_tests_pkg;
         words = reports[again[t].host_tag];
         $display("[%0t] qlc_retention_uniform: page type %0d report word 0 %h word 1 %h", $time, t,
                  words[0], words[1]);
-        if (reads_match(again[t], preds[t]) && preds[t].final_outcome.kind == O_ESCALATE &&
-            words[0][27:24] == ESC_LADDER && words[0][31:28] == 10 &&
-            words[1][REPORT_CELL_BIT])
+        if (reads_match(
+                again[t], preds[t]
+            ) && preds[t].final_outcome.kind == O_ESCALATE && words[0][27:24] == ESC_LADDER &&
+                words[0][31:28] == 10 && words[1][REPORT_CELL_BIT])
           escalated++;
         else
           env.sb.error($sformatf(
@@ -753,7 +785,8 @@ package ndb_top_qlc_tests_pkg;
                        words[1]
                        ));
       end
-      report_cover("QLC pages escalated with reason 1 after ten hard rounds", escalated, again.size());
+      report_cover("QLC pages escalated with reason 1 after ten hard rounds", escalated,
+                   again.size());
       print_orders();
       check_reads_taken();
       finish_test(100000);
@@ -774,14 +807,13 @@ package ndb_top_qlc_tests_pkg;
       end
     endtask
 
-    // A fresh page of a die whose model ladder ends on a soft decode of the
-    // sense count wanted
+    // Soft page search
     task soft_page(int die, int page, int sense, output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < PAGE_TRIES; attempt++) begin
         ndb_job jobs[$];
         env.add_qlc_page_jobs(die, 1 << page, jobs);
         job = jobs[0];
-        p = show_ladder(job);
+        p   = show_ladder(job);
         if (p.final_outcome.kind == O_OUTPUT && p.final_outcome.soft_decode &&
             p.final_outcome.sense == sense && !p.final_outcome.refit_skip)
           return;
@@ -796,9 +828,8 @@ package ndb_top_qlc_tests_pkg;
       env.finish();
     endtask
 
-    // The model's soft decode of a job with one table in place of the active one
-    function ndb_outcome decode_with(ndb_job job, int unsigned table_id,
-                                     int entries[WIDE_ENTRIES]);
+    // Decode with another table
+    function ndb_outcome decode_with(ndb_job job, int unsigned table_id, int entries[WIDE_ENTRIES]);
       int kept[WIDE_ENTRIES] = env.regs.llr_active[table_id];
       ndb_job_pred p;
       env.regs.llr_active[table_id] = entries;
@@ -807,27 +838,34 @@ package ndb_top_qlc_tests_pkg;
       return p.final_outcome;
     endfunction
 
-    // The next codeword of a die and page after a refit: a page whose soft
-    // decode with the refitted table differs from its decode with the table before
-    task refitted_page(int die, int page, int sense, int unsigned table_id,
-                       int old_table[WIDE_ENTRIES], output ndb_job job, output ndb_job_pred p);
+    // The next codeword of a die and page after a refit: the first job's page
+    // again or a fresh one, whose decode with the refitted table differs from
+    // its decode with the table before
+    task refitted_page(ndb_job first, int sense, int unsigned table_id, int old_table[WIDE_ENTRIES],
+                       output ndb_job job, output ndb_job_pred p);
       for (int attempt = 0; attempt < REFIT_TRIES; attempt++) begin
         ndb_outcome old;
-        soft_page(die, page, sense, job, p);
+        if (attempt == 0) begin
+          job = same_page_job(first);
+          p   = show_ladder(job);
+        end else begin
+          soft_page(first.die, first.page_type, sense, job, p);
+        end
         old = decode_with(job, table_id, old_table);
         $display("[%0t] %s: with the table before the refit -> %s, %0d iterations, now %0d", $time,
                  job.describe(), old.kind.name(), old.iterations, p.final_outcome.iterations);
-        if (old.kind != p.final_outcome.kind || old.iterations != p.final_outcome.iterations ||
-            old.soft_decode != p.final_outcome.soft_decode)
+        if (p.final_outcome.kind == O_OUTPUT && p.final_outcome.soft_decode &&
+            p.final_outcome.sense == sense && (old.kind != p.final_outcome.kind ||
+            old.iterations != p.final_outcome.iterations || old.soft_decode != p.final_outcome.soft_decode))
           return;
       end
-      env.sb.error($sformatf("model: no page on die %0d tells the refitted table from the old one",
-                             die));
+      env.sb.error($sformatf(
+                   "model: no page on die %0d tells the refitted table from the old one", first.die
+                   ));
       env.finish();
     endtask
 
-    // One soft sense count: a page that decodes there, its refit, and the next
-    // codeword of that die and page mapped with the refitted table
+    // One soft sense count
     task soft_and_refit(int die, int page, int sense, ref int unsigned decoded,
                         ref int unsigned refitted);
       ndb_job first;
@@ -851,13 +889,13 @@ package ndb_top_qlc_tests_pkg;
         env.sb.error($sformatf("the refit of table %0d left it as it was", table_id));
         return;
       end
-      refitted_page(die, page, sense, table_id, old_table, next, q);
+      refitted_page(first, sense, table_id, old_table, next, q);
       list = '{next};
       run_jobs(list, "next codeword on the refitted table");
       if (reads_match(next, q) && record_matches(next, q)) refitted++;
     endtask
 
-    // 4: QLC soft reads of every sense count, each with a refit that the next codeword uses
+    // 4: QLC soft reads and refits
     task qlc_soft();
       int dies[3] = '{5 % env.num_dies, 6 % env.num_dies, 7 % env.num_dies};
       int unsigned decoded = 0;
@@ -882,13 +920,14 @@ package ndb_top_qlc_tests_pkg;
       stop_serving();
       $display("[%0t] qlc_soft: %0d refits applied", $time, env.sb.refits_applied - refits_before);
       report_cover("QLC soft decodes at sense counts 2, 3 and 4", decoded, 3);
-      report_cover("QLC codewords mapped with the table their die and page kind refitted", refitted, 3);
+      report_cover("QLC codewords mapped with the table their die and page kind refitted", refitted,
+                   3);
       print_orders();
       check_reads_taken();
       finish_test(100000);
     endtask
 
-    // 5: page type 3 on a TLC die ends at once, and on a QLC die is read
+    // 5: page type 3 on both cell types
     task qlc_page3_tlc();
       int tlc_die = 2;
       int qlc_die = 5 % env.num_dies;
@@ -907,7 +946,7 @@ package ndb_top_qlc_tests_pkg;
       set_profile(tlc_die, CLEAN_SIGMA, 0.0);
       set_qlc_profile(qlc_die, QLC_CLEAN_SIGMA, 0.0);
 
-      // A TLC page position, asked for as page type 3
+      // Page type 3 on TLC
       begin
         ndb_job page[$];
         env.add_page_jobs(tlc_die, 3'b001, page);
@@ -931,11 +970,14 @@ package ndb_top_qlc_tests_pkg;
           env.fw.read(R_ESC_TAIL, tail);
         end while (tail[4:0] == 0 && env.clock.now - since < REPORT_WAIT);
         if (tail[4:0] != 1)
-          env.sb.error($sformatf("ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0],
-                                 env.clock.now - since));
+          env.sb.error(
+              $sformatf(
+              "ESC_TAIL %0d %0d cycles after the job, expected 1", tail[4:0], env.clock.now - since
+              ));
         else
-          $display("[%0t] qlc_page3_tlc: report written within %0d cycles", $time,
-                   env.clock.now - since);
+          $display(
+              "[%0t] qlc_page3_tlc: report written within %0d cycles", $time, env.clock.now - since
+          );
       end
       env.fw.read(R_IRQ_STATUS, status);
       env.fw.read(R_COUNTERS + 16'(4 * CNT_ESCALATED), escalated);
@@ -943,15 +985,16 @@ package ndb_top_qlc_tests_pkg;
                escalated, env.fw.vif.irq);
       if (!status[IRQ_ESC]) env.sb.error("IRQ_STATUS.ESC not set by the report");
       if (!env.fw.vif.irq) env.sb.error("irq low with IRQ_STATUS.ESC set and enabled");
-      if (escalated != 1) env.sb.error($sformatf("JOBS_ESCALATED reads %0d, expected 1", escalated));
+      if (escalated != 1)
+        env.sb.error($sformatf("JOBS_ESCALATED reads %0d, expected 1", escalated));
       env.fw.irq_seen |= status;
       env.fw.write(R_IRQ_STATUS, status);
       start_serving();
       env.wait_done(PHASE_LIMIT, env.test_name);
       reads_of(tlc_job, seen);
       if (seen.size() != 0)
-        env.sb.error($sformatf("%s: %0d read requests, expected none", tlc_job.describe(),
-                               seen.size()));
+        env.sb.error($sformatf(
+                     "%s: %0d read requests, expected none", tlc_job.describe(), seen.size()));
       if (!reports.exists(tlc_job.host_tag)) begin
         env.sb.error($sformatf("%s: no escalation report", tlc_job.describe()));
       end else begin
@@ -972,7 +1015,7 @@ package ndb_top_qlc_tests_pkg;
       end
       report_cover("page type 3 on a TLC die escalated with reason 6 and no read", hits, 1);
 
-      // The same page type on a QLC die is an ordinary job
+      // Page type 3 on QLC
       hits = 0;
       env.add_qlc_page_jobs(qlc_die, 4'b1000, qlc_jobs);
       p = show_ladder(qlc_jobs[0]);
@@ -985,7 +1028,7 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
-    // 6: a QLC job of twelve rounds and its report
+    // 6: twelve-round QLC report
     task qlc_escalation();
       int die = 6 % env.num_dies;
       int page = 2;
@@ -1008,8 +1051,12 @@ package ndb_top_qlc_tests_pkg;
       env.add_qlc_page_jobs(die, 1 << page, jobs);
       p = show_ladder(jobs[0]);
       if (p.rounds_used != MAX_ROUNDS || p.final_outcome.kind != O_ESCALATE)
-        env.sb.error($sformatf("model: %s ends after %0d rounds as %s, expected 12 and escalation",
-                               jobs[0].describe(), p.rounds_used, p.final_outcome.kind.name()));
+        env.sb.error($sformatf(
+                     "model: %s ends after %0d rounds as %s, expected 12 and escalation",
+                     jobs[0].describe(),
+                     p.rounds_used,
+                     p.final_outcome.kind.name()
+                     ));
       run_jobs(jobs, "twelve rounds on a QLC upper page");
       stop_serving();
       good &= reads_match(jobs[0], p);
@@ -1034,7 +1081,7 @@ package ndb_top_qlc_tests_pkg;
         good = 0;
       end
 
-      // Records, entry indexes and offset words against the model and the requests
+      // Records and offset words
       for (int r = 0; r < MAX_ROUNDS; r++) begin
         bit [63:0] record = {words[13+2*r], words[12+2*r]};
         bit [31:0] sent = (r < list.size()) ? ndb_ref_model::word_of(list[r].offsets) : 32'h0;
@@ -1057,10 +1104,10 @@ package ndb_top_qlc_tests_pkg;
         end
       end
       for (int w = REPORT_WORDS; w < REPORT_ALL_WORDS; w++)
-      if (words[w] != 0) begin
-        env.sb.error($sformatf("report word %0d reads %h, expected 0", w, words[w]));
-        good = 0;
-      end
+        if (words[w] != 0) begin
+          env.sb.error($sformatf("report word %0d reads %h, expected 0", w, words[w]));
+          good = 0;
+        end
       $display("[%0t] qlc_escalation: offset words%s", $time, describe_words(words));
       report_cover("QLC report of 12 rounds with its records, offset words and cell type", good, 1);
       print_orders();
