@@ -32,7 +32,7 @@ package ndb_top_qlc_tables_tests_pkg;
   localparam int unsigned ALL_PAGE_KINDS = 7;
   localparam int unsigned RETRY_KIND_STRIDE = 64;
 
-  // CTRL of the tests: rebuild alone, at either depth, and soft steps at either depth
+  // CTRL of the tests: rebuild alone at either depth, and soft steps at depth three
   localparam bit [31:0] CTRL_REBUILD_THREE = 32'h4;
   localparam bit [31:0] CTRL_REBUILD_FOUR = 32'hC;
   localparam bit [31:0] CTRL_SOFT_THREE = 32'h2;
