@@ -18,6 +18,7 @@ module tb_top #(
   import ndb_top_misc_tests_pkg::*;
   import ndb_top_offsets_tests_pkg::*;
   import ndb_top_qlc_tests_pkg::*;
+  import ndb_top_qlc_tables_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -213,6 +214,7 @@ module tb_top #(
     ndb_top_misc_tests misc_tests;
     ndb_top_offsets_tests offsets_tests;
     ndb_top_qlc_tests qlc_tests;
+    ndb_top_qlc_tables_tests qlc_tables_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -238,6 +240,9 @@ module tb_top #(
     if (ndb_top_qlc_tests::handles(test_name)) begin
       qlc_tests = new(env);
       qlc_tests.run_test(test_name);
+    end else if (ndb_top_qlc_tables_tests::handles(test_name)) begin
+      qlc_tables_tests = new(env);
+      qlc_tables_tests.run_test(test_name);
     end else if (ndb_top_offsets_tests::handles(test_name)) begin
       offsets_tests = new(env);
       offsets_tests.run_test(test_name);
