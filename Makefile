@@ -148,9 +148,9 @@ help:
 
 # Lint
 LINT_TARGETS = $(addprefix lint-,$(BUILDS))
-.PHONY: $(LINT_TARGETS) lint-sva lint-code-table
+.PHONY: $(LINT_TARGETS) lint-sva lint-code-table lint-regs-header
 
-lint: $(LINT_TARGETS) lint-sva lint-code-table
+lint: $(LINT_TARGETS) lint-sva lint-code-table lint-regs-header
 	@echo "lint: passed"
 
 $(LINT_TARGETS): lint-%:
@@ -175,6 +175,10 @@ lint-code-table:
 		echo "lint: code table against its generator"; \
 		python3 $(CODE_TABLE_GEN) --check; \
 	fi
+
+lint-regs-header:
+	@echo "lint: register header against the interface specification"
+	python3 sw/check_regs_header.py
 
 # Tests
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --tests "$(TESTS)" --default verilator \
