@@ -42,6 +42,14 @@ epoch, with rebuild enabled and an iteration cap of 8, also reads a lost
 codeword of a stripe whose other dies read cleanly. Every port is busy at
 rates drawn for each epoch.
 
+Each epoch draws the cell type of every die, about four in ten QLC, with
+at least one die of each type and at least one die changed from the
+epoch before, and firmware writes ``CELL_TYPE`` with nothing in flight.
+QLC dies take page types 0 to 3 and carry a third of the drawn retention.
+Now and then a TLC die is given page type 3, and the job ends with reason
+6. A stripe is of one cell type. Before the first epoch the block is reset
+with jobs of both cell types in flight, and firmware sets it up again.
+
 Each job's page is programmed with a noise that puts the raw bit error rate
 of its hard bit, at its best threshold, between 0.5 and 1.1 times the
 reference rate 0.0156, or for three jobs in ten between 0.02 and 0.2 times
