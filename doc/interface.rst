@@ -582,7 +582,8 @@ The reasons are 1 recovery ladder used up, 2 host write error, 3 data-path
 error on output, 4 rebuild failed, 5 job descriptor corrupted and 6 page
 type 3 on a die sampled as TLC. A report with reason 5 carries the slot
 number, and its descriptor words hold whatever was read. A report with
-reason 6 has no rounds. Every stored word of the ring carries a CRC-32C. A read that
+reason 6 has no rounds. A job whose descriptor is found corrupted when it
+is first read ends with reason 5, whatever its page type. Every stored word of the ring carries a CRC-32C. A read that
 finds a mismatch ends with ``PSLVERR`` and counts a data-path error. A round
 record that fails its own CRC-32C in the job history sets word 11 bit 0 and
 counts a data-path error as well.
