@@ -84,6 +84,18 @@ package ndb_top_random_tests_pkg;
   localparam real FOUR_RATE_LOW = 0.9;
   localparam real FOUR_RATE_HIGH = 1.6;
 
+  // Round time-out, short enough that a lost plane holds up little of an epoch
+  localparam bit [31:0] ROUND_TIMEOUT = 32'h0001_0000;
+
+  // Channel faults on unplaced jobs: the share of jobs hit, the split of the
+  // kinds, the share hit on their next round rather than on a soft read, and
+  // the share whose retry fails too. A lost plane ends its round by time-out.
+  localparam int unsigned FAULT_JOBS_PER_MILLE = 350;
+  localparam int unsigned CRC_FAULT_PER_MILLE = 550;
+  localparam int unsigned NAND_FAULT_PER_MILLE = 300;
+  localparam int unsigned NEXT_ROUND_PER_MILLE = 600;
+  localparam int unsigned REPEAT_PER_MILLE = 250;
+
   typedef enum int {
     V_DEFAULT,
     V_JITTER,
@@ -103,6 +115,15 @@ package ndb_top_random_tests_pkg;
     PLACE_WIDE_COMMIT,
     PLACE_KINDS
   } place_e;
+
+  // Faults asked for on one job, and the command that counts the rounds hit
+  class ndb_job_fault;
+    ndb_job       job;
+    ndb_fault_cmd cmd;
+    fault_e       kind;
+    int           sense;  // sense count of the rounds hit, 0 for the next round
+    int           asked;
+  endclass
 
   // Gaussian tail Q(x) for x at or above 0, with erfc as Abramowitz and Stegun 7.1.26
   function automatic real gauss_tail(real x);
@@ -190,6 +211,15 @@ package ndb_top_random_tests_pkg;
     int unsigned                 ring_entries;
     int unsigned                 reset_live_jobs;
 
+    // Channel faults asked for this epoch, and what they hit over the run
+    ndb_job_fault                job_faults          [          $];
+    bit                          faulted_cell        [          2];
+    int unsigned                 fault_rounds        [    F_KINDS];
+    int unsigned                 cell_fault_rounds   [          2];
+    int unsigned                 qlc_fault_retries;
+    int unsigned                 faulted_jobs;
+    int unsigned                 faulted_outputs;
+
     function new(ndb_top_env environment);
       super.new(environment);
       stripes = new(environment);
@@ -225,6 +255,14 @@ package ndb_top_random_tests_pkg;
       cell_changes = 0;
       qlc_commits = 0;
       reset_live_jobs = 0;
+      foreach (faulted_cell[c]) begin
+        faulted_cell[c] = 0;
+        cell_fault_rounds[c] = 0;
+      end
+      foreach (fault_rounds[k]) fault_rounds[k] = 0;
+      qlc_fault_retries = 0;
+      faulted_jobs = 0;
+      faulted_outputs = 0;
       foreach (retention[d]) retention[d] = 0.0;
       foreach (placed[k]) begin
         place_epoch[k] = -1;
@@ -521,6 +559,7 @@ package ndb_top_random_tests_pkg;
           end else begin
             job = noisy_job(die, page, draw_rate(), measured);
             add_rate(measured);
+            channel_faults(job);
           end
           env.submit(job);
           fed++;
@@ -534,6 +573,84 @@ package ndb_top_random_tests_pkg;
         end
       end
     endtask
+
+    // Channel faults
+
+    function string fault_name(fault_e kind);
+      case (kind)
+        F_CORRUPT_CRC: return "transfer CRC error";
+        F_NAND_ERR: return "NAND error status";
+        default: return "lost plane";
+      endcase
+    endfunction
+
+    // Faults on some rounds of an unplaced job, asked for before it is
+    // submitted. The first such job of each cell type in a run always takes
+    // one on its first round.
+    function void channel_faults(ndb_job job);
+      bit qlc = qlc_dies[job.die];
+      bit first = !faulted_cell[qlc];
+      int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 4 : 3;
+      int pick;
+      int level = 0;
+      ndb_job_fault f;
+      if (!first && !env.rng.chance(FAULT_JOBS_PER_MILLE)) return;
+      f = new();
+      f.job = job;
+      pick = env.rng.range(0, 999);
+      if (pick < CRC_FAULT_PER_MILLE) f.kind = F_CORRUPT_CRC;
+      else if (pick < CRC_FAULT_PER_MILLE + NAND_FAULT_PER_MILLE) f.kind = F_NAND_ERR;
+      else f.kind = F_DROP_PLANE;
+      f.sense = (first || env.rng.chance(NEXT_ROUND_PER_MILLE)) ? 0 : env.rng.range(2, deepest);
+      f.asked = (f.kind != F_DROP_PLANE && env.rng.chance(REPEAT_PER_MILLE)) ? 2 : 1;
+      if (f.kind == F_CORRUPT_CRC && f.sense != 0) level = env.rng.range(0, f.sense - 1);
+
+      // Ask and keep the command
+      env.chan.add_fault(f.kind, job.die, job.row, job.cw_index, job.page_type, f.asked, 0, f.sense,
+                         level);
+      f.cmd = env.chan.commands[$];
+      faulted_cell[qlc] = 1;
+      job_faults.push_back(f);
+      $display("[%0t] soft_random: %s, %s die, %0d %s%s on %s", $time, job.describe(),
+               qlc ? "QLC" : "TLC", f.asked, fault_name(f.kind), (f.asked > 1) ? "s" : "",
+               (f.sense == 0) ? "the next round" : $sformatf("rounds of sense count %0d", f.sense));
+    endfunction
+
+    // Count the rounds that the epoch's faults hit, and the QLC rounds sent
+    // again right after a hit. Commands that hit nothing are withdrawn.
+    function void tally_faults();
+      foreach (job_faults[i]) begin
+        ndb_job_fault f = job_faults[i];
+        ndb_job_pred p = env.sb.pred_of(f.job);
+        int hits = f.asked - f.cmd.count;
+        int first_hit = -1;
+        string suffix = $sformatf("/%0d", f.sense);
+        foreach (env.chan.commands[k]) begin
+          if (env.chan.commands[k] == f.cmd) begin
+            env.chan.commands.delete(k);
+            break;
+          end
+        end
+        if (p == null || hits == 0) continue;
+        fault_rounds[f.kind] += hits;
+        cell_fault_rounds[p.qlc] += hits;
+        faulted_jobs++;
+        if (p.final_outcome != null && p.final_outcome.kind == O_OUTPUT) faulted_outputs++;
+
+        // First round hit, and the request after it
+        foreach (p.order[k]) begin
+          string item = p.order[k];
+          if (f.sense == 0 || item.substr(item.len() - 2, item.len() - 1) == suffix) begin
+            first_hit = k;
+            break;
+          end
+        end
+        if (p.qlc && first_hit >= 0 && first_hit + 1 < p.order.size() &&
+            p.order[first_hit+1] == p.order[first_hit])
+          qlc_fault_retries++;
+      end
+      job_faults.delete();
+    endfunction
 
     // Placed jobs
 
@@ -1032,7 +1149,7 @@ package ndb_top_random_tests_pkg;
       env.assert_reset(env.rng.range(2, 6));
       env.release_reset();
       env.wait_cycles(2);
-      env.fw.configure(CTRL_SOFT_ON, 16, 2, 32'h0004_0000, ring_base, ring_entries);
+      env.fw.configure(CTRL_SOFT_ON, 16, 2, ROUND_TIMEOUT, ring_base, ring_entries);
       fork
         env.fw.service();
       join_none
@@ -1148,6 +1265,18 @@ package ndb_top_random_tests_pkg;
       cover_point("qlc_commits", qlc_commits, "QLC table commits");
       cover_point("reset_in_traffic", reset_live_jobs, "jobs live at the reset in mid-traffic");
       $display("[%0t] soft_random: %0d QLC soft completions", $time, qlc_soft_outputs);
+
+      // Cover points of the channel faults
+      $display(
+          "[%0t] soft_random: faults hit %0d rounds of %0d jobs, %0d transfer CRC errors, %0d NAND error statuses, %0d lost planes, %0d of the jobs completed",
+          $time,
+          fault_rounds[F_CORRUPT_CRC] + fault_rounds[F_NAND_ERR] + fault_rounds[F_DROP_PLANE],
+          faulted_jobs, fault_rounds[F_CORRUPT_CRC], fault_rounds[F_NAND_ERR],
+          fault_rounds[F_DROP_PLANE], faulted_outputs);
+      cover_point("qlc_faults", cell_fault_rounds[1], "rounds of QLC jobs hit by a channel fault");
+      cover_point("tlc_faults", cell_fault_rounds[0], "rounds of TLC jobs hit by a channel fault");
+      cover_point("qlc_fault_retries", qlc_fault_retries,
+                  "QLC rounds sent again with the same request after a fault");
     endfunction
 
     // A cover point of the run: a line for it, and an error when not hit
@@ -1186,7 +1315,7 @@ package ndb_top_random_tests_pkg;
       bit four_level_first = env.rng.chance(500);
       int rebuild_epoch = env.rng.range(0, epochs - 1);
       ring_entries = env.rng.range(4, 32);
-      start(16, 2, 32'h0004_0000, ring_entries, CTRL_SOFT_ON);
+      start(16, 2, ROUND_TIMEOUT, ring_entries, CTRL_SOFT_ON);
       env.fw.poll_min = 100;
       env.fw.poll_max = 1200;
       if (env.sb.verbose) begin
@@ -1223,6 +1352,7 @@ package ndb_top_random_tests_pkg;
         stop_tables();
         env.wait_done(EPOCH_CYCLES, env.test_name);
         tally(corrected, first_job);
+        tally_faults();
         $display("[%0t] soft_random: epoch %0d done, %0d jobs so far, %0d completed, %0d escalated",
                  $time, epoch, env.sb.jobs.size(), env.sb.expected[CNT_COMPLETED],
                  env.sb.expected[CNT_ESCALATED]);
