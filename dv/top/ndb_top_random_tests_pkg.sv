@@ -85,7 +85,7 @@ package ndb_top_random_tests_pkg;
   localparam real FOUR_RATE_HIGH = 1.6;
 
   // Round time-out, short enough that a lost plane holds up little of an epoch
-  localparam bit [31:0] ROUND_TIMEOUT = 32'h0001_0000;
+  localparam bit [31:0] ROUND_TIMEOUT = 32'd20000;
 
   // Channel faults on unplaced jobs: the share of jobs hit, the split of the
   // kinds, the share hit on their next round rather than on a soft read, and
@@ -211,7 +211,10 @@ package ndb_top_random_tests_pkg;
     int unsigned                 ring_entries;
     int unsigned                 reset_live_jobs;
 
-    // Channel faults asked for this epoch, and what they hit over the run
+    // Channel faults asked for this epoch, and what they hit over the run.
+    // Faults draw from a generator of their own, so that the jobs of a run
+    // stay those that it draws without faults.
+    ndb_rng                      fault_rng;
     ndb_job_fault                job_faults          [          $];
     bit                          faulted_cell        [          2];
     int unsigned                 fault_rounds        [    F_KINDS];
@@ -255,6 +258,7 @@ package ndb_top_random_tests_pkg;
       cell_changes = 0;
       qlc_commits = 0;
       reset_live_jobs = 0;
+      fault_rng = new(environment.seed ^ 32'h4641_554C);
       foreach (faulted_cell[c]) begin
         faulted_cell[c] = 0;
         cell_fault_rounds[c] = 0;
@@ -593,17 +597,18 @@ package ndb_top_random_tests_pkg;
       int deepest = ((epoch_ctrl & CTRL_FOUR_LEVEL) != 0) ? 4 : 3;
       int pick;
       int level = 0;
+      string rounds;
       ndb_job_fault f;
-      if (!first && !env.rng.chance(FAULT_JOBS_PER_MILLE)) return;
+      if (!first && !fault_rng.chance(FAULT_JOBS_PER_MILLE)) return;
       f = new();
       f.job = job;
-      pick = env.rng.range(0, 999);
+      pick = fault_rng.range(0, 999);
       if (pick < CRC_FAULT_PER_MILLE) f.kind = F_CORRUPT_CRC;
       else if (pick < CRC_FAULT_PER_MILLE + NAND_FAULT_PER_MILLE) f.kind = F_NAND_ERR;
       else f.kind = F_DROP_PLANE;
-      f.sense = (first || env.rng.chance(NEXT_ROUND_PER_MILLE)) ? 0 : env.rng.range(2, deepest);
-      f.asked = (f.kind != F_DROP_PLANE && env.rng.chance(REPEAT_PER_MILLE)) ? 2 : 1;
-      if (f.kind == F_CORRUPT_CRC && f.sense != 0) level = env.rng.range(0, f.sense - 1);
+      f.sense = (first || fault_rng.chance(NEXT_ROUND_PER_MILLE)) ? 0 : fault_rng.range(2, deepest);
+      f.asked = (f.kind != F_DROP_PLANE && fault_rng.chance(REPEAT_PER_MILLE)) ? 2 : 1;
+      if (f.kind == F_CORRUPT_CRC && f.sense != 0) level = fault_rng.range(0, f.sense - 1);
 
       // Ask and keep the command
       env.chan.add_fault(f.kind, job.die, job.row, job.cw_index, job.page_type, f.asked, 0, f.sense,
@@ -611,9 +616,11 @@ package ndb_top_random_tests_pkg;
       f.cmd = env.chan.commands[$];
       faulted_cell[qlc] = 1;
       job_faults.push_back(f);
-      $display("[%0t] soft_random: %s, %s die, %0d %s%s on %s", $time, job.describe(),
-               qlc ? "QLC" : "TLC", f.asked, fault_name(f.kind), (f.asked > 1) ? "s" : "",
-               (f.sense == 0) ? "the next round" : $sformatf("rounds of sense count %0d", f.sense));
+      if (f.sense == 0) rounds = "the next round";
+      else rounds = $sformatf("the first round of sense count %0d", f.sense);
+      if (f.asked > 1) rounds = {rounds, " and its retry"};
+      $display("[%0t] soft_random: %s, %s die, %s on %s", $time, job.describe(),
+               qlc ? "QLC" : "TLC", fault_name(f.kind), rounds);
     endfunction
 
     // Count the rounds that the epoch's faults hit, and the QLC rounds sent
