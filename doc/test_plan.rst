@@ -49,6 +49,12 @@ QLC dies take page types 0 to 3 and carry a third of the drawn retention.
 Now and then a TLC die is given page type 3, and the job ends with reason
 6. A stripe is of one cell type. Before the first epoch the block is reset
 with jobs of both cell types in flight, and firmware sets it up again.
+About a third of the jobs that the test does not place get channel faults
+on their own page, drawn from a random source of their own: a transfer
+CRC-32C error, a NAND error status or a lost plane, on the job's next
+round or its first soft round, and now and then on the retry as well. The
+first such job of each cell type always gets one. ``ROUND_TIMEOUT`` is
+20,000 cycles, so that a lost plane ends its round within the run.
 
 Each job's page is programmed with a noise that puts the raw bit error rate
 of its hard bit, at its best threshold, between 0.5 and 1.1 times the
