@@ -743,4 +743,38 @@ Cover point                             What it covers                          
                                         earlier round
 ``cov_esc_all_offsets``                 report of 12 rounds with every offset word  ``escalation``
                                         written
+``cov_cell_type_write_at_accept``       CELL_TYPE write completing in the cycle in  ``seq_page3_tlc``, ``seq_qlc``
+                                        which a job on that die is accepted
+``cov_choice_below_qlc``                hard retry of a QLC page kind chosen below  ``est_refit``, ``est_reset``,
+                                        the last key                                ``est_stats``
+``cov_choice_above_qlc``                hard retry of a QLC page kind chosen above  ``est_refit``, ``est_reset``,
+                                        the last key                                ``est_stats``
+``cov_choice_fallback_qlc``             hard retry of a QLC page kind in table      ``est_refit``, ``est_reset``,
+                                        order, the asked side empty                 ``est_stats``
+``cov_choice_equal_passed_qlc``         untried QLC entry with the last key passed  ``est_refit``, ``est_reset``,
+                                        over                                        ``est_stats``
+``cov_esc_page_type``                   page type 3 on a TLC die escalated with     ``top_qlc_page3_tlc``,
+                                        reason 6, in the sequencer and in the       ``top_soft_random``,
+                                        escalation unit                             ``seq_page3_tlc``
+``cov_esc_qlc_all_rounds``              report of a QLC job of 12 rounds            ``top_qlc_escalation``,
+                                                                                    ``top_qlc_retention_uniform``,
+                                                                                    ``escalation``
+``cov_qlc_read``                        QLC read request of each page type, one     ``top_qlc_escalation``,
+                                        point a page type                           ``top_qlc_page3_tlc``,
+                                                                                    ``seq_qlc``
+``cov_qlc_member_read``                 rebuild member read of a QLC stripe         ``top_qlc_rebuild``, ``seq_qlc``
+``cov_qlc_xfer_retry``                  QLC round sent again after a failed         ``seq_page3_tlc``, ``seq_qlc``
+                                        transfer
+``cov_tbl_qlc_fetch``                   mapping pass fetching a QLC table           ``top_cell_type_change``,
+                                                                                    ``llr_mapper``,
+                                                                                    ``llr_mapper_qlc``
+``cov_tbl_qlc_commit``                  firmware commit of a QLC table installed    ``top_cell_type_change``,
+                                                                                    ``llr_mapper``,
+                                                                                    ``llr_mapper_qlc``
+``cov_tbl_qlc_refit``                   refit written into a QLC table              ``top_cell_type_change``,
+                                                                                    ``llr_mapper``,
+                                                                                    ``llr_mapper_qlc``
+``cov_tbl_qlc_commit_while_mapping``    QLC table commit installed while a pass     ``top_qlc_table_commit``,
+                                        maps with the old table                     ``llr_mapper``,
+                                                                                    ``llr_mapper_qlc``
 ======================================  ==========================================  =================================
