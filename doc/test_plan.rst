@@ -763,8 +763,8 @@ Cover point                             What it covers                          
                                         point a page type                           ``top_qlc_page3_tlc``,
                                                                                     ``seq_qlc``
 ``cov_qlc_member_read``                 rebuild member read of a QLC stripe         ``top_qlc_rebuild``, ``seq_qlc``
-``cov_qlc_xfer_retry``                  QLC round sent again after a failed         ``seq_page3_tlc``, ``seq_qlc``
-                                        transfer
+``cov_qlc_xfer_retry``                  QLC round sent again after a failed         ``top_soft_random``,
+                                        transfer                                    ``seq_page3_tlc``, ``seq_qlc``
 ``cov_tbl_qlc_fetch``                   mapping pass fetching a QLC table           ``top_cell_type_change``,
                                                                                     ``llr_mapper``,
                                                                                     ``llr_mapper_qlc``
