@@ -212,7 +212,9 @@ upper page against counts of the programmed
 states, transfer CRC, reference
 model on clean, miscorrected and erased
 pages, and the scoreboard's counter totals
-for jobs with branches
+for jobs with branches; QLC codes, reads at
+every sense count and raw bit error rates
+under retention against analytic figures
 Register reset values, read-back, PSLVERR on    ``top_regs``                    built
 unmapped addresses and read-only writes
 One hard job end to end                         ``top_hard_one``                built
