@@ -186,38 +186,6 @@ package ndb_top_qlc_tables_tests_pkg;
       return job;
     endfunction
 
-    // The model's ladder of a job with the tables active now, as the job
-    // would sample its die's cell type if it were accepted now
-    function ndb_outcome dry_run_cell(ndb_job job, output string order);
-      ndb_job_pred p = new();
-      ndb_outcome  o;
-      p.job = job;
-      p.qlc = cell_types[job.die];
-      p.deepest = env.regs.deepest_read();
-      p.rounds_used = 0;
-      env.ref_model.start_job(p);
-      order = "";
-      forever begin
-        ndb_round_log log = new();
-        int offsets[THRESHOLDS];
-        log.req = new();
-        ndb_ref_model::fill_request(p, log.req);
-        ndb_ref_model::offsets_of(p.next_word, offsets);
-        log.status = ST_OK;
-        log.planes_done = env.clock.now + 64'd1_000_000_000;
-        log.time_settled = log.planes_done;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
-        ));
-        order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, log.time_settled);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
-        if (o.kind != O_NEXT) return o;
-      end
-    endfunction
-
     // Tables and retry entries
 
     function bit [15:0] short_base(bit qlc);
@@ -355,7 +323,7 @@ package ndb_top_qlc_tables_tests_pkg;
         string verdict;
         set_cell_profile(die, sigma, 0.0);
         job = fresh_cell_job(die, page_type, zero_fill);
-        o = dry_run_cell(job, order);
+        o = dry_run(job, order);
         final_sense = last_sense(order);
         if (want == WANT_SOFT_AT) begin
           if (o.kind == O_OUTPUT && o.soft_decode && (sense == 0 || final_sense == sense)) fits = 1;

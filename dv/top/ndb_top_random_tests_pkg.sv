@@ -401,38 +401,6 @@ package ndb_top_random_tests_pkg;
       return job;
     endfunction
 
-    // The model's ladder of a job with the tables active now, with the cell
-    // type that the job would sample if it were accepted now
-    function ndb_outcome dry_run(ndb_job job, output string order, input int deepest = 0);
-      ndb_job_pred p = new();
-      ndb_outcome  o;
-      p.job = job;
-      p.qlc = env.regs.cell_of(int'(job.die));
-      p.deepest = (deepest == 0) ? env.regs.deepest_read() : deepest;
-      p.rounds_used = 0;
-      env.ref_model.start_job(p);
-      order = "";
-      forever begin
-        ndb_round_log log = new();
-        int offsets[THRESHOLDS];
-        log.req = new();
-        ndb_ref_model::fill_request(p, log.req);
-        ndb_ref_model::offsets_of(p.next_word, offsets);
-        log.status = ST_OK;
-        log.planes_done = env.clock.now + 64'd1_000_000_000;
-        log.time_settled = log.planes_done;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
-        ));
-        order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, log.time_settled);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
-        if (o.kind != O_NEXT) return o;
-      end
-    endfunction
-
     function void add_rate(real measured);
       rate_sum += measured;
       rate_count++;

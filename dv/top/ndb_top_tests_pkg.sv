@@ -545,11 +545,13 @@ package ndb_top_tests_pkg;
     endtask
 
     // Run the ladder of a job on the model alone, with the tables now active,
-    // to the deepest soft read given or, at 0, to the one that CTRL now sets
+    // to the deepest soft read given or, at 0, to the one that CTRL now sets,
+    // and with the cell type that the job would sample if it were accepted now
     function ndb_outcome dry_run(ndb_job job, output string order, input int deepest = 0);
       ndb_job_pred p = new();
       ndb_outcome  o;
       p.job = job;
+      p.qlc = env.regs.cell_of(int'(job.die));
       p.deepest = (deepest == 0) ? env.regs.deepest_read() : deepest;
       p.rounds_used = 0;
       env.ref_model.start_job(p);
