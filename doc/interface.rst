@@ -346,6 +346,8 @@ Offset   Name                  Access  Reset         Fields
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
 0x04C    ``CELL_TYPE``         RW      0             [15:0] cell type of die *d* in bit *d*, 0 TLC, 1 QLC
+0x050    ``FEATURES``          RO      0x0000_0003   [0] four-level soft input, [1] QLC dies with an offset per
+                                                     read threshold
 0x100    ``JOBS_ACCEPTED``     RO      0             counter
 0x104    ``JOBS_COMPLETED``    RO      0             counter
 0x108    ``JOBS_ESCALATED``    RO      0             counter
@@ -380,6 +382,12 @@ Offset   Name                  Access  Reset         Fields
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
 from the second cycle after it on. When ``CNT_CLEAR`` is written in the same
 cycle as an event, the counter is cleared and the event is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
+
+``FEATURES`` tells firmware which later additions to the first release the
+block holds. A bit is 1 when the block has the feature. Bits that the table
+does not name read 0, and firmware must treat them as features that it does
+not know. A block whose bit 1 reads 0 has no ``CELL_TYPE`` register and no
+QLC retry entries or tables.
 
 The bits of ``CELL_TYPE`` of dies at or above ``NUM_DIES`` read 0 and are
 ignored on write. A write changes only the jobs accepted after it, and a job

@@ -26,6 +26,7 @@
 #define NDB_IRQ_ENABLE            0x044u
 #define NDB_CNT_CLEAR             0x048u
 #define NDB_CELL_TYPE             0x04Cu
+#define NDB_FEATURES              0x050u
 
 /* Counters, 32 bits, saturating, read-only */
 #define NDB_JOBS_ACCEPTED         0x100u
@@ -73,6 +74,7 @@
 #define NDB_IRQ_STATUS_RESET      0x00000000u
 #define NDB_IRQ_ENABLE_RESET      0x00000000u
 #define NDB_CELL_TYPE_RESET       0x00000000u
+#define NDB_FEATURES_VALUE        0x00000003u
 
 /* BUILD */
 #define NDB_BUILD_CORES_SHIFT     0
@@ -173,6 +175,11 @@
 #define NDB_CELL_TLC              0u
 #define NDB_CELL_QLC              1u
 #define NDB_CELL_TYPE_DIE(die)    (1u << (uint32_t)(die))
+
+/* FEATURES: additions to the first release that the block holds. Bits not
+   named here read 0 and stand for features that this header does not know. */
+#define NDB_FEATURES_SOFT4        (1u << 0)
+#define NDB_FEATURES_QLC          (1u << 1)
 
 /* Page types; top exists on QLC dies only */
 #define NDB_PAGE_LOWER            0u

@@ -25,6 +25,7 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_IRQ_ENABLE = 16'h044;
   localparam bit [15:0] R_CNT_CLEAR = 16'h048;
   localparam bit [15:0] R_CELL_TYPE = 16'h04C;
+  localparam bit [15:0] R_FEATURES = 16'h050;
   localparam bit [15:0] R_COUNTERS = 16'h100;
   localparam bit [15:0] R_DECODES0 = 16'h140;
   localparam bit [15:0] R_RETRY_TABLE = 16'h400;
@@ -466,7 +467,7 @@ package ndb_ref_model_pkg;
       if (addr >= R_DECODES0) return !write && addr < R_DECODES0 + 16'(8 * num_cores);
       if (addr >= R_COUNTERS) return !write && addr <= R_COUNTERS + 16'h3C;
       case (addr)
-        R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL: return !write;
+        R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL, R_FEATURES: return !write;
         R_CTRL, R_ITER_CAP, R_OFFSETS, R_ERASED_THRESHOLD, R_ROUND_TIMEOUT, R_RETRY_CTRL,
         R_CPL_BASE_LO, R_CPL_BASE_HI, R_CPL_SIZE, R_CPL_HEAD, R_ESC_HEAD, R_LLR_COMMIT,
         R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE:
@@ -498,6 +499,7 @@ package ndb_ref_model_pkg;
       end
       case (addr)
         R_ID: return 32'h4E44_4201;
+        R_FEATURES: return 32'h0000_0003;
         R_BUILD: return build_value();
         R_CTRL: return ctrl & 32'hF;
         R_ITER_CAP: return iter_cap & 32'h1F;

@@ -70,6 +70,7 @@ module ndb_regs
   localparam logic [APB_ADDR_W-1:0] AddrIrqEnable = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] AddrCellType = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] AddrFeatures = 16'h0050;
 
   // Window bases, as the address bits above each window
   localparam logic [9:0] CounterPage = 10'h004;
@@ -83,6 +84,9 @@ module ndb_regs
 
   // Reset values
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
+
+  // Features beyond the first release: four-level input, QLC dies
+  localparam logic [APB_DATA_W-1:0] FeaturesValue = 32'h0000_0003;
   localparam int CtrlW = 4;
   localparam logic [CtrlW-1:0] CtrlReset = 4'b0110;
   localparam logic [4:0] IterCapReset = 5'd31;
@@ -327,6 +331,10 @@ module ndb_regs
         AddrIrqEnable: read_value = 32'(irq_enable_q);
         AddrCntClear: read_value = '0;
         AddrCellType: read_value = 32'(cell_type_q);
+        AddrFeatures: begin
+          read_only  = 1'b1;
+          read_value = FeaturesValue;
+        end
         default: begin
           if (counter_hit) begin
             read_only  = 1'b1;
