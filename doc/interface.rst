@@ -120,8 +120,12 @@ reads included. Its cell type and page type make its page kind (see
 *Decoding and recovery specification, Cells and pages*), which selects its
 retry entries and LLR tables. Every page type is legal on a QLC die. A job
 with page type 3 on a die that it sampled as TLC is not read: it ends at
-once in an escalation report with reason 6 and no round, counted in
-``JOBS_ESCALATED`` and raised in ``IRQ_STATUS.ESC`` like any other report.
+once in an escalation report with reason 6 and no round, raised in
+``IRQ_STATUS.ESC`` like any other report. The job counts once in
+``JOBS_ACCEPTED`` when it is accepted and once in ``JOBS_ESCALATED`` when
+its report is written. No other counter changes for it (``ROUNDS``,
+``DECODES0`` and the rest), because it has no round, transfer, decode, check
+or rebuild.
 Firmware must keep every die of a stripe of one cell type, because member
 reads use the cell type of the job.
 

@@ -248,6 +248,11 @@ with the job's cell type and QLC entry 0        ``seq_qlc``
 Page type 3 on a TLC die: reason 6, no read,    ``top_qlc_page3_tlc``,          built
 counted and raised; page type 3 on a QLC die    ``seq_page3_tlc``
 read
+Reason 6 jobs among TLC and QLC jobs, every     ``top_qlc_page3_counters``      built
+counter then compared with the model, and
+reason 6 jobs alone moving ``JOBS_ACCEPTED``
+and ``JOBS_ESCALATED`` by one each and no
+other counter
 A die's cell type changed while a TLC job on    ``top_cell_type_change``        built
 it is in soft reads, with a refit on each
 side (review R20)

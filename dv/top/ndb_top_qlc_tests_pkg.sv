@@ -57,6 +57,11 @@ package ndb_top_qlc_tests_pkg;
   // Report wait without a round
   localparam longint REPORT_WAIT = 2000;
 
+  // Reason 6 jobs among ordinary jobs: positions of TLC pages, and reason 6
+  // jobs sent alone afterwards
+  localparam int unsigned MIXED_ROWS = 6;
+  localparam int unsigned ALONE_JOBS = 5;
+
   class ndb_top_qlc_tests extends ndb_top_tests;
     ndb_read_req reads[$];
     int unsigned next_round_id;
@@ -76,7 +81,7 @@ package ndb_top_qlc_tests_pkg;
     static function bit handles(string name);
       case (name)
         "qlc_pages", "qlc_retention_hard", "qlc_retention_uniform", "qlc_soft", "qlc_page3_tlc",
-        "qlc_escalation":
+        "qlc_escalation", "qlc_page3_counters":
         return 1;
         default: return 0;
       endcase
@@ -1132,6 +1137,90 @@ package ndb_top_qlc_tests_pkg;
       return text;
     endfunction
 
+    // 7: counters after reason 6 jobs
+    task qlc_page3_counters();
+      int qlc_die = 5 % env.num_dies;
+      ndb_job mixed[$];
+      ndb_job alone[$];
+      longint counts_before[CNT_COUNT];
+      longint counts_after[CNT_COUNT];
+      longint decodes[2];
+      longint iterations[2];
+      longint per_core[2];
+      int unsigned reason6 = 0;
+      int unsigned hits = 0;
+      start(16, 9, 32'h0004_0000, 16, CTRL_SOFT);
+      make_qlc(16'h1 << qlc_die);
+      for (int d = 0; d < env.num_dies; d++) begin
+        if (d == qlc_die) set_qlc_profile(d, QLC_CLEAN_SIGMA, 0.0);
+        else set_profile(d, (d % 2) ? NOISY_SIGMA : CLEAN_SIGMA, 0.0);
+      end
+
+      // Interleave ordinary TLC and QLC jobs with reason 6 jobs
+      for (int n = 0; n < int'(MIXED_ROWS); n++) begin
+        ndb_job page[$];
+        int die = n % env.num_dies;
+        if (die == qlc_die) die = (die + 1) % env.num_dies;
+        env.add_page_jobs(die, 3'b111, page);
+        foreach (page[i]) mixed.push_back(page[i]);
+        mixed.push_back(env.make_job(die, page[0].row, page[0].cw_index, TOP_PAGE, page[0].lba,
+                                     page[0].app_tag, 16'hFFFF));
+        reason6++;
+        if (n % 2 == 0) begin
+          env.add_qlc_page_jobs(qlc_die, 4'b1001, page);
+          foreach (page[i]) mixed.push_back(page[i]);
+        end
+      end
+      run_jobs(mixed, "ordinary jobs with reason 6 jobs among them");
+      $display("[%0t] qlc_page3_counters: %0d reason 6 jobs among %0d", $time, reason6,
+               mixed.size());
+      env.check_counters();
+
+      // Reason 6 jobs alone move only the accepted and escalated counters
+      env.fw.read_counters(counts_before, decodes[0], iterations[0], per_core);
+      for (int n = 0; n < int'(ALONE_JOBS); n++) begin
+        ndb_job page[$];
+        int die = (qlc_die + 1 + n) % env.num_dies;
+        if (die == qlc_die) die = (die + 1) % env.num_dies;
+        env.add_page_jobs(die, 3'b001, page);
+        alone.push_back(env.make_job(die, page[0].row, page[0].cw_index, TOP_PAGE, page[0].lba,
+                                     page[0].app_tag, 16'hFFFF));
+      end
+      run_jobs(alone, "reason 6 jobs alone");
+      env.fw.read_counters(counts_after, decodes[1], iterations[1], per_core);
+      begin
+        int unsigned wrong = 0;
+        for (int k = 0; k < CNT_COUNT; k++) begin
+          longint want = (k == CNT_ACCEPTED || k == CNT_ESCALATED) ? ALONE_JOBS : 0;
+          $display("[%0t] qlc_page3_counters: %s %0d to %0d", $time, counter_e'(k), counts_before[k],
+                   counts_after[k]);
+          if (counts_after[k] - counts_before[k] != want) begin
+            wrong++;
+            env.sb.error($sformatf(
+                         "counter %s moved by %0d over %0d reason 6 jobs, expected %0d",
+                         counter_e'(k),
+                         counts_after[k] - counts_before[k],
+                         ALONE_JOBS,
+                         want
+                         ));
+          end
+        end
+        if (decodes[1] != decodes[0] || iterations[1] != iterations[0]) begin
+          wrong++;
+          env.sb.error($sformatf(
+                       "decodes %0d to %0d and iterations %0d to %0d over reason 6 jobs alone",
+                       decodes[0],
+                       decodes[1],
+                       iterations[0],
+                       iterations[1]
+                       ));
+        end
+        if (wrong == 0) hits++;
+      end
+      report_cover("reason 6 jobs moving only JOBS_ACCEPTED and JOBS_ESCALATED", hits, 1);
+      finish_test(100000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
@@ -1141,6 +1230,7 @@ package ndb_top_qlc_tests_pkg;
         "qlc_soft": qlc_soft();
         "qlc_page3_tlc": qlc_page3_tlc();
         "qlc_escalation": qlc_escalation();
+        "qlc_page3_counters": qlc_page3_counters();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
