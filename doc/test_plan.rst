@@ -217,6 +217,14 @@ every sense count and raw bit error rates
 under retention against analytic figures
 Register reset values, read-back, PSLVERR on    ``top_regs``                    built
 unmapped addresses and read-only writes
+``FEATURES`` value and bits after reset and     ``top_regs``, ``regs``          built
+after writes, each write ended with PSLVERR
+and no register changed
+Register header against the interface           ``make lint``                   built
+specification: retry reset values, page
+kinds, QLC table addresses and commits, and
+``FEATURES`` address, value and bits, also
+against the reference model's register map
 One hard job end to end                         ``top_hard_one``                built
 Random hard jobs on every die and page type,    ``top_hard_random``             built
 many in flight, both cores busy (large build)

@@ -32,6 +32,11 @@ package ndb_top_tests_pkg;
   // CTRL with soft steps on and rebuild off
   localparam bit [31:0] CTRL_SOFT = 32'h2;
 
+  // FEATURES bits and value by the interface specification
+  localparam int FEATURE_SOFT4 = 0;
+  localparam int FEATURE_QLC = 1;
+  localparam bit [31:0] FEATURES_VALUE = 32'h0000_0003;
+
   // Cycles allowed from the end of reset to the first read request
   localparam int unsigned FIRST_REQUEST_LIMIT = 2000;
 
@@ -139,6 +144,7 @@ package ndb_top_tests_pkg;
       if (value != 0) env.sb.error($sformatf("CPL_TAIL %h after reset", value));
       env.fw.read(R_ESC_TAIL, value);
       if (value != 0) env.sb.error($sformatf("ESC_TAIL %h after reset", value));
+      check_features(readable);
 
       $display("[%0t] regs: writes and read-back", $time);
       env.fw.write(R_ITER_CAP, env.rng.u32());
@@ -186,7 +192,7 @@ package ndb_top_tests_pkg;
       env.fw.write(R_CPL_TAIL, 32'h1);
       env.fw.write(R_COUNTERS, 32'h1);
       env.fw.read(16'h0002, value);
-      env.fw.read(16'h0050, value);
+      env.fw.read(16'h0054, value);
       env.fw.read(R_LLR_TABLE + 16'(8 * 9 * env.num_dies), value);
 
       // Past the retry table: the first and last unmapped words and one between
@@ -201,8 +207,34 @@ package ndb_top_tests_pkg;
       if (env.num_cores == 1) env.fw.read(R_DECODES0 + 16'h8, value);
       env.fw.check_reg(R_ID);
       env.fw.check_reg(R_BUILD);
+      check_features(readable);
       env.check_irq();
       env.finish();
+    endtask
+
+    // Read FEATURES, then write it and see the write refused with nothing changed
+    task check_features(const ref bit [15:0] readable[$]);
+      bit [31:0] writes[3] = '{32'h0, ~FEATURES_VALUE, 32'hFFFF_FFFF};
+      bit [31:0] value;
+      bit [31:0] unused;
+      bit slverr;
+      env.fw.access(0, R_FEATURES, 0, value, slverr);
+      $display("[%0t] regs: FEATURES reads %h, error %0d", $time, value, slverr);
+      if (slverr || value != FEATURES_VALUE || !value[FEATURE_SOFT4] || !value[FEATURE_QLC])
+        env.sb.error($sformatf("FEATURES reads %h with PSLVERR %0d, expected %h", value, slverr,
+                               FEATURES_VALUE));
+      env.fw.check_reg(R_FEATURES);
+      foreach (writes[i]) begin
+        env.fw.access(1, R_FEATURES, writes[i], unused, slverr);
+        if (!slverr) env.sb.error($sformatf("write of %h to FEATURES ended without PSLVERR",
+                                            writes[i]));
+        env.fw.access(0, R_FEATURES, 0, value, slverr);
+        if (slverr || value != FEATURES_VALUE)
+          env.sb.error($sformatf("FEATURES reads %h with PSLVERR %0d after writing %h", value,
+                                 slverr, writes[i]));
+      end
+      foreach (readable[i]) env.fw.check_reg(readable[i]);
+      $display("[%0t] regs: FEATURES writes refused", $time);
     endtask
 
     // Many hard jobs on every die and page type, with many in flight
