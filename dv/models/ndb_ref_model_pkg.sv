@@ -1465,7 +1465,8 @@ package ndb_ref_model_pkg;
       p.candidates.delete();
       p.last_log = log;
       if (p.rounds_used == 1) p.first_word = word_of(log.req.offsets);
-      if (log.status == ST_OK) begin
+      // Take the ones count from an intact hard plane even when the round failed after it
+      if (log.status == ST_OK || log.hard_done >= 0) begin
         p.have_ones = 1;
         p.last_ones = plane_ones(log.planes[0]);
         p.last_key  = key_of(word_of(log.req.offsets));

@@ -62,6 +62,10 @@ package ndb_top_qlc_tests_pkg;
   localparam int unsigned MIXED_ROWS = 6;
   localparam int unsigned ALONE_JOBS = 5;
 
+  // Round time-out of the failed round test, short so that a lost response
+  // ends its round soon after the hard plane
+  localparam bit [31:0] FAILED_ROUND_TIMEOUT = 32'd40000;
+
   class ndb_top_qlc_tests extends ndb_top_tests;
     ndb_read_req reads[$];
     int unsigned next_round_id;
@@ -81,7 +85,7 @@ package ndb_top_qlc_tests_pkg;
     static function bit handles(string name);
       case (name)
         "qlc_pages", "qlc_retention_hard", "qlc_retention_uniform", "qlc_soft", "qlc_page3_tlc",
-        "qlc_escalation", "qlc_page3_counters":
+        "qlc_escalation", "qlc_page3_counters", "qlc_failed_round":
         return 1;
         default: return 0;
       endcase
@@ -1221,6 +1225,127 @@ package ndb_top_qlc_tests_pkg;
       finish_test(100000);
     endtask
 
+    // 8: a failed round whose hard plane arrived intact
+    ndb_chan_round kept_rounds[$];
+
+    task keep_rounds();
+      int unsigned next_id = 0;
+      forever begin
+        env.wait_cycles(1);
+        foreach (env.chan.rounds[r]) begin
+          if (env.chan.rounds[r].id < next_id) continue;
+          next_id = env.chan.rounds[r].id + 1;
+          kept_rounds.push_back(env.chan.rounds[r]);
+        end
+      end
+    endtask
+
+    function void rounds_of(ndb_job job, output ndb_chan_round list[$]);
+      list.delete();
+      foreach (kept_rounds[i]) begin
+        ndb_read_req req = kept_rounds[i].req;
+        if (job.same_page(req.die, req.row, req.cw_index, req.page_type) &&
+            req.time_sent >= job.accept_time)
+          list.push_back(kept_rounds[i]);
+      end
+    endfunction
+
+    // Entry that the ones-count rule picks after a hard plane
+    function int rule_entry(int kind, const ref bit tried[TABLE_ENTRIES], input int unsigned ones,
+                            input int key, input int unsigned margin);
+      int first = -1;
+      for (int e = 1; e < TABLE_ENTRIES; e++) begin
+        int entry_key = key_of(kind, reset_word(kind, e));
+        if (tried[e]) continue;
+        if (first < 0) first = e;
+        if (ones > PLANE_HALF + margin && entry_key < key) return e;
+        if (ones + margin < PLANE_HALF && entry_key > key) return e;
+      end
+      return first;
+    endfunction
+
+    task qlc_failed_round();
+      int die = 3;
+      ndb_job jobs[$];
+      bit [31:0] retry_ctrl;
+      int unsigned placed = 0;
+      int unsigned ruled = 0;
+      start(RETENTION_CAP, 9, FAILED_ROUND_TIMEOUT, 16, CTRL_HARD);
+      fork
+        watch_reads();
+        keep_rounds();
+      join_none
+      make_qlc(16'h1 << die);
+      check_reset_tables();
+      set_qlc_profile(die, RETENTION_SIGMA, RETENTION_DRIFT);
+      env.fw.read(R_RETRY_CTRL, retry_ctrl);
+
+      // Lose the response of every job's first round, after its hard plane
+      env.add_qlc_page_jobs(die, 4'hF, jobs);
+      foreach (jobs[t]) begin
+        env.chan.add_fault(F_DROP_RSP, 4'(die), jobs[t].row, 2'(jobs[t].cw_index),
+                           2'(jobs[t].page_type));
+        void'(show_ladder(jobs[t]));
+      end
+      run_jobs(jobs, "first rounds losing their responses");
+
+      // Check the retry and the choice after it against the rule
+      foreach (jobs[t]) begin
+        ndb_chan_round list[$];
+        int kind = kind_of(1, jobs[t].page_type);
+        bit tried[TABLE_ENTRIES];
+        int unsigned ones[2];
+        int key;
+        int want;
+        int seen;
+        rounds_of(jobs[t], list);
+        if (list.size() < 3) begin
+          env.sb.error($sformatf("%s: %0d rounds, expected a failed round, its retry and a choice",
+                                 jobs[t].describe(), list.size()));
+          continue;
+        end
+        $display("[%0t] qlc_failed_round: %s round 0 %s status %0d hard plane at %0d",
+                 $time, jobs[t].describe(), list[0].log.fault, list[0].log.status,
+                 list[0].log.hard_done);
+        if (list[0].log.status != ST_TIMEOUT || list[0].log.hard_done < 0) begin
+          env.sb.error($sformatf(
+                       "%s: first round ended with status %0d, hard plane at %0d, expected a time-out after an intact hard plane",
+                       jobs[t].describe(), list[0].log.status, list[0].log.hard_done));
+          continue;
+        end
+        placed++;
+        if (list[1].log.status != ST_OK ||
+            ndb_ref_model::word_of(list[1].req.offsets) != ndb_ref_model::word_of(list[0].req.offsets)) begin
+          env.sb.error($sformatf("%s: second round status %0d offsets %08h, expected the same offsets %08h",
+                                 jobs[t].describe(), list[1].log.status,
+                                 ndb_ref_model::word_of(list[1].req.offsets),
+                                 ndb_ref_model::word_of(list[0].req.offsets)));
+          continue;
+        end
+        ones[0] = plane_ones(list[0].log.planes[0]);
+        ones[1] = plane_ones(list[1].log.planes[0]);
+        key = key_of(kind, ndb_ref_model::word_of(list[1].req.offsets));
+        foreach (tried[e]) tried[e] = (e == 0);
+        want = rule_entry(kind, tried, ones[1], key, retry_ctrl[31:16]);
+        seen = -1;
+        for (int e = 0; e < TABLE_ENTRIES; e++)
+        if (reset_word(kind, e) == ndb_ref_model::word_of(list[2].req.offsets)) seen = e;
+        $display(
+            "[%0t] qlc_failed_round: %s ones %0d in the failed round, %0d in its retry, key %0d, rule entry %0d (%0d from the failed round alone), sent entry %0d",
+            $time, jobs[t].describe(), ones[0], ones[1], key, want,
+            rule_entry(kind, tried, ones[0], key, retry_ctrl[31:16]), seen);
+        if (seen != want)
+          env.sb.error($sformatf("%s: third round sent entry %0d, the rule takes %0d",
+                                 jobs[t].describe(), seen, want));
+        else ruled++;
+      end
+      report_cover("hard rounds failed after an intact hard plane", placed, jobs.size());
+      report_cover("choices after such a round that follow the rule", ruled, jobs.size());
+      print_orders();
+      check_reads_taken();
+      finish_test(100000);
+    endtask
+
     task run_test(string name);
       env.test_name = name;
       case (name)
@@ -1231,6 +1356,7 @@ package ndb_top_qlc_tests_pkg;
         "qlc_page3_tlc": qlc_page3_tlc();
         "qlc_escalation": qlc_escalation();
         "qlc_page3_counters": qlc_page3_counters();
+        "qlc_failed_round": qlc_failed_round();
         default: begin
           env.sb.error($sformatf("unknown test '%s'", name));
           env.finish();
