@@ -39,8 +39,11 @@ soft read, soft steps and rebuild), ``ITER_CAP``, ``RETRY_CTRL`` and
 round that it decodes after the write. The first two epochs differ in both
 mode and depth, and every four epochs hold each pairing of the two. One
 epoch, with rebuild enabled and an iteration cap of 8, also reads a lost
-codeword of a stripe whose other dies read cleanly. Every port is busy at
-rates drawn for each epoch.
+codeword of a stripe whose other dies read cleanly. The stripe's dies are
+all TLC or, four times in ten, all QLC. After a TLC stripe the epoch waits
+for its jobs to end and reads a lost codeword of a QLC stripe as well, so
+every run rebuilds a QLC stripe, and the run fails unless the model and the
+block both show it rebuilt. Every port is busy at rates drawn for each epoch.
 
 Each epoch draws the cell type of every die, about four in ten QLC, with
 at least one die of each type and at least one die changed from the
@@ -278,8 +281,8 @@ sense count kept apart in mapping, commits      level)
 and refits; commit ranges of the four sets
 Random soft traffic on TLC and QLC dies, cell   ``top_soft_random``             built
 types changed between epochs, page type 3 on
-both, with backpressure, channel faults and a
-reset in mid-traffic
+both, with backpressure, channel faults, a
+reset in mid-traffic and a QLC stripe rebuilt
 Upper page under retention: every uniform       ``top_tlc_per_threshold``       built
 offset fails its hard decode, a per-threshold
 entry reached by the key rule decodes, and a

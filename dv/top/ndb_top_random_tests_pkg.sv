@@ -197,6 +197,8 @@ package ndb_top_random_tests_pkg;
     int unsigned                 four_level_reads;
     int unsigned                 escalated;
     int unsigned                 rebuilt;
+    int unsigned                 qlc_rebuilt;
+    bit                          qlc_stripe_started;
     real                         rate_sum;
     real                         rate_min;
     real                         rate_max;
@@ -241,6 +243,8 @@ package ndb_top_random_tests_pkg;
       four_level_reads = 0;
       escalated = 0;
       rebuilt = 0;
+      qlc_rebuilt = 0;
+      qlc_stripe_started = 0;
       rate_sum = 0.0;
       rate_min = 1.0;
       rate_max = 0.0;
@@ -795,11 +799,12 @@ package ndb_top_random_tests_pkg;
     endtask
 
     // A lost codeword of a stripe whose other dies read cleanly. Every die of
-    // the stripe takes one cell type, written before any job of the epoch.
-    task stripe_job_start();
+    // the stripe takes one cell type, drawn unless the caller gives it, and
+    // written with no job in flight.
+    task stripe_job_start(int cell_type = -1);
       ndb_stripe s;
       bit [15:0] dies;
-      bit qlc = env.rng.chance(QLC_DIES_PER_MILLE);
+      bit qlc = (cell_type >= 0) ? cell_type[0] : env.rng.chance(QLC_DIES_PER_MILLE);
       int own;
       int page;
       int size = env.rng.range(3, (env.num_dies > 6) ? 6 : env.num_dies);
@@ -829,6 +834,7 @@ package ndb_top_random_tests_pkg;
       end
       reserved_dies |= dies & ~(16'(1) << job.die);
       stripe_jobs++;
+      if (qlc) qlc_stripe_started = 1;
       if ((epoch_ctrl & CTRL_REBUILD_ON) != 0) rebuilds_wanted++;
       $display("[%0t] soft_random: %0d-die %s stripe %04h, die %0d lost, page %0d", $time, size,
                qlc ? "QLC" : "TLC", dies, job.die, job.page_type);
@@ -1139,8 +1145,10 @@ package ndb_top_random_tests_pkg;
           string item = p.order[k];
           if (item.substr(item.len() - 2, item.len() - 1) == "/4") four_level_reads++;
         end
-        if (env.sb.rebuild.rebuilt(p)) rebuilt++;
-        else if (o != null && o.kind == O_OUTPUT) begin
+        if (env.sb.rebuild.rebuilt(p)) begin
+          rebuilt++;
+          if (p.qlc) qlc_rebuilt++;
+        end else if (o != null && o.kind == O_OUTPUT) begin
           ended_by_sense[corrected][o.sense]++;
           if (o.soft_decode) soft_by_sense[corrected][o.sense]++;
           if (p.qlc) qlc_outputs++;
@@ -1238,6 +1246,7 @@ package ndb_top_random_tests_pkg;
       cover_point("cell_type_changes", cell_changes,
                   "dies of another cell type than the epoch before");
       cover_point("qlc_commits", qlc_commits, "QLC table commits");
+      cover_point("qlc_stripe_rebuilt", qlc_rebuilt, "QLC stripe jobs rebuilt");
       cover_point("reset_in_traffic", reset_live_jobs, "jobs live at the reset in mid-traffic");
       $display("[%0t] soft_random: %0d QLC soft completions", $time, qlc_soft_outputs);
 
@@ -1326,6 +1335,13 @@ package ndb_top_random_tests_pkg;
         env.wait_done(EPOCH_CYCLES, env.test_name);
         stop_tables();
         env.wait_done(EPOCH_CYCLES, env.test_name);
+
+        // Rebuild a QLC stripe in every run: add one after a drawn TLC stripe, on
+        // its own once the epoch's jobs have ended so that its cell types can change
+        if (rebuild_on && !qlc_stripe_started) begin
+          stripe_job_start(1);
+          env.wait_done(EPOCH_CYCLES, env.test_name);
+        end
         tally(corrected, first_job);
         tally_faults();
         $display("[%0t] soft_random: epoch %0d done, %0d jobs so far, %0d completed, %0d escalated",
