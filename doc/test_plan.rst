@@ -217,7 +217,9 @@ model on clean, miscorrected and erased
 pages, and the scoreboard's counter totals
 for jobs with branches; QLC codes, reads at
 every sense count and raw bit error rates
-under retention against analytic figures
+under retention against analytic figures, and
+the estimator's ones count after a round that
+failed after or before its hard plane
 Register reset values, read-back, PSLVERR on    ``top_regs``                    built
 unmapped addresses and read-only writes
 ``FEATURES`` value and bits after reset and     ``top_regs``, ``regs``          built

@@ -1070,6 +1070,31 @@ package ndb_ref_model_pkg;
       p.last_ones = HALF_CELLS - 17;
       errors += expect_int("lower page choice on too few ones", choose_entry(p), 2);
 
+      // A round that failed after its hard plane arrived intact gives that plane's ones count
+      // and key, and one that failed before it leaves the last ones count
+      begin
+        ndb_round_log log = new();
+        log.req = new();
+        log.req.page_type = 2'd0;
+        log.req.sense_count = 1;
+        foreach (log.req.offsets[k]) log.req.offsets[k] = 0;
+        log.status = ST_NAND;
+        log.hard_done = 100;
+        p.rounds_used = 2;
+        p.have_ones = 1;
+        p.last_key = 0;
+        p.last_ones = HALF_CELLS + 17;
+        settle(p, log, 200);
+        errors += expect_int("ones count of a round failed after its hard plane", p.last_ones, 0);
+        errors += expect_int("lower page choice after that round", choose_entry(p), 2);
+        p.last_ones = HALF_CELLS + 17;
+        log.hard_done = -1;
+        settle(p, log, 200);
+        errors += expect_int("ones count kept over a round failed before its hard plane",
+                             p.last_ones, HALF_CELLS + 17);
+        errors += expect_int("lower page choice after that round", choose_entry(p), 1);
+      end
+
       // QLC reset keys: a four-threshold page short of ones walks entries 1, 3, 5, and a
       // top page with too many ones walks the same entries
       p.qlc = 1;
