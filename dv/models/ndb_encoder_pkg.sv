@@ -11,9 +11,9 @@ package ndb_encoder_pkg;
 
   // Put a column into the alignment of a shift: out[r] = in[(r + d) mod Z]
   function automatic column_bits_t rotate(column_bits_t value, int unsigned amount);
-    column_bits_t result;
-    for (int unsigned r = 0; r < Z; r++) result[r] = value[(r+amount)%Z];
-    return result;
+    int unsigned shift = amount % Z;
+    if (shift == 0) return value;
+    return (value >> shift) | (value << (Z - shift));
   endfunction
 
   // Check sums of one layer, lane r = check r
