@@ -80,6 +80,10 @@ package ndb_dec_model_pkg;
     int        except_peak;
     int        offset_floors;
 
+    // Keep the message and posterior records, the bank writes and the
+    // largest values. A model that reads only the result clears it.
+    bit        keep_records;
+
     // Per-layer records, indexed by iteration, then edge or layer, then lane
     byte       msg_rec         [          ];
     byte       post_rec        [          ];
@@ -97,6 +101,7 @@ package ndb_dec_model_pkg;
       build_schedule();
       build_j_table();
       cap = 1;
+      keep_records = 1;
       corrected_mode = 0;
       beta = 0;
       beta_c = 0;
@@ -260,8 +265,8 @@ package ndb_dec_model_pkg;
       total_peak = 0;
       except_peak = 0;
       offset_floors = 0;
-      msg_rec = new[cap * EDGES * Z];
-      post_rec = new[cap * EDGES * Z];
+      msg_rec = new[keep_records ? cap * EDGES * Z : 0];
+      post_rec = new[keep_records ? cap * EDGES * Z : 0];
       layer_synd = new[cap * LAYERS];
       layer_flip = new[cap * LAYERS];
       hd_writes.delete();
@@ -310,13 +315,15 @@ package ndb_dec_model_pkg;
           v2c[k][r] = p - int'(c2v[e][r]);
           old_hd[k][r] = p < 0;
           if (v2c[k][r] > V2C_LIMIT || v2c[k][r] < -V2C_LIMIT) v2c_overflows++;
-          if (v2c[k][r] > v2c_high) v2c_high = v2c[k][r];
-          if (v2c[k][r] < v2c_low) v2c_low = v2c[k][r];
+          if (keep_records && v2c[k][r] > v2c_high) v2c_high = v2c[k][r];
+          if (keep_records && v2c[k][r] < v2c_low) v2c_low = v2c[k][r];
         end
       end
 
-      // Update the check nodes lane by lane, the edges in schedule order
+      // Update the check nodes lane by lane, the edges in schedule order.
+      // The running sums feed only the corrected mode and the peaks.
       for (int r = 0; r < Z; r++) begin
+        bit sums = corrected_mode || keep_records;
         int min1 = MSG_LIMIT + 1;
         int min2 = MSG_LIMIT + 1;
         int index = 0;
@@ -333,9 +340,9 @@ package ndb_dec_model_pkg;
           parity ^= v2c[k][r] < 0;
 
           // Running sums of every edge and of every edge but the minimum's
-          if (k == 0) begin
+          if (sums && k == 0) begin
             total = fine;
-          end else begin
+          end else if (sums) begin
             if (magnitude < min1) except = total;
             else if (except_empty) except = fine;
             else except = box_plus(except, fine);
@@ -354,7 +361,7 @@ package ndb_dec_model_pkg;
             min2 = magnitude;
           end
         end
-        if (except_empty) begin
+        if (count < 2) begin
           $display("ndb_dec_model: layer %0d has a single edge", l);
           except = FINE_LIMIT;
         end
@@ -381,18 +388,20 @@ package ndb_dec_model_pkg;
         for (int r = 0; r < Z; r++) begin
           int p = sat(v2c[k][r] + new_msg[k][r], POST_LIMIT);
           bit hd = p < 0;
-          if (p > post_high) post_high = p;
-          if (p < post_low) post_low = p;
-          if (new_msg[k][r] > msg_high) msg_high = new_msg[k][r];
-          if (new_msg[k][r] < msg_low) msg_low = new_msg[k][r];
+          if (keep_records) begin
+            if (p > post_high) post_high = p;
+            if (p < post_low) post_low = p;
+            if (new_msg[k][r] > msg_high) msg_high = new_msg[k][r];
+            if (new_msg[k][r] < msg_low) msg_low = new_msg[k][r];
+            msg_rec[rec_index(it, e, r)] = byte'(new_msg[k][r]);
+          end
           posterior[c][(r+s)%Z] = p;
           c2v[e][r] = byte'(new_msg[k][r]);
-          msg_rec[rec_index(it, e, r)] = byte'(new_msg[k][r]);
           syndrome[r] ^= hd;
           if (hd != old_hd[k][r]) flipped = 1;
         end
         for (int i = 0; i < Z; i++) begin
-          post_rec[rec_index(it, e, i)] = byte'(posterior[c][i]);
+          if (keep_records) post_rec[rec_index(it, e, i)] = byte'(posterior[c][i]);
           word[i] = posterior[c][i] < 0;
         end
         if (c < INFO_COLUMNS) begin
@@ -401,7 +410,7 @@ package ndb_dec_model_pkg;
           write.layer = l;
           write.column = c;
           write.data = word;
-          hd_writes.push_back(write);
+          if (keep_records) hd_writes.push_back(write);
           hd_final[c] = word;
           hd_final_written[c] = 1;
         end

@@ -856,6 +856,7 @@ package ndb_ref_model_pkg;
     function new(ndb_reg_mirror mirror);
       regs = mirror;
       dec = new();
+      dec.keep_records = 0;
       commit_window = 64;
       decodes_run = 0;
       for (int f = 0; f < 64; f++)
