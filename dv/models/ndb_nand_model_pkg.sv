@@ -59,16 +59,57 @@ package ndb_nand_model_pkg;
     bit              qlc;
     payload_t        payload  [MAX_PAGE_TYPES];
     plane_t          codeword [MAX_PAGE_TYPES];
-    byte             state    [            ];
-    int              vt       [            ];
-
-    function new();
-      state = new[CW_BITS];
-      vt = new[CW_BITS];
-    endfunction
+    byte             state    [CW_BITS];
+    int              vt       [CW_BITS];
 
     function int pages();
       return qlc ? 4 : 3;
+    endfunction
+
+    // Place every cell at its state's mean plus Gaussian noise of the state's
+    // sigma, in eighths of a step. The loops run here rather than in the die
+    // model because every access through a handle costs a reference count.
+    function void place_cells(const ref int state_by_bits[MAX_STATES],
+                              const ref int mean[MAX_STATES], input real erased_sigma,
+                              input real sigma, input bit from_codeword, input ndb_rng rng);
+      int page_count = pages();
+      for (int n = 0; n < CW_BITS; n++) begin
+        bit [3:0] bits = '0;
+        int s = 0;
+        real cell_sigma;
+        if (from_codeword) begin
+          for (int t = 0; t < page_count; t++) bits[page_count-1-t] = codeword[t][n/Z][n%Z];
+          s = state_by_bits[bits];
+        end
+        cell_sigma = (s == 0) ? erased_sigma : sigma;
+        state[n] = byte'(s);
+        vt[n] = $rtoi((real'(mean[s]) + cell_sigma * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+      end
+    endfunction
+
+    // Sense every cell against the read edges: the hard bit flips at each edge
+    // at or below the cell, and soft bit l is 0 within window l of any edge
+    function void sense(const ref int shift[MAX_STATES], const ref int edges[THRESHOLDS],
+                        input int edge_count, const ref int window[1:3], input int sense_count,
+                        ref plane_t planes[MAX_PLANES]);
+      int soft_levels = (sense_count < MAX_PLANES) ? sense_count : MAX_PLANES;
+      for (int w = 0; w < COLUMNS; w++) begin
+        col_t bits[MAX_PLANES];
+        for (int l = 0; l < MAX_PLANES; l++) bits[l] = '1;
+        for (int i = 0; i < Z; i++) begin
+          int n = w * Z + i;
+          int v = vt[n] + shift[state[n]];
+          bit h = 1;
+          for (int k = 0; k < edge_count; k++) begin
+            int distance = v - edges[k];
+            if (distance >= 0) h = !h;
+            if (distance < 0) distance = -distance;
+            for (int l = 1; l < soft_levels; l++) if (distance <= window[l]) bits[l][i] = 0;
+          end
+          bits[0][i] = h;
+        end
+        for (int l = 0; l < MAX_PLANES; l++) planes[l][w] = (l < sense_count) ? bits[l] : '0;
+      end
     endfunction
   endclass
 
@@ -203,12 +244,23 @@ package ndb_nand_model_pkg;
       return boundary_of_cell(0, page, k);
     endfunction
 
+    // State by page bits and mean by state of a cell type
+    function void state_and_means(bit qlc, output int states[MAX_STATES],
+                                  output int means[MAX_STATES]);
+      for (int s = 0; s < MAX_STATES; s++) begin
+        states[s] = state_of_bits[qlc][s];
+        means[s]  = (s < states_of(qlc)) ? mean_of(qlc, s) : 0;
+      end
+    endfunction
+
     // Program one codeword's cells from the payload of each page type
     function void program_cells(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, bit qlc,
                                 const ref payload_t pages[MAX_PAGE_TYPES]);
       ndb_wordline wl = new();
       ndb_die_profile p = profile[die];
       int page_count = pages_of(qlc);
+      int states[MAX_STATES];
+      int means[MAX_STATES];
       wl.die = die;
       wl.row = row;
       wl.cw_index = cw_index;
@@ -218,17 +270,8 @@ package ndb_nand_model_pkg;
         wl.payload[t] = pages[t];
         payload_encode(wl.payload[t], wl.codeword[t]);
       end
-      for (int n = 0; n < CW_BITS; n++) begin
-        bit [3:0] bits = '0;
-        int s;
-        real sigma;
-        for (int t = 0; t < page_count; t++) bits[page_count-1-t] = wl.codeword[t][n/Z][n%Z];
-        s = state_of_bits[qlc][bits];
-        sigma = (s == 0) ? p.erased_sigma : p.sigma;
-        wl.state[n] = byte'(s);
-        wl.vt[n] = $rtoi((real'(mean_of(qlc, s)) + sigma * rng.gauss()) * VT_SCALE + 1000000.5) -
-            1000000;
-      end
+      state_and_means(qlc, states, means);
+      wl.place_cells(states, means, p.erased_sigma, p.sigma, 1, rng);
       lines[key(die, row, cw_index)] = wl;
     endfunction
 
@@ -273,6 +316,8 @@ package ndb_nand_model_pkg;
       bit qlc = profile[die].qlc;
       int stray_state;
       int placed = 0;
+      int states[MAX_STATES];
+      int means[MAX_STATES];
       if (page < 0 || page >= pages_of(qlc)) begin
         error($sformatf(
               "erase of die %0d row %06h cw %0d with strays on page type %0d of a %s die",
@@ -298,11 +343,8 @@ package ndb_nand_model_pkg;
         for (int k = 0; k < PAYLOAD_BYTES; k++) wl.payload[t][k] = 8'hFF;
         for (int w = 0; w < COLUMNS; w++) wl.codeword[t][w] = '1;
       end
-      for (int n = 0; n < CW_BITS; n++) begin
-        wl.state[n] = 0;
-        wl.vt[n] = $rtoi((real'(mean_of(qlc, 0)) + 4.0 * rng.gauss()) * VT_SCALE + 1000000.5) -
-            1000000;
-      end
+      state_and_means(qlc, states, means);
+      wl.place_cells(states, means, 4.0, 4.0, 0, rng);
       while (placed < stray_zeros) begin
         int n = rng.range(0, CW_BITS - 1);
         if (wl.state[n] != 0) continue;
@@ -397,40 +439,28 @@ package ndb_nand_model_pkg;
     function bit read(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                       int offsets[THRESHOLDS], int sense_count, ref plane_t planes[MAX_PLANES]);
       ndb_wordline wl;
-      int edges[$];
+      int edges[THRESHOLDS];
+      int edge_count;
       int shift[MAX_STATES];
       int window[1:3];
       bit [19:0] block_key = {die, row[23:8]};
       if (!has_line(die, row, cw_index)) return 0;
       wl = lines[key(die, row, cw_index)];
       if (page < 0 || page >= wl.pages()) return 0;
+      foreach (shift[s]) shift[s] = 0;
       for (int s = 0; s < states_of(wl.qlc); s++) shift[s] = drift(s, die, block_key, wl.qlc);
 
       // Place each read threshold at its boundary moved by its own offset
-      for (int k = 0; k < thresholds_of_cell(wl.qlc, page); k++)
-      edges.push_back((boundary_level(wl.qlc, boundary_of_cell(wl.qlc, page, k)
-                      ) + offsets[k]) * VT_SCALE);
+      foreach (edges[k]) edges[k] = 0;
+      edge_count = thresholds_of_cell(wl.qlc, page);
+      for (int k = 0; k < edge_count; k++) begin
+        int level = boundary_level(wl.qlc, boundary_of_cell(wl.qlc, page, k));
+        edges[k] = (level + offsets[k]) * VT_SCALE;
+      end
 
       // A soft bit is 0 inside its window around the nearest threshold
       windows_of(wl.qlc, sense_count, window);
-      for (int w = 0; w < COLUMNS; w++) begin
-        col_t bits[MAX_PLANES];
-        for (int i = 0; i < Z; i++) begin
-          int n = w * Z + i;
-          int v = wl.vt[n] + shift[wl.state[n]];
-          bit h = 1;
-          bit soft_bit[1:3] = '{1, 1, 1};
-          foreach (edges[k]) begin
-            int distance = v - edges[k];
-            if (distance >= 0) h = !h;
-            if (distance < 0) distance = -distance;
-            for (int l = 1; l <= 3; l++) if (distance <= window[l]) soft_bit[l] = 0;
-          end
-          bits[0][i] = h;
-          for (int l = 1; l <= 3; l++) bits[l][i] = soft_bit[l];
-        end
-        for (int l = 0; l < MAX_PLANES; l++) planes[l][w] = (l < sense_count) ? bits[l] : '0;
-      end
+      wl.sense(shift, edges, edge_count, window, sense_count, planes);
       if (block_reads.exists(block_key)) block_reads[block_key]++;
       else block_reads[block_key] = 1;
       reads++;
