@@ -539,6 +539,13 @@ module tb_models;
     return $sformatf("%0d %0d %0d %0d", offsets[0], offsets[1], offsets[2], offsets[3]);
   endfunction
 
+  // Compare payloads in a loop. A compare of whole arrays is unrolled into
+  // thousands of terms, which made the self-test's C++ too large to compile.
+  function automatic bit same_payload(const ref payload_t a, const ref payload_t b);
+    foreach (a[k]) if (a[k] != b[k]) return 0;
+    return 1;
+  endfunction
+
   function automatic bit same_planes(const ref plane_t a[MAX_PLANES],
                                      const ref plane_t b[MAX_PLANES]);
     for (int l = 0; l < MAX_PLANES; l++)
@@ -697,7 +704,7 @@ module tb_models;
     if (flash.line(9, row, 0) != wl) fail("write_page on a QLC die replaced the line");
     if (wl == null) return;
     foreach (qlc_pages[t])
-      if (wl.payload[t] != qlc_pages[t]) fail($sformatf("QLC payload %0d differs", t));
+      if (!same_payload(wl.payload[t], qlc_pages[t])) fail($sformatf("QLC payload %0d differs", t));
 
     // A noiseless QLC die reads every page exactly
     $display("checking noiseless QLC reads");
@@ -833,7 +840,7 @@ module tb_models;
         end
         for (int d = 12; d < 15; d++) begin
           ndb_wordline member = flash.line(4'(d), stripe_row, 1);
-          if (member.payload[t] != data[d][t])
+          if (!same_payload(member.payload[t], data[d][t]))
             fail($sformatf("QLC stripe member %0d page type %0d differs", d, t));
         end
       end
@@ -853,7 +860,7 @@ module tb_models;
         end
         foreach (seen[s]) distinct += seen[s] != 0;
         if (distinct != 16) fail($sformatf("a scrambled QLC line uses %0d states", distinct));
-        if (wl.payload[3] != data[12][3]) fail("scramble changed a QLC payload");
+        if (!same_payload(wl.payload[3], data[12][3])) fail("scramble changed a QLC payload");
       end
     end
 
