@@ -139,7 +139,8 @@ def main():
                                      "{plusargs}, {dir} and {build_dir} are filled in.")
     parser.add_argument("--list", required=True)
     parser.add_argument("--out", required=True, help="folder for builds and logs")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="steps at a time (default the CPUs that this process may use)")
     parser.add_argument("--timeout", type=float, default=1800.0, help="seconds a build or run")
     parser.add_argument("--tests", default="", help="names of the tests to run")
     parser.add_argument("--sim", action="append", nargs=4, required=True,

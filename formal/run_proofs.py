@@ -56,7 +56,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for the proof runs")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each proof")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("proofs", nargs="*", help="proof names (default every .sby file)")
     args = parser.parse_args()
 

@@ -98,14 +98,15 @@ def build_and_run(args, test, folder, replaced=None):
     return "crash", f"exit {code} with no failed check, log {folder}/run.log"
 
 
-def prove_equivalent(row, out):
+def prove_equivalent(row, out, jobs):
     """Compare the mutated file with the original by the file's eqy job."""
     folder = os.path.join(out, f"m{row['id']}")
     job = open(os.path.join(ROOT, "formal/eqy", os.path.basename(row["file"])[:-3] + ".eqy"))
     filled = os.path.join(folder, "equivalence.eqy")
     copy = mutated_copy(row, folder)
     open(filled, "w", encoding="utf-8").write(job.read().format(root=ROOT, mutant=copy))
-    code, text = shell(f"eqy -f -j 3 -d {folder}/eqy {filled}", folder, f"{folder}/eqy.log", 7200)
+    code, text = shell(f"eqy -f -j {jobs} -d {folder}/eqy {filled}", folder, f"{folder}/eqy.log",
+                       7200)
     return code == 0 and "Successfully proved designs equivalent" in text
 
 
@@ -116,7 +117,7 @@ def main():
     parser.add_argument("--ci", action="store_true", help="the rows marked for CI")
     parser.add_argument("--eqy", action="store_true", help="prove the rows said to be equivalent")
     parser.add_argument("--out", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-cmd", required=True)
     parser.add_argument("--run-cmd", required=True)
     args = parser.parse_args()
@@ -136,7 +137,7 @@ def main():
     # Prove the rows said to be equivalent, and record the outcome
     if args.eqy:
         claimed = [row for row in chosen if row["disposition"].split(":")[0] in PROVED.values()]
-        proved = {row["id"]: prove_equivalent(row, out) for row in claimed}
+        proved = {row["id"]: prove_equivalent(row, out, args.jobs) for row in claimed}
         table.update({row["id"]: {"disposition": PROVED[proved[row["id"]]] + ":"
                                   + row["disposition"].split(":", 1)[1]} for row in claimed})
         print("\n".join(f"row {key}: {PROVED[value]}" for key, value in proved.items()))
