@@ -2,11 +2,13 @@
 """Run mutants, each on a copy of its file against its own test"""
 
 import argparse
+import hashlib
 import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
@@ -19,6 +21,9 @@ from runner_command import fill_command  # noqa: E402
 
 KILL = re.compile(r"TEST FAILED|Assertion failed|%Error|%Fatal|watchdog", re.IGNORECASE)
 PROVED = {True: "equivalent", False: "not proved equivalent"}
+
+# CPU seconds of the commands run by each thread
+CPU = {}
 
 
 def test_entry(name):
@@ -59,43 +64,69 @@ def mutated_copy(row, folder):
 
 
 def shell(command, folder, log, limit, jobserver=""):
-    """Run a command; return its exit code (None after the limit) and output."""
+    """Run a command; return its exit code (None after the limit), output and CPU seconds."""
     environment = dict(os.environ, CCACHE_SLOPPINESS="pch_defines,time_macros",
                        MAKEFLAGS=jobserver)
+    start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:
         # A process group in the caller's session, so that nice reaches it
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    env=environment, process_group=0)
-        try:
-            code = process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
+
+    # Wait with wait4, whose usage counts the command's children too
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() - start > limit:
             os.killpg(process.pid, 9)
-            process.wait()
+            _, _, usage = os.wait4(process.pid, 0)
             code = None
+            break
+        time.sleep(0.1)
+    process.returncode = code if code is not None else -9
+    CPU[threading.get_ident()] = CPU.get(threading.get_ident(), 0.0) + usage.ru_utime \
+        + usage.ru_stime
     return code, open(log, encoding="utf-8", errors="replace").read()
 
 
-def build_and_run(args, test, folder, replaced=None):
-    """Build the test with one file replaced and run it; return (result, note)."""
-    flist, top, seed, plusargs, limit = test_entry(test)
+def build(args, flist, top, folder, limit, replaced=None):
+    """Build a file list with one file replaced; return a failure (result, note) or None."""
     os.makedirs(folder, exist_ok=True)
     lines = [replaced[1] if replaced and line == replaced[0] else line
              for line in flatten(os.path.join(ROOT, flist))]
     open(os.path.join(folder, "files.f"), "w", encoding="utf-8").write("\n".join(lines) + "\n")
-    values = {"list": os.path.join(folder, "files.f"), "top": top, "seed": seed,
-              "plusargs": plusargs, "build_dir": folder, "dir": folder}
-    for step, command in (("build", args.build_cmd), ("run", args.run_cmd)):
-        code, text = shell(fill_command(command, **values), folder,
-                           os.path.join(folder, f"{step}.log"), limit, args.jobserver)
-        if code is None:
-            return "timeout", f"{step} passed {limit} s"
-        if code and step == "build":
-            return "no-build", f"log {folder}/build.log"
+    command = fill_command(args.build_cmd, list=os.path.join(folder, "files.f"), top=top,
+                           build_dir=folder)
+    code, _ = shell(command, folder, os.path.join(folder, "build.log"), limit, args.jobserver)
+    if code is None:
+        return "timeout", f"build passed {limit} s"
+    if code:
+        return "no-build", f"log {folder}/build.log"
+    return None
+
+
+def run(args, test, folder, build_dir):
+    """Run a test on a build; return (result, note)."""
+    _, top, seed, plusargs, limit = test_entry(test)
+    os.makedirs(folder, exist_ok=True)
+    command = fill_command(args.run_cmd, top=top, seed=seed, plusargs=plusargs,
+                           build_dir=build_dir, dir=folder)
+    code, text = shell(command, folder, os.path.join(folder, "run.log"), limit, args.jobserver)
+    if code is None:
+        return "timeout", f"run passed {limit} s"
     found = KILL.search(text)
     if found or (code == 0 and "TEST PASSED" in text):
         return ("killed", found[0]) if found else ("survived", "")
     return "crash", f"exit {code} with no failed check, log {folder}/run.log"
+
+
+def build_and_run(args, test, folder, replaced=None):
+    """Build the test with one file replaced and run it; return (result, note)."""
+    flist, top, _, _, limit = test_entry(test)
+    return build(args, flist, top, folder, limit, replaced) or run(args, test, folder, folder)
 
 
 def prove_equivalent(row, out, jobs):
@@ -152,50 +183,75 @@ def main():
     os.write(tokens, b"+" * max(0, args.jobs - 1))
     args.jobserver = f"-j{args.jobs} --jobserver-auth=fifo:{fifo}"
 
-    # Run each test unmutated first, then its rows, the longest tests first
+    # Build each file list and top once unmutated and run its tests on it, then run their
+    # rows, the longest tests first
     times_path = os.path.join(out, "times.json")
     times = json.load(open(times_path)) if os.path.isfile(times_path) else {}
-    tests = {row["test"] for row in chosen}
-    for test in tests - set(times):
+    tests = sorted({row["test"] for row in chosen})
+    builds = {}
+    for test in tests:
+        builds.setdefault(test_entry(test)[:2], []).append(test)
+    for test in set(tests) - set(times):
         # Guess a second for every 10 kB of source until a run has timed it
         sources = flatten(os.path.join(ROOT, test_entry(test)[0]))
         times[test] = sum(os.path.getsize(f) for f in sources if os.path.isfile(f)) / 1e4
-    print(f"mutants: {len(chosen)} rows on {len(tests)} tests, {args.jobs} at a time", flush=True)
-    started, results, pending, running = time.monotonic(), {}, [("ref", t) for t in tests], {}
+    print(f"mutants: {len(chosen)} rows on {len(tests)} tests of {len(builds)} builds, "
+          f"{args.jobs} at a time", flush=True)
+    started, results, running = time.monotonic(), {}, {}
+    pending = [("ref", key) for key in builds]
+    spent = {"ref": [0, 0.0], "row": [0, 0.0]}
 
     def task(kind, item):
         begin = time.monotonic()
+        CPU[threading.get_ident()] = 0.0
         if kind == "ref":
-            return build_and_run(args, item, f"{out}/ref/{item}"), time.monotonic() - begin
-        copy = mutated_copy(item, f"{out}/m{item['id']}")
-        if copy is None:
-            return ("line-gone", "old text not in the file"), 0.0
-        original = os.path.normpath(os.path.join(ROOT, item["file"]))
-        return build_and_run(args, item["test"], f"{out}/m{item['id']}", (original, copy)), 0.0
+            flist, top = item
+            folder = f"{out}/ref/{top}-{hashlib.sha1(flist.encode()).hexdigest()[:8]}"
+            limit = max(test_entry(test)[4] for test in builds[item])
+            failure = build(args, flist, top, folder, limit)
+            outcome = {test: failure or run(args, test, f"{out}/ref/{test}", folder)
+                       for test in builds[item]}
+        else:
+            copy = mutated_copy(item, f"{out}/m{item['id']}")
+            original = os.path.normpath(os.path.join(ROOT, item["file"]))
+            outcome = build_and_run(args, item["test"], f"{out}/m{item['id']}",
+                                    (original, copy)) if copy else \
+                ("line-gone", "old text not in the file")
+        return outcome, time.monotonic() - begin, CPU[threading.get_ident()]
+
+    def length(entry):
+        kind, item = entry
+        return max(times[test] for test in builds[item]) if kind == "ref" else times[item["test"]]
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while pending or running:
-            pending.sort(key=lambda e: (-times[e[1] if e[0] == "ref" else e[1]["test"]],
-                                        e[0] != "ref"))
+            pending.sort(key=lambda entry: (-length(entry), entry[0] != "ref"))
             while pending and len(running) < args.jobs:
                 kind, item = pending.pop(0)
                 running[pool.submit(task, kind, item)] = (kind, item)
             for future in wait(running, return_when=FIRST_COMPLETED)[0]:
                 kind, item = running.pop(future)
-                (result, note), seconds = future.result()
+                outcome, seconds, cpu = future.result()
+                spent[kind][0] += 1
+                spent[kind][1] += cpu
                 clock = f"[{time.monotonic() - started:5.0f} s]"
                 if kind == "row":
-                    results[item["id"]] = (result, note)
-                    print(f"{clock} row {item['id']} {item['file']} {result} {note}", flush=True)
+                    results[item["id"]] = outcome
+                    print(f"{clock} row {item['id']} {item['file']} {' '.join(outcome)}".rstrip()
+                          + f" ({seconds:.0f} s, cpu {cpu:.0f} s)", flush=True)
                     continue
-                times[item] = seconds
-                print(f"{clock} unmutated {item}: "
-                      + ("passes" if result == "survived" else f"FAILS, {result} {note}"), flush=True)
-                for row in (row for row in chosen if row["test"] == item):
-                    if result == "survived":
-                        pending.append(("row", row))
-                    else:
-                        results[row["id"]] = ("error", f"test {item} fails unmutated")
+                print(f"{clock} unmutated build of {item[1]} from {item[0]}: {seconds:.0f} s, "
+                      f"cpu {cpu:.0f} s", flush=True)
+                for test, (result, note) in outcome.items():
+                    times[test] = seconds
+                    print(f"{clock} unmutated {test}: "
+                          + ("passes" if result == "survived" else f"FAILS, {result} {note}"),
+                          flush=True)
+                    for row in (row for row in chosen if row["test"] == test):
+                        if result == "survived":
+                            pending.append(("row", row))
+                        else:
+                            results[row["id"]] = ("error", f"test {test} fails unmutated")
     json.dump(times, open(times_path, "w"))
 
     # Record, then fail on any row that is neither killed, gone nor dispositioned
@@ -205,6 +261,9 @@ def main():
                        and row["disposition"].startswith(("waived", "equivalent")))]
     for row in failed:
         print(f"not killed: row {row['id']} {' '.join(results[row['id']])}")
+    for kind, (count, cpu) in spent.items():
+        steps = "unmutated builds with their runs" if kind == "ref" else "rows"
+        print(f"mutants: cpu {cpu:.0f} s in {count} {steps}")
     print(f"mutants: {len(chosen) - len(failed)} of {len(chosen)} rows killed, gone, waived or "
           f"equivalent in {time.monotonic() - started:.0f} s")
     return 1 if failed else 0
