@@ -25,8 +25,11 @@ CODE_TABLE_GEN = rtl/pkg/gen_code_table.py
 # Tests
 TEST_LIST ?= dv/tests.list
 TESTS ?=
-# The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
+# The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine.
+# On two CPUs the two top-level builds share them with each other and with
+# lint and elab, so each can take about 2,000 s.
 TEST_TIMEOUT ?= 1800
+TEST_BUILD_TIMEOUT ?= 3600
 
 # Random top-level tests at full length, outside CI
 FULL_TEST_LIST ?= dv/tests_full.list
@@ -96,7 +99,8 @@ help:
 	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
 	@echo "  test    every test of $(TEST_LIST) in Verilator, and those marked sim in the"
 	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
-	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
+	@echo "          TEST_TIMEOUT=s limits each run (default $(TEST_TIMEOUT) s) and"
+	@echo "          TEST_BUILD_TIMEOUT=s each build (default $(TEST_BUILD_TIMEOUT) s). After the"
 	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
 	@echo "  test-full  the random top-level tests of $(FULL_TEST_LIST) at full length in"
 	@echo "          Verilator, on their listed seeds and three more, outside CI; TESTS and"
@@ -182,6 +186,7 @@ lint-regs-header:
 
 # Tests
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --tests "$(TESTS)" --default verilator \
+	--build-timeout $(TEST_BUILD_TIMEOUT) \
 	--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
 	--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
 

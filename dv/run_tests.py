@@ -141,7 +141,9 @@ def main():
     parser.add_argument("--out", required=True, help="folder for builds and logs")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="steps at a time (default the CPUs that this process may use)")
-    parser.add_argument("--timeout", type=float, default=1800.0, help="seconds a build or run")
+    parser.add_argument("--timeout", type=float, default=1800.0, help="seconds a run")
+    parser.add_argument("--build-timeout", type=float, default=0.0,
+                        help="seconds a build, if more than its tests' limit")
     parser.add_argument("--tests", default="", help="names of the tests to run")
     parser.add_argument("--sim", action="append", nargs=4, required=True,
                         metavar=("NAME", "BUILD", "RUN", "REJECT"),
@@ -247,7 +249,8 @@ def main():
         name = f"build {sim} {top} {os.path.relpath(list_path)}"
         folder = fresh_folder(args.out, "builds", sim,
                               f"{top}-{hashlib.sha1(list_path.encode()).hexdigest()[:8]}")
-        limit = max(test["timeout"] or args.timeout for test, _ in groups[key])
+        limit = max([args.build_timeout] + [test["timeout"] or args.timeout
+                                             for test, _ in groups[key]])
         command = fill_command(sims[sim][0], list=list_path, top=top, build_dir=folder)
         seconds = cpu = 0.0
         if os.path.isfile(list_path):
