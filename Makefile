@@ -62,6 +62,11 @@ include tools/tools.mk
 # runner's job server, at -O1 and its slow paths at -O0, because that built the
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
+# The benches of VERILATOR_QUICK_TOPS compile at -O0, because each of their
+# runs takes a second or two. At -O0 the register bench built in 63 CPU
+# seconds instead of 106 and ran in 0.7 s instead of 0.15 s. A bench whose
+# runs take more than a tenth of its build stays at -O1. The Verilator
+# library stays at -O1 for every bench, so that ccache compiles it once.
 # Each test run writes its own coverage file, which make coverage merges.
 # Once linked, a build keeps only its executable: the precompiled headers and
 # objects take about 200 MB a build, and ccache keeps the objects for the next.
@@ -72,13 +77,18 @@ include tools/tools.mk
 # about the same time at -O0. The random soft test slowed by a quarter with
 # every test class at -O0, so the other classes stay at -O1.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
+VERILATOR_QUICK_TOPS = tb_code_table tb_regs tb_escalation tb_seq tb_ingress tb_dec_sched \
+	tb_out_writer tb_rebuild tb_dec_core_smoke tb_checker tb_ndb_crc tb_ndb_ram tb_ndb_fifo \
+	tb_ndb_arb tb_job_tracker tb_crc_model tb_est_log2
+VERILATOR_OPT_FAST = $$(case " $(VERILATOR_QUICK_TOPS) " in *" {top} "*) echo -O0;; *) echo -O1;; esac)
 VERILATOR_O0_CLASSES = ndb_top_misc_tests
 VERILATOR_O0_OBJECTS = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
 	%$(class)__Vclpkg__$(part).o))
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
-	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	make -C {build_dir}/obj -f V{top}.mk \
+	OPT_FAST=$(VERILATOR_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	--eval="$(VERILATOR_O0_OBJECTS): private override OPT_FAST = -O0" \
 	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST =" && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
@@ -361,10 +371,10 @@ endif
 # recompiles only its own module and takes the rest from ccache. The model is
 # compiled at -O0, because the builds take far longer than the unit tests run.
 MUTANTS ?= --ci
-MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
-	--top-module,$(VERILATOR_BUILD_CMD)))
+MUTANT_BUILD_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))
 # Mutant builds leave coverage out, because no figure is taken from them
 mutants: VERILATOR_COVERAGE =
+mutants: VERILATOR_OPT_FAST = -O0
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
