@@ -52,8 +52,9 @@ synth_report_cmd = gatesyn tools/synth_report.tcl $(1) $(2) $(SDC) $(SLOW_LIBS) 
 # Synthesis for layout runs as in make synth but keeps its inner stages, which
 # guide the equivalence checker, and uses PNR_THREADS threads beside the
 # router's runs.
-PNR_THREADS ?= 3
-PNR_CORES ?= 3
+# Both stay at three, or at the CPUs that make may use where it has fewer.
+PNR_THREADS ?= $(shell echo $$(( $(NPROC) < 3 ? $(NPROC) : 3 )))
+PNR_CORES ?= $(PNR_THREADS)
 PNR_TOOL = $(shell command -v laypnr)
 
 # $(call pnr_synth_cmd,top,list,parameters,folder)
