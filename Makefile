@@ -63,10 +63,11 @@ include tools/tools.mk
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
 # The benches of VERILATOR_QUICK_TOPS compile at -O0, because each of their
-# runs takes a second or two. Their 23 builds then took 961 CPU seconds
+# runs takes a second or two. Their 22 builds then took 961 CPU seconds
 # instead of 2,013 and their 59 runs 60 CPU seconds in all, while the other
 # unit builds took 595 instead of 597 (make test of the unit tests, on a
-# loaded machine). The register bench ran in 0.7 s instead of 0.15 s. A
+# loaded machine, with two of the 22 partly from ccache). The register bench
+# ran in 0.7 s instead of 0.15 s. A
 # bench whose runs take more than a tenth of its build stays at -O1. The
 # Verilator library stays at -O1 for every bench, so that ccache compiles it
 # once.
