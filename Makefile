@@ -67,10 +67,9 @@ include tools/tools.mk
 # instead of 2,013 and their 59 runs 60 CPU seconds in all, while the other
 # unit builds took 595 instead of 597 (make test of the unit tests, on a
 # loaded machine, with two of the 22 partly from ccache). The register bench
-# ran in 0.7 s instead of 0.15 s. A
-# bench whose runs take more than a tenth of its build stays at -O1. The
-# Verilator library stays at -O1 for every bench, so that ccache compiles it
-# once.
+# ran in 0.7 s instead of 0.15 s. A bench whose runs take more than a tenth
+# of its build stays at -O1. The Verilator library stays at -O1 for every
+# bench, so that ccache compiles it once.
 # Each test run writes its own coverage file, which make coverage merges.
 # Once linked, a build keeps only its executable: the precompiled headers and
 # objects take about 200 MB a build, and ccache keeps the objects for the next.
