@@ -21,6 +21,7 @@ UNITS = {
     "writer": ("rtl/writer", "out_writer", 2), "registers": ("rtl/regs", "regs", 2),
     "escalation": ("rtl/esc", "escalation", 2), "common": ("rtl/common", "common_crc", 1),
     "estimator": ("rtl/est", "est_refit", 1), "rebuild": ("rtl/rebuild", "rebuild", 2),
+    "package": ("rtl/pkg", "regs", 1),
 }
 SEED = "nouadhibou-ldpc mutants"
 CONTROL_WORDS = set("""state valid ready vld rdy fire busy idle done start last first count counter
@@ -70,7 +71,8 @@ def classify(text):
 
 def changed_lines(revision, folder):
     """Line numbers per file of the folder added or changed since the revision."""
-    diff = subprocess.run(["git", "diff", "-U0", revision, "--", folder], cwd=table.ROOT,
+    # Ignore white space, so that a line which the formatter only realigned is not drawn
+    diff = subprocess.run(["git", "diff", "-U0", "-w", revision, "--", folder], cwd=table.ROOT,
                           capture_output=True, text=True, check=True).stdout
     changed, path = {}, None
     for text in diff.split("\n"):
@@ -139,7 +141,7 @@ def main():
         wanted = {"control": UNITS[args.unit][2], "datapath": 3 - UNITS[args.unit][2]}
         for row in own:
             wanted[row["class"]] -= row["result"] not in table.REMOVED
-    taken = {(row["file"], row["old"]) for row in own}
+    taken = {(row["file"], row["old"]) for row in rows}
     next_id = max(row["id"] for row in rows) + 1
     print(f"draw: {args.unit}, wanted {wanted}")
 
