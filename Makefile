@@ -133,6 +133,10 @@ help:
 	@echo "          hard, 3-level and 4-level input, against the soft-gain targets; each"
 	@echo "          bisection step decodes up to 500 codewords. GAIN_INPUTS limits the inputs"
 	@echo "          and then fails, since a ratio or a comparison is not known"
+	@echo "  neighbor-gain  the coupled channel model's self-test, then the largest raw error"
+	@echo "          rate with 95% of the 500 codewords corrected on the coupled channel, with"
+	@echo "          the plain 3-level table and with the neighbor table, against the"
+	@echo "          neighbor-gain target; each bisection step decodes up to 500 codewords"
 	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
 	@echo "          on 50 codewords of seed 4 at four points (3-level input at 0.0156 and"
 	@echo "          0.0140, 4-level input at 0.0156, hard input at 0.0040) in both modes,"
@@ -399,6 +403,12 @@ accuracy-floor:
 
 soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
+
+.PHONY: neighbor-gain
+neighbor-gain: VERILATOR_COVERAGE =
+neighbor-gain:
+	@python3 dv/models/coupled_channel.py --selftest
+	@$(ACC_RUN) neighbor-gain
 
 # Decoder core against the fixed-point model on codewords of seed 4
 # ARITHMETIC=before-study checks a core built before the accuracy study

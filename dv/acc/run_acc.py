@@ -17,16 +17,19 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "models"))
 import ldpc_fixed as model  # noqa: E402
 import ldpc_numpy as yardstick  # noqa: E402
+import coupled_channel as coupled  # noqa: E402
 from runner_command import fill_command  # noqa: E402
 
 TOP = "tb_acc_core"
 FILE_LIST = ROOT / "dv" / "acc" / "acc_core.f"
 GENERATOR = ROOT / "dv" / "models" / "ldpc_numpy.py"
+COUPLED_GENERATOR = ROOT / "dv" / "models" / "coupled_channel.py"
 
 # Customer targets
 ACCURACY_SHARE = 0.98
 GAIN_SHARE = 0.95
 GAIN_RATIO = 1.4
+NEIGHBOR_RATIO = 1.2
 
 # Measurement settings
 CODEWORDS = 500
@@ -49,6 +52,7 @@ CORRECTED = 1
 MODE_NAMES = {OFFSET_MIN_SUM: "offset min-sum", CORRECTED: "corrected mode"}
 SOFT_INPUTS = ["3-level", "4-level"]
 INPUTS = ["hard"] + SOFT_INPUTS
+NEIGHBOR_TABLES = ["plain", "neighbor"]
 
 
 def input_table(kind):
@@ -131,6 +135,24 @@ def words_file(args, p, count, levels=3):
     return path
 
 
+def coupled_words_file(args, p, count):
+    """Generate the codewords and neighbor table entries of rate p on the coupled channel once."""
+    folder = args.build_dir / "words"
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"coupled_seed{args.seed}_p{p:.4f}_n{count}.txt"
+    newest = max(COUPLED_GENERATOR.stat().st_mtime, GENERATOR.stat().st_mtime)
+    if path.exists() and path.stat().st_mtime >= newest:
+        return path
+    command = [sys.executable, str(COUPLED_GENERATOR), "--write-words", f"{p:.4f}", "--codewords", str(count),
+               "--seed", str(args.seed), "--out", str(path)]
+    status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    print(status.stdout.rstrip().replace("write-words:", f"{args.name}: words:"), flush=True)
+    if status.returncode != 0:
+        path.unlink(missing_ok=True)
+        raise RunError(f"coupled word generation at p {p:.4f} failed")
+    return path
+
+
 def _reader(process, log_path, lines):
     with open(log_path, "w") as log:
         for line in process.stdout:
@@ -140,15 +162,18 @@ def _reader(process, log_path, lines):
     lines.put((process.pid, None))
 
 
-def run_point(args, binary, tag, p, kind, mode, count, decide=None):
+def run_point(args, binary, tag, p, kind, mode, count, decide=None, path=None, table=None):
     """Decode words 0 to count - 1 of rate p with one input over several processes.
 
     decide(corrected, failed) may return True or False to end the point early.
+    A words file and a table given override those of the input kind.
     Returns the corrected count, the decoded count, the iteration histogram and
     the decision.
     """
-    path = words_file(args, p, count, input_levels(kind))
-    table = input_table(kind)
+    if path is None:
+        path = words_file(args, p, count, input_levels(kind))
+    if table is None:
+        table = input_table(kind)
     jobs = max(1, min(args.jobs, count))
     logs = args.build_dir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
@@ -297,8 +322,12 @@ def floor(args, binary):
     return failures
 
 
-def largest_passing(args, binary, name):
-    """Bisect the grid for the largest rate with the gain share corrected."""
+def largest_passing(args, binary, name, decode=None, label=None):
+    """Bisect the grid for the largest rate with the gain share corrected.
+
+    decode(p, decide), when given, decodes one rate in place of the input name.
+    """
+    label = label or f"{name} input"
     grid = yardstick.BER_GRID
     need = math.ceil(GAIN_SHARE * CODEWORDS - 1e-9)
     allowed = CODEWORDS - need
@@ -313,26 +342,29 @@ def largest_passing(args, binary, name):
     def trial(position):
         p = grid[position]
         begin = time.monotonic()
-        corrected, decoded, _, decision = run_point(args, binary, f"{args.name}_{name}_{p:.4f}", p, name,
-                                                    OFFSET_MIN_SUM, CODEWORDS, decide)
+        if decode is None:
+            corrected, decoded, _, decision = run_point(args, binary, f"{args.name}_{name}_{p:.4f}", p, name,
+                                                        OFFSET_MIN_SUM, CODEWORDS, decide)
+        else:
+            corrected, decoded, _, decision = decode(p, decide)
         passed = bool(decision)
-        print(f"{args.name}: {name} input, p = {p:.4f}: {corrected} corrected of {decoded} decoded, "
+        print(f"{args.name}: {label}, p = {p:.4f}: {corrected} corrected of {decoded} decoded, "
               f"{'at least' if passed else 'under'} {need} of {CODEWORDS}, {time.monotonic() - begin:.0f} s",
               flush=True)
         return passed
 
     low, high = 0, len(grid) - 1
     if not trial(low):
-        raise RunError(f"{name} input misses {100 * GAIN_SHARE:.0f}% at the lowest grid point {grid[low]}")
+        raise RunError(f"{label} misses {100 * GAIN_SHARE:.0f}% at the lowest grid point {grid[low]}")
     if trial(high):
-        raise RunError(f"{name} input reaches {100 * GAIN_SHARE:.0f}% at the highest grid point {grid[high]}")
+        raise RunError(f"{label} reaches {100 * GAIN_SHARE:.0f}% at the highest grid point {grid[high]}")
     while high - low > 1:
         middle = (low + high) // 2
         if trial(middle):
             low = middle
         else:
             high = middle
-    print(f"{args.name}: {name} input: largest raw BER with at least {100 * GAIN_SHARE:.0f}% corrected "
+    print(f"{args.name}: {label}: largest raw BER with at least {100 * GAIN_SHARE:.0f}% corrected "
           f"{grid[low]:.4f} (misses at {grid[high]:.4f})", flush=True)
     return grid[low]
 
@@ -367,9 +399,40 @@ def soft_gain(args, binary):
     return failures
 
 
+def neighbor_gain(args, binary):
+    print(f"{args.name}: {CODEWORDS} codewords of seed {args.seed} on the coupled channel, coupling "
+          f"{coupled.COUPLING}, 3-level reads, offset min-sum, beta {BETA}, cap {CAP}, grid {yardstick.BER_GRID[0]} "
+          f"to {yardstick.BER_GRID[-1]} bisected", flush=True)
+
+    # Show the reset values of the neighbor tables, as the specification gives them
+    command = [sys.executable, str(COUPLED_GENERATOR), "--reference-tables"]
+    status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    for line in status.stdout.splitlines():
+        print(line.replace("tables:", f"{args.name}: reference tables:"), flush=True)
+    if status.returncode != 0:
+        raise RunError("the coupled channel model did not print the reference tables")
+
+    def decoder(which):
+        def decode(p, decide):
+            path = coupled_words_file(args, p, CODEWORDS)
+            table = coupled.harness_tables(p)[NEIGHBOR_TABLES.index(which)].tolist()
+            print(f"{args.name}:   {which} table at p {p:.4f}: {' '.join(str(v) for v in table)}", flush=True)
+            return run_point(args, binary, f"{args.name}_{which}_{p:.4f}", p, None, OFFSET_MIN_SUM, CODEWORDS,
+                             decide, path, table)
+        return decode
+
+    largest = {which: largest_passing(args, binary, which, decoder(which), f"{which} table")
+               for which in NEIGHBOR_TABLES}
+    ratio = largest["neighbor"] / largest["plain"]
+    passed = ratio >= NEIGHBOR_RATIO
+    print(f"{args.name}: {verdict(passed)}: neighbor table {largest['neighbor']:.4f} over plain table "
+          f"{largest['plain']:.4f} is {ratio:.3f}, target at least {NEIGHBOR_RATIO}")
+    return 0 if passed else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description="Decoder core accuracy runs in Verilator.")
-    parser.add_argument("run", choices=["accuracy", "accuracy-quick", "soft-gain", "accuracy-floor"])
+    parser.add_argument("run", choices=["accuracy", "accuracy-quick", "soft-gain", "accuracy-floor", "neighbor-gain"])
     parser.add_argument("--build-dir", type=Path, required=True)
     parser.add_argument("--build-cmd", required=True, help="build command with {list}, {top} and {build_dir}")
     parser.add_argument("--jobs", type=int, default=2)
@@ -392,6 +455,8 @@ def main():
             failures = accuracy(args, binary, QUICK_CODEWORDS, False)
         elif args.run == "accuracy-floor":
             failures = floor(args, binary)
+        elif args.run == "neighbor-gain":
+            failures = neighbor_gain(args, binary)
         else:
             failures = soft_gain(args, binary)
     except RunError as error:
