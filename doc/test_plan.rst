@@ -466,6 +466,11 @@ rebuild, page noise around the reference rate
 and random backpressure
 The same with table commits on pages that have  ``top_soft_random_busy``        built
 a job in flight (``+busy_tables``)
+Neighbor tables against the plain 3-level       ``make neighbor-gain``          built
+table on the coupled channel, on the decoder
+core, after the coupled channel model's
+self-test (coupling 0 against the Gaussian
+channel, exact tables against a count)
 ==============================================  ==============================  =======
 
 Proofs
