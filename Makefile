@@ -25,8 +25,11 @@ CODE_TABLE_GEN = rtl/pkg/gen_code_table.py
 # Tests
 TEST_LIST ?= dv/tests.list
 TESTS ?=
-# The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine
+# The whole-top and sequencer Verilator builds pass ten minutes on a loaded machine.
+# On two CPUs the two top-level builds share them with each other and with
+# lint and elab, so each can take about 2,000 s.
 TEST_TIMEOUT ?= 1800
+TEST_BUILD_TIMEOUT ?= 3600
 
 # Random top-level tests at full length, outside CI
 FULL_TEST_LIST ?= dv/tests_full.list
@@ -59,6 +62,14 @@ include tools/tools.mk
 # runner's job server, at -O1 and its slow paths at -O0, because that built the
 # unit tests in about two thirds of the time of the default -Os and ran them no
 # slower.
+# The benches of VERILATOR_QUICK_TOPS compile at -O0, because each of their
+# runs takes a second or two. Their 22 builds then took 961 CPU seconds
+# instead of 2,013 and their 59 runs 60 CPU seconds in all, while the other
+# unit builds took 595 instead of 597 (make test of the unit tests, on a
+# loaded machine, with two of the 22 partly from ccache). The register bench
+# ran in 0.7 s instead of 0.15 s. A bench whose runs take more than a tenth
+# of its build stays at -O1. The Verilator library stays at -O1 for every
+# bench, so that ccache compiles it once.
 # Each test run writes its own coverage file, which make coverage merges.
 # Once linked, a build keeps only its executable: the precompiled headers and
 # objects take about 200 MB a build, and ccache keeps the objects for the next.
@@ -69,13 +80,18 @@ include tools/tools.mk
 # about the same time at -O0. The random soft test slowed by a quarter with
 # every test class at -O0, so the other classes stay at -O1.
 VERILATOR_COVERAGE = --coverage-line --coverage-user
+VERILATOR_QUICK_TOPS = tb_code_table tb_regs tb_escalation tb_seq tb_ingress tb_dec_sched \
+	tb_out_writer tb_rebuild tb_dec_core_smoke tb_checker tb_ndb_crc tb_ndb_ram tb_ndb_fifo \
+	tb_ndb_arb tb_job_tracker tb_crc_model tb_est_log2
+VERILATOR_OPT_FAST = $$(case " $(VERILATOR_QUICK_TOPS) " in *" {top} "*) echo -O0;; *) echo -O1;; esac)
 VERILATOR_O0_CLASSES = ndb_top_misc_tests
 VERILATOR_O0_OBJECTS = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
 	%$(class)__Vclpkg__$(part).o))
 VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
 	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
-	make -C {build_dir}/obj -f V{top}.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	make -C {build_dir}/obj -f V{top}.mk \
+	OPT_FAST=$(VERILATOR_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	--eval="$(VERILATOR_O0_OBJECTS): private override OPT_FAST = -O0" \
 	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST =" && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
@@ -96,7 +112,8 @@ help:
 	@echo "  lint    Verilator -Wall and slang on each build, and the code table check"
 	@echo "  test    every test of $(TEST_LIST) in Verilator, and those marked sim in the"
 	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
-	@echo "          TEST_TIMEOUT=s limits each build and run (default $(TEST_TIMEOUT) s). After the"
+	@echo "          TEST_TIMEOUT=s limits each run (default $(TEST_TIMEOUT) s) and"
+	@echo "          TEST_BUILD_TIMEOUT=s each build (default $(TEST_BUILD_TIMEOUT) s). After the"
 	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
 	@echo "  test-full  the random top-level tests of $(FULL_TEST_LIST) at full length in"
 	@echo "          Verilator, on their listed seeds and three more, outside CI; TESTS and"
@@ -133,6 +150,10 @@ help:
 	@echo "          hard, 3-level and 4-level input, against the soft-gain targets; each"
 	@echo "          bisection step decodes up to 500 codewords. GAIN_INPUTS limits the inputs"
 	@echo "          and then fails, since a ratio or a comparison is not known"
+	@echo "  neighbor-gain  the coupled channel model's self-test, then the largest raw error"
+	@echo "          rate with 95% of the 500 codewords corrected on the coupled channel, with"
+	@echo "          the plain 3-level table and with the neighbor table, against the"
+	@echo "          neighbor-gain target; each bisection step decodes up to 500 codewords"
 	@echo "  accuracy-crosscheck  the decoder core in Verilator against the fixed-point model"
 	@echo "          on 50 codewords of seed 4 at four points (3-level input at 0.0156 and"
 	@echo "          0.0140, 4-level input at 0.0156, hard input at 0.0040) in both modes,"
@@ -182,6 +203,7 @@ lint-regs-header:
 
 # Tests
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --tests "$(TESTS)" --default verilator \
+	--build-timeout $(TEST_BUILD_TIMEOUT) \
 	--sim sim '$(SIM_BUILD_CMD)' '$(SIM_RUN_CMD)' '$(SIM_REJECT)' \
 	--sim verilator '$(VERILATOR_BUILD_CMD)' '$(VERILATOR_RUN_CMD)' '$(VERILATOR_REJECT)'
 
@@ -356,10 +378,10 @@ endif
 # recompiles only its own module and takes the rest from ccache. The model is
 # compiled at -O0, because the builds take far longer than the unit tests run.
 MUTANTS ?= --ci
-MUTANT_BUILD_CMD = $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(subst --top-module,-fno-inline \
-	--top-module,$(VERILATOR_BUILD_CMD)))
+MUTANT_BUILD_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))
 # Mutant builds leave coverage out, because no figure is taken from them
 mutants: VERILATOR_COVERAGE =
+mutants: VERILATOR_OPT_FAST = -O0
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
@@ -399,6 +421,12 @@ accuracy-floor:
 
 soft-gain:
 	@$(ACC_RUN) soft-gain --inputs $(GAIN_INPUTS)
+
+.PHONY: neighbor-gain
+neighbor-gain: VERILATOR_COVERAGE =
+neighbor-gain:
+	@python3 dv/models/coupled_channel.py --selftest
+	@$(ACC_RUN) neighbor-gain
 
 # Decoder core against the fixed-point model on codewords of seed 4
 # ARITHMETIC=before-study checks a core built before the accuracy study
