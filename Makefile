@@ -371,8 +371,13 @@ endif
 
 # Mutants
 # Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
-# recompiles only its own module and takes the rest from ccache. The model is
-# compiled at -O0, because the builds take far longer than the unit tests run.
+# recompiles only its own module and takes the rest from ccache. That holds
+# only while the module's header is unchanged, because every object includes
+# the precompiled header of all module headers, and the compiler does not
+# write the same precompiled header twice. Four sequencer rows took 22 to 186
+# CPU seconds each, against 184 for the unmutated build with its four runs.
+# The model is compiled at -O0, because the builds take far longer than the
+# unit tests run.
 MUTANTS ?= --ci
 MUTANT_BUILD_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))
 # Mutant builds leave coverage out, because no figure is taken from them
