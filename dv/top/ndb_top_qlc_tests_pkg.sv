@@ -1152,6 +1152,7 @@ package ndb_top_qlc_tests_pkg;
       longint iterations[2];
       longint per_core[2];
       int unsigned reason6 = 0;
+      int unsigned sent = 0;
       int unsigned hits = 0;
       start(16, 9, 32'h0004_0000, 16, CTRL_SOFT);
       make_qlc(16'h1 << qlc_die);
@@ -1175,9 +1176,15 @@ package ndb_top_qlc_tests_pkg;
           foreach (page[i]) mixed.push_back(page[i]);
         end
       end
-      run_jobs(mixed, "ordinary jobs with reason 6 jobs among them");
-      $display("[%0t] qlc_page3_counters: %0d reason 6 jobs among %0d", $time, reason6,
-               mixed.size());
+      // Send them in groups that fit the job slots, because the scoreboard
+      // counts an escalated job as live until firmware reads its report
+      while (mixed.size() != 0) begin
+        ndb_job group[$];
+        while (mixed.size() != 0 && group.size() < env.num_jobs) group.push_back(mixed.pop_front());
+        sent += group.size();
+        run_jobs(group, "ordinary jobs with reason 6 jobs among them");
+      end
+      $display("[%0t] qlc_page3_counters: %0d reason 6 jobs among %0d", $time, reason6, sent);
       env.check_counters();
 
       // Reason 6 jobs alone move only the accepted and escalated counters
@@ -1195,14 +1202,15 @@ package ndb_top_qlc_tests_pkg;
       begin
         int unsigned wrong = 0;
         for (int k = 0; k < CNT_COUNT; k++) begin
+          counter_e counter = counter_e'(k);
           longint want = (k == CNT_ACCEPTED || k == CNT_ESCALATED) ? ALONE_JOBS : 0;
-          $display("[%0t] qlc_page3_counters: %s %0d to %0d", $time, counter_e'(k), counts_before[k],
-                   counts_after[k]);
+          $display("[%0t] qlc_page3_counters: %s %0d to %0d", $time, counter.name(),
+                   counts_before[k], counts_after[k]);
           if (counts_after[k] - counts_before[k] != want) begin
             wrong++;
             env.sb.error($sformatf(
                          "counter %s moved by %0d over %0d reason 6 jobs, expected %0d",
-                         counter_e'(k),
+                         counter.name(),
                          counts_after[k] - counts_before[k],
                          ALONE_JOBS,
                          want
