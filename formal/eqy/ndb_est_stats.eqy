@@ -10,10 +10,6 @@ read_slang --top ndb_est_stats_eqy {root}/rtl/pkg/ndb_pkg.sv {mutant} {root}/for
 prep -top ndb_est_stats_eqy
 memory_map
 
-# Prove one partition, since thousands of small ones each start the solver again
-[partition *]
-merge *
-
 [strategy sat]
 use sat
 depth 2
