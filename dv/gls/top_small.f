@@ -14,4 +14,7 @@ ndb_top.sv
 ../top/ndb_top_table_tests_pkg.sv
 ../top/ndb_top_random_tests_pkg.sv
 ../top/ndb_top_misc_tests_pkg.sv
+../top/ndb_top_offsets_tests_pkg.sv
+../top/ndb_top_qlc_tests_pkg.sv
+../top/ndb_top_qlc_tables_tests_pkg.sv
 ../top/tb_top.sv
