@@ -87,10 +87,11 @@ endif
 # The clock wires of its wide die come out faster when routed than in the
 # global route estimate that the hold repair works from, so its output paths
 # lose up to about 55 ps of hold slack at BC after routing. With the common
-# margin 1,590 outputs missed hold by up to 18.9 ps, and a margin of 60 ps
-# leaves 3.5 ps.
+# margin 1,590 outputs missed hold by up to 18.9 ps. A margin of 60 ps left
+# 3.5 ps, and once the configuration port carried the cell types it left
+# the plane buffer's read data output 3.7 ps short, so the margin is 80 ps.
 ifeq ($(DESIGN_NAME),ndb_ingress)
-export HOLD_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 80
 endif
 
 # Report slack, unrouted nets and area for each corner after the final report
