@@ -250,7 +250,7 @@ retries that the key rule reaches over the
 reset table, and at once when firmware writes
 one per-threshold entry into a uniform table
 (review R19)
-QLC hard rounds that time out after their      ``top_qlc_failed_round``        built
+QLC hard rounds that time out after their       ``top_qlc_failed_round``        built
 hard plane arrived intact: the retry sends the
 same offsets, and the entry chosen after it
 follows the ones-count rule
