@@ -209,9 +209,6 @@ def print_tables(p, sigma, coupling):
               f"{' '.join(str(v) for v in yardstick.quantize_llr(neighbor[entries]))}")
 
 
-HEX_DIGITS = yardstick.HEX_DIGITS
-
-
 def write_words(args):
     """Write the sent information bits and neighbor table entries of each codeword at one raw error rate.
 
@@ -236,14 +233,7 @@ def write_words(args):
             flips += int(((bins & 1) != sent).sum())
             entries = table_index(classes, bins)
             for word, word_entries in zip(sent, entries):
-                lanes = word_entries.reshape(code.columns, Z)[:, ::-1]
-                text = np.concatenate([HEX_DIGITS[lanes], np.full((code.columns, 1), ord("\n"), np.uint8)], axis=1)
-                handle.write(text.tobytes())
-                info = word[: code.k].reshape(code.info_columns, Z // 4, 4)[:, ::-1, ::-1]
-                nibbles = info[:, :, 0] * 8 + info[:, :, 1] * 4 + info[:, :, 2] * 2 + info[:, :, 3]
-                text = np.concatenate([HEX_DIGITS[nibbles], np.full((code.info_columns, 1), ord("\n"), np.uint8)],
-                                      axis=1)
-                handle.write(text.tobytes())
+                yardstick.write_word(handle, code, word, word_entries)
     print(f"write-words: {args.codewords} codewords at p {args.write_words:.4f} into {args.out}, measured raw BER "
           f"{flips / (args.codewords * code.n):.5f}, {time.monotonic() - begin:.1f} s", flush=True)
     return 0

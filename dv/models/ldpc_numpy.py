@@ -487,6 +487,17 @@ def print_table(args):
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 
+def write_word(handle, code, word, cells):
+    """Write a codeword's cell values, a hex digit a lane, then its information bits as nibbles."""
+    lanes = cells.reshape(code.columns, Z)[:, ::-1]
+    text = np.concatenate([HEX_DIGITS[lanes], np.full((code.columns, 1), ord("\n"), np.uint8)], axis=1)
+    handle.write(text.tobytes())
+    info = word[: code.k].reshape(code.info_columns, Z // 4, 4)[:, ::-1, ::-1]
+    nibbles = info[:, :, 0] * 8 + info[:, :, 1] * 4 + info[:, :, 2] * 2 + info[:, :, 3]
+    text = np.concatenate([HEX_DIGITS[nibbles], np.full((code.info_columns, 1), ord("\n"), np.uint8)], axis=1)
+    handle.write(text.tobytes())
+
+
 def write_words(args):
     """Write the sent information bits and bins of each codeword at one raw error rate.
 
@@ -508,14 +519,7 @@ def write_words(args):
             bins = read_bins(sent, np.stack([stream[1] for stream in streams]), sigma, args.levels)
             flips += int(((bins & 1) != sent).sum())
             for word, word_bins in zip(sent, bins):
-                lanes = word_bins.reshape(code.columns, Z)[:, ::-1]
-                text = np.concatenate([HEX_DIGITS[lanes], np.full((code.columns, 1), ord("\n"), np.uint8)], axis=1)
-                handle.write(text.tobytes())
-                info = word[: code.k].reshape(code.info_columns, Z // 4, 4)[:, ::-1, ::-1]
-                nibbles = info[:, :, 0] * 8 + info[:, :, 1] * 4 + info[:, :, 2] * 2 + info[:, :, 3]
-                text = np.concatenate([HEX_DIGITS[nibbles], np.full((code.info_columns, 1), ord("\n"), np.uint8)],
-                                      axis=1)
-                handle.write(text.tobytes())
+                write_word(handle, code, word, word_bins)
     print(f"write-words: {args.codewords} codewords at p {args.write_words:.4f} into {args.out}, measured raw BER "
           f"{flips / (args.codewords * code.n):.5f}, {time.monotonic() - begin:.1f} s", flush=True)
     return 0
