@@ -9,13 +9,12 @@ import os
 import queue
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
 import time
 
-from runner_command import fill_command
+from runner_command import fill_command, wait_with_usage
 
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
@@ -74,21 +73,9 @@ def run_step(command, log_path, limit, environment):
                                    stdin=subprocess.DEVNULL, env=environment,
                                    process_group=0)
 
-    # Wait with wait4, whose usage counts the command's children too
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            code = os.waitstatus_to_exitcode(status)
-            break
-        if time.monotonic() - start > limit:
-            os.killpg(process.pid, signal.SIGKILL)
-            _, _, usage = os.wait4(process.pid, 0)
-            code = None
-            break
-        time.sleep(0.1)
-    process.returncode = code if code is not None else -signal.SIGKILL
+    code, cpu = wait_with_usage(process, start, limit)
     text = open(log_path, encoding="utf-8", errors="replace").read()
-    return code, text, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+    return code, text, time.monotonic() - start, cpu
 
 
 def judge(step, code, text, limit, reject):

@@ -17,7 +17,7 @@ import table  # noqa: E402
 
 ROOT = table.ROOT
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from runner_command import fill_command  # noqa: E402
+from runner_command import fill_command, wait_with_usage  # noqa: E402
 
 KILL = re.compile(r"TEST FAILED|Assertion failed|%Error|%Fatal|watchdog", re.IGNORECASE)
 PROVED = {True: "equivalent", False: "not proved equivalent"}
@@ -73,22 +73,8 @@ def shell(command, folder, log, limit, jobserver=""):
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    env=environment, process_group=0)
-
-    # Wait with wait4, whose usage counts the command's children too
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            code = os.waitstatus_to_exitcode(status)
-            break
-        if time.monotonic() - start > limit:
-            os.killpg(process.pid, 9)
-            _, _, usage = os.wait4(process.pid, 0)
-            code = None
-            break
-        time.sleep(0.1)
-    process.returncode = code if code is not None else -9
-    CPU[threading.get_ident()] = CPU.get(threading.get_ident(), 0.0) + usage.ru_utime \
-        + usage.ru_stime
+    code, cpu = wait_with_usage(process, start, limit)
+    CPU[threading.get_ident()] = CPU.get(threading.get_ident(), 0.0) + cpu
     return code, open(log, encoding="utf-8", errors="replace").read()
 
 
