@@ -41,6 +41,10 @@ ENTRIES = 2 * BINS
 # Bins of a 3-level read that no cell can produce, and the bin whose entry each takes
 UNREAD_BINS = {0b100: 0b110, 0b101: 0b111}
 
+# Soft codes {s3 s2 s1} that a 4-level read gives
+BINS_4 = yardstick.BINS_4
+READ_SOFT_CODES_4 = (0b000, 0b001, 0b011, 0b111)
+
 normal = NormalDist()
 
 
@@ -120,6 +124,42 @@ def _llr(sent_zero, sent_one):
     for unread, outer in UNREAD_BINS.items():
         llr[unread] = llr[outer]
     return llr
+
+
+def bin_probabilities4(sigma, offset, coupling=COUPLING):
+    """P(bin | bit, neighbor state) of a 4-level read around the offset, as a (2, 8, 16) array."""
+    raises = neighbor_raises(coupling)
+    windows = yardstick.WINDOWS_4
+    edges = [-math.inf] + [-w for w in reversed(windows)] + [0.0] + list(windows) + [math.inf]
+    cell_bins = [0b1111, 0b0111, 0b0011, 0b0001, 0b0000, 0b0010, 0b0110, 0b1110]
+    table = np.zeros((2, NEIGHBOR_STATES, BINS_4))
+    for bit, level in ((0, 1.0), (1, -1.0)):
+        centre = level + raises - offset
+        for low, high, cell in zip(edges[:-1], edges[1:], cell_bins):
+            table[bit, :, cell] = _cdf((high - centre) / sigma) - _cdf((low - centre) / sigma)
+    return table
+
+
+def _llr4(sent_zero, sent_one):
+    """Natural-log LLR of each 4-level bin, a bin that no cell gives taking the entry of its outermost cell."""
+    llr = np.log(sent_zero / np.where(sent_one > 0, sent_one, 1.0))
+    for cell in range(BINS_4):
+        if (cell >> 1) not in READ_SOFT_CODES_4:
+            llr[cell] = llr[(cell & 1) | 0b1110]
+    return llr
+
+
+def neighbor_llr4(sigma, offset, coupling=COUPLING):
+    """Exact LLR of each of the 32 entries of a 4-level neighbor table of a page of one read threshold."""
+    probabilities = bin_probabilities4(sigma, offset, coupling)
+    classes = neighbor_class(np.arange(NEIGHBOR_STATES))
+    table = np.zeros(2 * BINS_4)
+    for cls in (NEIGHBOR_LOW, NEIGHBOR_HIGH):
+        member = classes == cls
+        with np.errstate(divide="ignore", invalid="ignore"):
+            llr = _llr4(probabilities[0, member].sum(axis=0), probabilities[1, member].sum(axis=0))
+        table[((cls ^ ONE_THRESHOLD_PARITY) << 4) + np.arange(BINS_4)] = llr
+    return table
 
 
 def plain_llr(sigma, offset, coupling=COUPLING):
@@ -207,6 +247,13 @@ def print_tables(p, sigma, coupling):
               f"{' '.join(f'{v:+.3f}' for v in neighbor[entries])}")
         print(f"tables: neighbor entries {half * BINS} to {half * BINS + BINS - 1} 5-bit "
               f"{' '.join(str(v) for v in yardstick.quantize_llr(neighbor[entries]))}")
+    neighbor4 = neighbor_llr4(sigma, offset, coupling)
+    for half in (0, 1):
+        entries = slice(half * BINS_4, (half + 1) * BINS_4)
+        print(f"tables: 4-level neighbor entries {half * BINS_4} to {half * BINS_4 + BINS_4 - 1} exact "
+              f"{' '.join(f'{v:+.3f}' for v in neighbor4[entries])}")
+        print(f"tables: 4-level neighbor entries {half * BINS_4} to {half * BINS_4 + BINS_4 - 1} 5-bit "
+              f"{' '.join(str(v) for v in yardstick.quantize_llr(neighbor4[entries]))}")
 
 
 def write_words(args):
