@@ -29,8 +29,9 @@ Parameter              Large build  Small build  Meaning
 =====================  ===========  ===========  ============================
 
 The file lists ``rtl/ndb_large.f`` and ``rtl/ndb_small.f`` select the build.
-Every build has at least four plane buffers, because a round of sense count
-4 reserves four, and a build with fewer is refused at elaboration.
+Every build has at least six plane buffers, because a neighbor round of
+sense count 4 reserves six, and a build with fewer is refused at
+elaboration.
 
 Ports
 -----
@@ -64,7 +65,9 @@ Port                        Dir    Width  Description
 ``rd_req_qlc``              out    1      cell type of the read, 0 TLC, 1 QLC
 ``rd_req_offsets``          out    32     read voltage offsets, signed DAC steps, read
                                           threshold *k* in bits 8 *k* + 7 to 8 *k*
-``rd_req_sense_count``      out    3      planes to return, 1 to 4
+``rd_req_sense_count``      out    3      soft-read depth, 1 to 4, and planes to return
+``rd_req_neighbor``         out    1      neighbor round: the neighbor and parity planes
+                                          follow the page's planes
 ``rd_credit``               in     1      one request credit returned
 ``rd_rsp_valid``            in     1      read response valid
 ``rd_rsp_ready``            out    1      read response ready
@@ -75,7 +78,8 @@ Port                        Dir    Width  Description
 ``sense_tdata``             in     128    sense data
 ``sense_tlast``             in     1      last beat of a transfer
 ``sense_tid``               in     8      read tag
-``sense_tuser``             in     2      sense level, 0 hard, 1 to 3 soft
+``sense_tuser``             in     3      plane: 0 hard, 1 to 3 soft levels,
+                                          4 neighbor, 5 parity
 ``m_axi_aw*``               out           write address channel, see below
 ``m_axi_w*``                out           write data channel
 ``m_axi_b*``                in            write response channel
@@ -102,7 +106,9 @@ and ``sense_tready`` are high and a job, a response or a beat offered in
 that cycle is accepted. The register bus accepts an access in that cycle as
 well. Accesses to the LLR tables are extended with wait states until the
 tables hold their reset defaults, which takes ``NUM_DIES`` × 28 + 1
-cycles. Mapping passes wait for the same walk.
+cycles. The neighbor tables are loaded by the same walk, at the same time as
+the other tables, so the walk takes no longer. Mapping passes wait for the
+same walk.
 
 Job port
 --------
@@ -152,6 +158,13 @@ four-level soft read. It is also the number of transfers (planes) that the
 round returns, at sense levels 0 to count − 1. The block never sends 0 or a
 value above 4.
 
+``rd_req_neighbor`` marks a neighbor round (see *Decoding and recovery
+specification, Neighbor read*). Such a round returns the planes of its
+sense count and two more: the neighbor plane (``TUSER`` 4) and the parity
+plane (``TUSER`` 5), so it has sense count + 2 transfers. Its sense count is
+3 or 4. The flag is 0 on every other request, rebuild member reads
+included.
+
 ``rd_req_qlc`` is the cell type that the job sampled, and with
 ``rd_req_page_type`` it names the page kind. ``rd_req_offsets`` holds the
 round's retry entry: one signed offset for each read threshold of the page, threshold 0 in the low byte (see *Decoding and
@@ -198,11 +211,15 @@ transfers of different rounds may come in any order. ``sense_tready`` is high
 whenever the block is out of reset. The block never applies backpressure to
 this port.
 
-A sense level of 0 carries the hard bit, and levels 1, 2 and 3 the first,
-second and third soft bit of every cell (see *Decoding and recovery
-specification, Soft bins*). Level 3 is legal only in a round of sense count
-4, and in such a round every level is legal. The outcome of a transfer is decided as follows,
-in this order.
+``TUSER`` names the plane of a transfer. A sense level of 0 carries the
+hard bit, and levels 1, 2 and 3 the first, second and third soft bit of
+every cell (see *Decoding and recovery specification, Soft bins*). Values 4
+and 5 carry the neighbor plane and the parity plane of a neighbor round (see
+*Decoding and recovery specification, Neighbor planes*). A round has the
+planes 0 to sense count − 1, and 4 and 5 as well when it is a neighbor
+round. The planes of a round may come in any order. Values 6 and 7 belong
+to no round. The outcome of a transfer is decided as follows, in this
+order.
 
 ============================================  =========================================
 Condition (first beat unless stated)          Outcome
@@ -210,8 +227,8 @@ Condition (first beat unless stated)          Outcome
 context number ≥ ``NUM_READ_CTX``, or         whole transfer dropped, every beat up to
 context not open, or generation differs       and including ``TLAST`` counted
                                               (``STALE_BEATS`` counter)
-level ≥ the round's sense count               round fails, level error
-level already received or in progress         round fails, duplicate plane
+plane that the round does not have            round fails, level error
+plane already received or in progress         round fails, duplicate plane
 ``TLAST`` before the 291st beat               round fails, framing error
 no ``TLAST`` on the 291st beat                round fails, framing error; beats are
                                               dropped up to the next ``TLAST``
@@ -223,7 +240,15 @@ A failed round is counted once (``XFER_ERRORS`` counter) and the rest of the
 failing transfer is dropped. A hard plane (level 0) with at most
 ``ERASED_THRESHOLD`` zero bits among its 37,120 bits marks the page erased
 (``ERASED_PAGES`` counter). An erased page ends its job with an erased
-completion and no data write.
+completion and no data write. Only the hard plane decides whether the page
+is erased.
+
+The zeros of a neighbor plane received without error are counted too. A
+neighbor plane with at most ``ERASED_THRESHOLD`` zero bits marks the
+neighbor row erased (see *Decoding and recovery specification, Neighbor
+read*). It is not counted in ``ERASED_PAGES`` and does not end the job. The
+threshold is sampled for a neighbor plane as for a hard plane. A parity
+plane is not counted.
 
 Host write master
 -----------------
@@ -289,8 +314,8 @@ registers at word-aligned addresses. ``PSTRB`` and ``PPROT`` are ignored, so
 every write writes a whole register. Every access takes one wait state, in
 which the block decodes the address registered in the setup phase, so a
 register access completes in the second cycle of its access phase.
-Accesses to the LLR tables, TLC and QLC, and to the escalation ring window
-hold ``PREADY`` low for a few cycles more.
+Accesses to the LLR tables, TLC, QLC and neighbor, and to the escalation
+ring window hold ``PREADY`` low for a few cycles more.
 
 A write of ``LLR_COMMIT`` also completes after one wait state while the
 table store has room for the commit. The store queues up to four commits
@@ -304,17 +329,20 @@ not mapped (including LLR tables of dies at or above ``NUM_DIES`` and ring
 entries at or above ``NUM_ESC_ENTRIES``) and on a write to a read-only
 register. An address that is not a multiple of 4 is not mapped. Reads of
 write-only fields return 0. A write of ``LLR_COMMIT`` whose table index is
-at or above the number of tables of the set that bits 9 and 8 name is
-ignored:
+at or above the number of tables of the set that bits 10 to 8 name is
+ignored. With bit 10 set, bit 9 is ignored, because a neighbor table index
+already names the cell type through the page kind:
 
-=====  =====  ============  ===================
-Bit 9  Bit 8  Set           Tables
-=====  =====  ============  ===================
-0      0      TLC, short    ``NUM_DIES`` × 9
-0      1      TLC, wide     ``NUM_DIES`` × 3
-1      0      QLC, short    ``NUM_DIES`` × 12
-1      1      QLC, wide     ``NUM_DIES`` × 4
-=====  =====  ============  ===================
+======  =====  =====  ===================  ===================
+Bit 10  Bit 9  Bit 8  Set                  Tables
+======  =====  =====  ===================  ===================
+0       0      0      TLC, short           ``NUM_DIES`` × 9
+0       0      1      TLC, wide            ``NUM_DIES`` × 3
+0       1      0      QLC, short           ``NUM_DIES`` × 12
+0       1      1      QLC, wide            ``NUM_DIES`` × 4
+1       any    0      neighbor, 3-level    ``NUM_DIES`` × 7
+1       any    1      neighbor, 4-level    ``NUM_DIES`` × 7
+======  =====  =====  ===================  ===================
 
 Register map
 ~~~~~~~~~~~~
@@ -330,7 +358,8 @@ Offset   Name                  Access  Reset         Fields
                                                      [28:24] escalation entries
 0x008    ``CTRL``              RW      0x0000_0006   [0] check-node mode (0 offset min-sum, 1 corrected),
                                                      [1] soft steps enabled, [2] stripe rebuild enabled,
-                                                     [3] deepest soft read (0 three-level, 1 four-level)
+                                                     [3] deepest soft read (0 three-level, 1 four-level),
+                                                     [4] neighbor read enabled
 0x00C    ``ITER_CAP``          RW      0x0000_001F   [4:0] iteration cap minus 1 (cap 1 to 32)
 0x010    ``OFFSETS``           RW      0x0000_0001   [3:0] β for offset min-sum, [11:8] βc for the corrected mode
 0x014    ``ERASED_THRESHOLD``  RW      0x0000_0040   [15:0] largest zeros count of an erased page
@@ -345,13 +374,16 @@ Offset   Name                  Access  Reset         Fields
 0x034    ``ESC_TAIL``          RO      0             [4:0] escalation reports written, modulo 2 × entries
 0x038    ``ESC_HEAD``          RW      0             [4:0] escalation reports freed, modulo 2 × entries
 0x03C    ``LLR_COMMIT``        WO      0             [7:0] table index to commit, [8] wide table,
-                                                     [9] QLC table, [31:10] ignored
+                                                     [9] QLC table, [10] neighbor table, [31:11]
+                                                     ignored
 0x040    ``IRQ_STATUS``        W1C     0             see below
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
 0x04C    ``CELL_TYPE``         RW      0             [15:0] cell type of die *d* in bit *d*, 0 TLC, 1 QLC
-0x050    ``FEATURES``          RO      0x0000_0003   [0] four-level soft input, [1] QLC dies with an offset per
-                                                     read threshold
+0x050    ``FEATURES``          RO      0x0000_0007   [0] four-level soft input, [1] QLC dies with an offset per
+                                                     read threshold, [2] neighbor read
+0x054    ``BLOCK_ROWS``        RW      0x0000_0008   [4:0] rows of a block as a power of two, 0 to 24,
+                                                     writes above 24 store 24
 0x100    ``JOBS_ACCEPTED``     RO      0             counter
 0x104    ``JOBS_COMPLETED``    RO      0             counter
 0x108    ``JOBS_ESCALATED``    RO      0             counter
@@ -381,6 +413,10 @@ Offset   Name                  Access  Reset         Fields
 0x3000   ``QLC_LLR_TABLE``     RW      see below     shadow QLC LLR tables of sense counts 1 to 3, 2
                                                      registers each
 0x3800   ``QLC_LLR_TABLE4``    RW      see below     shadow QLC LLR tables of sense count 4, 4 registers each
+0x4000   ``NBR_LLR_TABLE``     RW      see below     shadow neighbor LLR tables of sense count 3, 4 registers
+                                                     each
+0x4800   ``NBR_LLR_TABLE4``    RW      see below     shadow neighbor LLR tables of sense count 4, 8 registers
+                                                     each
 =======  ====================  ======  ============  ===========================================================
 
 Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
@@ -391,7 +427,16 @@ cycle as an event, the counter is cleared and the event is lost. On the small bu
 block holds. A bit is 1 when the block has the feature. Bits that the table
 does not name read 0, and firmware must treat them as features that it does
 not know. A block whose bit 1 reads 0 has no ``CELL_TYPE`` register and no
-QLC retry entries or tables.
+QLC retry entries or tables. A block whose bit 2 reads 0 has no neighbor
+read, no ``CTRL`` bit 4, no ``BLOCK_ROWS`` register and no neighbor tables.
+
+``CTRL`` bit 4 and ``BLOCK_ROWS`` are sampled when a job is accepted, like
+``CTRL`` bit 3, and hold for the whole job. A job accepted in the cycle in
+which the write completes (``PREADY`` high) takes the value before the
+write. A block has 2\ :sup:`BLOCK_ROWS` rows, and the last row of a block is
+a row whose low ``BLOCK_ROWS`` bits are all ones. With ``BLOCK_ROWS`` at 0
+every row is the last of its block. With ``CTRL`` bit 4 at 0 the block
+behaves exactly as a block without the neighbor read.
 
 The bits of ``CELL_TYPE`` of dies at or above ``NUM_DIES`` read 0 and are
 ignored on write. A write changes only the jobs accepted after it, and a job
@@ -504,6 +549,43 @@ entry has a default, including the bins that a read of that sense count
 cannot produce. A QLC table has the default of the TLC tables of its sense
 count.
 
+Neighbor tables
+~~~~~~~~~~~~~~~
+
+A neighbor round is mapped with a neighbor table of its die, page kind and
+sense count, 3 or 4 (see *Decoding and recovery specification, Neighbor
+read*). A neighbor table of sense count 3 has 16 entries and one of sense
+count 4 has 32. Entry *i* of a cell is its bin plus 8 × (class XOR parity)
+for sense count 3 and 16 × (class XOR parity) for sense count 4, where the
+class and the parity are the cell's bits of the neighbor and parity planes.
+
+==============================  ======================================
+Table                           Shadow registers
+==============================  ======================================
+Sense count 3, *n* = die × 7 +  0x4000 + 16 *n*, 4 registers
+page kind
+Sense count 4, *n* = die × 7 +  0x4800 + 32 *n*, 8 registers
+page kind
+==============================  ======================================
+
+Register *k* of a table holds entries 4 *k* to 4 *k* + 3, each in bits 4:0
+of its byte, as in the other tables. Writing *n* to ``LLR_COMMIT`` with bit
+10 set commits neighbor table *n*, of sense count 3 with bit 8 clear and of
+sense count 4 with bit 8 set. Shadow and active copies, the commit queue,
+commits between passes, the CRC-32C of every stored table, the repair by a
+register write, the rule for a commit whose shadow fails its CRC-32C, and
+the order of a refit and a commit in one cycle are those of the other
+tables. A mapping pass that uses a neighbor table reads it once, when it
+starts. A pass of a neighbor round whose neighbor row is erased reads the
+job's table of the same cell type, page kind and sense count instead, and
+no neighbor table.
+
+Both copies are loaded with defaults after reset. Every neighbor table of
+sense count 3 holds the 16 values of the neighbor table of a TLC lower page
+in *Decoding and recovery specification, Neighbor gain*, and every table
+of sense count 4 holds the 32 values of the 4-level neighbor table given
+there, whatever its page kind.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -534,7 +616,7 @@ The ring is full when ``ESC_TAIL`` − ``ESC_HEAD`` equals the number of
 entries (indexes count modulo twice the number of entries). A job whose
 report finds the ring full waits, holding only its job slot.
 
-Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 48 to 63 read 0, and
+Entry *n* occupies 64 words at 0x1000 + 256 *n*. Words 60 to 63 read 0, and
 so does every word of an entry that has not been written since reset.
 
 =========  ==============================================================
@@ -555,10 +637,12 @@ Word       Content
 12 to 35   round records 0 to 11, two words each (bits 31:0, then 63:32)
 36 to 47   offsets of rounds 0 to 11, one word each, read threshold *k* in
            byte *k*, as the round sent them on ``rd_req_offsets``
+48 to 59   neighbor words of rounds 0 to 11, one word each, 0 for a round
+           that was not a neighbor round
 =========  ==============================================================
 
-Bits of a word that the table does not name read 0, and so do round records
-and offset words that the job did not use. A round record holds:
+Bits of a word that the table does not name read 0, and so do round
+records, offset words and neighbor words that the job did not use. A round record holds:
 
 =======  ==================================================================
 Bits     Field
@@ -580,6 +664,21 @@ Bits     Field
 54       valid
 63:55    zero
 =======  ==================================================================
+
+A neighbor word holds:
+
+=======  ==================================================================
+Bits     Field
+=======  ==================================================================
+15:0     zeros count of the neighbor plane, 0 when it did not arrive intact
+16       neighbor round
+17       neighbor row erased
+31:18    zero
+=======  ==================================================================
+
+The round record of a neighbor round has the sense count that the round
+sent and, in its entry field, the entry of the best round, as a soft read
+has.
 
 A member passed when its last read was decoded, checked and combined
 into the rebuild buffer, and failed when its last read failed or was still
@@ -654,13 +753,17 @@ flight                                         time-out from its request to its 
                                                cycle after the write completes (``PREADY`` high) takes the
                                                new value, and one sent in that cycle or earlier the old
                                                value
+``CTRL`` bit 4 or ``BLOCK_ROWS`` written       sampled when a job is accepted, like ``CTRL`` bit 3;
+while jobs are in flight                       jobs already accepted keep whether they may run the
+                                               neighbor read
 ``CELL_TYPE`` written while jobs on the die    sampled when a job is accepted, like ``CTRL`` bit 3;
 are in flight                                  a job in flight keeps its cell type and page kind,
                                                so it goes on with the retry entries and tables of
                                                that kind, its refits included, and tables of the
                                                other cell type are not touched
 Shadow table write during a pass               no effect until the table is committed
-Commit during a pass, TLC or QLC table         takes effect from the next pass
+Commit during a pass, TLC, QLC or neighbor     takes effect from the next pass
+table
 ``RETRY_TABLE`` entry written while jobs use   the entry and its key change together; a round sends
 it                                             the whole entry as copied when it was started, old or
                                                new, and its record and offset word hold what it sent;
