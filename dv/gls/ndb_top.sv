@@ -44,6 +44,7 @@ module ndb_top
     output logic                   rd_req_qlc,
     output logic [  OFFSETS_W-1:0] rd_req_offsets,
     output logic [    SENSE_W-1:0] rd_req_sense_count,
+    output logic                   rd_req_neighbor,
     input  logic                   rd_credit,
 
     // Read response
@@ -122,6 +123,7 @@ module ndb_top
       .rd_req_qlc        (rd_req_qlc),
       .rd_req_offsets    (rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
+      .rd_req_neighbor   (rd_req_neighbor),
       .rd_credit         (rd_credit),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp_ready      (rd_rsp_ready),

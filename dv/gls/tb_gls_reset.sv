@@ -42,6 +42,7 @@ module tb_gls_reset;
   logic                   rd_req_qlc;
   logic [  OFFSETS_W-1:0] rd_req_offsets;
   logic [    SENSE_W-1:0] rd_req_sense_count;
+  logic                   rd_req_neighbor;
   logic                   rd_credit;
 
   logic                   rd_rsp_valid;
@@ -114,6 +115,7 @@ module tb_gls_reset;
       .rd_req_qlc        (rd_req_qlc),
       .rd_req_offsets    (rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
+      .rd_req_neighbor   (rd_req_neighbor),
       .rd_credit         (rd_credit),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp_ready      (rd_rsp_ready),
@@ -188,7 +190,7 @@ module tb_gls_reset;
   };
 
   // Data outputs, reported but not required to be known
-  logic [TAG_W+DIE_W+ROW_W+CW_INDEX_W+PAGE_TYPE_W+1+OFFSETS_W+SENSE_W-1:0] request_data;
+  logic [TAG_W+DIE_W+ROW_W+CW_INDEX_W+PAGE_TYPE_W+1+OFFSETS_W+SENSE_W+1-1:0] request_data;
   logic [AXI_ID_W+AXI_ADDR_W+8+3+2+4+3-1:0] address_data;
   logic [AXI_DATA_W+AXI_STRB_W:0] write_data;
   assign request_data = {
@@ -199,7 +201,8 @@ module tb_gls_reset;
     rd_req_page_type,
     rd_req_qlc,
     rd_req_offsets,
-    rd_req_sense_count
+    rd_req_sense_count,
+    rd_req_neighbor
   };
   assign address_data = {
     m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot

@@ -47,6 +47,7 @@ interface ndb_tb_chan_if (
   logic                   req_qlc;
   logic [  OFFSETS_W-1:0] req_offsets;
   logic [    SENSE_W-1:0] req_sense_count;
+  logic                   req_neighbor;
   logic                   credit;
 
   logic                   rsp_valid;

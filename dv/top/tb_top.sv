@@ -89,6 +89,7 @@ module tb_top #(
       .rd_req_qlc(chan.req_qlc),
       .rd_req_offsets(chan.req_offsets),
       .rd_req_sense_count(chan.req_sense_count),
+      .rd_req_neighbor(chan.req_neighbor),
       .rd_credit(chan.credit),
       .rd_rsp_valid(chan.rsp_valid),
       .rd_rsp_ready(chan.rsp_ready),

@@ -132,7 +132,7 @@ module ndb_estimator
       page_type_q <= est.refit_page_type;
       cell_q      <= est.refit_cell;
       sense_q     <= est.refit_sense;
-      pbuf_q      <= est.refit_pbuf;
+      pbuf_q      <= est.refit_pbuf[MAX_LEVELS-1:0];
       core_q      <= est.refit_core;
       bank_q      <= est.refit_bank;
       levels_q    <= levels_of(est.refit_sense);
@@ -166,8 +166,8 @@ module ndb_estimator
   end
 
   assign pbuf.req_valid    = pbuf_req_q && rst_n;
-  assign pbuf.req_level_en = levels_q;
-  assign pbuf.req_pbuf     = pbuf_q;
+  assign pbuf.req_level_en = MAX_PLANES'(levels_q);
+  assign pbuf.req_pbuf     = (MAX_PLANES * PBUF_ID_W)'(pbuf_q);
   assign pbuf.req_addr     = pbuf_addr_q;
 
   // Delay the bank word to meet its plane words
@@ -211,7 +211,7 @@ module ndb_estimator
   end
 
   always_ff @(posedge clk) begin
-    stored_crc_q[0] <= {hd_crc_q, pbuf.rsp_crc};
+    stored_crc_q[0] <= {hd_crc_q, pbuf.rsp_crc[MAX_LEVELS-1:0]};
     check_en_q[0]   <= {word_valid, levels_q & {MAX_LEVELS{word_valid}}};
     for (int s = 1; s < CrcStages; s++) begin
       stored_crc_q[s] <= stored_crc_q[s-1];
@@ -241,7 +241,7 @@ module ndb_estimator
       .clear     (accept),
       .in_valid  (word_valid),
       .in_levels (levels_q),
-      .in_planes (pbuf.rsp_data),
+      .in_planes (pbuf.rsp_data[MAX_LEVELS-1:0]),
       .in_decoded(hd_word_q),
       .zeros     (zeros),
       .ones      (ones),
@@ -326,7 +326,9 @@ module ndb_estimator
   assign refit.page_type = page_type_q;
   assign refit.cell_type = cell_q;
   assign refit.sense     = sense_q;
-  assign refit.entries   = llr_entries;
+  assign refit.nbr       = 1'b0;
+  assign refit.entries   = (NBR_TABLE_ENTRIES * LLR_W)'(llr_entries);
+  assign refit.keep      = '0;
 
   // Report the outcome
   assign est.done_valid  = (state_q == REFIT_DONE) && rst_n;

@@ -7,7 +7,8 @@ interface ndb_dec_req_if;
   job_id_t                       req_job;
   round_t                        req_round;
   sense_count_e                  req_sense;
-  pbuf_id_t     [MAX_LEVELS-1:0] req_pbuf;
+  logic                          req_nbr;
+  pbuf_id_t     [MAX_PLANES-1:0] req_pbuf;
   logic         [     DIE_W-1:0] req_die;
   page_type_e                    req_page_type;
   cell_type_e                    req_cell;
@@ -35,7 +36,7 @@ interface ndb_dec_req_if;
   bank_id_t                      rel_bank;
 
   modport seq(
-      output req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_cell,
+      output req_valid, req_job, req_round, req_sense, req_nbr, req_pbuf, req_die, req_page_type, req_cell,
       req_member,
       input req_ready,
       input map_valid, map_job, map_dp_error, map_member,
@@ -45,7 +46,7 @@ interface ndb_dec_req_if;
       output rel_valid, rel_core, rel_bank
   );
   modport sched(
-      input req_valid, req_job, req_round, req_sense, req_pbuf, req_die, req_page_type, req_cell,
+      input req_valid, req_job, req_round, req_sense, req_nbr, req_pbuf, req_die, req_page_type, req_cell,
       req_member,
       output req_ready,
       output map_valid, map_job, map_dp_error, map_member,

@@ -34,7 +34,8 @@ interface ndb_est_if;
   page_type_e                        refit_page_type;
   cell_type_e                        refit_cell;
   sense_count_e                      refit_sense;
-  pbuf_id_t      [   MAX_LEVELS-1:0] refit_pbuf;
+  logic                              refit_nbr;
+  pbuf_id_t      [   MAX_PLANES-1:0] refit_pbuf;
   core_id_t                          refit_core;
   bank_id_t                          refit_bank;
 
@@ -48,7 +49,7 @@ interface ndb_est_if;
       output qry_job,
       input qry_next_valid, qry_next_retry, qry_next_offsets, qry_best_valid, qry_best_entry,
       qry_best_offsets, qry_best_synd,
-      output refit_valid, refit_job, refit_die, refit_page_type, refit_cell, refit_sense, refit_pbuf, refit_core, refit_bank,
+      output refit_valid, refit_job, refit_die, refit_page_type, refit_cell, refit_sense, refit_nbr, refit_pbuf, refit_core, refit_bank,
       input refit_ready,
       input done_valid, done_job, done_status,
       output done_ready
@@ -58,7 +59,7 @@ interface ndb_est_if;
       input qry_job,
       output qry_next_valid, qry_next_retry, qry_next_offsets, qry_best_valid, qry_best_entry,
       qry_best_offsets, qry_best_synd,
-      input refit_valid, refit_job, refit_die, refit_page_type, refit_cell, refit_sense, refit_pbuf, refit_core, refit_bank,
+      input refit_valid, refit_job, refit_die, refit_page_type, refit_cell, refit_sense, refit_nbr, refit_pbuf, refit_core, refit_bank,
       output refit_ready,
       output done_valid, done_job, done_status,
       input done_ready

@@ -6,7 +6,9 @@ interface ndb_map_if;
   logic                          cmd_ready;
   job_id_t                       cmd_job;
   sense_count_e                  cmd_sense;
-  pbuf_id_t     [MAX_LEVELS-1:0] cmd_pbuf;
+  // Neighbor table, indexed by class XOR parity above the bin
+  logic                          cmd_nbr;
+  pbuf_id_t     [MAX_PLANES-1:0] cmd_pbuf;
   logic         [     DIE_W-1:0] cmd_die;
   page_type_e                    cmd_page_type;
   cell_type_e                    cmd_cell;
@@ -20,13 +22,13 @@ interface ndb_map_if;
   logic                          done_dp_error;
 
   modport sched(
-      output cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
+      output cmd_valid, cmd_job, cmd_sense, cmd_nbr, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
       cmd_bank,
       input cmd_ready,
       input done_valid, done_job, done_core, done_bank, done_dp_error
   );
   modport mapper(
-      input cmd_valid, cmd_job, cmd_sense, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
+      input cmd_valid, cmd_job, cmd_sense, cmd_nbr, cmd_pbuf, cmd_die, cmd_page_type, cmd_cell, cmd_core,
       cmd_bank,
       output cmd_ready,
       output done_valid, done_job, done_core, done_bank, done_dp_error

@@ -7,14 +7,16 @@ interface ndb_rd_ctx_if;
   ctx_id_t                       open_ctx;
   gen_t                          open_gen;
   sense_count_e                  open_sense;
-  pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf;
+  logic                          open_nbr;
+  pbuf_id_t     [MAX_PLANES-1:0] open_pbuf;
   job_id_t                       open_job;
 
   // Close a context when its round ends
   logic                          close_valid;
   ctx_id_t                       close_ctx;
 
-  // Plane finished or failed
+  // Plane finished or failed. Level PLANE_NEIGHBOR reports the neighbor
+  // plane's zeros count and erased verdict.
   logic                          evt_valid;
   ctx_id_t                       evt_ctx;
   gen_t                          evt_gen;
@@ -25,13 +27,13 @@ interface ndb_rd_ctx_if;
   logic                          evt_erased;
 
   modport seq(
-      output open_valid, open_ctx, open_gen, open_sense, open_pbuf, open_job,
+      output open_valid, open_ctx, open_gen, open_sense, open_nbr, open_pbuf, open_job,
       output close_valid, close_ctx,
       input evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased
   );
 
   modport ingress(
-      input open_valid, open_ctx, open_gen, open_sense, open_pbuf, open_job,
+      input open_valid, open_ctx, open_gen, open_sense, open_nbr, open_pbuf, open_job,
       input close_valid, close_ctx,
       output evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased
   );

@@ -8,9 +8,14 @@ interface ndb_refit_if;
   page_type_e                           page_type;
   cell_type_e                           cell_type;
   sense_count_e                         sense;
-  // A table of sense count 1 to 3 fills entries 0 to 7, and entries 8 to 15 are 0
-  llr_t         [LLR_TABLE_ENTRIES-1:0] entries;
+  // A plain table of sense count 1 to 3 fills entries 0 to 7, of sense
+  // count 4 entries 0 to 15, a neighbor table 16 or 32. Entries above the
+  // table are 0.
+  logic                                 nbr;
+  llr_t         [NBR_TABLE_ENTRIES-1:0] entries;
+  // Neighbor entries that keep the active table's value
+  logic         [NBR_TABLE_ENTRIES-1:0] keep;
 
-  modport estimator(output valid, die, page_type, cell_type, sense, entries, input ready);
-  modport mapper(input valid, die, page_type, cell_type, sense, entries, output ready);
+  modport estimator(output valid, die, page_type, cell_type, sense, nbr, entries, keep, input ready);
+  modport mapper(input valid, die, page_type, cell_type, sense, nbr, entries, keep, output ready);
 endinterface

@@ -351,7 +351,7 @@ module ndb_ingress
           ctx_open_q[c]   <= 1'b1;
           ctx_gen_q[c]    <= ctx.open_gen;
           ctx_sense_q[c]  <= ctx.open_sense;
-          ctx_pbuf_q[c]   <= ctx.open_pbuf;
+          ctx_pbuf_q[c]   <= ctx.open_pbuf[MAX_LEVELS-1:0];
           ctx_seen_q[c]   <= '0;
           ctx_failed_q[c] <= 1'b0;
         end

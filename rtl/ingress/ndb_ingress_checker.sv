@@ -62,7 +62,7 @@ module ndb_ingress_checker
   // Shadow of the events each open round has produced
   // Sized for every tag value so a context number indexes them exactly
   logic                          error_sent  [2**CTX_ID_W];
-  logic         [MAX_LEVELS-1:0] ok_sent     [2**CTX_ID_W];
+  logic         [MAX_PLANES-1:0] ok_sent     [2**CTX_ID_W];
   gen_t                          open_gen_q  [2**CTX_ID_W];
   sense_count_e                  open_sense_q[2**CTX_ID_W];
 
@@ -180,7 +180,7 @@ module ndb_ingress_checker
     end else begin
       if (evt_valid && (int'(evt_ctx) < NUM_READ_CTX)) begin
         if (evt_status != XFER_OK) error_sent[evt_ctx] <= 1'b1;
-        else if (int'(evt_level) < MAX_LEVELS) ok_sent[evt_ctx][evt_level] <= 1'b1;
+        else if (int'(evt_level) < MAX_PLANES) ok_sent[evt_ctx][evt_level] <= 1'b1;
       end
       if (open_valid && (int'(open_ctx) < NUM_READ_CTX)) begin
         error_sent[open_ctx] <= 1'b0;

@@ -31,13 +31,13 @@ module ndb_ingress_pbuf
 
   // Registered read requests, one cycle after the RAM access
   logic                          map_req_q;
-  logic     [    MAX_LEVELS-1:0] map_level_en_q;
-  pbuf_id_t [    MAX_LEVELS-1:0] map_pbuf_q;
+  logic     [    MAX_PLANES-1:0] map_level_en_q;
+  pbuf_id_t [    MAX_PLANES-1:0] map_pbuf_q;
   logic                          est_req_q;
   logic                          map_rsp_q;
   logic                          est_rsp_q;
-  logic     [    MAX_LEVELS-1:0] est_level_en_q;
-  pbuf_id_t [    MAX_LEVELS-1:0] est_pbuf_q;
+  logic     [    MAX_PLANES-1:0] est_level_en_q;
+  pbuf_id_t [    MAX_PLANES-1:0] est_pbuf_q;
 
   // Decode which buffers each port touches
   always_comb begin
@@ -45,7 +45,7 @@ module ndb_ingress_pbuf
       write_sel[b] = wr_valid && (wr_pbuf == pbuf_id_t'(b));
       map_sel[b]   = 1'b0;
       est_sel[b]   = 1'b0;
-      for (int l = 0; l < MAX_LEVELS; l++) begin
+      for (int l = 0; l < MAX_PLANES; l++) begin
         if (map_rd.req_valid && map_rd.req_level_en[l] && (map_rd.req_pbuf[l] == pbuf_id_t'(b))) begin
           map_sel[b] = 1'b1;
         end
@@ -124,7 +124,7 @@ module ndb_ingress_pbuf
 
   // Select each level's buffer and register the response
   always_ff @(posedge clk) begin
-    for (int l = 0; l < MAX_LEVELS; l++) begin
+    for (int l = 0; l < MAX_PLANES; l++) begin
       entry_t map_entry;
       entry_t est_entry;
       map_entry = pick(map_level_en_q[l], map_pbuf_q[l], ram_rdata);

@@ -215,7 +215,7 @@ module ndb_llr_mapper
       slot_core_q[load_ptr_q]   <= map.cmd_core;
       slot_bank_q[load_ptr_q]   <= map.cmd_bank;
       slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense);
-      slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
+      slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf[MAX_LEVELS-1:0];
       slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
       slot_table_q[load_ptr_q]  <= cmd_table;
     end
@@ -232,8 +232,8 @@ module ndb_llr_mapper
   end
 
   always_ff @(posedge clk) begin
-    pbuf.req_level_en <= slot_levels_q[issue_ptr_q];
-    pbuf.req_pbuf     <= slot_pbuf_q[issue_ptr_q];
+    pbuf.req_level_en <= MAX_PLANES'(slot_levels_q[issue_ptr_q]);
+    pbuf.req_pbuf     <= (MAX_PLANES * PBUF_ID_W)'(slot_pbuf_q[issue_ptr_q]);
     pbuf.req_addr     <= column_q;
   end
 
@@ -248,7 +248,7 @@ module ndb_llr_mapper
   end
 
   // Map every lane through the pass's table
-  assign planes = pbuf.rsp_data;
+  assign planes = pbuf.rsp_data[MAX_LEVELS-1:0];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -263,7 +263,7 @@ module ndb_llr_mapper
     llr_q[4]        <= llr_word;
     llr_q[5]        <= llr_q[4];
     llr_q[6]        <= llr_q[5];
-    stored_crc_q[4] <= pbuf.rsp_crc;
+    stored_crc_q[4] <= pbuf.rsp_crc[MAX_LEVELS-1:0];
     stored_crc_q[5] <= stored_crc_q[4];
     levels_q[4]     <= slot_levels_q[rec_q[3].slot];
     levels_q[5]     <= levels_q[4];

@@ -18,7 +18,7 @@ bind ndb_llr_mapper ndb_llr_mapper_checker #(
     .slot_table       (slot_table_q),
     .done_valid       (map.done_valid),
     .pbuf_req_valid   (pbuf.req_valid),
-    .pbuf_req_level_en(pbuf.req_level_en),
+    .pbuf_req_level_en(pbuf.req_level_en[MAX_LEVELS-1:0]),
     .llr_wr_valid     (llr_wr.valid),
     .llr_wr_addr      (llr_wr.addr),
     .tbl_req_valid    (tbl.req_valid),

@@ -369,7 +369,7 @@ module ndb_llr_tables
       fw_write_q <= tbl.req_write;
       fw_wide_q  <= tbl.req_wide;
       fw_table_q <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_table);
-      fw_word_q  <= tbl.req_word;
+      fw_word_q  <= tbl.req_word[1:0];
       fw_wdata_q <= tbl.req_wdata;
     end
   end

@@ -51,10 +51,21 @@ package ndb_pkg;
   localparam int unsigned BETA_W = 4;
   localparam int unsigned MAX_LEVELS = 4;
 
+  // Planes of a round: levels 0 to 3, then the neighbor read's two
+  localparam int unsigned MAX_PLANES = 6;
+  localparam int unsigned PLANE_NEIGHBOR = 4;
+  localparam int unsigned PLANE_PARITY = 5;
+
   // LLR tables: 8 entries for sense counts 1 to 3, 16 for sense count 4
   localparam int unsigned SHORT_TABLE_SENSES = 3;
   localparam int unsigned SHORT_TABLE_ENTRIES = 8;
   localparam int unsigned LLR_TABLE_ENTRIES = 16;
+
+  // Neighbor tables: 16 entries for sense count 3, 32 for sense count 4,
+  // indexed by class XOR parity above the bin
+  localparam int unsigned NBR_SHORT_ENTRIES = 16;
+  localparam int unsigned NBR_TABLE_ENTRIES = 32;
+  localparam int unsigned NBR_MIN_CELLS = 64;
 
   // Stored word formats, each word followed by its CRC-32C
   localparam int unsigned CRC_W = 32;
@@ -74,7 +85,7 @@ package ndb_pkg;
 
   // Sense stream
   localparam int unsigned AXIS_DATA_W = 128;
-  localparam int unsigned AXIS_USER_W = 2;
+  localparam int unsigned AXIS_USER_W = 3;
   localparam int unsigned XFER_DATA_BEATS = CW_BITS / AXIS_DATA_W;
   localparam int unsigned XFER_BEATS = XFER_DATA_BEATS + 1;
   localparam int unsigned XFER_BYTES = CW_BITS / 8;
@@ -104,7 +115,7 @@ package ndb_pkg;
   // Read round fields
   localparam int unsigned OFFSET_W = 8;
   localparam int unsigned SENSE_W = 3;
-  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned LEVEL_W = 3;
   localparam int unsigned MAX_ROUNDS = 12;
   localparam int unsigned ROUND_W = 4;
   localparam int unsigned RETRY_ENTRIES = 16;
@@ -118,6 +129,11 @@ package ndb_pkg;
   localparam int unsigned ONES_W = 16;
   localparam int unsigned CREDIT_W = 6;
   localparam int unsigned TIMEOUT_W = 32;
+
+  // Block size as a power of two of rows
+  localparam int unsigned BLOCK_LOG2_W = 5;
+  localparam int unsigned BLOCK_LOG2_MAX = 24;
+  localparam int unsigned BLOCK_LOG2_RESET = 8;
 
   // Decode result fields
   localparam int unsigned MAX_ITER = 32;
@@ -293,9 +309,14 @@ package ndb_pkg;
     logic [CYCLE_W-1:0] max_iter_cycles;
   } dec_result_t;
 
-  // One history record a read round: the offsets that the round sent in
-  // bits 95:64, the report's 64-bit round record below them
+  // One history record a read round: the neighbor word in bits 113:96, the
+  // offsets that the round sent in bits 95:64, the report's 64-bit round
+  // record below them. The pad keeps the record whole bytes for its CRC.
   typedef struct packed {
+    logic [5:0]               nbr_pad;
+    logic                     nbr_erased;
+    logic                     nbr_round;
+    logic [ONES_W-1:0]        nbr_zeros;
     read_offsets_t            offsets;
     logic [8:0]               reserved;
     logic                     valid;
@@ -358,6 +379,8 @@ package ndb_pkg;
     logic                     soft_en;
     logic                     soft4_en;
     logic                     rebuild_en;
+    logic                     nbr_en;
+    logic [BLOCK_LOG2_W-1:0]  block_log2;
     logic [MAX_DIES-1:0]      cell_type;
     logic [ONES_W-1:0]        erased_threshold;
     logic [TIMEOUT_W-1:0]     round_timeout;
@@ -399,6 +422,14 @@ package ndb_pkg;
       3'd6:    return (k == 0) ? 2 : (k == 1) ? 8 : (k == 2) ? 14 : 0;
       default: return 0;
     endcase
+  endfunction
+
+  // Last row of a block, whose neighbor lies in the next block
+  function automatic logic last_block_row(input logic [ROW_W-1:0] row,
+                                          input logic [BLOCK_LOG2_W-1:0] block_log2);
+    logic [ROW_W-1:0] mask;
+    mask = ~({ROW_W{1'b1}} << block_log2);
+    return (row & mask) == mask;
   endfunction
 
   // Key of a retry entry: thresholds 0 and 2 added, 1 and 3 subtracted

@@ -277,7 +277,7 @@ module ndb_regs
   // Name the table set, table and word of the window access
   assign window_cell = (qlc_table_hit || qlc_table4_hit) ? CELL_QLC : CELL_TLC;
   assign window_wide = table4_hit || qlc_table4_hit;
-  assign window_word = window_wide ? addr_q[3:2] : {1'b0, addr_q[2]};
+  assign window_word = window_wide ? {1'b0, addr_q[3:2]} : {2'b00, addr_q[2]};
 
   always_comb begin
     if (table4_hit) window_table = addr_q[11:4];
@@ -555,12 +555,14 @@ module ndb_regs
   assign tbl.req_valid    = tbl_req_valid_q;
   assign tbl.req_write    = write_q;
   assign tbl.req_wide     = tbl_wide_q;
+  assign tbl.req_nbr      = 1'b0;
   assign tbl.req_cell     = tbl_cell_q;
   assign tbl.req_table    = tbl_table_q;
   assign tbl.req_word     = tbl_word_q;
   assign tbl.req_wdata    = tbl_wdata_q;
   assign tbl.commit_valid = commit_valid_q;
   assign tbl.commit_wide  = commit_wide_q;
+  assign tbl.commit_nbr   = 1'b0;
   assign tbl.commit_cell  = commit_cell_q;
   assign tbl.commit_table = commit_table_q;
 
@@ -688,6 +690,8 @@ module ndb_regs
   assign cfg.soft_en = ctrl_q[1];
   assign cfg.soft4_en = ctrl_q[3];
   assign cfg.rebuild_en = ctrl_q[2];
+  assign cfg.nbr_en = 1'b0;
+  assign cfg.block_log2 = BLOCK_LOG2_W'(BLOCK_LOG2_RESET);
   assign cfg.erased_threshold = erased_threshold_q;
   assign cfg.round_timeout = round_timeout_q;
   assign cfg.retry_count = retry_count_q;

@@ -22,7 +22,7 @@ module ndb_regs_checker
     input logic       [              7:0] tbl_req_table,
     input logic                           tbl_req_wide,
     input cell_type_e                     tbl_req_cell,
-    input logic       [              1:0] tbl_req_word,
+    input logic       [              2:0] tbl_req_word,
     input logic       [   APB_DATA_W-1:0] tbl_req_wdata,
     input logic                           tbl_commit_valid,
     input logic                           tbl_commit_wide,
@@ -71,7 +71,7 @@ module ndb_regs_checker
   else $error("ndb_regs: table request for table %0d past its set", tbl_req_table);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      tbl_req_valid && !tbl_req_wide |-> tbl_req_word <= 2'd1)
+      tbl_req_valid && !tbl_req_wide |-> tbl_req_word <= 3'd1)
   else $error("ndb_regs: short table request for word %0d", tbl_req_word);
 
   assert property (@(posedge clk) disable iff (!rst_n) tbl_commit_valid |-> commit_in_set)

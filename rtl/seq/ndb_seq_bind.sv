@@ -80,7 +80,7 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .refit_job       (est.refit_job),
     .refit_cell      (est.refit_cell),
     .refit_sense     (est.refit_sense),
-    .refit_pbuf      (est.refit_pbuf),
+    .refit_pbuf      (est.refit_pbuf[MAX_LEVELS-1:0]),
     .pbuf_busy       (u_grant.busy_q),
     .pbuf_owner      (u_grant.owner_q),
     .mrd_valid       (rb.mrd_valid),

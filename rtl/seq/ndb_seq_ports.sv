@@ -362,7 +362,8 @@ module ndb_seq_ports
   assign dec.req_job       = dec_cmd.job;
   assign dec.req_round     = dec_cmd.round;
   assign dec.req_sense     = dec_cmd.sense;
-  assign dec.req_pbuf      = dec_cmd.pbuf;
+  assign dec.req_nbr       = 1'b0;
+  assign dec.req_pbuf      = (MAX_PLANES * PBUF_ID_W)'(dec_cmd.pbuf);
   assign dec.req_die       = dec_cmd.die;
   assign dec.req_page_type = dec_cmd.page_type;
   assign dec.req_cell      = dec_cmd.cell_type;
@@ -434,7 +435,8 @@ module ndb_seq_ports
   assign est.refit_page_type = refit_cmd.page_type;
   assign est.refit_cell      = refit_cmd.cell_type;
   assign est.refit_sense     = refit_cmd.sense;
-  assign est.refit_pbuf      = refit_cmd.pbuf;
+  assign est.refit_nbr       = 1'b0;
+  assign est.refit_pbuf      = (MAX_PLANES * PBUF_ID_W)'(refit_cmd.pbuf);
   assign est.refit_core      = refit_cmd.core;
   assign est.refit_bank      = refit_cmd.bank;
 

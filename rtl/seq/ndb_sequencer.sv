@@ -26,6 +26,7 @@ module ndb_sequencer
     output logic                   rd_req_qlc,
     output logic [  OFFSETS_W-1:0] rd_req_offsets,
     output logic [    SENSE_W-1:0] rd_req_sense_count,
+    output logic                   rd_req_neighbor,
     input  logic                   rd_credit,
 
     // Read response
@@ -282,7 +283,7 @@ module ndb_sequencer
       .open_job            (ctx.open_job),
       .open_member         (open_member),
       .open_sense          (ctx.open_sense),
-      .open_pbuf           (ctx.open_pbuf),
+      .open_pbuf           (ctx.open_pbuf[MAX_LEVELS-1:0]),
       .evt_valid           (ctx.evt_valid),
       .evt_ctx             (ctx.evt_ctx),
       .evt_gen             (ctx.evt_gen),
@@ -348,6 +349,7 @@ module ndb_sequencer
 
   // Gate with reset so the port is quiet from the first reset cycle on
   assign rd_req_valid = rd_req_valid_q && rst_n;
+  assign rd_req_neighbor = 1'b0;
 
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin
@@ -362,7 +364,8 @@ module ndb_sequencer
       ctx.open_ctx       <= p3_event.ctx;
       ctx.open_gen       <= p3_event.gen;
       ctx.open_sense     <= p3_event.sense;
-      ctx.open_pbuf      <= p3_event.pbuf;
+      ctx.open_nbr       <= 1'b0;
+      ctx.open_pbuf      <= (MAX_PLANES * PBUF_ID_W)'(p3_event.pbuf);
       ctx.open_job       <= p3_event.job;
       open_member        <= p3_event.member;
     end

@@ -840,7 +840,7 @@ module tb_dec_sched;
     hist.wr_valid = 1'b1;
     hist.wr_job = job;
     hist.wr_round = round;
-    hist.wr_rec = round_rec_t'({$urandom(), $urandom(), $urandom()});
+    hist.wr_rec = round_rec_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     hist_model[job][round] = ROUND_REC_W'(hist.wr_rec);
     hist_known[job][round] = 1'b1;
     step();
@@ -851,7 +851,7 @@ module tb_dec_sched;
     if (stored[ROUND_REC_W-1:0] !== ROUND_REC_W'(hist.wr_rec))
       harness.fail("history record stored differs");
     if (stored[HistEntryW-1:ROUND_REC_W] !== crc32c(LLR_WORD_W'(hist.wr_rec), ROUND_REC_W / 8))
-      harness.fail("history CRC-32C is not the CRC of the 12 record bytes");
+      harness.fail("history CRC-32C is not the CRC of the record bytes");
     flip = $urandom_range(HistEntryW - 1);
     dut.u_history.u_ram.g_flop.mem[addr][flip] = !dut.u_history.u_ram.g_flop.mem[addr][flip];
     hist.rd_valid = 1'b1;

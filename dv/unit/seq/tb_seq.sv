@@ -88,6 +88,7 @@ module tb_seq;
   logic                            rd_req_qlc;
   logic          [  OFFSETS_W-1:0] rd_req_offsets;
   logic          [    SENSE_W-1:0] rd_req_sense_count;
+  logic                           rd_req_neighbor;
   logic                            rd_credit;
   logic                            rd_rsp_valid;
   logic                            rd_rsp_ready;
@@ -136,6 +137,7 @@ module tb_seq;
       .rd_req_qlc        (rd_req_qlc),
       .rd_req_offsets    (rd_req_offsets),
       .rd_req_sense_count(rd_req_sense_count),
+      .rd_req_neighbor(rd_req_neighbor),
       .rd_credit         (rd_credit),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp_ready      (rd_rsp_ready),
