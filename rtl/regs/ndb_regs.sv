@@ -71,6 +71,7 @@ module ndb_regs
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] AddrCellType = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] AddrFeatures = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] AddrBlockRows = 16'h0054;
 
   // Window bases, as the address bits above each window
   localparam logic [9:0] CounterPage = 10'h004;
@@ -81,14 +82,21 @@ module ndb_regs
   localparam logic [3:0] Table4Page = 4'h2;
   localparam logic [4:0] QlcTablePage = 5'h06;
   localparam logic [4:0] QlcTable4Page = 5'h07;
+  localparam logic [4:0] NbrTablePage = 5'h08;
+
+  // The 4-level neighbor window starts halfway into a page and runs past it
+  localparam logic [APB_ADDR_W-1:0] NbrTable4Base = 16'h4800;
+  localparam int NbrTable4Lsb = 5;
+  localparam int NbrSlotW = APB_ADDR_W - NbrTable4Lsb;
+  localparam logic [NbrSlotW-1:0] NbrTable4Slot = NbrTable4Base[APB_ADDR_W-1:NbrTable4Lsb];
 
   // Reset values
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
 
   // Features beyond the first release: four-level input, QLC dies
   localparam logic [APB_DATA_W-1:0] FeaturesValue = 32'h0000_0003;
-  localparam int CtrlW = 4;
-  localparam logic [CtrlW-1:0] CtrlReset = 4'b0110;
+  localparam int CtrlW = 5;
+  localparam logic [CtrlW-1:0] CtrlReset = 5'b00110;
   localparam logic [4:0] IterCapReset = 5'd31;
   localparam logic [BETA_W-1:0] BetaReset = 4'd1;
   localparam logic [BETA_W-1:0] BetaCReset = 4'd0;
@@ -111,6 +119,7 @@ module ndb_regs
   localparam int NumTables = NumWideTables * SHORT_TABLE_SENSES;
   localparam int NumQlcWideTables = NUM_DIES * QLC_PAGE_TYPES;
   localparam int NumQlcTables = NumQlcWideTables * SHORT_TABLE_SENSES;
+  localparam int NumNbrTables = NUM_DIES * PAGE_KINDS;
   localparam int IrqBits = 7;
   localparam int EscIndexW = $clog2(NUM_ESC_ENTRIES) + 1;
   localparam int IterCapW = 5;
@@ -137,7 +146,8 @@ module ndb_regs
   } cpl_tail_reg_t;
 
   typedef struct packed {
-    logic [APB_DATA_W-tbl.TABLE_INDEX_W-3:0] reserved;
+    logic [APB_DATA_W-tbl.TABLE_INDEX_W-4:0] reserved;
+    logic                                    nbr;
     cell_type_e                              cell_type;
     logic                                    wide;
     logic [tbl.TABLE_INDEX_W-1:0]            table_index;
@@ -187,8 +197,13 @@ module ndb_regs
   logic                                      table4_hit;
   logic                                      qlc_table_hit;
   logic                                      qlc_table4_hit;
+  logic                                      nbr_table_hit;
+  logic                                      nbr_table4_hit;
+  logic            [           NbrSlotW-1:0] nbr_table4_slot;
   cell_type_e                                window_cell;
   logic                                      window_wide;
+  logic                                      window_nbr;
+  logic                                      window_hit;
   logic            [  tbl.TABLE_INDEX_W-1:0] window_table;
   logic            [   tbl.TABLE_WORD_W-1:0] window_word;
   logic                                      ring_hit;
@@ -212,6 +227,8 @@ module ndb_regs
   logic            [       RING_INDEX_W-1:0] cpl_head_q;
   logic            [             ESC_ID_W:0] esc_head_q;
   logic            [           NUM_DIES-1:0] cell_type_q;
+  logic            [       BLOCK_LOG2_W-1:0] block_rows_q;
+  logic            [       BLOCK_LOG2_W-1:0] block_rows_wdata;
 
   logic            [       RING_INDEX_W-1:0] cpl_tail_prev_q;
   logic                                      cpl_phase_q;
@@ -232,13 +249,16 @@ module ndb_regs
   logic                                      tbl_req_valid_q;
   logic            [  tbl.TABLE_INDEX_W-1:0] tbl_table_q;
   logic                                      tbl_wide_q;
+  logic                                      tbl_nbr_q;
   cell_type_e                                tbl_cell_q;
   logic            [   tbl.TABLE_WORD_W-1:0] tbl_word_q;
   logic            [         APB_DATA_W-1:0] tbl_wdata_q;
   logic                                      commit_valid_q;
   logic                                      commit_wide_q;
+  logic                                      commit_nbr_q;
   cell_type_e                                commit_cell_q;
   logic                                      commit_in_range;
+  logic                                      commit_send;
   logic            [  tbl.TABLE_INDEX_W-1:0] commit_table_q;
 
   logic                                      esc_req_valid_q;
@@ -273,15 +293,27 @@ module ndb_regs
   assign qlc_table_hit = (addr_q[15:11] == QlcTablePage) && (int'(addr_q[10:3]) < NumQlcTables);
   assign qlc_table4_hit = (addr_q[15:11] == QlcTable4Page)
                        && (int'(addr_q[10:4]) < NumQlcWideTables);
+  assign nbr_table_hit = (addr_q[15:11] == NbrTablePage) && (int'(addr_q[10:4]) < NumNbrTables);
+  assign nbr_table4_slot = addr_q[APB_ADDR_W-1:NbrTable4Lsb] - NbrTable4Slot;
+  assign nbr_table4_hit = (addr_q >= NbrTable4Base) && (int'(nbr_table4_slot) < NumNbrTables);
 
-  // Name the table set, table and word of the window access
+  // Name the table set, table and word of the window access. A neighbor
+  // table names its cell type through the page kind, so it is sent as TLC.
+  assign window_nbr = nbr_table_hit || nbr_table4_hit;
+  assign window_hit = table_hit || table4_hit || qlc_table_hit || qlc_table4_hit || window_nbr;
   assign window_cell = (qlc_table_hit || qlc_table4_hit) ? CELL_QLC : CELL_TLC;
-  assign window_wide = table4_hit || qlc_table4_hit;
-  assign window_word = window_wide ? {1'b0, addr_q[3:2]} : {2'b00, addr_q[2]};
+  assign window_wide = table4_hit || qlc_table4_hit || nbr_table4_hit;
+
+  always_comb begin
+    if (nbr_table4_hit) window_word = addr_q[4:2];
+    else if (window_wide || nbr_table_hit) window_word = {1'b0, addr_q[3:2]};
+    else window_word = {2'b00, addr_q[2]};
+  end
 
   always_comb begin
     if (table4_hit) window_table = addr_q[11:4];
-    else if (qlc_table4_hit) window_table = {1'b0, addr_q[10:4]};
+    else if (qlc_table4_hit || nbr_table_hit) window_table = {1'b0, addr_q[10:4]};
+    else if (nbr_table4_hit) window_table = nbr_table4_slot[tbl.TABLE_INDEX_W-1:0];
     else window_table = addr_q[10:3];
   end
 
@@ -335,6 +367,7 @@ module ndb_regs
           read_only  = 1'b1;
           read_value = FeaturesValue;
         end
+        AddrBlockRows: read_value = 32'(block_rows_q);
         default: begin
           if (counter_hit) begin
             read_only  = 1'b1;
@@ -344,7 +377,7 @@ module ndb_regs
             read_value = core_read;
           end else if (retry_hit) begin
             read_value = retry_value;
-          end else if (table_hit || table4_hit || qlc_table_hit || qlc_table4_hit) begin
+          end else if (window_hit) begin
             target = TARGET_TABLE;
           end else if (ring_hit) begin
             target    = TARGET_RING;
@@ -447,6 +480,7 @@ module ndb_regs
   always_ff @(posedge clk) begin
     if (bus_state_q == BUS_DECODE) begin
       tbl_wide_q  <= window_wide;
+      tbl_nbr_q   <= window_nbr;
       tbl_cell_q  <= window_cell;
       tbl_table_q <= window_table;
       tbl_word_q  <= window_word;
@@ -469,6 +503,10 @@ module ndb_regs
   assign retry_ctrl_wdata = retry_ctrl_reg_t'(pwdata);
   assign commit_wdata = llr_commit_reg_t'(pwdata);
 
+  // Store 24 for a block size field above 24
+  assign block_rows_wdata = (int'(pwdata[BLOCK_LOG2_W-1:0]) > BLOCK_LOG2_MAX) ?
+      BLOCK_LOG2_W'(BLOCK_LOG2_MAX) : pwdata[BLOCK_LOG2_W-1:0];
+
   // Update the settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -487,6 +525,7 @@ module ndb_regs
       esc_head_q         <= '0;
       irq_enable_q       <= '0;
       cell_type_q        <= '0;
+      block_rows_q       <= BLOCK_LOG2_W'(BLOCK_LOG2_RESET);
     end else if (reg_write) begin
       case (addr_q)
         AddrCtrl: ctrl_q <= pwdata[CtrlW-1:0];
@@ -509,6 +548,7 @@ module ndb_regs
         AddrEscHead: esc_head_q <= (ESC_ID_W + 1)'(pwdata[EscIndexW-1:0]);
         AddrIrqEnable: irq_enable_q <= pwdata[IrqBits-1:0];
         AddrCellType: cell_type_q <= pwdata[NUM_DIES-1:0];
+        AddrBlockRows: block_rows_q <= block_rows_wdata;
         default: ;
       endcase
     end
@@ -526,9 +566,11 @@ module ndb_regs
       .retry(retry)
   );
 
-  // Send a commit of a table in range of the set that bits 9 and 8 name
+  // Send a commit of a table in range of the set that bits 10 to 8 name
   always_comb begin
-    if (commit_wdata.cell_type == CELL_QLC) begin
+    if (commit_wdata.nbr) begin
+      commit_in_range = int'(commit_wdata.table_index) < NumNbrTables;
+    end else if (commit_wdata.cell_type == CELL_QLC) begin
       commit_in_range = commit_wdata.wide ? (int'(commit_wdata.table_index) < NumQlcWideTables)
                                           : (int'(commit_wdata.table_index) < NumQlcTables);
     end else begin
@@ -537,17 +579,25 @@ module ndb_regs
     end
   end
 
+  assign commit_send = reg_write && (addr_q == AddrLlrCommit) && commit_in_range;
+
+  // Hold the commit fields between commits, and send a neighbor commit as
+  // TLC, because bit 9 is ignored with bit 10 set
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_q <= 1'b0;
       commit_wide_q  <= 1'b0;
+      commit_nbr_q   <= 1'b0;
       commit_cell_q  <= CELL_TLC;
       commit_table_q <= '0;
     end else begin
-      commit_valid_q <= reg_write && (addr_q == AddrLlrCommit) && commit_in_range;
-      commit_wide_q  <= commit_wdata.wide;
-      commit_cell_q  <= commit_wdata.cell_type;
-      commit_table_q <= commit_wdata.table_index;
+      commit_valid_q <= commit_send;
+      if (commit_send) begin
+        commit_wide_q  <= commit_wdata.wide;
+        commit_nbr_q   <= commit_wdata.nbr;
+        commit_cell_q  <= commit_wdata.nbr ? CELL_TLC : commit_wdata.cell_type;
+        commit_table_q <= commit_wdata.table_index;
+      end
     end
   end
 
@@ -555,14 +605,14 @@ module ndb_regs
   assign tbl.req_valid    = tbl_req_valid_q;
   assign tbl.req_write    = write_q;
   assign tbl.req_wide     = tbl_wide_q;
-  assign tbl.req_nbr      = 1'b0;
+  assign tbl.req_nbr      = tbl_nbr_q;
   assign tbl.req_cell     = tbl_cell_q;
   assign tbl.req_table    = tbl_table_q;
   assign tbl.req_word     = tbl_word_q;
   assign tbl.req_wdata    = tbl_wdata_q;
   assign tbl.commit_valid = commit_valid_q;
   assign tbl.commit_wide  = commit_wide_q;
-  assign tbl.commit_nbr   = 1'b0;
+  assign tbl.commit_nbr   = commit_nbr_q;
   assign tbl.commit_cell  = commit_cell_q;
   assign tbl.commit_table = commit_table_q;
 
@@ -690,8 +740,8 @@ module ndb_regs
   assign cfg.soft_en = ctrl_q[1];
   assign cfg.soft4_en = ctrl_q[3];
   assign cfg.rebuild_en = ctrl_q[2];
-  assign cfg.nbr_en = 1'b0;
-  assign cfg.block_log2 = BLOCK_LOG2_W'(BLOCK_LOG2_RESET);
+  assign cfg.nbr_en = ctrl_q[4];
+  assign cfg.block_log2 = block_rows_q;
   assign cfg.erased_threshold = erased_threshold_q;
   assign cfg.round_timeout = round_timeout_q;
   assign cfg.retry_count = retry_count_q;
@@ -703,7 +753,8 @@ module ndb_regs
 
   // Present the cell types, dies past the build as TLC
   // A write lands at the end of its PREADY cycle, so a job accepted in that
-  // cycle still samples the old value, as the register map requires.
+  // cycle still samples the old value of CELL_TYPE, CTRL and BLOCK_ROWS, as
+  // the register map requires.
   assign cfg.cell_type = MAX_DIES'(cell_type_q);
 
 endmodule
