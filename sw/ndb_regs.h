@@ -27,6 +27,7 @@
 #define NDB_CNT_CLEAR             0x048u
 #define NDB_CELL_TYPE             0x04Cu
 #define NDB_FEATURES              0x050u
+#define NDB_BLOCK_ROWS            0x054u
 
 /* Counters, 32 bits, saturating, read-only */
 #define NDB_JOBS_ACCEPTED         0x100u
@@ -55,6 +56,8 @@
 #define NDB_ESC_RING_BASE         0x1000u
 #define NDB_QLC_LLR_TABLE_BASE    0x3000u
 #define NDB_QLC_LLR_TABLE4_BASE   0x3800u
+#define NDB_NBR_LLR_TABLE_BASE    0x4000u
+#define NDB_NBR_LLR_TABLE4_BASE   0x4800u
 
 /* Reset values */
 #define NDB_ID_VALUE              0x4E444201u
@@ -74,6 +77,7 @@
 #define NDB_IRQ_STATUS_RESET      0x00000000u
 #define NDB_IRQ_ENABLE_RESET      0x00000000u
 #define NDB_CELL_TYPE_RESET       0x00000000u
+#define NDB_BLOCK_ROWS_RESET      0x00000008u
 #define NDB_FEATURES_VALUE        0x00000003u
 
 /* BUILD */
@@ -95,6 +99,8 @@
 #define NDB_CTRL_REBUILD_EN_MASK  0x00000004u
 #define NDB_CTRL_SOFT4_EN_SHIFT   3
 #define NDB_CTRL_SOFT4_EN_MASK    0x00000008u
+#define NDB_CTRL_NBR_EN_SHIFT     4
+#define NDB_CTRL_NBR_EN_MASK      0x00000010u
 #define NDB_CN_OFFSET_MIN_SUM     0u
 #define NDB_CN_CORRECTED          1u
 
@@ -151,11 +157,14 @@
 #define NDB_ESC_INDEX_SHIFT       0
 #define NDB_ESC_INDEX_MASK        0x0000001Fu
 
-/* LLR_COMMIT: bit 8 names the wide tables and bit 9 the QLC tables */
+/* LLR_COMMIT: bit 8 names the wide tables, bit 9 the QLC tables and bit 10
+ * the neighbor tables, with bit 8 for sense count 4. Bit 9 is ignored with
+ * bit 10 set. */
 #define NDB_LLR_COMMIT_SHIFT      0
 #define NDB_LLR_COMMIT_MASK       0x000000FFu
 #define NDB_LLR_COMMIT_WIDE       0x00000100u
 #define NDB_LLR_COMMIT_QLC        0x00000200u
+#define NDB_LLR_COMMIT_NBR        0x00000400u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NDB_IRQ_CPL               0x00000001u
@@ -180,6 +189,16 @@
    named here read 0 and stand for features that this header does not know. */
 #define NDB_FEATURES_SOFT4        (1u << 0)
 #define NDB_FEATURES_QLC          (1u << 1)
+#define NDB_FEATURES_NEIGHBOR     (1u << 2)
+
+/* BLOCK_ROWS: rows of a block as a power of two, a value above 24 is stored
+ * as 24. The last row of a block has its low BLOCK_ROWS bits all ones. */
+#define NDB_BLOCK_ROWS_SHIFT      0
+#define NDB_BLOCK_ROWS_MASK       0x0000001Fu
+#define NDB_BLOCK_ROWS_MAX        24u
+#define NDB_BLOCK_ROW_MASK(block_rows) ((1u << (uint32_t)(block_rows)) - 1u)
+#define NDB_LAST_BLOCK_ROW(row, block_rows) \
+  (((uint32_t)(row) & NDB_BLOCK_ROW_MASK(block_rows)) == NDB_BLOCK_ROW_MASK(block_rows))
 
 /* Page types; top exists on QLC dies only */
 #define NDB_PAGE_LOWER            0u
@@ -277,6 +296,23 @@
 #define NDB_QLC_LLR4_COMMIT(table) \
   (NDB_LLR_COMMIT_QLC | NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
 
+/* Neighbor LLR tables, one a die and page kind for each of sense counts 3
+ * (16 entries, four registers) and 4 (32 entries, eight registers). Entry i
+ * is the soft bin plus 8 (sense count 3) or 16 (sense count 4) times the
+ * class XOR the parity of the cell. */
+#define NDB_NBR_LLR_ENTRIES       16u
+#define NDB_NBR_LLR4_ENTRIES      32u
+#define NDB_NBR_LLR_TABLE(die, kind) ((uint32_t)(die) * NDB_PAGE_KINDS + (uint32_t)(kind))
+#define NDB_NBR_LLR_INDEX(bin, flip) ((uint32_t)(bin) + 8u * (uint32_t)(flip))
+#define NDB_NBR_LLR4_INDEX(bin, flip) ((uint32_t)(bin) + 16u * (uint32_t)(flip))
+#define NDB_NBR_LLR_REG(table, entry) \
+  (NDB_NBR_LLR_TABLE_BASE + 16u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_NBR_LLR4_REG(table, entry) \
+  (NDB_NBR_LLR_TABLE4_BASE + 32u * (uint32_t)(table) + 4u * ((uint32_t)(entry) / 4u))
+#define NDB_NBR_LLR_COMMIT(table) (NDB_LLR_COMMIT_NBR | (uint32_t)(table))
+#define NDB_NBR_LLR4_COMMIT(table) \
+  (NDB_LLR_COMMIT_NBR | NDB_LLR_COMMIT_WIDE | (uint32_t)(table))
+
 /* LLR scale and reset magnitudes: one unit is 0.625 in natural-log units,
  * the sign is + for a hard bit of 0, and the magnitude takes the soft bits
  * {s3, s2, s1} of the entry. A combination that the read cannot produce
@@ -290,9 +326,9 @@
 #define NDB_LLR_RESET(sense, entry) \
   ((int8_t)((((entry) & 1u) ? -1 : 1) * (int)NDB_LLR_RESET_MAG((sense), ((uint32_t)(entry) >> 1))))
 
-/* Escalation ring: 64 words an entry, words 48 to 63 read 0 */
+/* Escalation ring: 64 words an entry, words 60 to 63 read 0 */
 #define NDB_ESC_ENTRY_BYTES       256u
-#define NDB_ESC_WORDS             48u
+#define NDB_ESC_WORDS             60u
 #define NDB_ESC_WORD(entry, word) \
   (NDB_ESC_RING_BASE + NDB_ESC_ENTRY_BYTES * (uint32_t)(entry) + 4u * (uint32_t)(word))
 
@@ -360,6 +396,15 @@
 #define NDB_ESC_ROUNDS            12u
 #define NDB_ESC_WORD_ROUND(round) (12u + 2u * (uint32_t)(round))
 #define NDB_ESC_WORD_OFFSETS(round) (36u + (uint32_t)(round))
+
+/* Neighbor word of round r at word 48 + r, 0 for a round that was not a
+ * neighbor round. The zeros count is 0 when the neighbor plane did not
+ * arrive intact. */
+#define NDB_ESC_WORD_NBR(round)   (48u + (uint32_t)(round))
+#define NDB_ESC_NBR_ZEROS_SHIFT   0
+#define NDB_ESC_NBR_ZEROS_MASK    0x0000FFFFu
+#define NDB_ESC_NBR_ROUND         0x00010000u
+#define NDB_ESC_NBR_ERASED        0x00020000u
 
 /* Escalation reasons */
 #define NDB_ESC_LADDER_DONE       1u
