@@ -11,11 +11,18 @@ module tb_regs;
   localparam int NUM_WIDE_TABLES = NUM_DIES * 3;
   localparam int NUM_QLC_TABLES = NUM_DIES * 12;
   localparam int NUM_QLC_WIDE_TABLES = NUM_DIES * 4;
+  localparam int NUM_NBR_TABLES = NUM_DIES * 7;
   localparam logic [15:0] TABLE_BASE = 16'h800;
   localparam logic [15:0] TABLE4_BASE = 16'h2000;
   localparam logic [15:0] QLC_TABLE_BASE = 16'h3000;
   localparam logic [15:0] QLC_TABLE4_BASE = 16'h3800;
+  localparam logic [15:0] NBR_TABLE_BASE = 16'h4000;
+  localparam logic [15:0] NBR_TABLE4_BASE = 16'h4800;
+  localparam logic [15:0] CTRL_ADDR = 16'h008;
   localparam logic [15:0] CELL_TYPE_ADDR = 16'h04C;
+  localparam logic [15:0] BLOCK_ROWS_ADDR = 16'h054;
+  localparam int BlockRowsMax = 24;
+  localparam int NbrCtrlBit = 4;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int JobCounters = 16;
   localparam int IrqBits = 7;
@@ -233,7 +240,7 @@ module tb_regs;
                          32'(NUM_ESC_ENTRIES) << 24
                          ),
                          32'h0});
-    regs_model.push_back('{"CTRL", 16'h008, ACC_RW, 32'h6, 32'hF});
+    regs_model.push_back('{"CTRL", CTRL_ADDR, ACC_RW, 32'h6, 32'h1F});
     regs_model.push_back('{"ITER_CAP", 16'h00C, ACC_RW, 32'h1F, 32'h1F});
     regs_model.push_back('{"OFFSETS", 16'h010, ACC_RW, 32'h1, 32'h0F0F});
     regs_model.push_back('{"ERASED_THRESHOLD", 16'h014, ACC_RW, 32'h40, 32'hFFFF});
@@ -252,6 +259,7 @@ module tb_regs;
     regs_model.push_back('{"CNT_CLEAR", 16'h048, ACC_WO, 32'h0, 32'h0});
     regs_model.push_back('{"CELL_TYPE", CELL_TYPE_ADDR, ACC_RW, 32'h0, CellTypeMask});
     regs_model.push_back('{"FEATURES", 16'h050, ACC_RO, 32'h3, 32'h0});
+    regs_model.push_back('{"BLOCK_ROWS", BLOCK_ROWS_ADDR, ACC_RW, 32'h8, 32'h1F});
     for (int c = 0; c < JobCounters; c++) begin
       regs_model.push_back('{$sformatf("COUNTER%0d", c), 16'(16'h100 + 4 * c), ACC_RO, 0, 0});
     end
@@ -270,6 +278,8 @@ module tb_regs;
   function automatic logic [31:0] rw_expect(reg_spec_t spec, logic [31:0] value);
     logic [31:0] result = value & spec.mask;
     if (spec.addr == 16'h01C && result[3:0] > 4'd9) result[3:0] = 4'd9;
+    if (spec.addr == BLOCK_ROWS_ADDR && int'(result[4:0]) > BlockRowsMax)
+      result[4:0] = 5'(BlockRowsMax);
     return result;
   endfunction
 
@@ -330,16 +340,20 @@ module tb_regs;
     if (error) harness.fail($sformatf("%s: write of 0x%03h got PSLVERR", what, addr));
   endtask
 
-  // Table window stand-in for the mapper: shadow words of the four table
+  // Table window stand-in for the mapper: shadow words of the six table
   // sets, wait states, late responses, and an error answer on the words
-  // marked bad. A set is numbered 2 x cell type + wide.
+  // marked bad. A set is numbered 2 x cell type + wide, and the neighbor
+  // sets 4 (sense count 3) and 5 (sense count 4).
   localparam int SetSpan = 4096;
+  localparam int NumSets = 6;
+  localparam int NbrSet = 4;
   logic [31:0] shadow_mem[int];
   bit bad_mem[int];
   int table_requests = 0;
   int table_commits = 0;
   int last_commit = -1;
   bit last_commit_wide = 0;
+  bit last_commit_nbr = 0;
   cell_type_e last_commit_cell = CELL_TLC;
   int last_req_set = -1;
   int last_req_table = -1;
@@ -352,11 +366,14 @@ module tb_regs;
       0: return NUM_TABLES;
       1: return NUM_WIDE_TABLES;
       2: return NUM_QLC_TABLES;
-      default: return NUM_QLC_WIDE_TABLES;
+      3: return NUM_QLC_WIDE_TABLES;
+      default: return NUM_NBR_TABLES;
     endcase
   endfunction
 
+  // Registers of a table: 8 or 16 entries, and 16 or 32 for a neighbor table
   function automatic int set_words(int set);
+    if (set >= NbrSet) return (set == NbrSet) ? 4 : 8;
     return (set % 2 == 1) ? 4 : 2;
   endfunction
 
@@ -365,8 +382,21 @@ module tb_regs;
       0: return TABLE_BASE;
       1: return TABLE4_BASE;
       2: return QLC_TABLE_BASE;
-      default: return QLC_TABLE4_BASE;
+      3: return QLC_TABLE4_BASE;
+      4: return NBR_TABLE_BASE;
+      default: return NBR_TABLE4_BASE;
     endcase
+  endfunction
+
+  // LLR_COMMIT value of a table of a set, and the code of the commit that it
+  // sends: bit 10 neighbor, bit 9 QLC (ignored with bit 10), bit 8 wide
+  function automatic logic [31:0] commit_value(int set, int table_index);
+    if (set >= NbrSet) return 32'h400 | 32'(256 * (set - NbrSet) + table_index);
+    return 32'(256 * set + table_index);
+  endfunction
+
+  function automatic int commit_code(int set, int table_index);
+    return int'(commit_value(set, table_index));
   endfunction
 
   function automatic logic [15:0] table_addr(int set, int table_index, int word);
@@ -404,7 +434,8 @@ module tb_regs;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         tbl.req_ready = 1'b1;
         write = tbl.req_write;
-        set = 2 * int'(tbl.req_cell) + int'(tbl.req_wide);
+        set = int'(tbl.req_wide);
+        set += tbl.req_nbr ? NbrSet : 2 * int'(tbl.req_cell);
         index = set_words(set) * int'(tbl.req_table) + int'(tbl.req_word);
         in_range = int'(tbl.req_table) < set_tables(set) && int'(tbl.req_word) < set_words(set);
         last_req_set = set;
@@ -455,7 +486,9 @@ module tb_regs;
       end
       if (tbl.commit_valid) begin
         int sent;
-        sent = 512 * int'(tbl.commit_cell) + 256 * int'(tbl.commit_wide) + int'(tbl.commit_table);
+        // The cell type of a neighbor commit is not part of what it names
+        sent = tbl.commit_nbr ? 1024 + 256 * int'(tbl.commit_wide) + int'(tbl.commit_table)
+            : 512 * int'(tbl.commit_cell) + 256 * int'(tbl.commit_wide) + int'(tbl.commit_table);
         if (commit_queue.size() == CommitDepth)
           harness.fail($sformatf("commit of 0x%03h sent to a full queue", sent));
         else commit_queue.push_back(sent);
@@ -476,6 +509,7 @@ module tb_regs;
       table_commits    <= table_commits + 1;
       last_commit      <= int'(tbl.commit_table);
       last_commit_wide <= tbl.commit_wide;
+      last_commit_nbr  <= tbl.commit_nbr;
       last_commit_cell <= tbl.commit_cell;
     end
   end
@@ -533,6 +567,8 @@ module tb_regs;
     if (cfg.cpl_size !== 16'd16 || cfg.erased_threshold !== 16'h40)
       harness.fail("cfg cpl size/erased");
     if (cfg.cell_type !== '0) harness.fail($sformatf("cfg cell type 0x%04h", cfg.cell_type));
+    if (cfg.nbr_en !== 1'b0 || int'(cfg.block_log2) != 8)
+      harness.fail($sformatf("cfg neighbor read %b, block size %0d", cfg.nbr_en, cfg.block_log2));
     check_reset_rule();
     retry_model_reset();
     check_retry_port("reset");
@@ -780,16 +816,25 @@ module tb_regs;
     end
     expect_write_ok(16'h00C, 32'd31, "ITER_CAP");
     expect_write_ok(16'h008, 32'h1, "CTRL");
-    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en || cfg.soft4_en)
+    if (cfg.dec.cn_mode !== CN_CORRECTED || cfg.soft_en || cfg.rebuild_en || cfg.soft4_en
+        || cfg.nbr_en)
       harness.fail("cfg ctrl");
     expect_write_ok(16'h008, 32'h8, "CTRL");
-    if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.soft_en || cfg.rebuild_en || !cfg.soft4_en)
+    if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.soft_en || cfg.rebuild_en || !cfg.soft4_en
+        || cfg.nbr_en)
       harness.fail("cfg ctrl deepest soft read");
+    expect_write_ok(16'h008, 32'h10, "CTRL");
+    if (cfg.dec.cn_mode !== CN_OFFSET_MIN_SUM || cfg.soft_en || cfg.rebuild_en || cfg.soft4_en
+        || !cfg.nbr_en)
+      harness.fail("cfg ctrl neighbor read");
+    expect_read(16'h008, 32'h10, "CTRL neighbor read");
     expect_write_ok(16'h008, 32'hFFFF_FFFE, "CTRL");
-    if (!cfg.soft_en || !cfg.rebuild_en || !cfg.soft4_en) harness.fail("cfg ctrl all set");
-    expect_read(16'h008, 32'hE, "CTRL upper bits");
+    if (!cfg.soft_en || !cfg.rebuild_en || !cfg.soft4_en || !cfg.nbr_en)
+      harness.fail("cfg ctrl all set");
+    expect_read(16'h008, 32'h1E, "CTRL upper bits");
     expect_write_ok(16'h008, 32'h6, "CTRL");
-    if (cfg.soft4_en) harness.fail("cfg ctrl deepest soft read after clear");
+    if (cfg.soft4_en || cfg.nbr_en)
+      harness.fail("cfg ctrl deepest soft and neighbor read after clear");
     expect_write_ok(16'h010, 32'h0000_0A05, "OFFSETS");
     if (cfg.dec.beta !== 4'd5 || cfg.dec.beta_c !== 4'hA) harness.fail("cfg offsets");
     expect_write_ok(16'h020, 32'h1234_5678, "CPL_BASE_LO");
@@ -820,7 +865,8 @@ module tb_regs;
   task automatic test_unmapped();
     logic [15:0] holes[$] = '{
         16'h04E,
-        16'h054,
+        16'h056,
+        16'h058,
         16'h0FC,
         16'h150,
         16'h3FC,
@@ -839,7 +885,16 @@ module tb_regs;
         16'(QLC_TABLE4_BASE + 16 * NUM_QLC_WIDE_TABLES + 12),
         16'(QLC_TABLE4_BASE + 16'h07FC),
         16'(QLC_TABLE4_BASE + 3),
-        16'h4000,
+        16'(NBR_TABLE_BASE + 16 * NUM_NBR_TABLES),
+        16'(NBR_TABLE_BASE + 16 * NUM_NBR_TABLES + 12),
+        16'h47FC,
+        16'(NBR_TABLE_BASE + 2),
+        16'(NBR_TABLE4_BASE + 32 * NUM_NBR_TABLES),
+        16'(NBR_TABLE4_BASE + 32 * NUM_NBR_TABLES + 28),
+        16'(NBR_TABLE4_BASE + 1),
+        16'h5FFC,
+        16'h6000,
+        16'h7FFC,
         16'h0FFC,
         16'hFFFC,
         16'h0001,
@@ -939,11 +994,21 @@ module tb_regs;
     expect_write_ok(16'h03C, 32'h100 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT wide out of range");
     repeat (2) @(posedge clk);
     if (table_commits != 2) harness.fail("commit of a wide table out of range was sent");
-    expect_write_ok(16'h03C, 32'hFFFF_FC00 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT short, upper bits");
+    expect_write_ok(16'h03C, 32'hFFFF_F800 | 32'(NUM_WIDE_TABLES), "LLR_COMMIT short, upper bits");
     repeat (2) @(posedge clk);
     if (table_commits != 3 || last_commit != NUM_WIDE_TABLES || last_commit_wide
-        || last_commit_cell != CELL_TLC)
+        || last_commit_cell != CELL_TLC || last_commit_nbr)
       harness.fail("short commit with upper bits set not sent");
+
+    // Bit 10 names the neighbor tables, whatever bit 9 holds
+    expect_write_ok(16'h03C, 32'hFFFF_FF00 | 32'(NUM_NBR_TABLES - 1), "LLR_COMMIT neighbor");
+    repeat (2) @(posedge clk);
+    if (table_commits != 4 || last_commit != NUM_NBR_TABLES - 1 || !last_commit_wide
+        || !last_commit_nbr)
+      harness.fail("neighbor commit with bits 31:8 set not sent");
+    expect_write_ok(16'h03C, 32'h600 | 32'(NUM_NBR_TABLES), "LLR_COMMIT neighbor out of range");
+    repeat (2) @(posedge clk);
+    if (table_commits != 4) harness.fail("commit of a neighbor table out of range was sent");
 
     // A table word failing its CRC answers with PSLVERR and 0, on both windows
     $display("[table] table word errors");
@@ -1024,11 +1089,11 @@ module tb_regs;
     end
   endtask
 
-  // Test: the edges of the four table windows, the set and cell type that
+  // Test: the edges of the six table windows, the set and cell type that
   // each sends, and the QLC windows read back
   task automatic test_table_sets();
     $display("[table sets] first and last table of each window, and the first one past it");
-    for (int set = 0; set < 4; set++) begin
+    for (int set = 0; set < NumSets; set++) begin
       int last = set_tables(set) - 1;
       $display("[table sets] set %0d: tables 0 to %0d at 0x%04h", set, last, set_base(set));
       for (int word = 0; word < set_words(set); word++) begin
@@ -1059,23 +1124,129 @@ module tb_regs;
     end
   endtask
 
-  // Test: LLR_COMMIT of each set, bit 9 naming the cell type and the index
-  // bounded by the tables of the set
+  // Test: the neighbor windows, addressed as the register map gives them,
+  // n = die x 7 + page kind, register k at 0x4000 + 16 n + 4 k for sense
+  // count 3 and at 0x4800 + 32 n + 4 k for sense count 4
+  task automatic test_nbr_windows();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    $display("[neighbor tables] both windows by die, page kind and register");
+    for (int i = 0; i < 60; i++) begin
+      bit four = (i % 2 == 1);
+      int die = (i < 2) ? NUM_DIES - 1 : $urandom_range(0, NUM_DIES - 1);
+      int kind = (i < 2) ? 6 : $urandom_range(0, 6);
+      int table_index = die * 7 + kind;
+      int word = (i < 2) ? (four ? 7 : 3) : $urandom_range(0, four ? 7 : 3);
+      logic [15:0] addr = four ? 16'(16'h4800 + 32 * table_index + 4 * word)
+                               : 16'(16'h4000 + 16 * table_index + 4 * word);
+      logic [31:0] value = $urandom();
+      int requests = table_requests;
+      apb(1'b1, addr, value, data, error, waits);
+      if (error) harness.fail($sformatf("neighbor table write of 0x%04h got PSLVERR", addr));
+      if (waits < 2)
+        harness.fail($sformatf("neighbor table write of 0x%04h with %0d wait states", addr, waits));
+      if (table_requests != requests + 1 || last_req_set != NbrSet + int'(four)
+          || last_req_table != table_index || last_req_word != word) begin
+        harness.fail($sformatf(
+                     "0x%04h (die %0d kind %0d word %0d) reached set %0d table %0d word %0d",
+                     addr,
+                     die,
+                     kind,
+                     word,
+                     last_req_set,
+                     last_req_table,
+                     last_req_word
+                     ));
+      end
+      apb(1'b0, addr, '0, data, error, waits);
+      if (error || data !== value)
+        harness.fail($sformatf("neighbor table 0x%04h read 0x%08h, wrote 0x%08h", addr, data, value
+                     ));
+    end
+
+    // The 4-level window starts at 0x4800, and the words between it and the
+    // last 3-level table are not mapped
+    window_access(NbrSet + 1, 0, 0, 1'b0, "first 4-level neighbor table at 0x4800");
+    window_refused(16'h47FC, "gap below the 4-level neighbor window");
+    window_refused(16'h47F0, "gap below the 4-level neighbor window");
+  endtask
+
+  // Write CTRL or BLOCK_ROWS and watch the neighbor read settings through the
+  // access: they keep the old value up to the end of the PREADY cycle
+  task automatic nbr_setting_write(logic [15:0] addr, logic [31:0] value, string what);
+    logic held_en = cfg.nbr_en;
+    logic [BLOCK_LOG2_W-1:0] held_rows = cfg.block_log2;
+    logic expected_en = held_en;
+    int expected_rows = int'(held_rows);
+    logic [31:0] unused;
+    bit error;
+    int waits;
+    bit ready_seen = 0;
+    if (addr == CTRL_ADDR) expected_en = value[NbrCtrlBit];
+    else expected_rows = (int'(value[4:0]) > BlockRowsMax) ? BlockRowsMax : int'(value[4:0]);
+    fork
+      apb(1'b1, addr, value, unused, error, waits);
+      begin
+        while (!ready_seen) begin
+          @(negedge clk);
+          ready_seen = psel && penable && pready;
+          if (psel && (cfg.nbr_en !== held_en || cfg.block_log2 !== held_rows))
+            harness.fail($sformatf("%s: setting changed before the write completed", what));
+        end
+      end
+    join
+    if (error) harness.fail($sformatf("%s: write got PSLVERR", what));
+    if (cfg.nbr_en !== expected_en || int'(cfg.block_log2) != expected_rows) begin
+      harness.fail($sformatf(
+                   "%s: neighbor read %b, block size %0d after writing 0x%08h, expected %b, %0d",
+                   what,
+                   cfg.nbr_en,
+                   cfg.block_log2,
+                   value,
+                   expected_en,
+                   expected_rows
+                   ));
+    end
+  endtask
+
+  // Test: CTRL bit 4 and every BLOCK_ROWS field value, with the bits above it
+  // set, read back and on the settings outputs
+  task automatic test_nbr_settings();
+    $display("[neighbor settings] CTRL bit 4, BLOCK_ROWS values and clamp");
+    nbr_setting_write(CTRL_ADDR, 32'h0000_0016, "CTRL bit 4 set");
+    expect_read(CTRL_ADDR, 32'h16, "CTRL bit 4 set");
+    for (int value = 0; value < 32; value++) begin
+      logic [31:0] word = (value % 2 == 1) ? (32'hFFFF_FFE0 | 32'(value)) : 32'(value);
+      int expected = (value > BlockRowsMax) ? BlockRowsMax : value;
+      nbr_setting_write(BLOCK_ROWS_ADDR, word, $sformatf("BLOCK_ROWS %0d", value));
+      expect_read(BLOCK_ROWS_ADDR, 32'(expected), "BLOCK_ROWS read-back");
+      expect_read(CTRL_ADDR, 32'h16, "CTRL beside BLOCK_ROWS");
+    end
+    nbr_setting_write(CTRL_ADDR, 32'hFFFF_FFEF, "CTRL all but bit 4");
+    expect_read(CTRL_ADDR, 32'h0F, "CTRL all but bit 4");
+    nbr_setting_write(BLOCK_ROWS_ADDR, 32'h0000_0008, "BLOCK_ROWS back to 8");
+    nbr_setting_write(CTRL_ADDR, 32'h0000_0006, "CTRL back to its reset value");
+  endtask
+
+  // Test: LLR_COMMIT of each set, bit 9 naming the cell type, bit 10 the
+  // neighbor tables, and the index bounded by the tables of the set
   task automatic test_commit_sets();
     $display("[commit sets] first, last and first-past-the-end index of each set");
     repeat (16) @(posedge clk);
     check_commits = 1'b1;
-    for (int set = 0; set < 4; set++) begin
+    for (int set = 0; set < NumSets; set++) begin
       int count = set_tables(set);
       int indexes[3] = '{0, count - 1, count};
       foreach (indexes[i]) begin
         int index = indexes[i];
         int commits_before = table_commits;
-        logic [31:0] value = 32'(256 * set + index);
+        logic [31:0] value = commit_value(set, index);
         bit in_range = index < count && index < 256;
-        if (in_range) expected_commits.push_back(256 * set + index);
-        // Bits 31:10 are ignored
-        if (i == 1) value |= 32'hFFFF_FC00;
+        if (in_range) expected_commits.push_back(commit_code(set, index));
+        // Bits 31:11 are ignored, and bit 9 with bit 10 set
+        if (i == 1) value |= 32'hFFFF_F800;
+        if (set >= NbrSet && i != 0) value |= 32'h200;
         expect_write_ok(16'h03C, value, $sformatf("LLR_COMMIT set %0d", set));
         repeat (3) @(posedge clk);
         if (table_commits != commits_before + int'(in_range)) begin
@@ -1086,14 +1257,16 @@ module tb_regs;
                        table_commits - commits_before
                        ));
         end else if (in_range && (last_commit != index || last_commit_wide != (set % 2 == 1)
-                     || last_commit_cell != cell_type_e'(set / 2))) begin
+                     || last_commit_nbr != (set >= NbrSet)
+                     || (set < NbrSet && last_commit_cell != cell_type_e'(set / 2)))) begin
           harness.fail($sformatf(
-                       "LLR_COMMIT of set %0d index %0d sent table %0d wide %0d cell %0d",
+                       "LLR_COMMIT of set %0d index %0d sent table %0d wide %0d cell %0d nbr %0d",
                        set,
                        index,
                        last_commit,
                        last_commit_wide,
-                       last_commit_cell
+                       last_commit_cell,
+                       last_commit_nbr
                        ));
         end
       end
@@ -1233,10 +1406,10 @@ module tb_regs;
     commits_before = table_commits;
     total_waits = 0;
     for (int i = 0; i < 48; i++) begin
-      bit wide = (i < 24) ? 1'b1 : (i % 2 == 0);
-      int index = wide ? i % NUM_WIDE_TABLES : (5 * i) % NUM_TABLES;
-      expected_commits.push_back(256 * int'(wide) + index);
-      apb(1'b1, 16'h03C, 32'(256 * int'(wide) + index), data, error, waits);
+      int set = (i < 24) ? 1 : (i % 4 == 1) ? NbrSet : (i % 4 == 3) ? NbrSet + 1 : 0;
+      int index = (5 * i) % set_tables(set);
+      expected_commits.push_back(commit_code(set, index));
+      apb(1'b1, 16'h03C, commit_value(set, index), data, error, waits);
       if (error) harness.fail($sformatf("LLR_COMMIT %0d got PSLVERR", i));
       total_waits += waits;
     end
@@ -1550,12 +1723,14 @@ module tb_regs;
     test_reset_values();
     test_access_types();
     test_cfg_outputs();
+    test_nbr_settings();
     test_retry_clamp();
     test_unmapped();
     test_retry_table();
     test_retry_unmapped();
     test_table_window();
     test_table_sets();
+    test_nbr_windows();
     test_commit_sets();
     test_cell_type();
     test_ring_window();
@@ -1577,6 +1752,7 @@ module tb_regs;
     last_bus_time = $time;
     test_table_after_reset();
     expect_read(16'h008, 32'h6, "CTRL after second reset");
+    expect_read(BLOCK_ROWS_ADDR, 32'h8, "BLOCK_ROWS after second reset");
     expect_read(16'h100, 32'h0, "counter after second reset");
     retry_model_reset();
     check_retry_reads("after second reset");
