@@ -22,8 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*if/ndb_retry_if.sv" -match "*'keys'[9:0]*"
 
 // The neighbor read's fields on the unit interfaces are driven to 0 and not
 // yet read, because the units do not yet carry the neighbor read
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'open_nbr'*"
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'open_pbuf'[23:16]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'req_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'req_word'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'commit_nbr'*"

@@ -36,6 +36,10 @@ module ndb_ingress
   localparam int unsigned BeatCountW = $clog2(AXIS_DATA_W + 1);
   localparam logic [ONES_W-1:0] PlaneBits = ONES_W'(CW_BITS);
   localparam int unsigned BeatBytesW = $clog2(AXIS_DATA_W / 8 + 1);
+  localparam logic [LEVEL_W-1:0] HardPlane = '0;
+  localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
+
+  typedef logic [MAX_PLANES-1:0] plane_mask_t;
 
   // Hold statuses in 3 bits, because the ingress raises none above
   // XFER_DUP_PLANE and a fourth bit would be a constant flop
@@ -77,10 +81,11 @@ module ndb_ingress
   // Context table
   logic                            ctx_open_q     [NUM_READ_CTX];
   gen_t                            ctx_gen_q      [NUM_READ_CTX];
-  sense_count_e                    ctx_sense_q    [NUM_READ_CTX];
-  pbuf_id_t     [  MAX_LEVELS-1:0] ctx_pbuf_q     [NUM_READ_CTX];
-  logic         [  MAX_LEVELS-1:0] ctx_seen_q     [NUM_READ_CTX];
+  plane_mask_t                     ctx_planes_q   [NUM_READ_CTX];
+  pbuf_id_t     [  MAX_PLANES-1:0] ctx_pbuf_q     [NUM_READ_CTX];
+  plane_mask_t                     ctx_seen_q     [NUM_READ_CTX];
   logic                            ctx_failed_q   [NUM_READ_CTX];
+  plane_mask_t                     open_planes;
 
   // Transfer state
   mode_e                           mode_q;
@@ -143,6 +148,8 @@ module ndb_ingress
   // Event stage
   logic                            evt_live;
   logic                            evt_is_error;
+  logic                            evt_counted;
+  logic                            evt_below;
   logic                            evt_report;
   xfer_status_e                    evt_status;
   logic         [      ONES_W-1:0] evt_zeros;
@@ -162,6 +169,14 @@ module ndb_ingress
     if (ctx.close_valid && (ctx.close_ctx == id)) live = 1'b0;
     return live;
   endfunction
+
+  // Keep the planes a round has as a mask, so the first beat needs no compare
+  always_comb begin
+    open_planes = '0;
+    for (int l = 0; l < MAX_LEVELS; l++) open_planes[l] = SENSE_W'(l) < ctx.open_sense;
+    open_planes[PLANE_NEIGHBOR] = ctx.open_nbr;
+    open_planes[PLANE_PARITY]   = ctx.open_nbr;
+  end
 
   // Register the stream inputs
   always_ff @(posedge clk) begin
@@ -196,9 +211,11 @@ module ndb_ingress
       if (in_tag_q.ctx == ctx_id_t'(c)) begin
         first_known = ctx_open_q[c];
         first_stale = (ctx_gen_q[c] != in_tag_q.gen);
-        level_bad   = (SENSE_W'(in_level_q) >= ctx_sense_q[c]);
-        for (int l = 0; l < MAX_LEVELS; l++) begin
+        // Planes 6 and 7 match no bit and stay level errors
+        level_bad   = 1'b1;
+        for (int l = 0; l < MAX_PLANES; l++) begin
           if (in_level_q == LEVEL_W'(l)) begin
+            level_bad  = !ctx_planes_q[c][l];
             plane_dup  = ctx_seen_q[c][l];
             first_pbuf = ctx_pbuf_q[c][l];
           end
@@ -329,14 +346,14 @@ module ndb_ingress
       for (int c = 0; c < NUM_READ_CTX; c++) begin
         ctx_open_q[c]   <= 1'b0;
         ctx_gen_q[c]    <= '0;
-        ctx_sense_q[c]  <= SENSE_NONE;
+        ctx_planes_q[c] <= '0;
         ctx_pbuf_q[c]   <= '0;
         ctx_seen_q[c]   <= '0;
         ctx_failed_q[c] <= 1'b0;
       end
     end else begin
       for (int c = 0; c < NUM_READ_CTX; c++) begin
-        for (int l = 0; l < MAX_LEVELS; l++) begin
+        for (int l = 0; l < MAX_PLANES; l++) begin
           if (accept_first && (in_tag_q.ctx == ctx_id_t'(c)) && (in_level_q == LEVEL_W'(l))) begin
             ctx_seen_q[c][l] <= 1'b1;
           end
@@ -350,8 +367,8 @@ module ndb_ingress
         if (ctx.open_valid && (ctx.open_ctx == ctx_id_t'(c))) begin
           ctx_open_q[c]   <= 1'b1;
           ctx_gen_q[c]    <= ctx.open_gen;
-          ctx_sense_q[c]  <= ctx.open_sense;
-          ctx_pbuf_q[c]   <= ctx.open_pbuf[MAX_LEVELS-1:0];
+          ctx_planes_q[c] <= open_planes;
+          ctx_pbuf_q[c]   <= ctx.open_pbuf;
           ctx_seen_q[c]   <= '0;
           ctx_failed_q[c] <= 1'b0;
         end
@@ -476,6 +493,10 @@ module ndb_ingress
   assign evt_is_error = (evt_status != XFER_OK);
   assign evt_zeros = PlaneBits - ones_acc_q;
 
+  // Count zeros of the hard and neighbor planes only
+  assign evt_counted = (rec3_q.level == HardPlane) || (rec3_q.level == NeighborPlane);
+  assign evt_below = !evt_is_error && (evt_zeros <= cfg.erased_threshold);
+
   always_comb begin
     evt_report = 1'b0;
     for (int c = 0; c < NUM_READ_CTX; c++) begin
@@ -496,8 +517,7 @@ module ndb_ingress
       evt_valid_q <= evt_report;
       stale_q <= stale_beat;
       xfer_error_q <= evt_report && evt_is_error;
-      erased_q      <= evt_report && !evt_is_error && (rec3_q.level == '0)
-                     && (evt_zeros <= cfg.erased_threshold);
+      erased_q <= evt_report && evt_below && (rec3_q.level == HardPlane);
     end
   end
 
@@ -507,8 +527,8 @@ module ndb_ingress
     ctx.evt_level  <= rec3_q.level;
     evt_status_q   <= status_code_t'(evt_status);
     ctx.evt_ones   <= evt_is_error ? '0 : ones_acc_q;
-    ctx.evt_zeros  <= (evt_is_error || (rec3_q.level != '0)) ? '0 : evt_zeros;
-    ctx.evt_erased <= !evt_is_error && (rec3_q.level == '0) && (evt_zeros <= cfg.erased_threshold);
+    ctx.evt_zeros  <= (evt_is_error || !evt_counted) ? '0 : evt_zeros;
+    ctx.evt_erased <= evt_below && evt_counted;
   end
 
   assign ctx.evt_valid  = evt_valid_q && rst_n;

@@ -16,7 +16,8 @@ module ndb_ingress_checker
     input ctx_id_t                       open_ctx,
     input gen_t                          open_gen,
     input sense_count_e                  open_sense,
-    input pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf,
+    input logic                          open_nbr,
+    input pbuf_id_t     [MAX_PLANES-1:0] open_pbuf,
     input logic                          close_valid,
     input ctx_id_t                       close_ctx,
     input logic                          evt_valid,
@@ -25,15 +26,17 @@ module ndb_ingress_checker
     input logic         [   LEVEL_W-1:0] evt_level,
     input xfer_status_e                  evt_status,
     input logic         [    ONES_W-1:0] evt_ones,
+    input logic         [    ONES_W-1:0] evt_zeros,
     input logic                          evt_erased,
+    input logic                          erased_page,
 
     input logic                      map_req_valid,
-    input logic     [MAX_LEVELS-1:0] map_req_level_en,
-    input pbuf_id_t [MAX_LEVELS-1:0] map_req_pbuf,
+    input logic     [MAX_PLANES-1:0] map_req_level_en,
+    input pbuf_id_t [MAX_PLANES-1:0] map_req_pbuf,
     input logic                      map_rsp_valid,
     input logic                      est_req_valid,
-    input logic     [MAX_LEVELS-1:0] est_req_level_en,
-    input pbuf_id_t [MAX_LEVELS-1:0] est_req_pbuf,
+    input logic     [MAX_PLANES-1:0] est_req_level_en,
+    input pbuf_id_t [MAX_PLANES-1:0] est_req_pbuf,
     input logic                      est_rsp_valid,
 
     input logic       wr_valid,
@@ -44,6 +47,9 @@ module ndb_ingress_checker
     input logic       end_valid,
     input pbuf_id_t   end_pbuf
 );
+
+  localparam logic [LEVEL_W-1:0] HardPlane = '0;
+  localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
 
   // Mark buffers from the first accepted beat to the end of the transfer
   logic [NUM_PLANE_BUFS-1:0] pbuf_writing_q;
@@ -65,17 +71,25 @@ module ndb_ingress_checker
   logic         [MAX_PLANES-1:0] ok_sent     [2**CTX_ID_W];
   gen_t                          open_gen_q  [2**CTX_ID_W];
   sense_count_e                  open_sense_q[2**CTX_ID_W];
+  logic                          open_nbr_q  [2**CTX_ID_W];
 
-  function automatic logic touches(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
-                                   input pbuf_id_t [MAX_LEVELS-1:0] pbufs, input pbuf_id_t pbuf);
+  // Say whether the round opened last on a context has a plane
+  function automatic logic has_plane(input sense_count_e sense, input logic nbr,
+                                     input logic [LEVEL_W-1:0] level);
+    if (int'(level) < MAX_LEVELS) return SENSE_W'(level) < sense;
+    return nbr && ((int'(level) == PLANE_NEIGHBOR) || (int'(level) == PLANE_PARITY));
+  endfunction
+
+  function automatic logic touches(input logic valid, input logic [MAX_PLANES-1:0] level_en,
+                                   input pbuf_id_t [MAX_PLANES-1:0] pbufs, input pbuf_id_t pbuf);
     logic hit;
     hit = 1'b0;
-    for (int l = 0; l < MAX_LEVELS; l++) hit = hit | (valid && level_en[l] && (pbufs[l] == pbuf));
+    for (int l = 0; l < MAX_PLANES; l++) hit = hit | (valid && level_en[l] && (pbufs[l] == pbuf));
     return hit;
   endfunction
 
-  function automatic logic reads_busy(input logic valid, input logic [MAX_LEVELS-1:0] level_en,
-                                      input pbuf_id_t [MAX_LEVELS-1:0] pbufs,
+  function automatic logic reads_busy(input logic valid, input logic [MAX_PLANES-1:0] level_en,
+                                      input pbuf_id_t [MAX_PLANES-1:0] pbufs,
                                       input logic [NUM_PLANE_BUFS-1:0] busy);
     logic hit;
     hit = 1'b0;
@@ -85,13 +99,13 @@ module ndb_ingress_checker
     return hit;
   endfunction
 
-  function automatic logic two_readers(input logic map_valid, input logic [MAX_LEVELS-1:0] map_en,
-                                       input pbuf_id_t [MAX_LEVELS-1:0] map_pbufs,
-                                       input logic est_valid, input logic [MAX_LEVELS-1:0] est_en,
-                                       input pbuf_id_t [MAX_LEVELS-1:0] est_pbufs);
+  function automatic logic two_readers(input logic map_valid, input logic [MAX_PLANES-1:0] map_en,
+                                       input pbuf_id_t [MAX_PLANES-1:0] map_pbufs,
+                                       input logic est_valid, input logic [MAX_PLANES-1:0] est_en,
+                                       input pbuf_id_t [MAX_PLANES-1:0] est_pbufs);
     logic hit;
     hit = 1'b0;
-    for (int l = 0; l < MAX_LEVELS; l++) begin
+    for (int l = 0; l < MAX_PLANES; l++) begin
       hit = hit | (map_valid && map_en[l] && touches(est_valid, est_en, est_pbufs, map_pbufs[l]));
     end
     return hit;
@@ -151,9 +165,9 @@ module ndb_ingress_checker
       open_valid |-> (int'(open_ctx) < NUM_READ_CTX) && (open_sense != SENSE_NONE))
   else $error("ndb_ingress: open of an unknown context");
 
-  for (genvar l = 0; l < MAX_LEVELS; l++) begin : g_open_level
+  for (genvar l = 0; l < MAX_PLANES; l++) begin : g_open_level
     assert property (@(posedge clk) disable iff (!rst_n)
-        open_valid && (l < int'(open_sense)) |-> int'(open_pbuf[l]) < NUM_PLANE_BUFS)
+        open_valid && has_plane(open_sense, open_nbr, LEVEL_W'(l)) |-> int'(open_pbuf[l]) < NUM_PLANE_BUFS)
     else $error("ndb_ingress: open names an unknown plane buffer");
   end
 
@@ -163,8 +177,21 @@ module ndb_ingress_checker
   else $error("ndb_ingress: plane event with status %0d", evt_status);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && evt_erased |-> (evt_status == XFER_OK) && (evt_level == '0))
-  else $error("ndb_ingress: erased flag on a failed or soft plane");
+      evt_valid && evt_erased |-> (evt_status == XFER_OK) && (evt_level inside {HardPlane, NeighborPlane}))
+  else $error("ndb_ingress: erased flag on a failed, soft or parity plane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_zeros != '0) |-> (evt_status == XFER_OK) && (evt_level inside {HardPlane, NeighborPlane}))
+  else $error("ndb_ingress: zeros counted on a failed, soft or parity plane");
+
+  // Mark a page erased by its hard plane alone
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erased_page |-> evt_valid && evt_erased && (evt_level == HardPlane))
+  else $error("ndb_ingress: erased page counted without an erased hard plane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt_erased && (evt_level == HardPlane) |-> erased_page)
+  else $error("ndb_ingress: erased hard plane not counted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status == XFER_OK) |-> (int'(evt_ones) <= CW_BITS))
@@ -195,44 +222,54 @@ module ndb_ingress_checker
       for (int c = 0; c < 2 ** CTX_ID_W; c++) begin
         open_gen_q[c]   <= '0;
         open_sense_q[c] <= SENSE_NONE;
+        open_nbr_q[c]   <= 1'b0;
       end
     end else if (open_valid) begin
       open_gen_q[open_ctx]   <= open_gen;
       open_sense_q[open_ctx] <= open_sense;
+      open_nbr_q[open_ctx]   <= open_nbr;
     end
   end
 
-  // Store only levels below the round's sense count, and fail the others
+  // Store only the planes the round has, and fail the others
   // An event of the previous generation can leave in the cycle after a reopen, so only events of
   // the current generation are compared.
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_OK)
-      |-> SENSE_W'(evt_level) < open_sense_q[evt_ctx])
+      |-> has_plane(open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level))
   else
     $error(
-        "ndb_ingress: level %0d stored for context %0d of sense count %0d",
+        "ndb_ingress: plane %0d stored for context %0d of sense count %0d, neighbor %0d",
         evt_level,
         evt_ctx,
-        open_sense_q[evt_ctx]
+        open_sense_q[evt_ctx],
+        open_nbr_q[evt_ctx]
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_LEVEL_ERR)
-      |-> SENSE_W'(evt_level) >= open_sense_q[evt_ctx])
+      |-> !has_plane(open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level))
   else
     $error(
-        "ndb_ingress: level error for level %0d of context %0d of sense count %0d",
+        "ndb_ingress: level error for plane %0d of context %0d of sense count %0d, neighbor %0d",
         evt_level,
         evt_ctx,
-        open_sense_q[evt_ctx]
+        open_sense_q[evt_ctx],
+        open_nbr_q[evt_ctx]
     );
+
+  // Report a neighbor plane only for a neighbor round
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_OK)
+      && (evt_level == NeighborPlane) |-> open_nbr_q[evt_ctx])
+  else $error("ndb_ingress: neighbor plane event for context %0d of a plain round", evt_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status != XFER_OK) |-> !error_sent[evt_ctx])
   else $error("ndb_ingress: second error event for context %0d", evt_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && (evt_status == XFER_OK) |-> !ok_sent[evt_ctx][evt_level])
+      evt_valid && (evt_status == XFER_OK) |-> (int'(evt_level) < MAX_PLANES) && !ok_sent[evt_ctx][evt_level])
   else $error("ndb_ingress: second OK event for context %0d level %0d", evt_ctx, evt_level);
 
   // Send no event for a context closed before it
