@@ -13,6 +13,8 @@ module tb_ingress;
 
   typedef logic [AXIS_DATA_W-1:0] beat_t;
   typedef beat_t plane_t[DataBeats];
+  typedef pbuf_id_t [MAX_PLANES-1:0] round_pbufs_t;
+  typedef int unsigned plane_list_t[$];
 
   // One expected or observed plane event
   typedef struct packed {
@@ -66,8 +68,9 @@ module tb_ingress;
   logic m_open[16];
   gen_t m_gen[16];
   sense_count_e m_sense[16];
-  pbuf_id_t [MAX_LEVELS-1:0] m_pbuf[16];
-  logic [MAX_LEVELS-1:0] m_seen[16];
+  logic m_nbr[16];
+  round_pbufs_t m_pbuf[16];
+  logic [MAX_PLANES-1:0] m_seen[16];
   logic m_failed[16];
   plane_evt_t expected[$];
   plane_evt_t observed[$];
@@ -79,6 +82,10 @@ module tb_ingress;
   int unsigned seen_erased;
   int unsigned seen_top_ok;
   int unsigned seen_top_level_err;
+  int unsigned seen_nbr_ok;
+  int unsigned seen_nbr_erased;
+  int unsigned seen_nbr_errors;
+  int unsigned nbr_words_checked;
 
   // Buffer contents the model trusts
   logic buf_known[NumBufs];
@@ -163,6 +170,11 @@ module tb_ingress;
           if (ctx_if.evt_status == XFER_OK) seen_top_ok++;
           if (ctx_if.evt_status == XFER_LEVEL_ERR) seen_top_level_err++;
         end
+        if (ctx_if.evt_level >= LEVEL_W'(PLANE_NEIGHBOR)) begin
+          if (ctx_if.evt_status == XFER_OK) seen_nbr_ok++;
+          else seen_nbr_errors++;
+          if (ctx_if.evt_erased) seen_nbr_erased++;
+        end
         observed.push_back('{ctx_if.evt_ctx, ctx_if.evt_gen, ctx_if.evt_level, ctx_if.evt_status,
                            ctx_if.evt_ones, ctx_if.evt_zeros, ctx_if.evt_erased});
       end
@@ -174,13 +186,14 @@ module tb_ingress;
   end
 
   // Drive the context port
-  task automatic open_ctx(input int unsigned c, input gen_t gen, input sense_count_e sense,
-                          input pbuf_id_t [MAX_LEVELS-1:0] pbufs);
+  task automatic open_round(input int unsigned c, input gen_t gen, input sense_count_e sense,
+                            input logic nbr, input round_pbufs_t pbufs);
     step();
     ctx_if.open_valid = 1'b1;
     ctx_if.open_ctx   = ctx_id_t'(c);
     ctx_if.open_gen   = gen;
     ctx_if.open_sense = sense;
+    ctx_if.open_nbr   = nbr;
     ctx_if.open_pbuf  = pbufs;
     ctx_if.open_job   = job_id_t'($urandom());
     step();
@@ -188,10 +201,29 @@ module tb_ingress;
     m_open[c]   = 1'b1;
     m_gen[c]    = gen;
     m_sense[c]  = sense;
+    m_nbr[c]    = nbr;
     m_pbuf[c]   = pbufs;
     m_seen[c]   = '0;
     m_failed[c] = 1'b0;
   endtask
+
+  task automatic open_ctx(input int unsigned c, input gen_t gen, input sense_count_e sense,
+                          input pbuf_id_t [MAX_LEVELS-1:0] pbufs);
+    open_round(c, gen, sense, 1'b0, round_pbufs_t'(pbufs));
+  endtask
+
+  // Close a context if open and open it again with the next generation
+  task automatic reopen(input int unsigned c, input sense_count_e sense, input logic nbr,
+                        input round_pbufs_t pbufs);
+    if (m_open[c]) close_ctx(c);
+    open_round(c, m_gen[c] + 1'b1, sense, nbr, pbufs);
+  endtask
+
+  // Say whether a round has a plane, from the plane table of the sense port
+  function automatic logic has_plane(input int unsigned c, input int unsigned level);
+    if (level < MAX_LEVELS) return level < int'(m_sense[c]);
+    return m_nbr[c] && ((level == PLANE_NEIGHBOR) || (level == PLANE_PARITY));
+  endfunction
 
   // Advance one cycle and drive just after the edge
   task automatic step();
@@ -261,7 +293,7 @@ module tb_ingress;
     accepted = 1'b0;
     if (!known || (m_gen[c] != gen)) begin
       sent = 0;
-    end else if (level >= int'(m_sense[c])) begin
+    end else if (!has_plane(c, level)) begin
       report_error(c, gen, level, XFER_LEVEL_ERR);
     end else if (m_seen[c][level]) begin
       report_error(c, gen, level, XFER_DUP_PLANE);
@@ -312,13 +344,16 @@ module tb_ingress;
     end else begin
       int unsigned ones;
       int unsigned zeros;
+      logic counted;
       logic erased;
-      ones   = plane_ones(plane);
-      zeros  = CW_BITS - ones;
-      erased = (level == 0) && (zeros <= ErasedThreshold);
+      // Zeros of the hard and neighbor planes only, erased pages from the hard plane only
+      ones    = plane_ones(plane);
+      zeros   = CW_BITS - ones;
+      counted = (level == 0) || (level == PLANE_NEIGHBOR);
+      erased  = counted && (zeros <= ErasedThreshold);
       expected.push_back('{tag.ctx, gen, LEVEL_W'(level), XFER_OK, ONES_W'(ones),
-                         (level == 0) ? ONES_W'(zeros) : '0, erased});
-      if (erased) exp_erased++;
+                         counted ? ONES_W'(zeros) : '0, erased});
+      if (erased && (level == 0)) exp_erased++;
       buf_known[m_pbuf[c][level]] = 1'b1;
       buf_data[m_pbuf[c][level]]  = plane;
     end
@@ -353,61 +388,230 @@ module tb_ingress;
     send_plane(c, m_gen[c], level, plane, 1'b0, -1, 0, -1);
   endtask
 
+  // Read one word through the mapper port (0) or the estimator port (1)
+  task automatic read_word(input int unsigned port, input logic [MAX_PLANES-1:0] enables,
+                           input round_pbufs_t pbufs, input int unsigned w,
+                           output logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data,
+                           output crc_t [MAX_PLANES-1:0] crcs);
+    if (port == 0) begin
+      map_rd.req_valid    = 1'b1;
+      map_rd.req_level_en = enables;
+      map_rd.req_pbuf     = pbufs;
+      map_rd.req_addr     = word_addr_t'(w);
+      step();
+      map_rd.req_valid = 1'b0;
+      step();
+      @(negedge clk);
+      if (!map_rd.rsp_valid) harness.fail("mapper response missing");
+      data = map_rd.rsp_data;
+      crcs = map_rd.rsp_crc;
+    end else begin
+      est_rd.req_valid    = 1'b1;
+      est_rd.req_level_en = enables;
+      est_rd.req_pbuf     = pbufs;
+      est_rd.req_addr     = word_addr_t'(w);
+      step();
+      est_rd.req_valid = 1'b0;
+      step();
+      @(negedge clk);
+      if (!est_rd.rsp_valid) harness.fail("estimator response missing");
+      data = est_rd.rsp_data;
+      crcs = est_rd.rsp_crc;
+    end
+  endtask
+
+  // Compare the enabled slots of a word with the planes the model holds
+  function automatic int unsigned check_word(input int unsigned port,
+                                             input logic [MAX_PLANES-1:0] enables,
+                                             input round_pbufs_t pbufs, input int unsigned w,
+                                             input logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data,
+                                             input crc_t [MAX_PLANES-1:0] crcs);
+    int unsigned checked;
+    checked = 0;
+    for (int l = 0; l < MAX_PLANES; l++) begin
+      if (enables[l]) begin
+        logic [PLANE_WORD_W-1:0] want;
+        want = {buf_data[pbufs[l]][2*w+1], buf_data[pbufs[l]][2*w]};
+        if (data[l] !== want)
+          harness.fail($sformatf("port %0d slot %0d buffer %0d word %0d data differs got %h want %h",
+                                 port, l, pbufs[l], w, data[l], want));
+        if (crcs[l] !== word_crc(want))
+          harness.fail($sformatf("port %0d slot %0d buffer %0d word %0d CRC differs", port, l,
+                                 pbufs[l], w));
+        checked++;
+      end
+    end
+    return checked;
+  endfunction
+
   // Read words back through both ports and check data and CRC
   task automatic read_back(input int unsigned pass);
     int unsigned checked;
     checked = 0;
     for (int w = 0; w < PLANE_WORDS; w++) begin
       for (int port = 0; port < 2; port++) begin
-        logic [MAX_LEVELS-1:0] enables;
-        pbuf_id_t [MAX_LEVELS-1:0] pbufs;
-        logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] data;
-        crc_t [MAX_LEVELS-1:0] crcs;
-        for (int l = 0; l < MAX_LEVELS; l++) begin
+        logic [MAX_PLANES-1:0] enables;
+        round_pbufs_t pbufs;
+        logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data;
+        crc_t [MAX_PLANES-1:0] crcs;
+        for (int l = 0; l < MAX_PLANES; l++) begin
           pbufs[l]   = pbuf_id_t'($urandom_range(NumBufs - 1));
           enables[l] = buf_known[pbufs[l]] && ($urandom_range(3) != 0);
         end
-        if (port == 0) begin
-          map_rd.req_valid    = 1'b1;
-          map_rd.req_level_en = enables;
-          map_rd.req_pbuf     = pbufs;
-          map_rd.req_addr     = word_addr_t'(w);
-          step();
-          map_rd.req_valid = 1'b0;
-          step();
-          @(negedge clk);
-          if (!map_rd.rsp_valid) harness.fail("mapper response missing");
-          data = map_rd.rsp_data;
-          crcs = map_rd.rsp_crc;
-        end else begin
-          est_rd.req_valid    = 1'b1;
-          est_rd.req_level_en = enables;
-          est_rd.req_pbuf     = pbufs;
-          est_rd.req_addr     = word_addr_t'(w);
-          step();
-          est_rd.req_valid = 1'b0;
-          step();
-          @(negedge clk);
-          if (!est_rd.rsp_valid) harness.fail("estimator response missing");
-          data = est_rd.rsp_data;
-          crcs = est_rd.rsp_crc;
-        end
-        for (int l = 0; l < MAX_LEVELS; l++) begin
-          if (enables[l]) begin
-            logic [PLANE_WORD_W-1:0] want;
-            want = {buf_data[pbufs[l]][2*w+1], buf_data[pbufs[l]][2*w]};
-            if (data[l] !== want)
-              harness.fail(
-                  $sformatf(
-                  "buffer %0d word %0d data differs got %h want %h", pbufs[l], w, data[l], want));
-            if (crcs[l] !== word_crc(want))
-              harness.fail($sformatf("buffer %0d word %0d CRC differs", pbufs[l], w));
-            checked++;
-          end
-        end
+        read_word(port, enables, pbufs, w, data, crcs);
+        checked += check_word(port, enables, pbufs, w, data, crcs);
       end
     end
     $display("[%0d] read-back %0d: %0d words checked", cycle, pass, checked);
+  endtask
+
+  // Read every word of a round through both ports, each plane in its own slot as the mapper and
+  // the estimator ask for it, and fail unless every plane of the round was stored and read
+  task automatic read_round(input int unsigned c);
+    logic [MAX_PLANES-1:0] enables;
+    int unsigned checked;
+    checked = 0;
+    for (int l = 0; l < MAX_PLANES; l++) begin
+      enables[l] = has_plane(c, l) && buf_known[m_pbuf[c][l]];
+      if (has_plane(c, l) && !enables[l])
+        harness.fail($sformatf("context %0d plane %0d not stored before its read-back", c, l));
+    end
+    for (int w = 0; w < PLANE_WORDS; w++) begin
+      for (int port = 0; port < 2; port++) begin
+        logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data;
+        crc_t [MAX_PLANES-1:0] crcs;
+        read_word(port, enables, m_pbuf[c], w, data, crcs);
+        checked += check_word(port, enables, m_pbuf[c], w, data, crcs);
+        nbr_words_checked += enables[PLANE_NEIGHBOR] + enables[PLANE_PARITY];
+      end
+    end
+    $display("[%0d] read-back of context %0d, planes %b: %0d words checked", cycle, c, enables,
+             checked);
+  endtask
+
+  // Planes of a round in sending order: the page's levels upward and then the neighbor and
+  // parity planes, or the parity and neighbor planes first and the levels downward
+  function automatic plane_list_t round_order(input int unsigned c, input logic nbr_first);
+    plane_list_t order;
+    for (int l = 0; l < int'(m_sense[c]); l++) order.push_back(l);
+    if (m_nbr[c]) begin
+      order.push_back(PLANE_NEIGHBOR);
+      order.push_back(PLANE_PARITY);
+    end
+    if (nbr_first) order.reverse();
+    return order;
+  endfunction
+
+  // Send a round's planes in order. The plane at special_level has the given zeros, and a bad
+  // CRC or an early TLAST when asked.
+  task automatic send_round(input int unsigned c, input logic nbr_first,
+                            input int unsigned special_level, input int special_zeros,
+                            input logic special_crc = 1'b0, input int special_last = -1);
+    plane_list_t order;
+    plane_t plane;
+    order = round_order(c, nbr_first);
+    foreach (order[i]) begin
+      logic special;
+      special = (order[i] == special_level);
+      make_plane(plane, special ? special_zeros : -1);
+      send_plane(c, m_gen[c], order[i], plane, special && special_crc, special ? special_last : -1,
+                 0, -1);
+    end
+  endtask
+
+  // Send one faulty plane ahead of or behind a round's own planes
+  task automatic send_faulty(input int unsigned c, input logic nbr_first, input int unsigned level,
+                             input logic bad_crc, input int early_last);
+    plane_t plane;
+    make_plane(plane, -1);
+    if (nbr_first) send_plane(c, m_gen[c], level, plane, bad_crc, early_last, 0, -1);
+    send_round(c, nbr_first, MAX_PLANES, -1);
+    if (!nbr_first) send_plane(c, m_gen[c], level, plane, bad_crc, early_last, 0, -1);
+  endtask
+
+  // Distinct buffers for the six planes of a round
+  function automatic round_pbufs_t spread_pbufs(input int unsigned first);
+    round_pbufs_t pbufs;
+    for (int l = 0; l < MAX_PLANES; l++) pbufs[l] = pbuf_id_t'((MAX_PLANES * first + l) % NumBufs);
+    return pbufs;
+  endfunction
+
+  // Neighbor rounds, their errors and their erased rows, in one plane order
+  task automatic neighbor_cases(input logic nbr_first);
+    plane_list_t order1;
+    plane_list_t order2;
+    plane_t plane;
+    if (nbr_first) $display("[%0d] neighbor rounds, parity and neighbor planes first", cycle);
+    else $display("[%0d] neighbor rounds, page planes first", cycle);
+
+    // Three-level and four-level neighbor rounds, interleaved, read back through both ports
+    reopen(0, SENSE_SOFT3, 1'b1, spread_pbufs(0));
+    reopen(1, SENSE_SOFT4, 1'b1, spread_pbufs(1));
+    order1 = round_order(0, nbr_first);
+    order2 = round_order(1, nbr_first);
+    $display("[%0d] plane order %p and %p", cycle, order1, order2);
+    for (int i = 0; i < order2.size(); i++) begin
+      if (i < order1.size()) send_random(0, order1[i]);
+      send_random(1, order2[i]);
+    end
+    settle();
+    read_round(0);
+    read_round(1);
+
+    // Neighbor rows at 0, threshold and threshold + 1 zeros beside an intact hard plane, then an
+    // erased hard plane beside an intact neighbor plane
+    $display("[%0d] erased neighbor rows", cycle);
+    reopen(2, SENSE_SOFT3, 1'b1, spread_pbufs(2));
+    send_round(2, nbr_first, PLANE_NEIGHBOR, 0);
+    reopen(2, SENSE_SOFT4, 1'b1, spread_pbufs(2));
+    send_round(2, nbr_first, PLANE_NEIGHBOR, ErasedThreshold);
+    reopen(2, SENSE_SOFT3, 1'b1, spread_pbufs(2));
+    send_round(2, nbr_first, PLANE_NEIGHBOR, ErasedThreshold + 1);
+    reopen(3, SENSE_SOFT4, 1'b1, spread_pbufs(3));
+    send_round(3, nbr_first, 0, 0);
+
+    // Planes the round does not have
+    $display("[%0d] planes outside the round", cycle);
+    reopen(4, SENSE_SOFT4, 1'b0, spread_pbufs(4));
+    send_faulty(4, nbr_first, PLANE_NEIGHBOR, 1'b0, -1);
+    reopen(5, SENSE_SOFT3, 1'b0, spread_pbufs(5));
+    send_faulty(5, nbr_first, PLANE_PARITY, 1'b0, -1);
+    reopen(6, SENSE_SOFT3, 1'b1, spread_pbufs(6));
+    send_faulty(6, nbr_first, MAX_PLANES, 1'b0, -1);
+    reopen(7, SENSE_SOFT4, 1'b1, spread_pbufs(7));
+    send_faulty(7, nbr_first, MAX_PLANES + 1, 1'b0, -1);
+    reopen(8, SENSE_SOFT3, 1'b1, spread_pbufs(8));
+    send_faulty(8, nbr_first, MAX_LEVELS - 1, 1'b0, -1);
+
+    // Neighbor and parity planes twice
+    $display("[%0d] duplicate neighbor and parity planes", cycle);
+    reopen(9, SENSE_SOFT4, 1'b1, spread_pbufs(9));
+    send_faulty(9, nbr_first, PLANE_NEIGHBOR, 1'b0, -1);
+    reopen(10, SENSE_SOFT3, 1'b1, spread_pbufs(10));
+    send_faulty(10, nbr_first, PLANE_PARITY, 1'b0, -1);
+
+    // Neighbor and parity planes that fail their CRC or end early, the round's other planes
+    // still stored
+    $display("[%0d] neighbor and parity transfer errors", cycle);
+    reopen(11, SENSE_SOFT3, 1'b1, spread_pbufs(11));
+    send_round(11, nbr_first, PLANE_NEIGHBOR, 0, 1'b1);
+    reopen(9, SENSE_SOFT4, 1'b1, spread_pbufs(9));
+    send_round(9, nbr_first, PLANE_PARITY, -1, 1'b1);
+    reopen(10, SENSE_SOFT4, 1'b1, spread_pbufs(10));
+    send_round(10, nbr_first, PLANE_NEIGHBOR, ErasedThreshold, 1'b0,
+               $urandom_range(DataBeats - 1));
+
+    // Late neighbor planes of a round whose context now holds a plain round
+    $display("[%0d] stale neighbor planes", cycle);
+    reopen(0, SENSE_SOFT3, 1'b1, spread_pbufs(0));
+    send_random(0, nbr_first ? PLANE_PARITY : 0);
+    close_ctx(0);
+    open_ctx(0, m_gen[0] + 1'b1, SENSE_SOFT3, spread_pbufs(0));
+    make_plane(plane, -1);
+    send_plane(0, m_gen[0] - 1'b1, PLANE_NEIGHBOR, plane, 1'b0, -1, 0, -1);
+    send_random(0, PLANE_PARITY);
+    send_round(0, nbr_first, MAX_PLANES, -1);
+    settle();
   endtask
 
   // Flip one stored bit and check that the word's CRC no longer matches
@@ -457,8 +661,13 @@ module tb_ingress;
     seen_erased = 0;
     seen_top_ok = 0;
     seen_top_level_err = 0;
+    seen_nbr_ok = 0;
+    seen_nbr_erased = 0;
+    seen_nbr_errors = 0;
+    nbr_words_checked = 0;
     for (int c = 0; c < 16; c++) begin
       m_open[c] = 1'b0;
+      m_nbr[c] = 1'b0;
       m_failed[c] = 1'b0;
       m_seen[c] = '0;
       m_gen[c] = '0;
@@ -477,6 +686,7 @@ module tb_ingress;
     ctx_if.open_ctx = '0;
     ctx_if.open_gen = '0;
     ctx_if.open_sense = SENSE_NONE;
+    ctx_if.open_nbr = 1'b0;
     ctx_if.open_pbuf = '0;
     ctx_if.open_job = '0;
     ctx_if.close_valid = 1'b0;
@@ -628,6 +838,7 @@ module tb_ingress;
     ctx_if.open_ctx    = ctx_id_t'(9);
     ctx_if.open_gen    = 4'd5;
     ctx_if.open_sense  = SENSE_HARD;
+    ctx_if.open_nbr    = 1'b0;
     ctx_if.open_pbuf   = {4'd0, 4'd0, 4'd0, 4'd6};
     ctx_if.close_valid = 1'b1;
     ctx_if.close_ctx   = ctx_id_t'(8);
@@ -638,11 +849,16 @@ module tb_ingress;
     m_open[9]   = 1'b1;
     m_gen[9]    = 4'd5;
     m_sense[9]  = SENSE_HARD;
+    m_nbr[9]    = 1'b0;
     m_pbuf[9]   = {4'd0, 4'd0, 4'd0, 4'd6};
     m_seen[9]   = '0;
     m_failed[9] = 1'b0;
     send_random(9, 0);
     send_random(8, 0);
+
+    // Neighbor rounds in both plane orders
+    neighbor_cases(1'b0);
+    neighbor_cases(1'b1);
 
     // Random traffic
     $display("[%0d] random traffic", cycle);
@@ -654,14 +870,18 @@ module tb_ingress;
       kind = $urandom_range(9);
       if (!m_open[c] || (kind == 0)) begin
         sense_count_e sense;
-        pbuf_id_t [MAX_LEVELS-1:0] pbufs;
-        if (m_open[c]) close_ctx(c);
+        round_pbufs_t pbufs;
+        logic nbr;
         sense = sense_count_e'($urandom_range(1, MAX_LEVELS));
-        for (int l = 0; l < MAX_LEVELS; l++) pbufs[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
-        open_ctx(c, m_gen[c] + 1'b1, sense, pbufs);
+        nbr = (sense >= SENSE_SOFT3) && ($urandom_range(1) == 1);
+        for (int l = 0; l < MAX_PLANES; l++) pbufs[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
+        reopen(c, sense, nbr, pbufs);
       end
-      make_plane(plane, -1);
-      send_plane(c, ($urandom_range(7) == 0) ? m_gen[c] - 1'b1 : m_gen[c], $urandom_range(3), plane,
+      // Levels 0 to 3 mostly, and every so often a plane of 4 to 7
+      make_plane(plane, ($urandom_range(9) == 0) ? int'($urandom_range(ErasedThreshold + 1)) : -1);
+      send_plane(c, ($urandom_range(7) == 0) ? m_gen[c] - 1'b1 : m_gen[c],
+                 ($urandom_range(3) == 0) ? $urandom_range(MAX_LEVELS, 2 ** LEVEL_W - 1) :
+                 $urandom_range(MAX_LEVELS - 1), plane,
                  $urandom_range(9) == 0, ($urandom_range(9) == 0) ? int'($urandom_range(
                  DataBeats - 1)) : -1, 0, -1);
     end
@@ -708,6 +928,10 @@ module tb_ingress;
              seen_top_level_err);
     if (seen_top_ok == 0 || seen_top_level_err == 0)
       harness.fail("a level-3 plane or a level-3 level error was never seen");
+    $display("[%0d] neighbor and parity: %0d planes stored, %0d erased rows, %0d errors, %0d slots read back",
+             cycle, seen_nbr_ok, seen_nbr_erased, seen_nbr_errors, nbr_words_checked);
+    if (seen_nbr_ok == 0 || seen_nbr_erased == 0 || seen_nbr_errors == 0 || nbr_words_checked == 0)
+      harness.fail("a neighbor or parity plane, an erased row, an error or a read-back was never seen");
     $display("[%0d] %0d events, %0d stale beats, %0d transfer errors, %0d erased", cycle,
              observed.size(), seen_stale, seen_xfer_errors, seen_erased);
     harness.finish("mismatches");
