@@ -166,8 +166,9 @@ module ndb_ingress_checker
   else $error("ndb_ingress: open of an unknown context");
 
   for (genvar l = 0; l < MAX_PLANES; l++) begin : g_open_level
-    assert property (@(posedge clk) disable iff (!rst_n)
-        open_valid && has_plane(open_sense, open_nbr, LEVEL_W'(l)) |-> int'(open_pbuf[l]) < NUM_PLANE_BUFS)
+    assert property (@(posedge clk) disable iff (!rst_n) open_valid && has_plane(
+        open_sense, open_nbr, LEVEL_W'(l)
+    ) |-> int'(open_pbuf[l]) < NUM_PLANE_BUFS)
     else $error("ndb_ingress: open names an unknown plane buffer");
   end
 
@@ -236,7 +237,9 @@ module ndb_ingress_checker
   // the current generation are compared.
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_OK)
-      |-> has_plane(open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level))
+      |-> has_plane(
+      open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level
+  ))
   else
     $error(
         "ndb_ingress: plane %0d stored for context %0d of sense count %0d, neighbor %0d",
@@ -248,7 +251,9 @@ module ndb_ingress_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_gen == open_gen_q[evt_ctx]) && (evt_status == XFER_LEVEL_ERR)
-      |-> !has_plane(open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level))
+      |-> !has_plane(
+      open_sense_q[evt_ctx], open_nbr_q[evt_ctx], evt_level
+  ))
   else
     $error(
         "ndb_ingress: level error for plane %0d of context %0d of sense count %0d, neighbor %0d",

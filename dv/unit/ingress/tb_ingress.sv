@@ -421,11 +421,10 @@ module tb_ingress;
   endtask
 
   // Compare the enabled slots of a word with the planes the model holds
-  function automatic int unsigned check_word(input int unsigned port,
-                                             input logic [MAX_PLANES-1:0] enables,
-                                             input round_pbufs_t pbufs, input int unsigned w,
-                                             input logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data,
-                                             input crc_t [MAX_PLANES-1:0] crcs);
+  function automatic int unsigned check_word(
+      input int unsigned port, input logic [MAX_PLANES-1:0] enables, input round_pbufs_t pbufs,
+      input int unsigned w, input logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] data,
+      input crc_t [MAX_PLANES-1:0] crcs);
     int unsigned checked;
     checked = 0;
     for (int l = 0; l < MAX_PLANES; l++) begin
@@ -433,11 +432,18 @@ module tb_ingress;
         logic [PLANE_WORD_W-1:0] want;
         want = {buf_data[pbufs[l]][2*w+1], buf_data[pbufs[l]][2*w]};
         if (data[l] !== want)
-          harness.fail($sformatf("port %0d slot %0d buffer %0d word %0d data differs got %h want %h",
-                                 port, l, pbufs[l], w, data[l], want));
+          harness.fail($sformatf(
+                       "port %0d slot %0d buffer %0d word %0d data differs got %h want %h",
+                       port,
+                       l,
+                       pbufs[l],
+                       w,
+                       data[l],
+                       want
+                       ));
         if (crcs[l] !== word_crc(want))
-          harness.fail($sformatf("port %0d slot %0d buffer %0d word %0d CRC differs", port, l,
-                                 pbufs[l], w));
+          harness.fail($sformatf(
+                       "port %0d slot %0d buffer %0d word %0d CRC differs", port, l, pbufs[l], w));
         checked++;
       end
     end
@@ -598,8 +604,7 @@ module tb_ingress;
     reopen(9, SENSE_SOFT4, 1'b1, spread_pbufs(9));
     send_round(9, nbr_first, PLANE_PARITY, -1, 1'b1);
     reopen(10, SENSE_SOFT4, 1'b1, spread_pbufs(10));
-    send_round(10, nbr_first, PLANE_NEIGHBOR, ErasedThreshold, 1'b0,
-               $urandom_range(DataBeats - 1));
+    send_round(10, nbr_first, PLANE_NEIGHBOR, ErasedThreshold, 1'b0, $urandom_range(DataBeats - 1));
 
     // Late neighbor planes of a round whose context now holds a plain round
     $display("[%0d] stale neighbor planes", cycle);
@@ -873,17 +878,16 @@ module tb_ingress;
         round_pbufs_t pbufs;
         logic nbr;
         sense = sense_count_e'($urandom_range(1, MAX_LEVELS));
-        nbr = (sense >= SENSE_SOFT3) && ($urandom_range(1) == 1);
+        nbr   = (sense >= SENSE_SOFT3) && ($urandom_range(1) == 1);
         for (int l = 0; l < MAX_PLANES; l++) pbufs[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
         reopen(c, sense, nbr, pbufs);
       end
       // Levels 0 to 3 mostly, and every so often a plane of 4 to 7
       make_plane(plane, ($urandom_range(9) == 0) ? int'($urandom_range(ErasedThreshold + 1)) : -1);
-      send_plane(c, ($urandom_range(7) == 0) ? m_gen[c] - 1'b1 : m_gen[c],
-                 ($urandom_range(3) == 0) ? $urandom_range(MAX_LEVELS, 2 ** LEVEL_W - 1) :
-                 $urandom_range(MAX_LEVELS - 1), plane,
-                 $urandom_range(9) == 0, ($urandom_range(9) == 0) ? int'($urandom_range(
-                 DataBeats - 1)) : -1, 0, -1);
+      send_plane(c, ($urandom_range(7) == 0) ? m_gen[c] - 1'b1 : m_gen[c], ($urandom_range(3
+                 ) == 0) ? $urandom_range(MAX_LEVELS, 2 ** LEVEL_W - 1) : $urandom_range(
+                 MAX_LEVELS - 1), plane, $urandom_range(9) == 0, ($urandom_range(9
+                 ) == 0) ? int'($urandom_range(DataBeats - 1)) : -1, 0, -1);
     end
     settle();
     read_back(1);
@@ -928,10 +932,12 @@ module tb_ingress;
              seen_top_level_err);
     if (seen_top_ok == 0 || seen_top_level_err == 0)
       harness.fail("a level-3 plane or a level-3 level error was never seen");
-    $display("[%0d] neighbor and parity: %0d planes stored, %0d erased rows, %0d errors, %0d slots read back",
-             cycle, seen_nbr_ok, seen_nbr_erased, seen_nbr_errors, nbr_words_checked);
+    $display(
+        "[%0d] neighbor and parity: %0d planes stored, %0d erased rows, %0d errors, %0d slots read back",
+        cycle, seen_nbr_ok, seen_nbr_erased, seen_nbr_errors, nbr_words_checked);
     if (seen_nbr_ok == 0 || seen_nbr_erased == 0 || seen_nbr_errors == 0 || nbr_words_checked == 0)
-      harness.fail("a neighbor or parity plane, an erased row, an error or a read-back was never seen");
+      harness.fail(
+          "a neighbor or parity plane, an erased row, an error or a read-back was never seen");
     $display("[%0d] %0d events, %0d stale beats, %0d transfer errors, %0d erased", cycle,
              observed.size(), seen_stale, seen_xfer_errors, seen_erased);
     harness.finish("mismatches");
