@@ -149,7 +149,7 @@ module ndb_ingress
   logic                            evt_live;
   logic                            evt_is_error;
   logic                            evt_counted;
-  logic                            evt_below;
+  logic                            evt_few_zeros;
   logic                            evt_report;
   xfer_status_e                    evt_status;
   logic         [      ONES_W-1:0] evt_zeros;
@@ -495,7 +495,7 @@ module ndb_ingress
 
   // Count zeros of the hard and neighbor planes only
   assign evt_counted = (rec3_q.level == HardPlane) || (rec3_q.level == NeighborPlane);
-  assign evt_below = !evt_is_error && (evt_zeros <= cfg.erased_threshold);
+  assign evt_few_zeros = !evt_is_error && (evt_zeros <= cfg.erased_threshold);
 
   always_comb begin
     evt_report = 1'b0;
@@ -517,7 +517,7 @@ module ndb_ingress
       evt_valid_q <= evt_report;
       stale_q <= stale_beat;
       xfer_error_q <= evt_report && evt_is_error;
-      erased_q <= evt_report && evt_below && (rec3_q.level == HardPlane);
+      erased_q <= evt_report && evt_few_zeros && (rec3_q.level == HardPlane);
     end
   end
 
@@ -528,7 +528,7 @@ module ndb_ingress
     evt_status_q   <= status_code_t'(evt_status);
     ctx.evt_ones   <= evt_is_error ? '0 : ones_acc_q;
     ctx.evt_zeros  <= (evt_is_error || !evt_counted) ? '0 : evt_zeros;
-    ctx.evt_erased <= evt_below && evt_counted;
+    ctx.evt_erased <= evt_few_zeros && evt_counted;
   end
 
   assign ctx.evt_valid  = evt_valid_q && rst_n;

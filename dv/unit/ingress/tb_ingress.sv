@@ -219,7 +219,7 @@ module tb_ingress;
     open_round(c, m_gen[c] + 1'b1, sense, nbr, pbufs);
   endtask
 
-  // Say whether a round has a plane, from the plane table of the sense port
+  // Say whether a round has a plane
   function automatic logic has_plane(input int unsigned c, input int unsigned level);
     if (level < MAX_LEVELS) return level < int'(m_sense[c]);
     return m_nbr[c] && ((level == PLANE_NEIGHBOR) || (level == PLANE_PARITY));
@@ -495,6 +495,42 @@ module tb_ingress;
              checked);
   endtask
 
+  // Read two rounds at once, one through each port, every plane in its own slot
+  task automatic read_both(input int unsigned map_ctx, input int unsigned est_ctx);
+    logic [MAX_PLANES-1:0] map_en;
+    logic [MAX_PLANES-1:0] est_en;
+    int unsigned checked;
+    checked = 0;
+    for (int l = 0; l < MAX_PLANES; l++) begin
+      map_en[l] = has_plane(map_ctx, l);
+      est_en[l] = has_plane(est_ctx, l);
+    end
+    for (int w = 0; w < PLANE_WORDS; w++) begin
+      map_rd.req_valid    = 1'b1;
+      map_rd.req_level_en = map_en;
+      map_rd.req_pbuf     = m_pbuf[map_ctx];
+      map_rd.req_addr     = word_addr_t'(w);
+      est_rd.req_valid    = 1'b1;
+      est_rd.req_level_en = est_en;
+      est_rd.req_pbuf     = m_pbuf[est_ctx];
+      est_rd.req_addr     = word_addr_t'(PLANE_WORDS - 1 - w);
+      step();
+      map_rd.req_valid = 1'b0;
+      est_rd.req_valid = 1'b0;
+      step();
+      @(negedge clk);
+      if (!map_rd.rsp_valid || !est_rd.rsp_valid) harness.fail("response missing on a shared read");
+      checked += check_word(0, map_en, m_pbuf[map_ctx], w, map_rd.rsp_data, map_rd.rsp_crc);
+      checked += check_word(
+          1, est_en, m_pbuf[est_ctx], PLANE_WORDS - 1 - w, est_rd.rsp_data, est_rd.rsp_crc
+      );
+      nbr_words_checked += map_en[PLANE_NEIGHBOR] + map_en[PLANE_PARITY];
+      nbr_words_checked += est_en[PLANE_NEIGHBOR] + est_en[PLANE_PARITY];
+    end
+    $display("[%0d] read-back of context %0d and %0d at once: %0d words checked", cycle, map_ctx,
+             est_ctx, checked);
+  endtask
+
   // Planes of a round in sending order: the page's levels upward and then the neighbor and
   // parity planes, or the parity and neighbor planes first and the levels downward
   function automatic plane_list_t round_order(input int unsigned c, input logic nbr_first);
@@ -563,6 +599,7 @@ module tb_ingress;
     settle();
     read_round(0);
     read_round(1);
+    read_both(1, 0);
 
     // Neighbor rows at 0, threshold and threshold + 1 zeros beside an intact hard plane, then an
     // erased hard plane beside an intact neighbor plane
