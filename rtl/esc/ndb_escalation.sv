@@ -25,7 +25,7 @@ module ndb_escalation
 
   localparam int EntryW = $clog2(NUM_ESC_ENTRIES);
   localparam int IndexW = EntryW + 1;
-  localparam int Pairs = 24;
+  localparam int Pairs = 30;
   localparam int PairIndexW = $clog2(Pairs);
   localparam int PairW = 64;
   localparam int OffsetsW = OFFSETS_W;
@@ -34,7 +34,17 @@ module ndb_escalation
   localparam int SummaryPair = 5;
   localparam int FirstRecordPair = 6;
   localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
+  localparam int FirstNeighborPair = FirstOffsetPair + MAX_ROUNDS / 2;
+  localparam int NeighborW = PairW / 2;
   localparam round_t SummaryRound = ROUND_W'(MAX_ROUNDS);
+
+  // Pairs of one round: its record, then for an odd round the offset and
+  // neighbor pairs that it shares with the even round before it
+  typedef enum logic [1:0] {
+    PART_RECORD   = 2'd0,
+    PART_OFFSETS  = 2'd1,
+    PART_NEIGHBOR = 2'd2
+  } round_part_e;
 
   // Report fields of the job
   logic                          busy_q;
@@ -66,6 +76,8 @@ module ndb_escalation
   round_rec_t                    hold_data_q;
   logic         [  OffsetsW-1:0] even_offsets_q;
   logic         [  OffsetsW-1:0] odd_offsets;
+  logic         [ NeighborW-1:0] even_neighbor_q;
+  logic         [ NeighborW-1:0] odd_neighbor;
   logic                          summary_done_q;
   rebuild_sum_t                  summary_q;
   logic                          hist_error_q;
@@ -79,7 +91,7 @@ module ndb_escalation
   logic                          record_step;
   round_t                        record_round;
   logic                          odd_round;
-  logic                          offset_step_q;
+  round_part_e                   part_q;
   logic                          pair_written;
   logic                          step_advance;
   logic                          hold_release;
@@ -90,6 +102,11 @@ module ndb_escalation
   logic                          done_valid_q;
   logic                          read_error;
   logic                          hist_error_pulse_q;
+
+  // Neighbor word of a round: zeros count, neighbor round, neighbor erased
+  function automatic logic [NeighborW-1:0] neighbor_word(input round_rec_t rec);
+    return NeighborW'({rec.nbr_erased, rec.nbr_round, rec.nbr_zeros});
+  endfunction
 
   // Accept a request while idle and the ring has room
   assign head = cfg.esc_head[IndexW-1:0];
@@ -110,31 +127,35 @@ module ndb_escalation
   end
 
   // Walk the report: header pairs, round records, then the summary pair
-  // An odd round takes a second step that writes the offset pair of the
-  // round and of the even round before it, so each record is read once and
-  // only the even round's offsets wait in flops.
+  // An odd round takes two more steps that write the offset pair and the
+  // neighbor pair of the round and of the even round before it, so each
+  // record is read once and only the even round's words wait in flops.
   assign pair_written = wr_valid && wr_ready;
-  assign step_advance = !(record_range && odd_round && !offset_step_q);
-  assign hold_release = record_step && (offset_step_q || !odd_round);
+  assign step_advance = !(record_range && odd_round && (part_q != PART_NEIGHBOR));
+  assign hold_release = record_step && ((part_q == PART_NEIGHBOR) || !odd_round);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q        <= 1'b0;
-      finishing_q   <= 1'b0;
-      step_q        <= '0;
-      offset_step_q <= 1'b0;
-      tail_q        <= '0;
-      done_valid_q  <= 1'b0;
+      busy_q       <= 1'b0;
+      finishing_q  <= 1'b0;
+      step_q       <= '0;
+      part_q       <= PART_RECORD;
+      tail_q       <= '0;
+      done_valid_q <= 1'b0;
     end else begin
       done_valid_q <= report_done;
       if (esc.req_valid && esc.req_ready) begin
-        busy_q        <= 1'b1;
-        step_q        <= '0;
-        offset_step_q <= 1'b0;
+        busy_q <= 1'b1;
+        step_q <= '0;
+        part_q <= PART_RECORD;
       end
       if (pair_written) begin
-        offset_step_q <= !step_advance;
-        if (step_advance) step_q <= step_q + 1'b1;
+        if (step_advance) begin
+          step_q <= step_q + 1'b1;
+          part_q <= PART_RECORD;
+        end else begin
+          part_q <= (part_q == PART_RECORD) ? PART_OFFSETS : PART_NEIGHBOR;
+        end
         if (int'(step_q) == LastStep) finishing_q <= 1'b1;
       end
       if (report_done) begin
@@ -206,10 +227,11 @@ module ndb_escalation
     if (summary_rsp) summary_q <= rebuild_sum_t'(hist.rsp_data[$bits(rebuild_sum_t)-1:0]);
   end
 
-  // Keep the even round's offsets for the offset pair, zero for an unused round
+  // Keep the even round's offset and neighbor words, zero for an unused round
   always_ff @(posedge clk) begin
     if (record_range && !odd_round && pair_written) begin
-      even_offsets_q <= record_step ? hold_data_q.offsets : '0;
+      even_offsets_q  <= record_step ? hold_data_q.offsets : '0;
+      even_neighbor_q <= record_step ? neighbor_word(hold_data_q) : '0;
     end
   end
 
@@ -219,6 +241,7 @@ module ndb_escalation
   assign record_step = record_range && (record_round < rounds_q);
   assign odd_round = record_round[0];
   assign odd_offsets = record_step ? hold_data_q.offsets : '0;
+  assign odd_neighbor = record_step ? neighbor_word(hold_data_q) : '0;
 
   always_comb begin
     pair       = step_q;
@@ -235,9 +258,13 @@ module ndb_escalation
         summary_q.members_passed
       };
       pair_ready = summary_done_q;
-    end else if (record_range && offset_step_q) begin
+    end else if (record_range && (part_q == PART_OFFSETS)) begin
       pair      = PairIndexW'(FirstOffsetPair) + PairIndexW'(record_round >> 1);
       pair_data = {odd_offsets, even_offsets_q};
+      if (record_step) pair_ready = hold_valid_q;
+    end else if (record_range && (part_q == PART_NEIGHBOR)) begin
+      pair      = PairIndexW'(FirstNeighborPair) + PairIndexW'(record_round >> 1);
+      pair_data = {odd_neighbor, even_neighbor_q};
       if (record_step) pair_ready = hold_valid_q;
     end else if (record_range) begin
       pair = PairIndexW'(FirstRecordPair) + record_round;

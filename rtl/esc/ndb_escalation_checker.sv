@@ -38,7 +38,9 @@ module ndb_escalation_checker
 
   localparam int FirstRecordPair = 6;
   localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
-  localparam int ReportPairs = FirstOffsetPair + MAX_ROUNDS / 2;
+  localparam int FirstNeighborPair = FirstOffsetPair + MAX_ROUNDS / 2;
+  localparam int ReportPairs = FirstNeighborPair + MAX_ROUNDS / 2;
+  localparam int NeighborUsedW = ONES_W + 2;
   localparam int ReportWords = 2 * ReportPairs;
 
   // Round of each half of a written pair, or MAX_ROUNDS past the rounds
@@ -49,7 +51,10 @@ module ndb_escalation_checker
   always_comb begin
     low_round  = MAX_ROUNDS;
     high_round = MAX_ROUNDS;
-    if (int'(pair) >= FirstOffsetPair) begin
+    if (int'(pair) >= FirstNeighborPair) begin
+      low_round  = 2 * (int'(pair) - FirstNeighborPair);
+      high_round = low_round + 1;
+    end else if (int'(pair) >= FirstOffsetPair) begin
       low_round  = 2 * (int'(pair) - FirstOffsetPair);
       high_round = low_round + 1;
     end else if (int'(pair) >= FirstRecordPair) begin
@@ -114,7 +119,7 @@ module ndb_escalation_checker
   assert property (@(posedge clk) disable iff (!rst_n) pair_written && (pair == '0) |-> pair_data[41] == cell_q)
   else $error("ndb_escalation: cell type %0d in word 1, request of %0d", pair_data[41], cell_q);
 
-  // Record and offset words of rounds the job did not use are written as 0
+  // Record, offset and neighbor words of rounds the job did not use are written as 0
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_written && low_round < MAX_ROUNDS && low_round >= int'(rounds) |-> pair_data[31:0] == '0)
   else $error("ndb_escalation: pair %0d low word of unused round %0d", pair, low_round);
@@ -123,7 +128,13 @@ module ndb_escalation_checker
       pair_written && high_round < MAX_ROUNDS && high_round >= int'(rounds) |-> pair_data[63:32] == '0)
   else $error("ndb_escalation: pair %0d high word of unused round %0d", pair, high_round);
 
-  // No pair lands past the offset words
+  // Neighbor words hold nothing above the erased flag
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_written && (int'(pair) >= FirstNeighborPair) |-> (pair_data[31:NeighborUsedW] == '0)
+                                                             && (pair_data[63:32+NeighborUsedW] == '0))
+  else $error("ndb_escalation: neighbor pair %0d with bits set above the erased flag", pair);
+
+  // No pair lands past the neighbor words
   assert property (@(posedge clk) disable iff (!rst_n) pair_written |-> int'(pair) < ReportPairs)
   else $error("ndb_escalation: pair %0d written past the report", pair);
 

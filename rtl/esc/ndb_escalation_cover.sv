@@ -22,13 +22,20 @@ module ndb_escalation_cover
 
   localparam int FirstOffsetPair = 6 + MAX_ROUNDS;
   localparam int OffsetPairs = MAX_ROUNDS / 2;
+  localparam int FirstNeighborPair = FirstOffsetPair + OffsetPairs;
+  localparam int NeighborPairs = MAX_ROUNDS / 2;
 
-  // Count the offset pairs written for the report under way
+  // Count the offset and neighbor pairs written for the report under way
   int offset_pairs;
+  int neighbor_pairs;
 
   always @(posedge clk) begin
-    if (!rst_n || (req_valid && req_ready)) offset_pairs <= 0;
-    else if (pair_written && int'(pair) >= FirstOffsetPair) begin
+    if (!rst_n || (req_valid && req_ready)) begin
+      offset_pairs   <= 0;
+      neighbor_pairs <= 0;
+    end else if (pair_written && int'(pair) >= FirstNeighborPair) begin
+      neighbor_pairs <= neighbor_pairs + 1;
+    end else if (pair_written && int'(pair) >= FirstOffsetPair) begin
       offset_pairs <= offset_pairs + 1;
     end
   end
@@ -37,6 +44,11 @@ module ndb_escalation_cover
   cov_esc_all_offsets :
   cover property (@(posedge clk) disable iff (!rst_n)
       done_valid && int'(rounds) == MAX_ROUNDS && offset_pairs == OffsetPairs);
+
+  // A report of every round with all of its neighbor words written
+  cov_esc_all_neighbors :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && int'(rounds) == MAX_ROUNDS && neighbor_pairs == NeighborPairs);
 
   // A report of page type 3 on a TLC die, with no round
   cov_esc_page_type :

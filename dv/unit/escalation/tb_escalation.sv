@@ -11,7 +11,8 @@ module tb_escalation;
   localparam int RECORD_W = ROUND_REC_W;
   localparam int FIRST_RECORD_WORD = 12;
   localparam int FIRST_OFFSET_WORD = 36;
-  localparam int REPORT_WORDS = 48;
+  localparam int FIRST_NEIGHBOR_WORD = 48;
+  localparam int REPORT_WORDS = 60;
   localparam int ENTRY_WORDS = 64;
   localparam int RING_PAIRS = REPORT_WORDS / 2;
   localparam int PAGE_TYPE_REPORT_CYCLES = 100;
@@ -156,10 +157,18 @@ module tb_escalation;
           if (round >= r.rounds) return 32'h0;
           return ((word % 2) == 0) ? r.records[round][31:0] : r.records[round][63:32];
         end
-        if (word >= FIRST_OFFSET_WORD && word < REPORT_WORDS) begin
+        if (word >= FIRST_OFFSET_WORD && word < FIRST_NEIGHBOR_WORD) begin
           round = word - FIRST_OFFSET_WORD;
           if (round >= r.rounds) return 32'h0;
-          return r.records[round][RECORD_W-1:64];
+          return r.records[round][95:64];
+        end
+        // Neighbor word: [15:0] zeros count, [16] neighbor round, [17] neighbor erased
+        if (word >= FIRST_NEIGHBOR_WORD && word < REPORT_WORDS) begin
+          round_rec_t rec;
+          round = word - FIRST_NEIGHBOR_WORD;
+          if (round >= r.rounds) return 32'h0;
+          rec = round_rec_t'(r.records[round]);
+          return {14'h0, rec.nbr_erased, rec.nbr_round, rec.nbr_zeros};
         end
         return 32'h0;
       end
@@ -168,7 +177,8 @@ module tb_escalation;
 
   // A round record as the sequencer writes it, with four offsets that are
   // nonzero and differ from every other offset of the report, so a swapped
-  // byte, word or round shows
+  // byte, word or round shows. The neighbor fields and the pad above them
+  // are random, so a pad bit that leaks into the neighbor word shows.
   function automatic logic [RECORD_W-1:0] random_record(ref bit used_bytes[256]);
     logic [RECORD_W-1:0] record;
     record = '0;
@@ -180,6 +190,7 @@ module tb_escalation;
       used_bytes[value] = 1'b1;
       record[64+8*k+:8] = 8'(value);
     end
+    record[RECORD_W-1:96] = 24'($urandom());
     return record;
   endfunction
 
