@@ -78,6 +78,7 @@ module ndb_escalation
   logic         [  OffsetsW-1:0] odd_offsets;
   logic         [ NeighborW-1:0] even_neighbor_q;
   logic         [ NeighborW-1:0] odd_neighbor;
+  logic         [ NeighborW-1:0] hold_neighbor;
   logic                          summary_done_q;
   rebuild_sum_t                  summary_q;
   logic                          hist_error_q;
@@ -102,11 +103,6 @@ module ndb_escalation
   logic                          done_valid_q;
   logic                          read_error;
   logic                          hist_error_pulse_q;
-
-  // Neighbor word of a round: zeros count, neighbor round, neighbor erased
-  function automatic logic [NeighborW-1:0] neighbor_word(input round_rec_t rec);
-    return NeighborW'({rec.nbr_erased, rec.nbr_round, rec.nbr_zeros});
-  endfunction
 
   // Accept a request while idle and the ring has room
   assign head = cfg.esc_head[IndexW-1:0];
@@ -227,11 +223,16 @@ module ndb_escalation
     if (summary_rsp) summary_q <= rebuild_sum_t'(hist.rsp_data[$bits(rebuild_sum_t)-1:0]);
   end
 
+  // Form the neighbor word: zeros count, neighbor round, neighbor erased
+  assign hold_neighbor = NeighborW'({
+    hold_data_q.nbr_erased, hold_data_q.nbr_round, hold_data_q.nbr_zeros
+  });
+
   // Keep the even round's offset and neighbor words, zero for an unused round
   always_ff @(posedge clk) begin
     if (record_range && !odd_round && pair_written) begin
       even_offsets_q  <= record_step ? hold_data_q.offsets : '0;
-      even_neighbor_q <= record_step ? neighbor_word(hold_data_q) : '0;
+      even_neighbor_q <= record_step ? hold_neighbor : '0;
     end
   end
 
@@ -241,7 +242,7 @@ module ndb_escalation
   assign record_step = record_range && (record_round < rounds_q);
   assign odd_round = record_round[0];
   assign odd_offsets = record_step ? hold_data_q.offsets : '0;
-  assign odd_neighbor = record_step ? neighbor_word(hold_data_q) : '0;
+  assign odd_neighbor = record_step ? hold_neighbor : '0;
 
   always_comb begin
     pair       = step_q;
