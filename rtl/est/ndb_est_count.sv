@@ -9,15 +9,18 @@ module ndb_est_count
     input logic                                    clear,
     input logic                                    in_valid,
     input logic [MAX_LEVELS-1:0]                   in_levels,
-    input logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] in_planes,
+    input logic                                    in_nbr,
+    input logic                                    in_wide,
+    input logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] in_planes,
     input logic [ HD_WORD_W-1:0]                   in_decoded,
 
-    output logic [ONES_W-1:0] zeros[LLR_TABLE_ENTRIES],
-    output logic [ONES_W-1:0] ones [LLR_TABLE_ENTRIES],
+    output logic [ONES_W-1:0] zeros[NBR_TABLE_ENTRIES],
+    output logic [ONES_W-1:0] ones [NBR_TABLE_ENTRIES],
     output logic              busy
 );
 
-  localparam int unsigned Bins = LLR_TABLE_ENTRIES;
+  localparam int unsigned Bins = NBR_TABLE_ENTRIES;
+  localparam int unsigned IndexW = $clog2(Bins);
   localparam int unsigned CountW = $clog2(LANES + 1);
 
   logic [LANES-1:0] zero_mask[Bins];
@@ -26,19 +29,25 @@ module ndb_est_count
   logic [CountW-1:0] one_count[Bins];
   logic [1:0] valid_q;
 
-  // Sort every lane into its bin and decoded value
+  // Sort every lane into its table index and decoded value
   always_comb begin
     for (int b = 0; b < Bins; b++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic [BIN_W-1:0] bin;
-        for (int l = 0; l < BIN_W; l++) bin[l] = in_levels[l] & in_planes[l][lane];
-        zero_mask[b][lane] = (bin == BIN_W'(b)) && !in_decoded[lane];
-        one_mask[b][lane]  = (bin == BIN_W'(b)) && in_decoded[lane];
+        logic [IndexW-1:0] index;
+        logic              flip;
+        index = '0;
+        for (int l = 0; l < BIN_W; l++) index[l] = in_levels[l] & in_planes[l][lane];
+        // Class XOR parity goes above the bin, at 8 or 16
+        flip = in_nbr & (in_planes[PLANE_NEIGHBOR][lane] ^ in_planes[PLANE_PARITY][lane]);
+        if (in_wide) index[BIN_W] = flip;
+        else index[BIN_W-1] = flip;
+        zero_mask[b][lane] = (index == IndexW'(b)) && !in_decoded[lane];
+        one_mask[b][lane]  = (index == IndexW'(b)) && in_decoded[lane];
       end
     end
   end
 
-  // Count the lanes of each bin
+  // Count the lanes of each index
   for (genvar b = 0; b < Bins; b++) begin : g_bin
     ndb_est_popcount #(
         .WIDTH(LANES)

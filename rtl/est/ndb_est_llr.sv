@@ -8,18 +8,19 @@ module ndb_est_llr
 
     input logic              start,
     input logic              wide,
-    input logic [ONES_W-1:0] zeros[LLR_TABLE_ENTRIES],
-    input logic [ONES_W-1:0] ones [LLR_TABLE_ENTRIES],
+    input logic              nbr,
+    input logic [ONES_W-1:0] zeros[NBR_TABLE_ENTRIES],
+    input logic [ONES_W-1:0] ones [NBR_TABLE_ENTRIES],
 
     output logic                         done,
     output logic                         skip,
-    output llr_t [LLR_TABLE_ENTRIES-1:0] entries
+    output llr_t [NBR_TABLE_ENTRIES-1:0] entries,
+    output logic [NBR_TABLE_ENTRIES-1:0] keep
 );
 
-  localparam int unsigned Bins = LLR_TABLE_ENTRIES;
-  localparam int unsigned ShortBins = SHORT_TABLE_ENTRIES;
+  localparam int unsigned Bins = NBR_TABLE_ENTRIES;
   localparam int unsigned Logs = 2 * Bins + 2;
-  localparam int unsigned ShortLogs = 2 * ShortBins + 2;
+  localparam int unsigned CellsW = ONES_W + 1;
   localparam int unsigned IndexW = $clog2(Logs);
   localparam int unsigned BinIndexW = $clog2(Bins);
   localparam int unsigned LogW = $clog2(ONES_W) + LOG2_FRAC_W;
@@ -37,21 +38,24 @@ module ndb_est_llr
     PHASE_IDLE   = 3'd0,
     PHASE_PAIRS  = 3'd1,
     PHASE_QUADS  = 3'd2,
-    PHASE_TOTALS = 3'd3,
-    PHASE_LOGS   = 3'd4,
-    PHASE_BINS   = 3'd5
+    PHASE_OCTETS = 3'd3,
+    PHASE_TOTALS = 3'd4,
+    PHASE_LOGS   = 3'd5,
+    PHASE_BINS   = 3'd6
   } phase_e;
 
   phase_e phase_q;
-  logic wide_q;
-  logic [IndexW-1:0] last_log;
-  logic [BinIndexW-1:0] last_bin;
+  logic nbr_q;
+  logic [BinIndexW-1:0] last_bin_q;
+  logic [IndexW-1:0] last_log_q;
 
   // Totals
   logic [ONES_W-1:0] zero_pair_q[Bins/2];
   logic [ONES_W-1:0] one_pair_q[Bins/2];
   logic [ONES_W-1:0] zero_quad_q[Bins/4];
   logic [ONES_W-1:0] one_quad_q[Bins/4];
+  logic [ONES_W-1:0] zero_octet_q[Bins/8];
+  logic [ONES_W-1:0] one_octet_q[Bins/8];
   logic [ONES_W-1:0] total_zeros_q;
   logic [ONES_W-1:0] total_ones_q;
   logic [ONES_W-1:0] total_zeros;
@@ -83,11 +87,15 @@ module ndb_est_llr
   logic [BinIndexW-1:0] select_bin_q;
   logic [LogW-1:0] zero_select_q;
   logic [LogW-1:0] one_select_q;
+  logic [ONES_W-1:0] zero_cells_q;
+  logic [ONES_W-1:0] one_cells_q;
   logic diff_valid_q;
   logic [BinIndexW-1:0] diff_bin_q;
   logic signed [DiffW-1:0] diff_q;
+  logic diff_keep_q;
   logic product_valid_q;
   logic [BinIndexW-1:0] product_bin_q;
+  logic product_keep_q;
   logic signed [ProductW-1:0] product_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The bits below the LLR unit are rounded away
@@ -95,14 +103,24 @@ module ndb_est_llr
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ProductW-ShiftW-1:0] scaled;
 
+  // Entries of the table: 8 or 16 plain, 16 or 32 neighbor
+  function automatic int unsigned table_size(input logic nbr_table, input logic wide_table);
+    if (nbr_table) return wide_table ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES;
+    return wide_table ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES;
+  endfunction
+
   // Take the table size at the start
   always_ff @(posedge clk) begin
-    if (!rst_n) wide_q <= 1'b0;
-    else if (start) wide_q <= wide;
+    if (!rst_n) begin
+      nbr_q      <= 1'b0;
+      last_bin_q <= BinIndexW'(SHORT_TABLE_ENTRIES - 1);
+      last_log_q <= IndexW'(2 * SHORT_TABLE_ENTRIES + 1);
+    end else if (start) begin
+      nbr_q      <= nbr;
+      last_bin_q <= BinIndexW'(table_size(nbr, wide) - 1);
+      last_log_q <= IndexW'(2 * table_size(nbr, wide) + 1);
+    end
   end
-
-  assign last_log = wide_q ? IndexW'(Logs - 1) : IndexW'(ShortLogs - 1);
-  assign last_bin = wide_q ? BinIndexW'(Bins - 1) : BinIndexW'(ShortBins - 1);
 
   // Step through the phases
   always_ff @(posedge clk) begin
@@ -116,9 +134,10 @@ module ndb_est_llr
     end else begin
       pick_valid_q <= 1'b0;
       case (phase_q)
-        PHASE_IDLE:  if (start) phase_q <= PHASE_PAIRS;
-        PHASE_PAIRS: phase_q <= PHASE_QUADS;
-        PHASE_QUADS: phase_q <= PHASE_TOTALS;
+        PHASE_IDLE:   if (start) phase_q <= PHASE_PAIRS;
+        PHASE_PAIRS:  phase_q <= PHASE_QUADS;
+        PHASE_QUADS:  phase_q <= PHASE_OCTETS;
+        PHASE_OCTETS: phase_q <= PHASE_TOTALS;
         PHASE_TOTALS: begin
           phase_q      <= skip ? PHASE_IDLE : PHASE_LOGS;
           feed_index_q <= '0;
@@ -130,7 +149,7 @@ module ndb_est_llr
             feed_index_q <= feed_next;
           end
           if (log_valid) logs_seen_q <= logs_seen_q + 1'b1;
-          if (log_valid && (logs_seen_q == last_log)) begin
+          if (log_valid && (logs_seen_q == last_log_q)) begin
             phase_q        <= PHASE_BINS;
             bin_q          <= '0;
             bins_running_q <= 1'b1;
@@ -139,16 +158,16 @@ module ndb_est_llr
         PHASE_BINS: begin
           if (bins_running_q) begin
             bin_q <= bin_q + 1'b1;
-            if (bin_q == last_bin) bins_running_q <= 1'b0;
+            if (bin_q == last_bin_q) bins_running_q <= 1'b0;
           end
           if (done) phase_q <= PHASE_IDLE;
         end
-        default:     phase_q <= PHASE_IDLE;
+        default:      phase_q <= PHASE_IDLE;
       endcase
     end
   end
 
-  // Add the bins in pairs, the pairs in quads, then the quads
+  // Add the bins in pairs, quads and octets, then the octets
   always_ff @(posedge clk) begin
     for (int p = 0; p < Bins / 2; p++) begin
       zero_pair_q[p] <= zeros[2*p] + zeros[2*p+1];
@@ -158,19 +177,23 @@ module ndb_est_llr
       zero_quad_q[q] <= zero_pair_q[2*q] + zero_pair_q[2*q+1];
       one_quad_q[q]  <= one_pair_q[2*q] + one_pair_q[2*q+1];
     end
+    for (int o = 0; o < Bins / 8; o++) begin
+      zero_octet_q[o] <= zero_quad_q[2*o] + zero_quad_q[2*o+1];
+      one_octet_q[o]  <= one_quad_q[2*o] + one_quad_q[2*o+1];
+    end
   end
 
   always_comb begin
     total_zeros = '0;
     total_ones  = '0;
-    for (int q = 0; q < Bins / 4; q++) begin
-      total_zeros = total_zeros + zero_quad_q[q];
-      total_ones  = total_ones + one_quad_q[q];
+    for (int o = 0; o < Bins / 8; o++) begin
+      total_zeros = total_zeros + zero_octet_q[o];
+      total_ones  = total_ones + one_octet_q[o];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PHASE_QUADS) begin
+    if (phase_q == PHASE_OCTETS) begin
       total_zeros_q <= total_zeros;
       total_ones_q  <= total_ones;
     end
@@ -179,11 +202,11 @@ module ndb_est_llr
   // Too few zeros or ones leave the table as it is
   assign skip = (total_zeros_q < ONES_W'(REFIT_MIN_COUNT)) || (total_ones_q < ONES_W'(REFIT_MIN_COUNT));
 
-  // Step over the upper bins of a short table
+  // Step over the entries above the table
   always_comb begin
     feed_next = feed_index_q + 1'b1;
-    if (!wide_q && (feed_index_q == IndexW'(ShortBins - 1))) feed_next = IndexW'(Bins);
-    if (!wide_q && (feed_index_q == IndexW'(Bins + ShortBins - 1))) feed_next = IndexW'(N0Index);
+    if (feed_index_q == IndexW'(last_bin_q)) feed_next = IndexW'(Bins);
+    if (feed_index_q == IndexW'(Bins) + IndexW'(last_bin_q)) feed_next = IndexW'(N0Index);
   end
 
   // Feed each count plus one to the log unit
@@ -240,7 +263,7 @@ module ndb_est_llr
       diff_valid_q <= select_valid_q;
       product_valid_q <= diff_valid_q;
       done            <= ((phase_q == PHASE_TOTALS) && skip)
-                         || (product_valid_q && (product_bin_q == last_bin));
+                         || (product_valid_q && (product_bin_q == last_bin_q));
     end
   end
 
@@ -248,30 +271,37 @@ module ndb_est_llr
     select_bin_q  <= bin_q;
     zero_select_q <= zero_log_q[bin_q];
     one_select_q  <= one_log_q[bin_q];
+    zero_cells_q  <= zeros[bin_q];
+    one_cells_q   <= ones[bin_q];
   end
 
+  // A neighbor index with too few cells keeps the active entry
   always_ff @(posedge clk) begin
     diff_bin_q <= select_bin_q;
     diff_q <= DiffW'(zero_select_q) - DiffW'(one_select_q) - DiffW'(total_zero_log_q)
         + DiffW'(total_one_log_q);
+    diff_keep_q <= nbr_q && ((CellsW'(zero_cells_q) + CellsW'(one_cells_q)) < CellsW'(NBR_MIN_CELLS));
   end
 
   // Scale by ln 2 / u
   always_ff @(posedge clk) begin
-    product_bin_q <= diff_bin_q;
-    product_q     <= ProductW'(diff_q) * ProductW'(Scale);
+    product_bin_q  <= diff_bin_q;
+    product_q      <= ProductW'(diff_q) * ProductW'(Scale);
+    product_keep_q <= diff_keep_q;
   end
 
   // Round, then clamp to the LLR range
   assign rounded = (product_q + Half) >>> ShiftW;
   assign scaled  = rounded[ProductW-ShiftW-1:0];
 
-  // Clear the table at the start, which leaves the upper entries of a short table at 0
+  // Clear the table at the start, which leaves kept entries and those above the table at 0
   always_ff @(posedge clk) begin
     if (start) begin
       entries <= '0;
+      keep    <= '0;
     end else if (product_valid_q) begin
-      if (scaled > LlrHigh) entries[product_bin_q] <= llr_t'(LLR_MAX);
+      if (product_keep_q) keep[product_bin_q] <= 1'b1;
+      else if (scaled > LlrHigh) entries[product_bin_q] <= llr_t'(LLR_MAX);
       else if (scaled < LlrLow) entries[product_bin_q] <= -llr_t'(LLR_MAX);
       else entries[product_bin_q] <= llr_t'(scaled);
     end

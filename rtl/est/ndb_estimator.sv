@@ -22,7 +22,7 @@ module ndb_estimator
 );
 
   localparam int unsigned CrcStages = 2;
-  localparam int unsigned Bins = LLR_TABLE_ENTRIES;
+  localparam int unsigned Bins = NBR_TABLE_ENTRIES;
 
   typedef enum logic [2:0] {
     REFIT_IDLE = 3'd0,
@@ -39,10 +39,12 @@ module ndb_estimator
   page_type_e                            page_type_q;
   cell_type_e                            cell_q;
   sense_count_e                          sense_q;
-  pbuf_id_t      [       MAX_LEVELS-1:0] pbuf_q;
+  logic                                  nbr_q;
+  pbuf_id_t      [       MAX_PLANES-1:0] pbuf_q;
   core_id_t                              core_q;
   bank_id_t                              bank_q;
   logic          [       MAX_LEVELS-1:0] levels_q;
+  logic          [       MAX_PLANES-1:0] planes_q;
   logic                                  wide_q;
   refit_status_e                         status_q;
   logic                                  accept;
@@ -61,10 +63,10 @@ module ndb_estimator
   logic                                  reads_drained;
 
   // Word checks
-  crc_t          [         MAX_LEVELS:0] stored_crc_q  [CrcStages];
-  logic          [         MAX_LEVELS:0] check_en_q    [CrcStages];
-  logic          [         MAX_LEVELS:0] crc_valid;
-  crc_t          [         MAX_LEVELS:0] crc_value;
+  crc_t          [         MAX_PLANES:0] stored_crc_q  [CrcStages];
+  logic          [         MAX_PLANES:0] check_en_q    [CrcStages];
+  logic          [         MAX_PLANES:0] crc_valid;
+  crc_t          [         MAX_PLANES:0] crc_value;
   logic                                  mismatch;
   logic                                  error_q;
   logic                                  misaligned_q;
@@ -77,7 +79,8 @@ module ndb_estimator
   logic                                  llr_start;
   logic                                  llr_done;
   logic                                  llr_skip;
-  llr_t          [LLR_TABLE_ENTRIES-1:0] llr_entries;
+  llr_t          [NBR_TABLE_ENTRIES-1:0] llr_entries;
+  logic          [NBR_TABLE_ENTRIES-1:0] llr_keep;
 
   // Event pulses
   logic                                  applied_q;
@@ -89,6 +92,15 @@ module ndb_estimator
     logic [MAX_LEVELS-1:0] levels;
     for (int l = 0; l < MAX_LEVELS; l++) levels[l] = (SENSE_W'(l) < sense);
     return levels;
+  endfunction
+
+  // Add the neighbor and parity planes of a neighbor refit
+  function automatic logic [MAX_PLANES-1:0] planes_of(input sense_count_e sense, input logic nbr);
+    logic [MAX_PLANES-1:0] planes;
+    planes                 = MAX_PLANES'(levels_of(sense));
+    planes[PLANE_NEIGHBOR] = nbr;
+    planes[PLANE_PARITY]   = nbr;
+    return planes;
   endfunction
 
   // Statistics and choices
@@ -132,10 +144,12 @@ module ndb_estimator
       page_type_q <= est.refit_page_type;
       cell_q      <= est.refit_cell;
       sense_q     <= est.refit_sense;
-      pbuf_q      <= est.refit_pbuf[MAX_LEVELS-1:0];
+      nbr_q       <= est.refit_nbr;
+      pbuf_q      <= est.refit_pbuf;
       core_q      <= est.refit_core;
       bank_q      <= est.refit_bank;
       levels_q    <= levels_of(est.refit_sense);
+      planes_q    <= planes_of(est.refit_sense, est.refit_nbr);
       wide_q      <= (est.refit_sense == SENSE_SOFT4);
     end
   end
@@ -166,8 +180,8 @@ module ndb_estimator
   end
 
   assign pbuf.req_valid    = pbuf_req_q && rst_n;
-  assign pbuf.req_level_en = MAX_PLANES'(levels_q);
-  assign pbuf.req_pbuf     = (MAX_PLANES * PBUF_ID_W)'(pbuf_q);
+  assign pbuf.req_level_en = planes_q;
+  assign pbuf.req_pbuf     = pbuf_q;
   assign pbuf.req_addr     = pbuf_addr_q;
 
   // Delay the bank word to meet its plane words
@@ -192,18 +206,18 @@ module ndb_estimator
       .rst_n    (rst_n),
       .in_valid (word_valid),
       .in_data  (hd_word_q),
-      .out_valid(crc_valid[MAX_LEVELS]),
-      .out_crc  (crc_value[MAX_LEVELS])
+      .out_valid(crc_valid[MAX_PLANES]),
+      .out_crc  (crc_value[MAX_PLANES])
   );
 
-  for (genvar l = 0; l < MAX_LEVELS; l++) begin : g_plane_crc
+  for (genvar l = 0; l < MAX_PLANES; l++) begin : g_plane_crc
     ndb_crc32c_word #(
         .DATA_W(PLANE_WORD_W),
         .STAGES(CrcStages)
     ) u_crc (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (word_valid && levels_q[l]),
+        .in_valid (word_valid && planes_q[l]),
         .in_data  (pbuf.rsp_data[l]),
         .out_valid(crc_valid[l]),
         .out_crc  (crc_value[l])
@@ -211,8 +225,8 @@ module ndb_estimator
   end
 
   always_ff @(posedge clk) begin
-    stored_crc_q[0] <= {hd_crc_q, pbuf.rsp_crc[MAX_LEVELS-1:0]};
-    check_en_q[0]   <= {word_valid, levels_q & {MAX_LEVELS{word_valid}}};
+    stored_crc_q[0] <= {hd_crc_q, pbuf.rsp_crc};
+    check_en_q[0]   <= {word_valid, planes_q & {MAX_PLANES{word_valid}}};
     for (int s = 1; s < CrcStages; s++) begin
       stored_crc_q[s] <= stored_crc_q[s-1];
       check_en_q[s]   <= check_en_q[s-1];
@@ -227,7 +241,7 @@ module ndb_estimator
 
   always_comb begin
     mismatch = misaligned_q;
-    for (int l = 0; l <= MAX_LEVELS; l++) begin
+    for (int l = 0; l <= MAX_PLANES; l++) begin
       if (crc_valid[l] && check_en_q[CrcStages-1][l] && (crc_value[l] != stored_crc_q[CrcStages-1][l])) begin
         mismatch = 1'b1;
       end
@@ -241,7 +255,9 @@ module ndb_estimator
       .clear     (accept),
       .in_valid  (word_valid),
       .in_levels (levels_q),
-      .in_planes (pbuf.rsp_data[MAX_LEVELS-1:0]),
+      .in_nbr    (nbr_q),
+      .in_wide   (wide_q),
+      .in_planes (pbuf.rsp_data),
       .in_decoded(hd_word_q),
       .zeros     (zeros),
       .ones      (ones),
@@ -258,11 +274,13 @@ module ndb_estimator
       .rst_n  (rst_n),
       .start  (llr_start),
       .wide   (wide_q),
+      .nbr    (nbr_q),
       .zeros  (zeros),
       .ones   (ones),
       .done   (llr_done),
       .skip   (llr_skip),
-      .entries(llr_entries)
+      .entries(llr_entries),
+      .keep   (llr_keep)
   );
 
   // Refit steps
@@ -285,7 +303,7 @@ module ndb_estimator
         end
         REFIT_READ: begin
           if (hd_take) issue_addr_q <= issue_addr_q + 1'b1;
-          if (crc_valid[MAX_LEVELS]) checked_q <= checked_q + 1'b1;
+          if (crc_valid[MAX_PLANES]) checked_q <= checked_q + 1'b1;
           if (mismatch) error_q <= 1'b1;
           if (reads_drained) begin
             if (error_q) begin
@@ -326,9 +344,9 @@ module ndb_estimator
   assign refit.page_type = page_type_q;
   assign refit.cell_type = cell_q;
   assign refit.sense     = sense_q;
-  assign refit.nbr       = 1'b0;
-  assign refit.entries   = (NBR_TABLE_ENTRIES * LLR_W)'(llr_entries);
-  assign refit.keep      = '0;
+  assign refit.nbr       = nbr_q;
+  assign refit.entries   = llr_entries;
+  assign refit.keep      = llr_keep;
 
   // Report the outcome
   assign est.done_valid  = (state_q == REFIT_DONE) && rst_n;

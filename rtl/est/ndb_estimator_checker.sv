@@ -21,6 +21,7 @@ module ndb_estimator_checker
     input job_id_t       refit_job,
     input cell_type_e    refit_cell,
     input sense_count_e  refit_sense,
+    input logic          refit_nbr,
     input logic          done_valid,
     input logic          done_ready,
     input job_id_t       done_job,
@@ -31,13 +32,15 @@ module ndb_estimator_checker
     input word_addr_t                  hd_req_addr,
     input logic                        hd_rsp_valid,
     input logic                        pbuf_req_valid,
-    input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
+    input logic       [MAX_PLANES-1:0] pbuf_req_level_en,
     input word_addr_t                  pbuf_req_addr,
     input logic                        pbuf_rsp_valid,
 
     input logic                                 table_valid,
     input logic                                 table_ready,
-    input llr_t         [LLR_TABLE_ENTRIES-1:0] table_entries,
+    input llr_t         [NBR_TABLE_ENTRIES-1:0] table_entries,
+    input logic         [NBR_TABLE_ENTRIES-1:0] table_keep,
+    input logic                                 table_nbr,
     input logic         [            DIE_W-1:0] table_die,
     input page_type_e                           table_page_type,
     input cell_type_e                           table_cell,
@@ -53,6 +56,8 @@ module ndb_estimator_checker
   logic            [ReadsW-1:0] pbuf_reads_q;
   logic                         table_sent_q;
   cell_type_e                   refit_cell_q;
+  logic                         refit_nbr_q;
+  int unsigned                  table_size;
   logic                         kind_known_q  [NUM_JOBS];
   page_kind_t                   kind_q        [NUM_JOBS];
   page_kind_t                   offsets_kind;
@@ -146,6 +151,7 @@ module ndb_estimator_checker
     if (refit_valid && refit_ready) begin
       refit_job_q  <= refit_job;
       refit_cell_q <= refit_cell;
+      refit_nbr_q  <= refit_nbr;
     end
   end
 
@@ -158,6 +164,11 @@ module ndb_estimator_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) refit_valid && refit_ready |-> refit_sense != SENSE_NONE)
   else $error("ndb_estimator: refit without a sense count");
+
+  // A neighbor round reads three or four levels
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_valid && refit_ready && refit_nbr |-> (refit_sense == SENSE_SOFT3) || (refit_sense == SENSE_SOFT4))
+  else $error("ndb_estimator: neighbor refit of sense count %0d", refit_sense);
 
   // A table is sent only by an applied refit, before its done
   assert property (@(posedge clk) disable iff (!rst_n) table_valid |-> refit_open_q && !table_sent_q)
@@ -179,6 +190,10 @@ module ndb_estimator_checker
       table_cell
   ) && $stable(
       table_sense
+  ) && $stable(
+      table_nbr
+  ) && $stable(
+      table_keep
   ))
   else $error("ndb_estimator: table dropped or changed before ready");
 
@@ -200,18 +215,39 @@ module ndb_estimator_checker
   assert property (@(posedge clk) disable iff (!rst_n) table_valid |-> table_cell == refit_cell_q)
   else $error("ndb_estimator: table for cell type %0d, refit of %0d", table_cell, refit_cell_q);
 
+  // A table is of the refit's kind, plain or neighbor
+  assert property (@(posedge clk) disable iff (!rst_n) table_valid |-> table_nbr == refit_nbr_q)
+  else $error("ndb_estimator: table neighbor flag %0d, refit of %0d", table_nbr, refit_nbr_q);
+
+  // Size the table: 8 or 16 plain entries, 16 or 32 neighbor
+  always_comb begin
+    if (table_nbr)
+      table_size = (table_sense == SENSE_SOFT4) ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES;
+    else table_size = (table_sense == SENSE_SOFT4) ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES;
+  end
+
   // Table entries stay in the channel LLR range
-  for (genvar b = 0; b < LLR_TABLE_ENTRIES; b++) begin : g_entry
+  for (genvar b = 0; b < NBR_TABLE_ENTRIES; b++) begin : g_entry
     assert property (@(posedge clk) disable iff (!rst_n)
         table_valid |-> (table_entries[b] >= -llr_t'(LLR_MAX)) && (table_entries[b] <= llr_t'(LLR_MAX)))
     else $error("ndb_estimator: bin %0d LLR %0d out of range", b, table_entries[b]);
-  end
 
-  // A short table leaves the entries above its own at 0
-  for (genvar b = SHORT_TABLE_ENTRIES; b < LLR_TABLE_ENTRIES; b++) begin : g_short_entry
+    // Leave the entries above the table at 0, and never keep them
     assert property (@(posedge clk) disable iff (!rst_n)
-        table_valid && (table_sense != SENSE_SOFT4) |-> table_entries[b] == '0)
-    else $error("ndb_estimator: short table with bin %0d LLR %0d", b, table_entries[b]);
+        table_valid && (b >= table_size) |-> (table_entries[b] == '0) && !table_keep[b])
+    else
+      $error(
+          "ndb_estimator: table of %0d entries with bin %0d LLR %0d",
+          table_size,
+          b,
+          table_entries[b]
+      );
+
+    // A kept entry carries 0, and only a neighbor table keeps entries
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid && table_keep[b] |-> table_nbr && (table_entries[b] == '0))
+    else
+      $error("ndb_estimator: bin %0d kept in a plain table or with LLR %0d", b, table_entries[b]);
   end
 
   // Read only the information words, with the hard plane, inside a refit
@@ -222,6 +258,17 @@ module ndb_estimator_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pbuf_req_valid |-> refit_open_q && pbuf_req_level_en[0] && (int'(pbuf_req_addr) < HD_WORDS))
   else $error("ndb_estimator: plane read of word %0d", pbuf_req_addr);
+
+  // Read the neighbor and parity planes exactly in a neighbor refit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_req_valid |-> (pbuf_req_level_en[PLANE_NEIGHBOR] == refit_nbr_q)
+                         && (pbuf_req_level_en[PLANE_PARITY] == refit_nbr_q))
+  else
+    $error(
+        "ndb_estimator: plane read enables %b in a refit with neighbor flag %0d",
+        pbuf_req_level_en,
+        refit_nbr_q
+    );
 
   // Count reads in flight, which end before the refit does
   always_ff @(posedge clk) begin

@@ -6,10 +6,13 @@ bind ndb_estimator ndb_estimator_cover u_estimator_cover (
     .table_valid(refit.valid),
     .table_ready(refit.ready),
     .table_sense(refit.sense),
+    .table_nbr  (refit.nbr),
+    .table_keep (refit.keep),
     .done_valid (est.done_valid),
     .done_ready (est.done_ready),
     .done_status(est.done_status),
-    .refit_sense(sense_q)
+    .refit_sense(sense_q),
+    .refit_nbr  (nbr_q)
 );
 
 bind ndb_est_stats ndb_est_stats_cover u_stats_cover (

@@ -12,7 +12,7 @@ module tb_estimator;
   localparam int unsigned ActiveJobs = 6;
   localparam int unsigned SettleWindow = 12;
 
-  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+  typedef llr_t [NBR_TABLE_ENTRIES-1:0] table_t;
   typedef read_offsets_t row_t[RETRY_ENTRIES];
 
   // Choice rules, in the order the counters print them
@@ -45,11 +45,13 @@ module tb_estimator;
     page_type_e                page;
     cell_type_e                cell_type;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    bit                        nbr;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     core_id_t                  core;
     bank_id_t                  bank;
     refit_status_e             status;
     table_t                    entries;
+    bit [NBR_TABLE_ENTRIES-1:0] keep;
   } refit_model_t;
 
   logic clk;
@@ -126,6 +128,14 @@ module tb_estimator;
   int unsigned wide_skipped;
   int unsigned wide_empty_bins;
   int unsigned cell_refits[2];
+  int unsigned nbr_status[3];
+  int unsigned nbr_wide_applied;
+  int unsigned nbr_short_applied;
+  int unsigned nbr_keep_some;
+  int unsigned nbr_keep_half;
+  int unsigned nbr_kept_entries;
+  int unsigned nbr_written_entries;
+  int unsigned nbr_spoiled_planes;
 
   function automatic crc_t crc32c(input logic [PLANE_WORD_W-1:0] word);
     crc_t state;
@@ -348,8 +358,8 @@ module tb_estimator;
 
   // Plane buffer port with its fixed latency
   logic [1:0] pbuf_valid_q;
-  logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] pbuf_data_q[2];
-  crc_t [MAX_LEVELS-1:0] pbuf_crc_q[2];
+  logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] pbuf_data_q[2];
+  crc_t [MAX_PLANES-1:0] pbuf_crc_q[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -357,7 +367,7 @@ module tb_estimator;
     end else begin
       pbuf_valid_q <= {pbuf_valid_q[0], pbuf.req_valid};
     end
-    for (int l = 0; l < MAX_LEVELS; l++) begin
+    for (int l = 0; l < MAX_PLANES; l++) begin
       if (pbuf.req_valid && pbuf.req_level_en[l]) begin
         pbuf_data_q[0][l] <= planes[pbuf.req_pbuf[l]][pbuf.req_addr];
         pbuf_crc_q[0][l]  <= plane_crc[pbuf.req_pbuf[l]][pbuf.req_addr];
@@ -850,24 +860,35 @@ module tb_estimator;
   endtask
 
   // Fill the buffers and the bank of one refit and give the expected result. With holes set, a
-  // four-level read leaves some bins without a cell.
+  // four-level read leaves some bins without a cell. A neighbor refit also fills the neighbor and
+  // parity planes: skew 0 draws class and parity at random, skew 1 and 2 put few or very few cells
+  // in one half of the table.
   function automatic void prepare_refit(inout refit_model_t refit_cmd, input int unsigned shape,
-                                        input bit holes);
-    int unsigned n0[LLR_TABLE_ENTRIES];
-    int unsigned n1[LLR_TABLE_ENTRIES];
+                                        input bit holes, input int unsigned skew);
+    int unsigned n0[NBR_TABLE_ENTRIES];
+    int unsigned n1[NBR_TABLE_ENTRIES];
     int unsigned total0;
     int unsigned total1;
     int unsigned ones_wanted;
     int unsigned p_one;
     int unsigned p_flip;
     int unsigned p_soft;
+    int unsigned p_class;
+    int unsigned p_parity;
+    int unsigned p_rare;
+    bit          rare_half;
     int unsigned levels;
     int bad_level;
     int bad_word;
     int unsigned entries;
+    int unsigned half;
+    int unsigned plane_count;
+    int unsigned planes_used[MAX_PLANES];
     logic [LLR_TABLE_ENTRIES-1:0] empty;
     levels  = int'(refit_cmd.sense);
     entries = (levels > 3) ? 16 : 8;
+    half    = entries;
+    if (refit_cmd.nbr) entries = 2 * entries;
     // Keep bins 0 and 1 open, where a cell of an empty bin is moved
     empty   = '0;
     if (holes) begin
@@ -877,22 +898,31 @@ module tb_estimator;
     p_one = $urandom_range(5, 95);
     p_flip = $urandom_range(1, 40);
     p_soft = $urandom_range(10, 90);
+    p_class = $urandom_range(5, 95);
+    p_parity = $urandom_range(5, 95);
+    // Cells per million in the rare half of a skewed neighbor page
+    p_rare = (skew == 1) ? $urandom_range(10000, 40000) : $urandom_range(0, 1500);
+    rare_half = $urandom_range(0, 1);
     ones_wanted = (shape == 2) ? $urandom_range(1020, 1027) : 0;
     foreach (n0[b]) begin
       n0[b] = 0;
       n1[b] = 0;
     end
     for (int w = 0; w < PLANE_WORDS; w++) begin
-      for (int l = 0; l < MAX_LEVELS; l++) planes[refit_cmd.pbuf[l]][w] = '0;
+      for (int l = 0; l < MAX_PLANES; l++) planes[refit_cmd.pbuf[l]][w] = '0;
     end
     for (int w = 0; w < HD_WORDS; w++) begin
       logic [HD_WORD_W-1:0] decoded;
-      logic [MAX_LEVELS-1:0][PLANE_WORD_W-1:0] word;
+      logic [MAX_PLANES-1:0][PLANE_WORD_W-1:0] word;
+      word = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         bit d;
         bit h;
         bit flipped;
+        bit class_bit;
+        bit parity_bit;
         int unsigned bin;
+        int unsigned index;
         case (shape)
           1: d = 1'b0;
           2: d = (w * LANES + lane) < ones_wanted;
@@ -910,30 +940,52 @@ module tb_estimator;
           for (int l = 1; l < MAX_LEVELS; l++) word[l][lane] = 1'b0;
           bin = h;
         end
+        // Class 1 is neighbor low, parity 1 nearer an even threshold
+        index = bin;
+        if (refit_cmd.nbr) begin
+          parity_bit = ($urandom_range(1, 100) <= p_parity);
+          if (skew == 0) begin
+            class_bit = ($urandom_range(1, 100) <= p_class);
+          end else begin
+            bit upper;
+            upper = ($urandom_range(1, 1000000) <= p_rare) ? rare_half : !rare_half;
+            class_bit = parity_bit ^ upper;
+          end
+          word[PLANE_NEIGHBOR][lane] = class_bit;
+          word[PLANE_PARITY][lane] = parity_bit;
+          if (class_bit != parity_bit) index = bin + half;
+        end
         decoded[lane] = d;
-        if (d) n1[bin]++;
-        else n0[bin]++;
+        if (d) n1[index]++;
+        else n0[index]++;
       end
-      for (int l = 0; l < MAX_LEVELS; l++) begin
-        if (l < levels) planes[refit_cmd.pbuf[l]][w] = word[l];
+      for (int l = 0; l < MAX_PLANES; l++) begin
+        if (l < levels || (refit_cmd.nbr && l >= MAX_LEVELS)) planes[refit_cmd.pbuf[l]][w] = word[l];
       end
       banks[refit_cmd.core][refit_cmd.bank][w] = decoded;
       bank_crc[refit_cmd.core][refit_cmd.bank][w] = crc32c(decoded);
     end
     for (int w = 0; w < PLANE_WORDS; w++) begin
-      for (int l = 0; l < MAX_LEVELS; l++)
+      for (int l = 0; l < MAX_PLANES; l++)
       plane_crc[refit_cmd.pbuf[l]][w] = crc32c(planes[refit_cmd.pbuf[l]][w]);
     end
 
-    // Spoil one stored CRC
+    // Spoil one stored CRC, of the bank or of a plane that the refit reads
     bad_level = -1;
     bad_word  = -1;
     if (shape == 3) begin
-      bad_level = $urandom_range(0, levels);
+      plane_count = 0;
+      for (int l = 0; l < MAX_PLANES; l++) begin
+        if (l < levels || (refit_cmd.nbr && l >= MAX_LEVELS)) planes_used[plane_count++] = l;
+      end
+      bad_level = $urandom_range(0, plane_count);
       bad_word  = $urandom_range(0, HD_WORDS - 1);
-      if (bad_level == levels)
+      if (bad_level == plane_count) begin
         bank_crc[refit_cmd.core][refit_cmd.bank][bad_word] ^= 32'h1 << $urandom_range(0, 31);
-      else plane_crc[refit_cmd.pbuf[bad_level]][bad_word] ^= 32'h1 << $urandom_range(0, 31);
+      end else begin
+        if (planes_used[bad_level] >= MAX_LEVELS) nbr_spoiled_planes++;
+        plane_crc[refit_cmd.pbuf[planes_used[bad_level]]][bad_word] ^= 32'h1 << $urandom_range(0, 31);
+      end
     end
 
     total0 = 0;
@@ -942,19 +994,25 @@ module tb_estimator;
       total0 += n0[b];
       total1 += n1[b];
     end
+    refit_cmd.entries = '0;
+    refit_cmd.keep = '0;
     if (shape == 3) begin
       refit_cmd.status = REFIT_DP_ERROR;
     end else if (total0 < REFIT_MIN_COUNT || total1 < REFIT_MIN_COUNT) begin
       refit_cmd.status = REFIT_SKIPPED;
     end else begin
       refit_cmd.status = REFIT_APPLIED;
-      // A short table carries 0 above its eight entries
+      // A table carries 0 above its own entries and in the entries it keeps
       foreach (n0[b]) begin
-        if (b < entries) refit_cmd.entries[b] = llr_t'(model_llr(n0[b], n1[b], total0, total1));
-        else refit_cmd.entries[b] = '0;
+        if (b >= entries) continue;
+        if (refit_cmd.nbr && (n0[b] + n1[b] < NBR_MIN_CELLS)) begin
+          refit_cmd.keep[b] = 1'b1;
+          continue;
+        end
+        refit_cmd.entries[b] = llr_t'(model_llr(n0[b], n1[b], total0, total1));
         if (refit_cmd.entries[b] == llr_t'(15) || refit_cmd.entries[b] == llr_t'(-15))
           clamped_entries++;
-        if ((entries == 16) && (n0[b] + n1[b] == 0)) wide_empty_bins++;
+        if ((entries == 16) && !refit_cmd.nbr && (n0[b] + n1[b] == 0)) wide_empty_bins++;
       end
     end
   endfunction
@@ -967,6 +1025,7 @@ module tb_estimator;
     est_if.refit_page_type = refit_cmd.page;
     est_if.refit_cell      = refit_cmd.cell_type;
     est_if.refit_sense     = refit_cmd.sense;
+    est_if.refit_nbr       = refit_cmd.nbr;
     est_if.refit_pbuf      = refit_cmd.pbuf;
     est_if.refit_core      = refit_cmd.core;
     est_if.refit_bank      = refit_cmd.bank;
@@ -981,9 +1040,11 @@ module tb_estimator;
     est_if.refit_valid = 1'b0;
   endtask
 
-  // A random refit, of the given sense count or of any when it is SENSE_NONE
+  // A random refit, of the given sense count or of any when it is SENSE_NONE. A neighbor refit
+  // reads three or four levels.
   function automatic refit_model_t random_refit(input int unsigned shape, input sense_count_e sense,
-                                                input bit holes);
+                                                input bit holes, input bit nbr = 1'b0,
+                                                input int unsigned skew = 0);
     refit_model_t refit_cmd;
     int unsigned  first;
     refit_cmd.job = job_id_t'($urandom_range(0, NumJobs - 1));
@@ -993,12 +1054,14 @@ module tb_estimator;
         $urandom_range(0, (refit_cmd.cell_type == CELL_QLC) ? QLC_PAGE_TYPES - 1 : PAGE_TYPES - 1));
     refit_cmd.sense = sense_count_e
         '($urandom_range(0, 4) == 0 ? SENSE_HARD : $urandom_range(SENSE_SOFT2, SENSE_SOFT4));
+    if (nbr) refit_cmd.sense = sense_count_e'($urandom_range(SENSE_SOFT3, SENSE_SOFT4));
     if (sense != SENSE_NONE) refit_cmd.sense = sense;
+    refit_cmd.nbr = nbr;
     refit_cmd.core = core_id_t'($urandom_range(0, NumCores - 1));
     refit_cmd.bank = bank_id_t'($urandom_range(0, BANKS_PER_CORE - 1));
     first = $urandom_range(0, NumBufs - 1);
-    for (int l = 0; l < MAX_LEVELS; l++) refit_cmd.pbuf[l] = pbuf_id_t'((first + 5 * l) % NumBufs);
-    prepare_refit(refit_cmd, shape, holes);
+    for (int l = 0; l < MAX_PLANES; l++) refit_cmd.pbuf[l] = pbuf_id_t'((first + 5 * l) % NumBufs);
+    prepare_refit(refit_cmd, shape, holes, skew);
     return refit_cmd;
   endfunction
 
@@ -1017,29 +1080,49 @@ module tb_estimator;
                          "job %0d sent a table, expected status %0d", expected.job, expected.status
                          ));
           if (refit.die !== expected.die || refit.page_type !== expected.page ||
-              refit.cell_type !== expected.cell_type || refit.sense !== expected.sense)
+              refit.cell_type !== expected.cell_type || refit.sense !== expected.sense ||
+              refit.nbr !== expected.nbr)
             harness.fail($sformatf(
-                         "job %0d table for die %0d page %0d cell type %0d sense %0d, expected %0d %0d %0d %0d",
+                         "job %0d table for die %0d page %0d cell type %0d sense %0d neighbor %0d, expected %0d %0d %0d %0d %0d",
                          expected.job,
                          refit.die,
                          refit.page_type,
                          refit.cell_type,
                          refit.sense,
+                         refit.nbr,
                          expected.die,
                          expected.page,
                          expected.cell_type,
-                         expected.sense
+                         expected.sense,
+                         expected.nbr
                          ));
           cell_refits[expected.cell_type]++;
-          for (int b = 0; b < LLR_TABLE_ENTRIES; b++) begin
-            if (refit.entries[b] !== expected.entries[b])
+          for (int b = 0; b < NBR_TABLE_ENTRIES; b++) begin
+            if (refit.entries[b] !== expected.entries[b] || refit.keep[b] !== expected.keep[b])
               harness.fail($sformatf(
-                           "job %0d bin %0d LLR %0d, expected %0d",
+                           "job %0d index %0d LLR %0d keep %0d, expected %0d keep %0d",
                            expected.job,
                            b,
                            refit.entries[b],
-                           expected.entries[b]
+                           refit.keep[b],
+                           expected.entries[b],
+                           expected.keep[b]
                            ));
+          end
+          if (expected.nbr) begin
+            int unsigned size;
+            int unsigned kept;
+            bit [NBR_TABLE_ENTRIES-1:0] half_mask;
+            size = (expected.sense == SENSE_SOFT4) ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES;
+            kept = $countones(expected.keep);
+            nbr_kept_entries += kept;
+            nbr_written_entries += size - kept;
+            half_mask = (1 << (size / 2)) - 1;
+            if ((expected.keep & half_mask) == half_mask || ((expected.keep >> (size / 2)) & half_mask) == half_mask)
+              nbr_keep_half++;
+            else if (kept != 0) nbr_keep_some++;
+            if (expected.sense == SENSE_SOFT4) nbr_wide_applied++;
+            else nbr_short_applied++;
           end
         end
       end
@@ -1051,6 +1134,7 @@ module tb_estimator;
           expected = pending.pop_front();
           refits_done++;
           status_count[expected.status]++;
+          if (expected.nbr) nbr_status[expected.status]++;
           if (expected.sense == SENSE_SOFT4 && expected.status == REFIT_APPLIED) wide_applied++;
           if (expected.sense == SENSE_SOFT4 && expected.status == REFIT_SKIPPED) wide_skipped++;
           if (est_if.done_job !== expected.job || est_if.done_status !== expected.status)
@@ -1100,6 +1184,36 @@ module tb_estimator;
       if (refit_cmd.status == REFIT_APPLIED) exp_applied++;
       if (refit_cmd.status == REFIT_SKIPPED) exp_skipped++;
       if (refit_cmd.status == REFIT_DP_ERROR) exp_dp_errors++;
+      pending.push_back(refit_cmd);
+      send_refit(refit_cmd);
+      wait_refits();
+    end
+  endtask
+
+  // Neighbor refits of both sense counts, with plain refits between them
+  task automatic run_nbr_refits(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      refit_model_t refit_cmd;
+      int unsigned  shape;
+      int unsigned  skew;
+      sense_count_e sense;
+      // Shapes: random, all zeros, near the 1,024 limit, skewed, very skewed, bad CRC, plain
+      shape = 0;
+      skew  = 0;
+      case (i % 8)
+        1: shape = 1;
+        2: shape = 2;
+        3: skew = 1;
+        4: skew = 2;
+        5, 6: shape = 3;
+        default: ;
+      endcase
+      sense = ((i / 8) % 2 == 1) ? SENSE_SOFT4 : SENSE_SOFT3;
+      if (i % 8 == 7) refit_cmd = random_refit(0, SENSE_NONE, 1'b0);
+      else refit_cmd = random_refit(shape, sense, 1'b0, 1'b1, skew);
+      hd_ready_percent = $urandom_range(30, 100);
+      refit_ready_percent = $urandom_range(20, 100);
+      done_ready_percent = $urandom_range(20, 100);
       pending.push_back(refit_cmd);
       send_refit(refit_cmd);
       wait_refits();
@@ -1157,6 +1271,7 @@ module tb_estimator;
       est_if.refit_page_type = refit_cmd.page;
       est_if.refit_cell      = refit_cmd.cell_type;
       est_if.refit_sense     = refit_cmd.sense;
+      est_if.refit_nbr       = refit_cmd.nbr;
       est_if.refit_pbuf      = refit_cmd.pbuf;
       est_if.refit_core      = refit_cmd.core;
       est_if.refit_bank      = refit_cmd.bank;
@@ -1189,6 +1304,7 @@ module tb_estimator;
     est_if.upd_valid = 1'b0;
     est_if.qry_job = '0;
     est_if.refit_valid = 1'b0;
+    est_if.refit_nbr = 1'b0;
     reset_model(0);
     repeat (4) step();
     reset_model(cycle + NumJobs + ChoiceLatency);
@@ -1264,6 +1380,25 @@ module tb_estimator;
                  cell_refits[CELL_QLC]);
         if (cell_refits[CELL_TLC] == 0 || cell_refits[CELL_QLC] == 0)
           harness.fail("a table of one cell type was never sent");
+      end
+      "nbr_refit": begin
+        updates_on = 1'b1;
+        run_nbr_refits(48);
+        $display(
+            "tb_estimator: neighbor refits %0d applied (%0d three-level, %0d four-level), %0d skipped, %0d data-path errors",
+            nbr_status[REFIT_APPLIED], nbr_short_applied, nbr_wide_applied,
+            nbr_status[REFIT_SKIPPED], nbr_status[REFIT_DP_ERROR]);
+        $display(
+            "tb_estimator: neighbor entries %0d written, %0d kept; %0d tables kept some, %0d a whole half; %0d bad neighbor or parity CRCs",
+            nbr_written_entries, nbr_kept_entries, nbr_keep_some, nbr_keep_half,
+            nbr_spoiled_planes);
+        if (nbr_short_applied == 0 || nbr_wide_applied == 0 || nbr_status[REFIT_SKIPPED] == 0 ||
+            nbr_status[REFIT_DP_ERROR] == 0)
+          harness.fail("a neighbor refit outcome was never seen");
+        if (nbr_keep_some == 0 || nbr_keep_half == 0 || nbr_spoiled_planes == 0)
+          harness.fail("no kept entry, kept half or bad neighbor plane was seen");
+        if (status_count[REFIT_APPLIED] == nbr_status[REFIT_APPLIED])
+          harness.fail("no plain refit was applied between the neighbor refits");
       end
       "reset": begin
         updates_on = 1'b1;
