@@ -210,7 +210,7 @@ module tb_dec_sched;
   initial begin
     for (int a = 0; a < NumJobs * HistRecords; a++) begin
       dut.u_history.u_ram.g_flop.mem[a] = HistEntryW'({
-        $urandom(), $urandom(), $urandom(), $urandom()
+        $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
       });
     end
   end
@@ -777,7 +777,8 @@ module tb_dec_sched;
       do_read  = ($urandom_range(2) == 0);
       wr_job   = job_id_t'($urandom_range(NumJobs - 1));
       wr_round = round_t'($urandom_range(MAX_ROUNDS - 1));
-      wr_rec   = round_rec_t'({$urandom(), $urandom(), $urandom()});
+      // Fill every bit of the record, the neighbor word and its pad included
+      wr_rec   = round_rec_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       sum_job  = ($urandom_range(1) == 0) ? wr_job : job_id_t'($urandom_range(NumJobs - 1));
       sum_data = rebuild_sum_t'($urandom());
       rd_job   = ($urandom_range(1) == 0) ? wr_job : job_id_t'($urandom_range(NumJobs - 1));
