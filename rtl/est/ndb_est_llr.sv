@@ -105,8 +105,8 @@ module ndb_est_llr
 
   // Entries of the table: 8 or 16 plain, 16 or 32 neighbor
   function automatic int unsigned table_size(input logic nbr_table, input logic wide_table);
-    if (nbr_table) return wide_table ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES;
-    return wide_table ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES;
+    return nbr_table ? (wide_table ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES)
+                     : (wide_table ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES);
   endfunction
 
   // Take the table size at the start
