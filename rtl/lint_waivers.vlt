@@ -38,3 +38,4 @@ lint_off -rule UNUSEDSIGNAL -file "*if/ndb_est_if.sv" -match "*'refit_pbuf'[23:1
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_est_if.sv" -match "*'refit_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'keep'*"
+lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'refused'*"

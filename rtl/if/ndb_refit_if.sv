@@ -15,7 +15,16 @@ interface ndb_refit_if;
   llr_t         [NBR_TABLE_ENTRIES-1:0] entries;
   // Neighbor entries that keep the active table's value
   logic         [NBR_TABLE_ENTRIES-1:0] keep;
+  // With ready: the refit wrote nothing, because a kept entry's active table
+  // failed its CRC
+  logic                                 refused;
 
-  modport estimator(output valid, die, page_type, cell_type, sense, nbr, entries, keep, input ready);
-  modport mapper(input valid, die, page_type, cell_type, sense, nbr, entries, keep, output ready);
+  modport estimator(
+      output valid, die, page_type, cell_type, sense, nbr, entries, keep,
+      input ready, refused
+  );
+  modport mapper(
+      input valid, die, page_type, cell_type, sense, nbr, entries, keep,
+      output ready, refused
+  );
 endinterface
