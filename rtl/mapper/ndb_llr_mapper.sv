@@ -21,8 +21,9 @@ module ndb_llr_mapper
   localparam int unsigned TlcWideTables = NUM_DIES * PAGE_TYPES;
   localparam int unsigned TlcShortTables = TlcWideTables * SHORT_TABLE_SENSES;
   localparam int unsigned LastColumn = LLR_WORDS - 1;
+  localparam int unsigned IndexW = $clog2(NBR_TABLE_ENTRIES);
 
-  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+  typedef llr_t [NBR_TABLE_ENTRIES-1:0] table_t;
 
   // One column on its way from the plane buffers to the LLR bank
   typedef struct packed {
@@ -38,9 +39,10 @@ module ndb_llr_mapper
   job_id_t                                        slot_job_q        [Slots];
   core_id_t                                       slot_core_q       [Slots];
   bank_id_t                                       slot_bank_q       [Slots];
-  logic       [ MAX_LEVELS-1:0]                   slot_levels_q     [Slots];
-  pbuf_id_t   [ MAX_LEVELS-1:0]                   slot_pbuf_q       [Slots];
+  logic       [ MAX_PLANES-1:0]                   slot_levels_q     [Slots];
+  pbuf_id_t   [ MAX_PLANES-1:0]                   slot_pbuf_q       [Slots];
   logic                                           slot_wide_q       [Slots];
+  logic                                           slot_nbr_q        [Slots];
   logic       [StoreIndexW-1:0]                   slot_table_q      [Slots];
   logic                                           slot_fetched_q    [Slots];
   logic                                           slot_ready_q      [Slots];
@@ -65,13 +67,18 @@ module ndb_llr_mapper
   // Column pipeline
   col_rec_t                                       issue_rec;
   col_rec_t                                       rec_q             [  1:6];
-  logic       [ MAX_LEVELS-1:0][PLANE_WORD_W-1:0] planes;
+  table_t                                         pass_entries_q;
+  logic       [ MAX_PLANES-1:0]                   pass_levels_q;
+  logic                                           pass_nbr_short_q;
+  logic                                           pass_nbr_wide_q;
+  logic       [ MAX_PLANES-1:0][PLANE_WORD_W-1:0] planes;
+  logic       [     IndexW-1:0]                   lane_index        [LANES];
   logic       [ LLR_WORD_W-1:0]                   llr_word;
   logic       [ LLR_WORD_W-1:0]                   llr_q             [  4:6];
-  logic       [ MAX_LEVELS-1:0]                   plane_check_valid;
-  crc_t       [ MAX_LEVELS-1:0]                   plane_crc;
-  crc_t       [ MAX_LEVELS-1:0]                   stored_crc_q      [  4:5];
-  logic       [ MAX_LEVELS-1:0]                   levels_q          [  4:5];
+  logic       [ MAX_PLANES-1:0]                   plane_check_valid;
+  crc_t       [ MAX_PLANES-1:0]                   plane_crc;
+  crc_t       [ MAX_PLANES-1:0]                   stored_crc_q      [  4:5];
+  logic       [ MAX_PLANES-1:0]                   levels_q          [  4:5];
   logic                                           plane_bad;
   logic                                           llr_crc_valid;
   crc_t                                           llr_crc;
@@ -84,14 +91,15 @@ module ndb_llr_mapper
   logic                                           mapper_error_q;
   logic                                           tables_error_q;
 
-  function automatic logic [MAX_LEVELS-1:0] levels_of(input sense_count_e sense);
-    case (sense)
-      SENSE_HARD:  return 4'b0001;
-      SENSE_SOFT2: return 4'b0011;
-      SENSE_SOFT3: return 4'b0111;
-      SENSE_SOFT4: return 4'b1111;
-      default:     return 4'b0000;
-    endcase
+  // Planes of a pass: the sense levels, and the neighbor and parity planes
+  // of a neighbor pass
+  function automatic logic [MAX_PLANES-1:0] levels_of(input sense_count_e sense, input logic nbr);
+    logic [MAX_PLANES-1:0] levels;
+    levels = '0;
+    for (int l = 0; l < MAX_LEVELS; l++) levels[l] = (l < int'(sense));
+    levels[PLANE_NEIGHBOR] = nbr;
+    levels[PLANE_PARITY]   = nbr;
+    return levels;
   endfunction
 
   // Short table t = (die * pages + page type) * 3 + sense count - 1, wide
@@ -113,6 +121,12 @@ module ndb_llr_mapper
     return short_base + (die_page << 1) + die_page + StoreIndexW'(sense) - 1'b1;
   endfunction
 
+  // Neighbor table n = die * 7 + page kind, of either size
+  function automatic logic [StoreIndexW-1:0] nbr_table_of(
+      input cell_type_e cell_type, input logic [DIE_W-1:0] die, input page_type_e page);
+    return (StoreIndexW'(die) << 3) - StoreIndexW'(die) + StoreIndexW'(page_kind(cell_type, page));
+  endfunction
+
   ndb_llr_tables #(
       .NUM_DIES(NUM_DIES)
   ) u_tables (
@@ -124,6 +138,7 @@ module ndb_llr_mapper
       .fetch_valid    (fetch_valid),
       .fetch_ready    (fetch_ready),
       .fetch_wide     (slot_wide_q[fetch_ptr_q]),
+      .fetch_nbr      (slot_nbr_q[fetch_ptr_q]),
       .fetch_table    (slot_table_q[fetch_ptr_q]),
       .fetch_rsp_valid(fetch_rsp_valid),
       .fetch_entries  (fetch_entries),
@@ -131,8 +146,10 @@ module ndb_llr_mapper
       .table_error    (table_error)
   );
 
-  // Name the table of a command by its cell type
-  assign cmd_table     = table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type, map.cmd_sense);
+  // Name the table of a command by its cell type, or its neighbor table
+  assign cmd_table = map.cmd_nbr ? nbr_table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type)
+                                 : table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type,
+                                            map.cmd_sense);
 
   // Accept a command into a free slot, also while the other pass runs
   assign map.cmd_ready = init_done && !slot_busy_q[load_ptr_q] && rst_n;
@@ -214,9 +231,10 @@ module ndb_llr_mapper
       slot_job_q[load_ptr_q]    <= map.cmd_job;
       slot_core_q[load_ptr_q]   <= map.cmd_core;
       slot_bank_q[load_ptr_q]   <= map.cmd_bank;
-      slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense);
-      slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf[MAX_LEVELS-1:0];
+      slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense, map.cmd_nbr);
+      slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
       slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
+      slot_nbr_q[load_ptr_q]    <= map.cmd_nbr;
       slot_table_q[load_ptr_q]  <= cmd_table;
     end
     if (fetch_rsp_valid) slot_entries_q[fetch_slot_q] <= fetch_entries;
@@ -232,8 +250,8 @@ module ndb_llr_mapper
   end
 
   always_ff @(posedge clk) begin
-    pbuf.req_level_en <= MAX_PLANES'(slot_levels_q[issue_ptr_q]);
-    pbuf.req_pbuf     <= (MAX_PLANES * PBUF_ID_W)'(slot_pbuf_q[issue_ptr_q]);
+    pbuf.req_level_en <= slot_levels_q[issue_ptr_q];
+    pbuf.req_pbuf     <= slot_pbuf_q[issue_ptr_q];
     pbuf.req_addr     <= column_q;
   end
 
@@ -247,15 +265,28 @@ module ndb_llr_mapper
     end
   end
 
-  // Map every lane through the pass's table
-  assign planes = pbuf.rsp_data[MAX_LEVELS-1:0];
+  // Register the pass's table beside the column, one cycle before its planes
+  always_ff @(posedge clk) begin
+    pass_entries_q   <= slot_entries_q[rec_q[2].slot];
+    pass_levels_q    <= slot_levels_q[rec_q[2].slot];
+    pass_nbr_short_q <= slot_nbr_q[rec_q[2].slot] && !slot_wide_q[rec_q[2].slot];
+    pass_nbr_wide_q  <= slot_nbr_q[rec_q[2].slot] && slot_wide_q[rec_q[2].slot];
+  end
+
+  // Map every lane through the pass's table, a neighbor table by class XOR
+  // parity above the bin
+  assign planes = pbuf.rsp_data;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [BIN_W-1:0] bin;
+      logic             flip;
       bin = {planes[3][lane], planes[2][lane], planes[1][lane], planes[0][lane]}
-          & {slot_levels_q[rec_q[3].slot][MAX_LEVELS-1:1], 1'b1};
-      llr_word[LLR_W*lane+:LLR_W] = slot_entries_q[rec_q[3].slot][bin];
+          & {pass_levels_q[MAX_LEVELS-1:1], 1'b1};
+      flip = planes[PLANE_NEIGHBOR][lane] ^ planes[PLANE_PARITY][lane];
+      lane_index[lane] = {flip && pass_nbr_wide_q, bin[BIN_W-1] || (flip && pass_nbr_short_q),
+                          bin[BIN_W-2:0]};
+      llr_word[LLR_W*lane+:LLR_W] = pass_entries_q[lane_index[lane]];
     end
   end
 
@@ -263,14 +294,14 @@ module ndb_llr_mapper
     llr_q[4]        <= llr_word;
     llr_q[5]        <= llr_q[4];
     llr_q[6]        <= llr_q[5];
-    stored_crc_q[4] <= pbuf.rsp_crc[MAX_LEVELS-1:0];
+    stored_crc_q[4] <= pbuf.rsp_crc;
     stored_crc_q[5] <= stored_crc_q[4];
-    levels_q[4]     <= slot_levels_q[rec_q[3].slot];
+    levels_q[4]     <= pass_levels_q;
     levels_q[5]     <= levels_q[4];
   end
 
   // Check each plane word against its stored CRC
-  for (genvar l = 0; l < MAX_LEVELS; l++) begin : g_plane_check
+  for (genvar l = 0; l < MAX_PLANES; l++) begin : g_plane_check
     ndb_crc32c_word #(
         .DATA_W(PLANE_WORD_W),
         .STAGES(2)
@@ -286,7 +317,7 @@ module ndb_llr_mapper
 
   always_comb begin
     plane_bad = 1'b0;
-    for (int l = 0; l < MAX_LEVELS; l++) begin
+    for (int l = 0; l < MAX_PLANES; l++) begin
       if (levels_q[5][l] && (plane_crc[l] != stored_crc_q[5][l])) plane_bad = 1'b1;
     end
   end
@@ -348,7 +379,7 @@ module ndb_llr_mapper
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The CRC units run in step with the column records
-  logic [MAX_LEVELS-1:0] unused_plane_check_valid;
+  logic [MAX_PLANES-1:0] unused_plane_check_valid;
   logic                  unused_llr_crc_valid;
   assign unused_plane_check_valid = plane_check_valid;
   assign unused_llr_crc_valid     = llr_crc_valid;

@@ -14,6 +14,7 @@ module ndb_llr_mapper_checker
     input logic                     cmd_valid,
     input logic                     cmd_ready,
     input sense_count_e             cmd_sense,
+    input logic                     cmd_nbr,
     input logic         [DIE_W-1:0] cmd_die,
     input page_type_e               cmd_page_type,
     input cell_type_e               cmd_cell,
@@ -22,8 +23,18 @@ module ndb_llr_mapper_checker
     input logic               load_slot,
     input logic [INDEX_W-1:0] slot_table[SLOTS],
 
+    input logic                                    issue_slot,
+    input logic                                    slot_busy   [SLOTS],
+    input logic                                    slot_ready  [SLOTS],
+    input llr_t [NBR_TABLE_ENTRIES-1:0]            slot_entries[SLOTS],
+    input logic                                    map_valid,
+    input logic [$clog2(NBR_TABLE_ENTRIES)-1:0]    lane_index  [LANES],
+    input logic                                    pass_nbr_short,
+    input logic                                    pass_nbr_wide,
+    input logic [MAX_PLANES-1:0]                   pass_levels,
+
     input logic                        pbuf_req_valid,
-    input logic       [MAX_LEVELS-1:0] pbuf_req_level_en,
+    input logic       [MAX_PLANES-1:0] pbuf_req_level_en,
     input logic                        llr_wr_valid,
     input word_addr_t                  llr_wr_addr,
 
@@ -75,11 +86,74 @@ module ndb_llr_mapper_checker
                       && refit_page_legal && (int'(refit_die) < NUM_DIES))
   else $error("ndb_llr_mapper: refit names no table");
 
+  // A neighbor pass is of sense count 3 or 4
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_nbr |-> (cmd_sense == SENSE_SOFT3) || (cmd_sense == SENSE_SOFT4))
+  else $error("ndb_llr_mapper: neighbor pass of sense count %0d", cmd_sense);
+
+  // A pass reads the planes of its sense count, and a neighbor pass the
+  // neighbor and parity planes as well
+  sense_count_e                  slot_sense_q[SLOTS];
+  logic                          slot_nbr_q  [SLOTS];
+  logic         [MAX_PLANES-1:0] issue_planes_q;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_ready) begin
+      slot_sense_q[load_slot] <= cmd_sense;
+      slot_nbr_q[load_slot]   <= cmd_nbr;
+    end
+    for (int l = 0; l < MAX_PLANES; l++) begin
+      issue_planes_q[l] <= (l < MAX_LEVELS) ? (l < int'(slot_sense_q[issue_slot]))
+                                            : slot_nbr_q[issue_slot];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_req_valid |-> pbuf_req_level_en == issue_planes_q)
+  else
+    $error(
+        "ndb_llr_mapper: planes %b read, expected %b", pbuf_req_level_en, issue_planes_q
+    );
+
+  // Every lane's index lies within the pass's table
+  int unsigned pass_entries;
+  logic        index_in_table;
+
+  always_comb begin
+    if (pass_nbr_wide) pass_entries = NBR_TABLE_ENTRIES;
+    else if (pass_nbr_short) pass_entries = NBR_SHORT_ENTRIES;
+    else if (pass_levels[MAX_LEVELS-1]) pass_entries = LLR_TABLE_ENTRIES;
+    else pass_entries = SHORT_TABLE_ENTRIES;
+    index_in_table = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (int'(lane_index[lane]) >= pass_entries) index_in_table = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) map_valid |-> index_in_table)
+  else $error("ndb_llr_mapper: lane index past the %0d entries of the pass's table", pass_entries);
+
+  // The table that a pass read at its start holds until the pass ends, so a
+  // commit or refit never lands in the middle of a pass
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_table
+    llr_t [NBR_TABLE_ENTRIES-1:0] entries_q;
+    logic                         mapping_q;
+
+    always_ff @(posedge clk) begin
+      entries_q <= slot_entries[s];
+      mapping_q <= slot_busy[s] && slot_ready[s];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) mapping_q |-> slot_entries[s] == entries_q)
+    else $error("ndb_llr_mapper: table of slot %0d changed during its pass", s);
+  end
+
   // A pass reads a table of its own cell type
   logic                     loaded_q;
   logic                     loaded_slot_q;
   cell_type_e               loaded_cell_q;
   logic                     loaded_wide_q;
+  logic                     loaded_nbr_q;
   logic       [INDEX_W-1:0] loaded_index;
   logic                     loaded_in_set;
 
@@ -92,6 +166,7 @@ module ndb_llr_mapper_checker
     loaded_slot_q <= load_slot;
     loaded_cell_q <= cmd_cell;
     loaded_wide_q <= (cmd_sense == SENSE_SOFT4);
+    loaded_nbr_q  <= cmd_nbr;
   end
 
   // Store index range of each set, QLC tables behind the TLC ones
@@ -108,7 +183,8 @@ module ndb_llr_mapper_checker
   endfunction
 
   assign loaded_index  = slot_table[loaded_slot_q];
-  assign loaded_in_set = in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
+  assign loaded_in_set = loaded_nbr_q ? (int'(loaded_index) < NUM_DIES * PAGE_KINDS)
+                                      : in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
 
   assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> loaded_in_set)
   else

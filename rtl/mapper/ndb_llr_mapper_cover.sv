@@ -12,6 +12,7 @@ module ndb_llr_mapper_cover
     input logic               commit_install,
     input logic               commit_refused,
     input logic               commit_wide,
+    input logic               commit_nbr,
     input logic [INDEX_W-1:0] commit_table,
     input logic               fetch_take,
     input logic               fetch_wide,
@@ -19,12 +20,16 @@ module ndb_llr_mapper_cover
     input logic               slot_busy     [SLOTS],
     input logic               slot_fetched  [SLOTS],
     input logic               slot_wide     [SLOTS],
+    input logic               slot_nbr      [SLOTS],
     input logic [INDEX_W-1:0] slot_table    [SLOTS],
     input logic               pass_end,
     input logic               pass_wide,
+    input logic               pass_nbr,
     input logic               pass_error,
     input logic               refit_install,
     input logic               refit_wide,
+    input logic               refit_keep_any,
+    input logic               refit_refused,
     input logic               read_refused,
     input logic               write_repair,
     input logic               plane_error,
@@ -53,7 +58,7 @@ module ndb_llr_mapper_cover
     old_table_in_use = 1'b0;
     for (int s = 0; s < int'(SLOTS); s++) begin
       if (slot_busy[s] && slot_fetched[s] && (slot_wide[s] == commit_wide)
-          && (slot_table[s] == commit_table)) begin
+          && (slot_nbr[s] == commit_nbr) && (slot_table[s] == commit_table)) begin
         old_table_in_use = 1'b1;
       end
     end
@@ -85,6 +90,25 @@ module ndb_llr_mapper_cover
 
   cov_refit_wide_installed :
   cover property (@(posedge clk) disable iff (!rst_n) refit_install && refit_wide);
+
+  // Neighbor tables in use
+  cov_map_nbr_pass_3level :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_end && pass_nbr && !pass_wide && !pass_error);
+
+  cov_map_nbr_pass_4level :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_end && pass_nbr && pass_wide && !pass_error);
+
+  cov_tbl_nbr_commit_while_mapping :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_install && commit_nbr && old_table_in_use);
+
+  cov_refit_nbr_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) refit_install && commit_nbr && refit_keep_any);
+
+  cov_refit_nbr_crc_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) refit_refused);
 
   // Shadow words that fail their CRC
   cov_tbl_commit_crc_refused :

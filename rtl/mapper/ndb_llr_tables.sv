@@ -20,38 +20,46 @@ module ndb_llr_tables
     input  logic                         fetch_valid,
     output logic                         fetch_ready,
     input  logic                         fetch_wide,
+    input  logic                         fetch_nbr,
     input  logic [      StoreIndexW-1:0] fetch_table,
     output logic                         fetch_rsp_valid,
-    output llr_t [LLR_TABLE_ENTRIES-1:0] fetch_entries,
+    output llr_t [NBR_TABLE_ENTRIES-1:0] fetch_entries,
     output logic                         fetch_error,
 
     // Register access or commit that found a shadow word failing its CRC
     output logic table_error
 );
 
-  // TLC tables first, then QLC tables, in each copy
+  // TLC tables first, then QLC tables, in each copy, and the neighbor
+  // tables by die and page kind
   localparam int unsigned TlcWideTables = NUM_DIES * PAGE_TYPES;
   localparam int unsigned TlcShortTables = TlcWideTables * SHORT_TABLE_SENSES;
   localparam int unsigned QlcWideTables = NUM_DIES * QLC_PAGE_TYPES;
   localparam int unsigned QlcShortTables = QlcWideTables * SHORT_TABLE_SENSES;
   localparam int unsigned WideTables = TlcWideTables + QlcWideTables;
   localparam int unsigned ShortTables = TlcShortTables + QlcShortTables;
+  localparam int unsigned NbrTables = NUM_DIES * PAGE_KINDS;
   localparam int unsigned WideAddrW = $clog2(WideTables);
+  localparam int unsigned NbrAddrW = $clog2(NbrTables);
   localparam int unsigned WalkW = StoreIndexW;
   localparam int unsigned ShortEntriesW = SHORT_TABLE_ENTRIES * LLR_W;
   localparam int unsigned WideEntriesW = LLR_TABLE_ENTRIES * LLR_W;
+  localparam int unsigned NbrShortEntriesW = NBR_SHORT_ENTRIES * LLR_W;
+  localparam int unsigned NbrWideEntriesW = NBR_TABLE_ENTRIES * LLR_W;
   localparam int unsigned ShortWordW = ShortEntriesW + CRC_W;
   localparam int unsigned WideWordW = WideEntriesW + CRC_W;
-  localparam int unsigned ImageW = LLR_TABLE_ENTRIES * 8;
+  localparam int unsigned NbrShortWordW = NbrShortEntriesW + CRC_W;
+  localparam int unsigned NbrWideWordW = NbrWideEntriesW + CRC_W;
+  localparam int unsigned ImageW = NBR_TABLE_ENTRIES * 8;
   localparam int unsigned EntriesPerReg = 4;
   localparam int unsigned RspEntriesW = EntriesPerReg * LLR_W;
   localparam int unsigned CommitDepth = 4;
-  localparam int unsigned CommitW = TableIndexW + 2;
+  localparam int unsigned CommitW = TableIndexW + 3;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
 
-  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+  typedef llr_t [NBR_TABLE_ENTRIES-1:0] table_t;
 
-  // Every table as the engine sees it, a short one with entries 8 to 15 at 0
+  // Every table as the engine sees it, with the entries past its size at 0
   typedef struct packed {
     crc_t   crc;
     table_t entries;
@@ -63,7 +71,8 @@ module ndb_llr_tables
     OP_REFIT,
     OP_FETCH,
     OP_FW_READ,
-    OP_FW_WRITE
+    OP_FW_WRITE,
+    OP_REFIT_NBR
   } op_e;
 
   // Reset magnitudes by sense count and soft bits {s3, s2, s1}
@@ -105,10 +114,38 @@ module ndb_llr_tables
   localparam table_t ResetSoft3 = reset_table(3);
   localparam table_t ResetSoft4 = reset_table(4);
 
+  // Neighbor reset entries, class neighbor low first, and the entries of the
+  // bins with s3 set, which a 4-level read gives the outermost soft cell's
+  localparam int NbrReset3[NBR_SHORT_ENTRIES] = '{
+      4, 1, 8, -2, 14, -9, 14, -9, -1, -4, 2, -8, 9, -14, 9, -14
+  };
+  localparam int NbrReset4Low[SHORT_TABLE_ENTRIES] = '{4, 2, 6, -1, 15, -10, 9, -4};
+  localparam int NbrReset4High[SHORT_TABLE_ENTRIES] = '{-2, -4, 1, -6, 10, -15, 4, -9};
+  localparam int NbrReset4Outer[2][2] = '{'{15, -10}, '{10, -15}};
+
+  function automatic table_t nbr_reset_table(input logic wide);
+    table_t entries;
+    entries = '0;
+    if (!wide) begin
+      for (int e = 0; e < NBR_SHORT_ENTRIES; e++) entries[e] = llr_t'(NbrReset3[e]);
+    end else begin
+      for (int e = 0; e < SHORT_TABLE_ENTRIES; e++) begin
+        entries[e] = llr_t'(NbrReset4Low[e]);
+        entries[SHORT_TABLE_ENTRIES+e] = llr_t'(NbrReset4Outer[0][e%2]);
+        entries[LLR_TABLE_ENTRIES+e] = llr_t'(NbrReset4High[e]);
+        entries[LLR_TABLE_ENTRIES+SHORT_TABLE_ENTRIES+e] = llr_t'(NbrReset4Outer[1][e%2]);
+      end
+    end
+    return entries;
+  endfunction
+
+  localparam table_t ResetNbr3 = nbr_reset_table(1'b0);
+  localparam table_t ResetNbr4 = nbr_reset_table(1'b1);
+
   // Byte e of the CRC image holds entry e
   function automatic logic [ImageW-1:0] image(input table_t entries);
     logic [ImageW-1:0] bytes;
-    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) bytes[8*e+:8] = {3'b000, entries[e]};
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) bytes[8*e+:8] = {3'b000, entries[e]};
     return bytes;
   endfunction
 
@@ -116,32 +153,64 @@ module ndb_llr_tables
     return (value == llr_t'(-16)) ? llr_t'(-15) : value;
   endfunction
 
+  function automatic int unsigned entry_count(input logic nbr, input logic wide);
+    int unsigned plain_count;
+    int unsigned nbr_count;
+    plain_count = wide ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES;
+    nbr_count   = wide ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES;
+    return nbr ? nbr_count : plain_count;
+  endfunction
+
   // Keep the entries that a table of its size holds
-  function automatic table_t trim(input logic wide, input table_t entries);
+  function automatic table_t trim(input logic nbr, input logic wide, input table_t entries);
     table_t kept;
     kept = entries;
-    if (!wide) kept[LLR_TABLE_ENTRIES-1:SHORT_TABLE_ENTRIES] = '0;
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) begin
+      if (e >= entry_count(nbr, wide)) kept[e] = '0;
+    end
     return kept;
+  endfunction
+
+  // Split a stored word into its CRC and its entries
+  function automatic word_t unpack_word(input logic [NbrWideWordW-1:0] raw,
+                                        input int unsigned count);
+    word_t word;
+    word.entries = '0;
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) begin
+      if (e < count) word.entries[e] = raw[LLR_W*e+:LLR_W];
+    end
+    word.crc = raw[LLR_W*count+:CRC_W];
+    return word;
   endfunction
 
   // Place a QLC table behind the TLC tables of its size
   // The register block passes only indexes below the table count of their
   // set, for accesses and commits alike, so they are not checked again here.
+  // A neighbor table index already names its die and page kind.
   function automatic logic [StoreIndexW-1:0] store_index(
-      input cell_type_e cell_type, input logic wide, input logic [TableIndexW-1:0] index);
+      input cell_type_e cell_type, input logic wide, input logic nbr,
+      input logic [TableIndexW-1:0] index);
     logic [StoreIndexW-1:0] base;
     base = wide ? StoreIndexW'(TlcWideTables) : StoreIndexW'(TlcShortTables);
+    if (nbr) base = '0;
     return (cell_type == CELL_QLC) ? base + StoreIndexW'(index) : StoreIndexW'(index);
   endfunction
 
-  function automatic logic fetch_in_range(input logic wide, input logic [StoreIndexW-1:0] index);
-    return wide ? (int'(index) < WideTables) : (int'(index) < ShortTables);
+  function automatic logic fetch_in_range(input logic nbr, input logic wide,
+                                          input logic [StoreIndexW-1:0] index);
+    int unsigned count;
+    count = wide ? WideTables : ShortTables;
+    return int'(index) < (nbr ? NbrTables : count);
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Indexes past the table count are refused before any access uses them
   function automatic logic [WideAddrW-1:0] wide_address(input logic [StoreIndexW-1:0] index);
     return WideAddrW'(index);
+  endfunction
+
+  function automatic logic [NbrAddrW-1:0] nbr_address(input logic [StoreIndexW-1:0] index);
+    return NbrAddrW'(index);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -155,6 +224,9 @@ module ndb_llr_tables
   logic                          walk_write_wide_q;
   logic       [       WalkW-1:0] walk_addr_q;
   table_t                        walk_entries_q;
+  logic                          nbr_walk_write;
+  crc_t                          nbr_short_reset_crc;
+  crc_t                          nbr_wide_reset_crc;
 
   // Commits queue behind each other
   logic                          commit_push;
@@ -165,6 +237,7 @@ module ndb_llr_tables
   logic                          commit_empty;
   logic       [     CommitW-1:0] commit_head;
   logic                          commit_head_wide;
+  logic                          commit_head_nbr;
   logic       [ TableIndexW-1:0] commit_head_table;
   logic       [CommitCountW-1:0] commit_count;
   logic       [CommitCountW-1:0] commit_count_next;
@@ -175,9 +248,11 @@ module ndb_llr_tables
   // Engine
   op_e                           op_q;
   logic       [             1:0] step_q;
+  logic       [             1:0] check_step;
   logic                          op_done;
   logic                          idle;
   logic                          op_wide_q;
+  logic                          op_nbr_q;
   logic       [ StoreIndexW-1:0] op_table_q;
   logic                          op_in_range_q;
   logic                          refit_wide;
@@ -185,11 +260,14 @@ module ndb_llr_tables
   logic                          refit_in_range;
   table_t                        refit_entries;
   table_t                        refit_entries_q;
+  logic       [NBR_TABLE_ENTRIES-1:0] refit_keep_q;
+  logic                          refit_refused_q;
   logic                          fw_pending_q;
   logic                          fw_write_q;
   logic                          fw_wide_q;
+  logic                          fw_nbr_q;
   logic       [ StoreIndexW-1:0] fw_table_q;
-  logic       [             1:0] fw_word_q;
+  logic       [ tbl.TABLE_WORD_W-1:0] fw_word_q;
   logic       [  APB_DATA_W-1:0] fw_wdata_q;
   logic                          refit_take;
   logic                          fetch_take;
@@ -200,17 +278,23 @@ module ndb_llr_tables
   logic                          shadow_en;
   logic                          shadow_we;
   logic                          shadow_wide;
+  logic                          shadow_nbr;
   logic       [ StoreIndexW-1:0] shadow_index;
   word_t                         shadow_wdata;
   logic                          active_en;
   logic                          active_we;
   logic                          active_wide;
+  logic                          active_nbr;
   logic       [ StoreIndexW-1:0] active_index;
   word_t                         active_wdata;
   logic       [  ShortWordW-1:0] shadow_short_rdata;
   logic       [   WideWordW-1:0] shadow_wide_rdata;
+  logic       [NbrShortWordW-1:0] shadow_nbr_short_rdata;
+  logic       [NbrWideWordW-1:0] shadow_nbr_wide_rdata;
   logic       [  ShortWordW-1:0] active_short_rdata;
   logic       [   WideWordW-1:0] active_wide_rdata;
+  logic       [NbrShortWordW-1:0] active_nbr_short_rdata;
+  logic       [NbrWideWordW-1:0] active_nbr_wide_rdata;
   word_t                         shadow_rdata;
   word_t                         active_rdata;
 
@@ -236,6 +320,9 @@ module ndb_llr_tables
   logic                          read_refused;
   logic                          write_repair;
   logic                          refit_install;
+  logic                          refit_nbr_check;
+  logic                          refit_nbr_write;
+  logic                          refit_refused;
   logic                          table_error_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -243,6 +330,8 @@ module ndb_llr_tables
   // The CRC units follow the engine steps exactly
   logic                          write_crc_valid;
   logic                          check_crc_valid;
+  logic                          nbr_short_reset_valid;
+  logic                          nbr_wide_reset_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk every short table, then every wide one, one table a cycle
@@ -284,6 +373,33 @@ module ndb_llr_tables
     walk_entries_q    <= walk_default;
   end
 
+  // Load the neighbor tables of both sizes beside the first short tables
+  assign nbr_walk_write = walk_write_q && !walk_write_wide_q && (int'(walk_addr_q) < NbrTables);
+
+  ndb_crc32c_word #(
+      .DATA_W(ImageW),
+      .STAGES(0)
+  ) u_nbr_short_reset_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (image(ResetNbr3)),
+      .out_valid(nbr_short_reset_valid),
+      .out_crc  (nbr_short_reset_crc)
+  );
+
+  ndb_crc32c_word #(
+      .DATA_W(ImageW),
+      .STAGES(0)
+  ) u_nbr_wide_reset_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_data  (image(ResetNbr4)),
+      .out_valid(nbr_wide_reset_valid),
+      .out_crc  (nbr_wide_reset_crc)
+  );
+
   assign init_done = !walking_q && !walk_write_q && rst_n;
 
   // Queue commits, paced by the room signal
@@ -297,7 +413,7 @@ module ndb_llr_tables
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (commit_push),
-      .push_data  ({tbl.commit_cell, tbl.commit_wide, tbl.commit_table}),
+      .push_data  ({tbl.commit_nbr, tbl.commit_cell, tbl.commit_wide, tbl.commit_table}),
       .full       (commit_full),
       .almost_full(commit_almost_full),
       .pop        (commit_pop),
@@ -306,10 +422,12 @@ module ndb_llr_tables
       .count      (commit_count)
   );
 
+  assign commit_head_nbr   = commit_head[TableIndexW+2];
   assign commit_head_cell  = cell_type_e'(commit_head[TableIndexW+1]);
   assign commit_head_wide  = commit_head[TableIndexW];
   assign commit_head_table = commit_head[TableIndexW-1:0];
-  assign commit_head_index = store_index(commit_head_cell, commit_head_wide, commit_head_table);
+  assign commit_head_index = store_index(commit_head_cell, commit_head_wide, commit_head_nbr,
+                                         commit_head_table);
 
   // Offer room while two places are free
   // The register block sends a commit two cycles after it sees room, so the
@@ -348,7 +466,10 @@ module ndb_llr_tables
   assign fw_take = idle && !commit_take && !refit_take && !fetch_valid && fw_pending_q;
   assign commit_pop = commit_take;
 
-  assign refit.ready = refit_take;
+  // Answer a plain refit as it is taken, a neighbor refit once its kept
+  // entries are checked
+  assign refit.ready = ((refit_take && !refit.nbr) || refit_nbr_write) && rst_n;
+  assign refit.refused = refit_nbr_write && refit_refused_q;
   assign fetch_ready = fetch_take;
 
   // Take one register access at a time
@@ -368,21 +489,28 @@ module ndb_llr_tables
     if (tbl.req_valid && tbl.req_ready) begin
       fw_write_q <= tbl.req_write;
       fw_wide_q  <= tbl.req_wide;
-      fw_table_q <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_table);
-      fw_word_q  <= tbl.req_word[1:0];
+      fw_nbr_q   <= tbl.req_nbr;
+      fw_table_q <= store_index(tbl.req_cell, tbl.req_wide, tbl.req_nbr, tbl.req_table);
+      fw_word_q  <= tbl.req_word;
       fw_wdata_q <= tbl.req_wdata;
     end
   end
 
-  // Step the engine: a refit writes at step 0, a read checks its word at
-  // step 1 and a register write stores the merged word at step 2
+  // Step the engine: a plain refit writes at step 0, a read checks its word
+  // at step 1 and a register write stores the merged word at step 2. A
+  // neighbor refit reads the active table at step 0, so its address comes
+  // from the engine's registers and not from the refit port, and it checks
+  // at step 2 and writes at step 3.
   always_comb begin
     case (op_q)
-      OP_REFIT:    op_done = 1'b1;
-      OP_FW_WRITE: op_done = (step_q == 2'd2);
-      default:     op_done = (step_q == 2'd1);
+      OP_REFIT:     op_done = 1'b1;
+      OP_FW_WRITE:  op_done = (step_q == 2'd2);
+      OP_REFIT_NBR: op_done = (step_q == 2'd3);
+      default:      op_done = (step_q == 2'd1);
     endcase
   end
+
+  assign check_step = (op_q == OP_REFIT_NBR) ? 2'd1 : 2'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,7 +519,7 @@ module ndb_llr_tables
     end else if (op_q == OP_NONE) begin
       step_q <= '0;
       if (commit_take) op_q <= OP_COMMIT;
-      else if (refit_take) op_q <= OP_REFIT;
+      else if (refit_take) op_q <= refit.nbr ? OP_REFIT_NBR : OP_REFIT;
       else if (fetch_take) op_q <= OP_FETCH;
       else if (fw_take) op_q <= fw_write_q ? OP_FW_WRITE : OP_FW_READ;
     end else begin
@@ -402,46 +530,60 @@ module ndb_llr_tables
 
   // Name the refitted table: t = (die * pages + page type) * 3 + sense - 1
   // for a short table, w = die * pages + page type for a wide one, with 3
-  // pages on a TLC die and 4 on a QLC die, each set behind the TLC tables
+  // pages on a TLC die and 4 on a QLC die, each set behind the TLC tables,
+  // and n = die * 7 + page kind for a neighbor table
   always_comb begin
     logic [StoreIndexW-1:0] die_pages;
     logic [StoreIndexW-1:0] die_page;
     logic [StoreIndexW-1:0] short_base;
     logic [StoreIndexW-1:0] wide_base;
+    logic [StoreIndexW-1:0] nbr_index;
     die_pages = (refit.cell_type == CELL_QLC) ? StoreIndexW'(refit.die) << 2
               : (StoreIndexW'(refit.die) << 1) + StoreIndexW'(refit.die);
     die_page = die_pages + StoreIndexW'(refit.page_type);
     short_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcShortTables) : '0;
     wide_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcWideTables) : '0;
+    nbr_index = (StoreIndexW'(refit.die) << 3) - StoreIndexW'(refit.die)
+              + StoreIndexW'(page_kind(refit.cell_type, refit.page_type));
     refit_wide = (refit.sense == SENSE_SOFT4);
-    refit_table = refit_wide ? wide_base + die_page
-                : short_base + (die_page << 1) + die_page + StoreIndexW'(refit.sense) - 1'b1;
+    if (refit.nbr) refit_table = nbr_index;
+    else if (refit_wide) refit_table = wide_base + die_page;
+    else refit_table = short_base + (die_page << 1) + die_page + StoreIndexW'(refit.sense) - 1'b1;
     refit_in_range = (int'(refit.die) < NUM_DIES) && page_legal(refit.cell_type, refit.page_type);
-    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) refit_entries[e] = clamp(refit.entries[e]);
-    refit_entries = trim(refit_wide, refit_entries);
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) refit_entries[e] = clamp(refit.entries[e]);
+    refit_entries = trim(refit.nbr, refit_wide, refit_entries);
   end
 
   always_ff @(posedge clk) begin
     if (op_q == OP_NONE) begin
       if (commit_take) begin
         op_wide_q     <= commit_head_wide;
+        op_nbr_q      <= commit_head_nbr;
         op_table_q    <= commit_head_index;
         op_in_range_q <= 1'b1;
       end else if (refit_take) begin
         op_wide_q     <= refit_wide;
+        op_nbr_q      <= refit.nbr;
         op_table_q    <= refit_table;
         op_in_range_q <= refit_in_range;
       end else if (fetch_take) begin
         op_wide_q     <= fetch_wide;
+        op_nbr_q      <= fetch_nbr;
         op_table_q    <= fetch_table;
-        op_in_range_q <= fetch_in_range(fetch_wide, fetch_table);
+        op_in_range_q <= fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
       end else begin
         op_wide_q     <= fw_wide_q;
+        op_nbr_q      <= fw_nbr_q;
         op_table_q    <= fw_table_q;
         op_in_range_q <= 1'b1;
       end
     end
-    if (refit_take) refit_entries_q <= refit_entries;
+    if (refit_take) begin
+      refit_entries_q <= refit_entries;
+      refit_keep_q    <= '0;
+      if (refit.nbr && refit_wide) refit_keep_q <= refit.keep;
+      else if (refit.nbr) refit_keep_q[NBR_SHORT_ENTRIES-1:0] <= refit.keep[NBR_SHORT_ENTRIES-1:0];
+    end
   end
 
   // Shadow port: walk, commit read, register read and write-back
@@ -449,21 +591,25 @@ module ndb_llr_tables
     shadow_en    = 1'b0;
     shadow_we    = 1'b0;
     shadow_wide  = op_wide_q;
+    shadow_nbr   = op_nbr_q;
     shadow_index = op_table_q;
     shadow_wdata = '{crc: write_crc, entries: merged_q};
     if (walk_write_q) begin
       shadow_en    = 1'b1;
       shadow_we    = 1'b1;
       shadow_wide  = walk_write_wide_q;
+      shadow_nbr   = 1'b0;
       shadow_index = walk_addr_q;
       shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_take) begin
       shadow_en    = 1'b1;
       shadow_wide  = commit_head_wide;
+      shadow_nbr   = commit_head_nbr;
       shadow_index = commit_head_index;
     end else if (fw_take) begin
       shadow_en    = 1'b1;
       shadow_wide  = fw_wide_q;
+      shadow_nbr   = fw_nbr_q;
       shadow_index = fw_table_q;
     end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd2)) begin
       shadow_en = op_in_range_q;
@@ -471,17 +617,19 @@ module ndb_llr_tables
     end
   end
 
-  // Active port: walk, commit write, refit write, pass read
+  // Active port: walk, commit write, refit write, pass read, kept entries read
   always_comb begin
     active_en    = 1'b0;
     active_we    = 1'b0;
     active_wide  = op_wide_q;
+    active_nbr   = op_nbr_q;
     active_index = op_table_q;
     active_wdata = check_word_q;
     if (walk_write_q) begin
       active_en    = 1'b1;
       active_we    = 1'b1;
       active_wide  = walk_write_wide_q;
+      active_nbr   = 1'b0;
       active_index = walk_addr_q;
       active_wdata = '{crc: write_crc, entries: walk_entries_q};
     end else if (commit_install) begin
@@ -491,10 +639,17 @@ module ndb_llr_tables
       active_en    = refit_install;
       active_we    = 1'b1;
       active_wdata = '{crc: write_crc, entries: refit_entries_q};
+    end else if (refit_nbr_write) begin
+      active_en    = refit_install;
+      active_we    = 1'b1;
+      active_wdata = '{crc: write_crc, entries: merged_q};
     end else if (fetch_take) begin
-      active_en    = fetch_in_range(fetch_wide, fetch_table);
+      active_en    = fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
       active_wide  = fetch_wide;
+      active_nbr   = fetch_nbr;
       active_index = fetch_table;
+    end else if ((op_q == OP_REFIT_NBR) && (step_q == 2'd0)) begin
+      active_en = op_in_range_q;
     end
   end
 
@@ -504,7 +659,7 @@ module ndb_llr_tables
       .DEPTH(ShortTables)
   ) u_shadow_short (
       .clk  (clk),
-      .en   (shadow_en && !shadow_wide),
+      .en   (shadow_en && !shadow_nbr && !shadow_wide),
       .we   (shadow_we),
       .addr (shadow_index),
       .wdata({shadow_wdata.crc, shadow_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
@@ -516,10 +671,10 @@ module ndb_llr_tables
       .DEPTH(WideTables)
   ) u_shadow_wide (
       .clk  (clk),
-      .en   (shadow_en && shadow_wide),
+      .en   (shadow_en && !shadow_nbr && shadow_wide),
       .we   (shadow_we),
       .addr (wide_address(shadow_index)),
-      .wdata(shadow_wdata),
+      .wdata({shadow_wdata.crc, shadow_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
       .rdata(shadow_wide_rdata)
   );
 
@@ -528,7 +683,7 @@ module ndb_llr_tables
       .DEPTH(ShortTables)
   ) u_active_short (
       .clk  (clk),
-      .en   (active_en && !active_wide),
+      .en   (active_en && !active_nbr && !active_wide),
       .we   (active_we),
       .addr (active_index),
       .wdata({active_wdata.crc, active_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
@@ -540,31 +695,103 @@ module ndb_llr_tables
       .DEPTH(WideTables)
   ) u_active_wide (
       .clk  (clk),
-      .en   (active_en && active_wide),
+      .en   (active_en && !active_nbr && active_wide),
       .we   (active_we),
       .addr (wide_address(active_index)),
-      .wdata(active_wdata),
+      .wdata({active_wdata.crc, active_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
       .rdata(active_wide_rdata)
   );
 
+  // Neighbor copies, written by the walk at the walk's own address
+  ndb_ram_sp #(
+      .WIDTH(NbrShortWordW),
+      .DEPTH(NbrTables)
+  ) u_shadow_nbr_short (
+      .clk  (clk),
+      .en   (walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && !shadow_wide)),
+      .we   (walk_write_q || shadow_we),
+      .addr (nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
+      .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
+                          : {shadow_wdata.crc, shadow_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
+      .rdata(shadow_nbr_short_rdata)
+  );
+
+  ndb_ram_sp #(
+      .WIDTH(NbrWideWordW),
+      .DEPTH(NbrTables)
+  ) u_shadow_nbr_wide (
+      .clk  (clk),
+      .en   (walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && shadow_wide)),
+      .we   (walk_write_q || shadow_we),
+      .addr (nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
+      .wdata(walk_write_q ? {nbr_wide_reset_crc, ResetNbr4} : shadow_wdata),
+      .rdata(shadow_nbr_wide_rdata)
+  );
+
+  ndb_ram_sp #(
+      .WIDTH(NbrShortWordW),
+      .DEPTH(NbrTables)
+  ) u_active_nbr_short (
+      .clk  (clk),
+      .en   (walk_write_q ? nbr_walk_write : (active_en && active_nbr && !active_wide)),
+      .we   (walk_write_q || active_we),
+      .addr (nbr_address(walk_write_q ? walk_addr_q : active_index)),
+      .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
+                          : {active_wdata.crc, active_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
+      .rdata(active_nbr_short_rdata)
+  );
+
+  ndb_ram_sp #(
+      .WIDTH(NbrWideWordW),
+      .DEPTH(NbrTables)
+  ) u_active_nbr_wide (
+      .clk  (clk),
+      .en   (walk_write_q ? nbr_walk_write : (active_en && active_nbr && active_wide)),
+      .we   (walk_write_q || active_we),
+      .addr (nbr_address(walk_write_q ? walk_addr_q : active_index)),
+      .wdata(walk_write_q ? {nbr_wide_reset_crc, ResetNbr4} : active_wdata),
+      .rdata(active_nbr_wide_rdata)
+  );
+
   // Widen the word read, for the table the engine works on
-  assign shadow_rdata = op_wide_q ? word_t'(shadow_wide_rdata)
-                      : word_t'({shadow_short_rdata[ShortWordW-1-:CRC_W],
-                                 (WideEntriesW - ShortEntriesW)'(0),
-                                 shadow_short_rdata[ShortEntriesW-1:0]});
-  assign active_rdata = op_wide_q ? word_t'(active_wide_rdata)
-                      : word_t'({active_short_rdata[ShortWordW-1-:CRC_W],
-                                 (WideEntriesW - ShortEntriesW)'(0),
-                                 active_short_rdata[ShortEntriesW-1:0]});
+  always_comb begin
+    case ({
+      op_nbr_q, op_wide_q
+    })
+      2'b00: begin
+        shadow_rdata = unpack_word(NbrWideWordW'(shadow_short_rdata), SHORT_TABLE_ENTRIES);
+        active_rdata = unpack_word(NbrWideWordW'(active_short_rdata), SHORT_TABLE_ENTRIES);
+      end
+      2'b01: begin
+        shadow_rdata = unpack_word(NbrWideWordW'(shadow_wide_rdata), LLR_TABLE_ENTRIES);
+        active_rdata = unpack_word(NbrWideWordW'(active_wide_rdata), LLR_TABLE_ENTRIES);
+      end
+      2'b10: begin
+        shadow_rdata = unpack_word(NbrWideWordW'(shadow_nbr_short_rdata), NBR_SHORT_ENTRIES);
+        active_rdata = unpack_word(NbrWideWordW'(active_nbr_short_rdata), NBR_SHORT_ENTRIES);
+      end
+      default: begin
+        shadow_rdata = unpack_word(shadow_nbr_wide_rdata, NBR_TABLE_ENTRIES);
+        active_rdata = unpack_word(active_nbr_wide_rdata, NBR_TABLE_ENTRIES);
+      end
+    endcase
+  end
 
   // Merge a register write into the stored table, or into zeros when the
-  // stored table failed its check, so a full rewrite always repairs it
+  // stored table failed its check, so a full rewrite always repairs it.
+  // Merge a neighbor refit over the active entries that it keeps.
   always_comb begin
-    merged = check_bad ? '0 : check_word_q.entries;
-    for (int e = 0; e < EntriesPerReg; e++) begin
-      merged[EntriesPerReg*fw_word_q+e] = clamp(fw_wdata_q[8*e+:LLR_W]);
+    if (op_q == OP_REFIT_NBR) begin
+      for (int e = 0; e < NBR_TABLE_ENTRIES; e++) begin
+        merged[e] = refit_keep_q[e] ? check_word_q.entries[e] : refit_entries_q[e];
+      end
+    end else begin
+      merged = check_bad ? '0 : check_word_q.entries;
+      for (int e = 0; e < EntriesPerReg; e++) begin
+        merged[EntriesPerReg*fw_word_q+e] = clamp(fw_wdata_q[8*e+:LLR_W]);
+      end
+      merged = trim(op_nbr_q, op_wide_q, merged);
     end
-    merged = trim(op_wide_q, merged);
   end
 
   // Make the CRC of a word about to be written
@@ -572,7 +799,8 @@ module ndb_llr_tables
     write_crc_in      = walking_q;
     write_crc_entries = walk_default;
     if (!walking_q) begin
-      write_crc_in      = refit_take || ((op_q == OP_FW_WRITE) && (step_q == 2'd1));
+      write_crc_in = refit_take || ((op_q == OP_FW_WRITE) && (step_q == 2'd1))
+                   || ((op_q == OP_REFIT_NBR) && (step_q == 2'd2));
       write_crc_entries = refit_take ? refit_entries : merged;
     end
   end
@@ -595,8 +823,8 @@ module ndb_llr_tables
 
   // Check the stored CRC of every word read, one cycle after the read
   always_comb begin
-    check_crc_in = (op_q != OP_NONE) && (op_q != OP_REFIT) && (step_q == 2'd0);
-    check_word   = (op_q == OP_FETCH) ? active_rdata : shadow_rdata;
+    check_crc_in = (op_q != OP_NONE) && (op_q != OP_REFIT) && (step_q == check_step);
+    check_word   = ((op_q == OP_FETCH) || (op_q == OP_REFIT_NBR)) ? active_rdata : shadow_rdata;
   end
 
   ndb_crc32c_word #(
@@ -612,7 +840,7 @@ module ndb_llr_tables
   );
 
   always_ff @(posedge clk) begin
-    if (step_q == 2'd0) check_word_q <= check_word;
+    if (step_q == check_step) check_word_q <= check_word;
   end
 
   assign check_bad = (check_crc != check_word_q.crc) || !op_in_range_q;
@@ -622,7 +850,15 @@ module ndb_llr_tables
   assign commit_refused = (op_q == OP_COMMIT) && (step_q == 2'd1) && check_bad;
   assign read_refused = (op_q == OP_FW_READ) && (step_q == 2'd1) && check_bad;
   assign write_repair = (op_q == OP_FW_WRITE) && (step_q == 2'd1) && check_bad;
-  assign refit_install = (op_q == OP_REFIT) && op_in_range_q;
+  assign refit_nbr_check = (op_q == OP_REFIT_NBR) && (step_q == 2'd2);
+  assign refit_refused = refit_nbr_check && check_bad && (refit_keep_q != '0) && op_in_range_q;
+  assign refit_nbr_write = (op_q == OP_REFIT_NBR) && (step_q == 2'd3);
+  assign refit_install = ((op_q == OP_REFIT) || (refit_nbr_write && !refit_refused_q))
+                       && op_in_range_q;
+
+  always_ff @(posedge clk) begin
+    if (refit_nbr_check) refit_refused_q <= refit_refused;
+  end
 
   // Answer register accesses and pass reads after the check
   always_ff @(posedge clk) begin
@@ -636,7 +872,7 @@ module ndb_llr_tables
                      || ((op_q == OP_FW_WRITE) && (step_q == 2'd2));
       rsp_error_q <= read_refused;
       fetch_rsp_q <= (op_q == OP_FETCH) && (step_q == 2'd1);
-      table_error_q <= commit_refused || read_refused || write_repair;
+      table_error_q <= commit_refused || read_refused || write_repair || refit_refused;
     end
   end
 

@@ -5,7 +5,8 @@ bind ndb_llr_tables ndb_llr_tables_checker #(
     .DEPTH        (CommitDepth),
     .COUNT_W      (CommitCountW),
     .INDEX_W      (StoreIndexW),
-    .TABLE_INDEX_W(TableIndexW)
+    .TABLE_INDEX_W(TableIndexW),
+    .TABLE_WORD_W (tbl.TABLE_WORD_W)
 ) u_llr_tables_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -17,18 +18,26 @@ bind ndb_llr_tables ndb_llr_tables_checker #(
     .tbl_req_valid   (tbl.req_valid),
     .tbl_req_cell    (tbl.req_cell),
     .tbl_req_wide    (tbl.req_wide),
+    .tbl_req_nbr     (tbl.req_nbr),
     .tbl_req_table   (tbl.req_table),
+    .tbl_req_word    (tbl.req_word),
     .tbl_commit_valid(tbl.commit_valid),
     .tbl_commit_cell (tbl.commit_cell),
     .tbl_commit_wide (tbl.commit_wide),
+    .tbl_commit_nbr  (tbl.commit_nbr),
     .tbl_commit_table(tbl.commit_table),
     .commit_take     (commit_take),
     .commit_cell     (commit_head_cell),
     .commit_wide     (commit_head_wide),
+    .commit_nbr      (commit_head_nbr),
     .refit_take      (refit_take),
     .refit_cell      (refit.cell_type),
     .refit_wide      (refit_wide),
+    .refit_nbr       (refit.nbr),
     .commit_install  (commit_install),
     .refit_install   (refit_install),
-    .op_table        (op_table_q)
+    .op_table        (op_table_q),
+    .refit_ready     (refit.ready),
+    .refit_refused   (refit.refused),
+    .refit_keep      (refit_keep_q)
 );

@@ -7,7 +7,8 @@ module ndb_llr_tables_checker
     parameter int unsigned DEPTH         = 4,
     parameter int unsigned COUNT_W       = 3,
     parameter int unsigned INDEX_W       = 9,
-    parameter int unsigned TABLE_INDEX_W = 8
+    parameter int unsigned TABLE_INDEX_W = 8,
+    parameter int unsigned TABLE_WORD_W  = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,34 +22,48 @@ module ndb_llr_tables_checker
     input logic                           tbl_req_valid,
     input cell_type_e                     tbl_req_cell,
     input logic                           tbl_req_wide,
+    input logic                           tbl_req_nbr,
     input logic       [TABLE_INDEX_W-1:0] tbl_req_table,
+    input logic       [ TABLE_WORD_W-1:0] tbl_req_word,
     input logic                           tbl_commit_valid,
     input cell_type_e                     tbl_commit_cell,
     input logic                           tbl_commit_wide,
+    input logic                           tbl_commit_nbr,
     input logic       [TABLE_INDEX_W-1:0] tbl_commit_table,
 
     input logic                     commit_take,
     input cell_type_e               commit_cell,
     input logic                     commit_wide,
+    input logic                     commit_nbr,
     input logic                     refit_take,
     input cell_type_e               refit_cell,
     input logic                     refit_wide,
+    input logic                     refit_nbr,
     input logic                     commit_install,
     input logic                     refit_install,
-    input logic       [INDEX_W-1:0] op_table
+    input logic       [INDEX_W-1:0] op_table,
+
+    input logic                         refit_ready,
+    input logic                         refit_refused,
+    input logic [NBR_TABLE_ENTRIES-1:0] refit_keep
 );
 
   localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
   localparam int unsigned TlcShort = TlcWide * SHORT_TABLE_SENSES;
   localparam int unsigned QlcWide = NUM_DIES * QLC_PAGE_TYPES;
   localparam int unsigned QlcShort = QlcWide * SHORT_TABLE_SENSES;
+  localparam int unsigned NbrTables = NUM_DIES * PAGE_KINDS;
+  localparam int unsigned EntriesPerReg = 4;
 
   cell_type_e op_cell_q;
   logic       op_wide_q;
+  logic       op_nbr_q;
 
-  // Store index range of each set, QLC tables behind the TLC ones
+  // Store index range of each set, QLC tables behind the TLC ones, and the
+  // neighbor tables by die and page kind
   function automatic logic in_store_set(input cell_type_e cell_type, input logic wide,
-                                        input int unsigned index);
+                                        input logic nbr, input int unsigned index);
+    if (nbr) return index < NbrTables;
     case ({
       cell_type, wide
     })
@@ -60,8 +75,9 @@ module ndb_llr_tables_checker
   endfunction
 
   // Register-side index below the table count of its set
-  function automatic logic in_set(input cell_type_e cell_type, input logic wide,
+  function automatic logic in_set(input cell_type_e cell_type, input logic wide, input logic nbr,
                                   input int unsigned index);
+    if (nbr) return index < NbrTables;
     case ({
       cell_type, wide
     })
@@ -74,7 +90,7 @@ module ndb_llr_tables_checker
 
   // The register block ignores accesses and commits past the table count
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> in_set(
-      tbl_req_cell, tbl_req_wide, int'(tbl_req_table)
+      tbl_req_cell, tbl_req_wide, tbl_req_nbr, int'(tbl_req_table)
   ))
   else
     $error(
@@ -85,7 +101,7 @@ module ndb_llr_tables_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) tbl_commit_valid |-> in_set(
-      tbl_commit_cell, tbl_commit_wide, int'(tbl_commit_table)
+      tbl_commit_cell, tbl_commit_wide, tbl_commit_nbr, int'(tbl_commit_table)
   ))
   else
     $error(
@@ -94,6 +110,12 @@ module ndb_llr_tables_checker
         tbl_commit_cell,
         tbl_commit_wide
     );
+
+  // A neighbor table has four registers of sense count 3, eight of 4
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_req_valid && tbl_req_nbr |->
+          int'(tbl_req_word) * EntriesPerReg < (tbl_req_wide ? NBR_TABLE_ENTRIES : NBR_SHORT_ENTRIES))
+  else $error("ndb_llr_tables: register %0d of a neighbor table past its entries", tbl_req_word);
 
   // Every commit finds a free place in the queue
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> !commit_full)
@@ -116,15 +138,17 @@ module ndb_llr_tables_checker
     if (commit_take) begin
       op_cell_q <= commit_cell;
       op_wide_q <= commit_wide;
+      op_nbr_q  <= commit_nbr;
     end else if (refit_take) begin
       op_cell_q <= refit_cell;
       op_wide_q <= refit_wide;
+      op_nbr_q  <= refit_nbr;
     end
   end
 
   // Installed tables lie in the set that the commit or refit named
   assert property (@(posedge clk) disable iff (!rst_n) commit_install |-> in_store_set(
-      op_cell_q, op_wide_q, int'(op_table)
+      op_cell_q, op_wide_q, op_nbr_q, int'(op_table)
   ))
   else
     $error(
@@ -135,7 +159,7 @@ module ndb_llr_tables_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) refit_install |-> in_store_set(
-      op_cell_q, op_wide_q, int'(op_table)
+      op_cell_q, op_wide_q, op_nbr_q, int'(op_table)
   ))
   else
     $error(
@@ -144,5 +168,10 @@ module ndb_llr_tables_checker
         op_cell_q,
         op_wide_q
     );
+
+  // Only a neighbor refit that keeps entries is refused, and only as it is answered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_refused |-> refit_ready && op_nbr_q && (refit_keep != '0))
+  else $error("ndb_llr_tables: refit refused without a kept entry");
 
 endmodule

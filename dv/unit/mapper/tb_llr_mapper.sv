@@ -12,15 +12,20 @@ module tb_llr_mapper;
   localparam int unsigned QlcWideTables = NumDies * 4;
   localparam int unsigned QlcWideKey = TlcKeys + QlcTables;
   localparam int unsigned Keys = TlcKeys + QlcTables + QlcWideTables;
+  localparam int unsigned NbrTables = NumDies * 7;
+  localparam int unsigned NbrWideKey = Keys + NbrTables;
+  localparam int unsigned AllKeys = Keys + 2 * NbrTables;
   localparam int unsigned StoreShort = Tables + QlcTables;
   localparam int unsigned StoreWide = WideTables + QlcWideTables;
   localparam int unsigned WalkCycles = NumDies * 28 + 1;
   localparam int unsigned ShortWordW = 8 * LLR_W + 32;
   localparam int unsigned WideWordW = 16 * LLR_W + 32;
+  localparam int unsigned NbrShortWordW = 16 * LLR_W + 32;
+  localparam int unsigned NbrWideWordW = 32 * LLR_W + 32;
   localparam int unsigned NumBufs = 16;
   localparam int unsigned MaxVersions = 64;
 
-  typedef llr_t [LLR_TABLE_ENTRIES-1:0] table_t;
+  typedef llr_t [NBR_TABLE_ENTRIES-1:0] table_t;
 
   // One active table version and the cycles it was in force
   typedef struct {
@@ -33,7 +38,8 @@ module tb_llr_mapper;
   typedef struct {
     job_id_t                   job;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic                      nbr;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     int unsigned               table_index;
     core_id_t                  core;
     bank_id_t                  bank;
@@ -73,11 +79,12 @@ module tb_llr_mapper;
   logic bad_word[NumBufs][PLANE_WORDS];
 
   // Table model: TLC short table t at key t, TLC wide table w at key
-  // Tables + w, QLC short table t at key TlcKeys + t and QLC wide table w at
-  // key QlcWideKey + w
-  table_t shadow[Keys];
-  version_t versions[Keys][$];
-  logic active_bad[Keys];
+  // Tables + w, QLC short table t at key TlcKeys + t, QLC wide table w at
+  // key QlcWideKey + w, and neighbor table n of sense count 3 at Keys + n and
+  // of sense count 4 at NbrWideKey + n
+  table_t shadow[AllKeys];
+  version_t versions[AllKeys][$];
+  logic active_bad[AllKeys];
 
   // Pass bookkeeping
   pass_t passes[$];
@@ -95,6 +102,7 @@ module tb_llr_mapper;
   int unsigned last_write_cycle;
   int unsigned longest_gap;
   int unsigned wide_passes;
+  int unsigned nbr_passes;
   logic [31:0] side_rdata;
   logic side_error;
 
@@ -120,6 +128,20 @@ module tb_llr_mapper;
     return entries;
   endfunction
 
+  // Neighbor defaults as the specification lists them, class neighbor low first
+  function automatic table_t nbr_default_table(input logic wide);
+    int short_values[16] = '{4, 1, 8, -2, 14, -9, 14, -9, -1, -4, 2, -8, 9, -14, 9, -14};
+    int wide_values[32] = '{
+        4, 2, 6, -1, 15, -10, 9, -4, 15, -10, 15, -10, 15, -10, 15, -10,
+        -2, -4, 1, -6, 10, -15, 4, -9, 10, -15, 10, -15, 10, -15, 10, -15
+    };
+    table_t entries;
+    entries = '0;
+    for (int e = 0; e < (wide ? 32 : 16); e++)
+      entries[e] = llr_t'(wide ? wide_values[e] : short_values[e]);
+    return entries;
+  endfunction
+
   function automatic llr_t clamp(input llr_t value);
     return (value == llr_t'(-16)) ? llr_t'(-15) : value;
   endfunction
@@ -133,16 +155,33 @@ module tb_llr_mapper;
     return (sense == 4) ? Tables + die * 3 + page : (die * 3 + page) * 3 + sense - 1;
   endfunction
 
+  function automatic logic key_nbr(input int unsigned k);
+    return k >= Keys;
+  endfunction
+
+  // Page kind of a neighbor table
+  function automatic int unsigned nbr_kind(input int unsigned k);
+    return ((k - Keys) % NbrTables) % 7;
+  endfunction
+
+  function automatic int unsigned nbr_key(input cell_type_e cell_type, input int unsigned die,
+                                          input int unsigned page, input logic wide);
+    return Keys + (wide ? NbrTables : 0) + die * 7 + ((cell_type == CELL_QLC) ? 3 : 0) + page;
+  endfunction
+
   function automatic cell_type_e key_cell(input int unsigned k);
+    if (key_nbr(k)) return (nbr_kind(k) >= 3) ? CELL_QLC : CELL_TLC;
     return (k >= TlcKeys) ? CELL_QLC : CELL_TLC;
   endfunction
 
   function automatic logic key_wide(input int unsigned k);
+    if (key_nbr(k)) return k >= NbrWideKey;
     return (k >= QlcWideKey) || ((k >= Tables) && (k < TlcKeys));
   endfunction
 
   // Index of the table within its set, as the registers and LLR_COMMIT name it
   function automatic int unsigned key_index(input int unsigned k);
+    if (key_nbr(k)) return (k - Keys) % NbrTables;
     if (k >= QlcWideKey) return k - QlcWideKey;
     if (k >= TlcKeys) return k - TlcKeys;
     if (k >= Tables) return k - Tables;
@@ -154,24 +193,28 @@ module tb_llr_mapper;
   endfunction
 
   function automatic int unsigned key_die(input int unsigned k);
+    if (key_nbr(k)) return key_index(k) / 7;
     return key_wide(k) ? key_index(k) / key_pages(k) : key_index(k) / (3 * key_pages(k));
   endfunction
 
   function automatic int unsigned key_page(input int unsigned k);
+    if (key_nbr(k)) return (nbr_kind(k) >= 3) ? nbr_kind(k) - 3 : nbr_kind(k);
     return key_wide(k) ? key_index(k) % key_pages(k) : (key_index(k) / 3) % key_pages(k);
   endfunction
 
   function automatic int unsigned key_sense(input int unsigned k);
+    if (key_nbr(k)) return key_wide(k) ? 4 : 3;
     return key_wide(k) ? 4 : key_index(k) % 3 + 1;
   endfunction
 
   function automatic int unsigned key_entries(input int unsigned k);
+    if (key_nbr(k)) return key_wide(k) ? 32 : 16;
     return key_wide(k) ? 16 : 8;
   endfunction
 
   // Word of the table in its RAM, the QLC tables behind the TLC ones
   function automatic int unsigned key_word(input int unsigned k);
-    if (key_cell(k) == CELL_TLC) return key_index(k);
+    if (key_nbr(k) || key_cell(k) == CELL_TLC) return key_index(k);
     return key_index(k) + (key_wide(k) ? WideTables : Tables);
   endfunction
 
@@ -184,12 +227,28 @@ module tb_llr_mapper;
         QlcWideKey + $urandom_range(QlcWideTables - 1);
   endfunction
 
+  function automatic int unsigned random_nbr_key();
+    return Keys + $urandom_range(2 * NbrTables - 1);
+  endfunction
+
   // Flip one stored bit of a table word
   function automatic void flip_word(input logic active, input int unsigned k,
                                     input int unsigned flip);
     int unsigned i;
     i = key_word(k);
-    if (active && key_wide(k))
+    if (active && key_nbr(k) && key_wide(k))
+      dut.u_tables.u_active_nbr_wide.g_flop.mem[i][flip] =
+          !dut.u_tables.u_active_nbr_wide.g_flop.mem[i][flip];
+    else if (active && key_nbr(k))
+      dut.u_tables.u_active_nbr_short.g_flop.mem[i][flip] =
+          !dut.u_tables.u_active_nbr_short.g_flop.mem[i][flip];
+    else if (key_nbr(k) && key_wide(k))
+      dut.u_tables.u_shadow_nbr_wide.g_flop.mem[i][flip] =
+          !dut.u_tables.u_shadow_nbr_wide.g_flop.mem[i][flip];
+    else if (key_nbr(k))
+      dut.u_tables.u_shadow_nbr_short.g_flop.mem[i][flip] =
+          !dut.u_tables.u_shadow_nbr_short.g_flop.mem[i][flip];
+    else if (active && key_wide(k))
       dut.u_tables.u_active_wide.g_flop.mem[i][flip] = !dut.u_tables.u_active_wide.g_flop.mem[i][flip];
     else if (active)
       dut.u_tables.u_active_short.g_flop.mem[i][flip] = !dut.u_tables.u_active_short.g_flop.mem[i][flip];
@@ -200,6 +259,7 @@ module tb_llr_mapper;
   endfunction
 
   function automatic int unsigned random_bit(input int unsigned k);
+    if (key_nbr(k)) return $urandom_range((key_wide(k) ? NbrWideWordW : NbrShortWordW) - 1);
     return $urandom_range((key_wide(k) ? WideWordW : ShortWordW) - 1);
   endfunction
 
@@ -232,12 +292,22 @@ module tb_llr_mapper;
       dut.u_tables.u_shadow_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
       dut.u_tables.u_active_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
+    for (int n = 0; n < NbrTables; n++) begin
+      dut.u_tables.u_shadow_nbr_short.g_flop.mem[n] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_active_nbr_short.g_flop.mem[n] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_shadow_nbr_wide.g_flop.mem[n] = {
+        $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+      };
+      dut.u_tables.u_active_nbr_wide.g_flop.mem[n] = {
+        $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+      };
+    end
   end
 
   // Plane buffer port with the fixed latency
   logic [1:0] rd_valid_q;
-  logic [MAX_LEVELS-1:0] rd_en_q[2];
-  pbuf_id_t [MAX_LEVELS-1:0] rd_pbuf_q[2];
+  logic [MAX_PLANES-1:0] rd_en_q[2];
+  pbuf_id_t [MAX_PLANES-1:0] rd_pbuf_q[2];
   word_addr_t rd_addr_q[2];
 
   always @(posedge clk) begin
@@ -252,7 +322,7 @@ module tb_llr_mapper;
 
   always_comb begin
     pbuf.rsp_valid = rd_valid_q[1];
-    for (int l = 0; l < MAX_LEVELS; l++) begin
+    for (int l = 0; l < MAX_PLANES; l++) begin
       logic [PLANE_WORD_W-1:0] word;
       word = planes[rd_pbuf_q[1][l]][rd_addr_q[1]];
       pbuf.rsp_data[l] = rd_en_q[1][l] ? word : '0;
@@ -271,6 +341,10 @@ module tb_llr_mapper;
       if (pass.sense >= SENSE_SOFT2) bin += 2 * planes[pass.pbuf[1]][column][lane];
       if (pass.sense >= SENSE_SOFT3) bin += 4 * planes[pass.pbuf[2]][column][lane];
       if (pass.sense == SENSE_SOFT4) bin += 8 * planes[pass.pbuf[3]][column][lane];
+      // Index a neighbor table by class XOR parity above the bin
+      if (pass.nbr && (planes[pass.pbuf[PLANE_NEIGHBOR]][column][lane] !=
+                       planes[pass.pbuf[PLANE_PARITY]][column][lane]))
+        bin += (pass.sense == SENSE_SOFT4) ? 16 : 8;
       word[LLR_W*lane+:LLR_W] = entries[bin];
     end
     return word;
@@ -336,6 +410,7 @@ module tb_llr_mapper;
           check_pass(pass, map_if.done_dp_error, cycle);
           if (map_if.done_dp_error) dp_passes++;
           else if (pass.sense == SENSE_SOFT4) wide_passes++;
+          if (!map_if.done_dp_error && pass.nbr) nbr_passes++;
           passes_done++;
           pass_open = 1'b0;
         end
@@ -370,18 +445,28 @@ module tb_llr_mapper;
 
   // Send one mapping command
   task automatic send_pass(input cell_type_e cell_type, input int unsigned die,
-                           input int unsigned page, input int unsigned sense, input int bad_column);
+                           input int unsigned page, input int unsigned sense, input int bad_column,
+                           input logic nbr = 1'b0);
     pass_t pass;
+    int unsigned plane_list[$];
     pass.job   = job_id_t'($urandom());
     pass.sense = sense_count_e'(sense);
-    for (int l = 0; l < MAX_LEVELS; l++) pass.pbuf[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
-    pass.table_index     = table_of(cell_type, die, page, sense);
+    pass.nbr   = nbr;
+    for (int l = 0; l < MAX_PLANES; l++) pass.pbuf[l] = pbuf_id_t'($urandom_range(NumBufs - 1));
+    pass.table_index = nbr ? nbr_key(cell_type, die, page, sense == 4) :
+        table_of(cell_type, die, page, sense);
+    for (int l = 0; l < sense; l++) plane_list.push_back(l);
+    if (nbr) begin
+      plane_list.push_back(PLANE_NEIGHBOR);
+      plane_list.push_back(PLANE_PARITY);
+    end
     pass.core            = core_id_t'($urandom());
     pass.bank            = bank_id_t'($urandom());
     pass.bad_column      = bad_column;
     map_if.cmd_valid     = 1'b1;
     map_if.cmd_job       = pass.job;
     map_if.cmd_sense     = pass.sense;
+    map_if.cmd_nbr       = nbr;
     map_if.cmd_pbuf      = pass.pbuf;
     map_if.cmd_die       = DIE_W'(die);
     map_if.cmd_page_type = page_type_e'(page);
@@ -396,7 +481,7 @@ module tb_llr_mapper;
     pass.accepted = cycle;
     if (bad_column >= 0) begin
       int unsigned level;
-      level = $urandom_range(sense - 1);
+      level = plane_list[$urandom_range(plane_list.size() - 1)];
       bad_word[pass.pbuf[level]][bad_column] = 1'b1;
     end
 
@@ -407,7 +492,7 @@ module tb_llr_mapper;
       exp_table_errors++;
     end else begin
       for (int c = LLR_WORDS - 1; c >= 0; c--) begin
-        for (int l = 0; l < sense; l++) if (bad_word[pass.pbuf[l]][c]) pass.bad_column = c;
+        foreach (plane_list[i]) if (bad_word[pass.pbuf[plane_list[i]]][c]) pass.bad_column = c;
       end
       if (pass.bad_column >= 0) exp_mapper_errors++;
     end
@@ -428,9 +513,10 @@ module tb_llr_mapper;
     tbl.req_valid = 1'b1;
     tbl.req_write = write;
     tbl.req_wide  = key_wide(k);
+    tbl.req_nbr   = key_nbr(k);
     tbl.req_cell  = key_cell(k);
     tbl.req_table = 8'(key_index(k));
-    tbl.req_word  = 2'(word);
+    tbl.req_word  = 3'(word);
     tbl.req_wdata = wdata;
     #4;
     while (!tbl.req_ready) begin
@@ -448,15 +534,16 @@ module tb_llr_mapper;
   endtask
 
   task automatic present_raw_commit(input cell_type_e cell_type, input logic wide,
-                                    input int unsigned index);
+                                    input int unsigned index, input logic nbr = 1'b0);
     tbl.commit_valid = 1'b1;
     tbl.commit_wide  = wide;
+    tbl.commit_nbr   = nbr;
     tbl.commit_cell  = cell_type;
     tbl.commit_table = 8'(index);
   endtask
 
   task automatic present_commit(input int unsigned k);
-    present_raw_commit(key_cell(k), key_wide(k), key_index(k));
+    present_raw_commit(key_cell(k), key_wide(k), key_index(k), key_nbr(k));
   endtask
 
   // Send a commit once the table store has room for it
@@ -522,7 +609,14 @@ module tb_llr_mapper;
     table_t entries;
     table_t want;
     entries = '0;
-    if (key_wide(k)) begin
+    if (key_nbr(k) && key_wide(k)) begin
+      logic [NbrWideWordW-1:0] nbr_word;
+      nbr_word = dut.u_tables.u_active_nbr_wide.g_flop.mem[key_word(k)];
+      entries  = nbr_word[NbrWideWordW-33:0];
+    end else if (key_nbr(k)) begin
+      word = dut.u_tables.u_active_nbr_short.g_flop.mem[key_word(k)];
+      entries[NBR_SHORT_ENTRIES-1:0] = word[NbrShortWordW-33:0];
+    end else if (key_wide(k)) begin
       word = dut.u_tables.u_active_wide.g_flop.mem[key_word(k)];
       entries = word[WideWordW-33:0];
     end else begin
@@ -565,7 +659,9 @@ module tb_llr_mapper;
     refit.page_type = page_type_e'(key_page(k));
     refit.cell_type = key_cell(k);
     refit.sense     = sense_count_e'(key_sense(k));
+    refit.nbr       = key_nbr(k);
     refit.entries   = entries;
+    refit.keep      = '0;
   endtask
 
   task automatic send_refit(input int unsigned k, input table_t entries);
@@ -583,12 +679,12 @@ module tb_llr_mapper;
   // Every entry random, with -16 now and then
   function automatic table_t random_table();
     table_t entries;
-    for (int e = 0; e < LLR_TABLE_ENTRIES; e++) entries[e] = llr_t'($urandom());
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) entries[e] = llr_t'($urandom());
     return entries;
   endfunction
 
   task automatic send_key_pass(input int unsigned k, input int bad_column);
-    send_pass(key_cell(k), key_die(k), key_page(k), key_sense(k), bad_column);
+    send_pass(key_cell(k), key_die(k), key_page(k), key_sense(k), bad_column, key_nbr(k));
   endtask
 
   // Keys of tables other than k, each once
@@ -887,6 +983,252 @@ module tb_llr_mapper;
     end
   endtask
 
+  // Send a neighbor refit with a keep mask and check its answer. Kept entries
+  // take the table in force, the others the refit's entries.
+  task automatic send_nbr_refit(input int unsigned k, input table_t entries,
+                                input logic [NBR_TABLE_ENTRIES-1:0] keep,
+                                input logic expect_refused);
+    table_t merged;
+    int unsigned offered;
+    logic kept_any;
+    kept_any = 1'b0;
+    for (int e = 0; e < key_entries(k); e++) if (keep[e]) kept_any = 1'b1;
+    merged = stored(k, entries);
+    for (int e = 0; e < key_entries(k); e++) if (keep[e]) merged[e] = versions[k][$].entries[e];
+    present_refit(k, entries);
+    refit.keep = keep;
+    offered = cycle;
+    #4;
+    while (!refit.ready && cycle - offered < 64) begin
+      step();
+      #4;
+    end
+    if (!refit.ready) harness.fail($sformatf("neighbor refit of table %0d not answered", k));
+    if (refit.refused !== expect_refused) begin
+      harness.fail($sformatf(
+                   "neighbor refit of table %0d keeping %0d: refused %b, expected %b",
+                   k,
+                   kept_any,
+                   refit.refused,
+                   expect_refused
+                   ));
+    end
+    if (!expect_refused) activate(k, merged);
+    step();
+    refit.valid = 1'b0;
+    refit.nbr   = 1'b0;
+    refit.keep  = '0;
+  endtask
+
+  function automatic logic [NBR_TABLE_ENTRIES-1:0] random_keep(input int unsigned n);
+    case (n % 4)
+      0: return '0;
+      1: return '1;
+      default: return {$urandom(), $urandom()};
+    endcase
+  endfunction
+
+  // Neighbor tables: register access and commit, passes that index by class
+  // XOR parity, refits that keep entries, and the CRC rules
+  task automatic neighbor_tables();
+    int unsigned ends[4];
+    $display("[%0d] neighbor tables: write, read back and commit", cycle);
+    for (int n = 0; n < 48; n++) begin
+      int unsigned k;
+      k = (n < 4) ? ((n % 2 == 0) ? Keys : NbrWideKey) + (n / 2) * (NbrTables - 1) :
+          random_nbr_key();
+      write_new_table(k);
+      check_shadow(k);
+      commit(k);
+      wait_idle();
+      repeat (8) step();
+      check_active(k);
+    end
+
+    // LLR_COMMIT of the ends of both sets leaves the plain tables of the same index alone
+    ends = '{Keys, Keys + NbrTables - 1, NbrWideKey, NbrWideKey + NbrTables - 1};
+    foreach (ends[i]) begin
+      write_new_table(ends[i]);
+      commit(ends[i]);
+    end
+    wait_idle();
+    repeat (12) step();
+    foreach (ends[i]) check_active(ends[i]);
+    for (int k = 0; k < Keys; k++) if (key_index(k) < 2 || key_index(k) + 1 == NbrTables) check_active(k);
+
+    // Passes of both sense counts on every page kind, back to back
+    $display("[%0d] neighbor passes back to back", cycle);
+    begin
+      int unsigned start;
+      int unsigned count;
+      start = cycle;
+      count = 0;
+      for (int kind = 0; kind < 7; kind++) begin
+        for (int wide = 0; wide < 2; wide++) begin
+          send_pass((kind >= 3) ? CELL_QLC : CELL_TLC, $urandom_range(NumDies - 1),
+                    (kind >= 3) ? kind - 3 : kind, wide ? 4 : 3, -1, 1'b1);
+          count++;
+        end
+      end
+      wait_idle();
+      $display("[%0d] %0d neighbor passes in %0d cycles", cycle, count, cycle - start);
+      if (cycle - start > count * LLR_WORDS + 40)
+        harness.fail("back-to-back neighbor passes left idle cycles");
+    end
+
+    // Neighbor and plain passes mixed, with commits landing around them
+    $display("[%0d] neighbor commits around passes", cycle);
+    for (int n = 0; n < 24; n++) begin
+      int unsigned k;
+      int unsigned delay;
+      k = random_nbr_key();
+      write_new_table(k);
+      delay = $urandom_range(0, 320);
+      fork
+        begin
+          repeat (delay) step();
+          commit(k);
+        end
+        begin
+          send_key_pass(k, -1);
+          send_key_pass(random_key(), -1);
+          send_key_pass(k, -1);
+        end
+      join
+      if ($urandom_range(1) == 0) wait_idle();
+    end
+    wait_idle();
+
+    // Plane words that fail their CRC, the neighbor and parity planes included
+    $display("[%0d] neighbor pass plane word errors", cycle);
+    for (int n = 0; n < 12; n++) begin
+      send_key_pass(random_nbr_key(), $urandom_range(LLR_WORDS - 1));
+      send_key_pass(random_nbr_key(), -1);
+      wait_idle();
+      for (int b = 0; b < NumBufs; b++) for (int w = 0; w < PLANE_WORDS; w++) bad_word[b][w] = 1'b0;
+    end
+
+    // Refits with keep masks: none, all, and random
+    $display("[%0d] neighbor refits with kept entries", cycle);
+    for (int n = 0; n < 24; n++) begin
+      int unsigned k;
+      k = random_nbr_key();
+      if (n % 3 == 0) begin
+        write_new_table(k);
+        commit(k);
+      end
+      send_nbr_refit(k, random_table(), random_keep(n), 1'b0);
+      repeat (4) step();
+      check_active(k);
+      send_key_pass(k, -1);
+      wait_idle();
+    end
+
+    // A refit that keeps an entry of an active table failing its CRC writes
+    // nothing and counts an error; one that keeps nothing repairs the table
+    $display("[%0d] neighbor refits over a bad active table", cycle);
+    for (int n = 0; n < 6; n++) begin
+      int unsigned k;
+      int unsigned errors_before;
+      logic [NBR_TABLE_ENTRIES-1:0] keep;
+      k = random_nbr_key();
+      flip_word(1'b1, k, random_bit(k));
+      active_bad[k] = 1'b1;
+      keep = '0;
+      keep[$urandom_range(key_entries(k) - 1)] = 1'b1;
+      if (n % 2 == 1) keep = '1;
+      errors_before = seen_table_errors;
+      exp_table_errors++;
+      send_nbr_refit(k, random_table(), keep, 1'b1);
+      repeat (8) step();
+      if (seen_table_errors != errors_before + 1)
+        harness.fail($sformatf(
+                     "table %0d: refused refit counted %0d errors", k, seen_table_errors - errors_before
+                     ));
+      send_key_pass(k, -1);
+      wait_idle();
+
+      // Bits past the table's size keep nothing
+      keep = '0;
+      if (!key_wide(k)) keep[NBR_TABLE_ENTRIES-1:NBR_SHORT_ENTRIES] = '1;
+      send_nbr_refit(k, random_table(), keep, 1'b0);
+      repeat (4) step();
+      check_active(k);
+      send_key_pass(k, -1);
+      wait_idle();
+    end
+
+    // Shadow words that fail their CRC: a read answers with an error, a
+    // commit installs nothing, and a write repairs over zeros
+    $display("[%0d] neighbor shadow table word errors", cycle);
+    for (int n = 0; n < 4; n++) begin
+      int unsigned k;
+      int unsigned word;
+      logic [31:0] rdata;
+      logic error;
+      k = random_nbr_key();
+      word = $urandom_range(key_entries(k) / 4 - 1);
+      write_new_table(k);
+      flip_word(1'b0, k, random_bit(k));
+      exp_table_errors++;
+      tbl_access(1'b0, k, word, '0, rdata, error);
+      if (error !== 1'b1 || rdata !== '0)
+        harness.fail($sformatf("table %0d read of a bad word: error %b data %h", k, error, rdata));
+      exp_table_errors++;
+      present_commit(k);
+      step();
+      tbl.commit_valid = 1'b0;
+      repeat (8) step();
+      send_key_pass(k, -1);
+      wait_idle();
+      exp_table_errors++;
+      for (int e = 0; e < NBR_TABLE_ENTRIES; e++) shadow[k][e] = '0;
+      tbl_access(1'b1, k, word, random_word(), rdata, error);
+      check_shadow(k);
+      commit(k);
+      send_key_pass(k, -1);
+      wait_idle();
+    end
+
+    // A refit and a commit of one neighbor table in one cycle: the commit lands last
+    $display("[%0d] neighbor refit and commit in one cycle", cycle);
+    for (int n = 0; n < 6; n++) begin
+      int unsigned k;
+      table_t entries;
+      table_t merged;
+      logic [NBR_TABLE_ENTRIES-1:0] keep;
+      k = random_nbr_key();
+      write_new_table(k);
+      keep = random_keep(n + 2);
+      entries = random_table();
+      merged = stored(k, entries);
+      for (int e = 0; e < key_entries(k); e++) if (keep[e]) merged[e] = versions[k][$].entries[e];
+      present_refit(k, entries);
+      refit.keep = keep;
+      present_commit(k);
+      step();
+      tbl.commit_valid = 1'b0;
+      #4;
+      while (!refit.ready) begin
+        step();
+        #4;
+      end
+      if (refit.refused) harness.fail("neighbor refit beside a commit refused");
+      activate(k, merged);
+      step();
+      refit.valid = 1'b0;
+      refit.nbr = 1'b0;
+      activate(k, shadow[k]);
+      versions[k][$-1].end_cycle = versions[k][$-1].start_cycle;
+      wait_idle();
+      repeat (8) step();
+      check_active(k);
+      send_key_pass(k, -1);
+      wait_idle();
+    end
+    if (nbr_passes == 0) harness.fail("no neighbor pass finished");
+  endtask
+
   // Counts that every run checks at its end
   task automatic end_checks();
     if (seen_mapper_errors != exp_mapper_errors) begin
@@ -899,8 +1241,8 @@ module tb_llr_mapper;
       harness.fail($sformatf(
                    "%0d table errors counted, expected %0d", seen_table_errors, exp_table_errors));
     if (wide_passes == 0) harness.fail("no pass of sense count 4 finished");
-    $display("[%0d] %0d passes, %0d with data-path errors, %0d wide passes", cycle, passes_done,
-             dp_passes, wide_passes);
+    $display("[%0d] %0d passes, %0d with data-path errors, %0d wide passes, %0d neighbor passes",
+             cycle, passes_done, dp_passes, wide_passes, nbr_passes);
     harness.finish("mismatches");
   endtask
 
@@ -913,6 +1255,7 @@ module tb_llr_mapper;
     passes_done = 0;
     dp_passes = 0;
     wide_passes = 0;
+    nbr_passes = 0;
     seen_mapper_errors = 0;
     seen_table_errors = 0;
     exp_mapper_errors = 0;
@@ -925,15 +1268,20 @@ module tb_llr_mapper;
         bad_word[b][w] = 1'b0;
       end
     end
-    for (int k = 0; k < Keys; k++) begin
-      shadow[k] = default_table(key_sense(k));
+    for (int k = 0; k < AllKeys; k++) begin
+      shadow[k] = key_nbr(k) ? nbr_default_table(key_wide(k)) : default_table(key_sense(k));
       active_bad[k] = 1'b0;
       versions[k].push_back('{shadow[k], 0, 32'hFFFF_FFFF});
     end
     map_if.cmd_valid = 1'b0;
+    map_if.cmd_nbr = 1'b0;
     tbl.req_valid = 1'b0;
+    tbl.req_nbr = 1'b0;
     tbl.commit_valid = 1'b0;
+    tbl.commit_nbr = 1'b0;
     refit.valid = 1'b0;
+    refit.nbr = 1'b0;
+    refit.keep = '0;
     rst_n = 1'b0;
     fork
       monitor();
@@ -952,14 +1300,15 @@ module tb_llr_mapper;
       end
       if (!map_if.cmd_ready) harness.fail("mapping commands still held after the reset walk");
       $display("[%0d] tables ready %0d cycles after reset, %0d tables, expected %0d cycles", cycle,
-               cycle - start, Keys, WalkCycles);
+               cycle - start, AllKeys, WalkCycles);
       if (cycle - start != WalkCycles)
         harness.fail($sformatf("reset walk took %0d cycles", cycle - start));
     end
 
-    // Defaults after reset, every table, a QLC one as the TLC one of its sense count
+    // Defaults after reset, every table, a QLC one as the TLC one of its
+    // sense count, and every neighbor table as the specification gives it
     $display("[%0d] default tables", cycle);
-    for (int k = 0; k < Keys; k++) begin
+    for (int k = 0; k < AllKeys; k++) begin
       check_shadow(k);
       check_active(k);
     end
@@ -984,6 +1333,14 @@ module tb_llr_mapper;
       held_refits();
       end_checks();
     end
+
+    // Neighbor tables alone
+    if (test_name == "nbr") begin
+      neighbor_tables();
+      end_checks();
+    end
+
+    neighbor_tables();
 
     qlc_tables();
     commit_ranges();
@@ -1204,7 +1561,7 @@ module tb_llr_mapper;
       errors_before = seen_table_errors;
       exp_table_errors++;
       wdata = random_word();
-      for (int e = 0; e < LLR_TABLE_ENTRIES; e++) shadow[k][e] = '0;
+      for (int e = 0; e < NBR_TABLE_ENTRIES; e++) shadow[k][e] = '0;
       tbl_access(1'b1, k, word, wdata, rdata, error);
       if (error !== 1'b0) harness.fail("register write answered with an error");
       repeat (8) step();
