@@ -56,6 +56,10 @@ module ndb_llr_tables
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitW = TableIndexW + 3;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
+  localparam logic [1:0] ReadStep = 2'd0;
+  localparam logic [1:0] CheckStep = 2'd1;
+  localparam logic [1:0] ResultStep = 2'd2;
+  localparam logic [1:0] WriteStep = 2'd3;
 
   typedef llr_t [NBR_TABLE_ENTRIES-1:0] table_t;
 
@@ -248,13 +252,13 @@ module ndb_llr_tables
   // Engine
   op_e                           op_q;
   logic       [             1:0] step_q;
-  logic       [             1:0] check_step;
   logic                          op_done;
   logic                          idle;
   logic                          op_wide_q;
   logic                          op_nbr_q;
   logic       [ StoreIndexW-1:0] op_table_q;
   logic                          op_in_range_q;
+  logic                          read_active_q;
   logic                          refit_wide;
   logic       [ StoreIndexW-1:0] refit_table;
   logic                          refit_in_range;
@@ -496,21 +500,18 @@ module ndb_llr_tables
     end
   end
 
-  // Step the engine: a plain refit writes at step 0, a read checks its word
-  // at step 1 and a register write stores the merged word at step 2. A
-  // neighbor refit reads the active table at step 0, so its address comes
-  // from the engine's registers and not from the refit port, and it checks
-  // at step 2 and writes at step 3.
+  // Step the engine: a plain refit writes at step 0. Every other operation
+  // reads its word at step 0 and checks it at step 2, and a register write
+  // or a neighbor refit stores the merged word at step 3.
+  // Reads start from the engine's registers and not from the take, so no
+  // RAM address waits on the choice of the next operation.
   always_comb begin
     case (op_q)
-      OP_REFIT:     op_done = 1'b1;
-      OP_FW_WRITE:  op_done = (step_q == 2'd2);
-      OP_REFIT_NBR: op_done = (step_q == 2'd3);
-      default:      op_done = (step_q == 2'd1);
+      OP_REFIT:                  op_done = 1'b1;
+      OP_FW_WRITE, OP_REFIT_NBR: op_done = (step_q == WriteStep);
+      default:                   op_done = (step_q == ResultStep);
     endcase
   end
-
-  assign check_step = (op_q == OP_REFIT_NBR) ? 2'd1 : 2'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -561,21 +562,25 @@ module ndb_llr_tables
         op_nbr_q      <= commit_head_nbr;
         op_table_q    <= commit_head_index;
         op_in_range_q <= 1'b1;
+        read_active_q <= 1'b0;
       end else if (refit_take) begin
         op_wide_q     <= refit_wide;
         op_nbr_q      <= refit.nbr;
         op_table_q    <= refit_table;
         op_in_range_q <= refit_in_range;
+        read_active_q <= refit.nbr;
       end else if (fetch_take) begin
         op_wide_q     <= fetch_wide;
         op_nbr_q      <= fetch_nbr;
         op_table_q    <= fetch_table;
         op_in_range_q <= fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
+        read_active_q <= 1'b1;
       end else begin
         op_wide_q     <= fw_wide_q;
         op_nbr_q      <= fw_nbr_q;
         op_table_q    <= fw_table_q;
         op_in_range_q <= 1'b1;
+        read_active_q <= 1'b0;
       end
     end
     if (refit_take) begin
@@ -601,17 +606,10 @@ module ndb_llr_tables
       shadow_nbr   = 1'b0;
       shadow_index = walk_addr_q;
       shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
-    end else if (commit_take) begin
-      shadow_en    = 1'b1;
-      shadow_wide  = commit_head_wide;
-      shadow_nbr   = commit_head_nbr;
-      shadow_index = commit_head_index;
-    end else if (fw_take) begin
-      shadow_en    = 1'b1;
-      shadow_wide  = fw_wide_q;
-      shadow_nbr   = fw_nbr_q;
-      shadow_index = fw_table_q;
-    end else if ((op_q == OP_FW_WRITE) && (step_q == 2'd2)) begin
+    end else if (((op_q == OP_COMMIT) || (op_q == OP_FW_READ) || (op_q == OP_FW_WRITE))
+                 && (step_q == ReadStep)) begin
+      shadow_en = 1'b1;
+    end else if ((op_q == OP_FW_WRITE) && (step_q == WriteStep)) begin
       shadow_en = op_in_range_q;
       shadow_we = 1'b1;
     end
@@ -643,12 +641,7 @@ module ndb_llr_tables
       active_en    = refit_install;
       active_we    = 1'b1;
       active_wdata = '{crc: write_crc, entries: merged_q};
-    end else if (fetch_take) begin
-      active_en    = fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
-      active_wide  = fetch_wide;
-      active_nbr   = fetch_nbr;
-      active_index = fetch_table;
-    end else if ((op_q == OP_REFIT_NBR) && (step_q == 2'd0)) begin
+    end else if (((op_q == OP_FETCH) || (op_q == OP_REFIT_NBR)) && (step_q == ReadStep)) begin
       active_en = op_in_range_q;
     end
   end
@@ -779,9 +772,10 @@ module ndb_llr_tables
 
   // Merge a register write into the stored table, or into zeros when the
   // stored table failed its check, so a full rewrite always repairs it.
-  // Merge a neighbor refit over the active entries that it keeps.
+  // Merge a neighbor refit over the active entries that it keeps. A pass
+  // read, the other operation on the active copy, uses neither.
   always_comb begin
-    if (op_q == OP_REFIT_NBR) begin
+    if (read_active_q) begin
       for (int e = 0; e < NBR_TABLE_ENTRIES; e++) begin
         merged[e] = refit_keep_q[e] ? check_word_q.entries[e] : refit_entries_q[e];
       end
@@ -799,8 +793,8 @@ module ndb_llr_tables
     write_crc_in      = walking_q;
     write_crc_entries = walk_default;
     if (!walking_q) begin
-      write_crc_in = refit_take || ((op_q == OP_FW_WRITE) && (step_q == 2'd1))
-                   || ((op_q == OP_REFIT_NBR) && (step_q == 2'd2));
+      write_crc_in = refit_take
+                   || (((op_q == OP_FW_WRITE) || (op_q == OP_REFIT_NBR)) && (step_q == ResultStep));
       write_crc_entries = refit_take ? refit_entries : merged;
     end
   end
@@ -823,8 +817,8 @@ module ndb_llr_tables
 
   // Check the stored CRC of every word read, one cycle after the read
   always_comb begin
-    check_crc_in = (op_q != OP_NONE) && (op_q != OP_REFIT) && (step_q == check_step);
-    check_word   = ((op_q == OP_FETCH) || (op_q == OP_REFIT_NBR)) ? active_rdata : shadow_rdata;
+    check_crc_in = (op_q != OP_NONE) && (op_q != OP_REFIT) && (step_q == CheckStep);
+    check_word   = read_active_q ? active_rdata : shadow_rdata;
   end
 
   ndb_crc32c_word #(
@@ -840,19 +834,19 @@ module ndb_llr_tables
   );
 
   always_ff @(posedge clk) begin
-    if (step_q == check_step) check_word_q <= check_word;
+    if (step_q == CheckStep) check_word_q <= check_word;
   end
 
   assign check_bad = (check_crc != check_word_q.crc) || !op_in_range_q;
 
   // Outcomes of the check
-  assign commit_install = (op_q == OP_COMMIT) && (step_q == 2'd1) && !check_bad;
-  assign commit_refused = (op_q == OP_COMMIT) && (step_q == 2'd1) && check_bad;
-  assign read_refused = (op_q == OP_FW_READ) && (step_q == 2'd1) && check_bad;
-  assign write_repair = (op_q == OP_FW_WRITE) && (step_q == 2'd1) && check_bad;
-  assign refit_nbr_check = (op_q == OP_REFIT_NBR) && (step_q == 2'd2);
+  assign commit_install = (op_q == OP_COMMIT) && (step_q == ResultStep) && !check_bad;
+  assign commit_refused = (op_q == OP_COMMIT) && (step_q == ResultStep) && check_bad;
+  assign read_refused = (op_q == OP_FW_READ) && (step_q == ResultStep) && check_bad;
+  assign write_repair = (op_q == OP_FW_WRITE) && (step_q == ResultStep) && check_bad;
+  assign refit_nbr_check = (op_q == OP_REFIT_NBR) && (step_q == ResultStep);
   assign refit_refused = refit_nbr_check && check_bad && (refit_keep_q != '0) && op_in_range_q;
-  assign refit_nbr_write = (op_q == OP_REFIT_NBR) && (step_q == 2'd3);
+  assign refit_nbr_write = (op_q == OP_REFIT_NBR) && (step_q == WriteStep);
   assign refit_install = ((op_q == OP_REFIT) || (refit_nbr_write && !refit_refused_q))
                        && op_in_range_q;
 
@@ -868,10 +862,10 @@ module ndb_llr_tables
       fetch_rsp_q   <= 1'b0;
       table_error_q <= 1'b0;
     end else begin
-      rsp_valid_q   <= ((op_q == OP_FW_READ) && (step_q == 2'd1))
-                     || ((op_q == OP_FW_WRITE) && (step_q == 2'd2));
+      rsp_valid_q   <= ((op_q == OP_FW_READ) && (step_q == ResultStep))
+                     || ((op_q == OP_FW_WRITE) && (step_q == WriteStep));
       rsp_error_q <= read_refused;
-      fetch_rsp_q <= (op_q == OP_FETCH) && (step_q == 2'd1);
+      fetch_rsp_q <= (op_q == OP_FETCH) && (step_q == ResultStep);
       table_error_q <= commit_refused || read_refused || write_repair || refit_refused;
     end
   end
