@@ -49,6 +49,8 @@ module ndb_llr_mapper
   table_t                                         slot_entries_q    [Slots];
   logic                                           slot_error_q      [Slots];
   logic       [StoreIndexW-1:0]                   cmd_table;
+  logic       [StoreIndexW-1:0]                   cmd_plain_table;
+  logic       [StoreIndexW-1:0]                   cmd_nbr_table;
   logic                                           load_ptr_q;
   logic                                           fetch_ptr_q;
   logic                                           fetch_slot_q;
@@ -147,15 +149,15 @@ module ndb_llr_mapper
   );
 
   // Name the table of a command by its cell type, or its neighbor table
-  assign cmd_table = map.cmd_nbr ? nbr_table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type)
-                                 : table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type,
-                                            map.cmd_sense);
+  assign cmd_plain_table = table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type, map.cmd_sense);
+  assign cmd_nbr_table = nbr_table_of(map.cmd_cell, map.cmd_die, map.cmd_page_type);
+  assign cmd_table = map.cmd_nbr ? cmd_nbr_table : cmd_plain_table;
 
   // Accept a command into a free slot, also while the other pass runs
   assign map.cmd_ready = init_done && !slot_busy_q[load_ptr_q] && rst_n;
 
   // Read each pass's table once, in command order
-  assign fetch_valid   = slot_busy_q[fetch_ptr_q] && !slot_fetched_q[fetch_ptr_q];
+  assign fetch_valid = slot_busy_q[fetch_ptr_q] && !slot_fetched_q[fetch_ptr_q];
 
   // Issue one column a cycle; after an error close the pass with an empty record
   always_comb begin
@@ -284,8 +286,9 @@ module ndb_llr_mapper
       bin = {planes[3][lane], planes[2][lane], planes[1][lane], planes[0][lane]}
           & {pass_levels_q[MAX_LEVELS-1:1], 1'b1};
       flip = planes[PLANE_NEIGHBOR][lane] ^ planes[PLANE_PARITY][lane];
-      lane_index[lane] = {flip && pass_nbr_wide_q, bin[BIN_W-1] || (flip && pass_nbr_short_q),
-                          bin[BIN_W-2:0]};
+      lane_index[lane] = {
+        flip && pass_nbr_wide_q, bin[BIN_W-1] || (flip && pass_nbr_short_q), bin[BIN_W-2:0]
+      };
       llr_word[LLR_W*lane+:LLR_W] = pass_entries_q[lane_index[lane]];
     end
   end

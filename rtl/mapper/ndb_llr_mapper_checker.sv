@@ -23,15 +23,15 @@ module ndb_llr_mapper_checker
     input logic               load_slot,
     input logic [INDEX_W-1:0] slot_table[SLOTS],
 
-    input logic                                    issue_slot,
-    input logic                                    slot_busy   [SLOTS],
-    input logic                                    slot_ready  [SLOTS],
-    input llr_t [NBR_TABLE_ENTRIES-1:0]            slot_entries[SLOTS],
-    input logic                                    map_valid,
-    input logic [$clog2(NBR_TABLE_ENTRIES)-1:0]    lane_index  [LANES],
-    input logic                                    pass_nbr_short,
-    input logic                                    pass_nbr_wide,
-    input logic [MAX_PLANES-1:0]                   pass_levels,
+    input logic                                 issue_slot,
+    input logic                                 slot_busy     [SLOTS],
+    input logic                                 slot_ready    [SLOTS],
+    input llr_t [        NBR_TABLE_ENTRIES-1:0] slot_entries  [SLOTS],
+    input logic                                 map_valid,
+    input logic [$clog2(NBR_TABLE_ENTRIES)-1:0] lane_index    [LANES],
+    input logic                                 pass_nbr_short,
+    input logic                                 pass_nbr_wide,
+    input logic [               MAX_PLANES-1:0] pass_levels,
 
     input logic                        pbuf_req_valid,
     input logic       [MAX_PLANES-1:0] pbuf_req_level_en,
@@ -93,8 +93,8 @@ module ndb_llr_mapper_checker
 
   // A pass reads the planes of its sense count, and a neighbor pass the
   // neighbor and parity planes as well
-  sense_count_e                  slot_sense_q[SLOTS];
-  logic                          slot_nbr_q  [SLOTS];
+  sense_count_e                  slot_sense_q   [SLOTS];
+  logic                          slot_nbr_q     [SLOTS];
   logic         [MAX_PLANES-1:0] issue_planes_q;
 
   always_ff @(posedge clk) begin
@@ -110,10 +110,7 @@ module ndb_llr_mapper_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       pbuf_req_valid |-> pbuf_req_level_en == issue_planes_q)
-  else
-    $error(
-        "ndb_llr_mapper: planes %b read, expected %b", pbuf_req_level_en, issue_planes_q
-    );
+  else $error("ndb_llr_mapper: planes %b read, expected %b", pbuf_req_level_en, issue_planes_q);
 
   // Every lane's index lies within the pass's table
   int unsigned pass_entries;
@@ -156,6 +153,8 @@ module ndb_llr_mapper_checker
   logic                     loaded_nbr_q;
   logic       [INDEX_W-1:0] loaded_index;
   logic                     loaded_in_set;
+  logic                     loaded_in_nbr;
+  logic                     loaded_in_plain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -182,9 +181,10 @@ module ndb_llr_mapper_checker
     endcase
   endfunction
 
-  assign loaded_index  = slot_table[loaded_slot_q];
-  assign loaded_in_set = loaded_nbr_q ? (int'(loaded_index) < NUM_DIES * PAGE_KINDS)
-                                      : in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
+  assign loaded_index = slot_table[loaded_slot_q];
+  assign loaded_in_nbr = int'(loaded_index) < NUM_DIES * PAGE_KINDS;
+  assign loaded_in_plain = in_store_set(loaded_cell_q, loaded_wide_q, int'(loaded_index));
+  assign loaded_in_set = loaded_nbr_q ? loaded_in_nbr : loaded_in_plain;
 
   assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> loaded_in_set)
   else

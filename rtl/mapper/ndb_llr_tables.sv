@@ -118,11 +118,10 @@ module ndb_llr_tables
   localparam table_t ResetSoft3 = reset_table(3);
   localparam table_t ResetSoft4 = reset_table(4);
 
-  // Neighbor reset entries, class neighbor low first, and the entries of the
-  // bins with s3 set, which a 4-level read gives the outermost soft cell's
-  localparam int NbrReset3[NBR_SHORT_ENTRIES] = '{
-      4, 1, 8, -2, 14, -9, 14, -9, -1, -4, 2, -8, 9, -14, 9, -14
-  };
+  // Neighbor reset entries by class, neighbor low first
+  // The bins with s3 set hold the outer pair of their class.
+  localparam int NbrReset3Low[SHORT_TABLE_ENTRIES] = '{4, 1, 8, -2, 14, -9, 14, -9};
+  localparam int NbrReset3High[SHORT_TABLE_ENTRIES] = '{-1, -4, 2, -8, 9, -14, 9, -14};
   localparam int NbrReset4Low[SHORT_TABLE_ENTRIES] = '{4, 2, 6, -1, 15, -10, 9, -4};
   localparam int NbrReset4High[SHORT_TABLE_ENTRIES] = '{-2, -4, 1, -6, 10, -15, 4, -9};
   localparam int NbrReset4Outer[2][2] = '{'{15, -10}, '{10, -15}};
@@ -131,7 +130,10 @@ module ndb_llr_tables
     table_t entries;
     entries = '0;
     if (!wide) begin
-      for (int e = 0; e < NBR_SHORT_ENTRIES; e++) entries[e] = llr_t'(NbrReset3[e]);
+      for (int e = 0; e < SHORT_TABLE_ENTRIES; e++) begin
+        entries[e] = llr_t'(NbrReset3Low[e]);
+        entries[SHORT_TABLE_ENTRIES+e] = llr_t'(NbrReset3High[e]);
+      end
     end else begin
       for (int e = 0; e < SHORT_TABLE_ENTRIES; e++) begin
         entries[e] = llr_t'(NbrReset4Low[e]);
@@ -191,9 +193,9 @@ module ndb_llr_tables
   // The register block passes only indexes below the table count of their
   // set, for accesses and commits alike, so they are not checked again here.
   // A neighbor table index already names its die and page kind.
-  function automatic logic [StoreIndexW-1:0] store_index(
-      input cell_type_e cell_type, input logic wide, input logic nbr,
-      input logic [TableIndexW-1:0] index);
+  function automatic logic [StoreIndexW-1:0] store_index(input cell_type_e cell_type,
+                                                         input logic wide, input logic nbr,
+                                                         input logic [TableIndexW-1:0] index);
     logic [StoreIndexW-1:0] base;
     base = wide ? StoreIndexW'(TlcWideTables) : StoreIndexW'(TlcShortTables);
     if (nbr) base = '0;
@@ -219,123 +221,123 @@ module ndb_llr_tables
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset walk
-  logic                          walking_q;
-  logic                          walk_wide_q;
-  logic       [       WalkW-1:0] walk_ptr_q;
-  logic       [             1:0] walk_phase_q;
-  table_t                        walk_default;
-  logic                          walk_write_q;
-  logic                          walk_write_wide_q;
-  logic       [       WalkW-1:0] walk_addr_q;
-  table_t                        walk_entries_q;
-  logic                          nbr_walk_write;
-  crc_t                          nbr_short_reset_crc;
-  crc_t                          nbr_wide_reset_crc;
+  logic                               walking_q;
+  logic                               walk_wide_q;
+  logic       [            WalkW-1:0] walk_ptr_q;
+  logic       [                  1:0] walk_phase_q;
+  table_t                             walk_default;
+  logic                               walk_write_q;
+  logic                               walk_write_wide_q;
+  logic       [            WalkW-1:0] walk_addr_q;
+  table_t                             walk_entries_q;
+  logic                               nbr_walk_write;
+  crc_t                               nbr_short_reset_crc;
+  crc_t                               nbr_wide_reset_crc;
 
   // Commits queue behind each other
-  logic                          commit_push;
-  logic                          commit_full;
-  logic                          commit_accept;
-  logic                          commit_room_q;
-  logic                          commit_pop;
-  logic                          commit_empty;
-  logic       [     CommitW-1:0] commit_head;
-  logic                          commit_head_wide;
-  logic                          commit_head_nbr;
-  logic       [ TableIndexW-1:0] commit_head_table;
-  logic       [CommitCountW-1:0] commit_count;
-  logic       [CommitCountW-1:0] commit_count_next;
-  logic       [CommitCountW-1:0] commits_early_q;
-  cell_type_e                    commit_head_cell;
-  logic       [ StoreIndexW-1:0] commit_head_index;
+  logic                               commit_push;
+  logic                               commit_full;
+  logic                               commit_accept;
+  logic                               commit_room_q;
+  logic                               commit_pop;
+  logic                               commit_empty;
+  logic       [          CommitW-1:0] commit_head;
+  logic                               commit_head_wide;
+  logic                               commit_head_nbr;
+  logic       [      TableIndexW-1:0] commit_head_table;
+  logic       [     CommitCountW-1:0] commit_count;
+  logic       [     CommitCountW-1:0] commit_count_next;
+  logic       [     CommitCountW-1:0] commits_early_q;
+  cell_type_e                         commit_head_cell;
+  logic       [      StoreIndexW-1:0] commit_head_index;
 
   // Engine
-  op_e                           op_q;
-  logic       [             1:0] step_q;
-  logic                          op_done;
-  logic                          idle;
-  logic                          op_wide_q;
-  logic                          op_nbr_q;
-  logic       [ StoreIndexW-1:0] op_table_q;
-  logic                          op_in_range_q;
-  logic                          read_active_q;
-  logic                          refit_wide;
-  logic       [ StoreIndexW-1:0] refit_table;
-  logic                          refit_in_range;
-  table_t                        refit_entries;
-  table_t                        refit_entries_q;
+  op_e                                op_q;
+  logic       [                  1:0] step_q;
+  logic                               op_done;
+  logic                               idle;
+  logic                               op_wide_q;
+  logic                               op_nbr_q;
+  logic       [      StoreIndexW-1:0] op_table_q;
+  logic                               op_in_range_q;
+  logic                               read_active_q;
+  logic                               refit_wide;
+  logic       [      StoreIndexW-1:0] refit_table;
+  logic                               refit_in_range;
+  table_t                             refit_entries;
+  table_t                             refit_entries_q;
   logic       [NBR_TABLE_ENTRIES-1:0] refit_keep_q;
-  logic                          refit_refused_q;
-  logic                          fw_pending_q;
-  logic                          fw_write_q;
-  logic                          fw_wide_q;
-  logic                          fw_nbr_q;
-  logic       [ StoreIndexW-1:0] fw_table_q;
+  logic                               refit_refused_q;
+  logic                               fw_pending_q;
+  logic                               fw_write_q;
+  logic                               fw_wide_q;
+  logic                               fw_nbr_q;
+  logic       [      StoreIndexW-1:0] fw_table_q;
   logic       [ tbl.TABLE_WORD_W-1:0] fw_word_q;
-  logic       [  APB_DATA_W-1:0] fw_wdata_q;
-  logic                          refit_take;
-  logic                          fetch_take;
-  logic                          fw_take;
-  logic                          commit_take;
+  logic       [       APB_DATA_W-1:0] fw_wdata_q;
+  logic                               refit_take;
+  logic                               fetch_take;
+  logic                               fw_take;
+  logic                               commit_take;
 
   // RAM ports
-  logic                          shadow_en;
-  logic                          shadow_we;
-  logic                          shadow_wide;
-  logic                          shadow_nbr;
-  logic       [ StoreIndexW-1:0] shadow_index;
-  word_t                         shadow_wdata;
-  logic                          active_en;
-  logic                          active_we;
-  logic                          active_wide;
-  logic                          active_nbr;
-  logic       [ StoreIndexW-1:0] active_index;
-  word_t                         active_wdata;
-  logic       [  ShortWordW-1:0] shadow_short_rdata;
-  logic       [   WideWordW-1:0] shadow_wide_rdata;
-  logic       [NbrShortWordW-1:0] shadow_nbr_short_rdata;
-  logic       [NbrWideWordW-1:0] shadow_nbr_wide_rdata;
-  logic       [  ShortWordW-1:0] active_short_rdata;
-  logic       [   WideWordW-1:0] active_wide_rdata;
-  logic       [NbrShortWordW-1:0] active_nbr_short_rdata;
-  logic       [NbrWideWordW-1:0] active_nbr_wide_rdata;
-  word_t                         shadow_rdata;
-  word_t                         active_rdata;
+  logic                               shadow_en;
+  logic                               shadow_we;
+  logic                               shadow_wide;
+  logic                               shadow_nbr;
+  logic       [      StoreIndexW-1:0] shadow_index;
+  word_t                              shadow_wdata;
+  logic                               active_en;
+  logic                               active_we;
+  logic                               active_wide;
+  logic                               active_nbr;
+  logic       [      StoreIndexW-1:0] active_index;
+  word_t                              active_wdata;
+  logic       [       ShortWordW-1:0] shadow_short_rdata;
+  logic       [        WideWordW-1:0] shadow_wide_rdata;
+  logic       [    NbrShortWordW-1:0] shadow_nbr_short_rdata;
+  logic       [     NbrWideWordW-1:0] shadow_nbr_wide_rdata;
+  logic       [       ShortWordW-1:0] active_short_rdata;
+  logic       [        WideWordW-1:0] active_wide_rdata;
+  logic       [    NbrShortWordW-1:0] active_nbr_short_rdata;
+  logic       [     NbrWideWordW-1:0] active_nbr_wide_rdata;
+  word_t                              shadow_rdata;
+  word_t                              active_rdata;
 
   // CRC units and results
-  logic                          write_crc_in;
-  table_t                        write_crc_entries;
-  crc_t                          write_crc;
-  logic                          check_crc_in;
-  word_t                         check_word;
-  word_t                         check_word_q;
-  crc_t                          check_crc;
-  logic                          check_bad;
-  table_t                        merged;
-  table_t                        merged_q;
-  logic                          rsp_valid_q;
-  logic                          rsp_error_q;
-  logic       [ RspEntriesW-1:0] rsp_entries_q;
-  logic                          fetch_rsp_q;
-  logic                          fetch_bad_q;
-  table_t                        fetch_entries_q;
-  logic                          commit_install;
-  logic                          commit_refused;
-  logic                          read_refused;
-  logic                          write_repair;
-  logic                          refit_install;
-  logic                          refit_nbr_check;
-  logic                          refit_nbr_write;
-  logic                          refit_refused;
-  logic                          table_error_q;
+  logic                               write_crc_in;
+  table_t                             write_crc_entries;
+  crc_t                               write_crc;
+  logic                               check_crc_in;
+  word_t                              check_word;
+  word_t                              check_word_q;
+  crc_t                               check_crc;
+  logic                               check_bad;
+  table_t                             merged;
+  table_t                             merged_q;
+  logic                               rsp_valid_q;
+  logic                               rsp_error_q;
+  logic       [      RspEntriesW-1:0] rsp_entries_q;
+  logic                               fetch_rsp_q;
+  logic                               fetch_bad_q;
+  table_t                             fetch_entries_q;
+  logic                               commit_install;
+  logic                               commit_refused;
+  logic                               read_refused;
+  logic                               write_repair;
+  logic                               refit_install;
+  logic                               refit_nbr_check;
+  logic                               refit_nbr_write;
+  logic                               refit_refused;
+  logic                               table_error_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          commit_almost_full;
+  logic                               commit_almost_full;
   // The CRC units follow the engine steps exactly
-  logic                          write_crc_valid;
-  logic                          check_crc_valid;
-  logic                          nbr_short_reset_valid;
-  logic                          nbr_wide_reset_valid;
+  logic                               write_crc_valid;
+  logic                               check_crc_valid;
+  logic                               nbr_short_reset_valid;
+  logic                               nbr_wide_reset_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk every short table, then every wide one, one table a cycle
@@ -426,12 +428,13 @@ module ndb_llr_tables
       .count      (commit_count)
   );
 
-  assign commit_head_nbr   = commit_head[TableIndexW+2];
-  assign commit_head_cell  = cell_type_e'(commit_head[TableIndexW+1]);
-  assign commit_head_wide  = commit_head[TableIndexW];
+  assign commit_head_nbr = commit_head[TableIndexW+2];
+  assign commit_head_cell = cell_type_e'(commit_head[TableIndexW+1]);
+  assign commit_head_wide = commit_head[TableIndexW];
   assign commit_head_table = commit_head[TableIndexW-1:0];
-  assign commit_head_index = store_index(commit_head_cell, commit_head_wide, commit_head_nbr,
-                                         commit_head_table);
+  assign commit_head_index = store_index(
+      commit_head_cell, commit_head_wide, commit_head_nbr, commit_head_table
+  );
 
   // Offer room while two places are free
   // The register block sends a commit two cycles after it sees room, so the
@@ -544,8 +547,8 @@ module ndb_llr_tables
     die_page = die_pages + StoreIndexW'(refit.page_type);
     short_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcShortTables) : '0;
     wide_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcWideTables) : '0;
-    nbr_index = (StoreIndexW'(refit.die) << 3) - StoreIndexW'(refit.die)
-              + StoreIndexW'(page_kind(refit.cell_type, refit.page_type));
+    nbr_index = (StoreIndexW'(refit.die) << 3) - StoreIndexW'(refit.die) +
+        StoreIndexW'(page_kind(refit.cell_type, refit.page_type));
     refit_wide = (refit.sense == SENSE_SOFT4);
     if (refit.nbr) refit_table = nbr_index;
     else if (refit_wide) refit_table = wide_base + die_page;
@@ -700,10 +703,10 @@ module ndb_llr_tables
       .WIDTH(NbrShortWordW),
       .DEPTH(NbrTables)
   ) u_shadow_nbr_short (
-      .clk  (clk),
-      .en   (walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && !shadow_wide)),
-      .we   (walk_write_q || shadow_we),
-      .addr (nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
+      .clk(clk),
+      .en(walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && !shadow_wide)),
+      .we(walk_write_q || shadow_we),
+      .addr(nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
       .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
                           : {shadow_wdata.crc, shadow_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
       .rdata(shadow_nbr_short_rdata)
@@ -725,10 +728,10 @@ module ndb_llr_tables
       .WIDTH(NbrShortWordW),
       .DEPTH(NbrTables)
   ) u_active_nbr_short (
-      .clk  (clk),
-      .en   (walk_write_q ? nbr_walk_write : (active_en && active_nbr && !active_wide)),
-      .we   (walk_write_q || active_we),
-      .addr (nbr_address(walk_write_q ? walk_addr_q : active_index)),
+      .clk(clk),
+      .en(walk_write_q ? nbr_walk_write : (active_en && active_nbr && !active_wide)),
+      .we(walk_write_q || active_we),
+      .addr(nbr_address(walk_write_q ? walk_addr_q : active_index)),
       .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
                           : {active_wdata.crc, active_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
       .rdata(active_nbr_short_rdata)

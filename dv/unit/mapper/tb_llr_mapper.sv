@@ -128,17 +128,24 @@ module tb_llr_mapper;
     return entries;
   endfunction
 
-  // Neighbor defaults as the specification lists them, class neighbor low first
+  // Neighbor defaults as the specification lists them, one row of eight
+  // entries at a time: the 3-level rows, then the 4-level rows
   function automatic table_t nbr_default_table(input logic wide);
-    int short_values[16] = '{4, 1, 8, -2, 14, -9, 14, -9, -1, -4, 2, -8, 9, -14, 9, -14};
-    int wide_values[32] = '{
-        4, 2, 6, -1, 15, -10, 9, -4, 15, -10, 15, -10, 15, -10, 15, -10,
-        -2, -4, 1, -6, 10, -15, 4, -9, 10, -15, 10, -15, 10, -15, 10, -15
+    int rows[6][8] = '{
+        '{4, 1, 8, -2, 14, -9, 14, -9},
+        '{-1, -4, 2, -8, 9, -14, 9, -14},
+        '{4, 2, 6, -1, 15, -10, 9, -4},
+        '{15, -10, 15, -10, 15, -10, 15, -10},
+        '{-2, -4, 1, -6, 10, -15, 4, -9},
+        '{10, -15, 10, -15, 10, -15, 10, -15}
     };
     table_t entries;
+    int first;
     entries = '0;
-    for (int e = 0; e < (wide ? 32 : 16); e++)
-      entries[e] = llr_t'(wide ? wide_values[e] : short_values[e]);
+    first   = wide ? 2 : 0;
+    for (int r = 0; r < (wide ? 4 : 2); r++) begin
+      for (int e = 0; e < 8; e++) entries[8*r+e] = llr_t'(rows[first+r][e]);
+    end
     return entries;
   endfunction
 
@@ -293,8 +300,12 @@ module tb_llr_mapper;
       dut.u_tables.u_active_wide.g_flop.mem[w] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
     for (int n = 0; n < NbrTables; n++) begin
-      dut.u_tables.u_shadow_nbr_short.g_flop.mem[n] = {$urandom(), $urandom(), $urandom(), $urandom()};
-      dut.u_tables.u_active_nbr_short.g_flop.mem[n] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      dut.u_tables.u_shadow_nbr_short.g_flop.mem[n] = {
+        $urandom(), $urandom(), $urandom(), $urandom()
+      };
+      dut.u_tables.u_active_nbr_short.g_flop.mem[n] = {
+        $urandom(), $urandom(), $urandom(), $urandom()
+      };
       dut.u_tables.u_shadow_nbr_wide.g_flop.mem[n] = {
         $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
       };
@@ -481,7 +492,7 @@ module tb_llr_mapper;
     pass.accepted = cycle;
     if (bad_column >= 0) begin
       int unsigned level;
-      level = plane_list[$urandom_range(plane_list.size() - 1)];
+      level = plane_list[$urandom_range(plane_list.size()-1)];
       bad_word[pass.pbuf[level]][bad_column] = 1'b1;
     end
 
@@ -1054,7 +1065,8 @@ module tb_llr_mapper;
     wait_idle();
     repeat (12) step();
     foreach (ends[i]) check_active(ends[i]);
-    for (int k = 0; k < Keys; k++) if (key_index(k) < 2 || key_index(k) + 1 == NbrTables) check_active(k);
+    for (int k = 0; k < Keys; k++)
+      if (key_index(k) < 2 || key_index(k) + 1 == NbrTables) check_active(k);
 
     // Passes of both sense counts on every page kind, back to back
     $display("[%0d] neighbor passes back to back", cycle);
@@ -1135,16 +1147,16 @@ module tb_llr_mapper;
       flip_word(1'b1, k, random_bit(k));
       active_bad[k] = 1'b1;
       keep = '0;
-      keep[$urandom_range(key_entries(k) - 1)] = 1'b1;
+      keep[$urandom_range(key_entries(k)-1)] = 1'b1;
       if (n % 2 == 1) keep = '1;
       errors_before = seen_table_errors;
       exp_table_errors++;
       send_nbr_refit(k, random_table(), keep, 1'b1);
       repeat (8) step();
       if (seen_table_errors != errors_before + 1)
-        harness.fail($sformatf(
-                     "table %0d: refused refit counted %0d errors", k, seen_table_errors - errors_before
-                     ));
+        harness.fail(
+            $sformatf(
+            "table %0d: refused refit counted %0d errors", k, seen_table_errors - errors_before));
       send_key_pass(k, -1);
       wait_idle();
 
@@ -1217,7 +1229,7 @@ module tb_llr_mapper;
       activate(k, merged);
       step();
       refit.valid = 1'b0;
-      refit.nbr = 1'b0;
+      refit.nbr   = 1'b0;
       activate(k, shadow[k]);
       versions[k][$-1].end_cycle = versions[k][$-1].start_cycle;
       wait_idle();
