@@ -22,8 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*if/ndb_retry_if.sv" -match "*'keys'[9:0]*"
 
 // The neighbor read's fields on the unit interfaces are driven to 0 and not
 // yet read, because the units do not yet carry the neighbor read
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'open_nbr'*"
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_rd_ctx_if.sv" -match "*'open_pbuf'[23:16]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'req_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'req_word'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_tbl_if.sv" -match "*'commit_nbr'*"
@@ -32,8 +30,6 @@ lint_off -rule UNUSEDSIGNAL -file "*if/ndb_map_if.sv" -match "*'cmd_pbuf'[23:16]
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_map_if.sv" -match "*'cmd_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_pbuf_rd_if.sv" -match "*'rsp_data'[1535:1024]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_pbuf_rd_if.sv" -match "*'rsp_crc'[191:128]*"
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_dec_req_if.sv" -match "*'req_pbuf'[23:16]*"
-lint_off -rule UNUSEDSIGNAL -file "*if/ndb_dec_req_if.sv" -match "*'req_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_est_if.sv" -match "*'refit_pbuf'[23:16]*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_est_if.sv" -match "*'refit_nbr'*"
 lint_off -rule UNUSEDSIGNAL -file "*if/ndb_refit_if.sv" -match "*'nbr'*"

@@ -50,7 +50,8 @@ module ndb_dec_sched
   typedef struct packed {
     job_id_t                   job;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic                      nbr;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
     cell_type_e                cell_type;
@@ -151,7 +152,8 @@ module ndb_dec_sched
   assign new_req = '{
           job: req.req_job,
           sense: req.req_sense,
-          pbuf: req.req_pbuf[MAX_LEVELS-1:0],
+          nbr: req.req_nbr,
+          pbuf: req.req_pbuf,
           die: req.req_die,
           page_type: req.req_page_type,
           cell_type: req.req_cell,
@@ -227,8 +229,8 @@ module ndb_dec_sched
     if (map_load) begin
       map.cmd_job       <= queue_head.job;
       map.cmd_sense     <= queue_head.sense;
-      map.cmd_nbr       <= 1'b0;
-      map.cmd_pbuf      <= (MAX_PLANES * PBUF_ID_W)'(queue_head.pbuf);
+      map.cmd_nbr       <= queue_head.nbr;
+      map.cmd_pbuf      <= queue_head.pbuf;
       map.cmd_die       <= queue_head.die;
       map.cmd_page_type <= queue_head.page_type;
       map.cmd_cell      <= queue_head.cell_type;

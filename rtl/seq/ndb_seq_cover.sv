@@ -26,12 +26,15 @@ module ndb_seq_cover
     input logic                               accept,
     input job_id_t                            accept_job,
     input logic                               accept_soft4,
+    input logic                               accept_nbr_en,
+    input logic                               accept_last_row,
     input logic          [         DIE_W-1:0] accept_die,
     input logic          [      MAX_DIES-1:0] cell_types,
     input logic          [      NUM_JOBS-1:0] jobs_allocated,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
     input logic                               grant_waiting,
     input sense_count_e                       grant_head_sense,
+    input logic                               grant_head_nbr,
     input logic                               grant_head_enough,
     input logic                               grant_younger,
     input logic          [      CREDIT_W-1:0] credits
@@ -45,6 +48,9 @@ module ndb_seq_cover
   logic decode_failed;
   logic ladder_done;
   logic [NUM_JOBS-1:0] depth4_q;
+  logic [NUM_JOBS-1:0] nbr_en_q;
+  logic [NUM_JOBS-1:0] last_row_q;
+  logic nbr_skipped;
   logic accept_q;
   logic [DIE_W-1:0] accept_die_q;
   logic accept_cell_q;
@@ -59,14 +65,22 @@ module ndb_seq_cover
       && (p3_event.check != CHK_PASS) && (p3_event.check != CHK_DP_ERR));
   assign ladder_done = act.rb_push || (act.esc_push && (new_ctrl.reason == ESC_LADDER_DONE));
 
-  // Deepest soft read of every slot, as sampled at acceptance
+  // Deepest soft read and neighbor read setting of every slot, as sampled at acceptance
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      depth4_q <= '0;
+      depth4_q   <= '0;
+      nbr_en_q   <= '0;
+      last_row_q <= '0;
     end else if (accept) begin
-      depth4_q[SlotW'(accept_job)] <= accept_soft4;
+      depth4_q[SlotW'(accept_job)]   <= accept_soft4;
+      nbr_en_q[SlotW'(accept_job)]   <= accept_nbr_en;
+      last_row_q[SlotW'(accept_job)] <= accept_last_row;
     end
   end
+
+  // Step 2 failed and the ladder went past step 3
+  assign nbr_skipped = job_event && ((p3_ctrl.step == STEP_SOFT3) || (p3_ctrl.step == STEP_SOFT4))
+      && decode_failed && ladder_done;
 
   // Cell type of the die as the job took it, to compare with the cycle after
   always_ff @(posedge clk) begin
@@ -105,6 +119,10 @@ module ndb_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       job_event && act.req_send && (p3_ctrl.step == STEP_SOFT4));
 
+  cov_step_nbr_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_NBR));
+
   cov_step_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n) job_event && act.rb_push);
 
@@ -139,6 +157,51 @@ module ndb_seq_cover
   cov_soft4_round_bound :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_event && act.req_send && p3_soft4 && (p3_ctrl.rounds == round_t'(MAX_ROUNDS - 1)));
+
+  // Neighbor reads
+  cov_nbr_skipped_last_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nbr_skipped && nbr_en_q[SlotW'(p3_event.job)] && last_row_q[SlotW'(p3_event.job)]);
+
+  cov_nbr_skipped_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nbr_skipped && !nbr_en_q[SlotW'(p3_event.job)]);
+
+  cov_nbr_erased_neighbor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind == EV_ROUND) && p3_event.nbr && (p3_event.xfer == XFER_OK)
+      && p3_event.nbr_erased);
+
+  cov_nbr_xfer_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind != EV_ACCEPT) && (p3_ctrl.step == STEP_NBR) && act.req_push);
+
+  cov_nbr_success_refit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.refit_push && (p3_ctrl.step == STEP_NBR));
+
+  cov_nbr_success_erased_neighbor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_event.kind == EV_CHECK) && act.out_push && (p3_ctrl.step == STEP_NBR));
+
+  cov_nbr_failed_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_ctrl.step == STEP_NBR) && decode_failed && act.rb_push);
+
+  cov_nbr_failed_escalation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && (p3_ctrl.step == STEP_NBR) && decode_failed && act.esc_push
+      && (new_ctrl.reason == ESC_LADDER_DONE));
+
+  cov_nbr_round_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_event && act.req_send && (p3_ctrl.step == STEP_NBR)
+      && (p3_ctrl.rounds == round_t'(MAX_ROUNDS - 1)));
+
+  cov_grant_six_plane_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_waiting && grant_head_nbr && (grant_head_sense == SENSE_SOFT4) && !grant_head_enough
+      && grant_younger);
 
   cov_grant_four_plane_wait :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,7 @@ module ndb_seq_job_table
     input  job_desc_t  accept_desc,
     input  logic       accept_soft4,
     input  cell_type_e accept_cell,
+    input  logic       accept_nbr,
     output logic       stored_valid,
     output job_id_t    stored_job,
 
@@ -30,6 +31,7 @@ module ndb_seq_job_table
     output job_desc_t  p3_desc,
     output logic       p3_soft4,
     output cell_type_e p3_cell,
+    output logic       p3_nbr,
     output logic       p3_desc_ok,
     output job_ctrl_t  p3_ctrl,
     output logic       p3_ctrl_ok,
@@ -71,6 +73,7 @@ module ndb_seq_job_table
   job_desc_t                    p3_desc_q;
   logic                         p3_soft4_q;
   cell_type_e                   p3_cell_q;
+  logic                         p3_nbr_q;
   logic                         p3_desc_ok_q;
   job_ctrl_t                    p3_ctrl_raw;
   logic                         p3_ctrl_ok_q;
@@ -96,7 +99,12 @@ module ndb_seq_job_table
   always_ff @(posedge clk) begin
     if (accept_valid) begin
       store_job_q   <= accept_job;
-      store_entry_q <= '{cell_type: accept_cell, soft4: accept_soft4, desc: accept_desc};
+      store_entry_q <= '{
+          nbr: accept_nbr,
+          cell_type: accept_cell,
+          soft4: accept_soft4,
+          desc: accept_desc
+      };
     end
   end
 
@@ -215,6 +223,7 @@ module ndb_seq_job_table
     p3_desc_q    <= p2_entry.desc;
     p3_soft4_q   <= p2_entry.soft4;
     p3_cell_q    <= p2_entry.cell_type;
+    p3_nbr_q     <= p2_entry.nbr;
     p3_desc_ok_q <= (p2_desc_crc == check_desc_crc);
     p3_ctrl_raw  <= job_ctrl_t'(p2_ctrl_bits);
     p3_ctrl_ok_q <= (p2_ctrl_crc == check_ctrl_crc);
@@ -242,6 +251,7 @@ module ndb_seq_job_table
   assign p3_desc    = p3_desc_q;
   assign p3_soft4   = p3_soft4_q;
   assign p3_cell    = p3_cell_q;
+  assign p3_nbr     = p3_nbr_q;
   assign p3_desc_ok = p3_desc_ok_q;
 
   // Write back the new control word

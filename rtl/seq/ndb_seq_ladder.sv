@@ -18,6 +18,7 @@ module ndb_seq_ladder
     input rebuild_sum_t                      rb_sum,
     input logic                              desc_rebuild_en,
     input logic                              soft4,
+    input logic                              nbr,
     input logic          [        DIE_W-1:0] parity_die,
     input logic                              soft_en,
     input logic                              rebuild_en,
@@ -33,6 +34,9 @@ module ndb_seq_ladder
   logic                              out_of_phase;
   logic                              table_bad;
   logic                              soft_round;
+  logic                              nbr_round;
+  logic                              refit_round;
+  sense_count_e                      deepest;
   logic          [RETRY_INDEX_W-1:0] retry_limit;
   round_t                            hard_rounds;
   page_kind_t                        kind;
@@ -45,6 +49,7 @@ module ndb_seq_ladder
   logic                              do_retry;
   logic                              do_next;
   logic                              do_leave_hard;
+  logic                              do_neighbor;
   logic                              do_record;
   logic                              do_escalate;
   logic                              do_rebuild;
@@ -76,11 +81,17 @@ module ndb_seq_ladder
       && (ctrl.phase != expected);
   assign table_bad = !desc_ok || !ctrl_ok || ctrl.table_err;
   assign soft_round = (ctrl.sense != SENSE_HARD);
+  assign nbr_round = (ctrl.step == STEP_NBR);
+  assign deepest = soft4 ? SENSE_SOFT4 : SENSE_SOFT3;
+
+  // A neighbor read of an erased neighbor row maps with the plain table and is not refitted
+  assign refit_round = soft_round && !(nbr_round && ctrl.nbr_erased);
   assign retry_limit = (retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : retry_count;
 
-  // Most rounds used before a new hard entry, one round kept for every soft read
-  assign hard_rounds = soft4 ? round_t'(MAX_ROUNDS - 4) : round_t'(MAX_ROUNDS - 3);
+  // Most rounds used before a new hard entry, one round kept for every soft
+  // read and one for the neighbor read
+  assign hard_rounds = round_t'(MAX_ROUNDS - 3) - round_t'(soft4) - round_t'(nbr);
 
   // Entry 0 of the job's page kind, the compare only bounding the select for synthesis
   assign kind = page_kind(cell_type, page_type);
@@ -99,6 +110,7 @@ module ndb_seq_ladder
     do_retry      = 1'b0;
     do_next       = 1'b0;
     do_leave_hard = 1'b0;
+    do_neighbor   = 1'b0;
     do_record     = 1'b0;
     do_escalate   = 1'b0;
     do_rebuild    = 1'b0;
@@ -216,6 +228,8 @@ module ndb_seq_ladder
           new_ctrl.xfer   = ev.xfer;
           new_ctrl.ones   = ev.ones;
           new_ctrl.erased = ev.erased && (ev.xfer == XFER_OK);
+          new_ctrl.nbr_erased = ev.nbr_erased;
+          new_ctrl.nbr_zeros = ev.nbr_zeros;
           // The context has already returned the buffers of a failed round
           if (ev.xfer != XFER_OK) new_ctrl.pbuf_held = 1'b0;
           if (ev.hard_ok && !table_bad) begin
@@ -333,10 +347,12 @@ module ndb_seq_ladder
             new_ctrl.table_err = 1'b1;
             do_escalate = 1'b1;
             reason = ESC_DESC_ERR;
-          end else if (ev.check == CHK_PASS && soft_round) begin
+          end else if (ev.check == CHK_PASS && refit_round) begin
             new_ctrl.phase = PH_REFIT_WAIT;
             act.refit_push = 1'b1;
           end else if (ev.check == CHK_PASS) begin
+            // A round with an erased neighbor has no refit, so its planes go back now
+            act.pbuf_release = nbr_round;
             new_ctrl.phase = PH_OUT_WAIT;
             act.out_push   = 1'b1;
           end else if (ev.check == CHK_DP_ERR) begin
@@ -458,6 +474,9 @@ module ndb_seq_ladder
       act.hist_rec.sense       = new_ctrl.sense;
       act.hist_rec.entry       = new_ctrl.entry;
       act.hist_rec.offsets     = new_ctrl.offsets;
+      act.hist_rec.nbr_round   = nbr_round;
+      act.hist_rec.nbr_erased  = new_ctrl.nbr_erased;
+      act.hist_rec.nbr_zeros   = new_ctrl.nbr_zeros;
     end
 
     // Every request on the own die counts, and a 13th is never sent
@@ -496,11 +515,23 @@ module ndb_seq_ladder
             new_ctrl.sense = SENSE_SOFT4;
             do_start       = 1'b1;
           end else begin
-            do_escalate = 1'b1;
+            do_neighbor = 1'b1;
           end
         end
+        STEP_SOFT4: do_neighbor = 1'b1;
         default: do_escalate = 1'b1;
       endcase
+    end
+
+    // Neighbor read with step 2's copy of the best entry, when the job may run it
+    if (do_neighbor) begin
+      if (nbr && (new_ctrl.rounds < round_t'(MAX_ROUNDS))) begin
+        new_ctrl.step  = STEP_NBR;
+        new_ctrl.sense = deepest;
+        do_start       = 1'b1;
+      end else begin
+        do_escalate = 1'b1;
+      end
     end
 
     // Soft reads with the best entry when enabled and a round is left
@@ -526,8 +557,11 @@ module ndb_seq_ladder
       new_ctrl.synd_weight = '0;
       new_ctrl.converged   = 1'b0;
       new_ctrl.check       = CHK_NONE;
+      new_ctrl.nbr_erased  = 1'b0;
+      new_ctrl.nbr_zeros   = '0;
       act.req_push         = 1'b1;
       act.req_sense        = new_ctrl.sense;
+      act.req_nbr          = (new_ctrl.step == STEP_NBR);
     end
 
     // Go on to the stripe rebuild when the job and the control register allow it

@@ -26,11 +26,14 @@ package ndb_seq_pkg;
     STEP_SOFT2   = 3'd1,
     STEP_SOFT3   = 3'd2,
     STEP_REBUILD = 3'd3,
-    STEP_SOFT4   = 3'd4
+    STEP_SOFT4   = 3'd4,
+    STEP_NBR     = 3'd5
   } step_e;
 
-  // Descriptor as stored, with the deepest soft read and the die's cell type sampled at acceptance
+  // Descriptor as stored, with the deepest soft read, the neighbor read and the die's cell type
+  // sampled at acceptance
   typedef struct packed {
+    logic       nbr;
     cell_type_e cell_type;
     logic       soft4;
     job_desc_t  desc;
@@ -47,9 +50,11 @@ package ndb_seq_pkg;
     logic [RETRY_INDEX_W-1:0]  entry;
     logic                      tried_pending;
     logic                      pbuf_held;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     read_offsets_t             offsets;
     sense_count_e              sense;
+    logic                      nbr_erased;
+    logic [ONES_W-1:0]         nbr_zeros;
     esc_reason_e               reason;
     xfer_status_e              xfer;
     logic [ONES_W-1:0]         ones;
@@ -105,7 +110,10 @@ package ndb_seq_pkg;
     logic                      hard_ok;
     logic                      erased;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic                      nbr;
+    logic                      nbr_erased;
+    logic [ONES_W-1:0]         nbr_zeros;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     ctx_id_t                   ctx;
     gen_t                      gen;
     logic                      dp_error;
@@ -164,6 +172,7 @@ package ndb_seq_pkg;
     logic                     mres_pass;
     logic                     bank_give;
     sense_count_e             req_sense;
+    logic                     req_nbr;
   } seq_action_t;
 
   // Fields of a round record that the sequencer sets, apart from the entry and its offsets
@@ -234,7 +243,8 @@ package ndb_seq_pkg;
     page_type_e                page_type;
     cell_type_e                cell_type;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic                      nbr;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     core_id_t                  core;
     bank_id_t                  bank;
   } refit_cmd_t;
@@ -244,7 +254,8 @@ package ndb_seq_pkg;
     job_id_t                   job;
     round_t                    round;
     sense_count_e              sense;
-    pbuf_id_t [MAX_LEVELS-1:0] pbuf;
+    logic                      nbr;
+    pbuf_id_t [MAX_PLANES-1:0] pbuf;
     logic [DIE_W-1:0]          die;
     page_type_e                page_type;
     cell_type_e                cell_type;

@@ -319,6 +319,7 @@ module ndb_seq_ports
     dec_build.job         = p3_event.job;
     dec_build.round       = p3_ctrl.rounds - 1'b1;
     dec_build.sense       = p3_event.sense;
+    dec_build.nbr         = p3_event.nbr && !p3_event.nbr_erased;
     dec_build.pbuf        = p3_event.pbuf;
     dec_build.die         = p3_event.member.valid ? p3_event.member.die : p3_desc.die;
     dec_build.page_type   = p3_desc.page_type;
@@ -331,6 +332,7 @@ module ndb_seq_ports
     refit_build.page_type = p3_desc.page_type;
     refit_build.cell_type = p3_cell;
     refit_build.sense     = p3_ctrl.sense;
+    refit_build.nbr       = (p3_ctrl.step == STEP_NBR);
     refit_build.pbuf      = p3_ctrl.pbuf;
     refit_build.core      = bank_index[BankIdxW-1:BANK_ID_W];
     refit_build.bank      = bank_index[BANK_ID_W-1:0];
@@ -362,8 +364,8 @@ module ndb_seq_ports
   assign dec.req_job       = dec_cmd.job;
   assign dec.req_round     = dec_cmd.round;
   assign dec.req_sense     = dec_cmd.sense;
-  assign dec.req_nbr       = 1'b0;
-  assign dec.req_pbuf      = (MAX_PLANES * PBUF_ID_W)'(dec_cmd.pbuf);
+  assign dec.req_nbr       = dec_cmd.nbr;
+  assign dec.req_pbuf      = dec_cmd.pbuf;
   assign dec.req_die       = dec_cmd.die;
   assign dec.req_page_type = dec_cmd.page_type;
   assign dec.req_cell      = dec_cmd.cell_type;
@@ -435,8 +437,8 @@ module ndb_seq_ports
   assign est.refit_page_type = refit_cmd.page_type;
   assign est.refit_cell      = refit_cmd.cell_type;
   assign est.refit_sense     = refit_cmd.sense;
-  assign est.refit_nbr       = 1'b0;
-  assign est.refit_pbuf      = (MAX_PLANES * PBUF_ID_W)'(refit_cmd.pbuf);
+  assign est.refit_nbr       = refit_cmd.nbr;
+  assign est.refit_pbuf      = refit_cmd.pbuf;
   assign est.refit_core      = refit_cmd.core;
   assign est.refit_bank      = refit_cmd.bank;
 

@@ -24,7 +24,8 @@ module ndb_seq_read_ctx
     input job_id_t                       open_job,
     input member_t                       open_member,
     input sense_count_e                  open_sense,
-    input pbuf_id_t     [MAX_LEVELS-1:0] open_pbuf,
+    input logic                          open_nbr,
+    input pbuf_id_t     [MAX_PLANES-1:0] open_pbuf,
 
     // Plane events and responses
     input logic                       evt_valid,
@@ -33,6 +34,7 @@ module ndb_seq_read_ctx
     input logic         [LEVEL_W-1:0] evt_level,
     input xfer_status_e               evt_status,
     input logic         [ ONES_W-1:0] evt_ones,
+    input logic         [ ONES_W-1:0] evt_zeros,
     input logic                       evt_erased,
     input logic                       rsp_valid,
     input read_tag_t                  rsp_tag,
@@ -68,13 +70,16 @@ module ndb_seq_read_ctx
   job_id_t                         job_q            [NUM_READ_CTX];
   member_t                         member_q         [NUM_READ_CTX];
   sense_count_e                    sense_q          [NUM_READ_CTX];
-  pbuf_id_t     [  MAX_LEVELS-1:0] pbuf_q           [NUM_READ_CTX];
-  logic         [  MAX_LEVELS-1:0] planes_q         [NUM_READ_CTX];
+  logic                            nbr_q            [NUM_READ_CTX];
+  pbuf_id_t     [  MAX_PLANES-1:0] pbuf_q           [NUM_READ_CTX];
+  logic         [  MAX_PLANES-1:0] planes_q         [NUM_READ_CTX];
   logic                            rsp_got_q        [NUM_READ_CTX];
   logic         [   TIMEOUT_W-1:0] timer_q          [NUM_READ_CTX];
   xfer_status_e                    status_q         [NUM_READ_CTX];
   logic         [      ONES_W-1:0] ones_q           [NUM_READ_CTX];
   logic                            erased_q         [NUM_READ_CTX];
+  logic         [      ONES_W-1:0] nbr_zeros_q      [NUM_READ_CTX];
+  logic                            nbr_erased_q     [NUM_READ_CTX];
 
   logic         [NUM_READ_CTX-1:0] settled;
   logic         [NUM_READ_CTX-1:0] pick;
@@ -89,26 +94,34 @@ module ndb_seq_read_ctx
   logic                            report_hard_ok_q;
   logic                            report_erased_q;
   sense_count_e                    report_sense_q;
-  pbuf_id_t     [  MAX_LEVELS-1:0] report_pbuf_q;
+  logic                            report_nbr_q;
+  logic         [      ONES_W-1:0] report_nbr_zeros_q;
+  logic                            report_nbr_erased_q;
+  pbuf_id_t     [  MAX_PLANES-1:0] report_pbuf_q;
   gen_t                            report_gen_q;
   logic                            rsp_known;
   logic         [NUM_READ_CTX-1:0] hit_evt;
   logic         [NUM_READ_CTX-1:0] hit_rsp;
-  logic         [  MAX_LEVELS-1:0] planes_next      [NUM_READ_CTX];
+  logic         [  MAX_PLANES-1:0] planes_next      [NUM_READ_CTX];
   logic         [NUM_READ_CTX-1:0] rsp_next;
   logic         [NUM_READ_CTX-1:0] done;
   logic         [NUM_READ_CTX-1:0] plane_err;
   logic         [NUM_READ_CTX-1:0] timeout_now;
   logic         [NUM_READ_CTX-1:0] nand_now;
 
-  function automatic logic [MAX_LEVELS-1:0] level_mask(sense_count_e sense);
+  // Planes of a round: its sense levels, and the neighbor and parity planes of a neighbor round
+  function automatic logic [MAX_PLANES-1:0] plane_mask(sense_count_e sense, logic nbr);
+    logic [MAX_PLANES-1:0] mask;
     case (sense)
-      SENSE_HARD:  return 4'b0001;
-      SENSE_SOFT2: return 4'b0011;
-      SENSE_SOFT3: return 4'b0111;
-      SENSE_SOFT4: return 4'b1111;
-      default:     return 4'b0000;
+      SENSE_HARD:  mask = 6'b00_0001;
+      SENSE_SOFT2: mask = 6'b00_0011;
+      SENSE_SOFT3: mask = 6'b00_0111;
+      SENSE_SOFT4: mask = 6'b00_1111;
+      default:     mask = 6'b00_0000;
     endcase
+    mask[PLANE_NEIGHBOR] = nbr;
+    mask[PLANE_PARITY]   = nbr;
+    return mask;
   endfunction
 
   // Pick a settled context for the report register
@@ -212,14 +225,22 @@ module ndb_seq_read_ctx
       if (state_q[c] == CTX_RESERVED && open_valid && (open_ctx == CTX_ID_W'(c))) begin
         job_q[c]    <= open_job;
         member_q[c] <= open_member;
-        sense_q[c]  <= open_sense;
-        pbuf_q[c]   <= open_pbuf;
-        ones_q[c]   <= '0;
-        erased_q[c] <= 1'b0;
-      end else if ((state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status == XFER_OK)
-                   && (evt_level == '0)) begin
-        ones_q[c]   <= evt_ones;
-        erased_q[c] <= evt_erased;
+        sense_q[c]      <= open_sense;
+        nbr_q[c]        <= open_nbr;
+        pbuf_q[c]       <= open_pbuf;
+        ones_q[c]       <= '0;
+        erased_q[c]     <= 1'b0;
+        nbr_zeros_q[c]  <= '0;
+        nbr_erased_q[c] <= 1'b0;
+      end else if ((state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status == XFER_OK)) begin
+        if (evt_level == '0) begin
+          ones_q[c]   <= evt_ones;
+          erased_q[c] <= evt_erased;
+        end
+        if (nbr_q[c] && (evt_level == LEVEL_W'(PLANE_NEIGHBOR))) begin
+          nbr_zeros_q[c]  <= evt_zeros;
+          nbr_erased_q[c] <= evt_erased;
+        end
       end
     end
   end
@@ -231,10 +252,11 @@ module ndb_seq_read_ctx
       hit_rsp[c]     = rsp_valid && rsp_known && (rsp_tag.ctx == CTX_ID_W'(c));
       planes_next[c] = planes_q[c];
       if (hit_evt[c] && (evt_status == XFER_OK)) begin
-        planes_next[c] = planes_q[c] | (level_mask(sense_q[c]) & (MAX_LEVELS'(1) << evt_level));
+        planes_next[c] = planes_q[c]
+            | (plane_mask(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
       end
       rsp_next[c] = rsp_got_q[c] || (hit_rsp[c] && (rsp_status == RSP_OK));
-      done[c] = (planes_next[c] == level_mask(sense_q[c])) && rsp_next[c];
+      done[c] = (planes_next[c] == plane_mask(sense_q[c], nbr_q[c])) && rsp_next[c];
       plane_err[c] = (state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status != XFER_OK);
       nand_now[c]    = (state_q[c] == CTX_OPEN) && hit_rsp[c] && (rsp_status != RSP_OK)
                     && !plane_err[c];
@@ -267,10 +289,10 @@ module ndb_seq_read_ctx
       close_valid  <= load;
       release_mask <= '0;
       if (load && (status_q[pick_index] != XFER_OK)) begin
-        for (int l = 0; l < MAX_LEVELS; l++) begin
+        for (int l = 0; l < MAX_PLANES; l++) begin
           for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-            if (level_mask(
-                    sense_q[pick_index]
+            if (plane_mask(
+                    sense_q[pick_index], nbr_q[pick_index]
                 ) [l] && (pbuf_q[pick_index][l] == PBUF_ID_W'(b))) begin
               release_mask[b] <= 1'b1;
             end
@@ -292,6 +314,9 @@ module ndb_seq_read_ctx
       report_hard_ok_q <= planes_q[pick_index][0];
       report_erased_q  <= erased_q[pick_index];
       report_sense_q   <= sense_q[pick_index];
+      report_nbr_q     <= nbr_q[pick_index];
+      report_nbr_zeros_q  <= nbr_zeros_q[pick_index];
+      report_nbr_erased_q <= nbr_erased_q[pick_index];
       report_pbuf_q    <= pbuf_q[pick_index];
       report_gen_q     <= gen_q[pick_index];
     end
@@ -309,6 +334,9 @@ module ndb_seq_read_ctx
     report_event.hard_ok = report_hard_ok_q;
     report_event.erased  = report_erased_q;
     report_event.sense   = report_sense_q;
+    report_event.nbr     = report_nbr_q;
+    report_event.nbr_zeros  = report_nbr_zeros_q;
+    report_event.nbr_erased = report_nbr_erased_q;
     report_event.pbuf    = report_pbuf_q;
     report_event.ctx     = close_ctx;
     report_event.gen     = report_gen_q;

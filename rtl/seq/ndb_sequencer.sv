@@ -77,6 +77,8 @@ module ndb_sequencer
   seq_event_t                        p3_event;
   job_desc_t                         p3_desc;
   logic                              p3_soft4;
+  logic                              p3_nbr;
+  logic                              accept_nbr;
   cell_type_e                        p3_cell;
   logic                              p3_desc_ok;
   job_ctrl_t                         p3_ctrl;
@@ -119,6 +121,9 @@ module ndb_sequencer
   );
 
   assign accept = job_valid && job_ready;
+
+  // The neighbor of a block's last row lies in the next block, so that row never runs step 3
+  assign accept_nbr = cfg.nbr_en && !last_block_row(job_desc.row, cfg.block_log2);
   assign slot_release = fire && act.slot_release;
 
   // Store descriptors and queue the acceptance
@@ -132,6 +137,7 @@ module ndb_sequencer
       .accept_desc (job_desc),
       .accept_soft4(cfg.soft4_en),
       .accept_cell (cell_type_e'(cfg.cell_type[job_desc.die])),
+      .accept_nbr  (accept_nbr),
       .stored_valid(stored_valid),
       .stored_job  (stored_job),
       .ev_valid    (ev_valid),
@@ -142,6 +148,7 @@ module ndb_sequencer
       .p3_desc     (p3_desc),
       .p3_soft4    (p3_soft4),
       .p3_cell     (p3_cell),
+      .p3_nbr      (p3_nbr),
       .p3_desc_ok  (p3_desc_ok),
       .p3_ctrl     (p3_ctrl),
       .p3_ctrl_ok  (p3_ctrl_ok),
@@ -224,6 +231,7 @@ module ndb_sequencer
       .rb_sum         (rb_sum),
       .desc_rebuild_en(p3_desc.rebuild_en),
       .soft4          (p3_soft4),
+      .nbr            (p3_nbr),
       .parity_die     (p3_desc.parity_die),
       .soft_en        (cfg.soft_en),
       .rebuild_en     (cfg.rebuild_en),
@@ -283,13 +291,15 @@ module ndb_sequencer
       .open_job            (ctx.open_job),
       .open_member         (open_member),
       .open_sense          (ctx.open_sense),
-      .open_pbuf           (ctx.open_pbuf[MAX_LEVELS-1:0]),
+      .open_nbr            (ctx.open_nbr),
+      .open_pbuf           (ctx.open_pbuf),
       .evt_valid           (ctx.evt_valid),
       .evt_ctx             (ctx.evt_ctx),
       .evt_gen             (ctx.evt_gen),
       .evt_level           (ctx.evt_level),
       .evt_status          (ctx.evt_status),
       .evt_ones            (ctx.evt_ones),
+      .evt_zeros           (ctx.evt_zeros),
       .evt_erased          (ctx.evt_erased),
       .rsp_valid           (rd_rsp_valid && rd_rsp_ready),
       .rsp_tag             (read_tag_t'(rd_rsp_tag)),
@@ -320,6 +330,7 @@ module ndb_sequencer
       .push_job     (p3_event.job),
       .push_member  (p3_event.member),
       .push_sense   (act.req_sense),
+      .push_nbr     (act.req_nbr),
       .ctx_free     (ctx_free),
       .ctx_gen      (ctx_gen),
       .reserve_valid(reserve_valid),
@@ -330,6 +341,7 @@ module ndb_sequencer
       .rd_credit    (rd_credit),
       .cancel_valid (fire && act.req_cancel),
       .cancel_sense (p3_event.sense),
+      .cancel_nbr   (p3_event.nbr),
       .cancel_pbuf  (p3_event.pbuf),
       .release_valid(fire && act.pbuf_release),
       .release_owner(owner_of(p3_event.job, p3_event.member)),
@@ -349,7 +361,6 @@ module ndb_sequencer
 
   // Gate with reset so the port is quiet from the first reset cycle on
   assign rd_req_valid = rd_req_valid_q && rst_n;
-  assign rd_req_neighbor = 1'b0;
 
   always_ff @(posedge clk) begin
     if (fire && act.req_send) begin
@@ -361,11 +372,12 @@ module ndb_sequencer
       rd_req_qlc         <= p3_cell;
       rd_req_offsets     <= act.req_offsets;
       rd_req_sense_count <= p3_event.sense;
+      rd_req_neighbor    <= p3_event.nbr;
       ctx.open_ctx       <= p3_event.ctx;
       ctx.open_gen       <= p3_event.gen;
       ctx.open_sense     <= p3_event.sense;
-      ctx.open_nbr       <= 1'b0;
-      ctx.open_pbuf      <= (MAX_PLANES * PBUF_ID_W)'(p3_event.pbuf);
+      ctx.open_nbr       <= p3_event.nbr;
+      ctx.open_pbuf      <= p3_event.pbuf;
       ctx.open_job       <= p3_event.job;
       open_member        <= p3_event.member;
     end
@@ -399,6 +411,9 @@ module ndb_sequencer
 
   // History records, held without their reserved and pad bits, which are always zero
   round_body_t                       hist_body_q;
+  logic                              hist_nbr_round_q;
+  logic                              hist_nbr_erased_q;
+  logic          [       ONES_W-1:0] hist_nbr_zeros_q;
   logic          [RETRY_INDEX_W-1:0] hist_entry_q;
   read_offsets_t                     hist_offsets_q;
 
@@ -427,6 +442,9 @@ module ndb_sequencer
       hist_body_q.sense       <= act.hist_rec.sense;
       hist_entry_q            <= act.hist_rec.entry;
       hist_offsets_q          <= act.hist_rec.offsets;
+      hist_nbr_round_q        <= act.hist_rec.nbr_round;
+      hist_nbr_erased_q       <= act.hist_rec.nbr_erased;
+      hist_nbr_zeros_q        <= act.hist_rec.nbr_zeros;
       hist.sum_job            <= p3_event.job;
       hist.sum_data           <= act.sum_data;
     end
@@ -445,6 +463,9 @@ module ndb_sequencer
     hist.wr_rec.xfer        = hist_body_q.xfer;
     hist.wr_rec.sense       = hist_body_q.sense;
     hist.wr_rec.entry       = hist_entry_q;
+    hist.wr_rec.nbr_round   = hist_nbr_round_q;
+    hist.wr_rec.nbr_erased  = hist_nbr_erased_q;
+    hist.wr_rec.nbr_zeros   = hist_nbr_zeros_q;
   end
 
   // Event flags

@@ -18,6 +18,8 @@ module ndb_sequencer_checker
     input logic          [   PAGE_TYPE_W-1:0] rd_req_page_type,
     input logic                               rd_req_qlc,
     input logic          [     OFFSETS_W-1:0] rd_req_offsets,
+    input logic          [       SENSE_W-1:0] rd_req_sense_count,
+    input logic                               rd_req_neighbor,
     input logic                               rd_rsp_ready,
     input logic          [ EVENT_SOURCES-1:0] src_valid,
     input logic          [ EVENT_SOURCES-1:0] src_ready,
@@ -50,7 +52,8 @@ module ndb_sequencer_checker
     input job_id_t                            refit_job,
     input cell_type_e                         refit_cell,
     input sense_count_e                       refit_sense,
-    input pbuf_id_t      [    MAX_LEVELS-1:0] refit_pbuf,
+    input logic                               refit_nbr,
+    input pbuf_id_t      [    MAX_PLANES-1:0] refit_pbuf,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
     input owner_t                             pbuf_owner      [NUM_PLANE_BUFS],
     input logic                               mrd_valid,
@@ -100,6 +103,10 @@ module ndb_sequencer_checker
   logic            [RETRY_INDEX_W-1:0] best_entry_q     [JobSlots];
   read_offsets_t                       best_offsets_q   [JobSlots];
   logic                                deep_q           [JobSlots];
+  logic                                may_nbr_q        [JobSlots];
+  logic                                asked_nbr_q      [JobSlots];
+  logic                                read_nbr_q       [JobSlots];
+  logic                                nbr_erased_q     [JobSlots];
   cell_type_e                          cell_q           [JobSlots];
   logic                                rebuilding_q     [JobSlots];
 
@@ -109,6 +116,12 @@ module ndb_sequencer_checker
   logic                                clean;
   logic                                rebuilding;
   logic                                deep;
+  logic                                may_nbr;
+  logic                                read_nbr;
+  logic                                next_nbr;
+  logic                                round_owned;
+  logic                                round_distinct;
+  logic                                req_nbr_q;
   round_t                              used;
   sense_count_e                        read_sense;
   sense_count_e                        deepest;
@@ -155,17 +168,30 @@ module ndb_sequencer_checker
     for (int b = 0; b < int'(NUM_PLANE_BUFS); b++) begin
       if (pbuf_busy[b] && (pbuf_owner[b] == event_owner)) event_holds = 1'b1;
     end
-    refit_owned = 1'b1;
-    load_owned  = 1'b1;
-    for (int l = 0; l < MAX_LEVELS; l++) begin
-      if (l < int'(refit_sense)) begin
+    refit_owned    = 1'b1;
+    load_owned     = 1'b1;
+    round_owned    = 1'b1;
+    round_distinct = 1'b1;
+    for (int l = 0; l < MAX_PLANES; l++) begin
+      if ((l < MAX_LEVELS) ? (l < int'(refit_sense)) : refit_nbr) begin
         if (!busy_all[refit_pbuf[l]] || (owner_all[refit_pbuf[l]] != {1'b0, refit_job})) begin
           refit_owned = 1'b0;
         end
       end
-      if (l < int'(p3_ctrl.sense)) begin
+      if ((l < MAX_LEVELS) ? (l < int'(p3_ctrl.sense)) : (p3_ctrl.step == STEP_NBR)) begin
         if (!busy_all[p3_ctrl.pbuf[l]] || (owner_all[p3_ctrl.pbuf[l]] != {1'b0, p3_event.job})) begin
           load_owned = 1'b0;
+        end
+      end
+      if ((l < MAX_LEVELS) ? (l < int'(p3_event.sense)) : 1'b1) begin
+        if (!busy_all[p3_event.pbuf[l]] || (owner_all[p3_event.pbuf[l]] != {1'b0, p3_event.job})) begin
+          round_owned = 1'b0;
+        end
+        for (int m = 0; m < l; m++) begin
+          if (((m < MAX_LEVELS) ? (m < int'(p3_event.sense)) : 1'b1)
+              && (p3_event.pbuf[m] == p3_event.pbuf[l])) begin
+            round_distinct = 1'b0;
+          end
         end
       end
     end
@@ -213,6 +239,8 @@ module ndb_sequencer_checker
   assign clean = p3_desc_ok && p3_ctrl_ok && !p3_ctrl.table_err;
   assign rebuilding = rebuilding_q[job];
   assign deep = deep_q[job];
+  assign may_nbr = may_nbr_q[job];
+  assign read_nbr = read_nbr_q[job];
   assign used = sent_q[job];
   assign read_sense = read_sense_q[job];
   assign deepest = deep ? SENSE_SOFT4 : SENSE_SOFT3;
@@ -223,9 +251,9 @@ module ndb_sequencer_checker
   assign retry_limit = (cfg.retry_count > RETRY_INDEX_W'(MAX_HARD_RETRIES)) ?
       RETRY_INDEX_W'(MAX_HARD_RETRIES) : cfg.retry_count;
 
-  // A new hard entry leaves a round for every soft read of step 2
+  // A new hard entry leaves a round for every soft read of step 2 and for step 3
   assign hard_room = (retries_q[job] < retry_limit)
-      && (int'(used) + 1 + (deep ? 3 : 2) <= int'(MAX_ROUNDS));
+      && (int'(used) + 1 + (deep ? 3 : 2) + (may_nbr ? 1 : 0) <= int'(MAX_ROUNDS));
 
   // Rounds that failed on the channel or the data path, and decodes that move the job on
   assign failed = own && clean && (((p3_event.kind == EV_ROUND) && (p3_event.xfer != XFER_OK))
@@ -239,16 +267,26 @@ module ndb_sequencer_checker
   // Pick the next read of a failed or moved round
   always_comb begin
     next_sense = SENSE_NONE;
+    next_nbr   = 1'b0;
     if (failed) begin
       next_sense = read_sense;
-    end else begin
+      next_nbr   = read_nbr;
+    end else if (!read_nbr) begin
       unique case (read_sense)
         SENSE_HARD: begin
           if (hard_room) next_sense = SENSE_HARD;
           else if (cfg.soft_en) next_sense = SENSE_SOFT2;
         end
         SENSE_SOFT2: next_sense = SENSE_SOFT3;
-        SENSE_SOFT3: next_sense = deep ? SENSE_SOFT4 : SENSE_NONE;
+        SENSE_SOFT3: begin
+          if (deep) next_sense = SENSE_SOFT4;
+          else if (may_nbr) next_sense = SENSE_SOFT3;
+          next_nbr = !deep && may_nbr;
+        end
+        SENSE_SOFT4: begin
+          if (may_nbr) next_sense = SENSE_SOFT4;
+          next_nbr = may_nbr;
+        end
         default: next_sense = SENSE_NONE;
       endcase
     end
@@ -308,6 +346,7 @@ module ndb_sequencer_checker
   always_ff @(posedge clk) begin
     if (accept) begin
       deep_q[alloc_job] <= cfg.soft4_en;
+      may_nbr_q[alloc_job] <= cfg.nbr_en && !last_block_row(job_desc.row, cfg.block_log2);
       cell_q[alloc_job] <= cell_type_e'(cfg.cell_type[job_desc.die]);
     end
   end
@@ -354,10 +393,14 @@ module ndb_sequencer_checker
         planned_offsets_q[job] <= read_offsets_q[job];
       end
 
-      if (act.req_push) asked_sense_q[job] <= act.req_sense;
+      if (act.req_push) begin
+        asked_sense_q[job] <= act.req_sense;
+        asked_nbr_q[job]   <= act.req_nbr;
+      end
       if (act.req_send) begin
         sent_q[job]         <= sent_q[job] + 1'b1;
         read_sense_q[job]   <= asked_sense_q[job];
+        read_nbr_q[job]     <= asked_nbr_q[job];
         read_entry_q[job]   <= planned_entry_q[job];
         read_offsets_q[job] <= act.req_offsets;
       end
@@ -367,6 +410,7 @@ module ndb_sequencer_checker
         best_entry_q[job]   <= read_entry_q[job];
         best_offsets_q[job] <= read_offsets_q[job];
       end
+      if (p3_event.kind == EV_ROUND) nbr_erased_q[job] <= p3_event.nbr_erased;
       if (act.rb_push) rebuilding_q[job] <= 1'b1;
       if (act.slot_release) sent_q[job] <= '0;
     end
@@ -378,7 +422,8 @@ module ndb_sequencer_checker
     unique case (from)
       STEP_HARD:  return to == STEP_SOFT2;
       STEP_SOFT2: return to == STEP_SOFT3;
-      STEP_SOFT3: return four && (to == STEP_SOFT4);
+      STEP_SOFT3: return (four && (to == STEP_SOFT4)) || (to == STEP_NBR);
+      STEP_SOFT4: return to == STEP_NBR;
       default:    return 1'b0;
     endcase
   endfunction
@@ -463,12 +508,14 @@ module ndb_sequencer_checker
 
   // A failed round is retried at the same step while a round is left
   assert property (@(posedge clk) disable iff (!rst_n)
-      failed && read_left |-> act.req_push && (act.req_sense == read_sense))
+      failed && read_left |-> act.req_push && (act.req_sense == read_sense)
+      && (act.req_nbr == read_nbr))
   else $error("ndb_sequencer: job %0d does not retry its failed %0d-level round", job, read_sense);
 
   // A failed decode or a miscorrection moves the job to its next read
   assert property (@(posedge clk) disable iff (!rst_n)
-      moved && read_left |-> act.req_push && (act.req_sense == next_sense))
+      moved && read_left |-> act.req_push && (act.req_sense == next_sense)
+      && (act.req_nbr == next_nbr))
   else
     $error(
         "ndb_sequencer: job %0d after %0d rounds asks for sense %0d, the ladder's next is %0d",
@@ -616,11 +663,56 @@ module ndb_sequencer_checker
       |-> act.out_push)
   else $error("ndb_sequencer: job %0d goes on after an erased page", job);
 
-  // A soft success is refitted before its output, a hard one goes out at once
+  // A soft success is refitted before its output, a hard one goes out at once, and so does a
+  // neighbor read of an erased neighbor row, with every plane returned
   assert property (@(posedge clk) disable iff (!rst_n)
       own && clean && (p3_event.kind == EV_CHECK) && !rebuilding && (p3_event.check == CHK_PASS)
-      |-> ((read_sense == SENSE_HARD) ? act.out_push : act.refit_push))
+      |-> (((read_sense == SENSE_HARD) || (read_nbr && nbr_erased_q[job])) ? act.out_push :
+      act.refit_push))
   else $error("ndb_sequencer: job %0d after a %0d-level success", job, read_sense);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && clean && (p3_event.kind == EV_CHECK) && !rebuilding && (p3_event.check == CHK_PASS)
+      && read_nbr && nbr_erased_q[job] |-> act.pbuf_release)
+  else $error("ndb_sequencer: job %0d keeps the planes of an erased-neighbor success", job);
+
+  // Step 3 only for a job that may run it, never for a member read
+  assert property (@(posedge clk) disable iff (!rst_n) own && act.req_push && act.req_nbr |-> may_nbr)
+  else $error("ndb_sequencer: job %0d asks for a neighbor read that it may not run", job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && p3_event.member.valid |-> !act.req_nbr && !(act.req_send && p3_event.nbr))
+  else $error("ndb_sequencer: neighbor read for a member of job %0d", job);
+
+  // A neighbor read goes out at sense count 3 or 4, as the ladder asked
+  always_ff @(posedge clk) begin
+    req_nbr_q <= p3_event.nbr;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> (rd_req_neighbor == req_nbr_q))
+  else $error("ndb_sequencer: request neighbor flag differs from the ladder's");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && rd_req_neighbor |-> (rd_req_sense_count == SENSE_W'(SENSE_SOFT3))
+      || (rd_req_sense_count == SENSE_W'(SENSE_SOFT4)))
+  else $error("ndb_sequencer: neighbor read with sense count %0d", rd_req_sense_count);
+
+  // A neighbor round owns six distinct buffers, or five at sense count 3
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && (p3_event.kind == EV_ROUND) && p3_event.nbr && (p3_event.xfer == XFER_OK)
+      |-> round_owned && round_distinct)
+  else $error("ndb_sequencer: neighbor round of job %0d without its own plane buffers", job);
+
+  // The round record marks a neighbor round
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own && p3_ctrl_ok && !p3_ctrl.table_err && act.hist_wr |-> (act.hist_rec.nbr_round == read_nbr))
+  else $error("ndb_sequencer: job %0d record neighbor flag differs from its round", job);
+
+  // Only a neighbor round refits a neighbor table
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_valid && refit_nbr |-> (refit_sense == SENSE_SOFT3) || (refit_sense == SENSE_SOFT4))
+  else $error("ndb_sequencer: neighbor refit of job %0d at sense %0d", refit_job, refit_sense);
 
   // The rebuilt codeword is checked, and a failed rebuild escalates with reason 4
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -751,6 +843,8 @@ module ndb_sequencer_checker
       refit_job
   ) && $stable(
       refit_pbuf
+  ) && $stable(
+      refit_nbr
   ))
   else $error("ndb_sequencer: refit command withdrawn or changed");
 

@@ -5,7 +5,7 @@ module tb_seq;
   localparam int unsigned NumJobs = 8;
   localparam int unsigned NumDies = 8;
   localparam int unsigned NumCtx = 4;
-  localparam int unsigned NumBufs = 4;
+  localparam int unsigned NumBufs = 6;
   localparam int unsigned NumBanks = MAX_CORES * BANKS_PER_CORE;
   localparam int unsigned MaxInst = 512;
   localparam int unsigned RowBase = 24'h10_0000;
