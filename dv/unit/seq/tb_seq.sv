@@ -36,6 +36,8 @@ module tb_seq;
     int unsigned   iters;
     int unsigned   synd;
     int unsigned   ones;
+    bit            nbr_erased;
+    int unsigned   nbr_zeros;
   } scen_t;
 
   typedef enum int {
@@ -54,6 +56,7 @@ module tb_seq;
     int           level;
     xfer_status_e status;
     int unsigned  ones;
+    int unsigned  zeros;
     bit           erased;
     bit           filter;
   } plane_t;
@@ -97,6 +100,7 @@ module tb_seq;
   cfg_t                            cfg;
   cfg_t                            cfg_dut;
   logic                            soft4_drive;
+  logic                            nbr_drive;
   logic          [   MAX_DIES-1:0] cell_drive;
   events_t                         events;
 
@@ -160,6 +164,7 @@ module tb_seq;
   always_comb begin
     cfg_dut           = cfg;
     cfg_dut.soft4_en  = soft4_drive;
+    cfg_dut.nbr_en    = nbr_drive;
     cfg_dut.cell_type = cell_drive;
   end
 
@@ -188,6 +193,8 @@ module tb_seq;
   bit            inst_desc_err          [       MaxInst];
   int            inst_forced_sense      [       MaxInst];
   bit            inst_soft4             [       MaxInst];
+  bit            inst_nbr_en            [       MaxInst];
+  bit            inst_may_nbr           [       MaxInst];
   cell_type_e    inst_cell              [       MaxInst];
   end_kind_e     exp_end                [       MaxInst];
   esc_reason_e   exp_reason             [       MaxInst];
@@ -195,11 +202,14 @@ module tb_seq;
   read_offsets_t exp_offsets            [       MaxInst] [   MAX_ROUNDS];
   int            exp_entry              [       MaxInst] [   MAX_ROUNDS];
   int            exp_sense              [       MaxInst] [   MAX_ROUNDS];
+  bit            exp_nbr                [       MaxInst] [   MAX_ROUNDS];
   bit            exp_soft               [       MaxInst];
-  int            inst_pbuf              [       MaxInst] [   MAX_LEVELS];
+  int            inst_pbuf              [       MaxInst] [   MAX_PLANES];
   int            inst_refits            [       MaxInst];
   read_offsets_t sent_offsets           [       MaxInst] [   MAX_ROUNDS];
   int            sent_sense             [       MaxInst] [   MAX_ROUNDS];
+  bit            sent_nbr               [       MaxInst] [   MAX_ROUNDS];
+  bit            inst_forced_nbr        [       MaxInst];
   bit            inst_refit_done        [       MaxInst];
   int            num_inst;
   int            submit_queue           [             $];
@@ -248,6 +258,10 @@ module tb_seq;
   int unsigned   member_reads_by_sense  [  MAX_LEVELS+1];
   int unsigned   both_depths_cycles;
   int unsigned   four_plane_waits;
+  int unsigned   six_plane_waits;
+  int unsigned   nbr_rounds_sent;
+  int unsigned   nbr_refits;
+  int unsigned   nbr_maps;
   int unsigned   member_offsets_checked;
   int unsigned   first_writes;
   int unsigned   cell_writes_at_accept;
@@ -403,7 +417,15 @@ module tb_seq;
     int best_synd;
     bit tried[RETRY_ENTRIES];
     bit leave_hard;
+    bit in_nbr;
+    int deepest;
+    int block;
     kind = kind_of(i);
+    // The last row of a block, its low BLOCK_ROWS bits all ones, never runs step 3
+    block = 1 << int'(cfg.block_log2);
+    inst_may_nbr[i] = inst_nbr_en[i] && (int'(inst_desc[i].row) % block != block - 1);
+    deepest = inst_soft4[i] ? 4 : 3;
+    in_nbr = 1'b0;
     rounds = 0;
     retry = 0;
     step = 1;
@@ -432,6 +454,7 @@ module tb_seq;
       exp_offsets[i][rounds] = offsets;
       exp_entry[i][rounds] = entry;
       exp_sense[i][rounds] = step;
+      exp_nbr[i][rounds] = in_nbr;
       s = inst_scen[i][rounds];
       rounds++;
       if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) begin
@@ -468,9 +491,9 @@ module tb_seq;
       end else if (step == 1) begin
         int pick;
         pick = -1;
-        // One round is kept for each soft read of step 2
+        // One round is kept for each soft read of step 2, and one for step 3
         if (retry < int'(cfg.retry_count) && retry < int'(MAX_HARD_RETRIES)
-            && rounds <= MAX_ROUNDS - 1 - (inst_soft4[i] ? 3 : 2)) begin
+            && rounds <= MAX_ROUNDS - 1 - (inst_soft4[i] ? 3 : 2) - (inst_may_nbr[i] ? 1 : 0)) begin
           pick = pick_entry(kind, tried, last_ones, last_key);
         end
         if (pick >= 0) begin
@@ -485,6 +508,9 @@ module tb_seq;
         step = 3;
       end else if (step == 3 && inst_soft4[i] && rounds < MAX_ROUNDS) begin
         step = 4;
+      end else if (step == deepest && !in_nbr && inst_may_nbr[i] && rounds < MAX_ROUNDS) begin
+        // Step 3 keeps the copy and the sense count of the deepest soft read
+        in_nbr = 1'b1;
       end else begin
         exp_end[i] = END_ESCALATE;
         exp_reason[i] = ESC_LADDER_DONE;
@@ -512,6 +538,13 @@ module tb_seq;
         else exp_reason[i] = (inst_out[i] == OUT_BUS_ERR) ? ESC_HOST_WRITE_ERR : ESC_OUT_DP_ERR;
       end
     end
+  endfunction
+
+  // The job's last round was a neighbor read of an erased neighbor row, which is not refitted
+  function automatic bit erased_neighbor(int i);
+    int k;
+    k = inst_reqs[i] - 1;
+    return (k >= 0) && exp_nbr[i][k] && inst_scen[i][k].nbr_erased;
   endfunction
 
   // Members of the job's stripe: the dies of its mask other than its own
@@ -565,6 +598,11 @@ module tb_seq;
     r.xfer = expected_xfer(s);
     if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) r.ones = ONES_W'(s.ones);
     r.erased = (s.xfer == X_ERASED);
+    r.nbr_round = exp_nbr[i][k];
+    if (exp_nbr[i][k] && (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP)) begin
+      r.nbr_zeros  = ONES_W'(s.nbr_zeros);
+      r.nbr_erased = s.nbr_erased;
+    end
     if (s.xfer == X_OK && !s.map_dp) begin
       r.iterations  = ITER_W'(s.iters);
       r.synd_weight = SYND_W'(s.synd);
@@ -601,10 +639,13 @@ module tb_seq;
     inst_desc_err[i] = 1'b0;
     inst_forced_sense[i] = 0;
     inst_soft4[i] = 1'b0;
+    inst_nbr_en[i] = 1'b0;
+    inst_forced_nbr[i] = 1'b0;
+    inst_may_nbr[i] = 1'b0;
     inst_cell[i] = CELL_TLC;
     inst_refits[i] = 0;
     inst_refit_done[i] = 1'b0;
-    for (int l = 0; l < MAX_LEVELS; l++) inst_pbuf[i][l] = -1;
+    for (int l = 0; l < MAX_PLANES; l++) inst_pbuf[i][l] = -1;
     map_hold[i] = 1'b0;
     inst_is_member[i] = 1'b0;
     inst_parent[i] = -1;
@@ -638,6 +679,8 @@ module tb_seq;
       s.iters = $urandom_range(1, 32);
       s.synd = $urandom_range(0, 3000);
       s.ones = $urandom_range(0, 65535);
+      s.nbr_erased = 1'b0;
+      s.nbr_zeros = $urandom_range(1000, 37120);
       if (mixed) begin
         pick = $urandom_range(99);
         if (pick < 8) s.xfer = X_CRC;
@@ -650,6 +693,10 @@ module tb_seq;
         pick = $urandom_range(99);
         if (pick < 45) s.converge = 1'b0;
         else if (pick < 55) s.check = check_result_e'($urandom_range(CHK_DP_ERR, CHK_APP_TAG_FAIL));
+        if ($urandom_range(99) < 20) begin
+          s.nbr_erased = 1'b1;
+          s.nbr_zeros  = $urandom_range(0, 64);
+        end
       end
       inst_scen[i][k] = s;
     end
@@ -729,22 +776,38 @@ module tb_seq;
   endfunction
 
   // Schedule the planes and response of a request
-  function automatic void channel_request(int i, int k, int tag, int sense);
+  function automatic void channel_request(int i, int k, int tag, int sense, bit nbr);
     scen_t  s;
     plane_t p;
     rsp_t   r;
     int     base;
+    int     planes_sent[$];
     s = inst_scen[i][k];
     base = rand_delay() + 2;
-    for (int l = 0; l < sense; l++) begin
-      p.due = cycle + base + l * (rand_delay() + 1);
+    for (int l = 0; l < sense; l++) planes_sent.push_back(l);
+    if (nbr) begin
+      planes_sent.push_back(PLANE_NEIGHBOR);
+      planes_sent.push_back(PLANE_PARITY);
+    end
+    // Planes after the hard one come in any order
+    if (planes_sent.size() > 2) begin
+      int rest[$];
+      rest = planes_sent[1:$];
+      rest.shuffle();
+      planes_sent = {planes_sent[0], rest};
+    end
+    foreach (planes_sent[n]) begin
+      int l;
+      l = planes_sent[n];
+      p.due = cycle + base + n * (rand_delay() + 1);
       p.inst = i;
       p.ctx = tag % (1 << CTX_ID_W);
       p.gen = tag >> CTX_ID_W;
       p.level = l;
       p.status = XFER_OK;
       p.ones = (l == 0) ? s.ones : $urandom_range(65535);
-      p.erased = (s.xfer == X_ERASED) && (l == 0);
+      p.zeros = (l == PLANE_NEIGHBOR) ? s.nbr_zeros : $urandom_range(65535);
+      p.erased = ((s.xfer == X_ERASED) && (l == 0)) || (s.nbr_erased && (l == PLANE_NEIGHBOR));
       p.filter = !unfiltered;
       if (s.xfer == X_CRC && l == 0) p.status = XFER_CRC_ERR;
       if (s.xfer == X_CRC && l > 0) p.due = cycle + base + 80 + rand_delay();
@@ -758,7 +821,7 @@ module tb_seq;
         planes.push_back(p);
       end
     end
-    r.due = cycle + base + sense + rand_delay();
+    r.due = cycle + base + planes_sent.size() + rand_delay();
     r.tag = tag;
     r.status = (s.xfer == X_NAND || s.xfer == X_CRC) ? RSP_NAND_ERR : RSP_OK;
     if (s.xfer == X_CRC) r.due = cycle + base + 100 + $urandom_range(200);
@@ -829,7 +892,10 @@ module tb_seq;
       inst_accept_cycle[i] = cycle;
       inst_accepted[i] = 1'b1;
       job_valid <= 1'b0;
-      if (depth_toggle) soft4_drive <= 1'($urandom());
+      if (depth_toggle) begin
+        soft4_drive <= 1'($urandom());
+        nbr_drive   <= 1'($urandom());
+      end
       // A CELL_TYPE write that completes in the acceptance cycle shows from the next cycle on
       if (cell_toggle && $urandom_range(1)) begin
         cell_drive <= cell_drive ^ (MAX_DIES'(1) << inst_desc[i].die);
@@ -841,10 +907,14 @@ module tb_seq;
       job_valid   <= 1'b1;
       job_desc    <= inst_desc[submit_queue[0]];
       soft4_drive <= inst_soft4[submit_queue[0]];
+      nbr_drive   <= inst_nbr_en[submit_queue[0]];
       cell_drive[inst_desc[submit_queue[0]].die] <= inst_cell[submit_queue[0]];
     end else if (!job_valid) begin
       // Only the values at acceptance count, so the bits may change at any other time
-      if (depth_toggle) soft4_drive <= 1'($urandom());
+      if (depth_toggle) begin
+        soft4_drive <= 1'($urandom());
+        nbr_drive   <= 1'($urandom());
+      end
       if (cell_toggle) cell_drive <= MAX_DIES'($urandom());
     end
 
@@ -870,7 +940,8 @@ module tb_seq;
         int p;
         p = member_request(i, slot);
         if (p >= 0) begin
-          for (int l = 0; l < MAX_LEVELS; l++) begin
+          if (rd_req_neighbor) harness.fail($sformatf("job %0d member read with the neighbor flag", i));
+          for (int l = 0; l < MAX_PLANES; l++) begin
             inst_pbuf[p][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
           end
           if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
@@ -879,7 +950,7 @@ module tb_seq;
           ctx_open[ctx_if.open_ctx] = 1'b1;
           ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
           ctx_inst[ctx_if.open_ctx] = p;
-          channel_request(p, 0, int'(rd_req_tag), int'(rd_req_sense_count));
+          channel_request(p, 0, int'(rd_req_tag), int'(rd_req_sense_count), 1'b0);
         end
       end else if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
         harness.fail($sformatf("request for unknown row %h", rd_req_row));
@@ -911,8 +982,20 @@ module tb_seq;
             != ((inst_forced_sense[i] != 0) ? inst_forced_sense[i] : exp_sense[i][k])) begin
           harness.fail($sformatf("job %0d round %0d sense %0d", i, k, rd_req_sense_count));
         end
-        for (int l = 0; l < MAX_LEVELS; l++) begin
-          inst_pbuf[i][l] = (l < int'(rd_req_sense_count)) ? int'(ctx_if.open_pbuf[l]) : -1;
+        if (k < int'(MAX_ROUNDS) && !inst_desc_err[i] && !inst_forced_nbr[i]
+            && rd_req_neighbor != exp_nbr[i][k])
+          harness.fail($sformatf("job %0d round %0d neighbor flag %0b", i, k, rd_req_neighbor));
+        if (ctx_if.open_nbr != rd_req_neighbor)
+          harness.fail($sformatf("job %0d context neighbor flag differs from the request", i));
+        if (rd_req_neighbor) nbr_rounds_sent++;
+        for (int l = 0; l < MAX_PLANES; l++) begin
+          inst_pbuf[i][l] = ((l < MAX_LEVELS) ? (l < int'(rd_req_sense_count)) : rd_req_neighbor) ?
+              int'(ctx_if.open_pbuf[l]) : -1;
+          for (int m = 0; m < l; m++) begin
+            if (inst_pbuf[i][l] >= 0 && inst_pbuf[i][m] == inst_pbuf[i][l])
+              harness.fail($sformatf("job %0d round %0d planes share buffer %0d", i, k,
+                                     inst_pbuf[i][l]));
+          end
           if (inst_pbuf[i][l] >= 0 && refit_hold[inst_pbuf[i][l]])
             harness.fail($sformatf(
                          "job %0d read granted plane buffer %0d of a refit", i, inst_pbuf[i][l]));
@@ -921,6 +1004,7 @@ module tb_seq;
         if (k < int'(MAX_ROUNDS)) begin
           sent_offsets[i][k] = rd_req_offsets;
           sent_sense[i][k]   = int'(rd_req_sense_count);
+          sent_nbr[i][k]     = rd_req_neighbor;
         end
         if (rd_req_sense_count == SENSE_SOFT4) soft4_rounds_sent++;
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
@@ -929,7 +1013,8 @@ module tb_seq;
         ctx_open[ctx_if.open_ctx] = 1'b1;
         ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
         ctx_inst[ctx_if.open_ctx] = i;
-        if (k < int'(MAX_ROUNDS)) channel_request(i, k, int'(rd_req_tag), int'(rd_req_sense_count));
+        if (k < int'(MAX_ROUNDS))
+          channel_request(i, k, int'(rd_req_tag), int'(rd_req_sense_count), rd_req_neighbor);
       end
     end
     if (ctx_if.close_valid) begin
@@ -955,7 +1040,7 @@ module tb_seq;
         ctx_if.evt_level  <= LEVEL_W'(p.level);
         ctx_if.evt_status <= p.status;
         ctx_if.evt_ones   <= ONES_W'(p.ones);
-        ctx_if.evt_zeros  <= ONES_W'(p.erased ? 3 : 20000);
+        ctx_if.evt_zeros  <= ONES_W'(p.zeros);
         ctx_if.evt_erased <= p.erased;
       end
     end
@@ -1024,10 +1109,16 @@ module tb_seq;
         end
         if (inst_forced_sense[i] == 0 && int'(dec_if.req_sense) != exp_sense[i][inst_reqs[i]-1])
           harness.fail($sformatf("job %0d decode sense %0d", i, dec_if.req_sense));
-        for (int l = 0; l < int'(dec_if.req_sense); l++) begin
-          if (int'(dec_if.req_pbuf[l]) != inst_pbuf[i][l])
+        for (int l = 0; l < MAX_PLANES; l++) begin
+          if (inst_pbuf[i][l] >= 0 && int'(dec_if.req_pbuf[l]) != inst_pbuf[i][l])
             harness.fail($sformatf("job %0d decode planes", i));
         end
+        // The neighbor table maps only a neighbor round whose neighbor row is programmed
+        if (mdie1 == 0 && !inst_forced_nbr[i] && dec_if.req_nbr != (exp_nbr[i][inst_reqs[i]-1]
+            && !inst_scen[i][inst_reqs[i]-1].nbr_erased))
+          harness.fail($sformatf("job %0d decode neighbor flag %0b", i, dec_if.req_nbr));
+        if (mdie1 != 0 && dec_if.req_nbr) harness.fail("member decode with the neighbor flag");
+        if (dec_if.req_nbr) nbr_maps++;
         it.due   = cycle + MapPassCycles + rand_delay();
         it.slot  = int'(dec_if.req_job);
         it.inst  = i;
@@ -1198,7 +1289,7 @@ module tb_seq;
         end else if (out_if.cmd_source != SRC_HD_BANK) begin
           harness.fail($sformatf("job %0d output source", i));
         end
-        if (exp_soft[i] && !inst_refit_done[i])
+        if (exp_soft[i] && !erased_neighbor(i) && !inst_refit_done[i])
           harness.fail($sformatf("job %0d written out before its refit ended", i));
         if (int'(out_if.cmd_rounds) != inst_reqs[i])
           harness.fail($sformatf("job %0d rounds %0d, sent %0d", i, out_if.cmd_rounds, inst_reqs[i]
@@ -1388,7 +1479,11 @@ module tb_seq;
             || int'(est_if.refit_sense) != exp_sense[i][k]) begin
           harness.fail($sformatf("job %0d refit fields", i));
         end
-        for (int l = 0; l < int'(est_if.refit_sense); l++) begin
+        if (est_if.refit_nbr != exp_nbr[i][k] || (exp_nbr[i][k] && s.nbr_erased))
+          harness.fail($sformatf("job %0d refit neighbor flag %0b", i, est_if.refit_nbr));
+        if (est_if.refit_nbr) nbr_refits++;
+        for (int l = 0; l < MAX_PLANES; l++) begin
+          if (inst_pbuf[i][l] < 0) continue;
           if (int'(est_if.refit_pbuf[l]) != inst_pbuf[i][l])
             harness.fail($sformatf("job %0d refit plane %0d buffer %0d", i, l, est_if.refit_pbuf[l]
                          ));
@@ -1408,7 +1503,7 @@ module tb_seq;
     if (est_if.done_valid && est_if.done_ready) begin
       it = refits.pop_front();
       est_if.done_valid <= 1'b0;
-      for (int l = 0; l < MAX_LEVELS; l++)
+      for (int l = 0; l < MAX_PLANES; l++)
       if (inst_pbuf[it.inst][l] >= 0) refit_hold[inst_pbuf[it.inst][l]] = 1'b0;
       inst_refit_done[it.inst] = 1'b1;
       refits_done++;
@@ -1789,7 +1884,8 @@ module tb_seq;
       if (inst_records[i] != exp_rounds[i])
         harness.fail($sformatf(
                      "job %0d wrote %0d records, expected %0d", i, inst_records[i], exp_rounds[i]));
-      if (inst_refits[i] != ((exp_soft[i] && inst_forced_sense[i] == 0) ? 1 : 0))
+      if (inst_refits[i] != ((exp_soft[i] && !erased_neighbor(i) && inst_forced_sense[i] == 0) ?
+          1 : 0))
         harness.fail($sformatf("job %0d refitted %0d times", i, inst_refits[i]));
     end
   endtask
@@ -1828,6 +1924,8 @@ module tb_seq;
              qlc_reads_by_page[3], qlc_member_reads, qlc_refits);
     $display("tb_seq: %0d reason 6 escalations, %0d cell type writes at acceptance",
              page_type_escalations, cell_writes_at_accept);
+    $display("tb_seq: %0d neighbor rounds, %0d neighbor mapping passes, %0d neighbor refits, %0d cycles with a neighbor request waiting",
+             nbr_rounds_sent, nbr_maps, nbr_refits, six_plane_waits);
   endtask
 
   // Jobs of both depths in flight, and a four-plane request that holds back a younger one
@@ -1847,6 +1945,9 @@ module tb_seq;
       if (!dut.u_grant.fifo_empty && dut.u_grant.head_sense == SENSE_SOFT4 && !dut.u_grant.enough
           && dut.u_grant.u_queue.count > 1)
         four_plane_waits++;
+      if (!dut.u_grant.fifo_empty && dut.u_grant.head_nbr && !dut.u_grant.enough
+          && dut.u_grant.u_queue.count > 1)
+        six_plane_waits++;
     end
   end
 

@@ -113,7 +113,8 @@ task automatic test_r4();
   wait (inst_accepted[wide]);
   repeat (30) @(negedge clk);
   release dut.u_grant.push_sense;
-  for (int n = 0; n < 3; n++) begin
+  // Every slot left after the holders and the wide request
+  for (int n = 0; n < int'(NumJobs - NumBufs - 1); n++) begin
     younger[n] = new_job(1'b0);
     finish_job(younger[n]);
     wait (inst_accepted[younger[n]]);
@@ -127,7 +128,7 @@ task automatic test_r4();
     if (b < 2 && issue_order.size() != NumBufs)
       harness.fail("a younger one-plane read passed the three-plane read");
   end
-  map_hold[holders[3]] = 1'b0;
+  for (int b = 3; b < NumBufs; b++) map_hold[holders[b]] = 1'b0;
   wait_all_done(200_000);
   wide_pos = -1;
   foreach (issue_order[n]) if (issue_order[n] == wide && wide_pos < 0) wide_pos = n;
@@ -550,6 +551,7 @@ task automatic reset_with_job(output int first_new);
   job_valid = 1'b1;
   job_desc = inst_desc[i];
   soft4_drive = inst_soft4[i];
+  nbr_drive = inst_nbr_en[i];
   rst_n = 1'b1;
   @(negedge clk);
   if (!inst_accepted[i]) harness.fail("job not accepted in the first cycle after reset");
@@ -1068,18 +1070,19 @@ task automatic test_grant4();
   wait (inst_accepted[wide]);
   repeat (30) @(negedge clk);
   release dut.u_grant.push_sense;
-  for (int n = 0; n < 3; n++) begin
+  // Every slot left after the holders and the wide request
+  for (int n = 0; n < int'(NumJobs - NumBufs - 1); n++) begin
     younger[n] = new_job(1'b0);
     finish_job(younger[n]);
     wait (inst_accepted[younger[n]]);
     repeat (30) @(negedge clk);
   end
 
-  // Free buffers one at a time, the last one lets the four-plane read go
+  // Free buffers one at a time, the fourth one lets the four-plane read go
   for (int b = 0; b < NumBufs; b++) begin
     map_hold[holders[b]] = 1'b0;
     repeat (200) @(negedge clk);
-    if (b < NumBufs - 1 && issue_order.size() != NumBufs)
+    if (b < MAX_LEVELS - 1 && issue_order.size() != NumBufs)
       harness.fail("a younger read passed the four-plane read");
   end
   wait_all_done(200_000);
@@ -1243,7 +1246,7 @@ task automatic test_random();
 endtask
 
 // Test names, each run by its own process
-localparam string TestNames[31] = '{
+localparam string TestNames[38] = '{
   "full",
   "b2b",
   "credits",
@@ -1274,7 +1277,14 @@ localparam string TestNames[31] = '{
   "rb_mixed",
   "rb_reset",
   "qlc",
-  "page3_tlc"
+  "page3_tlc",
+  "nbr_ladder",
+  "nbr_last_row",
+  "nbr_off",
+  "nbr_erased",
+  "nbr_retry",
+  "nbr_bound12",
+  "nbr_grant"
 };
 
 bit setup_done = 1'b0;
@@ -1287,6 +1297,375 @@ string setup_randstate;
 // half-hour build limit on a loaded machine. Each test takes over the
 // random state that the setup left, so its stimulus is the same as from one
 // process.
+int no_rounds[$];
+
+// Job that may run the neighbor read, of depth 3 or 4
+function automatic int new_nbr_job(bit deep, bit mixed);
+  int i;
+  i = deep ? new_job4(mixed) : new_job(mixed);
+  inst_nbr_en[i] = 1'b1;
+  return i;
+endfunction
+
+// Rounds that carried the neighbor flag against a list worked out by hand
+task automatic expect_nbr(int i, int rounds[$]);
+  for (int k = 0; k < inst_reqs[i] && k < int'(MAX_ROUNDS); k++) begin
+    bit want;
+    want = (k inside {rounds});
+    if (sent_nbr[i][k] != want || exp_nbr[i][k] != want)
+      harness.fail($sformatf(
+                   "job %0d round %0d neighbor flag %0b, reference %0b, worked out %0b",
+                   i,
+                   k,
+                   sent_nbr[i][k],
+                   exp_nbr[i][k],
+                   want
+                   ));
+  end
+endtask
+
+// Every decode fails up to round k, which ends the way given
+function automatic int nbr_scripted(bit deep, int k, xfer_kind_e xfer, bit converge,
+                                    check_result_e check);
+  int i;
+  i = new_nbr_job(deep, 1'b0);
+  for (int r = 0; r < MAX_ROUNDS; r++) set_round(i, r, X_OK, 1'b0, CHK_NONE);
+  if (k >= 0) set_round(i, k, xfer, converge, check);
+  return i;
+endfunction
+
+// Step 3 after a failed step 2: success, failed decode, miscorrection, and no step 3 after a
+// step 2 that succeeded
+task automatic test_nbr_ladder();
+  int jobs[8];
+  cfg.retry_count = 2;
+  jobs[0] = nbr_scripted(1'b0, 5, X_OK, 1'b1, CHK_PASS);
+  jobs[1] = nbr_scripted(1'b1, 6, X_OK, 1'b1, CHK_PASS);
+  jobs[2] = nbr_scripted(1'b0, -1, X_OK, 1'b0, CHK_NONE);
+  jobs[3] = nbr_scripted(1'b1, 6, X_OK, 1'b1, CHK_GUARD_FAIL);
+  jobs[4] = nbr_scripted(1'b0, 4, X_OK, 1'b1, CHK_PASS);
+  jobs[5] = nbr_scripted(1'b1, 5, X_OK, 1'b1, CHK_PASS);
+  // A QLC page and a TLC upper page
+  jobs[6] = nbr_scripted(1'b1, 6, X_OK, 1'b1, CHK_PASS);
+  inst_cell[jobs[6]] = CELL_QLC;
+  inst_desc[jobs[6]].page_type = PAGE_TOP;
+  jobs[7] = nbr_scripted(1'b0, 5, X_OK, 1'b1, CHK_PASS);
+  inst_desc[jobs[7]].page_type = PAGE_UPPER;
+  foreach (jobs[n]) finish_job(jobs[n]);
+  wait_all_done(300_000);
+
+  expect_list(jobs[0], no_rounds, '{1, 1, 1, 2, 3, 3});
+  expect_nbr(jobs[0], '{5});
+  expect_end(jobs[0], END_COMPLETE);
+  expect_list(jobs[1], no_rounds, '{1, 1, 1, 2, 3, 4, 4});
+  expect_nbr(jobs[1], '{6});
+  expect_end(jobs[1], END_COMPLETE);
+  expect_list(jobs[2], no_rounds, '{1, 1, 1, 2, 3, 3});
+  expect_nbr(jobs[2], '{5});
+  expect_end(jobs[2], END_ESCALATE);
+  expect_list(jobs[3], no_rounds, '{1, 1, 1, 2, 3, 4, 4});
+  expect_nbr(jobs[3], '{6});
+  expect_end(jobs[3], END_ESCALATE);
+  expect_list(jobs[4], no_rounds, '{1, 1, 1, 2, 3});
+  expect_nbr(jobs[4], no_rounds);
+  expect_end(jobs[4], END_COMPLETE);
+  expect_list(jobs[5], no_rounds, '{1, 1, 1, 2, 3, 4});
+  expect_nbr(jobs[5], no_rounds);
+  expect_end(jobs[5], END_COMPLETE);
+  expect_list(jobs[6], no_rounds, '{1, 1, 1, 2, 3, 4, 4});
+  expect_nbr(jobs[6], '{6});
+  expect_list(jobs[7], no_rounds, '{1, 1, 1, 2, 3, 3});
+  expect_nbr(jobs[7], '{5});
+  if (nbr_refits != 4) harness.fail($sformatf("%0d neighbor refits, expected 4", nbr_refits));
+
+  // A failed step 3 goes on to the stripe rebuild when it is enabled
+  cfg.rebuild_en = 1'b1;
+  for (int n = 0; n < 4; n++) begin
+    int i;
+    i = new_rb_job($urandom_range(2, NumDies - 1));
+    inst_nbr_en[i] = 1'b1;
+    inst_soft4[i] = n[0];
+    if (n >= 2) set_round(i, n[0] ? 6 : 5, X_OK, 1'b1, CHK_CRC_FAIL);
+    jobs[n] = i;
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+  for (int n = 0; n < 4; n++) begin
+    expect_nbr(jobs[n], n[0] ? '{6} : '{5});
+    if (!rb_done_seen[jobs[n]]) harness.fail($sformatf("job %0d did not rebuild", jobs[n]));
+  end
+endtask
+
+// The last row of a block never runs step 3, by the block size sampled at acceptance
+task automatic test_nbr_last_row();
+  int jobs[$];
+  int i;
+  cfg.retry_count = 2;
+  cfg.block_log2 = 2;
+  for (int n = 0; n < 12; n++) begin
+    i = nbr_scripted(n % 3 == 2, -1, X_OK, 1'b0, CHK_NONE);
+    jobs.push_back(i);
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+  foreach (jobs[n]) begin
+    bit last;
+    bit deep;
+    i = jobs[n];
+    deep = inst_soft4[i];
+    last = (int'(inst_desc[i].row) % 4 == 3);
+    if (last) begin
+      expect_list(i, no_rounds, deep ? '{1, 1, 1, 2, 3, 4} : '{1, 1, 1, 2, 3});
+      expect_nbr(i, no_rounds);
+    end else begin
+      expect_list(i, no_rounds, deep ? '{1, 1, 1, 2, 3, 4, 4} : '{1, 1, 1, 2, 3, 3});
+      expect_nbr(i, deep ? '{6} : '{5});
+    end
+    expect_end(i, END_ESCALATE);
+  end
+
+  // With BLOCK_ROWS at 0 every row is the last of its block
+  jobs.delete();
+  cfg.block_log2 = 0;
+  for (int n = 0; n < 4; n++) begin
+    i = nbr_scripted(n[0], -1, X_OK, 1'b0, CHK_NONE);
+    jobs.push_back(i);
+    finish_job(i);
+  end
+  wait_all_done(300_000);
+  foreach (jobs[n]) expect_nbr(jobs[n], no_rounds);
+  // Rows 0x100000 to 0x10000B, of which 3, 7 and B end their blocks
+  if (nbr_rounds_sent != 9)
+    harness.fail($sformatf("%0d neighbor rounds, expected 9", nbr_rounds_sent));
+
+  // The largest block size leaves every row of the bench inside its block
+  cfg.block_log2 = BLOCK_LOG2_MAX;
+  i = nbr_scripted(1'b0, -1, X_OK, 1'b0, CHK_NONE);
+  finish_job(i);
+  wait_all_done(300_000);
+  expect_nbr(i, '{5});
+endtask
+
+// CTRL bit 4 at 0, or step 2 not run, leaves the ladder as without the neighbor read
+task automatic test_nbr_off();
+  int jobs[4];
+  cfg.retry_count = 2;
+  for (int n = 0; n < 4; n++) begin
+    jobs[n] = nbr_scripted(n[0], -1, X_OK, 1'b0, CHK_NONE);
+    inst_nbr_en[jobs[n]] = 1'b0;
+    finish_job(jobs[n]);
+  end
+  wait_all_done(300_000);
+  foreach (jobs[n]) begin
+    expect_list(jobs[n], no_rounds, n[0] ? '{1, 1, 1, 2, 3, 4} : '{1, 1, 1, 2, 3});
+    expect_nbr(jobs[n], no_rounds);
+  end
+
+  // Soft reads off: step 2 does not run, so neither does step 3
+  cfg.soft_en = 1'b0;
+  for (int n = 0; n < 4; n++) begin
+    jobs[n] = nbr_scripted(n[0], -1, X_OK, 1'b0, CHK_NONE);
+    finish_job(jobs[n]);
+  end
+  wait_all_done(300_000);
+  foreach (jobs[n]) begin
+    expect_list(jobs[n], no_rounds, '{1, 1, 1});
+    expect_nbr(jobs[n], no_rounds);
+  end
+  if (nbr_rounds_sent != 0) harness.fail("neighbor read with the step off");
+
+  // Jobs of both settings in flight, the bit changing between acceptances
+  cfg.soft_en = 1'b1;
+  depth_toggle = 1'b1;
+  for (int n = 0; n < 24; n++) begin
+    int i;
+    i = new_job(1'b1);
+    inst_soft4[i] = 1'($urandom());
+    inst_nbr_en[i] = 1'($urandom());
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+endtask
+
+// A neighbor row read erased maps with the plain table and is not refitted
+task automatic test_nbr_erased();
+  int erased_rows[4];
+  int programmed;
+  int erased_page;
+  cfg.retry_count = 2;
+  // Two successes and two failed decodes, each with the neighbor row erased
+  for (int n = 0; n < 4; n++) begin
+    int k;
+    k = n[0] ? 6 : 5;
+    erased_rows[n] = nbr_scripted(n[0], k, X_OK, (n < 2), CHK_PASS);
+    inst_scen[erased_rows[n]][k].nbr_erased = 1'b1;
+    inst_scen[erased_rows[n]][k].nbr_zeros = $urandom_range(64);
+    finish_job(erased_rows[n]);
+  end
+  // A programmed neighbor row, and an erased page found by the hard plane of step 3
+  programmed = nbr_scripted(1'b0, 5, X_OK, 1'b1, CHK_PASS);
+  inst_scen[programmed][5].nbr_zeros = 65;
+  finish_job(programmed);
+  erased_page = nbr_scripted(1'b1, 6, X_ERASED, 1'b1, CHK_PASS);
+  finish_job(erased_page);
+  submit_clean(4);
+  wait_all_done(300_000);
+  expect_end(erased_rows[0], END_COMPLETE);
+  expect_end(erased_rows[1], END_COMPLETE);
+  expect_end(erased_rows[2], END_ESCALATE);
+  expect_end(erased_rows[3], END_ESCALATE);
+  expect_end(programmed, END_COMPLETE);
+  expect_end(erased_page, END_ERASED);
+  foreach (erased_rows[n]) begin
+    expect_nbr(erased_rows[n], n[0] ? '{6} : '{5});
+    if (inst_refits[erased_rows[n]] != 0)
+      harness.fail($sformatf("job %0d refitted after a neighbor read of an erased row",
+                             erased_rows[n]));
+  end
+  if (inst_refits[programmed] != 1) harness.fail("no refit after a neighbor read");
+  if (nbr_maps != 1) harness.fail($sformatf("%0d neighbor mapping passes, expected 1", nbr_maps));
+endtask
+
+// Failed transfers and data-path errors of step 3 are retried with the same copy
+task automatic test_nbr_retry();
+  int jobs[7];
+  cfg.retry_count = 2;
+  for (int n = 0; n < 7; n++) begin
+    int k;
+    jobs[n] = nbr_scripted(n[0], -1, X_OK, 1'b0, CHK_NONE);
+    k = n[0] ? 6 : 5;
+    case (n)
+      0: set_round(jobs[n], k, X_CRC, 1'b1, CHK_PASS);
+      1: set_round(jobs[n], k, X_NAND, 1'b1, CHK_PASS);
+      2: set_round(jobs[n], k, X_LOST_PLANE, 1'b1, CHK_PASS);
+      3: set_round(jobs[n], k, X_LOST_RSP, 1'b1, CHK_PASS);
+      4: inst_scen[jobs[n]][k].map_dp = 1'b1;
+      5: inst_scen[jobs[n]][k].dec_dp = 1'b1;
+      default: set_round(jobs[n], k, X_OK, 1'b1, CHK_DP_ERR);
+    endcase
+    set_round(jobs[n], k + 1, X_OK, 1'b1, CHK_PASS);
+    finish_job(jobs[n]);
+  end
+  wait_all_done(300_000);
+  foreach (jobs[n]) begin
+    int k;
+    k = n[0] ? 6 : 5;
+    expect_list(jobs[n], no_rounds, n[0] ? '{1, 1, 1, 2, 3, 4, 4, 4} : '{1, 1, 1, 2, 3, 3, 3});
+    expect_nbr(jobs[n], '{k, k + 1});
+    if (sent_offsets[jobs[n]][k] != sent_offsets[jobs[n]][k+1]
+        || sent_offsets[jobs[n]][k] != sent_offsets[jobs[n]][3])
+      harness.fail($sformatf("job %0d step 3 retry with another copy", jobs[n]));
+    expect_end(jobs[n], END_COMPLETE);
+  end
+endtask
+
+// The largest retry count with every step on: the kept rounds, and never a 13th
+task automatic test_nbr_bound12();
+  int jobs[7];
+  cfg.retry_count = 9;
+  cfg.rebuild_en = 1'b0;
+  jobs[0] = nbr_scripted(1'b1, -1, X_OK, 1'b0, CHK_NONE);
+  jobs[1] = nbr_scripted(1'b0, -1, X_OK, 1'b0, CHK_NONE);
+  // A failed two-level transfer takes the round kept for step 3
+  jobs[2] = nbr_scripted(1'b1, 8, X_NAND, 1'b1, CHK_PASS);
+  // Step 3 in the twelfth round fails on the channel with every round used
+  jobs[3] = nbr_scripted(1'b1, 11, X_LOST_RSP, 1'b1, CHK_PASS);
+  // Step 3 in the twelfth round passes
+  jobs[4] = nbr_scripted(1'b1, 11, X_OK, 1'b1, CHK_PASS);
+  jobs[5] = nbr_scripted(1'b0, 11, X_OK, 1'b1, CHK_PASS);
+  // A failed hard transfer takes a round from the hard retries
+  jobs[6] = nbr_scripted(1'b0, 0, X_CRC, 1'b1, CHK_PASS);
+  foreach (jobs[n]) begin
+    inst_cell[jobs[n]] = n[0] ? CELL_TLC : CELL_QLC;
+    finish_job(jobs[n]);
+  end
+  for (int n = 0; n < 8; n++) begin
+    int i;
+    i = new_nbr_job(n[0], 1'b1);
+    finish_job(i);
+  end
+  wait_all_done(400_000);
+  expect_list(jobs[0], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4, 4});
+  expect_nbr(jobs[0], '{11});
+  expect_end(jobs[0], END_ESCALATE);
+  expect_list(jobs[1], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 3});
+  expect_nbr(jobs[1], '{11});
+  expect_end(jobs[1], END_ESCALATE);
+  expect_list(jobs[2], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 3, 4});
+  expect_nbr(jobs[2], no_rounds);
+  expect_end(jobs[2], END_ESCALATE);
+  expect_list(jobs[3], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4, 4});
+  expect_nbr(jobs[3], '{11});
+  expect_end(jobs[3], END_ESCALATE);
+  expect_list(jobs[4], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 4, 4});
+  expect_end(jobs[4], END_COMPLETE);
+  expect_list(jobs[5], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 3});
+  expect_end(jobs[5], END_COMPLETE);
+  expect_list(jobs[6], no_rounds, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 3, 3});
+  expect_nbr(jobs[6], '{11});
+  expect_end(jobs[6], END_ESCALATE);
+endtask
+
+// A six-plane request waits in age order for every buffer and holds back one-plane requests
+task automatic test_nbr_grant();
+  int holders[NumBufs];
+  int wide;
+  int younger[3];
+  int wide_pos;
+  for (int b = 0; b < NumBufs; b++) begin
+    holders[b] = new_job(1'b0);
+    map_hold[holders[b]] = 1'b1;
+    finish_job(holders[b]);
+  end
+  wait (issue_order.size() == NumBufs);
+  repeat (100) @(negedge clk);
+
+  // The request is forced to a four-level neighbor round while only this job queues one
+  wide = new_job4(1'b0);
+  inst_forced_sense[wide] = 4;
+  inst_forced_nbr[wide] = 1'b1;
+  force dut.u_grant.push_sense = SENSE_SOFT4;
+  force dut.u_grant.push_nbr = 1'b1;
+  finish_job(wide);
+  wait (inst_accepted[wide]);
+  repeat (30) @(negedge clk);
+  release dut.u_grant.push_sense;
+  release dut.u_grant.push_nbr;
+  // Every slot left after the holders and the wide request
+  for (int n = 0; n < int'(NumJobs - NumBufs - 1); n++) begin
+    younger[n] = new_job(1'b0);
+    finish_job(younger[n]);
+    wait (inst_accepted[younger[n]]);
+    repeat (30) @(negedge clk);
+  end
+
+  // Free buffers one at a time, the last one lets the six-plane read go
+  for (int b = 0; b < NumBufs; b++) begin
+    map_hold[holders[b]] = 1'b0;
+    repeat (200) @(negedge clk);
+    if (b < NumBufs - 1 && issue_order.size() != NumBufs)
+      harness.fail("a younger read passed the six-plane read");
+  end
+  wait_all_done(200_000);
+  wide_pos = -1;
+  foreach (issue_order[n]) if (issue_order[n] == wide && wide_pos < 0) wide_pos = n;
+  $display("tb_seq: six-plane read issued at position %0d", wide_pos);
+  if (wide_pos != int'(NumBufs)) harness.fail("six-plane read not granted first");
+  if (six_plane_waits == 0) harness.fail("no six-plane request waited with a younger one behind");
+  if (nbr_rounds_sent != 1) harness.fail("the forced neighbor round was not sent");
+
+  // Neighbor rounds of both depths among hard and soft rounds, with few buffers left
+  cfg.retry_count = 1;
+  delay_max = 30;
+  for (int n = 0; n < 16; n++) begin
+    int i;
+    i = nbr_scripted(n[0], (n % 4 < 2) ? (n[0] ? 5 : 4) : -1, X_OK, 1'b1, CHK_PASS);
+    finish_job(i);
+    submit_clean(1);
+  end
+  wait_all_done(400_000);
+endtask
+
 `define NDB_SEQ_TEST(NAME, BODY) \
   initial begin \
     wait (setup_done); \
@@ -1328,6 +1707,13 @@ string setup_randstate;
 `NDB_SEQ_TEST("rb_reset", test_rb_reset)
 `NDB_SEQ_TEST("qlc", test_qlc)
 `NDB_SEQ_TEST("page3_tlc", test_page3_tlc)
+`NDB_SEQ_TEST("nbr_ladder", test_nbr_ladder)
+`NDB_SEQ_TEST("nbr_last_row", test_nbr_last_row)
+`NDB_SEQ_TEST("nbr_off", test_nbr_off)
+`NDB_SEQ_TEST("nbr_erased", test_nbr_erased)
+`NDB_SEQ_TEST("nbr_retry", test_nbr_retry)
+`NDB_SEQ_TEST("nbr_bound12", test_nbr_bound12)
+`NDB_SEQ_TEST("nbr_grant", test_nbr_grant)
 
 `undef NDB_SEQ_TEST
 
@@ -1345,9 +1731,11 @@ initial begin
   depth_toggle      = 1'b0;
   cell_toggle       = 1'b0;
   soft4_drive       = 1'b0;
+  nbr_drive         = 1'b0;
   cell_drive        = '0;
   cfg               = '0;
   cfg.round_timeout = Timeout;
+  cfg.block_log2    = BLOCK_LOG2_RESET;
   cfg.retry_count   = 4;
   cfg.soft_en       = 1'b1;
   cfg.ones_margin   = 2000;
