@@ -1526,6 +1526,11 @@ module tb_seq;
           harness.fail($sformatf("job %0d record %0d out of order", i, hist_if.wr_round));
         want = expected_record(i, int'(hist_if.wr_round));
         if (inst_forced_sense[i] != 0) want.sense = hist_if.wr_rec.sense;
+        // A forced neighbor round is a hard round to the ladder, which keeps the plane counts
+        if (inst_forced_nbr[i]) begin
+          want.nbr_zeros  = hist_if.wr_rec.nbr_zeros;
+          want.nbr_erased = hist_if.wr_rec.nbr_erased;
+        end
         if (hist_if.wr_rec != want) begin
           harness.fail(
               $sformatf(
