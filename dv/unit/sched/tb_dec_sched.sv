@@ -110,7 +110,8 @@ module tb_dec_sched;
   // Flow bookkeeping
   logic job_busy[NumJobs];
   sense_count_e job_sense[NumJobs];
-  pbuf_id_t [MAX_LEVELS-1:0] job_pbuf[NumJobs];
+  pbuf_id_t [MAX_PLANES-1:0] job_pbuf[NumJobs];
+  logic job_nbr[NumJobs];
   logic [DIE_W-1:0] job_die[NumJobs];
   page_type_e job_page_type[NumJobs];
   cell_type_e job_cell[NumJobs];
@@ -293,9 +294,11 @@ module tb_dec_sched;
       dec_req.req_job = job;
       dec_req.req_round = round_t'($urandom_range(11));
       dec_req.req_sense = sense_count_e'($urandom_range(1, MAX_LEVELS));
-      for (int l = 0; l < MAX_LEVELS; l++) dec_req.req_pbuf[l] = pbuf_id_t'($urandom());
+      for (int l = 0; l < MAX_PLANES; l++) dec_req.req_pbuf[l] = pbuf_id_t'($urandom());
+      dec_req.req_nbr = 1'($urandom());
       job_sense[job] = dec_req.req_sense;
       job_pbuf[job] = dec_req.req_pbuf;
+      job_nbr[job] = dec_req.req_nbr;
       dec_req.req_die = DIE_W'($urandom());
       dec_req.req_cell = cell_type_e'($urandom_range(1));
       dec_req.req_page_type = page_type_e'($urandom_range((dec_req.req_cell == CELL_QLC) ? 3 : 2));
@@ -509,8 +512,10 @@ module tb_dec_sched;
         bank = map_if.cmd_bank;
         if (map_if.cmd_job !== want)
           harness.fail($sformatf("mapping job %0d, oldest waiting is %0d", map_if.cmd_job, want));
-        // The pass reads the planes of its request
-        if (map_if.cmd_sense !== job_sense[want] || map_if.cmd_pbuf !== job_pbuf[want])
+        // The pass reads the planes of its request, the neighbor and parity planes included, and
+        // takes the neighbor table when the request asks for it
+        if (map_if.cmd_sense !== job_sense[want] || map_if.cmd_pbuf !== job_pbuf[want]
+            || map_if.cmd_nbr !== job_nbr[want])
           harness.fail($sformatf(
                        "mapping of job %0d with sense count %0d, requested %0d",
                        want,

@@ -1246,7 +1246,7 @@ task automatic test_random();
 endtask
 
 // Test names, each run by its own process
-localparam string TestNames[38] = '{
+localparam string TestNames[39] = '{
   "full",
   "b2b",
   "credits",
@@ -1284,7 +1284,8 @@ localparam string TestNames[38] = '{
   "nbr_erased",
   "nbr_retry",
   "nbr_bound12",
-  "nbr_grant"
+  "nbr_grant",
+  "nbr_mixed"
 };
 
 bit setup_done = 1'b0;
@@ -1666,6 +1667,28 @@ task automatic test_nbr_grant();
   wait_all_done(400_000);
 endtask
 
+// Neighbor reads among jobs of every setting, with failures anywhere and the rebuild on
+task automatic test_nbr_mixed();
+  depth_toggle = 1'b1;
+  delay_max = 30;
+  ready_pct = 60;
+  credit_limit = 4;
+  cfg.block_log2 = 2;
+  cfg.rebuild_en = 1'b1;
+  for (int n = 0; n < 60; n++) begin
+    int i;
+    i = new_job(1'b1);
+    inst_soft4[i] = 1'($urandom());
+    inst_nbr_en[i] = ($urandom_range(3) != 0);
+    inst_desc[i].rebuild_en = 1'($urandom());
+    // Most jobs fail their early decodes, so that they reach the soft reads and step 3
+    if (n % 4 != 0) for (int k = 0; k < 7; k++) inst_scen[i][k].converge = 1'b0;
+    finish_job(i);
+  end
+  wait_all_done(600_000);
+  if (nbr_rounds_sent == 0) harness.fail("no neighbor read among the mixed jobs");
+endtask
+
 `define NDB_SEQ_TEST(NAME, BODY) \
   initial begin \
     wait (setup_done); \
@@ -1714,6 +1737,7 @@ endtask
 `NDB_SEQ_TEST("nbr_retry", test_nbr_retry)
 `NDB_SEQ_TEST("nbr_bound12", test_nbr_bound12)
 `NDB_SEQ_TEST("nbr_grant", test_nbr_grant)
+`NDB_SEQ_TEST("nbr_mixed", test_nbr_mixed)
 
 `undef NDB_SEQ_TEST
 
