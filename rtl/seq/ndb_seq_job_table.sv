@@ -98,7 +98,7 @@ module ndb_seq_job_table
 
   always_ff @(posedge clk) begin
     if (accept_valid) begin
-      store_job_q   <= accept_job;
+      store_job_q <= accept_job;
       store_entry_q <= '{
           nbr: accept_nbr,
           cell_type: accept_cell,

@@ -225,8 +225,8 @@ module ndb_seq_ladder
         end
 
         EV_ROUND: begin
-          new_ctrl.xfer   = ev.xfer;
-          new_ctrl.ones   = ev.ones;
+          new_ctrl.xfer = ev.xfer;
+          new_ctrl.ones = ev.ones;
           new_ctrl.erased = ev.erased && (ev.xfer == XFER_OK);
           new_ctrl.nbr_erased = ev.nbr_erased;
           new_ctrl.nbr_zeros = ev.nbr_zeros;
@@ -354,7 +354,7 @@ module ndb_seq_ladder
             // A round with an erased neighbor has no refit, so its planes go back now
             act.pbuf_release = nbr_round;
             new_ctrl.phase = PH_OUT_WAIT;
-            act.out_push   = 1'b1;
+            act.out_push = 1'b1;
           end else if (ev.check == CHK_DP_ERR) begin
             // A data-path error is no verdict on the data, so retry the step
             act.bank_release = bank_owned;

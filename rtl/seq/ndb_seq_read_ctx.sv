@@ -65,21 +65,21 @@ module ndb_seq_read_ctx
     CTX_SETTLED  = 2'd3
   } ctx_state_e;
 
-  ctx_state_e                      state_q          [NUM_READ_CTX];
-  gen_t                            gen_q            [NUM_READ_CTX];
-  job_id_t                         job_q            [NUM_READ_CTX];
-  member_t                         member_q         [NUM_READ_CTX];
-  sense_count_e                    sense_q          [NUM_READ_CTX];
-  logic                            nbr_q            [NUM_READ_CTX];
-  pbuf_id_t     [  MAX_PLANES-1:0] pbuf_q           [NUM_READ_CTX];
-  logic         [  MAX_PLANES-1:0] planes_q         [NUM_READ_CTX];
-  logic                            rsp_got_q        [NUM_READ_CTX];
-  logic         [   TIMEOUT_W-1:0] timer_q          [NUM_READ_CTX];
-  xfer_status_e                    status_q         [NUM_READ_CTX];
-  logic         [      ONES_W-1:0] ones_q           [NUM_READ_CTX];
-  logic                            erased_q         [NUM_READ_CTX];
-  logic         [      ONES_W-1:0] nbr_zeros_q      [NUM_READ_CTX];
-  logic                            nbr_erased_q     [NUM_READ_CTX];
+  ctx_state_e                      state_q             [NUM_READ_CTX];
+  gen_t                            gen_q               [NUM_READ_CTX];
+  job_id_t                         job_q               [NUM_READ_CTX];
+  member_t                         member_q            [NUM_READ_CTX];
+  sense_count_e                    sense_q             [NUM_READ_CTX];
+  logic                            nbr_q               [NUM_READ_CTX];
+  pbuf_id_t     [  MAX_PLANES-1:0] pbuf_q              [NUM_READ_CTX];
+  logic         [  MAX_PLANES-1:0] planes_q            [NUM_READ_CTX];
+  logic                            rsp_got_q           [NUM_READ_CTX];
+  logic         [   TIMEOUT_W-1:0] timer_q             [NUM_READ_CTX];
+  xfer_status_e                    status_q            [NUM_READ_CTX];
+  logic         [      ONES_W-1:0] ones_q              [NUM_READ_CTX];
+  logic                            erased_q            [NUM_READ_CTX];
+  logic         [      ONES_W-1:0] nbr_zeros_q         [NUM_READ_CTX];
+  logic                            nbr_erased_q        [NUM_READ_CTX];
 
   logic         [NUM_READ_CTX-1:0] settled;
   logic         [NUM_READ_CTX-1:0] pick;
@@ -102,7 +102,7 @@ module ndb_seq_read_ctx
   logic                            rsp_known;
   logic         [NUM_READ_CTX-1:0] hit_evt;
   logic         [NUM_READ_CTX-1:0] hit_rsp;
-  logic         [  MAX_PLANES-1:0] planes_next      [NUM_READ_CTX];
+  logic         [  MAX_PLANES-1:0] planes_next         [NUM_READ_CTX];
   logic         [NUM_READ_CTX-1:0] rsp_next;
   logic         [NUM_READ_CTX-1:0] done;
   logic         [NUM_READ_CTX-1:0] plane_err;
@@ -223,8 +223,8 @@ module ndb_seq_read_ctx
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_READ_CTX; c++) begin
       if (state_q[c] == CTX_RESERVED && open_valid && (open_ctx == CTX_ID_W'(c))) begin
-        job_q[c]    <= open_job;
-        member_q[c] <= open_member;
+        job_q[c]        <= open_job;
+        member_q[c]     <= open_member;
         sense_q[c]      <= open_sense;
         nbr_q[c]        <= open_nbr;
         pbuf_q[c]       <= open_pbuf;
@@ -252,8 +252,8 @@ module ndb_seq_read_ctx
       hit_rsp[c]     = rsp_valid && rsp_known && (rsp_tag.ctx == CTX_ID_W'(c));
       planes_next[c] = planes_q[c];
       if (hit_evt[c] && (evt_status == XFER_OK)) begin
-        planes_next[c] = planes_q[c]
-            | (plane_mask(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
+        planes_next[c] = planes_q[c] |
+            (plane_mask(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
       end
       rsp_next[c] = rsp_got_q[c] || (hit_rsp[c] && (rsp_status == RSP_OK));
       done[c] = (planes_next[c] == plane_mask(sense_q[c], nbr_q[c])) && rsp_next[c];
@@ -306,40 +306,40 @@ module ndb_seq_read_ctx
   // event fields would be constant flops
   always_ff @(posedge clk) begin
     if (load) begin
-      close_ctx        <= pick_ctx;
-      report_job_q     <= job_q[pick_index];
-      report_member_q  <= member_q[pick_index];
-      report_xfer_q    <= RoundStatusW'(status_q[pick_index]);
-      report_ones_q    <= ones_q[pick_index];
-      report_hard_ok_q <= planes_q[pick_index][0];
-      report_erased_q  <= erased_q[pick_index];
-      report_sense_q   <= sense_q[pick_index];
-      report_nbr_q     <= nbr_q[pick_index];
+      close_ctx           <= pick_ctx;
+      report_job_q        <= job_q[pick_index];
+      report_member_q     <= member_q[pick_index];
+      report_xfer_q       <= RoundStatusW'(status_q[pick_index]);
+      report_ones_q       <= ones_q[pick_index];
+      report_hard_ok_q    <= planes_q[pick_index][0];
+      report_erased_q     <= erased_q[pick_index];
+      report_sense_q      <= sense_q[pick_index];
+      report_nbr_q        <= nbr_q[pick_index];
       report_nbr_zeros_q  <= nbr_zeros_q[pick_index];
       report_nbr_erased_q <= nbr_erased_q[pick_index];
-      report_pbuf_q    <= pbuf_q[pick_index];
-      report_gen_q     <= gen_q[pick_index];
+      report_pbuf_q       <= pbuf_q[pick_index];
+      report_gen_q        <= gen_q[pick_index];
     end
   end
 
   assign report_valid = report_valid_q;
 
   always_comb begin
-    report_event         = '0;
-    report_event.kind    = EV_ROUND;
-    report_event.job     = report_job_q;
-    report_event.member  = report_member_q;
-    report_event.xfer    = xfer_status_e'(report_xfer_q);
-    report_event.ones    = report_ones_q;
-    report_event.hard_ok = report_hard_ok_q;
-    report_event.erased  = report_erased_q;
-    report_event.sense   = report_sense_q;
-    report_event.nbr     = report_nbr_q;
+    report_event            = '0;
+    report_event.kind       = EV_ROUND;
+    report_event.job        = report_job_q;
+    report_event.member     = report_member_q;
+    report_event.xfer       = xfer_status_e'(report_xfer_q);
+    report_event.ones       = report_ones_q;
+    report_event.hard_ok    = report_hard_ok_q;
+    report_event.erased     = report_erased_q;
+    report_event.sense      = report_sense_q;
+    report_event.nbr        = report_nbr_q;
     report_event.nbr_zeros  = report_nbr_zeros_q;
     report_event.nbr_erased = report_nbr_erased_q;
-    report_event.pbuf    = report_pbuf_q;
-    report_event.ctx     = close_ctx;
-    report_event.gen     = report_gen_q;
+    report_event.pbuf       = report_pbuf_q;
+    report_event.ctx        = close_ctx;
+    report_event.gen        = report_gen_q;
   end
 
   always_comb begin

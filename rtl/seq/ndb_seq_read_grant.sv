@@ -212,7 +212,7 @@ module ndb_seq_read_grant
     for (int c = 0; c < NUM_READ_CTX; c++) begin
       if (pick_ctx_onehot[c]) offer_event.gen = ctx_gen[c];
     end
-    offer_event.nbr    = head_nbr;
+    offer_event.nbr = head_nbr;
     for (int l = 0; l < MAX_LEVELS; l++) begin
       if (head_planes[l]) offer_event.pbuf[l] = pick_id_q[l];
     end

@@ -55,7 +55,7 @@ module ndb_sequencer_checker
     input logic                               refit_nbr,
     input pbuf_id_t      [    MAX_PLANES-1:0] refit_pbuf,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input owner_t                             pbuf_owner      [NUM_PLANE_BUFS],
+    input owner_t                             pbuf_owner        [NUM_PLANE_BUFS],
     input logic                               mrd_valid,
     input logic                               mrd_ready,
     input job_id_t                            mrd_job,
