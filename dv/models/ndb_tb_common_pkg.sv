@@ -282,6 +282,7 @@ package ndb_tb_common_pkg;
     bit                 qlc;
     byte                offsets     [4];  // by read threshold
     int                 sense_count;
+    bit                 neighbor;  // rd_req_neighbor
     longint             time_sent;
   endclass
 
@@ -290,6 +291,8 @@ package ndb_tb_common_pkg;
     ndb_read_req req;
     int unsigned status;  // ST_OK or the failure the block must report
     plane_t      planes                                                            [MAX_PLANES];
+    plane_t      neighbor_plane;  // planes of a neighbor round, as sent
+    plane_t      parity_plane;
     int unsigned planes_ok;  // planes delivered intact before the round ended
     longint      planes_done;  // cycle of the last plane of a clean round
     longint      hard_done = -1;  // TLAST of the hard plane received intact, -1 if unknown
