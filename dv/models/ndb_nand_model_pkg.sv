@@ -26,6 +26,9 @@ package ndb_nand_model_pkg;
       '{'{1, 4, 6, 11}, '{3, 7, 9, 13}, '{5, 10, 12, 15}, '{2, 8, 14, 0}}
   };
 
+  // State boundary that the neighbor plane is sensed at, by cell type
+  localparam int MIDDLE_BOUNDARY[2] = '{4, 8};
+
   // Windows of the four-level read, in units of the signal amplitude, as the
   // accuracy study chose them
   localparam real WINDOWS4[3] = '{0.16, 0.35, 0.64};
@@ -40,13 +43,16 @@ package ndb_nand_model_pkg;
     real retention;  // downward shift of the top state, DAC steps
     real disturb;  // upward shift of erased cells per read of the block, DAC steps
     bit  qlc;  // cell type of lines written from now on
+    real coupling;  // share of a row's programmed rise that the row below takes
 
-    function new(real sigma_value = 6.0, real retention_value = 0.0, real disturb_value = 0.0);
+    function new(real sigma_value = 6.0, real retention_value = 0.0, real disturb_value = 0.0,
+                 real coupling_value = 0.0);
       sigma = sigma_value;
       erased_sigma = 4.0;
       retention = retention_value;
       disturb = disturb_value;
       qlc = 0;
+      coupling = coupling_value;
     endfunction
   endclass
 
@@ -57,6 +63,8 @@ package ndb_nand_model_pkg;
     bit       [ 1:0] cw_index;
     bit              erased;
     bit              qlc;
+    longint unsigned order;  // program sequence number on the model
+    int              rise     [MAX_STATES];  // raise of the row below by state, eighths
     payload_t        payload  [MAX_PAGE_TYPES];
     plane_t          codeword [MAX_PAGE_TYPES];
     byte             state    [CW_BITS];
@@ -87,10 +95,28 @@ package ndb_nand_model_pkg;
       end
     endfunction
 
+    // Place every cell at a given state, and give each page the bits of the states
+    function void place_states(const ref byte states[CW_BITS],
+                               input bit [3:0] bits_by_state[MAX_STATES],
+                               const ref int mean[MAX_STATES], input real erased_sigma,
+                               input real sigma, input ndb_rng rng);
+      int page_count = pages();
+      for (int n = 0; n < CW_BITS; n++) begin
+        int s = states[n];
+        real cell_sigma = (s == 0) ? erased_sigma : sigma;
+        for (int t = 0; t < page_count; t++) codeword[t][n/Z][n%Z] = bits_by_state[s][page_count-1-t];
+        state[n] = byte'(s);
+        vt[n] = $rtoi((real'(mean[s]) + cell_sigma * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
+      end
+      for (int t = 0; t < page_count; t++)
+        for (int k = 0; k < PAYLOAD_BYTES; k++) payload[t][k] = codeword[t][k/32][8*(k%32)+:8];
+    endfunction
+
     // Sense every cell against the read edges: the hard bit flips at each edge
     // at or below the cell, and soft bit l is 0 within window l of any edge
     function void sense(const ref int shift[MAX_STATES], const ref int edges[THRESHOLDS],
                         input int edge_count, const ref int window[1:3], input int sense_count,
+                        input bit raised, const ref int raise[CW_BITS],
                         ref plane_t planes[MAX_PLANES]);
       int soft_levels = (sense_count < MAX_PLANES) ? sense_count : MAX_PLANES;
       for (int w = 0; w < COLUMNS; w++) begin
@@ -100,6 +126,7 @@ package ndb_nand_model_pkg;
           int n = w * Z + i;
           int v = vt[n] + shift[state[n]];
           bit h = 1;
+          if (raised) v += raise[n];
           for (int k = 0; k < edge_count; k++) begin
             int distance = v - edges[k];
             if (distance >= 0) h = !h;
@@ -110,6 +137,30 @@ package ndb_nand_model_pkg;
         end
         for (int l = 0; l < MAX_PLANES; l++) planes[l][w] = (l < sense_count) ? bits[l] : '0;
       end
+    endfunction
+
+    // Sense every cell at a list of levels with no window: the bit is 1 where
+    // an even number of levels lie at or below the cell
+    function void sense_levels(const ref int shift[MAX_STATES], const ref int levels[$],
+                               input bit raised, const ref int raise[CW_BITS],
+                               ref plane_t plane);
+      for (int w = 0; w < COLUMNS; w++) begin
+        col_t bits = '1;
+        for (int i = 0; i < Z; i++) begin
+          int n = w * Z + i;
+          int v = vt[n] + shift[state[n]];
+          bit even = 1;
+          if (raised) v += raise[n];
+          foreach (levels[k]) if (v >= levels[k]) even = !even;
+          bits[i] = even;
+        end
+        plane[w] = bits;
+      end
+    endfunction
+
+    // Raise of each cell of the row below, from the state of this row's cell
+    function void raise_below(ref int raise[CW_BITS]);
+      for (int n = 0; n < CW_BITS; n++) raise[n] = rise[state[n]];
     endfunction
   endclass
 
@@ -127,6 +178,7 @@ package ndb_nand_model_pkg;
     int                   qlc_threshold  [      1:15];
     int                   qlc_delta4     [      1: 3];
     int unsigned          reads;
+    longint unsigned      programs;
     string                errors         [         $];
 
     // Gray codes by cell type: state by page bits, page type 0 in the top bit,
@@ -156,6 +208,7 @@ package ndb_nand_model_pkg;
         qlc_delta4[k] = $rtoi(WINDOWS4[k-1] * QLC_AMPLITUDE_STEPS * VT_SCALE + 0.5);
       end
       reads = 0;
+      programs = 0;
 
       // Page bits of every state, from the boundary lists
       for (int c = 0; c < 2; c++) begin
@@ -272,7 +325,17 @@ package ndb_nand_model_pkg;
       end
       state_and_means(qlc, states, means);
       wl.place_cells(states, means, p.erased_sigma, p.sigma, 1, rng);
-      lines[key(die, row, cw_index)] = wl;
+      store(wl, p.coupling);
+    endfunction
+
+    // Keep a new line with its program order and the raise it gives the row
+    // below, which programmed cells of both cell types give by state
+    function void store(ndb_wordline wl, real coupling);
+      int spacing = 2 * (wl.qlc ? QLC_AMPLITUDE_STEPS : AMPLITUDE_STEPS);
+      wl.order = ++programs;
+      foreach (wl.rise[s])
+        wl.rise[s] = wl.erased ? 0 : $rtoi(coupling * real'(s * spacing * VT_SCALE) + 0.5);
+      lines[key(wl.die, wl.row, wl.cw_index)] = wl;
     endfunction
 
     // Program three pages of payload into one codeword's cells of a TLC die
@@ -312,12 +375,7 @@ package ndb_nand_model_pkg;
     // page type. The cell type is the die's.
     function void erase(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                         int stray_zeros);
-      ndb_wordline wl = new();
       bit qlc = profile[die].qlc;
-      int stray_state;
-      int placed = 0;
-      int states[MAX_STATES];
-      int means[MAX_STATES];
       if (page < 0 || page >= pages_of(qlc)) begin
         error($sformatf(
               "erase of die %0d row %06h cw %0d with strays on page type %0d of a %s die",
@@ -333,7 +391,24 @@ package ndb_nand_model_pkg;
       end
 
       // The lowest state that reads 0 on the page sits at its first threshold
-      stray_state = boundary_of_cell(qlc, page, 0);
+      erase_cells(die, row, cw_index, boundary_of_cell(qlc, page, 0), stray_zeros);
+    endfunction
+
+    // Leave a codeword's cells erased, with some cells at the middle state,
+    // which read as 0 in the neighbor plane of the row below
+    function void erase_neighbor(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                                 int stray_zeros);
+      erase_cells(die, row, cw_index, MIDDLE_BOUNDARY[profile[die].qlc], stray_zeros);
+    endfunction
+
+    // Erased cells of the die's cell type, with strays at one state
+    function void erase_cells(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int stray_state,
+                              int stray_zeros);
+      ndb_wordline wl = new();
+      bit qlc = profile[die].qlc;
+      int placed = 0;
+      int states[MAX_STATES];
+      int means[MAX_STATES];
       wl.die = die;
       wl.row = row;
       wl.cw_index = cw_index;
@@ -352,7 +427,7 @@ package ndb_nand_model_pkg;
         wl.vt[n] = mean_of(qlc, stray_state) * VT_SCALE;
         placed++;
       end
-      lines[key(die, row, cw_index)] = wl;
+      store(wl, 0.0);
     endfunction
 
     // Program a stripe: every data die gets its own three pages, and the parity
@@ -443,12 +518,14 @@ package ndb_nand_model_pkg;
       int edge_count;
       int shift[MAX_STATES];
       int window[1:3];
+      int raise[CW_BITS];
+      bit raised;
       bit [19:0] block_key = {die, row[23:8]};
       if (!has_line(die, row, cw_index)) return 0;
       wl = lines[key(die, row, cw_index)];
       if (page < 0 || page >= wl.pages()) return 0;
-      foreach (shift[s]) shift[s] = 0;
-      for (int s = 0; s < states_of(wl.qlc); s++) shift[s] = drift(s, die, block_key, wl.qlc);
+      drift_of_line(wl, shift);
+      raised = raise_of(wl, raise);
 
       // Place each read threshold at its boundary moved by its own offset
       foreach (edges[k]) edges[k] = 0;
@@ -460,11 +537,103 @@ package ndb_nand_model_pkg;
 
       // A soft bit is 0 inside its window around the nearest threshold
       windows_of(wl.qlc, sense_count, window);
-      wl.sense(shift, edges, edge_count, window, sense_count, planes);
+      wl.sense(shift, edges, edge_count, window, sense_count, raised, raise, planes);
       if (block_reads.exists(block_key)) block_reads[block_key]++;
       else block_reads[block_key] = 1;
       reads++;
       return 1;
+    endfunction
+
+    // Drift of every state of a line, in eighths of a step
+    function void drift_of_line(ndb_wordline wl, output int shift[MAX_STATES]);
+      bit [19:0] block_key = {wl.die, wl.row[23:8]};
+      foreach (shift[s]) shift[s] = 0;
+      for (int s = 0; s < states_of(wl.qlc); s++) shift[s] = drift(s, wl.die, block_key, wl.qlc);
+    endfunction
+
+    // Raise of each cell of a line by the row above, which couples only when
+    // it was programmed later; returns 0 when no cell is raised
+    function bit raise_of(ndb_wordline wl, ref int raise[CW_BITS]);
+      ndb_wordline above = line(wl.die, wl.row + 24'd1, wl.cw_index);
+      if (wl.row == '1 || above == null || above.order < wl.order || above.rise[1] == 0) return 0;
+      above.raise_below(raise);
+      return 1;
+    endfunction
+
+    // Parity boundaries of a page type: between each pair of read thresholds,
+    // a state midway going to the lower one
+    function void parity_boundaries(bit qlc, int page, output int boundaries[$]);
+      boundaries.delete();
+      for (int k = 0; k + 1 < thresholds_of_cell(qlc, page); k++)
+        boundaries.push_back((boundary_of_cell(qlc, page, k) + boundary_of_cell(qlc, page, k + 1) + 1) / 2);
+    endfunction
+
+    // Neighbor and parity planes of a page, as a neighbor round returns them.
+    // Both are sensed with no offset, and nothing of the model changes, so a
+    // prediction may call it too. Returns 0 when the page does not exist.
+    function bit read_neighbor(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
+                               ref plane_t neighbor, ref plane_t parity);
+      ndb_wordline wl = line(die, row, cw_index);
+      ndb_wordline above;
+      int shift[MAX_STATES];
+      int raise[CW_BITS];
+      int boundaries[$];
+      int levels[$];
+      bit raised;
+      if (wl == null || page < 0 || page >= wl.pages()) return 0;
+
+      // Parity of the page's own cells
+      parity_boundaries(wl.qlc, page, boundaries);
+      foreach (boundaries[k]) levels.push_back(boundary_level(wl.qlc, boundaries[k]) * VT_SCALE);
+      drift_of_line(wl, shift);
+      raised = raise_of(wl, raise);
+      wl.sense_levels(shift, levels, raised, raise, parity);
+
+      // Class of the row above, all ones when it holds nothing
+      above = (row == '1) ? null : line(die, row + 24'd1, cw_index);
+      if (above == null) begin
+        foreach (neighbor[w]) neighbor[w] = '1;
+        return 1;
+      end
+      levels.delete();
+      levels.push_back(boundary_level(above.qlc, MIDDLE_BOUNDARY[above.qlc]) * VT_SCALE);
+      drift_of_line(above, shift);
+      raised = raise_of(above, raise);
+      above.sense_levels(shift, levels, raised, raise, neighbor);
+      return 1;
+    endfunction
+
+    // Program a codeword's cells at given states of the die's cell type, each
+    // page holding the bits of the states, which need not form a codeword
+    function void program_states(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                                 const ref byte states[CW_BITS]);
+      ndb_wordline wl = new();
+      ndb_die_profile p = profile[die];
+      int unused[MAX_STATES];
+      int means[MAX_STATES];
+      wl.die = die;
+      wl.row = row;
+      wl.cw_index = cw_index;
+      wl.erased = 0;
+      wl.qlc = p.qlc;
+      state_and_means(p.qlc, unused, means);
+      wl.place_states(states, bits_of_state[p.qlc], means, p.erased_sigma, p.sigma, rng);
+      store(wl, p.coupling);
+    endfunction
+
+    // Program the row above a page with random states, high_per_mille of its
+    // cells in the high class (at or above the middle boundary), so the page
+    // is raised by the die's coupling; 500 gives uniform states
+    function void program_neighbor(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                                   int unsigned high_per_mille = 500);
+      byte states[CW_BITS];
+      bit qlc = profile[die].qlc;
+      int middle = MIDDLE_BOUNDARY[qlc];
+      for (int n = 0; n < CW_BITS; n++) begin
+        if (rng.chance(high_per_mille)) states[n] = byte'(rng.range(middle, states_of(qlc) - 1));
+        else states[n] = byte'(rng.range(0, middle - 1));
+      end
+      program_states(die, row + 24'd1, cw_index, states);
     endfunction
 
     // Raw bit errors of a hard read against the programmed codeword
