@@ -20,8 +20,23 @@ package ndb_channel_model_pkg;
     F_LATE_RSP,
     F_DELAY_RSP,
     F_SLOW_RSP,
+    F_EXTRA_PLANE,
     F_KINDS
   } fault_e;
+
+  // Order in which the planes of a round are offered: each from its own
+  // ready time in the listed order (levels, neighbor, parity), or strictly
+  // in ascending, shuffled or descending plane order
+  typedef enum int {
+    ORDER_READY,
+    ORDER_ASCENDING,
+    ORDER_SHUFFLED,
+    ORDER_DESCENDING
+  } plane_order_e;
+
+  // Planes of a neighbor round and the width of TUSER
+  localparam int PLANES_ALL = ndb_pkg::MAX_PLANES;
+  localparam int TUSER_W = ndb_pkg::AXIS_USER_W;
 
   // A fault that the test asks for on the next matching request
   class ndb_fault_cmd;
@@ -35,8 +50,9 @@ package ndb_channel_model_pkg;
     longint        late_delay;  // extra cycles before a late response of a failed round, or
                                 // from the request to a slow response
     int            sense_count;  // only requests of this sense count, 0 for any
-    int            level;  // plane that a transfer fault hits
-    int            wrong_tuser;  // level sent by a wrong-level fault, -1 for a random one
+    int            level;  // plane that a transfer fault hits, 4 and 5 in a neighbor round
+    int            wrong_tuser;  // plane sent by a wrong-level or extra-plane fault, -1 for a
+                                 // random one that the round lacks
   endclass
 
   // One transfer or the response of a round
@@ -85,7 +101,8 @@ package ndb_channel_model_pkg;
     int unsigned rsp_stall_per_mille;
     int unsigned fault_per_mille[F_KINDS];
     bit random_fault_level;  // random transfer faults hit any plane, not only the hard one
-    int unsigned level_stall_per_mille[MAX_PLANES];  // extra stalls of the planes of a level
+    int unsigned level_stall_per_mille[PLANES_ALL];  // extra stalls of the planes of a level
+    plane_order_e plane_order;
     int unsigned latency_min;
     int unsigned latency_max;
     longint round_timeout;  // time-out of the next request, until a timed write changes it
@@ -145,6 +162,7 @@ package ndb_channel_model_pkg;
       foreach (fault_per_mille[k]) fault_per_mille[k] = 0;
       random_fault_level = 0;
       foreach (level_stall_per_mille[k]) level_stall_per_mille[k] = 0;
+      plane_order = ORDER_READY;
       foreach (faults_applied[k]) faults_applied[k] = 0;
       gathers_released = 0;
       gathers_expired = 0;
@@ -284,19 +302,25 @@ package ndb_channel_model_pkg;
           wrong_tuser = cmd.wrong_tuser;
           cmd.count--;
           if (cmd.count <= 0) commands.delete(i);
-          if (level >= req.sense_count) begin
+          if (!has_plane(req, level)) begin
             error($sformatf(
-                  "fault %s asked for plane %0d of a round of sense count %0d",
+                  "fault %s asked for plane %0d of a round of sense count %0d%s",
                   kind.name(),
                   level,
-                  req.sense_count
+                  req.sense_count,
+                  req.neighbor ? " with neighbor planes" : ""
                   ));
             level = 0;
           end
+          if (req.neighbor && kind == F_WRONG_LEVEL && wrong_tuser < 0)
+            wrong_tuser = unasked_plane(req);
           if (kind == F_WRONG_LEVEL && req.sense_count == MAX_PLANES && wrong_tuser < 0) begin
             error("a wrong level asked for in a four-level round, where every level is legal");
             kind = F_NONE;
           end
+          if ((kind == F_WRONG_LEVEL || kind == F_EXTRA_PLANE) && wrong_tuser >= 0 &&
+              has_plane(req, wrong_tuser))
+            error($sformatf("fault %s sends plane %0d, which the round has", kind.name(), wrong_tuser));
           return kind;
         end
       end
@@ -309,6 +333,55 @@ package ndb_channel_model_pkg;
         end
       end
       return F_NONE;
+    endfunction
+
+    // Planes that a round returns: its levels, and the neighbor and parity
+    // planes of a neighbor round
+    function bit has_plane(ndb_read_req req, int plane);
+      if (plane >= 0 && plane < req.sense_count) return 1;
+      return req.neighbor && (plane == ndb_pkg::PLANE_NEIGHBOR || plane == ndb_pkg::PLANE_PARITY);
+    endfunction
+
+    function int planes_of(ndb_read_req req);
+      return req.sense_count + (req.neighbor ? 2 : 0);
+    endfunction
+
+    // A random TUSER value of a plane that the round lacks
+    function int unasked_plane(ndb_read_req req);
+      int choices[$];
+      for (int plane = 0; plane < 2 ** TUSER_W; plane++) if (!has_plane(req, plane)) choices.push_back(plane);
+      return choices[rng.range(0, choices.size() - 1)];
+    endfunction
+
+    function ndb_chan_item item_of(ndb_chan_round round, int level);
+      foreach (round.items[i]) if (!round.items[i].is_response && round.items[i].level == level) return round.items[i];
+      return null;
+    endfunction
+
+    // Offer the planes of a round strictly in the order that the knob asks,
+    // at the ready times that they drew
+    function void order_planes(ndb_chan_round round);
+      ndb_chan_item planes[$];
+      longint times[$];
+      foreach (round.items[i]) begin
+        if (round.items[i].is_response) continue;
+        planes.push_back(round.items[i]);
+        times.push_back(round.items[i].ready_time);
+      end
+      times.sort();
+      case (plane_order)
+        ORDER_SHUFFLED:
+        for (int i = planes.size() - 1; i > 0; i--) begin
+          int j = rng.range(0, i);
+          ndb_chan_item swap = planes[i];
+          planes[i] = planes[j];
+          planes[j] = swap;
+        end
+        ORDER_DESCENDING: planes.reverse();
+        default: ;
+      endcase
+      foreach (planes[i]) planes[i].ready_time = times[i];
+      round.items = {planes, round.items[$]};
     endfunction
 
     function ndb_chan_item new_item(bit is_response, int level, longint ready_time);
@@ -349,6 +422,13 @@ package ndb_channel_model_pkg;
       round.response_ok_in = 0;
       round.timeout_time = req.time_sent + timeout_of(req.time_sent);
       foreach (offsets[k]) offsets[k] = int'(req.offsets[k]);
+
+      // Sense the neighbor and parity planes first, so they see the drift of the same read
+      if (req.neighbor)
+        void'(flash.read_neighbor(
+            req.die, req.row, req.cw_index, req.page_type, round.log.neighbor_plane,
+            round.log.parity_plane
+        ));
       if (!flash.read(
               req.die,
               req.row,
@@ -381,9 +461,14 @@ package ndb_channel_model_pkg;
       for (int level = 0; level < req.sense_count; level++) begin
         round.items.push_back(new_item(0, level, ready + rng.range(0, 300)));
       end
+      if (req.neighbor) begin
+        round.items.push_back(new_item(0, ndb_pkg::PLANE_NEIGHBOR, ready + rng.range(0, 300)));
+        round.items.push_back(new_item(0, ndb_pkg::PLANE_PARITY, ready + rng.range(0, 300)));
+      end
       response = new_item(1, 0, ready + rng.range(0, 600));
       round.items.push_back(response);
-      target = round.items[level];
+      if (plane_order != ORDER_READY) order_planes(round);
+      target = item_of(round, level);
 
       // Apply the fault to the chosen plane or to the response
       case (round.fault)
@@ -395,31 +480,43 @@ package ndb_channel_model_pkg;
           // Hold the other planes too, so that all of them arrive late
           if (late_delay > 0) begin
             response.ready_time = AFTER_FAILURE;
-            for (int other = 0; other < req.sense_count; other++)
-            if (other != level) round.items[other].ready_time = AFTER_FAILURE;
+            foreach (round.items[other])
+            if (round.items[other] != target) round.items[other].ready_time = AFTER_FAILURE;
           end
         end
         F_DUP_PLANE: begin
-          ndb_chan_item copy = new_item(0, 0, round.items[0].ready_time + 1);
+          ndb_chan_item copy = new_item(0, level, target.ready_time + 1);
           copy.failing = 1;
-          round.items.insert(1, copy);
+          foreach (round.items[i])
+          if (round.items[i] == target) begin
+            round.items.insert(i + 1, copy);
+            break;
+          end
+          response.ready_time = AFTER_FAILURE;
+        end
+        F_EXTRA_PLANE: begin
+          ndb_chan_item extra = new_item(0, level, ready + rng.range(0, 300));
+          extra.tuser = (wrong_tuser >= 0) ? wrong_tuser : unasked_plane(req);
+          extra.fault = F_EXTRA_PLANE;
+          extra.failing = 1;
+          round.items.insert(round.items.size() - 1, extra);
           response.ready_time = AFTER_FAILURE;
         end
         F_NAND_ERR, F_ABORT: begin
           response.status  = (round.fault == F_NAND_ERR) ? 1 : 2;
           response.failing = 1;
-          if (rng.chance(300)) round.items[0].dropped = 1;
+          if (rng.chance(300)) target.dropped = 1;
           if (late_delay > 0) begin
-            round.items[0].dropped = 0;
-            round.items[0].ready_time = AFTER_FAILURE;
+            target.dropped = 0;
+            target.ready_time = AFTER_FAILURE;
           end
         end
         F_DROP_PLANE: begin
-          round.items[0].dropped = 1;
+          target.dropped = 1;
           response.ready_time = ready;
         end
         F_DROP_RSP: response.dropped = 1;
-        F_LATE_PLANE: round.items[0].ready_time = round.timeout_time + settle_gap + late_delay;
+        F_LATE_PLANE: target.ready_time = round.timeout_time + settle_gap + late_delay;
         F_LATE_RSP: response.ready_time = round.timeout_time + settle_gap + late_delay;
         F_DELAY_RSP: response.ready_time = ready + rng.range(1000, 4000);
         F_SLOW_RSP: response.ready_time = req.time_sent + late_delay;
@@ -477,7 +574,7 @@ package ndb_channel_model_pkg;
       case (item.fault)
         F_CORRUPT_BEAT, F_CORRUPT_CRC: return ST_CRC;
         F_TRUNCATE, F_NO_TLAST: return ST_FRAME;
-        F_WRONG_LEVEL: return ST_LEVEL;
+        F_WRONG_LEVEL, F_EXTRA_PLANE: return ST_LEVEL;
         default: return item.is_response ? ST_NAND : ST_DUP;
       endcase
     endfunction
@@ -506,7 +603,7 @@ package ndb_channel_model_pkg;
         round.log.planes_done = now;
         if (item.level == 0) round.log.hard_done = now;
       end
-      if (round.response_ok_in && round.planes_in == round.req.sense_count) begin
+      if (round.response_ok_in && round.planes_in == planes_of(round.req)) begin
         round.complete = 1;
         round.log.status = ST_OK;
         round.log.time_settled = now;
@@ -578,7 +675,11 @@ package ndb_channel_model_pkg;
     function void beat_of(output bit [127:0] data, output bit last);
       int k = stream_beat;
       if (k < XFER_DATA_BEATS) begin
-        data = streaming.log.planes[stream_item.level][k/2][128*(k%2)+:128];
+        case (stream_item.level)
+          ndb_pkg::PLANE_NEIGHBOR: data = streaming.log.neighbor_plane[k/2][128*(k%2)+:128];
+          ndb_pkg::PLANE_PARITY: data = streaming.log.parity_plane[k/2][128*(k%2)+:128];
+          default: data = streaming.log.planes[stream_item.level][k/2][128*(k%2)+:128];
+        endcase
         if (stream_item.fault == F_CORRUPT_BEAT && k == corrupt_beat)
           data[corrupt_bit] = !data[corrupt_bit];
       end else if (k == XFER_DATA_BEATS) begin
@@ -617,6 +718,7 @@ package ndb_channel_model_pkg;
         req.qlc = vif.req_qlc;
         foreach (req.offsets[k]) req.offsets[k] = byte'(vif.req_offsets[8*k+:8]);
         req.sense_count = int'(vif.req_sense_count);
+        req.neighbor = vif.req_neighbor;
         req.time_sent = now - 1;
         req.uid = requests_seen;
         requests_seen++;
@@ -625,6 +727,9 @@ package ndb_channel_model_pkg;
         check_cell_fields(req);
         if (req.sense_count < 1 || req.sense_count > MAX_PLANES)
           error($sformatf("sense count %0d", req.sense_count));
+        else if (req.neighbor && req.sense_count < 3)
+          error($sformatf(
+                "neighbor request tag %02h with sense count %0d", req.tag, req.sense_count));
         else start_round(req, now);
         requests.push_back(req);
       end
@@ -653,7 +758,8 @@ package ndb_channel_model_pkg;
 
           // A wrong level or a duplicate fails on the first beat, a missing TLAST on the 291st
           if (stream_item.failing && !streaming.failed && !streaming.complete &&
-              (((stream_item.fault == F_WRONG_LEVEL || stream_item.fault == F_NONE) && stream_beat == 1) ||
+              (((stream_item.fault == F_WRONG_LEVEL || stream_item.fault == F_EXTRA_PLANE ||
+                 stream_item.fault == F_NONE) && stream_beat == 1) ||
                (stream_item.fault == F_NO_TLAST && stream_beat == XFER_BEATS))) begin
             fail_round(streaming, failure_status(stream_item), now);
             streaming.fail_item = stream_item;
@@ -741,7 +847,11 @@ package ndb_channel_model_pkg;
             corrupt_bit = rng.range(0, 127);
             if (item.fault == F_TRUNCATE) stream_length = rng.range(1, XFER_BEATS - 1);
             if (item.fault == F_NO_TLAST) stream_length = XFER_BEATS + rng.range(1, 4);
-            crc = crc32c_plane(owner.log.planes[item.level]);
+            case (item.level)
+              ndb_pkg::PLANE_NEIGHBOR: crc = crc32c_plane(owner.log.neighbor_plane);
+              ndb_pkg::PLANE_PARITY: crc = crc32c_plane(owner.log.parity_plane);
+              default: crc = crc32c_plane(owner.log.planes[item.level]);
+            endcase
             if (item.fault == F_CORRUPT_CRC) crc ^= 32'(1) << rng.range(0, 31);
             crc_beat  = {rng.u32(), rng.u32(), rng.u32(), crc};
             junk_beat = {rng.u32(), rng.u32(), rng.u32(), rng.u32()};
@@ -760,7 +870,7 @@ package ndb_channel_model_pkg;
           vif.tlast <= last;
           // TID and TUSER count only on the first beat
           vif.tid <= (stream_beat == 0) ? streaming.req.tag : 8'(rng.u32());
-          vif.tuser <= (stream_beat == 0) ? 2'(stream_item.tuser) : 2'(rng.u32());
+          vif.tuser <= (stream_beat == 0) ? TUSER_W'(stream_item.tuser) : TUSER_W'(rng.u32());
         end else begin
           vif.tvalid <= 0;
         end
