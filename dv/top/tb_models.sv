@@ -276,13 +276,23 @@ module tb_models;
   // window around the nearest read threshold, windows in eighths of a step
   function automatic void expected_planes(ndb_wordline wl, int page, int offsets[4], real retention,
                                           int sense_count, ref plane_t planes[MAX_PLANES]);
+    int no_rise[CW_BITS];
+    foreach (no_rise[n]) no_rise[n] = 0;
+    expected_raised_planes(wl, page, offsets, retention, sense_count, no_rise, planes);
+  endfunction
+
+  // The same with each cell raised by the row above, in eighths of a step
+  function automatic void expected_raised_planes(ndb_wordline wl, int page, int offsets[4],
+                                                 real retention, int sense_count,
+                                                 const ref int rise[CW_BITS],
+                                                 ref plane_t planes[MAX_PLANES]);
     int edges  [$];
     int windows[3];
     if (sense_count == 4) windows = wl.qlc ? '{26, 56, 102} : '{51, 112, 205};
     else windows = wl.qlc ? '{32, 64, 0} : '{64, 128, 0};
     page_edges(wl.qlc, page, offsets, edges);
     for (int n = 0; n < CW_BITS; n++) begin
-      int v = drifted_vt(wl, n, retention);
+      int v = drifted_vt(wl, n, retention) + rise[n];
       int region = 0;
       int nearest = 32'h7FFF_FFFF;
       foreach (edges[k]) begin
@@ -1004,6 +1014,647 @@ module tb_models;
     void'(take_flash_errors(0, "the QLC checks"));
   endtask
 
+  // Neighbor read: spacing of two state means in DAC steps by cell type, the
+  // middle boundary that sorts the row above into classes, and the parity
+  // boundaries of page kinds 0 to 6, 0 ending a short list
+  localparam int STATE_SPACING[2] = '{80, 40};
+  localparam int MIDDLE_STATE[2] = '{4, 8};
+  localparam int PARITY_BOUNDARIES[7][3] = '{
+      '{0, 0, 0},
+      '{4, 0, 0},
+      '{2, 4, 6},
+      '{3, 5, 9},
+      '{5, 8, 11},
+      '{8, 11, 14},
+      '{5, 11, 0}
+  };
+  localparam real NEIGHBOR_COUPLING = 0.05;
+  localparam real NEIGHBOR_RETENTION = 24.0;
+  localparam int NEIGHBOR_TAG_BASE = 8'h40;
+
+  // TUSER of the neighbor and parity planes
+  localparam int PLANE_NEIGHBOR_TUSER = 4;
+  localparam int PLANE_PARITY_TUSER = 5;
+
+  // Rise of a cell whose neighbor sits in a state, in eighths of a step
+  function automatic int neighbor_rise(bit qlc, int state, real coupling);
+    return int'($floor(coupling * real'(state * STATE_SPACING[qlc] * VT_SCALE) + 0.5));
+  endfunction
+
+  // Rise of every cell of a line from the line above, or none
+  function automatic void rise_from(ndb_wordline above, real coupling, ref int rise[CW_BITS]);
+    for (int n = 0; n < CW_BITS; n++)
+    rise[n] = (above == null) ? 0 : neighbor_rise(above.qlc, above.state[n], coupling);
+  endfunction
+
+  function automatic int page_kind(bit qlc, int page);
+    return qlc ? 3 + page : page;
+  endfunction
+
+  // Parity of a state from the parity boundaries: 1 with an even count at or below it
+  function automatic bit parity_of_state(int kind, int state);
+    int below = 0;
+    foreach (PARITY_BOUNDARIES[kind][k])
+    if (PARITY_BOUNDARIES[kind][k] != 0 && PARITY_BOUNDARIES[kind][k] <= state) below++;
+    return (below % 2) == 0;
+  endfunction
+
+  // Parity of a state by its nearest read threshold, the centre of state s
+  // lying at s + 1/2 in units of boundaries and a tie going to the lower one
+  function automatic bit nearest_threshold_even(bit qlc, int page, int state);
+    int boundaries[$];
+    int best = 0;
+    int best_distance = 32'h7FFF_FFFF;
+    bit_boundaries(qlc, page, boundaries);
+    foreach (boundaries[k]) begin
+      int distance = (2 * state + 1 > 2 * boundaries[k]) ? 2 * state + 1 - 2 * boundaries[k] :
+          2 * boundaries[k] - 2 * state - 1;
+      if (distance < best_distance) begin
+        best_distance = distance;
+        best = k;
+      end
+    end
+    return (best % 2) == 0;
+  endfunction
+
+  // Neighbor plane computed from the cells of the row above and its own rise
+  function automatic void direct_neighbor(ndb_wordline above, const ref int above_rise[CW_BITS],
+                                          real retention, ref plane_t plane);
+    for (int n = 0; n < CW_BITS; n++) begin
+      if (above == null) plane[n/Z][n%Z] = 1'b1;
+      else
+        plane[n/Z][n%Z] = drifted_vt(above, n, retention) + above_rise[n] <
+            boundary_steps(above.qlc, MIDDLE_STATE[above.qlc]) * VT_SCALE;
+    end
+  endfunction
+
+  // Parity plane computed from the cells of the page and their rise
+  function automatic void direct_parity(ndb_wordline wl, int page, const ref int rise[CW_BITS],
+                                        real retention, ref plane_t plane);
+    int kind = page_kind(wl.qlc, page);
+    for (int n = 0; n < CW_BITS; n++) begin
+      int v = drifted_vt(wl, n, retention) + rise[n];
+      int below = 0;
+      foreach (PARITY_BOUNDARIES[kind][k])
+      if (PARITY_BOUNDARIES[kind][k] != 0 &&
+          v >= boundary_steps(wl.qlc, PARITY_BOUNDARIES[kind][k]) * VT_SCALE)
+        below++;
+      plane[n/Z][n%Z] = (below % 2) == 0;
+    end
+  endfunction
+
+  function automatic int unsigned plane_differences(const ref plane_t a, const ref plane_t b);
+    int unsigned count = 0;
+    for (int w = 0; w < COLUMNS; w++) count += $countones(a[w] ^ b[w]);
+    return count;
+  endfunction
+
+  function automatic int unsigned plane_zeros(const ref plane_t plane);
+    return CW_BITS - plane_ones(plane);
+  endfunction
+
+  // Random payloads for the pages of a line of either cell type
+  function automatic void random_pages(ref payload_t pages[4]);
+    bit [31:0] words[PAYLOAD_BYTES/4];
+    for (int t = 0; t < 4; t++) begin
+      rng.fill_words(words);
+      payload_fill(words, pages[t], {rng.u32(), rng.u32()}, 16'(rng.u32()));
+    end
+  endfunction
+
+  function automatic void write_line(bit [3:0] die, bit [23:0] row, const ref payload_t pages[4]);
+    if (flash.profile[die].qlc) flash.write_page4(die, row, 0, pages[0], pages[1], pages[2], pages[3]);
+    else flash.write_page(die, row, 0, pages[0], pages[1], pages[2]);
+  endfunction
+
+  // The parity boundaries of the specification against its nearest-threshold
+  // rule, and the model's boundaries against both
+  task automatic check_parity_rule();
+    $display("checking the parity boundaries of every page kind");
+    for (int c = 0; c < 2; c++) begin
+      bit qlc = c[0];
+      for (int page = 0; page < (qlc ? 4 : 3); page++) begin
+        int kind = page_kind(qlc, page);
+        int model_boundaries[$];
+        int listed = 0;
+        flash.parity_boundaries(qlc, page, model_boundaries);
+        foreach (PARITY_BOUNDARIES[kind][k]) if (PARITY_BOUNDARIES[kind][k] != 0) listed++;
+        if (model_boundaries.size() != listed)
+          fail($sformatf("page kind %0d has %0d parity boundaries in the model, %0d listed", kind,
+                         model_boundaries.size(), listed));
+        foreach (model_boundaries[k])
+        if (k < listed && model_boundaries[k] != PARITY_BOUNDARIES[kind][k])
+          fail($sformatf("page kind %0d parity boundary %0d at %0d, listed at %0d", kind, k,
+                         model_boundaries[k], PARITY_BOUNDARIES[kind][k]));
+        for (int s = 0; s < (qlc ? 16 : 8); s++)
+        if (parity_of_state(kind, s) != nearest_threshold_even(qlc, page, s))
+          fail($sformatf("page kind %0d state %0d: listed parity %0d, nearest threshold gives %0d",
+                         kind, s, parity_of_state(kind, s), nearest_threshold_even(qlc, page, s)));
+      end
+    end
+  endtask
+
+  // Neighbor and parity planes and coupled reads of every page kind, against
+  // the cells; rows n, n + 1 and n + 2 written in order, so that n + 1 is
+  // raised by n + 2 as well
+  task automatic check_neighbor_senses();
+    for (int c = 0; c < 2; c++) begin
+      bit qlc = c[0];
+      bit [3:0] die = qlc ? 13 : 12;
+      bit [23:0] row = 24'h00A010;
+      payload_t lines[3][4];
+      ndb_wordline wl[3];
+      int rise[2][CW_BITS];
+      plane_t neighbor;
+      plane_t parity;
+      plane_t want;
+      plane_t planes[MAX_PLANES];
+      plane_t want_planes[MAX_PLANES];
+      int unsigned raised_cells = 0;
+      $display("checking the neighbor and parity planes of %s pages, coupling %0.2f",
+               flash.cell_name(qlc), NEIGHBOR_COUPLING);
+      flash.profile[die] = new(qlc ? 6.0 : 12.0, NEIGHBOR_RETENTION, 0.0, NEIGHBOR_COUPLING);
+      flash.profile[die].qlc = qlc;
+      for (int r = 0; r < 3; r++) begin
+        random_pages(lines[r]);
+        write_line(die, row + 24'(r), lines[r]);
+        wl[r] = flash.line(die, row + 24'(r), 0);
+      end
+      rise_from(wl[1], NEIGHBOR_COUPLING, rise[0]);
+      rise_from(wl[2], NEIGHBOR_COUPLING, rise[1]);
+      if (neighbor_rise(0, 1, NEIGHBOR_COUPLING) != 4 * VT_SCALE)
+        fail($sformatf("coupling %0.2f raises a TLC cell by %0d eighths for each state",
+                       NEIGHBOR_COUPLING, neighbor_rise(0, 1, NEIGHBOR_COUPLING)));
+      foreach (rise[0][n]) raised_cells += rise[0][n] != 0;
+      for (int page = 0; page < (qlc ? 4 : 3); page++) begin
+        int kind = page_kind(qlc, page);
+        int unsigned differ;
+        offsets_t offsets = flash.uniform(rng.range(-12, 12));
+        if (!flash.read_neighbor(die, row, 0, page, neighbor, parity))
+          fail($sformatf("no neighbor planes of page kind %0d", kind));
+        direct_neighbor(wl[1], rise[1], NEIGHBOR_RETENTION, want);
+        differ = plane_differences(neighbor, want);
+        $display("  page kind %0d: neighbor plane %0d zeros, %0d bits off the cells", kind,
+                 plane_zeros(neighbor), differ);
+        if (differ != 0) fail($sformatf("page kind %0d neighbor plane differs in %0d bits", kind, differ));
+        direct_parity(wl[0], page, rise[0], NEIGHBOR_RETENTION, want);
+        differ = plane_differences(parity, want);
+        $display("  page kind %0d: parity plane %0d zeros, %0d bits off the cells", kind,
+                 plane_zeros(parity), differ);
+        if (differ != 0) fail($sformatf("page kind %0d parity plane differs in %0d bits", kind, differ));
+        if (kind == 0 && plane_ones(parity) != CW_BITS)
+          fail("the parity plane of a TLC lower page is not all ones");
+        if (kind != 0 && (plane_zeros(parity) < CW_BITS / 8 || plane_ones(parity) < CW_BITS / 8))
+          fail($sformatf("page kind %0d parity plane has %0d ones", kind, plane_ones(parity)));
+
+        // Reads of the raised page at every sense count
+        for (int sense = 1; sense <= 4; sense++) begin
+          void'(flash.read(die, row, 0, page, offsets, sense, planes));
+          expected_raised_planes(wl[0], page, offsets, NEIGHBOR_RETENTION, sense, rise[0],
+                                 want_planes);
+          if (!same_planes(planes, want_planes))
+            fail($sformatf("page kind %0d sense count %0d: raised read differs from the cells", kind,
+                           sense));
+        end
+      end
+      if (raised_cells < CW_BITS / 2)
+        fail($sformatf("only %0d cells of the %s page are raised", raised_cells, flash.cell_name(qlc)));
+
+      // Noiseless cells: classes by state and parity by the nearest threshold.
+      // Coupling stays off, because a raise of up to 0.75 of a QLC state
+      // spacing moves a cell past the parity boundary above it.
+      flash.profile[die] = new(0.0, 0.0, 0.0, 0.0);
+      flash.profile[die].erased_sigma = 0.0;
+      flash.profile[die].qlc = qlc;
+      for (int r = 0; r < 2; r++) begin
+        write_line(die, row + 24'h100 + 24'(r), lines[r]);
+        wl[r] = flash.line(die, row + 24'h100 + 24'(r), 0);
+      end
+      for (int page = 0; page < (qlc ? 4 : 3); page++) begin
+        int unsigned wrong_class = 0;
+        int unsigned wrong_parity = 0;
+        void'(flash.read_neighbor(die, row + 24'h100, 0, page, neighbor, parity));
+        for (int n = 0; n < CW_BITS; n++) begin
+          wrong_class += neighbor[n/Z][n%Z] != (wl[1].state[n] < MIDDLE_STATE[qlc]);
+          wrong_parity += parity[n/Z][n%Z] != nearest_threshold_even(qlc, page, wl[0].state[n]);
+        end
+        if (wrong_class != 0 || wrong_parity != 0)
+          fail($sformatf("noiseless page kind %0d: %0d classes and %0d parities wrong",
+                         page_kind(qlc, page), wrong_class, wrong_parity));
+      end
+    end
+  endtask
+
+  // Erased and absent rows above, the program order, and coupling 0
+  task automatic check_neighbor_cases();
+    bit [3:0] die = 14;
+    payload_t lines[2][4];
+    plane_t neighbor;
+    plane_t parity;
+    plane_t earlier[MAX_PLANES];
+    plane_t later[MAX_PLANES];
+    plane_t want_planes[MAX_PLANES];
+    ndb_wordline wl;
+    bit [63:0] rng_state;
+    ndb_rng saved_rng;
+    random_pages(lines[0]);
+    random_pages(lines[1]);
+    for (int c = 0; c < 2; c++) begin
+      bit qlc = c[0];
+      bit [23:0] row = 24'h00B010 + 24'(c * 'h100);
+      int page = qlc ? 3 : 1;
+      offsets_t offsets = flash.uniform(0);
+      $display("checking erased rows above, program order and coupling 0 on a %s die",
+               flash.cell_name(qlc));
+
+      // An absent row above reads all ones, and an erased one its strays
+      flash.profile[die] = new(8.0, 0.0, 0.0, NEIGHBOR_COUPLING);
+      flash.profile[die].qlc = qlc;
+      write_line(die, row, lines[0]);
+      rng_state = flash.rng.state;
+      void'(flash.read_neighbor(die, row, 0, page, neighbor, parity));
+      if (flash.rng.state != rng_state) fail("a neighbor sense drew from the NAND model's stream");
+      if (plane_ones(neighbor) != CW_BITS)
+        fail($sformatf("neighbor plane of an absent row has %0d zeros", plane_zeros(neighbor)));
+      for (int strays = 0; strays <= 65; strays += 65) begin
+        flash.erase_neighbor(die, row + 24'd1, 0, strays);
+        void'(flash.read_neighbor(die, row, 0, page, neighbor, parity));
+        if (plane_zeros(neighbor) != strays)
+          fail($sformatf("neighbor plane of an erased row with %0d strays has %0d zeros", strays,
+                         plane_zeros(neighbor)));
+        void'(flash.read(die, row, 0, page, offsets, 4, later));
+        expected_planes(flash.line(die, row, 0), page, offsets, 0.0, 4, want_planes);
+        if (!same_planes(later, want_planes))
+          fail($sformatf("an erased row above with %0d strays raised the page", strays));
+      end
+
+      // A row written above after the page raises it, one written earlier does not
+      flash.program_neighbor(die, row, 0);
+      void'(flash.read(die, row, 0, page, offsets, 4, later));
+      if (same_planes(later, want_planes)) fail("a row programmed above left the page unraised");
+      write_line(die, row, lines[0]);
+      wl = flash.line(die, row, 0);
+      void'(flash.read(die, row, 0, page, offsets, 4, later));
+      expected_planes(wl, page, offsets, 0.0, 4, want_planes);
+      if (!same_planes(later, want_planes))
+        fail("a page programmed after the row above was raised by it");
+
+      // Coupling 0 leaves every sense of the page as it was, and draws the same
+      flash.profile[die].coupling = 0.0;
+      write_line(die, row + 24'h10, lines[0]);
+      for (int p = 0; p < (qlc ? 4 : 3); p++) begin
+        plane_t parity_before;
+        for (int sense = 1; sense <= 4; sense++) begin
+          offsets = flash.uniform(rng.range(-10, 10));
+          void'(flash.read(die, row + 24'h10, 0, p, offsets, sense, earlier));
+          void'(flash.read_neighbor(die, row + 24'h10, 0, p, neighbor, parity_before));
+          if (p == 0 && sense == 1) begin
+            saved_rng = new flash.rng;
+            write_line(die, row + 24'h11, lines[1]);
+            wl = flash.line(die, row + 24'h11, 0);
+          end
+          void'(flash.read(die, row + 24'h10, 0, p, offsets, sense, later));
+          void'(flash.read_neighbor(die, row + 24'h10, 0, p, neighbor, parity));
+          if (!same_planes(earlier, later) || plane_differences(parity_before, parity) != 0)
+            fail($sformatf("coupling 0: a row above changed page type %0d at sense count %0d", p,
+                           sense));
+        end
+      end
+      if (flash.profile[die].coupling != 0.0 || wl.rise[flash.states_of(qlc) - 1] != 0)
+        fail("a row written at coupling 0 raises the row below");
+
+      // The same line at coupling 0.05 draws exactly as much from the stream
+      begin
+        ndb_rng uncoupled = new flash.rng;
+        ndb_wordline again;
+        int unsigned moved = 0;
+        flash.rng = new saved_rng;
+        flash.profile[die].coupling = NEIGHBOR_COUPLING;
+        write_line(die, row + 24'h11, lines[1]);
+        if (flash.rng.state != uncoupled.state || flash.rng.have_spare != uncoupled.have_spare)
+          fail("a coupled write drew another count from the NAND model's stream");
+        again = flash.line(die, row + 24'h11, 0);
+        foreach (again.vt[n]) moved += again.vt[n] != wl.vt[n];
+        if (moved != 0) fail($sformatf("a coupled write placed %0d cells elsewhere", moved));
+      end
+    end
+    void'(take_flash_errors(0, "the neighbor checks"));
+  endtask
+
+  // Block side of the channel port for the channel checks: it sends queued
+  // requests on credits, takes every response and beat, and keeps each
+  // transfer as the block would see it
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint now = 0;
+  bit port_running = 0;
+  ndb_channel_model port_chan;
+  ndb_read_req port_queue[$];
+  int unsigned port_credits = 0;
+  bit [7:0] seen_tid[$];
+  int seen_tuser[$];
+  int seen_beats[$];
+  bit seen_crc_ok[$];
+  plane_t seen_plane[$];
+  bit [7:0] seen_rsp_tag[$];
+  int seen_rsp_status[$];
+  bit in_transfer = 0;
+  plane_t transfer_plane;
+  int transfer_beats;
+  bit [31:0] transfer_crc;
+
+  ndb_tb_chan_if port (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    if (port_running) begin
+      now++;
+      take_port();
+      port_chan.step(now, 1'b1);
+      drive_port();
+    end
+  end
+
+  function automatic void take_port();
+    if (port.credit) port_credits++;
+    if (port.rsp_valid && port.rsp_ready) begin
+      seen_rsp_tag.push_back(port.rsp_tag);
+      seen_rsp_status.push_back(int'(port.rsp_status));
+    end
+    if (port.tvalid && port.tready) begin
+      if (!in_transfer) begin
+        in_transfer = 1;
+        transfer_beats = 0;
+        seen_tid.push_back(port.tid);
+        seen_tuser.push_back(int'(port.tuser));
+      end
+      if (transfer_beats < XFER_DATA_BEATS)
+        transfer_plane[transfer_beats/2][128*(transfer_beats%2)+:128] = port.tdata;
+      else if (transfer_beats == XFER_DATA_BEATS) transfer_crc = port.tdata[31:0];
+      transfer_beats++;
+      if (port.tlast) begin
+        in_transfer = 0;
+        seen_beats.push_back(transfer_beats);
+        seen_crc_ok.push_back(transfer_beats == XFER_BEATS &&
+                              crc32c_plane(transfer_plane) == transfer_crc);
+        seen_plane.push_back(transfer_plane);
+      end
+    end
+  endfunction
+
+  task automatic drive_port();
+    port.rsp_ready <= 1'b1;
+    port.tready <= 1'b1;
+    if (port_queue.size() != 0 && port_credits != 0) begin
+      ndb_read_req req = port_queue.pop_front();
+      port_credits--;
+      port.req_valid <= 1'b1;
+      port.req_tag <= req.tag;
+      port.req_die <= req.die;
+      port.req_row <= req.row;
+      port.req_cw_index <= req.cw_index;
+      port.req_page_type <= req.page_type;
+      port.req_qlc <= req.qlc;
+      foreach (req.offsets[k]) port.req_offsets[8*k+:8] <= req.offsets[k];
+      port.req_sense_count <= 3'(req.sense_count);
+      port.req_neighbor <= req.neighbor;
+    end else begin
+      port.req_valid <= 1'b0;
+    end
+  endtask
+
+  // Outcome of a round by the transfer rules, from what the port carried:
+  // a plane the round lacks, a repeated plane, a short or long transfer and a
+  // bad CRC fail it, in the order they arrive; order gives the planes taken
+  function automatic int unsigned judge_round(ndb_read_req req, output int order[$]);
+    bit taken[8] = '{default: 0};
+    int unsigned count = 0;
+    bit response_ok = 0;
+    order.delete();
+    foreach (seen_tid[i]) begin
+      int plane = seen_tuser[i];
+      bit asked = plane < req.sense_count ||
+          (req.neighbor && (plane == PLANE_NEIGHBOR_TUSER || plane == PLANE_PARITY_TUSER));
+      if (seen_tid[i] != req.tag) continue;
+      if (!asked) return ST_LEVEL;
+      if (taken[plane]) return ST_DUP;
+      if (seen_beats[i] != XFER_BEATS) return ST_FRAME;
+      if (!seen_crc_ok[i]) return ST_CRC;
+      taken[plane] = 1;
+      order.push_back(plane);
+      count++;
+    end
+    foreach (seen_rsp_tag[i]) begin
+      if (seen_rsp_tag[i] != req.tag) continue;
+      if (seen_rsp_status[i] != 0) return ST_NAND;
+      response_ok = 1;
+    end
+    if (response_ok && count == req.sense_count + (req.neighbor ? 2 : 0)) return ST_OK;
+    return ST_TIMEOUT;
+  endfunction
+
+  // Plane of a tag and TUSER as the port carried it, the first one intact
+  function automatic bit seen_plane_of(bit [7:0] tag, int plane, ref plane_t data);
+    foreach (seen_tid[i])
+    if (seen_tid[i] == tag && seen_tuser[i] == plane && seen_crc_ok[i]) begin
+      data = seen_plane[i];
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Send one request through the port and wait until the channel model is idle
+  task automatic run_round(ndb_read_req req, output ndb_round_log log);
+    int unsigned asked = port_chan.requests_seen;
+    longint limit = now + 60000;
+    port_queue.push_back(req);
+    do @(posedge clk); while (now < limit &&
+                              (port_queue.size() != 0 || port_chan.requests_seen == asked ||
+                               !port_chan.idle()));
+    log = null;
+    if (now >= limit) fail($sformatf("round of tag %02h still busy after 60,000 cycles", req.tag));
+    foreach (port_chan.settled[i]) if (port_chan.settled[i].req.tag == req.tag) log = port_chan.settled[i];
+  endtask
+
+  function automatic ndb_read_req port_request(bit [7:0] tag, bit [3:0] die, bit [23:0] row,
+                                               int page, int sense_count, bit neighbor);
+    ndb_read_req req = new();
+    req.tag = tag;
+    req.die = die;
+    req.row = row;
+    req.cw_index = 0;
+    req.page_type = 2'(page);
+    req.qlc = flash.profile[die].qlc;
+    foreach (req.offsets[k]) req.offsets[k] = 0;
+    req.sense_count = sense_count;
+    req.neighbor = neighbor;
+    return req;
+  endfunction
+
+  // Neighbor rounds through the channel model: the planes they carry, the
+  // logged flag, the plane order, and every fault on the new planes
+  task automatic check_neighbor_channel();
+    // Cell type, page, sense count, neighbor flag, fault, fault plane, TUSER
+    // sent, and the outcome the block must see
+    typedef struct {
+      bit qlc;
+      int page;
+      int sense;
+      bit neighbor;
+      fault_e fault;
+      int level;
+      int tuser;
+      int unsigned status;
+    } port_case_t;
+    port_case_t cases[] = '{
+        '{0, 1, 3, 1, F_NONE, 0, -1, ST_OK},
+        '{1, 2, 4, 1, F_NONE, 0, -1, ST_OK},
+        '{0, 0, 1, 0, F_NONE, 0, -1, ST_OK},
+        '{0, 2, 3, 1, F_DROP_PLANE, 4, -1, ST_TIMEOUT},
+        '{1, 0, 4, 1, F_DROP_PLANE, 5, -1, ST_TIMEOUT},
+        '{0, 1, 3, 1, F_DUP_PLANE, 4, -1, ST_DUP},
+        '{1, 3, 4, 1, F_DUP_PLANE, 5, -1, ST_DUP},
+        '{0, 2, 4, 1, F_CORRUPT_CRC, 4, -1, ST_CRC},
+        '{1, 1, 3, 1, F_CORRUPT_CRC, 5, -1, ST_CRC},
+        '{0, 1, 3, 0, F_WRONG_LEVEL, 0, 4, ST_LEVEL},
+        '{1, 1, 4, 0, F_WRONG_LEVEL, 2, 5, ST_LEVEL},
+        '{0, 2, 2, 0, F_EXTRA_PLANE, 0, 4, ST_LEVEL},
+        '{1, 3, 4, 0, F_EXTRA_PLANE, 0, 5, ST_LEVEL},
+        '{0, 1, 3, 1, F_EXTRA_PLANE, 0, 6, ST_LEVEL},
+        '{1, 0, 4, 1, F_WRONG_LEVEL, 4, 7, ST_LEVEL},
+        '{0, 2, 4, 1, F_EXTRA_PLANE, 1, -1, ST_LEVEL},
+        '{1, 2, 3, 1, F_WRONG_LEVEL, 5, -1, ST_LEVEL}
+    };
+    bit [23:0] row = 24'h00C010;
+    payload_t lines[2][4];
+    $display("checking neighbor rounds through the channel model");
+    random_pages(lines[0]);
+    random_pages(lines[1]);
+    for (int c = 0; c < 2; c++) begin
+      bit [3:0] die = c ? 13 : 12;
+      flash.profile[die] = new(c ? 6.0 : 12.0, 0.0, 0.0, NEIGHBOR_COUPLING);
+      flash.profile[die].qlc = c[0];
+      write_line(die, row, lines[0]);
+      flash.program_neighbor(die, row, 0);
+    end
+    port_chan = new(port, flash, seed);
+    port_chan.round_timeout = 12000;
+    port.req_valid = 0;
+    port.credit = 0;
+    port.rsp_valid = 0;
+    port.tvalid = 0;
+    port_running = 1;
+
+    foreach (cases[k]) begin
+      port_case_t t = cases[k];
+      bit [3:0] die = t.qlc ? 13 : 12;
+      ndb_read_req req = port_request(8'(NEIGHBOR_TAG_BASE + k), die, row, t.page, t.sense,
+                                      t.neighbor);
+      ndb_round_log log;
+      int order[$];
+      int unsigned seen;
+      int unsigned errors_before = port_chan.errors.size();
+      if (t.fault != F_NONE)
+        port_chan.add_fault(t.fault, die, row, 0, 2'(t.page), 1, 0, t.sense, t.level, t.tuser);
+      run_round(req, log);
+      seen = judge_round(req, order);
+      $display("  %s page %0d sense %0d%s, %s on plane %0d: the port gives %0d, the model logs %0d",
+               flash.cell_name(t.qlc), t.page, t.sense, t.neighbor ? " neighbor" : "",
+               t.fault.name(), t.level, seen, (log == null) ? -1 : int'(log.status));
+      if (seen != t.status)
+        fail($sformatf("case %0d: the port gives round status %0d, expected %0d", k, seen, t.status));
+      if (log == null || log.status != t.status)
+        fail($sformatf("case %0d: the channel model logged no round or another status", k));
+      if (port_chan.requests.size() == 0 || port_chan.requests[$].neighbor != t.neighbor)
+        fail($sformatf("case %0d: the logged request lost its neighbor flag", k));
+      if (port_chan.errors.size() != errors_before)
+        fail($sformatf("case %0d: channel model error %s", k, port_chan.errors[$]));
+
+      // Planes of a clean round against the cells and the log
+      if (t.status == ST_OK) begin
+        plane_t data;
+        plane_t want;
+        plane_t parity;
+        ndb_wordline wl = flash.line(die, row, 0);
+        ndb_wordline above = flash.line(die, row + 24'd1, 0);
+        int rise[CW_BITS];
+        int no_rise[CW_BITS];
+        foreach (no_rise[n]) no_rise[n] = 0;
+        for (int plane = 0; plane < t.sense; plane++)
+        if (!seen_plane_of(req.tag, plane, data) || plane_differences(data, log.planes[plane]) != 0)
+          fail($sformatf("case %0d: plane %0d on the port is not the logged one", k, plane));
+        if (t.neighbor) begin
+          rise_from(above, NEIGHBOR_COUPLING, rise);
+          direct_neighbor(above, no_rise, 0.0, want);
+          if (!seen_plane_of(req.tag, PLANE_NEIGHBOR_TUSER, data) || plane_differences(data, want) != 0)
+            fail($sformatf("case %0d: the neighbor plane on the port differs from the cells", k));
+          direct_parity(wl, t.page, rise, 0.0, parity);
+          if (!seen_plane_of(req.tag, PLANE_PARITY_TUSER, data) || plane_differences(data, parity) != 0)
+            fail($sformatf("case %0d: the parity plane on the port differs from the cells", k));
+          if (plane_differences(log.neighbor_plane, want) != 0 ||
+              plane_differences(log.parity_plane, parity) != 0)
+            fail($sformatf("case %0d: the logged neighbor or parity plane differs", k));
+        end
+      end
+    end
+
+    // Plane orders of clean neighbor rounds
+    begin
+      plane_order_e orders[3] = '{ORDER_ASCENDING, ORDER_DESCENDING, ORDER_SHUFFLED};
+      int unsigned unsorted = 0;
+      foreach (orders[o]) begin
+        port_chan.plane_order = orders[o];
+        for (int r = 0; r < 4; r++) begin
+          ndb_read_req req = port_request(8'(NEIGHBOR_TAG_BASE + 32 + 4 * o + r), 12, row, 2, 3 + r % 2, 1);
+          ndb_round_log log;
+          int order[$];
+          int sorted[$];
+          run_round(req, log);
+          if (judge_round(req, order) != ST_OK)
+            fail($sformatf("%s round %0d did not end clean", orders[o].name(), r));
+          sorted = order;
+          sorted.sort();
+          if (orders[o] == ORDER_DESCENDING) sorted.reverse();
+          if (orders[o] == ORDER_SHUFFLED) unsorted += order != sorted;
+          else if (order != sorted)
+            fail($sformatf("%s round %0d came in another order", orders[o].name(), r));
+          if (r == 0) begin
+            string text = "";
+            foreach (order[i]) text = {text, $sformatf(" %0d", order[i])};
+            $display("  %s: planes%s", orders[o].name(), text);
+          end
+        end
+      end
+      if (unsorted == 0) fail("no shuffled round came out of order");
+      port_chan.plane_order = ORDER_READY;
+    end
+
+    // A neighbor request of sense count 2 is refused
+    begin
+      ndb_read_req req = port_request(8'(NEIGHBOR_TAG_BASE + 63), 12, row, 1, 2, 1);
+      int unsigned errors_before = port_chan.errors.size();
+      port_queue.push_back(req);
+      repeat (40) @(posedge clk);
+      if (port_chan.errors.size() != errors_before + 1)
+        fail("a neighbor request of sense count 2 was not refused");
+      else $display("  refused: %s", port_chan.errors[$]);
+    end
+    port_running = 0;
+    void'(take_flash_errors(0, "the neighbor channel checks"));
+  endtask
+
+  // Neighbor read models
+  task automatic check_neighbor();
+    check_parity_rule();
+    check_neighbor_senses();
+    check_neighbor_cases();
+    check_neighbor_channel();
+  endtask
+
   task automatic run_all();
     payload_t pages[3];
     bit [63:0] lba[3];
@@ -1234,6 +1885,8 @@ module tb_models;
     check_threshold_offsets(pages);
 
     check_qlc(pages);
+
+    check_neighbor();
 
     if ($test$plusargs("ladder4")) calibrate4(pages, lba);
     if ($test$plusargs("thresholds")) scan_threshold_offsets(pages);
