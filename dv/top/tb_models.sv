@@ -1427,33 +1427,41 @@ module tb_models;
     end
   endtask
 
+  function automatic bit asked_plane(ndb_read_req req, int plane);
+    return plane < req.sense_count ||
+        (req.neighbor && (plane == PLANE_NEIGHBOR_TUSER || plane == PLANE_PARITY_TUSER));
+  endfunction
+
   // Outcome of a round by the transfer rules, from what the port carried:
   // a plane the round lacks, a repeated plane, a short or long transfer and a
-  // bad CRC fail it, in the order they arrive; order gives the planes taken
-  function automatic int unsigned judge_round(ndb_read_req req, output int order[$]);
+  // bad CRC fail it, in the order they arrive. Order gives the planes taken,
+  // and culprit the plane that failed the round or the first one missing.
+  function automatic int unsigned judge_round(ndb_read_req req, output int order[$],
+                                              output int culprit);
     bit taken[8] = '{default: 0};
     int unsigned count = 0;
     bit response_ok = 0;
     order.delete();
+    culprit = -1;
     foreach (seen_tid[i]) begin
-      int plane = seen_tuser[i];
-      bit asked = plane < req.sense_count ||
-          (req.neighbor && (plane == PLANE_NEIGHBOR_TUSER || plane == PLANE_PARITY_TUSER));
       if (seen_tid[i] != req.tag) continue;
-      if (!asked) return ST_LEVEL;
-      if (taken[plane]) return ST_DUP;
+      culprit = seen_tuser[i];
+      if (!asked_plane(req, culprit)) return ST_LEVEL;
+      if (taken[culprit]) return ST_DUP;
       if (seen_beats[i] != XFER_BEATS) return ST_FRAME;
       if (!seen_crc_ok[i]) return ST_CRC;
-      taken[plane] = 1;
-      order.push_back(plane);
+      taken[culprit] = 1;
+      order.push_back(culprit);
       count++;
     end
+    culprit = -1;
     foreach (seen_rsp_tag[i]) begin
       if (seen_rsp_tag[i] != req.tag) continue;
       if (seen_rsp_status[i] != 0) return ST_NAND;
       response_ok = 1;
     end
     if (response_ok && count == req.sense_count + (req.neighbor ? 2 : 0)) return ST_OK;
+    for (int plane = 7; plane >= 0; plane--) if (asked_plane(req, plane) && !taken[plane]) culprit = plane;
     return ST_TIMEOUT;
   endfunction
 
@@ -1556,17 +1564,22 @@ module tb_models;
                                       t.neighbor);
       ndb_round_log log;
       int order[$];
+      int culprit;
       int unsigned seen;
       int unsigned errors_before = port_chan.errors.size();
       if (t.fault != F_NONE)
         port_chan.add_fault(t.fault, die, row, 0, 2'(t.page), 1, 0, t.sense, t.level, t.tuser);
       run_round(req, log);
-      seen = judge_round(req, order);
-      $display("  %s page %0d sense %0d%s, %s on plane %0d: the port gives %0d, the model logs %0d",
+      seen = judge_round(req, order, culprit);
+      $display("  %s page %0d sense %0d%s, %s on plane %0d: the port gives %0d on plane %0d, the model logs %0d",
                flash.cell_name(t.qlc), t.page, t.sense, t.neighbor ? " neighbor" : "",
-               t.fault.name(), t.level, seen, (log == null) ? -1 : int'(log.status));
+               t.fault.name(), t.level, seen, culprit, (log == null) ? -1 : int'(log.status));
       if (seen != t.status)
         fail($sformatf("case %0d: the port gives round status %0d, expected %0d", k, seen, t.status));
+      if (t.status != ST_OK && culprit != ((t.status == ST_LEVEL) ? t.tuser : t.level) &&
+          !(t.status == ST_LEVEL && t.tuser < 0))
+        fail($sformatf("case %0d: plane %0d failed the round, expected plane %0d", k, culprit,
+                       (t.status == ST_LEVEL) ? t.tuser : t.level));
       if (log == null || log.status != t.status)
         fail($sformatf("case %0d: the channel model logged no round or another status", k));
       if (port_chan.requests.size() == 0 || port_chan.requests[$].neighbor != t.neighbor)
@@ -1613,8 +1626,9 @@ module tb_models;
           ndb_round_log log;
           int order[$];
           int sorted[$];
+          int culprit;
           run_round(req, log);
-          if (judge_round(req, order) != ST_OK)
+          if (judge_round(req, order, culprit) != ST_OK)
             fail($sformatf("%s round %0d did not end clean", orders[o].name(), r));
           sorted = order;
           sorted.sort();
