@@ -284,8 +284,8 @@ module tb_models;
   // The same with each cell raised by the row above, in eighths of a step
   function automatic void expected_raised_planes(ndb_wordline wl, int page, int offsets[4],
                                                  real retention, int sense_count,
-                                                 const ref int rise[CW_BITS],
-                                                 ref plane_t planes[MAX_PLANES]);
+                                                 input int rise[CW_BITS],
+                                                 output plane_t planes[MAX_PLANES]);
     int edges  [$];
     int windows[3];
     if (sense_count == 4) windows = wl.qlc ? '{26, 56, 102} : '{51, 112, 205};
@@ -1030,7 +1030,7 @@ module tb_models;
   };
   localparam real NEIGHBOR_COUPLING = 0.05;
   localparam real NEIGHBOR_RETENTION = 24.0;
-  localparam int NEIGHBOR_TAG_BASE = 8'h40;
+  localparam int NEIGHBOR_TAG_BASE = 'h40;
 
   // TUSER of the neighbor and parity planes
   localparam int PLANE_NEIGHBOR_TUSER = 4;
@@ -1042,7 +1042,7 @@ module tb_models;
   endfunction
 
   // Rise of every cell of a line from the line above, or none
-  function automatic void rise_from(ndb_wordline above, real coupling, ref int rise[CW_BITS]);
+  function automatic void rise_from(ndb_wordline above, real coupling, output int rise[CW_BITS]);
     for (int n = 0; n < CW_BITS; n++)
     rise[n] = (above == null) ? 0 : neighbor_rise(above.qlc, above.state[n], coupling);
   endfunction
@@ -1078,8 +1078,8 @@ module tb_models;
   endfunction
 
   // Neighbor plane computed from the cells of the row above and its own rise
-  function automatic void direct_neighbor(ndb_wordline above, const ref int above_rise[CW_BITS],
-                                          real retention, ref plane_t plane);
+  function automatic void direct_neighbor(ndb_wordline above, int above_rise[CW_BITS],
+                                          real retention, output plane_t plane);
     for (int n = 0; n < CW_BITS; n++) begin
       if (above == null) plane[n/Z][n%Z] = 1'b1;
       else
@@ -1089,8 +1089,8 @@ module tb_models;
   endfunction
 
   // Parity plane computed from the cells of the page and their rise
-  function automatic void direct_parity(ndb_wordline wl, int page, const ref int rise[CW_BITS],
-                                        real retention, ref plane_t plane);
+  function automatic void direct_parity(ndb_wordline wl, int page, int rise[CW_BITS],
+                                        real retention, output plane_t plane);
     int kind = page_kind(wl.qlc, page);
     for (int n = 0; n < CW_BITS; n++) begin
       int v = drifted_vt(wl, n, retention) + rise[n];
@@ -1114,7 +1114,7 @@ module tb_models;
   endfunction
 
   // Random payloads for the pages of a line of either cell type
-  function automatic void random_pages(ref payload_t pages[4]);
+  function automatic void random_pages(output payload_t pages[4]);
     bit [31:0] words[PAYLOAD_BYTES/4];
     for (int t = 0; t < 4; t++) begin
       rng.fill_words(words);
@@ -1122,7 +1122,7 @@ module tb_models;
     end
   endfunction
 
-  function automatic void write_line(bit [3:0] die, bit [23:0] row, const ref payload_t pages[4]);
+  function automatic void write_line(bit [3:0] die, bit [23:0] row, payload_t pages[4]);
     if (flash.profile[die].qlc) flash.write_page4(die, row, 0, pages[0], pages[1], pages[2], pages[3]);
     else flash.write_page(die, row, 0, pages[0], pages[1], pages[2]);
   endfunction
@@ -1160,7 +1160,7 @@ module tb_models;
   task automatic check_neighbor_senses();
     for (int c = 0; c < 2; c++) begin
       bit qlc = c[0];
-      bit [3:0] die = qlc ? 13 : 12;
+      bit [3:0] die = qlc ? 4'd13 : 4'd12;
       bit [23:0] row = 24'h00A010;
       payload_t lines[3][4];
       ndb_wordline wl[3];
@@ -1355,7 +1355,7 @@ module tb_models;
   int seen_tuser[$];
   int seen_beats[$];
   bit seen_crc_ok[$];
-  plane_t seen_plane[$];
+  col_t seen_columns[$];  // every column of every transfer, in turn
   bit [7:0] seen_rsp_tag[$];
   int seen_rsp_status[$];
   bit in_transfer = 0;
@@ -1401,7 +1401,7 @@ module tb_models;
         seen_beats.push_back(transfer_beats);
         seen_crc_ok.push_back(transfer_beats == XFER_BEATS &&
                               crc32c_plane(transfer_plane) == transfer_crc);
-        seen_plane.push_back(transfer_plane);
+        for (int w = 0; w < COLUMNS; w++) seen_columns.push_back(transfer_plane[w]);
       end
     end
   endfunction
@@ -1466,10 +1466,10 @@ module tb_models;
   endfunction
 
   // Plane of a tag and TUSER as the port carried it, the first one intact
-  function automatic bit seen_plane_of(bit [7:0] tag, int plane, ref plane_t data);
+  function automatic bit seen_plane_of(bit [7:0] tag, int plane, output plane_t data);
     foreach (seen_tid[i])
     if (seen_tid[i] == tag && seen_tuser[i] == plane && seen_crc_ok[i]) begin
-      data = seen_plane[i];
+      for (int w = 0; w < COLUMNS; w++) data[w] = seen_columns[i*COLUMNS+w];
       return 1;
     end
     return 0;
@@ -1543,8 +1543,8 @@ module tb_models;
     random_pages(lines[0]);
     random_pages(lines[1]);
     for (int c = 0; c < 2; c++) begin
-      bit [3:0] die = c ? 13 : 12;
-      flash.profile[die] = new(c ? 6.0 : 12.0, 0.0, 0.0, NEIGHBOR_COUPLING);
+      bit [3:0] die = (c != 0) ? 4'd13 : 4'd12;
+      flash.profile[die] = new((c != 0) ? 6.0 : 12.0, 0.0, 0.0, NEIGHBOR_COUPLING);
       flash.profile[die].qlc = c[0];
       write_line(die, row, lines[0]);
       flash.program_neighbor(die, row, 0);
