@@ -636,6 +636,56 @@ package ndb_nand_model_pkg;
       program_states(die, row + 24'd1, cw_index, states);
     endfunction
 
+    // Standard normal distribution function, erfc by Abramowitz and Stegun 7.1.26
+    function real normal_cdf(real x);
+      real z = ((x < 0.0) ? -x : x) / $sqrt(2.0);
+      real t = 1.0 / (1.0 + 0.3275911 * z);
+      real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 +
+          t * (-1.453152027 + t * 1.061405429))));
+      real tail = 0.5 * poly * $exp(-z * z);
+      return (x < 0.0) ? tail : 1.0 - tail;
+    endfunction
+
+    // Expected raw bit error rate of a hard read of a page type on a die, its
+    // cells spread evenly over the states and drifted by the die's profile
+    // (read disturb left out). With high_per_mille at 0 or above, the row
+    // above is taken as program_neighbor writes it after the page, at the
+    // die's coupling; below 0 the page is not raised. A test can search the
+    // profile's sigma for the rate it needs.
+    function real expected_raw_rate(bit [3:0] die, int page, offsets_t offsets,
+                                    int high_per_mille = -1);
+      ndb_die_profile p = profile[die];
+      bit qlc = p.qlc;
+      int states = states_of(qlc);
+      int middle = MIDDLE_BOUNDARY[qlc];
+      int spacing = 2 * (qlc ? QLC_AMPLITUDE_STEPS : AMPLITUDE_STEPS);
+      int edge_count = thresholds_of_cell(qlc, page);
+      real edges[THRESHOLDS];
+      real wrong = 0.0;
+      for (int k = 0; k < edge_count; k++)
+        edges[k] = real'(boundary_level(qlc, boundary_of_cell(qlc, page, k)) + offsets[k]);
+      for (int s = 0; s < states; s++) begin
+        real spread = (s == 0) ? p.erased_sigma : p.sigma;
+        real centre = real'(mean_of(qlc, s)) - p.retention * real'(s) / real'(states - 1);
+        bit truth = page_bit_of_cell(qlc, s, page);
+        for (int j = 0; j < ((high_per_mille < 0) ? 1 : states); j++) begin
+          real weight = 1.0;
+          real level = centre;
+          if (high_per_mille >= 0) begin
+            weight = (j < middle) ? (1000.0 - high_per_mille) / (1000.0 * middle) :
+                real'(high_per_mille) / (1000.0 * (states - middle));
+            level += real'($rtoi(p.coupling * real'(j * spacing * VT_SCALE) + 0.5)) / VT_SCALE;
+          end
+          for (int region = 0; region <= edge_count; region++) begin
+            real low = (region == 0) ? 0.0 : normal_cdf((edges[region-1] - level) / spread);
+            real high = (region == edge_count) ? 1.0 : normal_cdf((edges[region] - level) / spread);
+            if (((region % 2) == 0) != truth) wrong += weight * (high - low);
+          end
+        end
+      end
+      return wrong / states;
+    endfunction
+
     // Raw bit errors of a hard read against the programmed codeword
     function int unsigned hard_errors(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index, int page,
                                       const ref plane_t hard);

@@ -1036,6 +1036,30 @@ module tb_models;
   localparam int PLANE_NEIGHBOR_TUSER = 4;
   localparam int PLANE_PARITY_TUSER = 5;
 
+  // Cell type, page, sense count, neighbor flag, fault, fault plane, TUSER
+  // sent, and the outcome the block must see
+  typedef struct {
+    bit qlc;
+    int page;
+    int sense;
+    bit neighbor;
+    fault_e fault;
+    int level;
+    int tuser;
+    int unsigned status;
+  } port_case_t;
+
+  // Cell type, page, sigma, offset, share of high neighbors in thousandths
+  // (-1 for none), and the coupling
+  typedef struct {
+    bit qlc;
+    int page;
+    real sigma;
+    int offset;
+    int high;
+    real coupling;
+  } rate_case_t;
+
   // Rise of a cell whose neighbor sits in a state, in eighths of a step
   function automatic int neighbor_rise(bit qlc, int state, real coupling);
     return int'($floor(coupling * real'(state * STATE_SPACING[qlc] * VT_SCALE) + 0.5));
@@ -1506,18 +1530,6 @@ module tb_models;
   // Neighbor rounds through the channel model: the planes they carry, the
   // logged flag, the plane order, and every fault on the new planes
   task automatic check_neighbor_channel();
-    // Cell type, page, sense count, neighbor flag, fault, fault plane, TUSER
-    // sent, and the outcome the block must see
-    typedef struct {
-      bit qlc;
-      int page;
-      int sense;
-      bit neighbor;
-      fault_e fault;
-      int level;
-      int tuser;
-      int unsigned status;
-    } port_case_t;
     port_case_t cases[] = '{
         '{0, 1, 3, 1, F_NONE, 0, -1, ST_OK},
         '{1, 2, 4, 1, F_NONE, 0, -1, ST_OK},
@@ -1661,11 +1673,49 @@ module tb_models;
     void'(take_flash_errors(0, "the neighbor channel checks"));
   endtask
 
+  // Raw bit errors of raised pages against the model's expected rate, which
+  // a test uses to choose a die's sigma
+  task automatic check_neighbor_rates();
+    rate_case_t cases[] = '{
+        '{0, 0, 18.0, 14, 500, NEIGHBOR_COUPLING},
+        '{0, 0, 18.0, 14, -1, NEIGHBOR_COUPLING},
+        '{0, 2, 10.0, 0, 900, NEIGHBOR_COUPLING},
+        '{1, 1, 6.0, 6, 500, NEIGHBOR_COUPLING},
+        '{1, 3, 6.0, 0, 100, 0.1}
+    };
+    bit [3:0] die = 15;
+    payload_t lines[4];
+    $display("checking raw error rates of raised pages against the expected rate");
+    random_pages(lines);
+    foreach (cases[k]) begin
+      rate_case_t c = cases[k];
+      bit [23:0] row = 24'h00D010 + 24'(4 * k);
+      offsets_t offsets = flash.uniform(c.offset);
+      plane_t planes[MAX_PLANES];
+      int unsigned errors;
+      real expected;
+      real low;
+      real high;
+      flash.profile[die] = new(c.sigma, 0.0, 0.0, c.coupling);
+      flash.profile[die].qlc = c.qlc;
+      write_line(die, row, lines);
+      if (c.high >= 0) flash.program_neighbor(die, row, 0, c.high);
+      void'(flash.read(die, row, 0, c.page, offsets, 1, planes));
+      errors = flash.hard_errors(die, row, 0, c.page, planes[0]);
+      expected = flash.expected_raw_rate(die, c.page, offsets, c.high);
+      $display("  %s page %0d sigma %0.1f offset %0d high %0d coupling %0.2f: %0d errors, expected %0.5f",
+               flash.cell_name(c.qlc), c.page, c.sigma, c.offset, c.high, c.coupling, errors, expected);
+      if (!count_fits(errors, expected, low, high))
+        fail($sformatf("case %0d: %0d raw errors, expected %0.0f to %0.0f", k, errors, low, high));
+    end
+  endtask
+
   // Neighbor read models
   task automatic check_neighbor();
     check_parity_rule();
     check_neighbor_senses();
     check_neighbor_cases();
+    check_neighbor_rates();
     check_neighbor_channel();
   endtask
 
