@@ -320,7 +320,8 @@ package ndb_channel_model_pkg;
           end
           if ((kind == F_WRONG_LEVEL || kind == F_EXTRA_PLANE) && wrong_tuser >= 0 &&
               has_plane(req, wrong_tuser))
-            error($sformatf("fault %s sends plane %0d, which the round has", kind.name(), wrong_tuser));
+            error($sformatf(
+                  "fault %s sends plane %0d, which the round has", kind.name(), wrong_tuser));
           return kind;
         end
       end
@@ -349,12 +350,14 @@ package ndb_channel_model_pkg;
     // A random TUSER value of a plane that the round lacks
     function int unasked_plane(ndb_read_req req);
       int choices[$];
-      for (int plane = 0; plane < 2 ** TUSER_W; plane++) if (!has_plane(req, plane)) choices.push_back(plane);
+      for (int plane = 0; plane < 2 ** TUSER_W; plane++)
+      if (!has_plane(req, plane)) choices.push_back(plane);
       return choices[rng.range(0, choices.size() - 1)];
     endfunction
 
     function ndb_chan_item item_of(ndb_chan_round round, int level);
-      foreach (round.items[i]) if (!round.items[i].is_response && round.items[i].level == level) return round.items[i];
+      foreach (round.items[i])
+      if (!round.items[i].is_response && round.items[i].level == level) return round.items[i];
       return null;
     endfunction
 

@@ -104,12 +104,13 @@ package ndb_nand_model_pkg;
       for (int n = 0; n < CW_BITS; n++) begin
         int s = states[n];
         real cell_sigma = (s == 0) ? erased_sigma : sigma;
-        for (int t = 0; t < page_count; t++) codeword[t][n/Z][n%Z] = bits_by_state[s][page_count-1-t];
+        for (int t = 0; t < page_count; t++)
+        codeword[t][n/Z][n%Z] = bits_by_state[s][page_count-1-t];
         state[n] = byte'(s);
         vt[n] = $rtoi((real'(mean[s]) + cell_sigma * rng.gauss()) * VT_SCALE + 1000000.5) - 1000000;
       end
       for (int t = 0; t < page_count; t++)
-        for (int k = 0; k < PAYLOAD_BYTES; k++) payload[t][k] = codeword[t][k/32][8*(k%32)+:8];
+      for (int k = 0; k < PAYLOAD_BYTES; k++) payload[t][k] = codeword[t][k/32][8*(k%32)+:8];
     endfunction
 
     // Sense every cell against the read edges: the hard bit flips at each edge
@@ -565,7 +566,8 @@ package ndb_nand_model_pkg;
     function void parity_boundaries(bit qlc, int page, output int boundaries[$]);
       boundaries.delete();
       for (int k = 0; k + 1 < thresholds_of_cell(qlc, page); k++)
-        boundaries.push_back((boundary_of_cell(qlc, page, k) + boundary_of_cell(qlc, page, k + 1) + 1) / 2);
+      boundaries.push_back(
+          (boundary_of_cell(qlc, page, k) + boundary_of_cell(qlc, page, k + 1) + 1) / 2);
     endfunction
 
     // Neighbor and parity planes of a page, as a neighbor round returns them.

@@ -1147,7 +1147,8 @@ module tb_models;
   endfunction
 
   function automatic void write_line(bit [3:0] die, bit [23:0] row, payload_t pages[4]);
-    if (flash.profile[die].qlc) flash.write_page4(die, row, 0, pages[0], pages[1], pages[2], pages[3]);
+    if (flash.profile[die].qlc)
+      flash.write_page4(die, row, 0, pages[0], pages[1], pages[2], pages[3]);
     else flash.write_page(die, row, 0, pages[0], pages[1], pages[2]);
   endfunction
 
@@ -1220,12 +1221,14 @@ module tb_models;
         differ = plane_differences(neighbor, want);
         $display("  page kind %0d: neighbor plane %0d zeros, %0d bits off the cells", kind,
                  plane_zeros(neighbor), differ);
-        if (differ != 0) fail($sformatf("page kind %0d neighbor plane differs in %0d bits", kind, differ));
+        if (differ != 0)
+          fail($sformatf("page kind %0d neighbor plane differs in %0d bits", kind, differ));
         direct_parity(wl[0], page, rise[0], NEIGHBOR_RETENTION, want);
         differ = plane_differences(parity, want);
         $display("  page kind %0d: parity plane %0d zeros, %0d bits off the cells", kind,
                  plane_zeros(parity), differ);
-        if (differ != 0) fail($sformatf("page kind %0d parity plane differs in %0d bits", kind, differ));
+        if (differ != 0)
+          fail($sformatf("page kind %0d parity plane differs in %0d bits", kind, differ));
         if (kind == 0 && plane_ones(parity) != CW_BITS)
           fail("the parity plane of a TLC lower page is not all ones");
         if (kind != 0 && (plane_zeros(parity) < CW_BITS / 8 || plane_ones(parity) < CW_BITS / 8))
@@ -1237,12 +1240,13 @@ module tb_models;
           expected_raised_planes(wl[0], page, offsets, NEIGHBOR_RETENTION, sense, rise[0],
                                  want_planes);
           if (!same_planes(planes, want_planes))
-            fail($sformatf("page kind %0d sense count %0d: raised read differs from the cells", kind,
-                           sense));
+            fail($sformatf(
+                 "page kind %0d sense count %0d: raised read differs from the cells", kind, sense));
         end
       end
       if (raised_cells < CW_BITS / 2)
-        fail($sformatf("only %0d cells of the %s page are raised", raised_cells, flash.cell_name(qlc)));
+        fail($sformatf(
+             "only %0d cells of the %s page are raised", raised_cells, flash.cell_name(qlc)));
 
       // Noiseless cells: classes by state and parity by the nearest threshold.
       // Coupling stays off, because a raise of up to 0.75 of a QLC state
@@ -1485,7 +1489,8 @@ module tb_models;
       response_ok = 1;
     end
     if (response_ok && count == req.sense_count + (req.neighbor ? 2 : 0)) return ST_OK;
-    for (int plane = 7; plane >= 0; plane--) if (asked_plane(req, plane) && !taken[plane]) culprit = plane;
+    for (int plane = 7; plane >= 0; plane--)
+    if (asked_plane(req, plane) && !taken[plane]) culprit = plane;
     return ST_TIMEOUT;
   endfunction
 
@@ -1509,7 +1514,8 @@ module tb_models;
                                !port_chan.idle()));
     log = null;
     if (now >= limit) fail($sformatf("round of tag %02h still busy after 60,000 cycles", req.tag));
-    foreach (port_chan.settled[i]) if (port_chan.settled[i].req.tag == req.tag) log = port_chan.settled[i];
+    foreach (port_chan.settled[i])
+    if (port_chan.settled[i].req.tag == req.tag) log = port_chan.settled[i];
   endtask
 
   function automatic ndb_read_req port_request(bit [7:0] tag, bit [3:0] die, bit [23:0] row,
@@ -1578,16 +1584,19 @@ module tb_models;
       int order[$];
       int culprit;
       int unsigned seen;
+      string round_kind;
       int unsigned errors_before = port_chan.errors.size();
       if (t.fault != F_NONE)
         port_chan.add_fault(t.fault, die, row, 0, 2'(t.page), 1, 0, t.sense, t.level, t.tuser);
       run_round(req, log);
       seen = judge_round(req, order, culprit);
-      $display("  %s page %0d sense %0d%s, %s on plane %0d: the port gives %0d on plane %0d, the model logs %0d",
-               flash.cell_name(t.qlc), t.page, t.sense, t.neighbor ? " neighbor" : "",
-               t.fault.name(), t.level, seen, culprit, (log == null) ? -1 : int'(log.status));
+      round_kind = t.neighbor ? "neighbor round" : "round";
+      $display("  %s page %0d %s of sense count %0d, %s on plane %0d: %0d on plane %0d, logged %0d",
+               flash.cell_name(t.qlc), t.page, round_kind, t.sense, t.fault.name(), t.level, seen,
+               culprit, (log == null) ? -1 : int'(log.status));
       if (seen != t.status)
-        fail($sformatf("case %0d: the port gives round status %0d, expected %0d", k, seen, t.status));
+        fail($sformatf(
+             "case %0d: the port gives round status %0d, expected %0d", k, seen, t.status));
       if (t.status != ST_OK && culprit != ((t.status == ST_LEVEL) ? t.tuser : t.level) &&
           !(t.status == ST_LEVEL && t.tuser < 0))
         fail($sformatf("case %0d: plane %0d failed the round, expected plane %0d", k, culprit,
@@ -1615,10 +1624,12 @@ module tb_models;
         if (t.neighbor) begin
           rise_from(above, NEIGHBOR_COUPLING, rise);
           direct_neighbor(above, no_rise, 0.0, want);
-          if (!seen_plane_of(req.tag, PLANE_NEIGHBOR_TUSER, data) || plane_differences(data, want) != 0)
+          if (!seen_plane_of(req.tag, PLANE_NEIGHBOR_TUSER, data) ||
+              plane_differences(data, want) != 0)
             fail($sformatf("case %0d: the neighbor plane on the port differs from the cells", k));
           direct_parity(wl, t.page, rise, 0.0, parity);
-          if (!seen_plane_of(req.tag, PLANE_PARITY_TUSER, data) || plane_differences(data, parity) != 0)
+          if (!seen_plane_of(req.tag, PLANE_PARITY_TUSER, data) ||
+              plane_differences(data, parity) != 0)
             fail($sformatf("case %0d: the parity plane on the port differs from the cells", k));
           if (plane_differences(log.neighbor_plane, want) != 0 ||
               plane_differences(log.parity_plane, parity) != 0)
@@ -1634,7 +1645,8 @@ module tb_models;
       foreach (orders[o]) begin
         port_chan.plane_order = orders[o];
         for (int r = 0; r < 4; r++) begin
-          ndb_read_req req = port_request(8'(NEIGHBOR_TAG_BASE + 32 + 4 * o + r), 12, row, 2, 3 + r % 2, 1);
+          ndb_read_req req = port_request(
+              8'(NEIGHBOR_TAG_BASE + 32 + 4 * o + r), 12, row, 2, 3 + r % 2, 1);
           ndb_round_log log;
           int order[$];
           int sorted[$];
@@ -1703,8 +1715,9 @@ module tb_models;
       void'(flash.read(die, row, 0, c.page, offsets, 1, planes));
       errors = flash.hard_errors(die, row, 0, c.page, planes[0]);
       expected = flash.expected_raw_rate(die, c.page, offsets, c.high);
-      $display("  %s page %0d sigma %0.1f offset %0d high %0d coupling %0.2f: %0d errors, expected %0.5f",
-               flash.cell_name(c.qlc), c.page, c.sigma, c.offset, c.high, c.coupling, errors, expected);
+      $display("  %s page %0d sigma %0.1f offset %0d high %0d coupling %0.2f: %0d errors, %0.5f",
+               flash.cell_name(c.qlc), c.page, c.sigma, c.offset, c.high, c.coupling, errors,
+               expected);
       if (!count_fits(errors, expected, low, high))
         fail($sformatf("case %0d: %0d raw errors, expected %0.0f to %0.0f", k, errors, low, high));
     end
