@@ -327,7 +327,7 @@ module ndb_estimator
         REFIT_SEND: begin
           if (refit.ready) begin
             state_q  <= REFIT_DONE;
-            status_q <= REFIT_APPLIED;
+            status_q <= refit.refused ? REFIT_DP_ERROR : REFIT_APPLIED;
           end
         end
         REFIT_DONE: begin
@@ -360,7 +360,7 @@ module ndb_estimator
       skipped_q  <= 1'b0;
       dp_error_q <= 1'b0;
     end else begin
-      applied_q  <= refit.valid && refit.ready;
+      applied_q  <= refit.valid && refit.ready && !refit.refused;
       skipped_q  <= (state_q == REFIT_LLR) && llr_done && llr_skip;
       dp_error_q <= (state_q == REFIT_READ) && mismatch && !error_q;
     end

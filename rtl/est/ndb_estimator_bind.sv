@@ -32,6 +32,7 @@ bind ndb_estimator ndb_estimator_checker #(
     .pbuf_rsp_valid   (pbuf.rsp_valid),
     .table_valid      (refit.valid),
     .table_ready      (refit.ready),
+    .table_refused    (refit.refused),
     .table_entries    (refit.entries),
     .table_keep       (refit.keep),
     .table_nbr        (refit.nbr),

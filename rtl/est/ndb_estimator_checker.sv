@@ -38,6 +38,7 @@ module ndb_estimator_checker
 
     input logic                                 table_valid,
     input logic                                 table_ready,
+    input logic                                 table_refused,
     input llr_t         [NBR_TABLE_ENTRIES-1:0] table_entries,
     input logic         [NBR_TABLE_ENTRIES-1:0] table_keep,
     input logic                                 table_nbr,
@@ -143,7 +144,7 @@ module ndb_estimator_checker
       end else if (done_valid && done_ready) begin
         refit_open_q <= 1'b0;
       end
-      if (table_valid && table_ready) table_sent_q <= 1'b1;
+      if (table_valid && table_ready && !table_refused) table_sent_q <= 1'b1;
     end
   end
 

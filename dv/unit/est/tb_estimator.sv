@@ -90,6 +90,8 @@ module tb_estimator;
   crc_t bank_crc[NumCores][BANKS_PER_CORE][HD_WORDS];
   int unsigned hd_ready_percent;
   int unsigned refit_ready_percent;
+  int unsigned refuse_percent;
+  int unsigned refused_count;
   int unsigned done_ready_percent;
 
   // Statistics model
@@ -416,6 +418,7 @@ module tb_estimator;
   // Output handshakes with random back-pressure
   always @(posedge clk) begin
     refit.ready       <= ($urandom_range(1, 100) <= refit_ready_percent);
+    refit.refused     <= ($urandom_range(1, 100) <= refuse_percent);
     est_if.done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
   end
 
@@ -1068,7 +1071,15 @@ module tb_estimator;
   // Check the table and the outcome of every refit
   always @(negedge clk) begin
     if (rst_n) begin
-      if (refit.valid && refit.ready) begin
+      // The table store refuses a neighbor table whose kept entries it cannot read
+      if (refit.valid && refit.ready && refit.refused) begin
+        if (pending.size() == 0) harness.fail("table refused without a refit");
+        else if (pending[0].status != REFIT_APPLIED) harness.fail("table refused for a refit not sent");
+        else begin
+          pending[0].status = REFIT_DP_ERROR;
+          refused_count++;
+        end
+      end else if (refit.valid && refit.ready) begin
         tables_seen++;
         if (pending.size() == 0) begin
           harness.fail("table sent without a refit");
@@ -1211,6 +1222,7 @@ module tb_estimator;
       sense = ((i / 8) % 2 == 1) ? SENSE_SOFT4 : SENSE_SOFT3;
       if (i % 8 == 7) refit_cmd = random_refit(0, SENSE_NONE, 1'b0);
       else refit_cmd = random_refit(shape, sense, 1'b0, 1'b1, skew);
+      refuse_percent = ((i % 5 == 4) && refit_cmd.nbr) ? 100 : 0;
       hd_ready_percent = $urandom_range(30, 100);
       refit_ready_percent = $urandom_range(20, 100);
       done_ready_percent = $urandom_range(20, 100);
@@ -1384,6 +1396,7 @@ module tb_estimator;
       "nbr_refit": begin
         updates_on = 1'b1;
         run_nbr_refits(48);
+        if (refused_count == 0) harness.fail("no neighbor table was refused");
         $display(
             "tb_estimator: neighbor refits %0d applied (%0d three-level, %0d four-level), %0d skipped, %0d data-path errors",
             nbr_status[REFIT_APPLIED], nbr_short_applied, nbr_wide_applied,
@@ -1412,7 +1425,7 @@ module tb_estimator;
 
     repeat (10) step();
     if (seen_applied != status_count[REFIT_APPLIED] || seen_skipped != status_count[REFIT_SKIPPED]
-        || seen_dp_errors != status_count[REFIT_DP_ERROR])
+        || seen_dp_errors + refused_count != status_count[REFIT_DP_ERROR])
       harness.fail($sformatf(
                    "events: %0d applied, %0d skipped, %0d data-path errors; expected %0d, %0d, %0d",
                    seen_applied,
