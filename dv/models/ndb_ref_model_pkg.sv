@@ -26,6 +26,7 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_CNT_CLEAR = 16'h048;
   localparam bit [15:0] R_CELL_TYPE = 16'h04C;
   localparam bit [15:0] R_FEATURES = 16'h050;
+  localparam bit [15:0] R_BLOCK_ROWS = 16'h054;
   localparam bit [15:0] R_COUNTERS = 16'h100;
   localparam bit [15:0] R_DECODES0 = 16'h140;
   localparam bit [15:0] R_RETRY_TABLE = 16'h400;
@@ -34,6 +35,8 @@ package ndb_ref_model_pkg;
   localparam bit [15:0] R_ESC_RING = 16'h1000;
   localparam bit [15:0] R_QLC_LLR_TABLE = 16'h3000;
   localparam bit [15:0] R_QLC_LLR_TABLE4 = 16'h3800;
+  localparam bit [15:0] R_NBR_LLR_TABLE = 16'h4000;
+  localparam bit [15:0] R_NBR_LLR_TABLE4 = 16'h4800;
 
   // Escalation reason of page type 3 on a die sampled as TLC
   localparam int unsigned ESC_PAGE_TYPE = 6;
@@ -92,6 +95,21 @@ package ndb_ref_model_pkg;
   localparam int unsigned QLC_SHORT_PER_DIE = 12;
   localparam int unsigned QLC_WIDE_PER_DIE = 4;
 
+  // Neighbor tables: 16 entries at sense count 3, 32 at sense count 4, one
+  // of each for every page kind of a die
+  localparam int unsigned NBR_SHORT_ENTRIES = 16;
+  localparam int unsigned NBR_ENTRIES = 32;
+  localparam int unsigned NBR_SHORT_BYTES = 16;
+  localparam int unsigned NBR_WIDE_BYTES = 32;
+  localparam int unsigned NBR_MIN_CELLS = 64;
+  localparam int unsigned COMMIT_NBR_BIT = 10;
+
+  // CTRL bits and BLOCK_ROWS
+  localparam int unsigned CTRL_NEIGHBOR = 4;
+  localparam bit [31:0] CTRL_MASK = 32'h1F;
+  localparam int unsigned BLOCK_ROWS_MAX = 24;
+  localparam int unsigned BLOCK_ROWS_RESET = 8;
+
   // ERASED_THRESHOLD writes that the register mirror remembers
   localparam int unsigned THRESHOLD_HISTORY = 16;
 
@@ -100,9 +118,17 @@ package ndb_ref_model_pkg;
     return deepest - 1;
   endfunction
 
-  // Escalation report: words written, and the first offset word
-  localparam int unsigned REPORT_WORDS = 48;
+  // Escalation report: words written, the first offset word and the first neighbor word
+  localparam int unsigned REPORT_WORDS = 60;
   localparam int unsigned REPORT_OFFSETS = 36;
+  localparam int unsigned REPORT_NEIGHBOR = 48;
+
+  // Neighbor word layout
+  localparam int unsigned NBR_WORD_ROUND = 16;
+  localparam int unsigned NBR_WORD_ERASED = 17;
+
+  // Fields of a neighbor word that a failed transfer fixes
+  localparam bit [31:0] NBR_WORD_FAILED_MASK = 32'hFFFD_0000;
 
   // Round record layout
   localparam int unsigned REC_SENSE_LSB = 8;
@@ -138,6 +164,7 @@ package ndb_ref_model_pkg;
     bit          [31:0] esc_head;
     bit          [31:0] irq_enable;
     bit          [15:0] cell_type;
+    bit          [31:0] block_rows;
     // Retry entries as they read back, and the word each last write replaced
     bit          [31:0] retry_table      [PAGE_KINDS][RETRY_ENTRIES];
     bit          [31:0] retry_before     [PAGE_KINDS][RETRY_ENTRIES];
@@ -156,6 +183,15 @@ package ndb_ref_model_pkg;
     // Stored table words that fail their CRC-32C, set by a fault injection
     bit                 shadow_bad       [];
     bit                 active_bad       [];
+
+    // Neighbor tables: sense count 3 from 0, then sense count 4
+    int                 nbr_shadow       [ ] [NBR_ENTRIES];
+    int                 nbr_active       [ ] [NBR_ENTRIES];
+    int                 nbr_previous     [ ] [NBR_ENTRIES];
+    longint             nbr_commit_time  [];
+    bit                 nbr_refit_open   [];
+    bit                 nbr_shadow_bad   [];
+    bit                 nbr_active_bad   [];
 
     // ERASED_THRESHOLD writes, newest last: the value each one replaced and
     // the edge that sampled its PREADY, -1 until the firmware model knows it
@@ -181,6 +217,13 @@ package ndb_ref_model_pkg;
       alternate_valid = new[table_count()];
       shadow_bad = new[table_count()];
       active_bad = new[table_count()];
+      nbr_shadow = new[nbr_count()];
+      nbr_active = new[nbr_count()];
+      nbr_previous = new[nbr_count()];
+      nbr_commit_time = new[nbr_count()];
+      nbr_refit_open = new[nbr_count()];
+      nbr_shadow_bad = new[nbr_count()];
+      nbr_active_bad = new[nbr_count()];
       reset();
     endfunction
 
@@ -243,6 +286,91 @@ package ndb_ref_model_pkg;
       return is_wide(table_id) ? WIDE_ENTRIES : SHORT_ENTRIES;
     endfunction
 
+    // Neighbor tables of one sense count, and of both
+    function int unsigned nbr_set_count();
+      return num_dies * PAGE_KINDS;
+    endfunction
+
+    function int unsigned nbr_count();
+      return 2 * nbr_set_count();
+    endfunction
+
+    function bit nbr_is_wide(int unsigned nbr_id);
+      return nbr_id >= nbr_set_count();
+    endfunction
+
+    function int unsigned nbr_entries_of(int unsigned nbr_id);
+      return nbr_is_wide(nbr_id) ? NBR_ENTRIES : NBR_SHORT_ENTRIES;
+    endfunction
+
+    // Neighbor table of a die, page kind and sense count, 3 or 4
+    function int unsigned nbr_index(int die, int kind, int sense_count);
+      return (sense_count == WIDE_SENSE ? nbr_set_count() : 0) + die * PAGE_KINDS + kind;
+    endfunction
+
+    // Reset entry of a neighbor table, by sense count
+    static function int nbr_default(int sense_count, int entry);
+      int short_values[NBR_SHORT_ENTRIES] = '{
+          4, 1, 8, -2, 14, -9, 14, -9, -1, -4, 2, -8, 9, -14, 9, -14
+      };
+      int wide_low[SHORT_ENTRIES] = '{4, 2, 6, -1, 15, -10, 9, -4};
+      int wide_high[SHORT_ENTRIES] = '{-2, -4, 1, -6, 10, -15, 4, -9};
+      bit high = entry >= WIDE_ENTRIES;
+      int bin = entry % WIDE_ENTRIES;
+      if (sense_count != WIDE_SENSE) return (entry < NBR_SHORT_ENTRIES) ? short_values[entry] : 0;
+      if (bin < SHORT_ENTRIES) return high ? wide_high[bin] : wide_low[bin];
+      if (high) return bin[0] ? -15 : 10;
+      return bin[0] ? -10 : 15;
+    endfunction
+
+    // Neighbor table and first entry of a register, or -1 outside both windows
+    function int nbr_of_addr(bit [15:0] addr, output int first);
+      first = 0;
+      if (addr >= R_NBR_LLR_TABLE && int'(addr) < int'(R_NBR_LLR_TABLE) + NBR_SHORT_BYTES *
+          nbr_set_count()) begin
+        first = ((addr - R_NBR_LLR_TABLE) % NBR_SHORT_BYTES) / 4 * 4;
+        return (addr - R_NBR_LLR_TABLE) / NBR_SHORT_BYTES;
+      end
+      if (addr >= R_NBR_LLR_TABLE4 && int'(addr) < int'(R_NBR_LLR_TABLE4) + NBR_WIDE_BYTES *
+          nbr_set_count()) begin
+        first = ((addr - R_NBR_LLR_TABLE4) % NBR_WIDE_BYTES) / 4 * 4;
+        return nbr_set_count() + (addr - R_NBR_LLR_TABLE4) / NBR_WIDE_BYTES;
+      end
+      return -1;
+    endfunction
+
+    function bit [15:0] nbr_addr(int unsigned nbr_id, int first);
+      if (nbr_is_wide(nbr_id))
+        return R_NBR_LLR_TABLE4 + 16'(NBR_WIDE_BYTES * (nbr_id - nbr_set_count()) + first);
+      return R_NBR_LLR_TABLE + 16'(NBR_SHORT_BYTES * nbr_id + first);
+    endfunction
+
+    // LLR_COMMIT value that copies a neighbor table
+    function bit [31:0] nbr_commit_value(int unsigned nbr_id);
+      bit [31:0] value = 32'(nbr_is_wide(nbr_id) ? nbr_id - nbr_set_count() : nbr_id);
+      value[COMMIT_WIDE_BIT] = nbr_is_wide(nbr_id);
+      value[COMMIT_NBR_BIT]  = 1;
+      return value;
+    endfunction
+
+    // Neighbor table that an LLR_COMMIT value with bit 10 set copies, or -1
+    function int nbr_commit_target(bit [31:0] data);
+      int unsigned index = data[7:0];
+      if (index >= nbr_set_count()) return -1;
+      return data[COMMIT_WIDE_BIT] ? int'(nbr_set_count() + index) : int'(index);
+    endfunction
+
+    // Last row of its block by the BLOCK_ROWS value held now
+    function bit last_row(bit [23:0] row);
+      bit [23:0] low = 24'((32'(1) << block_rows[4:0]) - 1);
+      return (row & low) == low;
+    endfunction
+
+    // Whether a job accepted now may run the neighbor read
+    function bit neighbor_allowed(bit [23:0] row);
+      return ctrl[CTRL_NEIGHBOR] && !last_row(row);
+    endfunction
+
     function void reset();
       ctrl = 32'h6;
       iter_cap = 32'h1F;
@@ -259,6 +387,7 @@ package ndb_ref_model_pkg;
       esc_head = 0;
       irq_enable = 0;
       cell_type = 0;
+      block_rows = BLOCK_ROWS_RESET;
       cell_before.delete();
       cell_edge.delete();
       for (int kind = 0; kind < PAGE_KINDS; kind++) begin
@@ -279,6 +408,18 @@ package ndb_ref_model_pkg;
         alternate_valid[t] = 0;
         shadow_bad[t]  = 0;
         active_bad[t]  = 0;
+      end
+      for (int t = 0; t < nbr_count(); t++) begin
+        int sense = nbr_is_wide(t) ? WIDE_SENSE : 3;
+        for (int b = 0; b < NBR_ENTRIES; b++) begin
+          nbr_shadow[t][b]   = nbr_default(sense, b);
+          nbr_active[t][b]   = nbr_shadow[t][b];
+          nbr_previous[t][b] = nbr_shadow[t][b];
+        end
+        nbr_commit_time[t] = -1000000;
+        nbr_refit_open[t]  = 0;
+        nbr_shadow_bad[t]  = 0;
+        nbr_active_bad[t]  = 0;
       end
     endfunction
 
@@ -444,6 +585,8 @@ package ndb_ref_model_pkg;
       bit ambiguous;
       int t;
       if (!mapped(addr, write)) return 1;
+      t = nbr_of_addr(addr, first);
+      if (t >= 0) return !write && nbr_shadow_bad[t];
       t = table_of_addr(addr, first, ambiguous);
       return !write && t >= 0 && !ambiguous && shadow_bad[t];
     endfunction
@@ -451,6 +594,10 @@ package ndb_ref_model_pkg;
     // Mapped or not, and for a write whether it is writable
     function bit mapped(bit [15:0] addr, bit write);
       if (addr[1:0] != 0) return 0;
+      if (addr >= R_NBR_LLR_TABLE) begin
+        int first;
+        return nbr_of_addr(addr, first) >= 0;
+      end
       if (addr >= R_LLR_TABLE4) begin
         int first;
         bit ambiguous;
@@ -470,7 +617,7 @@ package ndb_ref_model_pkg;
         R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL, R_FEATURES: return !write;
         R_CTRL, R_ITER_CAP, R_OFFSETS, R_ERASED_THRESHOLD, R_ROUND_TIMEOUT, R_RETRY_CTRL,
         R_CPL_BASE_LO, R_CPL_BASE_HI, R_CPL_SIZE, R_CPL_HEAD, R_ESC_HEAD, R_LLR_COMMIT,
-        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE:
+        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE, R_BLOCK_ROWS:
         return 1;
         default: return 0;
       endcase
@@ -479,6 +626,18 @@ package ndb_ref_model_pkg;
     // Expected read value of a configuration register, or 0 with known = 0
     function bit [31:0] read_value(bit [15:0] addr, output bit known);
       known = 1;
+      if (addr >= R_NBR_LLR_TABLE) begin
+        int first;
+        int t = nbr_of_addr(addr, first);
+        bit [31:0] value = 0;
+        if (t < 0) begin
+          known = 0;
+          return 0;
+        end
+        if (nbr_shadow_bad[t]) return 0;
+        for (int k = 0; k < 4; k++) value[8*k+:5] = 5'(nbr_shadow[t][first+k]);
+        return value;
+      end
       if (in_table_window(addr)) begin
         int first;
         bit ambiguous;
@@ -501,7 +660,8 @@ package ndb_ref_model_pkg;
         R_ID: return 32'h4E44_4201;
         R_FEATURES: return 32'h0000_0003;
         R_BUILD: return build_value();
-        R_CTRL: return ctrl & 32'hF;
+        R_CTRL: return ctrl & CTRL_MASK;
+        R_BLOCK_ROWS: return block_rows;
         R_ITER_CAP: return iter_cap & 32'h1F;
         R_OFFSETS: return offsets & 32'hF0F;
         R_ERASED_THRESHOLD: return erased_threshold & 32'hFFFF;
@@ -525,6 +685,22 @@ package ndb_ref_model_pkg;
     // Apply a firmware write that the block accepted; 1 when it wrote into a
     // table that failed its CRC-32C, which counts a data-path error
     function bit write(bit [15:0] addr, bit [31:0] data, longint now);
+      if (addr >= R_NBR_LLR_TABLE) begin
+        int first;
+        int t = nbr_of_addr(addr, first);
+        bit repaired = 0;
+        if (t < 0) return 0;
+        if (nbr_shadow_bad[t]) begin
+          foreach (nbr_shadow[t][b]) nbr_shadow[t][b] = 0;
+          nbr_shadow_bad[t] = 0;
+          repaired = 1;
+        end
+        for (int k = 0; k < 4; k++) begin
+          int value = int'($signed(data[8*k+:5]));
+          nbr_shadow[t][first+k] = (value == -16) ? -15 : value;
+        end
+        return repaired;
+      end
       if (in_table_window(addr)) begin
         int first;
         bit ambiguous;
@@ -555,7 +731,8 @@ package ndb_ref_model_pkg;
         end
       end
       case (addr)
-        R_CTRL: ctrl = data & 32'hF;
+        R_CTRL: ctrl = data & CTRL_MASK;
+        R_BLOCK_ROWS: block_rows = (data[4:0] > BLOCK_ROWS_MAX) ? BLOCK_ROWS_MAX : 32'(data[4:0]);
         R_ITER_CAP: iter_cap = data & 32'h1F;
         R_OFFSETS: offsets = data & 32'hF0F;
         R_ERASED_THRESHOLD: begin
@@ -585,7 +762,18 @@ package ndb_ref_model_pkg;
           cell_type = data[15:0] & die_bits();
         end
         R_LLR_COMMIT: begin
-          int t = commit_target(data);
+          int t;
+          if (data[COMMIT_NBR_BIT]) begin
+            t = nbr_commit_target(data);
+            if (t >= 0 && !nbr_shadow_bad[t]) begin
+              nbr_previous[t]    = nbr_active[t];
+              nbr_active[t]      = nbr_shadow[t];
+              nbr_active_bad[t]  = 0;
+              nbr_commit_time[t] = now;
+            end
+            return t >= 0 && nbr_shadow_bad[t];
+          end
+          t = commit_target(data);
           if (t >= 0 && !shadow_bad[t]) begin
             llr_previous[t] = llr_active[t];
             llr_active[t]   = llr_shadow[t];
@@ -679,8 +867,11 @@ package ndb_ref_model_pkg;
     bit          [31:0] next_word;
     int                 next_sense;
     bit                 next_chosen;
+    bit                 next_neighbor;
     bit          [63:0] rec;
     bit          [63:0] rec_mask;
+    bit          [31:0] nbr_word;
+    bit          [31:0] nbr_mask;
     bit                 decoded;
     bit                 converged;
     bit                 miscorrection;
@@ -694,6 +885,11 @@ package ndb_ref_model_pkg;
     int                 table_used      [WIDE_ENTRIES];
     payload_t           decoded_payload;
 
+    // Neighbor round: its table, and whether its neighbor row read erased
+    bit                 neighbor;
+    bit                 nbr_erased;
+    int                 nbr_used        [NBR_ENTRIES];
+
     // Estimator state after the round
     bit                 best_valid;
     int unsigned        best_index;
@@ -705,6 +901,13 @@ package ndb_ref_model_pkg;
     bit                 refit_skip;
     int unsigned        refit_table;
     int                 refit_entries   [WIDE_ENTRIES];
+
+    // Neighbor refit: none after an erased neighbor row, or one that wrote
+    // nothing because an entry to keep failed its CRC-32C
+    bit                 refit_none;
+    bit                 refit_nbr;
+    bit                 refit_crc;
+    int                 nbr_refit       [NBR_ENTRIES];
   endclass
 
   typedef enum int {
@@ -731,6 +934,12 @@ package ndb_ref_model_pkg;
     int                  deepest;
     bit           [63:0] rec                 [   MAX_ROUNDS];
     bit           [63:0] rec_mask            [   MAX_ROUNDS];
+    bit           [31:0] nbr_word            [   MAX_ROUNDS];
+    bit           [31:0] nbr_mask            [   MAX_ROUNDS];
+
+    // Neighbor read allowed at acceptance, and whether the next round is one
+    bit                  may_neighbor;
+    bit                  next_neighbor;
     ndb_outcome          candidates          [            $];
     ndb_outcome          final_outcome;
     int unsigned         outstanding_req;
@@ -771,6 +980,8 @@ package ndb_ref_model_pkg;
     int unsigned         refit_held_table;
     longint              refit_held_time;
     int                  refit_saved         [ WIDE_ENTRIES];
+    bit                  refit_held_nbr;
+    int                  nbr_saved           [  NBR_ENTRIES];
 
     // Every request the job sent, in order
     string               order               [            $];
@@ -797,9 +1008,16 @@ package ndb_ref_model_pkg;
       next_word = 0;
       next_sense = 1;
       next_chosen = 0;
+      next_neighbor = 0;
+      may_neighbor = 0;
+      foreach (nbr_word[r]) begin
+        nbr_word[r] = 0;
+        nbr_mask[r] = '1;
+      end
       deepest = 3;
       retry_index = 0;
       refit_held = 0;
+      refit_held_nbr = 0;
       first_data_aw = -1;
       path = "";
     endfunction
@@ -818,6 +1036,8 @@ package ndb_ref_model_pkg;
     function void adopt(ndb_job_pred from, bit with_state);
       rec = from.rec;
       rec_mask = from.rec_mask;
+      nbr_word = from.nbr_word;
+      nbr_mask = from.nbr_mask;
       sent_word = from.sent_word;
       deferred = from.deferred;
       path = from.path;
@@ -839,10 +1059,13 @@ package ndb_ref_model_pkg;
       next_word = from.next_word;
       next_sense = from.next_sense;
       next_chosen = from.next_chosen;
+      next_neighbor = from.next_neighbor;
       refit_held = from.refit_held;
       refit_held_table = from.refit_held_table;
       refit_held_time = from.refit_held_time;
       refit_saved = from.refit_saved;
+      refit_held_nbr = from.refit_held_nbr;
+      nbr_saved = from.nbr_saved;
     endfunction
   endclass
 
@@ -1170,6 +1393,7 @@ package ndb_ref_model_pkg;
       req.qlc = p.qlc;
       for (int k = 0; k < THRESHOLDS; k++) req.offsets[k] = byte'(p.next_word[8*k+:8]);
       req.sense_count = p.next_sense;
+      req.neighbor = p.next_neighbor;
     endfunction
 
     // Offsets and sense count of a request as a ladder text item
@@ -1183,6 +1407,7 @@ package ndb_ref_model_pkg;
       p.next_word = entry_word(p, 0);
       p.next_sense = 1;
       p.next_chosen = 0;
+      p.next_neighbor = 0;
     endfunction
 
     // Entries that the next hard read of a job can send after entry was
@@ -1333,7 +1558,7 @@ package ndb_ref_model_pkg;
       return count;
     endfunction
 
-    // Step 3, or escalation when rebuild is off for the job
+    // Stripe rebuild, or escalation when rebuild is off for the job
     function void after_soft(ndb_job_pred p, ndb_outcome o);
       if (p.job.rebuild_en && regs.ctrl[2]) o.kind = O_REBUILD;
       else o.kind = O_ESCALATE;
@@ -1341,14 +1566,16 @@ package ndb_ref_model_pkg;
 
     // Next step after a round that settled without output
     function void next_step(ndb_job_pred p, ndb_outcome o, int sense, bit [31:0] word,
-                            bit transfer_failed);
+                            bit transfer_failed, bit neighbor = 0);
       o.next_index = p.retry_index;
       o.next_chosen = 0;
+      o.next_neighbor = 0;
       if (transfer_failed) begin
         if (p.rounds_used < MAX_ROUNDS) begin
           o.kind = O_NEXT;
           o.next_word = word;
           o.next_sense = sense;
+          o.next_neighbor = neighbor;
         end else begin
           after_soft(p, o);
         end
@@ -1361,7 +1588,7 @@ package ndb_ref_model_pkg;
                 p
             ) < regs.retry_count() && p.rounds_used + 1 + soft_reads_kept(
                 p.deepest
-            ) <= MAX_ROUNDS) begin
+            ) + p.may_neighbor <= MAX_ROUNDS) begin
           o.kind = O_NEXT;
           o.next_index = entry;
           o.next_word = entry_word(p, entry);
@@ -1379,10 +1606,23 @@ package ndb_ref_model_pkg;
         after_soft(p, o);
         return;
       end
-      if (sense >= 2 && sense < p.deepest && p.rounds_used < MAX_ROUNDS) begin
+      if (neighbor || p.rounds_used >= MAX_ROUNDS) begin
+        after_soft(p, o);
+        return;
+      end
+      if (sense >= 2 && sense < p.deepest) begin
         o.kind = O_NEXT;
         o.next_word = word;
         o.next_sense = sense + 1;
+        return;
+      end
+
+      // Step 3 with the copy that step 2 sent
+      if (sense >= 2 && p.may_neighbor) begin
+        o.kind = O_NEXT;
+        o.next_word = word;
+        o.next_sense = p.deepest;
+        o.next_neighbor = 1;
         return;
       end
       after_soft(p, o);
@@ -1391,7 +1631,8 @@ package ndb_ref_model_pkg;
     // Decode a settled round with one LLR table
     function ndb_outcome decode_round(ndb_job_pred p, ndb_round_log log,
                                       const ref int llr_table[WIDE_ENTRIES],
-                                      input string table_name, input bit table_bad = 0);
+                                      input string table_name, input bit table_bad = 0,
+                                      input int nbr_table[NBR_ENTRIES] = '{default: 0});
       ndb_outcome o = new();
       int unsigned ones = plane_ones(log.planes[0]);
       int unsigned zeros = CW_BITS - ones;
@@ -1399,9 +1640,18 @@ package ndb_ref_model_pkg;
       bit [31:0] word = word_of(log.req.offsets);
       int entry = p.retry_index;
       int sense = log.req.sense_count;
+      bit neighbor = log.req.neighbor;
       o.sense = sense;
       o.table_name = table_name;
       o.table_used = llr_table;
+      o.neighbor = neighbor;
+      o.nbr_erased = neighbor_erased(log);
+      o.nbr_used = nbr_table;
+      o.nbr_word = neighbor_word(log);
+      o.nbr_mask = '1;
+      o.refit_none = 0;
+      o.refit_nbr = 0;
+      o.refit_crc = 0;
       o.decoded = 0;
       o.converged = 0;
       o.miscorrection = 0;
@@ -1422,7 +1672,8 @@ package ndb_ref_model_pkg;
         // Fields after the transfer status are not fixed for a failed transfer
         o.rec = rec_fields(entry, sense, log.status, 0, 0, 0, 0, 0, 0);
         o.rec_mask = REC_FAILED_MASK;
-        next_step(p, o, sense, word, 1);
+        o.nbr_mask = NBR_WORD_FAILED_MASK;
+        next_step(p, o, sense, word, 1, neighbor);
         return o;
       end
       if (zeros > threshold && table_bad) begin
@@ -1430,7 +1681,7 @@ package ndb_ref_model_pkg;
         o.dp_error = 1;
         o.rec = rec_fields(entry, sense, ST_DP, 0, 0, 0, 0, 0, 0);
         o.rec_mask = REC_FAILED_MASK;
-        next_step(p, o, sense, word, 1);
+        next_step(p, o, sense, word, 1, neighbor);
         return o;
       end
       if (zeros <= threshold) begin
@@ -1440,10 +1691,13 @@ package ndb_ref_model_pkg;
         return o;
       end
 
-      // Map every plane by bin and decode
+      // Map every plane by bin, or by class XOR parity above the bin
       for (int c = 0; c < COLUMNS; c++) begin
         for (int i = 0; i < Z; i++) begin
-          dec.llr[c][i] = byte'(llr_table[bin_of(log.planes, sense, c, i)]);
+          int bin = bin_of(log.planes, sense, c, i);
+          if (neighbor && !o.nbr_erased)
+            dec.llr[c][i] = byte'(nbr_table[nbr_entry(log, sense, bin, c, i)]);
+          else dec.llr[c][i] = byte'(llr_table[bin]);
         end
       end
       dec.decode(regs.iter_cap[4:0] + 1, regs.ctrl[0], regs.offsets[3:0], regs.offsets[11:8]);
@@ -1460,8 +1714,18 @@ package ndb_ref_model_pkg;
         o.miscorrection = (o.check != CHK_PASS);
         if (!o.miscorrection && sense > 1) begin
           o.soft_decode = 1;
-          o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense, p.qlc);
-          o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
+          if (neighbor && o.nbr_erased) begin
+            o.refit_none = 1;
+          end else if (neighbor) begin
+            o.refit_nbr = 1;
+            o.refit_table = regs.nbr_index(p.job.die, p.kind(), sense);
+            o.refit_skip = nbr_refit(log, sense, words, nbr_table,
+                                     regs.nbr_active_bad[o.refit_table], o.nbr_refit,
+                                     o.refit_crc);
+          end else begin
+            o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense, p.qlc);
+            o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
+          end
         end
       end
       o.rec = rec_fields(entry, sense, ST_OK, ones, o.iterations, o.synd_weight, o.converged,
@@ -1478,8 +1742,81 @@ package ndb_ref_model_pkg;
         end
       end
       if (o.converged && o.check == CHK_PASS) o.kind = O_OUTPUT;
-      else next_step(p, o, sense, word, 0);
+      else next_step(p, o, sense, word, 0, neighbor);
       return o;
+    endfunction
+
+    // Neighbor row erased: its plane arrived intact with few enough zeros
+    function bit neighbor_erased(ndb_round_log log);
+      if (!log.req.neighbor || log.neighbor_done < 0) return 0;
+      return CW_BITS - plane_ones(log.neighbor_plane) <= regs.erased_threshold_for(
+          log.neighbor_done);
+    endfunction
+
+    // Neighbor word of a round, 0 for a round that is not a neighbor round
+    function bit [31:0] neighbor_word(ndb_round_log log);
+      bit [31:0] value = 0;
+      if (!log.req.neighbor) return 0;
+      value[NBR_WORD_ROUND] = 1;
+      if (log.neighbor_done >= 0) begin
+        value[15:0] = 16'(CW_BITS - plane_ones(log.neighbor_plane));
+        value[NBR_WORD_ERASED] = neighbor_erased(log);
+      end
+      return value;
+    endfunction
+
+    // Neighbor table entry of a cell: class XOR parity above the bin
+    static function int unsigned nbr_entry(ndb_round_log log, int sense_count, int unsigned bin,
+                                           int column, int lane);
+      int unsigned stride = (sense_count == WIDE_SENSE) ? WIDE_ENTRIES : SHORT_ENTRIES;
+      bit side = log.neighbor_plane[column][lane] ^ log.parity_plane[column][lane];
+      return bin + (side ? stride : 0);
+    endfunction
+
+    // Refitted neighbor table. An index with fewer than 64 cells keeps the
+    // entry of the active table, and a refit that must keep an entry of a
+    // table failing its CRC-32C writes nothing (crc_fail).
+    function bit nbr_refit(ndb_round_log log, int sense_count, const ref col_t decoded[INFO_COLUMNS],
+                           input int active[NBR_ENTRIES], input bit active_bad,
+                           output int entries[NBR_ENTRIES], output bit crc_fail);
+      int unsigned count0[NBR_ENTRIES];
+      int unsigned count1[NBR_ENTRIES];
+      int unsigned limit = (sense_count == WIDE_SENSE) ? NBR_ENTRIES : NBR_SHORT_ENTRIES;
+      int unsigned total0 = 0;
+      int unsigned total1 = 0;
+      crc_fail = 0;
+      foreach (count0[b]) begin
+        count0[b]  = 0;
+        count1[b]  = 0;
+        entries[b] = 0;
+      end
+      for (int c = 0; c < INFO_COLUMNS; c++) begin
+        for (int i = 0; i < Z; i++) begin
+          int unsigned index = nbr_entry(log, sense_count, bin_of(log.planes, sense_count, c, i),
+                                         c, i);
+          if (decoded[c][i]) count1[index]++;
+          else count0[index]++;
+        end
+      end
+      foreach (count0[b]) begin
+        total0 += count0[b];
+        total1 += count1[b];
+      end
+      if (total0 < REFIT_MIN_COUNT || total1 < REFIT_MIN_COUNT) return 1;
+      for (int b = 0; b < limit; b++) begin
+        longint distance;
+        longint scaled;
+        if (count0[b] + count1[b] < NBR_MIN_CELLS) begin
+          entries[b] = active[b];
+          crc_fail |= active_bad;
+          continue;
+        end
+        distance = longint'(log_fixed(count0[b] + 1)) - log_fixed(count1[b] + 1) -
+            log_fixed(total0 + 1) + log_fixed(total1 + 1);
+        scaled = (REFIT_SCALE * distance + 32768) >>> 16;
+        entries[b] = (scaled > 15) ? 15 : (scaled < -15) ? -15 : int'(scaled);
+      end
+      return 0;
     endfunction
 
     // Candidate outcomes of a settled round, one for each table that the mapping pass could have
@@ -1489,6 +1826,10 @@ package ndb_ref_model_pkg;
       int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count, p.qlc);
       int llr_table[WIDE_ENTRIES];
       p.candidates.delete();
+      if (log.req.neighbor && !neighbor_erased(log)) begin
+        settle_neighbor(p, log);
+        return;
+      end
       p.last_log = log;
       if (p.rounds_used == 1) p.first_word = word_of(log.req.offsets);
       // Take the ones count from an intact hard plane even when the round failed after it
@@ -1511,6 +1852,29 @@ package ndb_ref_model_pkg;
         llr_table = regs.llr_alternate[t];
         add_candidate(p, log, llr_table, "refit after commit");
       end
+      p.state = J_DECIDE;
+    endfunction
+
+    // Candidates of a neighbor round mapped with its neighbor table: the
+    // active one, and the one before a recent commit or an open refit
+    function void settle_neighbor(ndb_job_pred p, ndb_round_log log);
+      int unsigned n = regs.nbr_index(p.job.die, p.kind(), log.req.sense_count);
+      int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count, p.qlc);
+      int llr_table[WIDE_ENTRIES] = regs.llr_active[t];
+      p.last_log = log;
+      if (p.rounds_used == 1) p.first_word = word_of(log.req.offsets);
+      if (log.status == ST_OK || log.hard_done >= 0) begin
+        p.have_ones = 1;
+        p.last_ones = plane_ones(log.planes[0]);
+        p.last_key  = key_of(word_of(log.req.offsets));
+      end
+      p.candidates.push_back(decode_round(p, log, llr_table, "neighbor active",
+                                          regs.nbr_active_bad[n], regs.nbr_active[n]));
+      if (log.status == ST_OK &&
+          (regs.nbr_commit_time[n] + commit_window > log.planes_done || regs.nbr_refit_open[n]) &&
+          regs.nbr_previous[n] != regs.nbr_active[n])
+        p.candidates.push_back(decode_round(p, log, llr_table, "neighbor previous", 0,
+                                            regs.nbr_previous[n]));
       p.state = J_DECIDE;
     endfunction
 
@@ -1541,6 +1905,7 @@ package ndb_ref_model_pkg;
       int unsigned t;
       int llr_table[WIDE_ENTRIES];
       if (p.state != J_DECIDE || p.last_log == null || p.last_log.status != ST_OK) return;
+      if (p.last_log.req.neighbor && !neighbor_erased(p.last_log)) return;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc);
       llr_table = regs.llr_active[t];
       add_candidate(p, p.last_log, llr_table, "changed later");
@@ -1549,7 +1914,19 @@ package ndb_ref_model_pkg;
     // Put a refit into the active table; the previous table stays a candidate until released
     function void hold_refit(ndb_job_pred p, ndb_outcome o, longint now);
       int unsigned t = o.refit_table;
+      if (o.refit_nbr) begin
+        p.refit_held = 1;
+        p.refit_held_nbr = 1;
+        p.refit_held_table = t;
+        p.refit_held_time = now;
+        p.nbr_saved = regs.nbr_active[t];
+        regs.nbr_previous[t] = regs.nbr_active[t];
+        regs.nbr_active[t] = o.nbr_refit;
+        regs.nbr_refit_open[t] = 1;
+        return;
+      end
       p.refit_held = 1;
+      p.refit_held_nbr = 0;
       p.refit_held_table = t;
       p.refit_held_time = now;
       p.refit_saved = regs.llr_active[t];
@@ -1568,6 +1945,16 @@ package ndb_ref_model_pkg;
       bit committed = regs.commit_time[t] >= p.refit_held_time;
       if (!p.refit_held) return;
       p.refit_held = 0;
+      if (p.refit_held_nbr) begin
+        bit nbr_kept = o.kind == O_OUTPUT && o.refit_nbr && !o.refit_skip && !o.refit_crc;
+        bit nbr_committed = regs.nbr_commit_time[t] >= p.refit_held_time;
+        p.refit_held_nbr = 0;
+        regs.nbr_refit_open[t] = 0;
+        if (!nbr_kept && !nbr_committed) regs.nbr_active[t] = p.nbr_saved;
+        else if (!nbr_kept) regs.nbr_previous[t] = p.nbr_saved;
+        regs.nbr_commit_time[t] = now;
+        return;
+      end
       regs.refit_open[t] = 0;
       if (!kept && !committed) regs.llr_active[t] = p.refit_saved;
       else if (!kept) regs.llr_previous[t] = p.refit_saved;
@@ -1581,7 +1968,7 @@ package ndb_ref_model_pkg;
     // A decode shows which table was in force after a refit and a commit raced
     function void settle_alternate(ndb_job_pred p, ndb_outcome o);
       int unsigned t;
-      if (!o.decoded || p.last_log == null) return;
+      if (!o.decoded || p.last_log == null || (o.neighbor && !o.nbr_erased)) return;
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc);
       if (!regs.alternate_valid[t] || p.last_log.planes_done <= regs.commit_time[t] + commit_window)
         return;
@@ -1604,6 +1991,8 @@ package ndb_ref_model_pkg;
     function void apply(ndb_job_pred p, ndb_outcome o);
       p.rec[p.rounds_used-1] = o.rec;
       p.rec_mask[p.rounds_used-1] = o.rec_mask;
+      p.nbr_word[p.rounds_used-1] = o.nbr_word;
+      p.nbr_mask[p.rounds_used-1] = o.nbr_mask;
       p.final_outcome = o;
       p.candidates.delete();
       p.best_valid = o.best_valid;
@@ -1617,6 +2006,7 @@ package ndb_ref_model_pkg;
           p.next_word = o.next_word;
           p.next_chosen = o.next_chosen;
           p.next_sense = o.next_sense;
+          p.next_neighbor = o.next_neighbor;
           p.state = J_ROUND;
         end
         O_OUTPUT:  p.state = J_OUTPUT;
@@ -1628,7 +2018,7 @@ package ndb_ref_model_pkg;
         end
       endcase
     endfunction
-    // Escalation report words 0 to 47 as predicted
+    // Escalation report words 0 to 59 as predicted
     function void report_words(ndb_job_pred p, int slot, ref bit [31:0] words[REPORT_WORDS],
                                ref bit [31:0] masks[REPORT_WORDS]);
       ndb_job j = p.job;
@@ -1655,6 +2045,8 @@ package ndb_ref_model_pkg;
           masks[12+2*r] = p.rec_mask[r][31:0];
           masks[13+2*r] = p.rec_mask[r][63:32];
           words[REPORT_OFFSETS+r] = p.sent_word[r];
+          words[REPORT_NEIGHBOR+r] = p.nbr_word[r];
+          masks[REPORT_NEIGHBOR+r] = p.nbr_mask[r];
         end
       end
     endfunction

@@ -43,8 +43,9 @@ package ndb_scoreboard_pkg;
       if (o.miscorrection) value[TOTAL_MISCORRECTIONS]++;
       if (o.erased) value[TOTAL_ERASED]++;
       if (o.dp_error) value[TOTAL_DP_ERRORS]++;
-      if (o.kind == O_OUTPUT && o.soft_decode) begin
+      if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_none) begin
         if (o.refit_skip) value[TOTAL_REFIT_SKIPS]++;
+        else if (o.refit_crc) value[TOTAL_DP_ERRORS]++;
         else value[TOTAL_REFITS]++;
       end
     endfunction
@@ -145,6 +146,7 @@ package ndb_scoreboard_pkg;
     shown_form_e form;
     bit [31:0]   word;
     int          sense;
+    bit          neighbor;
     outcome_e    kind;
     int          iterations;
     bit [63:0]   rec;
@@ -170,6 +172,8 @@ package ndb_scoreboard_pkg;
     int unsigned           soft_outputs;
     int unsigned           refits_applied;
     int unsigned           refits_skipped;
+    int unsigned           neighbor_outputs;
+    int unsigned           erased_neighbor_outputs;
     int unsigned           ambiguous_resolved;
 
     // Jobs whose fitting branches differ in their totals
@@ -219,6 +223,8 @@ package ndb_scoreboard_pkg;
       soft_outputs = 0;
       refits_applied = 0;
       refits_skipped = 0;
+      neighbor_outputs = 0;
+      erased_neighbor_outputs = 0;
       verbose = 0;
       rebuild = new(model, nand_model);
       reset();
@@ -273,6 +279,7 @@ package ndb_scoreboard_pkg;
       p.rounds_used = 0;
       p.reason = 0;
       p.deepest = regs.deepest_read();
+      p.may_neighbor = regs.neighbor_allowed(job.row);
       ref_model.start_job(p);
       p.host_error = 0;
       p.slot = (live_jobs() == 0 && now - last_end > 500) ? 0 : -1;
@@ -331,8 +338,12 @@ package ndb_scoreboard_pkg;
       outcome_kinds[o.kind]++;
       if (o.kind == O_OUTPUT && o.soft_decode) begin
         soft_outputs++;
-        if (o.refit_skip) refits_skipped++;
-        else refits_applied++;
+        if (o.refit_skip && !o.refit_none) refits_skipped++;
+        else if (!o.refit_none && !o.refit_crc) refits_applied++;
+      end
+      if (o.kind == O_OUTPUT && o.neighbor) begin
+        neighbor_outputs++;
+        if (o.nbr_erased) erased_neighbor_outputs++;
       end
       if (o.kind == O_OUTPUT) begin
         for (int k = 0; k < CRC_OFFSET; k++) begin
@@ -568,7 +579,8 @@ package ndb_scoreboard_pkg;
     function bit fits(ndb_outcome o, shown_t shown);
       case (shown.form)
         SHOWN_REQUEST:
-        return o.kind == O_NEXT && o.next_word == shown.word && o.next_sense == shown.sense;
+        return o.kind == O_NEXT && o.next_word == shown.word && o.next_sense == shown.sense &&
+            o.next_neighbor == shown.neighbor;
         SHOWN_KIND:
         return o.kind == shown.kind && (shown.iterations < 0 || o.iterations == shown.iterations);
         SHOWN_REPORT:
@@ -622,7 +634,9 @@ package ndb_scoreboard_pkg;
       shown.form = SHOWN_REQUEST;
       shown.word = ndb_ref_model::word_of(req.offsets);
       shown.sense = req.sense_count;
-      shown.what = $sformatf("request at offsets %08h sense %0d", shown.word, req.sense_count);
+      shown.neighbor = req.neighbor;
+      shown.what = $sformatf("request at offsets %08h sense %0d%s", shown.word, req.sense_count,
+                             req.neighbor ? " neighbor" : "");
       return shown;
     endfunction
 
@@ -637,6 +651,7 @@ package ndb_scoreboard_pkg;
 
     // A request must find its plane buffers and a read context free
     function void check_resources(ndb_read_req req);
+      int unsigned planes = req.sense_count + (req.neighbor ? 2 : 0);
       int unsigned buffers = 0;
       int unsigned contexts = 0;
       bit soft_window = 0;
@@ -652,10 +667,10 @@ package ndb_scoreboard_pkg;
           done.push_back(uid);
       end
       foreach (done[i]) holds.delete(done[i]);
-      if (num_pbufs != 0 && buffers + req.sense_count > num_pbufs)
+      if (num_pbufs != 0 && buffers + planes > num_pbufs)
         error($sformatf(
               "read request with %0d planes while rounds still hold %0d of %0d plane buffers",
-              req.sense_count,
+              planes,
               buffers,
               num_pbufs
               ));
@@ -663,9 +678,9 @@ package ndb_scoreboard_pkg;
         error($sformatf(
               "read request while %0d rounds still hold all %0d read contexts", contexts, num_ctx));
       if (soft_window) soft_hold_requests++;
-      if (num_pbufs != 0 && buffers + req.sense_count == num_pbufs) full_requests++;
+      if (num_pbufs != 0 && buffers + planes == num_pbufs) full_requests++;
       holds[req.uid] = '{
-          planes: req.sense_count,
+          planes: planes,
           soft_round: req.sense_count > 1,
           settled: 0,
           buffers_until: HELD,
@@ -773,15 +788,18 @@ package ndb_scoreboard_pkg;
         p.state = J_ROUND;
       end
       next_request_fits(p, req);
-      if (word != p.next_word || req.sense_count != p.next_sense) begin
+      if (word != p.next_word || req.sense_count != p.next_sense ||
+          req.neighbor != p.next_neighbor) begin
         error($sformatf(
-              "%s: round %0d at offsets %08h sense %0d, expected offsets %08h sense %0d (retry entry %0d)%s",
+              "%s: round %0d at offsets %08h sense %0d neighbor %0d, expected offsets %08h sense %0d neighbor %0d (retry entry %0d)%s",
               p.job.describe(),
               p.rounds_used + 1,
               word,
               req.sense_count,
+              req.neighbor,
               p.next_word,
               p.next_sense,
+              p.next_neighbor,
               p.retry_index,
               drop_history(
                   p
@@ -817,7 +835,7 @@ package ndb_scoreboard_pkg;
       branches_of(p, all);
       foreach (all[b])
       if (ndb_ref_model::word_of(req.offsets) == all[b].next_word &&
-          req.sense_count == all[b].next_sense)
+          req.sense_count == all[b].next_sense && req.neighbor == all[b].next_neighbor)
         kept.push_back(all[b]);
       if (kept.size() == 0) begin
         foreach (all[b]) if (b > 0) drop(p, all[b], shown_request(req).what);
@@ -906,7 +924,8 @@ package ndb_scoreboard_pkg;
       foreach (all[b]) begin
         foreach (all[b].candidates[i]) begin
           ndb_outcome o = all[b].candidates[i];
-          if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip) begin
+          if (o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip && !o.refit_none &&
+              !o.refit_crc) begin
             ref_model.hold_refit(p, o, now);
             foreach (p.branches[k]) begin
               p.branches[k].refit_held = p.refit_held;
@@ -914,7 +933,7 @@ package ndb_scoreboard_pkg;
               p.branches[k].refit_held_time = p.refit_held_time;
               p.branches[k].refit_saved = p.refit_saved;
             end
-            on_commit(o.refit_table, p);
+            if (!o.refit_nbr) on_commit(o.refit_table, p);
             return;
           end
         end
