@@ -17,4 +17,5 @@ ndb_top.sv
 ../top/ndb_top_offsets_tests_pkg.sv
 ../top/ndb_top_qlc_tests_pkg.sv
 ../top/ndb_top_qlc_tables_tests_pkg.sv
+../top/ndb_top_nbr_tests_pkg.sv
 ../top/tb_top.sv

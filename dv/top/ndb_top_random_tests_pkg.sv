@@ -1065,7 +1065,7 @@ package ndb_top_random_tests_pkg;
     endtask
 
     // Decode and ladder settings, written while nothing is in flight
-    task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
+    virtual task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
       int retries = env.rng.range(0, 2);
       int margin = env.rng.chance(300) ? env.rng.range(0, 1500) : 0;
       int beta = env.rng.chance(800) ? 1 : 2;

@@ -19,6 +19,7 @@ module tb_top #(
   import ndb_top_offsets_tests_pkg::*;
   import ndb_top_qlc_tests_pkg::*;
   import ndb_top_qlc_tables_tests_pkg::*;
+  import ndb_top_nbr_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -216,6 +217,8 @@ module tb_top #(
     ndb_top_offsets_tests offsets_tests;
     ndb_top_qlc_tests qlc_tests;
     ndb_top_qlc_tables_tests qlc_tables_tests;
+    ndb_top_nbr_tests nbr_tests;
+    ndb_top_nbr_random_tests nbr_random_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -238,7 +241,13 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_qlc_tests::handles(test_name)) begin
+    if (ndb_top_nbr_tests::handles(test_name)) begin
+      nbr_tests = new(env);
+      nbr_tests.run_test(test_name);
+    end else if (ndb_top_nbr_random_tests::handles(test_name)) begin
+      nbr_random_tests = new(env);
+      nbr_random_tests.run_test(test_name);
+    end else if (ndb_top_qlc_tests::handles(test_name)) begin
       qlc_tests = new(env);
       qlc_tests.run_test(test_name);
     end else if (ndb_top_qlc_tables_tests::handles(test_name)) begin
