@@ -164,7 +164,7 @@ package ndb_apb_fw_pkg;
     // Keep the mirror in step with an access that the block took
     function void took(bit write, bit [15:0] addr, bit [31:0] wdata, bit slverr);
       if (write && !slverr) begin
-        int target = (addr == R_LLR_COMMIT && !wdata[COMMIT_NBR_BIT]) ? regs.commit_target(wdata) :
+        int target = (addr == R_LLR_COMMIT && !(wdata[COMMIT_NBR_BIT] && regs.neighbor_read)) ? regs.commit_target(wdata) :
             -1;
         bit bad_commit = target >= 0 && regs.shadow_bad[target];
         int entry;

@@ -107,6 +107,7 @@ package ndb_ref_model_pkg;
   // CTRL bits and BLOCK_ROWS
   localparam int unsigned CTRL_NEIGHBOR = 4;
   localparam bit [31:0] CTRL_MASK = 32'h1F;
+  localparam bit [31:0] CTRL_MASK_PLAIN = 32'hF;
   localparam int unsigned BLOCK_ROWS_MAX = 24;
   localparam int unsigned BLOCK_ROWS_RESET = 8;
 
@@ -151,6 +152,10 @@ package ndb_ref_model_pkg;
     int unsigned        num_jobs;
     int unsigned        num_dies;
     int unsigned        num_esc;
+
+    // The block has the neighbor read: CTRL bit 4, BLOCK_ROWS and the
+    // neighbor tables, as FEATURES bit 2 says
+    bit                 neighbor_read;
     bit          [31:0] ctrl;
     bit          [31:0] iter_cap;
     bit          [31:0] offsets;
@@ -208,6 +213,7 @@ package ndb_ref_model_pkg;
       num_jobs = jobs;
       num_dies = dies;
       num_esc = esc_entries;
+      neighbor_read = 0;
       llr_shadow = new[table_count()];
       llr_active = new[table_count()];
       llr_previous = new[table_count()];
@@ -360,6 +366,10 @@ package ndb_ref_model_pkg;
       return data[COMMIT_WIDE_BIT] ? int'(nbr_set_count() + index) : int'(index);
     endfunction
 
+    function bit [31:0] ctrl_mask();
+      return neighbor_read ? CTRL_MASK : CTRL_MASK_PLAIN;
+    endfunction
+
     // Last row of its block by the BLOCK_ROWS value held now
     function bit last_row(bit [23:0] row);
       bit [23:0] low = 24'((32'(1) << block_rows[4:0]) - 1);
@@ -368,7 +378,7 @@ package ndb_ref_model_pkg;
 
     // Whether a job accepted now may run the neighbor read
     function bit neighbor_allowed(bit [23:0] row);
-      return ctrl[CTRL_NEIGHBOR] && !last_row(row);
+      return neighbor_read && ctrl[CTRL_NEIGHBOR] && !last_row(row);
     endfunction
 
     function void reset();
@@ -596,7 +606,7 @@ package ndb_ref_model_pkg;
       if (addr[1:0] != 0) return 0;
       if (addr >= R_NBR_LLR_TABLE) begin
         int first;
-        return nbr_of_addr(addr, first) >= 0;
+        return neighbor_read && nbr_of_addr(addr, first) >= 0;
       end
       if (addr >= R_LLR_TABLE4) begin
         int first;
@@ -617,8 +627,9 @@ package ndb_ref_model_pkg;
         R_ID, R_BUILD, R_CPL_TAIL, R_ESC_TAIL, R_FEATURES: return !write;
         R_CTRL, R_ITER_CAP, R_OFFSETS, R_ERASED_THRESHOLD, R_ROUND_TIMEOUT, R_RETRY_CTRL,
         R_CPL_BASE_LO, R_CPL_BASE_HI, R_CPL_SIZE, R_CPL_HEAD, R_ESC_HEAD, R_LLR_COMMIT,
-        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE, R_BLOCK_ROWS:
+        R_IRQ_STATUS, R_IRQ_ENABLE, R_CNT_CLEAR, R_CELL_TYPE:
         return 1;
+        R_BLOCK_ROWS: return neighbor_read;
         default: return 0;
       endcase
     endfunction
@@ -630,7 +641,7 @@ package ndb_ref_model_pkg;
         int first;
         int t = nbr_of_addr(addr, first);
         bit [31:0] value = 0;
-        if (t < 0) begin
+        if (t < 0 || !neighbor_read) begin
           known = 0;
           return 0;
         end
@@ -660,8 +671,11 @@ package ndb_ref_model_pkg;
         R_ID: return 32'h4E44_4201;
         R_FEATURES: return 32'h0000_0003;
         R_BUILD: return build_value();
-        R_CTRL: return ctrl & CTRL_MASK;
-        R_BLOCK_ROWS: return block_rows;
+        R_CTRL: return ctrl & ctrl_mask();
+        R_BLOCK_ROWS: begin
+          known = neighbor_read;
+          return neighbor_read ? block_rows : 0;
+        end
         R_ITER_CAP: return iter_cap & 32'h1F;
         R_OFFSETS: return offsets & 32'hF0F;
         R_ERASED_THRESHOLD: return erased_threshold & 32'hFFFF;
@@ -689,7 +703,7 @@ package ndb_ref_model_pkg;
         int first;
         int t = nbr_of_addr(addr, first);
         bit repaired = 0;
-        if (t < 0) return 0;
+        if (t < 0 || !neighbor_read) return 0;
         if (nbr_shadow_bad[t]) begin
           foreach (nbr_shadow[t][b]) nbr_shadow[t][b] = 0;
           nbr_shadow_bad[t] = 0;
@@ -731,8 +745,10 @@ package ndb_ref_model_pkg;
         end
       end
       case (addr)
-        R_CTRL: ctrl = data & CTRL_MASK;
-        R_BLOCK_ROWS: block_rows = (data[4:0] > BLOCK_ROWS_MAX) ? BLOCK_ROWS_MAX : 32'(data[4:0]);
+        R_CTRL: ctrl = data & ctrl_mask();
+        R_BLOCK_ROWS:
+        if (neighbor_read)
+          block_rows = (data[4:0] > BLOCK_ROWS_MAX) ? BLOCK_ROWS_MAX : 32'(data[4:0]);
         R_ITER_CAP: iter_cap = data & 32'h1F;
         R_OFFSETS: offsets = data & 32'hF0F;
         R_ERASED_THRESHOLD: begin
@@ -763,7 +779,7 @@ package ndb_ref_model_pkg;
         end
         R_LLR_COMMIT: begin
           int t;
-          if (data[COMMIT_NBR_BIT]) begin
+          if (data[COMMIT_NBR_BIT] && neighbor_read) begin
             t = nbr_commit_target(data);
             if (t >= 0 && !nbr_shadow_bad[t]) begin
               nbr_previous[t]    = nbr_active[t];

@@ -41,6 +41,7 @@ package ndb_top_nbr_tests_pkg;
 
     function new(ndb_top_env environment);
       super.new(environment);
+      env.regs.neighbor_read = 1;
     endfunction
 
     static function bit handles(string name);
@@ -573,6 +574,7 @@ package ndb_top_nbr_tests_pkg;
 
     function new(ndb_top_env environment);
       super.new(environment);
+      env.regs.neighbor_read = 1;
     endfunction
 
     static function bit handles(string name);
