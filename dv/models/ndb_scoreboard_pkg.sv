@@ -742,6 +742,9 @@ package ndb_scoreboard_pkg;
         if (starting != null)
           void'(resolve(starting, shown_kind(O_REBUILD, -1, "a member read of a stripe rebuild")));
         if (rebuild.on_request(req, now)) begin
+          if (req.neighbor)
+            error($sformatf("member read die %0d row %06h sent with rd_req_neighbor", req.die,
+                            req.row));
           expected[CNT_ROUNDS]++;
           drain_rebuild_errors();
           return;

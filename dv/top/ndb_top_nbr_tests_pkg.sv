@@ -38,6 +38,8 @@ package ndb_top_nbr_tests_pkg;
   localparam bit [Z-1:0] HALF_CLASS = {(Z / 2) {2'b01}};
 
   class ndb_top_nbr_tests extends ndb_top_tests;
+    bit table_feeding;
+    int table_dies;
 
     function new(ndb_top_env environment);
       super.new(environment);
@@ -382,11 +384,26 @@ package ndb_top_nbr_tests_pkg;
       finish_test(100000);
     endtask
 
+    // Commit lower-page neighbor tables of the first dies, each a step off the
+    // even table, until stopped through the member below
+    task table_feeder();
+      while (table_feeding) begin
+        int die = env.rng.range(0, table_dies - 1);
+        int entries[NBR_ENTRIES];
+        int unsigned n = env.regs.nbr_index(die, 0, 3);
+        int entry = env.rng.range(0, NBR_SHORT_ENTRIES - 1);
+        even_table(3, entries);
+        entries[entry] = entries[entry] + (env.rng.chance(500) ? 1 : -1);
+        write_nbr(n, entries);
+        commit_nbr(n);
+        env.wait_cycles(env.rng.range(500, 6000));
+      end
+    endtask
+
     // 6: neighbor tables committed while neighbor rounds map and refit them
     task nbr_refit_traffic();
       ndb_job jobs[$];
       int dies = (env.num_dies > 4) ? 4 : env.num_dies;
-      bit stop = 0;
       start(32, 0, 32'h0004_0000, 16, CTRL_SOFT_NBR);
       for (int d = 0; d < dies; d++) setup_die(d, 0, 0);
       for (int d = 0; d < dies; d++) begin
@@ -396,23 +413,14 @@ package ndb_top_nbr_tests_pkg;
       end
       $display("[%0t] nbr_refit_traffic: %0d neighbor jobs with commits of their tables", $time,
                dies);
+      table_dies = dies;
+      table_feeding = 1;
       fork
-        begin
-          while (!stop) begin
-            int die = env.rng.range(0, dies - 1);
-            int entries[NBR_ENTRIES];
-            int unsigned n = env.regs.nbr_index(die, 0, 3);
-            even_table(3, entries);
-            entries[env.rng.range(0, NBR_SHORT_ENTRIES - 1)] += env.rng.chance(500) ? 1 : -1;
-            write_nbr(n, entries);
-            commit_nbr(n);
-            env.wait_cycles(env.rng.range(500, 6000));
-          end
-        end
+        table_feeder();
       join_none
       foreach (jobs[i]) env.submit(jobs[i]);
       env.wait_done(3000000, env.test_name);
-      stop = 1;
+      table_feeding = 0;
       env.wait_cycles(7000);
       print_orders();
       foreach (jobs[i]) expect_neighbor_end(jobs[i], 1, "expected output from the neighbor round");
