@@ -1262,6 +1262,61 @@ package ndb_ref_model_pkg;
                              3, 1, 1, 1)][2], ndb_reg_mirror::default_llr(1, 2));
       end
 
+      // Neighbor windows, commits, reset entries and the last row of a block
+      begin
+        int first;
+        scratch.neighbor_read = 1;
+        errors += expect_int("neighbor table at 0x4000", scratch.nbr_of_addr(16'h4000, first), 0);
+        errors += expect_int("neighbor table at 0x437C", scratch.nbr_of_addr(16'h437C, first), 55);
+        errors += expect_int("first entry at 0x437C", first, 12);
+        errors += expect_int("neighbor table at 0x4380", scratch.nbr_of_addr(16'h4380, first), -1);
+        errors += expect_int("wide neighbor table at 0x4EFC", scratch.nbr_of_addr(
+                             16'h4EFC, first), 111);
+        errors += expect_int("first entry at 0x4EFC", first, 28);
+        errors += expect_int("0x4F00 mapped", scratch.mapped(16'h4F00, 0), 0);
+        errors += expect_int("neighbor commit 0x437", scratch.nbr_commit_target(32'h437), 55);
+        errors += expect_int("wide neighbor commit 0x737", scratch.nbr_commit_target(32'h737),
+                             111);
+        errors += expect_int("neighbor commit out of range", scratch.nbr_commit_target(32'h438),
+                             -1);
+        errors += expect_int("neighbor commit value", int'(scratch.nbr_commit_value(
+                             scratch.nbr_index(7, 6, 4))), 32'h537);
+        errors += expect_int("3-level neighbor entry 9", ndb_reg_mirror::nbr_default(3, 9), -4);
+        errors += expect_int("4-level neighbor entry 7", ndb_reg_mirror::nbr_default(4, 7), -4);
+        errors += expect_int("4-level neighbor entry 12", ndb_reg_mirror::nbr_default(4, 12), 15);
+        errors += expect_int("4-level neighbor entry 21", ndb_reg_mirror::nbr_default(4, 21), -15);
+        errors += expect_int("4-level neighbor entry 31", ndb_reg_mirror::nbr_default(4, 31), -15);
+        void'(scratch.write(R_BLOCK_ROWS, 32'd30, 0));
+        errors += expect_int("BLOCK_ROWS after writing 30", int'(scratch.block_rows), 24);
+        void'(scratch.write(R_BLOCK_ROWS, 32'd8, 0));
+        errors += expect_int("row 1FF last of its block", scratch.last_row(24'h0001FF), 1);
+        errors += expect_int("row 1FE last of its block", scratch.last_row(24'h0001FE), 0);
+        void'(scratch.write(R_BLOCK_ROWS, 32'd0, 0));
+        errors += expect_int("row 1FE last with BLOCK_ROWS 0", scratch.last_row(24'h0001FE), 1);
+        scratch.neighbor_read = 0;
+        void'(scratch.write(R_BLOCK_ROWS, 32'd8, 0));
+      end
+
+      // Mapping index: neighbor low near an even threshold takes the lower half
+      begin
+        ndb_round_log nlog = new();
+        nlog.neighbor_plane[3] = '0;
+        nlog.parity_plane[3] = '1;
+        nlog.neighbor_plane[3][7] = 1;
+        errors += expect_int("index of class 1 parity 1, bin 5", nbr_entry(nlog, 3, 5, 3, 7), 5);
+        errors += expect_int("index of class 0 parity 1, bin 5", nbr_entry(nlog, 3, 5, 3, 8), 13);
+        nlog.parity_plane[3][8] = 0;
+        errors += expect_int("index of class 0 parity 0, 4-level bin 5", nbr_entry(
+                             nlog, 4, 5, 3, 8), 5);
+        errors += expect_int("index of class 1 parity 1, 4-level bin 9", nbr_entry(
+                             nlog, 4, 9, 3, 7), 9);
+        nlog.parity_plane[3][7] = 0;
+        errors += expect_int("index of class 1 parity 0, 4-level bin 9", nbr_entry(
+                             nlog, 4, 9, 3, 7), 25);
+        errors += expect_int("BLOCK_ROWS mapped without the neighbor read", scratch.mapped(
+                             R_BLOCK_ROWS, 1), 0);
+      end
+
       // Keys: thresholds 0 and 2 added, 1 and 3 subtracted, -510 to 510
       errors += expect_int("key of 000000FC", key_of(32'h0000_00FC), -4);
       errors += expect_int("key of FCFCFCFC", key_of(32'hFCFC_FCFC), 0);
