@@ -22,6 +22,8 @@ package ndb_top_nbr_tests_pkg;
   localparam real TLC_NBR_SIGMA[3] = '{20.0, 15.0, 12.0};
   localparam real TLC_NBR_RETENTION = 40.0;
   localparam real QLC_NBR_SIGMA = 10.5;
+  localparam real NOISE_UP = 1.08;
+  localparam real NOISE_DOWN = 0.94;
 
   // Sense levels of the neighbor and parity planes
   localparam int NEIGHBOR_LEVEL = 4;
@@ -180,16 +182,22 @@ package ndb_top_nbr_tests_pkg;
 
     // A job whose plain ladder fails through step 2 and whose neighbor round
     // decodes, by the model
+    // A page that decodes early moves the noise up for the next try, and one
+    // that fails even the neighbor round moves it down.
     task find_nbr_job(int die, int page_type, bit qlc, output ndb_job job);
+      real sigma = qlc ? QLC_NBR_SIGMA : TLC_NBR_SIGMA[page_type];
       for (int attempt = 0; attempt < NBR_PAGE_TRIES; attempt++) begin
         string order;
         ndb_outcome o;
+        die_profile(die, qlc, sigma);
         job = program_page(die, page_type, qlc, middle_row(die));
         job.rebuild_en = 0;
         o = nbr_dry_run(job, 1, order);
-        $display("[%0t] %s: model ladder with step 3%s -> %s%s", $time, job.describe(), order,
-                 o.kind.name(), (o.kind == O_OUTPUT && o.neighbor) ? ", taken" : "");
+        $display("[%0t] %s: sigma %.2f, model ladder with step 3%s -> %s%s", $time,
+                 job.describe(), sigma, order, o.kind.name(),
+                 (o.kind == O_OUTPUT && o.neighbor) ? ", taken" : "");
         if (o.kind == O_OUTPUT && o.neighbor && !o.nbr_erased) return;
+        sigma = (o.kind == O_OUTPUT) ? sigma * NOISE_UP : sigma * NOISE_DOWN;
       end
       env.sb.error($sformatf("no page of type %0d on die %0d gives a neighbor success in %0d tries",
                              page_type, die, NBR_PAGE_TRIES));
@@ -201,12 +209,15 @@ package ndb_top_nbr_tests_pkg;
       bit [15:0] cells = env.regs.cell_type;
       cells[die] = qlc;
       env.fw.write(R_CELL_TYPE, 32'(cells));
-      if (qlc) set_profile(die, QLC_NBR_SIGMA, 0.0);
-      else set_profile(die, TLC_NBR_SIGMA[page_type], TLC_NBR_RETENTION);
-      env.flash.profile[die].qlc = qlc;
+      die_profile(die, qlc, qlc ? QLC_NBR_SIGMA : TLC_NBR_SIGMA[page_type]);
       blunt_plain(die, page_type, qlc);
       even_nbr(die, ndb_reg_mirror::kind_of(qlc, page_type), 3);
     endtask
+
+    function void die_profile(int die, bit qlc, real sigma);
+      set_profile(die, sigma, qlc ? 0.0 : TLC_NBR_RETENTION);
+      env.flash.profile[die].qlc = qlc;
+    endfunction
 
     // The three jobs of the recovery tests: TLC lower, TLC middle, QLC
     task recovery_jobs(output ndb_job jobs[3]);
