@@ -19,8 +19,8 @@ package ndb_top_nbr_tests_pkg;
   localparam bit [31:0] CTRL_ALL4 = CTRL_SOFT_NBR | 32'h8 | 32'h4;
 
   // Noise of the pages searched: soft input helps, hard input alone does not
-  localparam real TLC_NBR_SIGMA[3] = '{20.0, 15.0, 12.0};
-  localparam real TLC_NBR_RETENTION = 40.0;
+  localparam real TLC_NBR_SIGMA[3] = '{15.5, 16.5, 12.0};
+  localparam real TLC_NBR_RETENTION[3] = '{40.0, 0.0, 0.0};
   localparam real QLC_NBR_SIGMA = 10.5;
   localparam real NOISE_UP = 1.08;
   localparam real NOISE_DOWN = 0.94;
@@ -30,7 +30,7 @@ package ndb_top_nbr_tests_pkg;
   localparam int PARITY_LEVEL = 5;
 
   // Pages tried for a wanted ladder before a test gives up
-  localparam int unsigned NBR_PAGE_TRIES = 16;
+  localparam int unsigned NBR_PAGE_TRIES = 20;
 
   // Cycles allowed for a job to reach its neighbor round
   localparam longint NBR_ROUND_LIMIT = 1_500_000;
@@ -189,7 +189,7 @@ package ndb_top_nbr_tests_pkg;
       for (int attempt = 0; attempt < NBR_PAGE_TRIES; attempt++) begin
         string order;
         ndb_outcome o;
-        die_profile(die, qlc, sigma);
+        die_profile(die, qlc, page_type, sigma);
         job = program_page(die, page_type, qlc, middle_row(die));
         job.rebuild_en = 0;
         o = nbr_dry_run(job, 1, order);
@@ -209,13 +209,13 @@ package ndb_top_nbr_tests_pkg;
       bit [15:0] cells = env.regs.cell_type;
       cells[die] = qlc;
       env.fw.write(R_CELL_TYPE, 32'(cells));
-      die_profile(die, qlc, qlc ? QLC_NBR_SIGMA : TLC_NBR_SIGMA[page_type]);
+      die_profile(die, qlc, page_type, qlc ? QLC_NBR_SIGMA : TLC_NBR_SIGMA[page_type]);
       blunt_plain(die, page_type, qlc);
       even_nbr(die, ndb_reg_mirror::kind_of(qlc, page_type), 3);
     endtask
 
-    function void die_profile(int die, bit qlc, real sigma);
-      set_profile(die, sigma, qlc ? 0.0 : TLC_NBR_RETENTION);
+    function void die_profile(int die, bit qlc, int page_type, real sigma);
+      set_profile(die, sigma, qlc ? 0.0 : TLC_NBR_RETENTION[page_type]);
       env.flash.profile[die].qlc = qlc;
     endfunction
 
