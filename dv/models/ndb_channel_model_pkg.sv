@@ -605,6 +605,7 @@ package ndb_channel_model_pkg;
         round.log.planes_ok++;
         round.log.planes_done = now;
         if (item.level == 0) round.log.hard_done = now;
+        if (item.level == ndb_pkg::PLANE_NEIGHBOR) round.log.neighbor_done = now;
       end
       if (round.response_ok_in && round.planes_in == planes_of(round.req)) begin
         round.complete = 1;

@@ -296,8 +296,6 @@ package ndb_tb_common_pkg;
     int unsigned planes_ok;  // planes delivered intact before the round ended
     longint      planes_done;  // cycle of the last plane of a clean round
     longint      hard_done = -1;  // TLAST of the hard plane received intact, -1 if unknown
-    plane_t      neighbor_plane;  // TUSER 4 of a neighbor round
-    plane_t      parity_plane;  // TUSER 5 of a neighbor round
     longint      neighbor_done = -1;  // TLAST of the neighbor plane received intact, -1 if not
     longint      time_settled;  // last item of a clean round, or the failing event
     int unsigned stale_beats;

@@ -197,13 +197,7 @@ package ndb_top_env_pkg;
     // Gather what the models saw this cycle into the scoreboard
     function void collect();
       sb.cycle = clock.now;
-      while (chan.requests.size() != 0) begin
-        ndb_read_req req = chan.requests.pop_front();
-
-        // Take the neighbor flag from the port, where the request was seen this cycle
-        req.neighbor = chan.vif.req_neighbor;
-        sb.on_request(req, clock.now);
-      end
+      while (chan.requests.size() != 0) sb.on_request(chan.requests.pop_front(), clock.now);
       while (chan.settled.size() != 0) sb.on_settle(chan.settled.pop_front(), clock.now);
       while (axi.done.size() != 0) sb.on_burst(axi.done.pop_front(), clock.now);
       while (chan.errors.size() != 0) sb.error({"channel: ", chan.errors.pop_front()});

@@ -35,9 +35,8 @@ package ndb_top_nbr_tests_pkg;
   // Cycles allowed for a job to reach its neighbor round
   localparam longint NBR_ROUND_LIMIT = 1_500_000;
 
-  // Neighbor planes that the ladder search assumes: alternate classes on a
-  // programmed row, all ones on an erased one
-  localparam bit [Z-1:0] HALF_CLASS = {(Z / 2) {2'b01}};
+  // Coupling of the dies of the neighbor tests, by the neighbor gain reference
+  localparam real COUPLING = 0.05;
 
   class ndb_top_nbr_tests extends ndb_top_tests;
     bit table_feeding;
@@ -105,12 +104,10 @@ package ndb_top_nbr_tests_pkg;
       commit_nbr(n);
     endtask
 
-    // Model ladder of a job with or without step 3, the neighbor round mapped
-    // with the planes that the search assumes
+    // Model ladder of a job with or without step 3
     function ndb_outcome nbr_dry_run(ndb_job job, bit may_neighbor, output string order);
       ndb_job_pred p = new();
       ndb_outcome o;
-      bit neighbor_programmed = env.flash.has_line(job.die, job.row + 24'd1, job.cw_index);
       p.job = job;
       p.qlc = env.regs.cell_of(int'(job.die));
       p.deepest = env.regs.deepest_read();
@@ -131,10 +128,9 @@ package ndb_top_nbr_tests_pkg;
             job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
         ));
         if (log.req.neighbor) begin
-          foreach (log.neighbor_plane[c]) begin
-            log.neighbor_plane[c] = neighbor_programmed ? HALF_CLASS : '1;
-            log.parity_plane[c] = '1;
-          end
+          void'(env.flash.read_neighbor(
+              job.die, job.row, job.cw_index, job.page_type, log.neighbor_plane, log.parity_plane
+          ));
           log.neighbor_done = log.planes_done;
         end
         order = {
@@ -217,6 +213,7 @@ package ndb_top_nbr_tests_pkg;
     function void die_profile(int die, bit qlc, int page_type, real sigma);
       set_profile(die, sigma, qlc ? 0.0 : TLC_NBR_RETENTION[page_type]);
       env.flash.profile[die].qlc = qlc;
+      env.flash.profile[die].coupling = COUPLING;
     endfunction
 
     // The three jobs of the recovery tests: TLC lower, TLC middle, QLC
