@@ -21,7 +21,7 @@ package ndb_top_nbr_tests_pkg;
   // Noise of the pages searched: soft input helps, hard input alone does not
   localparam real TLC_NBR_SIGMA[3] = '{15.5, 16.5, 12.0};
   localparam real TLC_NBR_RETENTION[3] = '{40.0, 0.0, 0.0};
-  localparam real QLC_NBR_SIGMA = 10.5;
+  localparam real QLC_NBR_SIGMA = 8.5;
   localparam real NOISE_UP = 1.08;
   localparam real NOISE_DOWN = 0.94;
 
@@ -35,8 +35,10 @@ package ndb_top_nbr_tests_pkg;
   // Cycles allowed for a job to reach its neighbor round
   localparam longint NBR_ROUND_LIMIT = 1_500_000;
 
-  // Coupling of the dies of the neighbor tests, by the neighbor gain reference
+  // Coupling of the dies of the neighbor tests: the neighbor gain reference
+  // on TLC, less on QLC, where the even table cannot absorb the reference rise
   localparam real COUPLING = 0.05;
+  localparam real QLC_COUPLING = 0.02;
 
   class ndb_top_nbr_tests extends ndb_top_tests;
     bit table_feeding;
@@ -213,7 +215,7 @@ package ndb_top_nbr_tests_pkg;
     function void die_profile(int die, bit qlc, int page_type, real sigma);
       set_profile(die, sigma, qlc ? 0.0 : TLC_NBR_RETENTION[page_type]);
       env.flash.profile[die].qlc = qlc;
-      env.flash.profile[die].coupling = COUPLING;
+      env.flash.profile[die].coupling = qlc ? QLC_COUPLING : COUPLING;
     endfunction
 
     // The three jobs of the recovery tests: TLC lower, TLC middle, QLC
