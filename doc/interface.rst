@@ -380,8 +380,8 @@ Offset   Name                  Access  Reset         Fields
 0x044    ``IRQ_ENABLE``        RW      0             same bits as ``IRQ_STATUS``
 0x048    ``CNT_CLEAR``         WO      0             [0] write 1 to clear every counter
 0x04C    ``CELL_TYPE``         RW      0             [15:0] cell type of die *d* in bit *d*, 0 TLC, 1 QLC
-0x050    ``FEATURES``          RO      0x0000_0003   [0] four-level soft input, [1] QLC dies with an offset per
-                                                     read threshold
+0x050    ``FEATURES``          RO      0x0000_0007   [0] four-level soft input, [1] QLC dies with an offset per
+                                                     read threshold, [2] neighbor read
 0x054    ``BLOCK_ROWS``        RW      0x0000_0008   [4:0] rows of a block as a power of two, 0 to 24,
                                                      writes above 24 store 24
 0x100    ``JOBS_ACCEPTED``     RO      0             counter
@@ -427,11 +427,8 @@ cycle as an event, the counter is cleared and the event is lost. On the small bu
 block holds. A bit is 1 when the block has the feature. Bits that the table
 does not name read 0, and firmware must treat them as features that it does
 not know. A block whose bit 1 reads 0 has no ``CELL_TYPE`` register and no
-QLC retry entries or tables. Bit 2 will name the neighbor read, which this
-document specifies ahead of the block. This block does not hold it yet, so
-bit 2 reads 0. A block whose bit 2 reads 0 has no neighbor read, no ``CTRL``
-bit 4, no ``BLOCK_ROWS`` register and no neighbor tables, so firmware must
-leave ``CTRL`` bit 4 at 0 there.
+QLC retry entries or tables. A block whose bit 2 reads 0 has no neighbor
+read, no ``CTRL`` bit 4, no ``BLOCK_ROWS`` register and no neighbor tables.
 
 ``CTRL`` bit 4 and ``BLOCK_ROWS`` are sampled when a job is accepted, like
 ``CTRL`` bit 3, and hold for the whole job. A job accepted in the cycle in

@@ -213,7 +213,7 @@ package ndb_ref_model_pkg;
       num_jobs = jobs;
       num_dies = dies;
       num_esc = esc_entries;
-      neighbor_read = 0;
+      neighbor_read = 1;
       llr_shadow = new[table_count()];
       llr_active = new[table_count()];
       llr_previous = new[table_count()];
@@ -669,7 +669,7 @@ package ndb_ref_model_pkg;
       end
       case (addr)
         R_ID: return 32'h4E44_4201;
-        R_FEATURES: return 32'h0000_0003;
+        R_FEATURES: return 32'h0000_0007;
         R_BUILD: return build_value();
         R_CTRL: return ctrl & ctrl_mask();
         R_BLOCK_ROWS: begin

@@ -35,7 +35,8 @@ package ndb_top_tests_pkg;
   // FEATURES bits and value by the interface specification
   localparam int FEATURE_SOFT4 = 0;
   localparam int FEATURE_QLC = 1;
-  localparam bit [31:0] FEATURES_VALUE = 32'h0000_0003;
+  localparam int FEATURE_NEIGHBOR = 2;
+  localparam bit [31:0] FEATURES_VALUE = 32'h0000_0007;
 
   // Cycles allowed from the end of reset to the first read request
   localparam int unsigned FIRST_REQUEST_LIMIT = 2000;
@@ -192,7 +193,7 @@ package ndb_top_tests_pkg;
       env.fw.write(R_CPL_TAIL, 32'h1);
       env.fw.write(R_COUNTERS, 32'h1);
       env.fw.read(16'h0002, value);
-      env.fw.read(16'h0054, value);
+      env.fw.read(16'h0058, value);
       env.fw.read(R_LLR_TABLE + 16'(8 * 9 * env.num_dies), value);
 
       // Past the retry table: the first and last unmapped words and one between
@@ -220,7 +221,8 @@ package ndb_top_tests_pkg;
       bit slverr;
       env.fw.access(0, R_FEATURES, 0, value, slverr);
       $display("[%0t] regs: FEATURES reads %h, error %0d", $time, value, slverr);
-      if (slverr || value != FEATURES_VALUE || !value[FEATURE_SOFT4] || !value[FEATURE_QLC])
+      if (slverr || value != FEATURES_VALUE || !value[FEATURE_SOFT4] || !value[FEATURE_QLC]
+          || !value[FEATURE_NEIGHBOR])
         env.sb.error($sformatf("FEATURES reads %h with PSLVERR %0d, expected %h", value, slverr,
                                FEATURES_VALUE));
       env.fw.check_reg(R_FEATURES);

@@ -93,8 +93,8 @@ module ndb_regs
   // Reset values
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4E44_4201;
 
-  // Features beyond the first release: four-level input, QLC dies
-  localparam logic [APB_DATA_W-1:0] FeaturesValue = 32'h0000_0003;
+  // Features beyond the first release: four-level input, QLC dies, neighbor read
+  localparam logic [APB_DATA_W-1:0] FeaturesValue = 32'h0000_0007;
   localparam int CtrlW = 5;
   localparam logic [CtrlW-1:0] CtrlReset = 5'b00110;
   localparam logic [4:0] IterCapReset = 5'd31;

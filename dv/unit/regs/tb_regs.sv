@@ -258,7 +258,7 @@ module tb_regs;
     regs_model.push_back('{"IRQ_ENABLE", 16'h044, ACC_RW, 32'h0, 32'h7F});
     regs_model.push_back('{"CNT_CLEAR", 16'h048, ACC_WO, 32'h0, 32'h0});
     regs_model.push_back('{"CELL_TYPE", CELL_TYPE_ADDR, ACC_RW, 32'h0, CellTypeMask});
-    regs_model.push_back('{"FEATURES", 16'h050, ACC_RO, 32'h3, 32'h0});
+    regs_model.push_back('{"FEATURES", 16'h050, ACC_RO, 32'h7, 32'h0});
     regs_model.push_back('{"BLOCK_ROWS", BLOCK_ROWS_ADDR, ACC_RW, 32'h8, 32'h1F});
     for (int c = 0; c < JobCounters; c++) begin
       regs_model.push_back('{$sformatf("COUNTER%0d", c), 16'(16'h100 + 4 * c), ACC_RO, 0, 0});
