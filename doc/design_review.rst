@@ -9,7 +9,8 @@ unit and the corrected mode added A1 to A7, and the review of the unit layout
 constraints and of four-level soft input added R14, R15 and A8, a review
 of the four-level register-transfer logic added R16, and the top-level
 counter and data-path error tests added R17 and R18. The review of
-QLC pages with per-level offsets added R19 to R23. Each finding below was
+QLC pages with per-level offsets added R19 to R23, and the review of the
+neighbor read added R24 to R27. Each finding below was
 shown with its failing case, and the design or the specification carries its
 fix. The last column names the test or run that covers it, or says that it is
 not covered yet.
@@ -208,3 +209,23 @@ not covered yet.
      - Minor
      - The claim is limited to the offsets and order of reads on a lower page, and the interface specification gives the new request, record and report layouts.
      - Every earlier top-level test passes against the new layouts, and ``top_offsets_report`` checks every word of a report with per-threshold entries.
+   * - R24
+     - One table per neighbor class cancels on pages with more than one read threshold. A raised cell that reads 0 in the inner window is more likely a 1 near a 1-to-0 threshold and more likely a 0 near a 0-to-1 threshold, and the bin does not say which, so with uniform states the class tables of a TLC middle or upper page and of QLC pages come out equal to the plain table.
+     - Serious
+     - The neighbor round also senses the parity plane, at the parity boundaries midway between the page's read thresholds, and the table is indexed by the class XOR the parity.
+     - ``top_nbr_recover`` in both builds (a TLC lower page, a TLC middle page and a QLC page recovered by the neighbor read, with the model predicting the failed plain decode and the neighbor decode), ``llr_mapper_nbr`` (the index of every cell against a model in the testbench) and the models' self-test ``top_models`` (the parity plane of every page kind against a direct computation).
+   * - R25
+     - An erased neighbor row wipes half of a neighbor table. Every cell falls in one class, so a refit after a converged decode finds no cells of the other class and writes 0 into half of the table, which every later job of that die and page kind then maps with.
+     - Serious
+     - A neighbor plane with no more zeros than ``ERASED_THRESHOLD`` makes the pass use the plain table and skip the refit, and a neighbor refit keeps the active entry of every index that fewer than 64 cells reached.
+     - ``top_nbr_erased`` in both builds (a job whose neighbor row is erased, mapped with its plain table, with the neighbor table unchanged after it), ``est_nbr_refit`` (the keep rule on skewed pages against a model) and ``seq_nbr_erased``.
+   * - R26
+     - The neighbor-gain target depended on a channel that the plan left open. With the page's cells over all eight states the gain estimate is 1.10 to 1.16 against the 1.2 target, and with the cells in the two states beside the threshold it is 1.43 to 1.55, so a choice made after the runs would decide the result.
+     - Serious
+     - The channel is fixed before any decode: two states beside a TLC lower page's threshold, neighbors uniform over eight states, coupling 0.05, read at the best offset of the mixed distribution (*Decoding and recovery specification*, section *Neighbor gain*).
+     - ``make neighbor-gain`` (outside CI).
+   * - R27
+     - A table write in the first cycle after reset could be overwritten by the reset walk. Neighbor tables are RAMs, restored by a walk of hundreds of cycles, so a shadow write accepted before the walk reaches its word would be lost.
+     - Minor
+     - The neighbor tables join the existing table walk, under its rule for accesses that arrive while it runs, and the walk still takes NUM_DIES × 28 + 1 cycles.
+     - ``top_nbr_table_reset`` in both builds (a neighbor table write in the first cycle after reset, read back and committed) and ``llr_mapper_nbr`` (the walk's length and the reset values read back).

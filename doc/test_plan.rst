@@ -488,6 +488,30 @@ rebuild, page noise around the reference rate
 and random backpressure
 The same with table commits on pages that have  ``top_soft_random_busy``        built
 a job in flight (``+busy_tables``)
+A TLC lower, a TLC middle and a QLC page on a   ``top_nbr_recover``             built
+coupled die, each failing its plain deepest
+soft decode and recovered by the neighbor
+read, with the model predicting both outcomes
+The same jobs with ``CTRL`` bit 4 at 0, going   ``top_nbr_off``                 built
+on to escalation
+The last row of a block skipping the neighbor   ``top_nbr_last_row``            built
+read, and an inner row running it
+An erased neighbor row: the pass maps with the  ``top_nbr_erased``              built
+plain table, nothing is refitted, and the
+neighbor table is unchanged after it
+A neighbor table write in the first cycle       ``top_nbr_table_reset``         built
+after reset, read back and committed
+Neighbor tables committed while neighbor        ``top_nbr_refit_traffic``       built
+rounds map and refit them
+A neighbor or parity plane with a bad CRC,      ``top_nbr_faults``              built
+cut short or repeated, each retried at the
+neighbor step, then reset in mid-step
+The 12-round bound with hard retries, 2-, 3-    ``top_nbr_bound12``             built
+and 4-level soft reads and the neighbor read
+all enabled
+The mixed soft-path test with ``CTRL`` bit 4    ``top_nbr_random``              built
+and ``BLOCK_ROWS`` drawn each epoch, so
+neighbor jobs mix with the rest
 Neighbor tables against the plain 3-level       ``make neighbor-gain``          built
 table on the coupled channel, on the decoder
 core, after the coupled channel model's
