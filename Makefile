@@ -87,13 +87,14 @@ VERILATOR_OPT_FAST = $$(case " $(VERILATOR_QUICK_TOPS) " in *" {top} "*) echo -O
 VERILATOR_O0_CLASSES = ndb_top_misc_tests
 VERILATOR_O0_OBJECTS = $(foreach class,$(VERILATOR_O0_CLASSES),$(foreach part,0 1 2 3, \
 	%$(class)__Vclpkg__$(part).o))
-VERILATOR_BUILD_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
+VERILATOR_MODEL_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 	$(VERILATOR_COVERAGE) --x-assign unique --x-initial unique $(abspath $(WAIVERS)) \
-	-F {list} --top-module {top} --Mdir {build_dir}/obj && \
-	make -C {build_dir}/obj -f V{top}.mk \
+	-F {list} --top-module {top} --Mdir {build_dir}/obj
+VERILATOR_COMPILE_CMD = make -C {build_dir}/obj -f V{top}.mk \
 	OPT_FAST=$(VERILATOR_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	--eval="$(VERILATOR_O0_OBJECTS): private override OPT_FAST = -O0" \
-	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST =" && \
+	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST ="
+VERILATOR_BUILD_CMD = $(VERILATOR_MODEL_CMD) && $(VERILATOR_COMPILE_CMD) && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
 	+verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
@@ -374,27 +375,28 @@ pnr: | check-pdk
 endif
 
 # Mutants
-# Modules are kept apart in the C++ (-fno-inline), so that a mutant's build
-# recompiles only its own module and takes the rest from ccache. That holds
-# only while the module's header is unchanged, because every object includes
-# the precompiled header of all module headers, and the compiler does not
-# write the same precompiled header twice. Four sequencer rows took 22 to 186
-# CPU seconds each, against 184 for the unmutated build with its four runs.
+# Modules are kept apart in the C++ (-fno-inline), so that a one-line fault
+# usually changes the C++ of its own module only. Each unmutated build keeps
+# its objects until its rows are done. A row's model is written to a scratch
+# folder, and only its files whose contents differ are copied over a copy of
+# the unmutated build, so make recompiles those alone and keeps the
+# precompiled header unless a module header changed.
 # The model is compiled at -O0, because the builds take far longer than the
 # unit tests run.
 MUTANTS ?= --ci
-MUTANT_BUILD_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_BUILD_CMD))
+MUTANT_MODEL_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_MODEL_CMD))
 # Mutant builds leave coverage out, because no figure is taken from them
 mutants: VERILATOR_COVERAGE =
 mutants: VERILATOR_OPT_FAST = -O0
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
-	  --build-cmd '$(MUTANT_BUILD_CMD)' --run-cmd '$(VERILATOR_RUN_CMD)'
+	  --model-cmd '$(MUTANT_MODEL_CMD)' --compile-cmd '$(VERILATOR_COMPILE_CMD)' \
+	  --run-cmd '$(VERILATOR_RUN_CMD)'
 
 # Equivalence proofs of the rows said to be equivalent, about 20 minutes each
 mutants-eqy:
 	@python3 scripts/mutants/run.py --eqy $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
-	  --build-cmd '' --run-cmd ''
+	  --model-cmd '' --compile-cmd '' --run-cmd ''
 
 # Formal proofs
 formal:

@@ -2,10 +2,13 @@
 """Run mutants, each on a copy of its file against its own test"""
 
 import argparse
+import filecmp
 import hashlib
 import json
 import os
 import re
+import resource
+import shutil
 import subprocess
 import sys
 import threading
@@ -24,6 +27,9 @@ PROVED = {True: "equivalent", False: "not proved equivalent"}
 
 # CPU seconds of the commands run by each thread
 CPU = {}
+
+# Names that a build's model step wrote, kept beside the unmutated build
+MODEL_FILES = "model_files.txt"
 
 
 def test_entry(name):
@@ -63,12 +69,12 @@ def mutated_copy(row, folder):
     return copy
 
 
-def shell(command, folder, log, limit, jobserver=""):
-    """Run a command; return its exit code (None after the limit), output and CPU seconds."""
+def shell(command, folder, log, limit, jobserver="", mode="w"):
+    """Run a command; return its exit code (None after the limit) and output."""
     environment = dict(os.environ, CCACHE_SLOPPINESS="pch_defines,time_macros",
                        MAKEFLAGS=jobserver)
     start = time.monotonic()
-    with open(log, "w", encoding="utf-8") as handle:
+    with open(log, mode, encoding="utf-8") as handle:
         # A process group in the caller's session, so that nice reaches it
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
@@ -78,20 +84,84 @@ def shell(command, folder, log, limit, jobserver=""):
     return code, open(log, encoding="utf-8", errors="replace").read()
 
 
-def build(args, flist, top, folder, limit, replaced=None):
-    """Build a file list with one file replaced; return a failure (result, note) or None."""
+def thread_cpu():
+    usage = resource.getrusage(resource.RUSAGE_THREAD)
+    return usage.ru_utime + usage.ru_stime
+
+
+def merge_model(model, reference, target):
+    """Copy the unmutated build to target, then the model files whose contents differ; return
+    their count and the model's file count.
+
+    Unchanged files keep the unmutated build's times, so make rebuilds only the objects of
+    the files copied over them.
+    """
+    began = thread_cpu()
+    shutil.copytree(os.path.join(reference, "obj"), target, symlinks=True)
+    names = sorted(os.listdir(os.path.join(model, "obj")))
+    stem = lambda name: os.path.splitext(name)[0]  # noqa: E731
+    gone = set(open(os.path.join(reference, MODEL_FILES), encoding="utf-8").read().split())
+    for name in gone - set(names):
+        for path in (name, stem(name) + ".o", stem(name) + ".d"):
+            if os.path.isfile(os.path.join(target, path)):
+                os.remove(os.path.join(target, path))
+    changed = 0
+    for name in names:
+        path = os.path.join(target, name)
+        if not os.path.isfile(path) or not filecmp.cmp(os.path.join(model, "obj", name), path,
+                                                       shallow=False):
+            shutil.copyfile(os.path.join(model, "obj", name), path)
+            changed += 1
+    shutil.rmtree(model)
+    CPU[threading.get_ident()] = CPU.get(threading.get_ident(), 0.0) + thread_cpu() - began
+    return changed, len(names)
+
+
+def build(args, flist, top, folder, limit, replaced=None, reference=None):
+    """Build a file list with one file replaced, on a copy of the reference build where one is
+    given; return a failure (result, note) or None, and a note on the files changed."""
     os.makedirs(folder, exist_ok=True)
     lines = [replaced[1] if replaced and line == replaced[0] else line
              for line in flatten(os.path.join(ROOT, flist))]
     open(os.path.join(folder, "files.f"), "w", encoding="utf-8").write("\n".join(lines) + "\n")
-    command = fill_command(args.build_cmd, list=os.path.join(folder, "files.f"), top=top,
-                           build_dir=folder)
-    code, _ = shell(command, folder, os.path.join(folder, "build.log"), limit, args.jobserver)
+    start, log, note = time.monotonic(), os.path.join(folder, "build.log"), ""
+    model = os.path.join(folder, "model") if reference else folder
+    os.makedirs(model, exist_ok=True)
+    command = fill_command(args.model_cmd, list=os.path.join(folder, "files.f"), top=top,
+                           build_dir=model)
+    code, _ = shell(command, folder, log, limit, args.jobserver)
     if code is None:
-        return "timeout", f"build passed {limit} s"
+        return ("timeout", f"build passed {limit} s"), note
     if code:
-        return "no-build", f"log {folder}/build.log"
-    return None
+        return ("no-build", f"log {log}"), note
+
+    # Keep the unmutated build's objects for its rows, or set the row's changes over them
+    obj = os.path.join(folder, "obj")
+    if reference:
+        changed, total = merge_model(model, reference, obj)
+        note = f", {changed} of {total} model files changed"
+    else:
+        open(os.path.join(folder, MODEL_FILES), "w", encoding="utf-8").write(
+            "\n".join(sorted(os.listdir(obj))) + "\n")
+    command = fill_command(args.compile_cmd, top=top, build_dir=folder)
+    code, _ = shell(command, folder, log, limit - (time.monotonic() - start), args.jobserver,
+                    mode="a")
+    if code is None:
+        return ("timeout", f"build passed {limit} s"), note
+    if code:
+        return ("no-build", f"log {log}"), note
+    if reference:
+        remove_objects(obj, top)
+    return None, note
+
+
+def remove_objects(obj, top):
+    """Delete all of a build but its executable."""
+    began = thread_cpu()
+    for entry in os.scandir(obj):
+        if entry.name != f"V{top}":
+            shutil.rmtree(entry.path) if entry.is_dir() else os.remove(entry.path)
+    CPU[threading.get_ident()] = CPU.get(threading.get_ident(), 0.0) + thread_cpu() - began
 
 
 def run(args, test, folder, build_dir):
@@ -109,10 +179,12 @@ def run(args, test, folder, build_dir):
     return "crash", f"exit {code} with no failed check, log {folder}/run.log"
 
 
-def build_and_run(args, test, folder, replaced=None):
-    """Build the test with one file replaced and run it; return (result, note)."""
+def build_and_run(args, test, folder, replaced, reference):
+    """Build the test with one file replaced and run it; return (result, note) and a note on
+    the build."""
     flist, top, _, _, limit = test_entry(test)
-    return build(args, flist, top, folder, limit, replaced) or run(args, test, folder, folder)
+    failure, note = build(args, flist, top, folder, limit, replaced, reference)
+    return failure or run(args, test, folder, folder), note
 
 
 def prove_equivalent(row, out, jobs):
@@ -135,7 +207,10 @@ def main():
     parser.add_argument("--eqy", action="store_true", help="prove the rows said to be equivalent")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--build-cmd", required=True)
+    parser.add_argument("--model-cmd", required=True,
+                        help="writes the C++ model of {list} and {top} to {build_dir}/obj")
+    parser.add_argument("--compile-cmd", required=True,
+                        help="compiles the model of {top} in {build_dir}/obj")
     parser.add_argument("--run-cmd", required=True)
     args = parser.parse_args()
 
@@ -187,23 +262,36 @@ def main():
     pending = [("ref", key) for key in builds]
     spent = {"ref": [0, 0.0], "row": [0, 0.0]}
 
+    def reference(key):
+        return f"{out}/ref/{key[1]}-{hashlib.sha1(key[0].encode()).hexdigest()[:8]}"
+
     def task(kind, item):
-        begin = time.monotonic()
+        begin, note = time.monotonic(), ""
         CPU[threading.get_ident()] = 0.0
         if kind == "ref":
-            flist, top = item
-            folder = f"{out}/ref/{top}-{hashlib.sha1(flist.encode()).hexdigest()[:8]}"
+            folder = reference(item)
+            shutil.rmtree(folder, ignore_errors=True)
             limit = max(test_entry(test)[4] for test in builds[item])
-            failure = build(args, flist, top, folder, limit)
+            failure, _ = build(args, *item, folder, limit)
             outcome = {test: failure or run(args, test, f"{out}/ref/{test}", folder)
                        for test in builds[item]}
         else:
-            copy = mutated_copy(item, f"{out}/m{item['id']}")
+            folder = f"{out}/m{item['id']}"
+            shutil.rmtree(folder, ignore_errors=True)
+            copy = mutated_copy(item, folder)
             original = os.path.normpath(os.path.join(ROOT, item["file"]))
-            outcome = build_and_run(args, item["test"], f"{out}/m{item['id']}",
-                                    (original, copy)) if copy else \
-                ("line-gone", "old text not in the file")
-        return outcome, time.monotonic() - begin, CPU[threading.get_ident()]
+            outcome, note = build_and_run(args, item["test"], folder, (original, copy),
+                                          reference(test_entry(item["test"])[:2])) if copy \
+                else (("line-gone", "old text not in the file"), "")
+        return outcome, time.monotonic() - begin, CPU[threading.get_ident()], note
+
+    # Keep an unmutated build's objects only while rows still need them
+    left = {}
+
+    def row_done(key):
+        left[key] -= 1
+        if not left[key] and os.path.isdir(f"{reference(key)}/obj"):
+            remove_objects(f"{reference(key)}/obj", key[1])
 
     def length(entry):
         kind, item = entry
@@ -217,14 +305,15 @@ def main():
                 running[pool.submit(task, kind, item)] = (kind, item)
             for future in wait(running, return_when=FIRST_COMPLETED)[0]:
                 kind, item = running.pop(future)
-                outcome, seconds, cpu = future.result()
+                outcome, seconds, cpu, note = future.result()
                 spent[kind][0] += 1
                 spent[kind][1] += cpu
                 clock = f"[{time.monotonic() - started:5.0f} s]"
                 if kind == "row":
                     results[item["id"]] = outcome
                     print(f"{clock} row {item['id']} {item['file']} {' '.join(outcome)}".rstrip()
-                          + f" ({seconds:.0f} s, cpu {cpu:.0f} s)", flush=True)
+                          + f" ({seconds:.0f} s, cpu {cpu:.0f} s{note})", flush=True)
+                    row_done(test_entry(item["test"])[:2])
                     continue
                 print(f"{clock} unmutated build of {item[1]} from {item[0]}: {seconds:.0f} s, "
                       f"cpu {cpu:.0f} s", flush=True)
@@ -238,6 +327,9 @@ def main():
                             pending.append(("row", row))
                         else:
                             results[row["id"]] = ("error", f"test {test} fails unmutated")
+                left[item] = sum(entry[0] == "row" and test_entry(entry[1]["test"])[:2] == item
+                                 for entry in pending) + 1
+                row_done(item)
     json.dump(times, open(times_path, "w"))
 
     # Record, then fail on any row that is neither killed, gone nor dispositioned
