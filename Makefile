@@ -93,7 +93,13 @@ VERILATOR_MODEL_CMD = verilator --cc --exe --main --timing --assert -Wno-fatal \
 VERILATOR_COMPILE_CMD = make -C {build_dir}/obj -f V{top}.mk \
 	OPT_FAST=$(VERILATOR_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	--eval="$(VERILATOR_O0_OBJECTS): private override OPT_FAST = -O0" \
-	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST ="
+	--eval="$(VERILATOR_O0_OBJECTS): private override VK_PCH_I_FAST =" \
+	$(VERILATOR_SHARED_PCH)
+# Copy the precompiled header of the fast paths for the slow paths when both
+# compile at -O0, because the compiler would write the same header twice. The
+# rule must not become make's default goal, so the choice is restarted after it.
+VERILATOR_SHARED_PCH = --eval="\$$(if \$$(filter \$$(OPT_SLOW),\$$(OPT_FAST)),\$$(eval \
+	V{top}__pch.h.slow.gch: V{top}__pch.h.fast.gch ; cp \$$\$$< \$$\$$@)\$$(eval .DEFAULT_GOAL :=))"
 VERILATOR_BUILD_CMD = $(VERILATOR_MODEL_CMD) && $(VERILATOR_COMPILE_CMD) && \
 	find {build_dir}/obj -type f ! -name V{top} -delete
 VERILATOR_RUN_CMD = {build_dir}/obj/V{top} +seed={seed} +verilator+seed+$$(( {seed} + 1 )) \
