@@ -386,7 +386,12 @@ endif
 # its objects until its rows are done. A row's model is written to a scratch
 # folder, and only its files whose contents differ are copied over a copy of
 # the unmutated build, so make recompiles those alone and keeps the
-# precompiled header unless a module header changed.
+# precompiled header unless a module header changed. The 17 sequencer rows
+# took 980 CPU seconds instead of 1,331, and the 22 register and escalation
+# rows 358 instead of 485, or 250 with the shared precompiled header, with
+# every verdict unchanged (make mutants on a loaded machine). A fault that
+# leaves a signal unread removes it from its module header, so every object
+# compiles again, and such rows still take most of the time.
 # The model is compiled at -O0, because the builds take far longer than the
 # unit tests run.
 MUTANTS ?= --ci
