@@ -622,7 +622,8 @@ through a table of its class.
 Step 3 is one round on the job's own die, with ``rd_req_neighbor`` set. It
 sends the best entry's offsets, the copy that step 2 sent, at the job's
 deepest sense count, 3 or 4. Its round record names the best entry as a
-soft read's does. The round returns the planes of that sense count, the
+soft read's does, and its ones count and syndrome weight go to the
+estimator as a soft read's do. The round returns the planes of that sense count, the
 neighbor plane and the parity plane. Its mapping pass indexes the job's
 neighbor table of that sense count by class XOR parity and bin, and its
 decode is a soft decode. A decode that converges and passes its checks ends
