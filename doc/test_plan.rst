@@ -619,8 +619,8 @@ Cover points
 The cover points are cover properties in cover modules bound beside the
 assertion checkers (``ndb_seq_cover``, ``ndb_dec_sched_cover``,
 ``ndb_llr_mapper_cover``, ``ndb_escalation_cover``, ``ndb_rebuild_cover``,
-``ndb_out_writer_cover``, ``ndb_ingress_cover`` and ``ndb_estimator_cover``),
-listed in the units' assertion file lists. They
+``ndb_out_writer_cover``, ``ndb_ingress_cover``, ``ndb_estimator_cover`` and
+``ndb_est_stats_cover``), listed in the units' assertion file lists. They
 sample the design's own signals, so they count in the unit tests as well as
 in the top-level tests. ``make coverage`` fails when a cover point has not
 been hit by the Verilator runs of a build.
@@ -654,6 +654,9 @@ Cover point                             What it covers                          
 ``cov_step_soft4_read``                 request of a four-level soft read           ``seq_soft4_ladder``,
                                                                                     ``seq_soft4_bound12``,
                                                                                     ``seq_soft4_mixed``
+``cov_step_nbr_read``                   request of the neighbor read                ``top_nbr_bound12``,
+                                                                                    ``top_nbr_faults``,
+                                                                                    ``top_nbr_random``
 ``cov_step_rebuild``                    job queued for the stripe rebuild           ``top_rb_recover``,
                                                                                     ``top_rb_two_fail``,
                                                                                     ``top_rebuild_resume``
@@ -674,6 +677,33 @@ Cover point                             What it covers                          
 ``cov_soft4_depth_mixed``               jobs of both depths in flight               ``seq_soft4_mixed``,
                                                                                     ``seq_soft4_rb``,
                                                                                     ``seq_soft4_bound12``
+``cov_nbr_skipped_last_row``            soft step failed, neighbor read passed      ``top_nbr_last_row``,
+                                        over on the last row of a block with CTRL   ``seq_nbr_last_row``
+                                        bit 4 set
+``cov_nbr_skipped_disabled``            soft step failed, neighbor read passed      ``top_nbr_off``,
+                                        over with CTRL bit 4 at 0 when the job was  ``top_offsets_report``,
+                                        accepted                                    ``top_qlc_escalation``
+``cov_nbr_erased_neighbor``             neighbor round received intact with its     ``top_nbr_bound12``,
+                                        neighbor row erased                         ``top_nbr_erased``,
+                                                                                    ``top_nbr_random``
+``cov_nbr_xfer_retry``                  failed neighbor round retried at the same   ``top_nbr_faults``,
+                                        step                                        ``seq_nbr_mixed``,
+                                                                                    ``seq_nbr_retry``
+``cov_nbr_success_refit``               neighbor decode converged and passed its    ``top_nbr_faults``,
+                                        checks, sent to the refit                   ``top_nbr_recover``,
+                                                                                    ``top_nbr_refit_traffic``
+``cov_nbr_success_erased_neighbor``     neighbor decode with an erased neighbor     ``seq_nbr_erased``,
+                                        row passed its checks, data sent on         ``seq_nbr_mixed``
+                                        without a refit
+``cov_nbr_failed_rebuild``              neighbor decode not converged or            ``top_nbr_bound12``,
+                                        miscorrected, job goes on to the rebuild    ``top_nbr_random``,
+                                                                                    ``seq_nbr_ladder``
+``cov_nbr_failed_escalation``           neighbor decode not converged or            ``top_nbr_bound12``,
+                                        miscorrected, job escalated at the end of   ``top_nbr_erased``,
+                                        the ladder                                  ``top_nbr_random``
+``cov_nbr_round_bound``                 neighbor read sent as the twelfth request   ``top_nbr_bound12``,
+                                        of its job                                  ``seq_nbr_bound12``,
+                                                                                    ``seq_nbr_mixed``
 ``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_esc_full``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_refit_commit``
@@ -705,10 +735,43 @@ Cover point                             What it covers                          
                                         sent to the mapper                          ``est_refit_seed7``
 ``cov_refit_wide_skipped``              four-level refit skipped below 1,024 cells  ``est_refit``,
                                                                                     ``est_refit_seed7``
+``cov_nbr_refit_applied``               neighbor table of a refit sent to the       ``top_nbr_faults``,
+                                        mapper                                      ``top_nbr_recover``,
+                                                                                    ``top_nbr_refit_traffic``
+``cov_nbr_refit_skipped``               neighbor refit skipped below 1,024 cells    ``est_nbr_refit``
+``cov_nbr_keep_some``                   neighbor table sent to the mapper keeping   ``top_nbr_faults``,
+                                        some active entries, but no whole half      ``top_nbr_recover``,
+                                                                                    ``top_nbr_refit_traffic``
+``cov_nbr_keep_half``                   neighbor table sent to the mapper keeping   ``est_nbr_refit``
+                                        every active entry of one half
 ``cov_ingress_level3_plane``            level-3 plane of a four-level round         ``ingress``, ``ingress_seed5``
                                         received intact
 ``cov_ingress_level3_error``            level-3 transfer in a round of sense count  ``ingress``, ``ingress_seed5``
                                         1 to 3, failed with a level error
+``cov_ingress_neighbor_unasked``        neighbor plane sent to a round without a    ``ingress``, ``ingress_seed5``
+                                        neighbor read, failed with a level error
+``cov_ingress_parity_unasked``          parity plane sent to a round without a      ``ingress``, ``ingress_seed5``
+                                        neighbor read, failed with a level error
+``cov_ingress_plane6_error``            transfer of plane 6, which belongs to no    ``ingress``, ``ingress_seed5``
+                                        round, failed with a level error
+``cov_ingress_plane7_error``            transfer of plane 7, which belongs to no    ``ingress``, ``ingress_seed5``
+                                        round, failed with a level error
+``cov_ingress_neighbor_dup``            neighbor plane sent twice in a round,       ``ingress``, ``ingress_seed5``
+                                        failed as a duplicate plane
+``cov_ingress_parity_dup``              parity plane sent twice in a round, failed  ``top_nbr_faults``, ``ingress``,
+                                        as a duplicate plane                        ``ingress_seed5``
+``cov_ingress_neighbor_crc``            neighbor plane failed its CRC               ``top_nbr_faults``, ``ingress``,
+                                                                                    ``ingress_seed5``
+``cov_ingress_parity_crc``              parity plane failed its CRC                 ``ingress``, ``ingress_seed5``
+``cov_ingress_neighbor_erased``         neighbor plane of an erased row received    ``top_nbr_bound12``,
+                                        intact                                      ``top_nbr_erased``,
+                                                                                    ``top_nbr_random``
+``cov_ingress_neighbor_before_hard``    neighbor or parity plane received intact    ``top_nbr_faults``,
+                                        before the round's hard plane               ``top_nbr_random``,
+                                                                                    ``top_nbr_recover``
+``cov_ingress_parity_before_neighbor``  parity plane received intact before the     ``top_nbr_faults``,
+                                        round's neighbor plane                      ``top_nbr_random``,
+                                                                                    ``top_nbr_refit_traffic``
 ``cov_decode_hard_offset_min_sum``      decode start, hard input, offset min-sum    ``top_esc_full``,
                                                                                     ``top_host_errors``,
                                                                                     ``top_ladder_end``
@@ -763,6 +826,9 @@ Cover point                             What it covers                          
 ``cov_grant_four_plane_wait``           oldest read request waits for four plane    ``seq_grant4``,
                                         buffers with a younger one behind it        ``seq_soft4_ladder``,
                                                                                     ``seq_soft4_rb``
+``cov_grant_six_plane_wait``            oldest read request, a four-level neighbor  ``seq_nbr_bound12``,
+                                        round, waits for six plane buffers with a   ``seq_nbr_grant``,
+                                        younger one behind it                       ``seq_nbr_mixed``
 ``cov_esc_ring_full``                   escalation ring full with a job waiting     ``top_esc_full``, ``escalation``
 ``cov_read_credits_exhausted``          read request waiting with no credit         ``top_stress``, ``seq_credits``,
                                                                                     ``seq_full``
@@ -784,6 +850,21 @@ Cover point                             What it covers                          
                                         failed its CRC
 ``cov_refit_wide_installed``            refit of a wide table written into the      ``llr_mapper``
                                         active copy
+``cov_map_nbr_pass_3level``             mapping pass with a three-level neighbor    ``top_nbr_faults``,
+                                        table finished without a data-path error    ``top_nbr_recover``,
+                                                                                    ``top_nbr_refit_traffic``
+``cov_map_nbr_pass_4level``             mapping pass with a four-level neighbor     ``top_nbr_bound12``,
+                                        table finished without a data-path error    ``llr_mapper``,
+                                                                                    ``llr_mapper_nbr``
+``cov_tbl_nbr_commit_while_mapping``    neighbor table commit installed while a     ``llr_mapper``,
+                                        pass maps with the old neighbor table       ``llr_mapper_nbr``,
+                                                                                    ``llr_mapper_seed5``
+``cov_refit_nbr_keep``                  neighbor refit written into the active      ``top_nbr_faults``,
+                                        table, keeping some of its entries          ``top_nbr_recover``,
+                                                                                    ``top_nbr_refit_traffic``
+``cov_refit_nbr_crc_refused``           neighbor refit refused, the active table    ``llr_mapper``,
+                                        whose entries it keeps failed its CRC       ``llr_mapper_nbr``,
+                                                                                    ``llr_mapper_seed5``
 ``cov_choice_below``                    hard retry chosen below the last key        ``est_stats``
 ``cov_choice_above``                    hard retry chosen above the last key        ``est_stats``
 ``cov_choice_fallback``                 hard retry in table order, the asked side   ``est_stats``
@@ -796,6 +877,9 @@ Cover point                             What it covers                          
                                         earlier round
 ``cov_esc_all_offsets``                 report of 12 rounds with every offset word  ``escalation``
                                         written
+``cov_esc_all_neighbors``               report of 12 rounds with every neighbor     ``top_nbr_bound12``,
+                                        word written                                ``top_offsets_report``,
+                                                                                    ``top_qlc_escalation``
 ``cov_cell_type_write_at_accept``       CELL_TYPE write completing in the cycle in  ``seq_page3_tlc``, ``seq_qlc``
                                         which a job on that die is accepted
 ``cov_choice_below_qlc``                hard retry of a QLC page kind chosen below  ``est_refit``, ``est_reset``,
