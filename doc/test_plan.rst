@@ -663,16 +663,16 @@ Cover point                             What it covers                          
 ``cov_step_escalation``                 job queued for escalation                   ``top_esc_full``,
                                                                                     ``top_host_errors``,
                                                                                     ``top_ladder_end``
-``cov_ladder_soft4_success``            four-level decode of the job's own die      ``seq_soft4_ladder``,
-                                        converged and passed its checks             ``seq_soft4_bound12``,
-                                                                                    ``seq_soft4_mixed``
+``cov_ladder_soft4_success``            four-level decode of the job's own die      ``top_nbr_random``,
+                                        converged and passed its checks             ``seq_soft4_ladder``,
+                                                                                    ``seq_soft4_bound12``
 ``cov_ladder_soft4_exhausted``          four-level decode not converged or          ``seq_soft4_ladder``,
                                         miscorrected, job goes on to the rebuild    ``seq_soft4_bound12``
                                         or to escalation
 ``cov_soft4_xfer_retry``                failed four-level round retried at the      ``seq_soft4_ladder``
                                         same step
-``cov_soft4_round_bound``               twelfth request of a job with four-level    ``seq_soft4_bound12``,
-                                        reads                                       ``seq_soft4_mixed``
+``cov_soft4_round_bound``               twelfth request of a job with four-level    ``top_nbr_bound12``,
+                                        reads                                       ``seq_soft4_bound12``
 ``cov_member_soft4_read``               member read sent at sense count 4           ``seq_soft4_rb``
 ``cov_soft4_depth_mixed``               jobs of both depths in flight               ``seq_soft4_mixed``,
                                                                                     ``seq_soft4_rb``,
@@ -707,10 +707,10 @@ Cover point                             What it covers                          
 ``cov_esc_ladder_done``                 job escalated at the end of the ladder      ``top_esc_full``,
                                                                                     ``top_ladder_end``,
                                                                                     ``top_refit_commit``
-``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``, ``seq_b2b``,
-                                                                                    ``seq_bound12``
-``cov_esc_output_data_error``           job escalated on a data-path error in the   ``seq_bound12``, ``seq_credits``,
-                                        output writer                               ``seq_random``
+``cov_esc_host_write_error``            job escalated on a host write error         ``top_host_errors``,
+                                                                                    ``seq_credits``, ``seq_random``
+``cov_esc_output_data_error``           job escalated on a data-path error in the   ``top_dp_errors``,
+                                        output writer                               ``seq_credits``, ``seq_random``
 ``cov_esc_rebuild_failed``              job escalated after a failed rebuild        ``top_rb_two_fail``,
                                                                                     ``seq_rb_early``, ``seq_rb_fail``
 ``cov_esc_descriptor_error``            job escalated on a job table error          ``seq_desc_err``
@@ -728,8 +728,8 @@ Cover point                             What it covers                          
 ``cov_refit_applied``                   refit result written to the active table    ``top_refit_commit``,
                                                                                     ``top_refit_zeros``,
                                                                                     ``top_soft_corrected``
-``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_refit_zeros``,
-                                                                                    ``seq_rb_mixed``,
+``cov_refit_skipped``                   refit skipped below 1,024 cells             ``top_qlc_table_commit``,
+                                                                                    ``top_refit_zeros``,
                                                                                     ``seq_soft_reset``
 ``cov_refit_wide_applied``              sixteen-entry table of a four-level refit   ``est_refit``,
                                         sent to the mapper                          ``est_refit_seed7``
@@ -802,8 +802,9 @@ Cover point                             What it covers                          
 ``cov_dp_error_plane_buffer``           plane buffer word failed its CRC in the     ``llr_mapper``
                                         mapper
 ``cov_dp_error_llr_bank``               LLR bank word failed its CRC in the core    ``dec_sched``
-``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in   ``seq_bound12``, ``seq_credits``,
-                                        the checker                                 ``seq_rb_fail``
+``cov_dp_error_hd_bank_check``          hard-decision bank word failed its CRC in   ``seq_nbr_bound12``,
+                                        the checker                                 ``seq_nbr_mixed``,
+                                                                                    ``seq_soft4_rb``
 ``cov_dp_error_rebuild_hd_bank``        hard-decision bank word failed its CRC in   ``top_rebuild_resume``,
                                         the rebuild engine                          ``rebuild``
 ``cov_dp_error_rebuild_buffer``         rebuild buffer word failed its CRC in the   ``rebuild``
