@@ -87,22 +87,6 @@ module ndb_estimator
   logic                                  skipped_q;
   logic                                  dp_error_q;
 
-  // Read planes 0 to sense count - 1
-  function automatic logic [MAX_LEVELS-1:0] levels_of(input sense_count_e sense);
-    logic [MAX_LEVELS-1:0] levels;
-    for (int l = 0; l < MAX_LEVELS; l++) levels[l] = (SENSE_W'(l) < sense);
-    return levels;
-  endfunction
-
-  // Add the neighbor and parity planes of a neighbor refit
-  function automatic logic [MAX_PLANES-1:0] planes_of(input sense_count_e sense, input logic nbr);
-    logic [MAX_PLANES-1:0] planes;
-    planes                 = MAX_PLANES'(levels_of(sense));
-    planes[PLANE_NEIGHBOR] = nbr;
-    planes[PLANE_PARITY]   = nbr;
-    return planes;
-  endfunction
-
   // Statistics and choices
   ndb_est_stats #(
       .NUM_JOBS(NUM_JOBS)
@@ -148,8 +132,8 @@ module ndb_estimator
       pbuf_q      <= est.refit_pbuf;
       core_q      <= est.refit_core;
       bank_q      <= est.refit_bank;
-      levels_q    <= levels_of(est.refit_sense);
-      planes_q    <= planes_of(est.refit_sense, est.refit_nbr);
+      levels_q    <= MAX_LEVELS'(round_planes(est.refit_sense, 1'b0));
+      planes_q    <= round_planes(est.refit_sense, est.refit_nbr);
       wide_q      <= (est.refit_sense == SENSE_SOFT4);
     end
   end

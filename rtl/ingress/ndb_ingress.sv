@@ -39,7 +39,6 @@ module ndb_ingress
   localparam logic [LEVEL_W-1:0] HardPlane = '0;
   localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
 
-  typedef logic [MAX_PLANES-1:0] plane_mask_t;
 
   // Hold statuses in 3 bits, because the ingress raises none above
   // XFER_DUP_PLANE and a fourth bit would be a constant flop
@@ -171,12 +170,7 @@ module ndb_ingress
   endfunction
 
   // Keep the planes a round has as a mask, so the first beat needs no compare
-  always_comb begin
-    open_planes = '0;
-    for (int l = 0; l < MAX_LEVELS; l++) open_planes[l] = SENSE_W'(l) < ctx.open_sense;
-    open_planes[PLANE_NEIGHBOR] = ctx.open_nbr;
-    open_planes[PLANE_PARITY]   = ctx.open_nbr;
-  end
+  assign open_planes = round_planes(ctx.open_sense, ctx.open_nbr);
 
   // Register the stream inputs
   always_ff @(posedge clk) begin

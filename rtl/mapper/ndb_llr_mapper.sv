@@ -93,17 +93,6 @@ module ndb_llr_mapper
   logic                                           mapper_error_q;
   logic                                           tables_error_q;
 
-  // Planes of a pass: the sense levels, and the neighbor and parity planes
-  // of a neighbor pass
-  function automatic logic [MAX_PLANES-1:0] levels_of(input sense_count_e sense, input logic nbr);
-    logic [MAX_PLANES-1:0] levels;
-    levels = '0;
-    for (int l = 0; l < MAX_LEVELS; l++) levels[l] = (l < int'(sense));
-    levels[PLANE_NEIGHBOR] = nbr;
-    levels[PLANE_PARITY]   = nbr;
-    return levels;
-  endfunction
-
   // Short table t = (die * pages + page type) * 3 + sense count - 1, wide
   // table w = die * pages + page type, with 3 pages on a TLC die and 4 on a
   // QLC die; the store keeps the QLC tables of each size behind the TLC ones
@@ -233,7 +222,7 @@ module ndb_llr_mapper
       slot_job_q[load_ptr_q]    <= map.cmd_job;
       slot_core_q[load_ptr_q]   <= map.cmd_core;
       slot_bank_q[load_ptr_q]   <= map.cmd_bank;
-      slot_levels_q[load_ptr_q] <= levels_of(map.cmd_sense, map.cmd_nbr);
+      slot_levels_q[load_ptr_q] <= round_planes(map.cmd_sense, map.cmd_nbr);
       slot_pbuf_q[load_ptr_q]   <= map.cmd_pbuf;
       slot_wide_q[load_ptr_q]   <= (map.cmd_sense == SENSE_SOFT4);
       slot_nbr_q[load_ptr_q]    <= map.cmd_nbr;

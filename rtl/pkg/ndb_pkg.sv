@@ -177,6 +177,7 @@ package ndb_pkg;
   typedef logic signed [KEY_W-1:0] retry_key_t;
   typedef logic [KIND_W-1:0] page_kind_t;
   typedef logic [THRESHOLDS-1:0] threshold_mask_t;
+  typedef logic [MAX_PLANES-1:0] plane_mask_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [ROUND_W-1:0] round_t;
 
@@ -422,6 +423,17 @@ package ndb_pkg;
       3'd6:    return (k == 0) ? 2 : (k == 1) ? 8 : (k == 2) ? 14 : 0;
       default: return 0;
     endcase
+  endfunction
+
+  // Planes of a round: its sense levels, and the neighbor and parity planes
+  // of a neighbor round
+  function automatic plane_mask_t round_planes(input sense_count_e sense, input logic nbr);
+    plane_mask_t planes;
+    planes = '0;
+    for (int l = 0; l < MAX_LEVELS; l++) planes[l] = SENSE_W'(l) < sense;
+    planes[PLANE_NEIGHBOR] = nbr;
+    planes[PLANE_PARITY]   = nbr;
+    return planes;
   endfunction
 
   // Last row of a block, whose neighbor lies in the next block

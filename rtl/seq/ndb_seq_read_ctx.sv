@@ -109,21 +109,6 @@ module ndb_seq_read_ctx
   logic         [NUM_READ_CTX-1:0] timeout_now;
   logic         [NUM_READ_CTX-1:0] nand_now;
 
-  // Planes of a round: its sense levels, and the neighbor and parity planes of a neighbor round
-  function automatic logic [MAX_PLANES-1:0] plane_mask(sense_count_e sense, logic nbr);
-    logic [MAX_PLANES-1:0] mask;
-    case (sense)
-      SENSE_HARD:  mask = 6'b00_0001;
-      SENSE_SOFT2: mask = 6'b00_0011;
-      SENSE_SOFT3: mask = 6'b00_0111;
-      SENSE_SOFT4: mask = 6'b00_1111;
-      default:     mask = 6'b00_0000;
-    endcase
-    mask[PLANE_NEIGHBOR] = nbr;
-    mask[PLANE_PARITY]   = nbr;
-    return mask;
-  endfunction
-
   // Pick a settled context for the report register
   always_comb begin
     for (int c = 0; c < NUM_READ_CTX; c++) settled[c] = (state_q[c] == CTX_SETTLED);
@@ -253,10 +238,10 @@ module ndb_seq_read_ctx
       planes_next[c] = planes_q[c];
       if (hit_evt[c] && (evt_status == XFER_OK)) begin
         planes_next[c] = planes_q[c] |
-            (plane_mask(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
+            (round_planes(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
       end
       rsp_next[c] = rsp_got_q[c] || (hit_rsp[c] && (rsp_status == RSP_OK));
-      done[c] = (planes_next[c] == plane_mask(sense_q[c], nbr_q[c])) && rsp_next[c];
+      done[c] = (planes_next[c] == round_planes(sense_q[c], nbr_q[c])) && rsp_next[c];
       plane_err[c] = (state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status != XFER_OK);
       nand_now[c]    = (state_q[c] == CTX_OPEN) && hit_rsp[c] && (rsp_status != RSP_OK)
                     && !plane_err[c];
@@ -291,7 +276,7 @@ module ndb_seq_read_ctx
       if (load && (status_q[pick_index] != XFER_OK)) begin
         for (int l = 0; l < MAX_PLANES; l++) begin
           for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
-            if (plane_mask(
+            if (round_planes(
                     sense_q[pick_index], nbr_q[pick_index]
                 ) [l] && (pbuf_q[pick_index][l] == PBUF_ID_W'(b))) begin
               release_mask[b] <= 1'b1;
