@@ -73,6 +73,12 @@ pnr_synth_cmd = gatesyn --run-record $(4)/record.json --top $(1) \
 # laypnr ignores (LPN-0012).
 PNR_MAX_SKEW ?= 50
 
+# Estimates that follow extraction, for the units that syn/config.mk names
+# laypnr estimates wires from the platform's layer values alone unless it is
+# given the extraction rules, and on the decode scheduler those values put the
+# clock tree a fifth later than extraction after routing.
+PNR_ESTIMATE_TCL = $(abspath tools/layout_estimates.tcl)
+
 # The stock flow runs on laypnr from the synthesized netlist. The netlist and
 # constraints are put in place by hand and named old, so that the flow does
 # not synthesize again.
@@ -86,6 +92,7 @@ pnr_layout_cmd = mkdir -p $(call pnr_results,$(1),$(2)) && \
 	DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(abspath $(2))/flow \
 	DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2))/eq/netlist.v \
 	OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) CTS_ARGS='-max_skew $(PNR_MAX_SKEW)' \
+	LAYOUT_ESTIMATE_TCL=$(PNR_ESTIMATE_TCL) \
 	-o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
 	finish > $(2)/layout.log 2>&1
 
