@@ -94,6 +94,20 @@ ifeq ($(DESIGN_NAME),ndb_ingress)
 export HOLD_SLACK_MARGIN = 80
 endif
 
+# Estimate the decode scheduler's wires as extraction will
+# With the platform's layer values its clock tree was estimated about a fifth
+# later than it came out after routing (265 to 371 ps at BC after global
+# routing, 211 to 280 ps routed). Its output registers at the tree's early end
+# then launched 55 ps sooner than the hold repair assumed, and 19 outputs
+# missed hold at BC by up to 6.7 ps with no hold buffer. A margin of 40 ps
+# still left 5.4 ps, and a higher one pads the macro inputs as well, whose
+# clocks move with the registers. The steps therefore estimate from the
+# extraction rules. The Makefile names the router's file for this in
+# LAYOUT_ESTIMATE_TCL.
+ifeq ($(DESIGN_NAME),ndb_dec_sched)
+export LAYER_PARASITICS_FILE = $(LAYOUT_ESTIMATE_TCL)
+endif
+
 # Report slack, unrouted nets and area for each corner after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_CONFIG_DIR)layout_report.tcl
 
