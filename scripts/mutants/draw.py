@@ -85,8 +85,8 @@ def changed_lines(revision, folder):
     return changed
 
 
-def lines_of(unit, since=None, test=None):
-    """(file, line number, text) of every logic line in the unit's own test."""
+def lines_of(unit, since=None, test=None, only=None):
+    """(file, line number, text) of every logic line in the unit's own test, or in one file."""
     folder, own_test, _ = UNITS[unit]
     test = test or own_test
     changed = changed_lines(since, folder) if since else None
@@ -95,7 +95,7 @@ def lines_of(unit, since=None, test=None):
     for name in sorted(os.listdir(os.path.join(table.ROOT, folder))):
         path = os.path.join(table.ROOT, folder, name)
         if not name.endswith(".sv") or re.search(r"_(checker|bind|sva|cover|cover_bind)\.sv$", name) \
-                or path not in used:
+                or path not in used or (only and os.path.join(folder, name) != only):
             continue
         for number, text in enumerate(open(path, encoding="utf-8").read().split("\n"), 1):
             code = text.split("//", 1)[0].rstrip()
@@ -128,7 +128,12 @@ def main():
     parser.add_argument("--control", type=int, default=1, help="control rows of a --since draw")
     parser.add_argument("--datapath", type=int, default=1, help="datapath rows of a --since draw")
     parser.add_argument("--test", help="test that runs a --since draw's rows (the unit's own)")
+    parser.add_argument("--file", metavar="PATH",
+                        help="draw a --since draw from this file of the unit alone")
     args = parser.parse_args()
+    if args.file and (not args.since or os.path.dirname(args.file) != UNITS[args.unit][0]):
+        print(f"ERROR: --file needs --since and a file of {UNITS[args.unit][0]}")
+        return 1
 
     rows = table.read()
     own = [row for row in rows if row["unit"] == args.unit]
@@ -148,7 +153,7 @@ def main():
     # Draw each class from the shuffled logic lines
     new_rows = []
     for group in ("control", "datapath"):
-        pool = [item for item in lines_of(args.unit, args.since, args.test)
+        pool = [item for item in lines_of(args.unit, args.since, args.test, args.file)
                 if (item[0], item[2]) not in taken and classify(item[2]) == group]
         label = f"{args.unit}:{group}" + (f":since:{args.since}" if args.since else "")
         for file, number, text in shuffled(pool, label):
