@@ -219,7 +219,9 @@ def main():
               and (not args.id or row["id"] in args.id)
               and (not args.unit or row["unit"] in args.unit)
               and (not args.ci or row["ci"] == "yes")]
-    waived = sum(row["disposition"].startswith("waived") for row in rows)
+    # Count the waivers of rows still in the table, as the table page does
+    waived = sum(row["disposition"].startswith("waived") for row in rows
+                 if row["result"] not in table.REMOVED)
     if not chosen or waived > table.MAX_WAIVED:
         print(f"ERROR: {len(chosen)} rows chosen, {waived} waived")
         return 1
