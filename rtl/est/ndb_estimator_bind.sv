@@ -39,7 +39,9 @@ bind ndb_estimator ndb_estimator_checker #(
     .table_die        (refit.die),
     .table_page_type  (refit.page_type),
     .table_cell       (refit.cell_type),
-    .table_sense      (refit.sense)
+    .table_sense      (refit.sense),
+    .cell_zeros       (zeros),
+    .cell_ones        (ones)
 );
 
 bind ndb_est_stats ndb_est_stats_checker u_stats_checker (

@@ -45,7 +45,9 @@ module ndb_estimator_checker
     input logic         [            DIE_W-1:0] table_die,
     input page_type_e                           table_page_type,
     input cell_type_e                           table_cell,
-    input sense_count_e                         table_sense
+    input sense_count_e                         table_sense,
+    input logic         [           ONES_W-1:0] cell_zeros     [NBR_TABLE_ENTRIES],
+    input logic         [           ONES_W-1:0] cell_ones      [NBR_TABLE_ENTRIES]
 );
 
   localparam int unsigned OpenW = 2;
@@ -242,6 +244,20 @@ module ndb_estimator_checker
           table_size,
           b,
           table_entries[b]
+      );
+
+    // Keep exactly the neighbor indexes that too few cells reached
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid && table_nbr && (b < table_size)
+        |-> (table_keep[b] == ((ONES_W + 1)'(cell_zeros[b]) + (ONES_W + 1)'(cell_ones[b])
+            < (ONES_W + 1)'(NBR_MIN_CELLS))))
+    else
+      $error(
+          "ndb_estimator: bin %0d keep %0d with %0d and %0d cells",
+          b,
+          table_keep[b],
+          cell_zeros[b],
+          cell_ones[b]
       );
 
     // A kept entry carries 0, and only a neighbor table keeps entries

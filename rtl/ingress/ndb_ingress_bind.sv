@@ -24,6 +24,7 @@ bind ndb_ingress ndb_ingress_checker #(
     .evt_ones        (ctx.evt_ones),
     .evt_zeros       (ctx.evt_zeros),
     .evt_erased      (ctx.evt_erased),
+    .erased_threshold(cfg.erased_threshold),
     .erased_page     (events.erased_page),
     .map_req_valid   (map_rd.req_valid),
     .map_req_level_en(map_rd.req_level_en),

@@ -28,6 +28,7 @@ module ndb_ingress_checker
     input logic         [    ONES_W-1:0] evt_ones,
     input logic         [    ONES_W-1:0] evt_zeros,
     input logic                          evt_erased,
+    input logic         [    ONES_W-1:0] erased_threshold,
     input logic                          erased_page,
 
     input logic                      map_req_valid,
@@ -50,6 +51,11 @@ module ndb_ingress_checker
 
   localparam logic [LEVEL_W-1:0] HardPlane = '0;
   localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
+
+  // Threshold of the event's settling cycle
+  logic [ONES_W-1:0] threshold_q;
+
+  always_ff @(posedge clk) threshold_q <= erased_threshold;
 
   // Mark buffers from the first accepted beat to the end of the transfer
   logic [NUM_PLANE_BUFS-1:0] pbuf_writing_q;
@@ -184,6 +190,11 @@ module ndb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_zeros != '0) |-> (evt_status == XFER_OK) && (evt_level inside {HardPlane, NeighborPlane}))
   else $error("ndb_ingress: zeros counted on a failed, soft or parity plane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_status == XFER_OK) && (evt_level inside {HardPlane, NeighborPlane})
+      |-> (evt_erased == (evt_zeros <= threshold_q)))
+  else $error("ndb_ingress: erased flag of plane %0d disagrees with %0d zeros", evt_level, evt_zeros);
 
   // Mark a page erased by its hard plane alone
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,6 +73,8 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .dec_req_valid     (dec.req_valid),
     .dec_req_job       (dec.req_job),
     .dec_req_cell      (dec.req_cell),
+    .dec_req_nbr       (dec.req_nbr),
+    .dec_req_member    (dec.req_member),
     .esc_req_valid     (esc.req_valid),
     .esc_req_job       (esc.req_job),
     .esc_req_reason    (esc.req_reason),

@@ -43,6 +43,8 @@ module ndb_sequencer_checker
     input logic                               dec_req_valid,
     input job_id_t                            dec_req_job,
     input cell_type_e                         dec_req_cell,
+    input logic                               dec_req_nbr,
+    input member_t                            dec_req_member,
     input logic                               esc_req_valid,
     input job_id_t                            esc_req_job,
     input esc_reason_e                        esc_req_reason,
@@ -624,6 +626,13 @@ module ndb_sequencer_checker
     $error(
         "ndb_sequencer: decode request of job %0d with cell type %0d", dec_req_job, dec_req_cell
     );
+
+  // Neighbor tables only for a job's own neighbor round whose neighbor row is not erased
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_req_valid |-> (dec_req_nbr == (!dec_req_member.valid && read_nbr_q[dec_req_job]
+          && !nbr_erased_q[dec_req_job])))
+  else $error("ndb_sequencer: decode request of job %0d with neighbor flag %0d", dec_req_job,
+              dec_req_nbr);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_cell == cell_q[refit_job]))
