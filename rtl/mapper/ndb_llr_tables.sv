@@ -220,6 +220,33 @@ module ndb_llr_tables
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Word that a RAM write takes
+  typedef enum logic [1:0] {
+    SRC_CHECK,
+    SRC_WALK,
+    SRC_REFIT,
+    SRC_MERGED
+  } source_e;
+
+  localparam int unsigned Sources = 2 ** $bits(source_e);
+
+  // Registered access of one RAM
+  typedef struct packed {
+    logic    en;
+    logic    install;
+    logic    we;
+    source_e source;
+  } access_t;
+
+  // Keep an access only for the RAM that it selects
+  function automatic access_t select_access(input access_t access, input logic selected);
+    access_t kept;
+    kept         = access;
+    kept.en      = access.en && selected;
+    kept.install = access.install && selected;
+    return kept;
+  endfunction
+
   // Reset walk
   logic                               walking_q;
   logic                               walk_wide_q;
@@ -227,10 +254,7 @@ module ndb_llr_tables
   logic       [                  1:0] walk_phase_q;
   table_t                             walk_default;
   logic                               walk_write_q;
-  logic                               walk_write_wide_q;
-  logic       [            WalkW-1:0] walk_addr_q;
   table_t                             walk_entries_q;
-  logic                               nbr_walk_write;
   crc_t                               nbr_short_reset_crc;
   crc_t                               nbr_wide_reset_crc;
 
@@ -253,14 +277,21 @@ module ndb_llr_tables
 
   // Engine
   op_e                                op_q;
+  op_e                                op_d;
   logic       [                  1:0] step_q;
+  logic       [                  1:0] step_d;
   logic                               op_done;
   logic                               idle;
   logic                               op_wide_q;
+  logic                               op_wide_d;
   logic                               op_nbr_q;
+  logic                               op_nbr_d;
   logic       [      StoreIndexW-1:0] op_table_q;
+  logic       [      StoreIndexW-1:0] op_table_d;
   logic                               op_in_range_q;
+  logic                               op_in_range_d;
   logic                               read_active_q;
+  logic                               read_active_d;
   logic                               refit_wide;
   logic       [      StoreIndexW-1:0] refit_table;
   logic                               refit_in_range;
@@ -268,6 +299,7 @@ module ndb_llr_tables
   table_t                             refit_entries_q;
   logic       [NBR_TABLE_ENTRIES-1:0] refit_keep_q;
   logic                               refit_refused_q;
+  logic                               refit_refused_d;
   logic                               fw_pending_q;
   logic                               fw_write_q;
   logic                               fw_wide_q;
@@ -280,19 +312,50 @@ module ndb_llr_tables
   logic                               fw_take;
   logic                               commit_take;
 
-  // RAM ports
-  logic                               shadow_en;
-  logic                               shadow_we;
-  logic                               shadow_wide;
-  logic                               shadow_nbr;
-  logic       [      StoreIndexW-1:0] shadow_index;
-  word_t                              shadow_wdata;
-  logic                               active_en;
-  logic                               active_we;
-  logic                               active_wide;
-  logic                               active_nbr;
-  logic       [      StoreIndexW-1:0] active_index;
-  word_t                              active_wdata;
+  // RAM accesses of the next cycle
+  logic                               walk_write_d;
+  logic                               nbr_walk_write_d;
+  logic                               refit_nbr_write_d;
+  logic                               refit_install_d;
+  access_t                            shadow_next;
+  access_t                            active_next;
+  logic                               plain_short_next;
+  logic                               plain_wide_next;
+  logic                               nbr_short_next;
+  logic                               nbr_wide_next;
+  logic       [      StoreIndexW-1:0] index_next;
+
+  // RAM ports, each from its own registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The shadow copies take no install
+  (* keep *)access_t                            shadow_short_q;
+  (* keep *)access_t                            shadow_wide_q;
+  (* keep *)access_t                            shadow_nbr_short_q;
+  (* keep *)access_t                            shadow_nbr_wide_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  (* keep *)access_t                            active_short_q;
+  (* keep *)access_t                            active_wide_q;
+  (* keep *)access_t                            active_nbr_short_q;
+  (* keep *)access_t                            active_nbr_wide_q;
+  (* keep *)logic       [      StoreIndexW-1:0] shadow_short_addr_q;
+  (* keep *)logic       [        WideAddrW-1:0] shadow_wide_addr_q;
+  (* keep *)logic       [         NbrAddrW-1:0] shadow_nbr_short_addr_q;
+  (* keep *)logic       [         NbrAddrW-1:0] shadow_nbr_wide_addr_q;
+  (* keep *)logic       [      StoreIndexW-1:0] active_short_addr_q;
+  (* keep *)logic       [        WideAddrW-1:0] active_wide_addr_q;
+  (* keep *)logic       [         NbrAddrW-1:0] active_nbr_short_addr_q;
+  (* keep *)logic       [         NbrAddrW-1:0] active_nbr_wide_addr_q;
+  word_t                              plain_words             [Sources];
+  word_t                              nbr_short_words         [Sources];
+  word_t                              nbr_wide_words          [Sources];
+  word_t                              shadow_short_wdata;
+  word_t                              shadow_wide_wdata;
+  word_t                              shadow_nbr_short_wdata;
+  word_t                              shadow_nbr_wide_wdata;
+  word_t                              active_short_wdata;
+  word_t                              active_wide_wdata;
+  word_t                              active_nbr_short_wdata;
+  word_t                              active_nbr_wide_wdata;
   logic       [       ShortWordW-1:0] shadow_short_rdata;
   logic       [        WideWordW-1:0] shadow_wide_rdata;
   logic       [    NbrShortWordW-1:0] shadow_nbr_short_rdata;
@@ -325,7 +388,6 @@ module ndb_llr_tables
   logic                               commit_refused;
   logic                               read_refused;
   logic                               write_repair;
-  logic                               refit_install;
   logic                               refit_nbr_check;
   logic                               refit_nbr_write;
   logic                               refit_refused;
@@ -333,6 +395,8 @@ module ndb_llr_tables
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               commit_almost_full;
+  // Only the checker and covers look at the refit's install
+  logic                               refit_install;
   // The CRC units follow the engine steps exactly
   logic                               write_crc_valid;
   logic                               check_crc_valid;
@@ -374,13 +438,12 @@ module ndb_llr_tables
   end
 
   always_ff @(posedge clk) begin
-    walk_write_wide_q <= walk_wide_q;
-    walk_addr_q       <= walk_ptr_q;
-    walk_entries_q    <= walk_default;
+    walk_entries_q <= walk_default;
   end
 
   // Load the neighbor tables of both sizes beside the first short tables
-  assign nbr_walk_write = walk_write_q && !walk_write_wide_q && (int'(walk_addr_q) < NbrTables);
+  assign walk_write_d = walking_q;
+  assign nbr_walk_write_d = walking_q && !walk_wide_q && (int'(walk_ptr_q) < NbrTables);
 
   ndb_crc32c_word #(
       .DATA_W(ImageW),
@@ -516,19 +579,27 @@ module ndb_llr_tables
     endcase
   end
 
+  always_comb begin
+    op_d   = op_q;
+    step_d = step_q + 1'b1;
+    if (op_q == OP_NONE) begin
+      step_d = '0;
+      if (commit_take) op_d = OP_COMMIT;
+      else if (refit_take) op_d = refit.nbr ? OP_REFIT_NBR : OP_REFIT;
+      else if (fetch_take) op_d = OP_FETCH;
+      else if (fw_take) op_d = fw_write_q ? OP_FW_WRITE : OP_FW_READ;
+    end else if (op_done) begin
+      op_d = OP_NONE;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_q   <= OP_NONE;
       step_q <= '0;
-    end else if (op_q == OP_NONE) begin
-      step_q <= '0;
-      if (commit_take) op_q <= OP_COMMIT;
-      else if (refit_take) op_q <= refit.nbr ? OP_REFIT_NBR : OP_REFIT;
-      else if (fetch_take) op_q <= OP_FETCH;
-      else if (fw_take) op_q <= fw_write_q ? OP_FW_WRITE : OP_FW_READ;
     end else begin
-      step_q <= step_q + 1'b1;
-      if (op_done) op_q <= OP_NONE;
+      op_q   <= op_d;
+      step_q <= step_d;
     end
   end
 
@@ -558,34 +629,47 @@ module ndb_llr_tables
     refit_entries = trim(refit.nbr, refit_wide, refit_entries);
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    op_wide_d     = op_wide_q;
+    op_nbr_d      = op_nbr_q;
+    op_table_d    = op_table_q;
+    op_in_range_d = op_in_range_q;
+    read_active_d = read_active_q;
     if (op_q == OP_NONE) begin
       if (commit_take) begin
-        op_wide_q     <= commit_head_wide;
-        op_nbr_q      <= commit_head_nbr;
-        op_table_q    <= commit_head_index;
-        op_in_range_q <= 1'b1;
-        read_active_q <= 1'b0;
+        op_wide_d     = commit_head_wide;
+        op_nbr_d      = commit_head_nbr;
+        op_table_d    = commit_head_index;
+        op_in_range_d = 1'b1;
+        read_active_d = 1'b0;
       end else if (refit_take) begin
-        op_wide_q     <= refit_wide;
-        op_nbr_q      <= refit.nbr;
-        op_table_q    <= refit_table;
-        op_in_range_q <= refit_in_range;
-        read_active_q <= refit.nbr;
+        op_wide_d     = refit_wide;
+        op_nbr_d      = refit.nbr;
+        op_table_d    = refit_table;
+        op_in_range_d = refit_in_range;
+        read_active_d = refit.nbr;
       end else if (fetch_take) begin
-        op_wide_q     <= fetch_wide;
-        op_nbr_q      <= fetch_nbr;
-        op_table_q    <= fetch_table;
-        op_in_range_q <= fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
-        read_active_q <= 1'b1;
+        op_wide_d     = fetch_wide;
+        op_nbr_d      = fetch_nbr;
+        op_table_d    = fetch_table;
+        op_in_range_d = fetch_in_range(fetch_nbr, fetch_wide, fetch_table);
+        read_active_d = 1'b1;
       end else begin
-        op_wide_q     <= fw_wide_q;
-        op_nbr_q      <= fw_nbr_q;
-        op_table_q    <= fw_table_q;
-        op_in_range_q <= 1'b1;
-        read_active_q <= 1'b0;
+        op_wide_d     = fw_wide_q;
+        op_nbr_d      = fw_nbr_q;
+        op_table_d    = fw_table_q;
+        op_in_range_d = 1'b1;
+        read_active_d = 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    op_wide_q     <= op_wide_d;
+    op_nbr_q      <= op_nbr_d;
+    op_table_q    <= op_table_d;
+    op_in_range_q <= op_in_range_d;
+    read_active_q <= read_active_d;
     if (refit_take) begin
       refit_entries_q <= refit_entries;
       refit_keep_q    <= '0;
@@ -594,59 +678,113 @@ module ndb_llr_tables
     end
   end
 
+  // Work out the RAM accesses of the next cycle from the engine's next state
+  // Every RAM pin then comes from a register, because the address, enable
+  // and write enable each drive every macro of the RAM. Only the commit's
+  // install waits on the check of its own cycle.
+  assign refit_refused_d = refit_nbr_check ? refit_refused : refit_refused_q;
+  assign refit_nbr_write_d = (op_d == OP_REFIT_NBR) && (step_d == WriteStep);
+  assign refit_install_d = ((op_d == OP_REFIT) || (refit_nbr_write_d && !refit_refused_d))
+                         && op_in_range_d;
+
   // Shadow port: walk, commit read, register read and write-back
   always_comb begin
-    shadow_en    = 1'b0;
-    shadow_we    = 1'b0;
-    shadow_wide  = op_wide_q;
-    shadow_nbr   = op_nbr_q;
-    shadow_index = op_table_q;
-    shadow_wdata = '{crc: write_crc, entries: merged_q};
-    if (walk_write_q) begin
-      shadow_en    = 1'b1;
-      shadow_we    = 1'b1;
-      shadow_wide  = walk_write_wide_q;
-      shadow_nbr   = 1'b0;
-      shadow_index = walk_addr_q;
-      shadow_wdata = '{crc: write_crc, entries: walk_entries_q};
-    end else if (((op_q == OP_COMMIT) || (op_q == OP_FW_READ) || (op_q == OP_FW_WRITE))
-                 && (step_q == ReadStep)) begin
-      shadow_en = 1'b1;
-    end else if ((op_q == OP_FW_WRITE) && (step_q == WriteStep)) begin
-      shadow_en = op_in_range_q;
-      shadow_we = 1'b1;
+    shadow_next = '{en: 1'b0, install: 1'b0, we: 1'b0, source: SRC_MERGED};
+    if (walk_write_d) begin
+      shadow_next = '{en: 1'b1, install: 1'b0, we: 1'b1, source: SRC_WALK};
+    end else if (((op_d == OP_COMMIT) || (op_d == OP_FW_READ) || (op_d == OP_FW_WRITE))
+                 && (step_d == ReadStep)) begin
+      shadow_next.en = 1'b1;
+    end else if ((op_d == OP_FW_WRITE) && (step_d == WriteStep)) begin
+      shadow_next.en = op_in_range_d;
+      shadow_next.we = 1'b1;
     end
   end
 
   // Active port: walk, commit write, refit write, pass read, kept entries read
   always_comb begin
-    active_en    = 1'b0;
-    active_we    = 1'b0;
-    active_wide  = op_wide_q;
-    active_nbr   = op_nbr_q;
-    active_index = op_table_q;
-    active_wdata = check_word_q;
-    if (walk_write_q) begin
-      active_en    = 1'b1;
-      active_we    = 1'b1;
-      active_wide  = walk_write_wide_q;
-      active_nbr   = 1'b0;
-      active_index = walk_addr_q;
-      active_wdata = '{crc: write_crc, entries: walk_entries_q};
-    end else if (commit_install) begin
-      active_en = 1'b1;
-      active_we = 1'b1;
-    end else if (op_q == OP_REFIT) begin
-      active_en    = refit_install;
-      active_we    = 1'b1;
-      active_wdata = '{crc: write_crc, entries: refit_entries_q};
-    end else if (refit_nbr_write) begin
-      active_en    = refit_install;
-      active_we    = 1'b1;
-      active_wdata = '{crc: write_crc, entries: merged_q};
-    end else if (((op_q == OP_FETCH) || (op_q == OP_REFIT_NBR)) && (step_q == ReadStep)) begin
-      active_en = op_in_range_q;
+    active_next = '{en: 1'b0, install: 1'b0, we: 1'b0, source: SRC_CHECK};
+    if (walk_write_d) begin
+      active_next = '{en: 1'b1, install: 1'b0, we: 1'b1, source: SRC_WALK};
+    end else if ((op_d == OP_COMMIT) && (step_d == ResultStep)) begin
+      active_next.install = 1'b1;
+      active_next.we      = 1'b1;
+    end else if (op_d == OP_REFIT) begin
+      active_next = '{en: refit_install_d, install: 1'b0, we: 1'b1, source: SRC_REFIT};
+    end else if (refit_nbr_write_d) begin
+      active_next = '{en: refit_install_d, install: 1'b0, we: 1'b1, source: SRC_MERGED};
+    end else if (((op_d == OP_FETCH) || (op_d == OP_REFIT_NBR)) && (step_d == ReadStep)) begin
+      active_next.en = op_in_range_d;
     end
+  end
+
+  // Pick the RAMs of the table size, or of the walk
+  always_comb begin
+    plain_short_next = !op_nbr_d && !op_wide_d;
+    plain_wide_next  = !op_nbr_d && op_wide_d;
+    nbr_short_next   = op_nbr_d && !op_wide_d;
+    nbr_wide_next    = op_nbr_d && op_wide_d;
+    index_next       = op_table_d;
+    if (walk_write_d) begin
+      plain_short_next = !walk_wide_q;
+      plain_wide_next  = walk_wide_q;
+      nbr_short_next   = nbr_walk_write_d;
+      nbr_wide_next    = nbr_walk_write_d;
+      index_next       = walk_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_short_q     <= '0;
+      shadow_wide_q      <= '0;
+      shadow_nbr_short_q <= '0;
+      shadow_nbr_wide_q  <= '0;
+      active_short_q     <= '0;
+      active_wide_q      <= '0;
+      active_nbr_short_q <= '0;
+      active_nbr_wide_q  <= '0;
+    end else begin
+      shadow_short_q     <= select_access(shadow_next, plain_short_next);
+      shadow_wide_q      <= select_access(shadow_next, plain_wide_next);
+      shadow_nbr_short_q <= select_access(shadow_next, nbr_short_next);
+      shadow_nbr_wide_q  <= select_access(shadow_next, nbr_wide_next);
+      active_short_q     <= select_access(active_next, plain_short_next);
+      active_wide_q      <= select_access(active_next, plain_wide_next);
+      active_nbr_short_q <= select_access(active_next, nbr_short_next);
+      active_nbr_wide_q  <= select_access(active_next, nbr_wide_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shadow_short_addr_q     <= index_next;
+    shadow_wide_addr_q      <= wide_address(index_next);
+    shadow_nbr_short_addr_q <= nbr_address(index_next);
+    shadow_nbr_wide_addr_q  <= nbr_address(index_next);
+    active_short_addr_q     <= index_next;
+    active_wide_addr_q      <= wide_address(index_next);
+    active_nbr_short_addr_q <= nbr_address(index_next);
+    active_nbr_wide_addr_q  <= nbr_address(index_next);
+  end
+
+  // Choose the word that each RAM writes
+  always_comb begin
+    plain_words[SRC_CHECK]    = check_word_q;
+    plain_words[SRC_WALK]     = '{crc: write_crc, entries: walk_entries_q};
+    plain_words[SRC_REFIT]    = '{crc: write_crc, entries: refit_entries_q};
+    plain_words[SRC_MERGED]   = '{crc: write_crc, entries: merged_q};
+    nbr_short_words           = plain_words;
+    nbr_short_words[SRC_WALK] = '{crc: nbr_short_reset_crc, entries: ResetNbr3};
+    nbr_wide_words            = plain_words;
+    nbr_wide_words[SRC_WALK]  = '{crc: nbr_wide_reset_crc, entries: ResetNbr4};
+    shadow_short_wdata        = plain_words[shadow_short_q.source];
+    shadow_wide_wdata         = plain_words[shadow_wide_q.source];
+    shadow_nbr_short_wdata    = nbr_short_words[shadow_nbr_short_q.source];
+    shadow_nbr_wide_wdata     = nbr_wide_words[shadow_nbr_wide_q.source];
+    active_short_wdata        = plain_words[active_short_q.source];
+    active_wide_wdata         = plain_words[active_wide_q.source];
+    active_nbr_short_wdata    = nbr_short_words[active_nbr_short_q.source];
+    active_nbr_wide_wdata     = nbr_wide_words[active_nbr_wide_q.source];
   end
 
   // Short and wide copies
@@ -655,10 +793,10 @@ module ndb_llr_tables
       .DEPTH(ShortTables)
   ) u_shadow_short (
       .clk  (clk),
-      .en   (shadow_en && !shadow_nbr && !shadow_wide),
-      .we   (shadow_we),
-      .addr (shadow_index),
-      .wdata({shadow_wdata.crc, shadow_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
+      .en   (shadow_short_q.en),
+      .we   (shadow_short_q.we),
+      .addr (shadow_short_addr_q),
+      .wdata({shadow_short_wdata.crc, shadow_short_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
       .rdata(shadow_short_rdata)
   );
 
@@ -667,10 +805,10 @@ module ndb_llr_tables
       .DEPTH(WideTables)
   ) u_shadow_wide (
       .clk  (clk),
-      .en   (shadow_en && !shadow_nbr && shadow_wide),
-      .we   (shadow_we),
-      .addr (wide_address(shadow_index)),
-      .wdata({shadow_wdata.crc, shadow_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
+      .en   (shadow_wide_q.en),
+      .we   (shadow_wide_q.we),
+      .addr (shadow_wide_addr_q),
+      .wdata({shadow_wide_wdata.crc, shadow_wide_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
       .rdata(shadow_wide_rdata)
   );
 
@@ -679,10 +817,10 @@ module ndb_llr_tables
       .DEPTH(ShortTables)
   ) u_active_short (
       .clk  (clk),
-      .en   (active_en && !active_nbr && !active_wide),
-      .we   (active_we),
-      .addr (active_index),
-      .wdata({active_wdata.crc, active_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
+      .en   (active_short_q.en || (active_short_q.install && commit_install)),
+      .we   (active_short_q.we),
+      .addr (active_short_addr_q),
+      .wdata({active_short_wdata.crc, active_short_wdata.entries[SHORT_TABLE_ENTRIES-1:0]}),
       .rdata(active_short_rdata)
   );
 
@@ -691,10 +829,10 @@ module ndb_llr_tables
       .DEPTH(WideTables)
   ) u_active_wide (
       .clk  (clk),
-      .en   (active_en && !active_nbr && active_wide),
-      .we   (active_we),
-      .addr (wide_address(active_index)),
-      .wdata({active_wdata.crc, active_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
+      .en   (active_wide_q.en || (active_wide_q.install && commit_install)),
+      .we   (active_wide_q.we),
+      .addr (active_wide_addr_q),
+      .wdata({active_wide_wdata.crc, active_wide_wdata.entries[LLR_TABLE_ENTRIES-1:0]}),
       .rdata(active_wide_rdata)
   );
 
@@ -703,12 +841,11 @@ module ndb_llr_tables
       .WIDTH(NbrShortWordW),
       .DEPTH(NbrTables)
   ) u_shadow_nbr_short (
-      .clk(clk),
-      .en(walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && !shadow_wide)),
-      .we(walk_write_q || shadow_we),
-      .addr(nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
-      .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
-                          : {shadow_wdata.crc, shadow_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
+      .clk  (clk),
+      .en   (shadow_nbr_short_q.en),
+      .we   (shadow_nbr_short_q.we),
+      .addr (shadow_nbr_short_addr_q),
+      .wdata({shadow_nbr_short_wdata.crc, shadow_nbr_short_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
       .rdata(shadow_nbr_short_rdata)
   );
 
@@ -717,10 +854,10 @@ module ndb_llr_tables
       .DEPTH(NbrTables)
   ) u_shadow_nbr_wide (
       .clk  (clk),
-      .en   (walk_write_q ? nbr_walk_write : (shadow_en && shadow_nbr && shadow_wide)),
-      .we   (walk_write_q || shadow_we),
-      .addr (nbr_address(walk_write_q ? walk_addr_q : shadow_index)),
-      .wdata(walk_write_q ? {nbr_wide_reset_crc, ResetNbr4} : shadow_wdata),
+      .en   (shadow_nbr_wide_q.en),
+      .we   (shadow_nbr_wide_q.we),
+      .addr (shadow_nbr_wide_addr_q),
+      .wdata(shadow_nbr_wide_wdata),
       .rdata(shadow_nbr_wide_rdata)
   );
 
@@ -728,12 +865,11 @@ module ndb_llr_tables
       .WIDTH(NbrShortWordW),
       .DEPTH(NbrTables)
   ) u_active_nbr_short (
-      .clk(clk),
-      .en(walk_write_q ? nbr_walk_write : (active_en && active_nbr && !active_wide)),
-      .we(walk_write_q || active_we),
-      .addr(nbr_address(walk_write_q ? walk_addr_q : active_index)),
-      .wdata(walk_write_q ? {nbr_short_reset_crc, ResetNbr3[NBR_SHORT_ENTRIES-1:0]}
-                          : {active_wdata.crc, active_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
+      .clk  (clk),
+      .en   (active_nbr_short_q.en || (active_nbr_short_q.install && commit_install)),
+      .we   (active_nbr_short_q.we),
+      .addr (active_nbr_short_addr_q),
+      .wdata({active_nbr_short_wdata.crc, active_nbr_short_wdata.entries[NBR_SHORT_ENTRIES-1:0]}),
       .rdata(active_nbr_short_rdata)
   );
 
@@ -742,10 +878,10 @@ module ndb_llr_tables
       .DEPTH(NbrTables)
   ) u_active_nbr_wide (
       .clk  (clk),
-      .en   (walk_write_q ? nbr_walk_write : (active_en && active_nbr && active_wide)),
-      .we   (walk_write_q || active_we),
-      .addr (nbr_address(walk_write_q ? walk_addr_q : active_index)),
-      .wdata(walk_write_q ? {nbr_wide_reset_crc, ResetNbr4} : active_wdata),
+      .en   (active_nbr_wide_q.en || (active_nbr_wide_q.install && commit_install)),
+      .we   (active_nbr_wide_q.we),
+      .addr (active_nbr_wide_addr_q),
+      .wdata(active_nbr_wide_wdata),
       .rdata(active_nbr_wide_rdata)
   );
 
@@ -854,7 +990,7 @@ module ndb_llr_tables
                        && op_in_range_q;
 
   always_ff @(posedge clk) begin
-    if (refit_nbr_check) refit_refused_q <= refit_refused;
+    refit_refused_q <= refit_refused_d;
   end
 
   // Answer register accesses and pass reads after the check

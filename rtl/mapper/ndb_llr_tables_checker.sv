@@ -8,7 +8,9 @@ module ndb_llr_tables_checker
     parameter int unsigned COUNT_W       = 3,
     parameter int unsigned INDEX_W       = 9,
     parameter int unsigned TABLE_INDEX_W = 8,
-    parameter int unsigned TABLE_WORD_W  = 3
+    parameter int unsigned TABLE_WORD_W  = 3,
+    parameter int unsigned WIDE_ADDR_W   = 7,
+    parameter int unsigned NBR_ADDR_W    = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,7 +47,48 @@ module ndb_llr_tables_checker
 
     input logic                         refit_ready,
     input logic                         refit_refused,
-    input logic [NBR_TABLE_ENTRIES-1:0] refit_keep
+    input logic [NBR_TABLE_ENTRIES-1:0] refit_keep,
+
+    // Engine state that the RAM accesses follow
+    input logic               walk_wide,
+    input logic [INDEX_W-1:0] walk_ptr,
+    input logic               walk_write,
+    input logic               op_commit,
+    input logic               op_refit,
+    input logic               op_fetch,
+    input logic               op_fw_read,
+    input logic               op_fw_write,
+    input logic               op_refit_nbr,
+    input logic [        1:0] step,
+    input logic               op_wide,
+    input logic               op_nbr,
+    input logic               op_in_range,
+
+    // RAM pins
+    input logic shadow_short_en,
+    input logic shadow_short_we,
+    input logic [INDEX_W-1:0] shadow_short_addr,
+    input logic shadow_wide_en,
+    input logic shadow_wide_we,
+    input logic [WIDE_ADDR_W-1:0] shadow_wide_addr,
+    input logic shadow_nbr_short_en,
+    input logic shadow_nbr_short_we,
+    input logic [NBR_ADDR_W-1:0] shadow_nbr_short_addr,
+    input logic shadow_nbr_wide_en,
+    input logic shadow_nbr_wide_we,
+    input logic [NBR_ADDR_W-1:0] shadow_nbr_wide_addr,
+    input logic active_short_en,
+    input logic active_short_we,
+    input logic [INDEX_W-1:0] active_short_addr,
+    input logic active_wide_en,
+    input logic active_wide_we,
+    input logic [WIDE_ADDR_W-1:0] active_wide_addr,
+    input logic active_nbr_short_en,
+    input logic active_nbr_short_we,
+    input logic [NBR_ADDR_W-1:0] active_nbr_short_addr,
+    input logic active_nbr_wide_en,
+    input logic active_nbr_wide_we,
+    input logic [NBR_ADDR_W-1:0] active_nbr_wide_addr
 );
 
   localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
@@ -168,6 +211,103 @@ module ndb_llr_tables_checker
         op_cell_q,
         op_wide_q
     );
+
+  // Rebuild each RAM's access from the engine state of its own cycle
+  // The store registers every RAM pin a cycle ahead, so each access must land
+  // in exactly the cycle that the step and the walk name.
+  localparam int unsigned ShadowShort = 0;
+  localparam int unsigned ShadowWide = 1;
+  localparam int unsigned ShadowNbrShort = 2;
+  localparam int unsigned ShadowNbrWide = 3;
+  localparam int unsigned ActiveShort = 4;
+  localparam int unsigned ActiveWide = 5;
+  localparam int unsigned ActiveNbrShort = 6;
+  localparam int unsigned ActiveNbrWide = 7;
+  localparam logic [1:0] ReadStep = 2'd0;
+  localparam logic [1:0] WriteStep = 2'd3;
+
+  logic               walk_wide_q;
+  logic [INDEX_W-1:0] walk_addr_q;
+  logic               nbr_walk;
+  logic               shadow_en;
+  logic               shadow_we;
+  logic               active_en;
+  logic               active_we;
+  logic               size_wide;
+  logic               size_nbr;
+  logic [INDEX_W-1:0] index;
+  logic [        7:0] ram_en;
+  logic [        7:0] ram_we;
+  logic [        7:0] en_expected;
+  logic [        7:0] we_expected;
+
+  // Gather the pins, shadow copies low
+  assign ram_en = {
+    active_nbr_wide_en,
+    active_nbr_short_en,
+    active_wide_en,
+    active_short_en,
+    shadow_nbr_wide_en,
+    shadow_nbr_short_en,
+    shadow_wide_en,
+    shadow_short_en
+  };
+  assign ram_we = {
+    active_nbr_wide_we,
+    active_nbr_short_we,
+    active_wide_we,
+    active_short_we,
+    shadow_nbr_wide_we,
+    shadow_nbr_short_we,
+    shadow_wide_we,
+    shadow_short_we
+  };
+
+  always_ff @(posedge clk) begin
+    walk_wide_q <= walk_wide;
+    walk_addr_q <= walk_ptr;
+  end
+
+  always_comb begin
+    nbr_walk = walk_write && !walk_wide_q && (int'(walk_addr_q) < NbrTables);
+    shadow_en = walk_write
+              || ((op_commit || op_fw_read || op_fw_write) && (step == ReadStep))
+              || (op_fw_write && (step == WriteStep) && op_in_range);
+    shadow_we = walk_write || (op_fw_write && (step == WriteStep));
+    active_en = walk_write || commit_install || refit_install
+              || ((op_fetch || op_refit_nbr) && (step == ReadStep) && op_in_range);
+    active_we = walk_write || commit_install || op_refit || (op_refit_nbr && (step == WriteStep));
+    size_wide = walk_write ? walk_wide_q : op_wide;
+    size_nbr = !walk_write && op_nbr;
+    index = walk_write ? walk_addr_q : op_table;
+    en_expected[ShadowShort] = shadow_en && !size_nbr && !size_wide;
+    en_expected[ShadowWide] = shadow_en && !size_nbr && size_wide;
+    en_expected[ShadowNbrShort] = walk_write ? nbr_walk : (shadow_en && size_nbr && !size_wide);
+    en_expected[ShadowNbrWide] = walk_write ? nbr_walk : (shadow_en && size_nbr && size_wide);
+    en_expected[ActiveShort] = active_en && !size_nbr && !size_wide;
+    en_expected[ActiveWide] = active_en && !size_nbr && size_wide;
+    en_expected[ActiveNbrShort] = walk_write ? nbr_walk : (active_en && size_nbr && !size_wide);
+    en_expected[ActiveNbrWide] = walk_write ? nbr_walk : (active_en && size_nbr && size_wide);
+    we_expected = {{4{active_we}}, {4{shadow_we}}};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en == en_expected)
+  else $error("ndb_llr_tables: RAM enables %b, the engine step gives %b", ram_en, en_expected);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_we & ram_en) == (we_expected & ram_en))
+  else
+    $error("ndb_llr_tables: RAM write enables %b, the engine step gives %b", ram_we, we_expected);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ram_en[ShadowShort] || (shadow_short_addr == index))
+      && (!ram_en[ShadowWide] || (shadow_wide_addr == WIDE_ADDR_W'(index)))
+      && (!ram_en[ShadowNbrShort] || (shadow_nbr_short_addr == NBR_ADDR_W'(index)))
+      && (!ram_en[ShadowNbrWide] || (shadow_nbr_wide_addr == NBR_ADDR_W'(index)))
+      && (!ram_en[ActiveShort] || (active_short_addr == index))
+      && (!ram_en[ActiveWide] || (active_wide_addr == WIDE_ADDR_W'(index)))
+      && (!ram_en[ActiveNbrShort] || (active_nbr_short_addr == NBR_ADDR_W'(index)))
+      && (!ram_en[ActiveNbrWide] || (active_nbr_wide_addr == NBR_ADDR_W'(index))))
+  else $error("ndb_llr_tables: RAM address differs from store index %0d", index);
 
   // Only a neighbor refit that keeps entries is refused, and only as it is answered
   assert property (@(posedge clk) disable iff (!rst_n)
