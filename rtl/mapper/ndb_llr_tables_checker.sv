@@ -292,11 +292,10 @@ module ndb_llr_tables_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) ram_en == en_expected)
-  else $error("ndb_llr_tables: RAM enables %b, the engine step gives %b", ram_en, en_expected);
+  else $error("ndb_llr_tables: RAM enables differ from the engine step");
 
   assert property (@(posedge clk) disable iff (!rst_n) (ram_we & ram_en) == (we_expected & ram_en))
-  else
-    $error("ndb_llr_tables: RAM write enables %b, the engine step gives %b", ram_we, we_expected);
+  else $error("ndb_llr_tables: RAM write enables differ from the engine step");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (!ram_en[ShadowShort] || (shadow_short_addr == index))
@@ -307,7 +306,7 @@ module ndb_llr_tables_checker
       && (!ram_en[ActiveWide] || (active_wide_addr == WIDE_ADDR_W'(index)))
       && (!ram_en[ActiveNbrShort] || (active_nbr_short_addr == NBR_ADDR_W'(index)))
       && (!ram_en[ActiveNbrWide] || (active_nbr_wide_addr == NBR_ADDR_W'(index))))
-  else $error("ndb_llr_tables: RAM address differs from store index %0d", index);
+  else $error("ndb_llr_tables: RAM address differs from the store index");
 
   // Only a neighbor refit that keeps entries is refused, and only as it is answered
   assert property (@(posedge clk) disable iff (!rst_n)
