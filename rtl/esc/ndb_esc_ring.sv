@@ -4,7 +4,7 @@ module ndb_esc_ring
   import ndb_pkg::*;
 #(
     parameter int NUM_ESC_ENTRIES = 16,
-    localparam int PAIRS = 30,
+    localparam int PAIRS = ESC_PAIRS,
     localparam int PAIR_W = 64,
     localparam int ENTRY_W = $clog2(NUM_ESC_ENTRIES),
     localparam int PAIR_INDEX_W = $clog2(PAIRS)
@@ -65,10 +65,10 @@ module ndb_esc_ring
   logic [     APB_DATA_W-1:0] rsp_rdata_q;
   logic                       rsp_error_q;
 
-  // Address of a pair: entry times 30 plus the pair
+  // Address of a pair
   function automatic logic [AddrW-1:0] pair_addr(logic [ENTRY_W-1:0] entry,
                                                  logic [PAIR_INDEX_W-1:0] pair);
-    return (AddrW'(entry) << 5) - (AddrW'(entry) << 1) + AddrW'(pair);
+    return AddrW'(entry) * AddrW'(PAIRS) + AddrW'(pair);
   endfunction
 
   // Protect each pair with its CRC-32C

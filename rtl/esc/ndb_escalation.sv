@@ -25,14 +25,14 @@ module ndb_escalation
 
   localparam int EntryW = $clog2(NUM_ESC_ENTRIES);
   localparam int IndexW = EntryW + 1;
-  localparam int Pairs = 30;
+  localparam int Pairs = ESC_PAIRS;
   localparam int PairIndexW = $clog2(Pairs);
   localparam int PairW = 64;
   localparam int OffsetsW = OFFSETS_W;
   localparam int HeaderSteps = 5;
   localparam int LastStep = HeaderSteps + MAX_ROUNDS;
   localparam int SummaryPair = 5;
-  localparam int FirstRecordPair = 6;
+  localparam int FirstRecordPair = ESC_HEADER_PAIRS;
   localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
   localparam int FirstNeighborPair = FirstOffsetPair + MAX_ROUNDS / 2;
   localparam int NeighborW = PairW / 2;

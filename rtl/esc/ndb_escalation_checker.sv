@@ -121,17 +121,17 @@ module ndb_escalation_checker
 
   // Record, offset and neighbor words of rounds the job did not use are written as 0
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_written && low_round < MAX_ROUNDS && low_round >= int'(rounds) |-> pair_data[31:0] == '0)
+      pair_written && low_round < MAX_ROUNDS && low_round >= int'(rounds) |-> pair_data[APB_DATA_W-1:0] == '0)
   else $error("ndb_escalation: pair %0d low word of unused round %0d", pair, low_round);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_written && high_round < MAX_ROUNDS && high_round >= int'(rounds) |-> pair_data[63:32] == '0)
+      pair_written && high_round < MAX_ROUNDS && high_round >= int'(rounds) |-> pair_data[2*APB_DATA_W-1:APB_DATA_W] == '0)
   else $error("ndb_escalation: pair %0d high word of unused round %0d", pair, high_round);
 
   // Neighbor words hold nothing above the erased flag
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_written && (int'(pair) >= FirstNeighborPair) |-> (pair_data[31:NeighborUsedW] == '0)
-                                                             && (pair_data[63:32+NeighborUsedW] == '0))
+      pair_written && (int'(pair) >= FirstNeighborPair) |-> (pair_data[APB_DATA_W-1:NeighborUsedW] == '0)
+                                                             && (pair_data[2*APB_DATA_W-1:APB_DATA_W+NeighborUsedW] == '0))
   else $error("ndb_escalation: neighbor pair %0d with bits set above the erased flag", pair);
 
   // No pair lands past the neighbor words

@@ -39,7 +39,6 @@ module ndb_ingress
   localparam logic [LEVEL_W-1:0] HardPlane = '0;
   localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
 
-
   // Hold statuses in 3 bits, because the ingress raises none above
   // XFER_DUP_PLANE and a fourth bit would be a constant flop
   localparam int unsigned StatusW = 3;

@@ -117,6 +117,11 @@ package ndb_pkg;
   localparam int unsigned SENSE_W = 3;
   localparam int unsigned LEVEL_W = 3;
   localparam int unsigned MAX_ROUNDS = 12;
+
+  // Escalation report pairs: header and summary, a record per round, then
+  // the offset and the neighbor words of each two rounds
+  localparam int unsigned ESC_HEADER_PAIRS = 6;
+  localparam int unsigned ESC_PAIRS = ESC_HEADER_PAIRS + 2 * MAX_ROUNDS;
   localparam int unsigned ROUND_W = 4;
   localparam int unsigned RETRY_ENTRIES = 16;
   localparam int unsigned RETRY_INDEX_W = 4;
