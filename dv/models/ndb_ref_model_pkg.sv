@@ -147,6 +147,25 @@ package ndb_ref_model_pkg;
   localparam bit [63:0] REC_FAILED_MASK = 64'hFFE0_0000_0000_7FFF;
 
   // Register values that the recovery depends on, as firmware wrote them
+  // Store one firmware word of four entries in a shadow table. A table that
+  // fails its CRC-32C keeps only the entries written, and every other entry
+  // reads 0. Returns 1 for such a repair.
+  class ndb_table_row #(int unsigned ENTRIES = WIDE_ENTRIES);
+    static function bit store(inout int row[ENTRIES], inout bit bad, input int first,
+                              input bit [31:0] data);
+      bit repaired = bad;
+      if (bad) begin
+        foreach (row[b]) row[b] = 0;
+        bad = 0;
+      end
+      for (int k = 0; k < 4; k++) begin
+        int value = int'($signed(data[8*k+:5]));
+        row[first+k] = (value == -16) ? -15 : value;
+      end
+      return repaired;
+    endfunction
+  endclass
+
   class ndb_reg_mirror;
     int unsigned        num_cores;
     int unsigned        num_jobs;
@@ -702,37 +721,15 @@ package ndb_ref_model_pkg;
       if (addr >= R_NBR_LLR_TABLE) begin
         int first;
         int t = nbr_of_addr(addr, first);
-        bit repaired = 0;
         if (t < 0 || !neighbor_read) return 0;
-        if (nbr_shadow_bad[t]) begin
-          foreach (nbr_shadow[t][b]) nbr_shadow[t][b] = 0;
-          nbr_shadow_bad[t] = 0;
-          repaired = 1;
-        end
-        for (int k = 0; k < 4; k++) begin
-          int value = int'($signed(data[8*k+:5]));
-          nbr_shadow[t][first+k] = (value == -16) ? -15 : value;
-        end
-        return repaired;
+        return ndb_table_row#(NBR_ENTRIES)::store(nbr_shadow[t], nbr_shadow_bad[t], first, data);
       end
       if (in_table_window(addr)) begin
         int first;
         bit ambiguous;
         int t = table_of_addr(addr, first, ambiguous);
-        bit repaired = 0;
         if (t < 0) return 0;
-
-        // A bad table keeps only the entries written, every other entry reads 0
-        if (shadow_bad[t]) begin
-          foreach (llr_shadow[t][b]) llr_shadow[t][b] = 0;
-          shadow_bad[t] = 0;
-          repaired = 1;
-        end
-        for (int k = 0; k < 4; k++) begin
-          int value = int'($signed(data[8*k+:5]));
-          llr_shadow[t][first+k] = (value == -16) ? -15 : value;
-        end
-        return repaired;
+        return ndb_table_row#(WIDE_ENTRIES)::store(llr_shadow[t], shadow_bad[t], first, data);
       end
       begin
         int entry;
