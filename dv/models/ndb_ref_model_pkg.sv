@@ -217,6 +217,10 @@ package ndb_ref_model_pkg;
     bit                 nbr_shadow_bad   [];
     bit                 nbr_active_bad   [];
 
+    // The same for a kept neighbor refit and a commit of its table
+    int                 nbr_alternate    [ ] [NBR_ENTRIES];
+    bit                 nbr_alternate_valid[];
+
     // ERASED_THRESHOLD writes, newest last: the value each one replaced and
     // the edge that sampled its PREADY, -1 until the firmware model knows it
     bit          [31:0] threshold_before [$];
@@ -249,6 +253,8 @@ package ndb_ref_model_pkg;
       nbr_refit_open = new[nbr_count()];
       nbr_shadow_bad = new[nbr_count()];
       nbr_active_bad = new[nbr_count()];
+      nbr_alternate = new[nbr_count()];
+      nbr_alternate_valid = new[nbr_count()];
       reset();
     endfunction
 
@@ -449,6 +455,7 @@ package ndb_ref_model_pkg;
         nbr_refit_open[t]  = 0;
         nbr_shadow_bad[t]  = 0;
         nbr_active_bad[t]  = 0;
+        nbr_alternate_valid[t] = 0;
       end
     endfunction
 
@@ -783,6 +790,7 @@ package ndb_ref_model_pkg;
               nbr_active[t]      = nbr_shadow[t];
               nbr_active_bad[t]  = 0;
               nbr_commit_time[t] = now;
+              nbr_alternate_valid[t] = 0;
             end
             return t >= 0 && nbr_shadow_bad[t];
           end
@@ -1924,7 +1932,8 @@ package ndb_ref_model_pkg;
     endfunction
 
     // Candidates of a neighbor round mapped with its neighbor table: the
-    // active one, and the one before a recent commit or an open refit
+    // active one, the one before a recent commit or an open refit, and a
+    // refit that may have landed after a commit
     function void settle_neighbor(ndb_job_pred p, ndb_round_log log);
       int unsigned n = regs.nbr_index(p.job.die, p.kind(), log.req.sense_count);
       int unsigned t = regs.table_index(p.job.die, p.job.page_type, log.req.sense_count, p.qlc);
@@ -1943,6 +1952,13 @@ package ndb_ref_model_pkg;
           regs.nbr_previous[n] != regs.nbr_active[n])
         p.candidates.push_back(decode_round(p, log, llr_table, "neighbor previous", 0,
                                             regs.nbr_previous[n]));
+      if (log.status == ST_OK && regs.nbr_alternate_valid[n]) begin
+        bit known = 0;
+        foreach (p.candidates[i]) known |= p.candidates[i].nbr_used == regs.nbr_alternate[n];
+        if (!known)
+          p.candidates.push_back(decode_round(p, log, llr_table, "neighbor refit after commit", 0,
+                                              regs.nbr_alternate[n]));
+      end
       p.state = J_DECIDE;
     endfunction
 
@@ -2007,6 +2023,8 @@ package ndb_ref_model_pkg;
     // of the table since the hold stays in force, since no refit was applied
     // when the outcome has none. With a kept refit, the block can have applied
     // the refit before or after that commit, so the refit stays a candidate.
+    // A kept neighbor refit is the one of the outcome taken, because its
+    // sparse entries come from the table that the pass mapped with.
     function void release_refit(ndb_job_pred p, ndb_outcome o, longint now);
       int unsigned t = p.refit_held_table;
       bit kept = o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip;
@@ -2020,6 +2038,13 @@ package ndb_ref_model_pkg;
         regs.nbr_refit_open[t] = 0;
         if (!nbr_kept && !nbr_committed) regs.nbr_active[t] = p.nbr_saved;
         else if (!nbr_kept) regs.nbr_previous[t] = p.nbr_saved;
+        else if (!nbr_committed) begin
+          regs.nbr_active[t] = o.nbr_refit;
+          regs.nbr_alternate_valid[t] = 0;
+        end else if (regs.nbr_active[t] != o.nbr_refit) begin
+          regs.nbr_alternate[t] = o.nbr_refit;
+          regs.nbr_alternate_valid[t] = 1;
+        end
         regs.nbr_commit_time[t] = now;
         return;
       end
@@ -2036,7 +2061,11 @@ package ndb_ref_model_pkg;
     // A decode shows which table was in force after a refit and a commit raced
     function void settle_alternate(ndb_job_pred p, ndb_outcome o);
       int unsigned t;
-      if (!o.decoded || p.last_log == null || (o.neighbor && !o.nbr_erased)) return;
+      if (!o.decoded || p.last_log == null) return;
+      if (o.neighbor && !o.nbr_erased) begin
+        settle_nbr_alternate(p, o);
+        return;
+      end
       t = regs.table_index(p.job.die, p.job.page_type, p.last_log.req.sense_count, p.qlc);
       if (!regs.alternate_valid[t] || p.last_log.planes_done <= regs.commit_time[t] + commit_window)
         return;
@@ -2053,6 +2082,25 @@ package ndb_ref_model_pkg;
         regs.llr_active[t] = regs.llr_alternate[t];
         regs.alternate_valid[t] = 0;
       end else if (o.table_used == regs.llr_active[t]) regs.alternate_valid[t] = 0;
+    endfunction
+
+    // The same for a neighbor round and its neighbor table
+    function void settle_nbr_alternate(ndb_job_pred p, ndb_outcome o);
+      int unsigned n = regs.nbr_index(p.job.die, p.kind(), p.last_log.req.sense_count);
+      if (!regs.nbr_alternate_valid[n] ||
+          p.last_log.planes_done <= regs.nbr_commit_time[n] + commit_window)
+        return;
+      foreach (p.candidates[i]) begin
+        ndb_outcome other = p.candidates[i];
+        if (other != o && other.nbr_used != o.nbr_used && other.kind == o.kind &&
+            other.rec == o.rec && other.next_word == o.next_word &&
+            other.next_sense == o.next_sense)
+          return;
+      end
+      if (o.nbr_used == regs.nbr_alternate[n]) begin
+        regs.nbr_active[n] = regs.nbr_alternate[n];
+        regs.nbr_alternate_valid[n] = 0;
+      end else if (o.nbr_used == regs.nbr_active[n]) regs.nbr_alternate_valid[n] = 0;
     endfunction
 
     // Make an outcome the job's history

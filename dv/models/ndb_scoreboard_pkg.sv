@@ -935,6 +935,8 @@ package ndb_scoreboard_pkg;
               p.branches[k].refit_held_table = p.refit_held_table;
               p.branches[k].refit_held_time = p.refit_held_time;
               p.branches[k].refit_saved = p.refit_saved;
+              p.branches[k].refit_held_nbr = p.refit_held_nbr;
+              p.branches[k].nbr_saved = p.nbr_saved;
             end
             if (!o.refit_nbr) on_commit(o.refit_table, p);
             return;
