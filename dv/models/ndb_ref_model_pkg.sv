@@ -217,9 +217,9 @@ package ndb_ref_model_pkg;
     bit                 nbr_shadow_bad   [];
     bit                 nbr_active_bad   [];
 
-    // The same for a kept neighbor refit and a commit of its table
+    // A kept neighbor refit and a commit of its table: the refit may be last
     int                 nbr_alternate    [ ] [NBR_ENTRIES];
-    bit                 nbr_alternate_valid[];
+    bit                 nbr_alternate_valid [];
 
     // ERASED_THRESHOLD writes, newest last: the value each one replaced and
     // the edge that sampled its PREADY, -1 until the firmware model knows it

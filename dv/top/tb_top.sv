@@ -20,6 +20,7 @@ module tb_top #(
   import ndb_top_qlc_tests_pkg::*;
   import ndb_top_qlc_tables_tests_pkg::*;
   import ndb_top_nbr_tests_pkg::*;
+  import ndb_top_nbr_race_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -219,6 +220,7 @@ module tb_top #(
     ndb_top_qlc_tables_tests qlc_tables_tests;
     ndb_top_nbr_tests nbr_tests;
     ndb_top_nbr_random_tests nbr_random_tests;
+    ndb_top_nbr_race_tests nbr_race_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -244,6 +246,9 @@ module tb_top #(
     if (ndb_top_nbr_tests::handles(test_name)) begin
       nbr_tests = new(env);
       nbr_tests.run_test(test_name);
+    end else if (ndb_top_nbr_race_tests::handles(test_name)) begin
+      nbr_race_tests = new(env);
+      nbr_race_tests.run_test(test_name);
     end else if (ndb_top_nbr_random_tests::handles(test_name)) begin
       nbr_random_tests = new(env);
       nbr_random_tests.run_test(test_name);
