@@ -112,6 +112,14 @@ package ndb_top_nbr_race_tests_pkg;
       refit = o.nbr_refit;
     endtask
 
+    static function string winner_name(int winner);
+      case (winner)
+        0: return "commit";
+        1: return "refit";
+        default: return "neither";
+      endcase
+    endfunction
+
     // Commit the even table, then leave the twisted table in the shadow copy
     task arm_tables(int unsigned n, int even[NBR_ENTRIES], int twisted[NBR_ENTRIES]);
       write_nbr(n, even);
@@ -213,9 +221,7 @@ package ndb_top_nbr_race_tests_pkg;
                  $time, trial, committed, offset,
                  (seen < 0) ? "moved before the commit" : $sformatf("moved after edge %0d", seen));
         $display("[%0t] nbr_refit_commit: trial %0d, %0d iterations, %s in force, the next job %s",
-                 $time, trial, iterations,
-                 (winners[$] == 1) ? "refit" : (winners[$] == 0) ? "commit" : "neither",
-                 seen_outcome.kind.name());
+                 $time, trial, iterations, winner_name(winners[$]), seen_outcome.kind.name());
       end
 
       // Both orders, and a later commit never loses where an earlier one won
