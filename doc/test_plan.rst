@@ -24,7 +24,7 @@ Each test has one line per build in ``dv/tests.list``, named with the suffix
 ``soft_ladder`` take ``+jobs=N``, the number of jobs they submit, and run at
 full length without it (160, 80 and 32 jobs in the large build, 60, 40 and 16
 in the small one). ``make test-full`` runs ``hard_random``, ``stress``,
-``soft_ladder`` and ``soft_random`` at full length in both builds, on the
+``soft_ladder``, ``soft_random`` and ``nbr_random`` at full length in both builds, on the
 seed of each line of ``dv/tests.list`` and on three more, from
 ``dv/tests_full.list``. It is not part of CI.
 
@@ -503,6 +503,10 @@ A neighbor table write in the first cycle       ``top_nbr_table_reset``         
 after reset, read back and committed
 Neighbor tables committed while neighbor        ``top_nbr_refit_traffic``       built
 rounds map and refit them
+A neighbor refit and a firmware commit of the   ``top_nbr_refit_commit``        built
+same table landing a few cycles apart, moved
+each way until both orders are seen, with the
+next decode showing the table in force
 A neighbor or parity plane with a bad CRC,      ``top_nbr_faults``              built
 cut short or repeated, each retried at the
 neighbor step, then reset in mid-step
