@@ -53,6 +53,7 @@ package ndb_channel_model_pkg;
     int            level;  // plane that a transfer fault hits, 4 and 5 in a neighbor round
     int            wrong_tuser;  // plane sent by a wrong-level or extra-plane fault, -1 for a
                                  // random one that the round lacks
+    int            neighbor = -1;  // only neighbor rounds (1), only other rounds (0), or any (-1)
   endclass
 
   // One transfer or the response of a round
@@ -206,7 +207,8 @@ package ndb_channel_model_pkg;
 
     function void add_fault(fault_e kind, bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
                             bit [1:0] page_type, int count = 1, longint late_delay = 0,
-                            int sense_count = 0, int level = 0, int wrong_tuser = -1);
+                            int sense_count = 0, int level = 0, int wrong_tuser = -1,
+                            int neighbor = -1);
       ndb_fault_cmd cmd = new();
       cmd.kind = kind;
       cmd.any_page = 0;
@@ -219,6 +221,7 @@ package ndb_channel_model_pkg;
       cmd.sense_count = sense_count;
       cmd.level = level;
       cmd.wrong_tuser = wrong_tuser;
+      cmd.neighbor = neighbor;
       commands.push_back(cmd);
     endfunction
 
@@ -294,6 +297,7 @@ package ndb_channel_model_pkg;
       foreach (commands[i]) begin
         ndb_fault_cmd cmd = commands[i];
         if (cmd.sense_count != 0 && cmd.sense_count != req.sense_count) continue;
+        if (cmd.neighbor >= 0 && cmd.neighbor != int'(req.neighbor)) continue;
         if (cmd.any_page || (cmd.die == req.die && cmd.row == req.row && cmd.cw_index == req.cw_index &&
                              cmd.page_type == req.page_type)) begin
           fault_e kind = cmd.kind;
