@@ -504,8 +504,12 @@ after reset, read back and committed
 Neighbor tables committed while neighbor        ``top_nbr_refit_traffic``       built
 rounds map and refit them
 A neighbor or parity plane with a bad CRC,      ``top_nbr_faults``              built
-cut short or repeated, each retried at the
-neighbor step, then reset in mid-step
+cut short, repeated or missing, and an unasked
+neighbor or parity plane on a hard and a soft
+round, each retried at its own step; a job
+whose neighbor rounds fail until its twelfth
+round, its report's statuses and neighbor
+words checked; then reset in mid-step
 The 12-round bound with hard retries, 2-, 3-    ``top_nbr_bound12``             built
 and 4-level soft reads and the neighbor read
 all enabled
