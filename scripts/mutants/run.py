@@ -188,15 +188,35 @@ def build_and_run(args, test, folder, replaced, reference):
 
 
 def prove_equivalent(row, out, jobs):
-    """Compare the mutated file with the original by the file's eqy job."""
+    """Compare the mutated file with the original by the file's eqy job, or by its sby miter
+    where the file has one; return whether the proof passed and its CPU seconds."""
     folder = os.path.join(out, f"m{row['id']}")
-    job = open(os.path.join(ROOT, "formal/eqy", os.path.basename(row["file"])[:-3] + ".eqy"))
-    filled = os.path.join(folder, "equivalence.eqy")
+    shutil.rmtree(folder, ignore_errors=True)
+    name = os.path.basename(row["file"])[:-3]
     copy = mutated_copy(row, folder)
+    CPU[threading.get_ident()] = 0.0
+    miter = os.path.join(ROOT, "formal/eqy", name + ".sby")
+    if os.path.isfile(miter):
+        # The miter holds both modules, so the mutated one takes another name
+        text = open(copy, encoding="utf-8").read()
+        renamed = re.sub(rf"^module {name}\b", f"module {name}_mutant", text, flags=re.MULTILINE)
+        if renamed == text:
+            return False, 0.0
+        open(copy, "w", encoding="utf-8").write(renamed)
+        filled = os.path.join(folder, "miter.sby")
+        open(filled, "w", encoding="utf-8").write(
+            open(miter, encoding="utf-8").read().format(root=ROOT, mutant=copy))
+        print(f"row {row['id']}: sby miter started, log in {folder}/sby.log", flush=True)
+        code, text = shell(f"sby -f -d {folder}/sby {filled}", folder, f"{folder}/sby.log", 7200)
+        return code == 0 and "DONE (PASS, rc=0)" in text, CPU[threading.get_ident()]
+    job = open(os.path.join(ROOT, "formal/eqy", name + ".eqy"), encoding="utf-8")
+    filled = os.path.join(folder, "equivalence.eqy")
     open(filled, "w", encoding="utf-8").write(job.read().format(root=ROOT, mutant=copy))
+    print(f"row {row['id']}: eqy started, log in {folder}/eqy.log", flush=True)
     code, text = shell(f"eqy -f -j {jobs} -d {folder}/eqy {filled}", folder, f"{folder}/eqy.log",
                        7200)
-    return code == 0 and "Successfully proved designs equivalent" in text
+    return code == 0 and "Successfully proved designs equivalent" in text, \
+        CPU[threading.get_ident()]
 
 
 def main():
@@ -231,10 +251,13 @@ def main():
     # Prove the rows said to be equivalent, and record the outcome
     if args.eqy:
         claimed = [row for row in chosen if row["disposition"].split(":")[0] in PROVED.values()]
-        proved = {row["id"]: prove_equivalent(row, out, args.jobs) for row in claimed}
+        proved, cpu = {}, {}
+        for row in claimed:
+            proved[row["id"]], cpu[row["id"]] = prove_equivalent(row, out, args.jobs)
+            print(f"row {row['id']}: {PROVED[proved[row['id']]]}, cpu {cpu[row['id']]:.0f} s",
+                  flush=True)
         table.update({row["id"]: {"disposition": PROVED[proved[row["id"]]] + ":"
                                   + row["disposition"].split(":", 1)[1]} for row in claimed})
-        print("\n".join(f"row {key}: {PROVED[value]}" for key, value in proved.items()))
         return 0 if proved and all(proved.values()) else 1
 
     # Share the cores between the C++ compiles through one make job server
