@@ -6,7 +6,12 @@ module tb_estimator;
   localparam int unsigned NumJobs = 64;
   localparam int unsigned NumBufs = 16;
   localparam int unsigned NumCores = 2;
-  localparam int unsigned WatchdogCycles = 400000;
+  // Cycle limits near twice the longest passing run of each test, so that a
+  // hung refit fails fast; the harness keeps the limit of the longest test
+  localparam int unsigned StatsWatchdogCycles = 160_000;
+  localparam int unsigned RefitWatchdogCycles = 30_000;
+  localparam int unsigned ResetWatchdogCycles = 8_000;
+  localparam int unsigned WatchdogCycles = StatsWatchdogCycles;
   localparam int unsigned HalfCells = CW_BITS / 2;
   localparam int unsigned ChoiceLatency = 8;
   localparam int unsigned ActiveJobs = 6;
@@ -352,6 +357,16 @@ module tb_estimator;
       .clk  (clk),
       .cycle(cycle)
   );
+
+  // End a hung run at the limit of its test
+  int unsigned test_watchdog = WatchdogCycles;
+
+  always @(posedge clk) begin
+    if (cycle > test_watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles of test %s", cycle, test_name);
+      $fatal(1, "watchdog");
+    end
+  end
 
   task automatic step();
     @(posedge clk);
@@ -1302,6 +1317,11 @@ module tb_estimator;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stats";
     void'($urandom(seed));
     $display("tb_estimator: test %s, seed %0d", test_name, seed);
+    case (test_name)
+      "refit", "nbr_refit": test_watchdog = RefitWatchdogCycles;
+      "reset": test_watchdog = ResetWatchdogCycles;
+      default: test_watchdog = StatsWatchdogCycles;
+    endcase
 
     rst_n = 1'b0;
     updates_on = 1'b0;
@@ -1438,6 +1458,7 @@ module tb_estimator;
     if (tables_seen != status_count[REFIT_APPLIED])
       harness.fail($sformatf(
                    "%0d tables for %0d applied refits", tables_seen, status_count[REFIT_APPLIED]));
+    $display("tb_estimator: test %s ended after %0d cycles", test_name, cycle);
     harness.finish("errors");
   end
 
