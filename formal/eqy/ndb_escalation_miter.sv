@@ -22,7 +22,7 @@ module ndb_escalation_miter
     input cfg_t                          cfg,
 
     // Read data of both ring RAMs
-    input logic        [ CRC_W+64-1:0] ram_rdata
+    input logic [CRC_W+64-1:0] ram_rdata
 );
 
   ndb_esc_if gold_esc ();
@@ -32,13 +32,13 @@ module ndb_escalation_miter
   ndb_hist_if mutant_hist ();
   ndb_esc_rd_if mutant_rd ();
 
-  logic [ESC_ID_W:0] gold_tail;
-  logic [ESC_ID_W:0] mutant_tail;
-  events_t           gold_events;
-  events_t           mutant_events;
+  logic    [ESC_ID_W:0] gold_tail;
+  logic    [ESC_ID_W:0] mutant_tail;
+  events_t              gold_events;
+  events_t              mutant_events;
 
   // Only this flag has an initial value, so reset is forced in the first cycle
-  logic              first_q = 1'b1;
+  logic                 first_q = 1'b1;
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
