@@ -11,7 +11,7 @@ package ndb_top_nbr_race_tests_pkg;
   // Iteration cap, low to keep the failing rounds ahead of step 3 short
   localparam int unsigned RACE_CAP = 8;
 
-  // Die and page type of the race: a middle page, which has no drift
+  // Die and page type of the race: a TLC middle page
   localparam int RACE_DIE = 0;
   localparam int RACE_PAGE = 1;
   localparam int RACE_SENSE = 3;
@@ -44,6 +44,12 @@ package ndb_top_nbr_race_tests_pkg;
 
     static function bit handles(string name);
       return name == "nbr_refit_commit";
+    endfunction
+
+    // Neighbor table at its reset values, with which the page search found the page
+    function void reset_table(int sense, output int entries[NBR_ENTRIES]);
+      int size = (sense == 4) ? NBR_ENTRIES : NBR_SHORT_ENTRIES;
+      foreach (entries[b]) entries[b] = (b < size) ? ndb_reg_mirror::nbr_default(sense, b) : 0;
     endfunction
 
     // A new job on the race page
@@ -120,16 +126,16 @@ package ndb_top_nbr_race_tests_pkg;
       endcase
     endfunction
 
-    // Commit the even table, then leave the twisted table in the shadow copy
-    task arm_tables(int unsigned n, int even[NBR_ENTRIES], int twisted[NBR_ENTRIES]);
-      write_nbr(n, even);
+    // Commit the reset table, then leave the twisted table in the shadow copy
+    task arm_tables(int unsigned n, int reset[NBR_ENTRIES], int twisted[NBR_ENTRIES]);
+      write_nbr(n, reset);
       commit_nbr(n);
       write_nbr(n, twisted);
     endtask
 
     task nbr_refit_commit();
       int unsigned n = env.regs.nbr_index(RACE_DIE, RACE_PAGE, RACE_SENSE);
-      int even[NBR_ENTRIES];
+      int reset[NBR_ENTRIES];
       int twisted[NBR_ENTRIES];
       bit [31:0] refits;
       int offsets[$];
@@ -140,9 +146,9 @@ package ndb_top_nbr_race_tests_pkg;
       setup_die(RACE_DIE, 0, RACE_PAGE);
       find_nbr_job(RACE_DIE, RACE_PAGE, 0, page);
 
-      // Firmware's table: the even table with every sign turned
-      even_table(RACE_SENSE, even);
-      foreach (twisted[b]) twisted[b] = -even[b];
+      // Firmware's table: the reset table with every sign turned
+      reset_table(RACE_SENSE, reset);
+      foreach (twisted[b]) twisted[b] = -reset[b];
 
       // Calibrate: the refit of the page alone, timed through REFITS
       begin
@@ -179,7 +185,7 @@ package ndb_top_nbr_race_tests_pkg;
         longint committed;
         longint seen;
         if (trial >= RACE_TRIALS_MIN && commit_last != 0 && refit_last != 0) break;
-        arm_tables(n, even, twisted);
+        arm_tables(n, reset, twisted);
         env.fw.read(R_COUNTERS + 16'(4 * CNT_REFITS), refits);
         job = page_job();
         env.submit(job);
