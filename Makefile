@@ -404,7 +404,7 @@ mutants:
 	  --model-cmd '$(MUTANT_MODEL_CMD)' --compile-cmd '$(VERILATOR_COMPILE_CMD)' \
 	  --run-cmd '$(VERILATOR_RUN_CMD)'
 
-# Equivalence proofs of the rows said to be equivalent, about 20 minutes each
+# Equivalence proofs of the rows said to be equivalent, from seconds to minutes each
 mutants-eqy:
 	@python3 scripts/mutants/run.py --eqy $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --model-cmd '' --compile-cmd '' --run-cmd ''
