@@ -109,6 +109,7 @@ module ndb_sequencer_checker
   logic                                asked_nbr_q      [JobSlots];
   logic                                read_nbr_q       [JobSlots];
   logic                                nbr_erased_q     [JobSlots];
+  logic                                round_nbr_q      [JobSlots];
   cell_type_e                          cell_q           [JobSlots];
   logic                                rebuilding_q     [JobSlots];
 
@@ -412,7 +413,10 @@ module ndb_sequencer_checker
         best_entry_q[job]   <= read_entry_q[job];
         best_offsets_q[job] <= read_offsets_q[job];
       end
-      if (p3_event.kind == EV_ROUND) nbr_erased_q[job] <= p3_event.nbr_erased;
+      if (p3_event.kind == EV_ROUND) begin
+        nbr_erased_q[job] <= p3_event.nbr_erased;
+        round_nbr_q[job]  <= p3_event.nbr;
+      end
       if (act.rb_push) rebuilding_q[job] <= 1'b1;
       if (act.slot_release) sent_q[job] <= '0;
     end
@@ -629,7 +633,7 @@ module ndb_sequencer_checker
 
   // Neighbor tables only for a job's own neighbor round whose neighbor row is not erased
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_req_valid |-> (dec_req_nbr == (!dec_req_member.valid && read_nbr_q[dec_req_job]
+      dec_req_valid |-> (dec_req_nbr == (!dec_req_member.valid && round_nbr_q[dec_req_job]
           && !nbr_erased_q[dec_req_job])))
   else $error("ndb_sequencer: decode request of job %0d with neighbor flag %0d", dec_req_job,
               dec_req_nbr);
