@@ -2058,6 +2058,12 @@ package ndb_ref_model_pkg;
       regs.commit_time[t] = now;
     endfunction
 
+    // Another outcome that the block would show in the same way
+    static function bit look_alike(ndb_outcome other, ndb_outcome o);
+      return other != o && other.kind == o.kind && other.rec == o.rec &&
+          other.next_word == o.next_word && other.next_sense == o.next_sense;
+    endfunction
+
     // A decode shows which table was in force after a refit and a commit raced
     function void settle_alternate(ndb_job_pred p, ndb_outcome o);
       int unsigned t;
@@ -2071,13 +2077,8 @@ package ndb_ref_model_pkg;
         return;
 
       // Decide nothing when a candidate of another table shows the same
-      foreach (p.candidates[i]) begin
-        ndb_outcome other = p.candidates[i];
-        if (other != o && other.table_used != o.table_used && other.kind == o.kind &&
-            other.rec == o.rec && other.next_word == o.next_word &&
-            other.next_sense == o.next_sense)
-          return;
-      end
+      foreach (p.candidates[i])
+        if (p.candidates[i].table_used != o.table_used && look_alike(p.candidates[i], o)) return;
       if (o.table_used == regs.llr_alternate[t]) begin
         regs.llr_active[t] = regs.llr_alternate[t];
         regs.alternate_valid[t] = 0;
@@ -2090,13 +2091,8 @@ package ndb_ref_model_pkg;
       if (!regs.nbr_alternate_valid[n] ||
           p.last_log.planes_done <= regs.nbr_commit_time[n] + commit_window)
         return;
-      foreach (p.candidates[i]) begin
-        ndb_outcome other = p.candidates[i];
-        if (other != o && other.nbr_used != o.nbr_used && other.kind == o.kind &&
-            other.rec == o.rec && other.next_word == o.next_word &&
-            other.next_sense == o.next_sense)
-          return;
-      end
+      foreach (p.candidates[i])
+        if (p.candidates[i].nbr_used != o.nbr_used && look_alike(p.candidates[i], o)) return;
       if (o.nbr_used == regs.nbr_alternate[n]) begin
         regs.nbr_active[n] = regs.nbr_alternate[n];
         regs.nbr_alternate_valid[n] = 0;
