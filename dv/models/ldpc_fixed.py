@@ -120,10 +120,15 @@ def refit_constant(unit):
     return int(round(256 * math.log(2) / unit))
 
 
-def load_schedule(path=CODE_PACKAGE):
-    """Circulants of every layer in schedule order, as (column, shift) pairs, from the code package."""
+def load_schedule(path=CODE_PACKAGE, name="SCHEDULE"):
+    """Circulants of every layer in schedule order, as (column, shift) pairs, from a table of the code package."""
+    text = Path(path).read_text()
+    start = text.find(f" {name}[CODE_CIRCULANTS] = ")
+    if start < 0:
+        raise ValueError(f"{path}: no table {name}")
+    table = text[start : text.index("};", start)]
     layers = [[]]
-    for match in SCHEDULE_ENTRY.finditer(Path(path).read_text()):
+    for match in SCHEDULE_ENTRY.finditer(table):
         layers[-1].append((int(match.group(1)), int(match.group(2))))
         if match.group(7) == "1":
             layers.append([])

@@ -9,8 +9,10 @@ from fractions import Fraction
 from pathlib import Path
 
 SEED = 0x4E44_4201
+SEED_2K = 0x4E44_4202
 
 Z = 256
+Z_2K = 128
 LAYERS = 13
 COLUMNS = 145
 INFO_COLUMNS = 132
@@ -22,10 +24,14 @@ LIGHT_WEIGHT = 42
 LIGHT_LAYERS = 4
 WEIGHT3_LAYERS = (0, 6, 12)
 
+# Sharpness of each annealing pass of the 2 KiB code's information shifts
+SHARPNESS_2K = (1,) * 30 + (2,) * 30 + (3,) * 10 + (4,) * 10
+
 REPO = Path(__file__).resolve().parents[2]
 SV_PATH = Path("rtl/pkg/ndb_code_pkg.sv")
 RST_PATH = Path("doc/code_table.rst")
 TXT_PATH = Path("dv/tests/cases/base_matrix.txt")
+TXT_PATH_2K = Path("dv/tests/cases/base_matrix_2k.txt")
 SCRIPT_NAME = "rtl/pkg/gen_code_table.py"
 
 
@@ -142,19 +148,25 @@ def assign_starts(rng, counts):
 
 
 class Table:
-    def __init__(self):
+    def __init__(self, z=Z):
+        self.z = z
         self.shift = [[None] * COLUMNS for _ in range(LAYERS)]
         self.layer_columns = [set() for _ in range(LAYERS)]
         self.column_layers = [set() for _ in range(COLUMNS)]
 
     def place(self, layer, column, shift):
-        self.shift[layer][column] = shift % Z
+        self.shift[layer][column] = shift % self.z
         self.layer_columns[layer].add(column)
         self.column_layers[column].add(layer)
 
+    def remove(self, layer, column):
+        self.shift[layer][column] = None
+        self.layer_columns[layer].discard(column)
+        self.column_layers[column].discard(layer)
+
 
 def place_parity(rng, table):
-    weight3_shift = 1 + rng.below(Z - 1)
+    weight3_shift = 1 + rng.below(table.z - 1)
     table.place(WEIGHT3_LAYERS[0], WEIGHT3_COLUMN, weight3_shift)
     table.place(WEIGHT3_LAYERS[1], WEIGHT3_COLUMN, 0)
     table.place(WEIGHT3_LAYERS[2], WEIGHT3_COLUMN, weight3_shift)
@@ -167,18 +179,19 @@ def place_parity(rng, table):
 def place_info(rng, table, starts):
     """Draw information shifts that close no 4-cycle and as few 6-cycles as possible."""
     shift = table.shift
+    z = table.z
     zero_cost_picks = 0
     for column in range(INFO_COLUMNS):
         layers = info_layers(starts[column])
         done = []
         for a in layers:
             forbidden = set()
-            cost = [0] * Z
+            cost = [0] * z
             for b in done:
                 base = shift[b][column]
                 # Exclude values that close a 4-cycle through layers a and b
                 for other in table.layer_columns[a] & table.layer_columns[b]:
-                    forbidden.add((base - shift[b][other] + shift[a][other]) % Z)
+                    forbidden.add((base - shift[b][other] + shift[a][other]) % z)
 
                 # Count values that close a 6-cycle a-b-x-a
                 for other in table.layer_columns[b]:
@@ -192,9 +205,9 @@ def place_info(rng, table, starts):
                             if third == column or third == other:
                                 continue
                             value = step + shift[x][other] - shift[x][third] + shift[a][third]
-                            cost[value % Z] += 1
+                            cost[value % z] += 1
 
-            allowed = [v for v in range(Z) if v not in forbidden]
+            allowed = [v for v in range(z) if v not in forbidden]
             if not allowed:
                 raise TableError(f"no 4-cycle-free shift left for layer {a}, column {column}")
             lowest = min(cost[v] for v in allowed)
@@ -206,7 +219,85 @@ def place_info(rng, table, starts):
     return zero_cost_picks
 
 
-def count_six_cycles(shift):
+def shift_costs(table, a, column):
+    """Forbidden shifts and 6-cycle counts of every shift of layer a in a column, its other edges fixed."""
+    shift = table.shift
+    z = table.z
+    forbidden = set()
+    cost = [0] * z
+    for b in table.column_layers[column]:
+        if b == a:
+            continue
+        base = shift[b][column]
+        for other in table.layer_columns[a] & table.layer_columns[b]:
+            if other != column:
+                forbidden.add((base - shift[b][other] + shift[a][other]) % z)
+        for other in table.layer_columns[b]:
+            if other == column:
+                continue
+            step = base - shift[b][other]
+            for x in table.column_layers[other]:
+                if x == a or x == b:
+                    continue
+                for third in table.layer_columns[x] & table.layer_columns[a]:
+                    if third == column or third == other:
+                        continue
+                    cost[(step + shift[x][other] - shift[x][third] + shift[a][third]) % z] += 1
+    return forbidden, cost
+
+
+def anneal_info(rng, table, cycles, sharpness):
+    """Redraw every information shift in turn, weighting a shift by 2 ** -(sharpness * cycles it adds).
+
+    Integer weights keep the draw the same on every platform. The table that
+    closed the fewest 6-cycles is kept, then every shift is improved in turn
+    until no single change closes fewer.
+    """
+    best_cycles = cycles
+    best_shift = [row[:] for row in table.shift]
+    for step in sharpness:
+        for column in range(INFO_COLUMNS):
+            for a in sorted(table.column_layers[column]):
+                forbidden, cost = shift_costs(table, a, column)
+                current = table.shift[a][column]
+                allowed = [v for v in range(table.z) if v not in forbidden]
+                lowest = min(cost[v] for v in allowed)
+                weights = [1 << max(0, 32 - step * (cost[v] - lowest)) for v in allowed]
+                pick = rng.below(sum(weights))
+                for value, weight in zip(allowed, weights):
+                    if pick < weight:
+                        break
+                    pick -= weight
+                cycles += cost[value] - cost[current]
+                table.place(a, column, value)
+        if cycles < best_cycles:
+            best_cycles = cycles
+            best_shift = [row[:] for row in table.shift]
+
+    # Restore the best table and descend from it
+    for layer in range(LAYERS):
+        for column in range(INFO_COLUMNS):
+            if best_shift[layer][column] is not None:
+                table.place(layer, column, best_shift[layer][column])
+    cycles = best_cycles
+    moved = True
+    while moved:
+        moved = False
+        for column in range(INFO_COLUMNS):
+            for a in sorted(table.column_layers[column]):
+                forbidden, cost = shift_costs(table, a, column)
+                current = table.shift[a][column]
+                allowed = [v for v in range(table.z) if v not in forbidden]
+                lowest = min(cost[v] for v in allowed)
+                if cost[current] > lowest:
+                    best = [v for v in allowed if cost[v] == lowest]
+                    table.place(a, column, best[rng.below(len(best))])
+                    cycles += lowest - cost[current]
+                    moved = True
+    return cycles
+
+
+def count_six_cycles(shift, z=Z):
     """Count base-graph 6-cycles whose shifts sum to zero (each lifts to Z cycles)."""
     present = [[c for c in range(COLUMNS) if shift[l][c] is not None] for l in range(LAYERS)]
     total = 0
@@ -220,14 +311,14 @@ def count_six_cycles(shift):
                     continue
                 needed = {}
                 for c3 in xa:
-                    key = (shift[x][c3] - shift[a][c3]) % Z
+                    key = (shift[x][c3] - shift[a][c3]) % z
                     needed.setdefault(key, []).append(c3)
                 for c1 in ab:
                     for c2 in bx:
                         if c2 == c1:
                             continue
                         partial = shift[a][c1] - shift[b][c1] + shift[b][c2] - shift[x][c2]
-                        for c3 in needed.get((-partial) % Z, ()):
+                        for c3 in needed.get((-partial) % z, ()):
                             if c3 != c1 and c3 != c2:
                                 total += 1
     return total
@@ -235,6 +326,7 @@ def count_six_cycles(shift):
 
 def build_schedule(table):
     """Order every layer: the column shared with the next layer first, the one shared with the previous last."""
+    z = table.z
     schedule = []
     for layer in range(LAYERS):
         after = (layer + 1) % LAYERS
@@ -255,8 +347,8 @@ def build_schedule(table):
                     "layer": layer,
                     "column": column,
                     "shift": shift,
-                    "shift_rel": (shift - table.shift[previous][column]) % Z,
-                    "shift_check": (shift - table.shift[highest][column]) % Z,
+                    "shift_rel": (shift - table.shift[previous][column]) % z,
+                    "shift_check": (shift - table.shift[highest][column]) % z,
                     "first_in_iter": int(layer == layers[0]),
                     "last_in_iter": int(layer == highest),
                     "layer_last": int(position == len(order) - 1),
@@ -265,7 +357,7 @@ def build_schedule(table):
     return schedule
 
 
-def check_table(shift, schedule, weight3_shift):
+def check_table(shift, schedule, weight3_shift, z=Z):
     """Check the table against the code's rules and raise on the first failure."""
     present = [[shift[l][c] is not None for c in range(COLUMNS)] for l in range(LAYERS)]
     column_layers = [[l for l in range(LAYERS) if present[l][c]] for c in range(COLUMNS)]
@@ -277,7 +369,7 @@ def check_table(shift, schedule, weight3_shift):
             raise TableError(f"column {column} has weight {len(column_layers[column])}, not {expected}")
 
     # Check the parity part
-    if weight3_shift % Z == 0:
+    if weight3_shift % z == 0:
         raise TableError("the weight-3 column has a zero outer shift")
     wanted = [weight3_shift, 0, weight3_shift]
     got = [shift[l][WEIGHT3_COLUMN] for l in WEIGHT3_LAYERS]
@@ -309,7 +401,7 @@ def check_table(shift, schedule, weight3_shift):
             shared = [l for l in column_layers[c1] if present[l][c2]]
             for i, a in enumerate(shared):
                 for b in shared[i + 1:]:
-                    if (shift[a][c1] - shift[a][c2] + shift[b][c2] - shift[b][c1]) % Z == 0:
+                    if (shift[a][c1] - shift[a][c2] + shift[b][c2] - shift[b][c1]) % z == 0:
                         raise TableError(f"4-cycle through columns {c1}, {c2} and layers {a}, {b}")
 
     # Check encodability by summing all layers over GF(2)
@@ -319,7 +411,7 @@ def check_table(shift, schedule, weight3_shift):
             terms[shift[layer][column]] = terms.get(shift[layer][column], 0) ^ 1
         weight = sum(terms.values())
         if column == WEIGHT3_COLUMN:
-            # A circulant sum is invertible modulo x^256 + 1 exactly when its weight is odd
+            # For a power-of-two z, a circulant sum is invertible modulo x^z + 1 exactly when its weight is odd
             if weight % 2 == 0:
                 raise TableError(f"column {column} sums to a singular circulant")
         elif weight != 0:
@@ -374,21 +466,98 @@ def generate():
         "weights": checked,
         "weight3_shift": weight3_shift,
         "six_cycles": six_cycles,
+        "girth": girth(six_cycles),
     }
+    half, half_schedule, half_info = generate_2k(table, starts, weights)
     outputs = {
-        SV_PATH: render_sv(table.shift, schedule, checked),
-        RST_PATH: render_rst(table.shift, schedule, checked, info),
+        SV_PATH: render_sv(table.shift, schedule, checked, (half.shift, half_schedule)),
+        RST_PATH: render_rst(table.shift, schedule, checked, info) + render_rst_2k(half_schedule, half_info, info),
         TXT_PATH: render_txt(table.shift),
+        TXT_PATH_2K: render_txt(half.shift, SEED_2K),
     }
     print(f"gen_code_table: generated in {time.monotonic() - started:.1f} s")
     return outputs
 
 
-def render_sv(shift, schedule, weights):
+def girth(six_cycles):
+    """Girth of a lifted graph without 4-cycles, from its count of closed base-graph 6-cycles."""
+    return 6 if six_cycles else None
+
+
+def generate_2k(full, starts, weights):
+    """Draw the 2 KiB code's shifts on the support of the first code."""
+    rng = SplitMix64(SEED_2K)
+    print(f"gen_code_table: 2 KiB code, seed {SEED_2K:#x}, Z = {Z_2K}")
+    table = Table(Z_2K)
+    weight3_shift = place_parity(rng, table)
+    print(f"gen_code_table: 2 KiB weight-3 column shift {weight3_shift}")
+    zero_cost = place_info(rng, table, starts)
+    drawn = count_six_cycles(table.shift, Z_2K)
+    print(f"gen_code_table: 2 KiB {zero_cost} of {4 * INFO_COLUMNS} information shifts closed no 6-cycle, "
+          f"{drawn} 6-cycles after the first draw")
+    annealed = anneal_info(rng, table, drawn, SHARPNESS_2K)
+    print(f"gen_code_table: 2 KiB {annealed} 6-cycles after {len(SHARPNESS_2K)} annealing passes and descent")
+
+    # Require the support of the first code
+    for layer in range(LAYERS):
+        if table.layer_columns[layer] != full.layer_columns[layer]:
+            raise TableError(f"2 KiB layer {layer} has columns other than the first code's")
+    schedule = build_schedule(table)
+    checked = check_table(table.shift, schedule, weight3_shift, Z_2K)
+    if checked != weights:
+        raise TableError(f"2 KiB layer weights {checked} differ from the plan {weights}")
+    six_cycles = count_six_cycles(table.shift, Z_2K)
+    if six_cycles != annealed:
+        raise TableError(f"2 KiB 6-cycle count {six_cycles} differs from the search's {annealed}")
+    print(f"gen_code_table: 2 KiB checks passed, {six_cycles} base-graph 6-cycles close "
+          f"(each lifts to {Z_2K} cycles of length 6)")
+    info = {
+        "weights": checked,
+        "weight3_shift": weight3_shift,
+        "six_cycles": six_cycles,
+        "drawn_six_cycles": drawn,
+        "girth": girth(six_cycles),
+    }
+    return table, schedule, info
+
+
+def render_schedule(name, schedule, starts):
+    lines = [f"  localparam sched_entry_t {name}[CODE_CIRCULANTS] = '{{"]
+    for index, entry in enumerate(schedule):
+        if index == starts[entry["layer"]]:
+            lines.append(f"      // layer {entry['layer']}")
+        separator = "," if index < len(schedule) - 1 else ""
+        fields = [f"8'd{entry[name]}," for name in ("column", "shift", "shift_rel", "shift_check")]
+        flags = [f"1'b{entry[name]}" for name in ("first_in_iter", "last_in_iter", "layer_last")]
+        body = "".join(f"{field:<8} " for field in fields) + ", ".join(flags)
+        lines.append(f"      '{{{body}}}{separator:<1}  // {index}")
+    lines.append("  };")
+    return lines
+
+
+def render_matrix(name, kind, shift, cell):
+    """Write a base matrix a layer at a time, 16 columns a line."""
+    out = [f"  localparam {kind} {name}[CODE_LAYERS][CODE_COLUMNS] = '{{"]
+    for layer in range(LAYERS):
+        out.append(f"      // layer {layer}")
+        out.append("      '{")
+        cells = [cell(shift[layer][c]) for c in range(COLUMNS)]
+        for begin in range(0, COLUMNS, 16):
+            chunk = ", ".join(cells[begin:begin + 16])
+            tail = "," if begin + 16 < COLUMNS else ""
+            out.append(f"          {chunk}{tail}")
+        out.append("      }" + ("," if layer < LAYERS - 1 else ""))
+    out.append("  };")
+    return out
+
+
+def render_sv(shift, schedule, weights, half):
+    half_shift, half_schedule = half
     starts = [sum(weights[:l]) for l in range(LAYERS)]
     lines = [
         "// Nouadhibou-LDPC code table",
         f"// Generated by {SCRIPT_NAME} with seed {SEED:#x}. Do not edit.",
+        f"// The 2 KiB code's shifts are drawn with seed {SEED_2K:#x}.",
         "",
         "package ndb_code_pkg;",
         "",
@@ -401,6 +570,10 @@ def render_sv(shift, schedule, weights):
         f"  localparam int unsigned CODE_INFO_COLUMNS = {INFO_COLUMNS};",
         f"  localparam int unsigned CODE_CIRCULANTS = {CIRCULANTS};",
         f"  localparam int unsigned CODE_MAX_LAYER_WEIGHT = {max(weights)};",
+        "",
+        "  // 2 KiB code on the same support",
+        f"  localparam int unsigned CODE_Z_2K = {Z_2K};",
+        f"  localparam int unsigned CODE_MAX_LAYER_WEIGHT_2K = {max(weights)};",
         "",
         "  // verilog_format: off",
         "  // Layer sizes and schedule offsets",
@@ -419,38 +592,30 @@ def render_sv(shift, schedule, weights):
         "",
         "  // Processing order, one circulant a cycle",
         "  // column, shift, shift_rel, shift_check, first_in_iter, last_in_iter, layer_last",
-        "  localparam sched_entry_t SCHEDULE[CODE_CIRCULANTS] = '{",
     ]
-    for index, entry in enumerate(schedule):
-        if index == starts[entry["layer"]]:
-            lines.append(f"      // layer {entry['layer']}")
-        separator = "," if index < len(schedule) - 1 else ""
-        fields = [f"8'd{entry[name]}," for name in ("column", "shift", "shift_rel", "shift_check")]
-        flags = [f"1'b{entry[name]}" for name in ("first_in_iter", "last_in_iter", "layer_last")]
-        body = "".join(f"{field:<8} " for field in fields) + ", ".join(flags)
-        lines.append(f"      '{{{body}}}{separator:<1}  // {index}")
-    lines.append("  };")
+    lines += render_schedule("SCHEDULE", schedule, starts)
     lines.append("")
-
-    # Write the base matrix a layer at a time, 16 columns a line
-    def matrix(name, kind, cell):
-        out = [f"  localparam {kind} {name}[CODE_LAYERS][CODE_COLUMNS] = '{{"]
-        for layer in range(LAYERS):
-            out.append(f"      // layer {layer}")
-            out.append("      '{")
-            cells = [cell(shift[layer][c]) for c in range(COLUMNS)]
-            for begin in range(0, COLUMNS, 16):
-                chunk = ", ".join(cells[begin:begin + 16])
-                tail = "," if begin + 16 < COLUMNS else ""
-                out.append(f"          {chunk}{tail}")
-            out.append("      }" + ("," if layer < LAYERS - 1 else ""))
-        out.append("  };")
-        return out
 
     lines.append("  // Base matrix for models and testbenches")
-    lines += matrix("BASE_SHIFT", "logic [7:0]", lambda s: f"8'd{0 if s is None else s}")
+    lines += render_matrix("BASE_SHIFT", "logic [7:0]", shift, lambda s: f"8'd{0 if s is None else s}")
     lines.append("")
-    lines += matrix("BASE_PRESENT", "logic", lambda s: "1'b0" if s is None else "1'b1")
+    lines += render_matrix("BASE_PRESENT", "logic", shift, lambda s: "1'b0" if s is None else "1'b1")
+    lines.append("")
+
+    # Give the 2 KiB code tables of the same form, shifts modulo 128
+    lines += [
+        "  // 2 KiB code: layer sizes and schedule offsets",
+        "  localparam int unsigned LAYER_WEIGHT_2K[CODE_LAYERS] = '{" + ", ".join(str(w) for w in weights) + "};",
+        "  localparam int unsigned LAYER_START_2K[CODE_LAYERS] = '{" + ", ".join(str(s) for s in starts) + "};",
+        "",
+        "  // 2 KiB code: processing order, shifts modulo CODE_Z_2K",
+    ]
+    lines += render_schedule("SCHEDULE_2K", half_schedule, starts)
+    lines.append("")
+    lines.append("  // 2 KiB code: base matrix for models and testbenches")
+    lines += render_matrix("BASE_SHIFT_2K", "logic [7:0]", half_shift, lambda s: f"8'd{0 if s is None else s}")
+    lines.append("")
+    lines += render_matrix("BASE_PRESENT_2K", "logic", half_shift, lambda s: "1'b0" if s is None else "1'b1")
     lines.append("  // verilog_format: on")
     lines.append("")
     lines.append("  /* verilator lint_on UNUSEDPARAM */")
@@ -551,9 +716,53 @@ def render_rst(shift, schedule, weights, info):
     return "\n".join(lines)
 
 
-def render_txt(shift):
+def render_rst_2k(schedule, info, full_info):
+    a = info["weight3_shift"]
+    weights = info["weights"]
     lines = [
-        f"# Generated by {SCRIPT_NAME} with seed {SEED:#x}. Do not edit. "
+        "",
+        "2 KiB code",
+        "----------",
+        "",
+        f"The 2 KiB code keeps the base matrix above, its support and its schedule order, and lifts it",
+        f"by Z = {Z_2K}. Its shifts are drawn by the same script with seed {SEED_2K:#x}, and they are held",
+        "in the package as ``LAYER_WEIGHT_2K``, ``LAYER_START_2K``, ``SCHEDULE_2K``, ``BASE_SHIFT_2K`` and",
+        f"``BASE_PRESENT_2K`` and in the text table ``{TXT_PATH_2K.as_posix()}``, which ``--check`` also",
+        f"covers. A codeword is {COLUMNS * Z_2K:,} bits, of which {INFO_COLUMNS * Z_2K:,} carry information.",
+        "",
+        f"Column {WEIGHT3_COLUMN} has shifts {a}, 0 and {a} at layers 0, 6 and 12, and the dual diagonal has",
+        f"shift 0. The conventions above hold with {Z_2K} in place of 256: a circulant of shift s connects",
+        f"check lane r to bit ``(r + s) mod {Z_2K}`` of its column, and codeword bit n is in column",
+        f"``n / {Z_2K}`` at lane ``n mod {Z_2K}``. The schedule fields ``shift_rel`` and ``shift_check`` are taken",
+        f"mod {Z_2K}.",
+        "",
+        "The Tanner graph has no 4-cycle. The information shifts were first drawn column by column as",
+        f"for the first code, which left {info['drawn_six_cycles']:,} base-graph 6-cycles. Each shift was then",
+        f"redrawn in turn over {len(SHARPNESS_2K)} passes, a value that closes k more 6-cycles than the best",
+        "one being drawn with weight 2^(-k t), t rising from 1 to 4. The best table found was then",
+        "improved one shift at a time until no single change closed fewer 6-cycles. That leaves",
+        f"{info['six_cycles']:,} base-graph 6-cycles, each of which lifts to {Z_2K} cycles of length 6, so the",
+        f"girth is {info['girth']}. The first code's girth is {full_info['girth']} as well.",
+        "",
+        "Layer weights and first schedule entries are those of the first code. The circulants of every",
+        "layer follow in schedule order as column:shift.",
+        "",
+    ]
+    position = 0
+    for layer in range(LAYERS):
+        entries = schedule[position:position + weights[layer]]
+        position += weights[layer]
+        lines += [f"Layer {layer} (weight {weights[layer]})::", ""]
+        cells = [f"{e['column']}:{e['shift']}" for e in entries]
+        for begin in range(0, len(cells), 8):
+            lines.append("    " + " ".join(f"{c:<8}" for c in cells[begin:begin + 8]).rstrip())
+        lines.append("")
+    return "\n".join(lines)
+
+
+def render_txt(shift, seed=SEED):
+    lines = [
+        f"# Generated by {SCRIPT_NAME} with seed {seed:#x}. Do not edit. "
         f"One line per layer, {COLUMNS} shifts, -1 where no circulant."
     ]
     for layer in range(LAYERS):
