@@ -13,6 +13,16 @@ module tb_code_table;
   logic clk;
   int unsigned cycle;
 
+  // Tables of the code under check
+  string code_name;
+  int unsigned lift;
+  logic [7:0] base_shift[CODE_LAYERS][CODE_COLUMNS];
+  logic base_present[CODE_LAYERS][CODE_COLUMNS];
+  sched_entry_t schedule[CODE_CIRCULANTS];
+  int unsigned layer_weight[CODE_LAYERS];
+  int unsigned layer_start[CODE_LAYERS];
+  int unsigned max_layer_weight;
+
   ndb_tb_harness #(
       .WATCHDOG_CYCLES(100)
   ) harness (
@@ -30,14 +40,14 @@ module tb_code_table;
 
   function automatic int unsigned lowest_layer(input int unsigned column);
     for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
-      if (BASE_PRESENT[l][column]) return l;
+      if (base_present[l][column]) return l;
     end
     return CODE_LAYERS;
   endfunction
 
   function automatic int unsigned highest_layer(input int unsigned column);
     for (int l = CODE_LAYERS - 1; l >= 0; l--) begin
-      if (BASE_PRESENT[l][column]) return unsigned'(l);
+      if (base_present[l][column]) return unsigned'(l);
     end
     return CODE_LAYERS;
   endfunction
@@ -48,7 +58,7 @@ module tb_code_table;
     int unsigned l;
     l = prev_layer(layer);
     while (l != layer) begin
-      if (BASE_PRESENT[l][column]) return l;
+      if (base_present[l][column]) return l;
       l = prev_layer(l);
     end
     return layer;
@@ -57,7 +67,7 @@ module tb_code_table;
   // Find the parity column a layer shares with another
   function automatic int unsigned shared_parity(input int unsigned layer, input int unsigned other);
     for (int unsigned c = CODE_INFO_COLUMNS; c < CODE_COLUMNS; c++) begin
-      if (BASE_PRESENT[layer][c] && BASE_PRESENT[other][c]) return c;
+      if (base_present[layer][c] && base_present[other][c]) return c;
     end
     return CODE_COLUMNS;
   endfunction
@@ -74,12 +84,12 @@ module tb_code_table;
     widest = 0;
     for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
       weight = 0;
-      for (int unsigned c = 0; c < CODE_COLUMNS; c++) weight += BASE_PRESENT[l][c];
-      if (weight != LAYER_WEIGHT[l])
-        harness.fail($sformatf("layer %0d weight %0d, LAYER_WEIGHT %0d", l, weight, LAYER_WEIGHT[l]
+      for (int unsigned c = 0; c < CODE_COLUMNS; c++) weight += base_present[l][c];
+      if (weight != layer_weight[l])
+        harness.fail($sformatf("layer %0d weight %0d, layer_weight %0d", l, weight, layer_weight[l]
                      ));
-      if (total != LAYER_START[l])
-        harness.fail($sformatf("layer %0d starts at %0d, LAYER_START %0d", l, total, LAYER_START[l]
+      if (total != layer_start[l])
+        harness.fail($sformatf("layer %0d starts at %0d, layer_start %0d", l, total, layer_start[l]
                      ));
       if (weight == HeavyWeight) heavy++;
       if (weight == LightWeight) light++;
@@ -91,9 +101,8 @@ module tb_code_table;
     if (heavy != HeavyLayers || light != LightLayers) begin
       harness.fail($sformatf("%0d layers of 43 and %0d of 42", heavy, light));
     end
-    if (widest != CODE_MAX_LAYER_WEIGHT)
-      harness.fail($sformatf(
-                   "widest layer %0d, CODE_MAX_LAYER_WEIGHT %0d", widest, CODE_MAX_LAYER_WEIGHT));
+    if (widest != max_layer_weight)
+      harness.fail($sformatf("widest layer %0d, max_layer_weight %0d", widest, max_layer_weight));
     $display("layer weights: %0d circulants, %0d layers of 43, %0d of 42", total, heavy, light);
   endtask
 
@@ -103,7 +112,13 @@ module tb_code_table;
     int unsigned distance;
     for (int unsigned c = 0; c < CODE_COLUMNS; c++) begin
       weight = 0;
-      for (int unsigned l = 0; l < CODE_LAYERS; l++) weight += BASE_PRESENT[l][c];
+      for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+        weight += base_present[l][c];
+        if (base_present[l][c] && base_shift[l][c] >= lift)
+          harness.fail($sformatf(
+                       "layer %0d column %0d: shift %0d not below %0d", l, c, base_shift[l][c], lift
+                       ));
+      end
       expected = (c < CODE_INFO_COLUMNS) ? 4 : (c == Weight3Column) ? 3 : 2;
       if (weight != expected)
         harness.fail($sformatf("column %0d weight %0d, expected %0d", c, weight, expected));
@@ -113,7 +128,7 @@ module tb_code_table;
     for (int unsigned c = 0; c < CODE_INFO_COLUMNS; c++) begin
       for (int unsigned a = 0; a < CODE_LAYERS; a++) begin
         for (int unsigned b = a + 1; b < CODE_LAYERS; b++) begin
-          if (BASE_PRESENT[a][c] && BASE_PRESENT[b][c]) begin
+          if (base_present[a][c] && base_present[b][c]) begin
             distance = b - a;
             if (CODE_LAYERS - distance < distance) distance = CODE_LAYERS - distance;
             if (distance < MinInfoSpacing)
@@ -125,32 +140,33 @@ module tb_code_table;
 
     // Check the dual diagonal and the weight-3 column
     for (int unsigned j = 1; j < CODE_LAYERS; j++) begin
-      if (!BASE_PRESENT[j-1][Weight3Column+j] || !BASE_PRESENT[j][Weight3Column+j] ||
-          BASE_SHIFT[j-1][Weight3Column+j] != 0 || BASE_SHIFT[j][Weight3Column+j] != 0) begin
+      if (!base_present[j-1][Weight3Column+j] || !base_present[j][Weight3Column+j] ||
+          base_shift[j-1][Weight3Column+j] != 0 || base_shift[j][Weight3Column+j] != 0) begin
         harness.fail($sformatf("dual-diagonal column %0d misplaced", Weight3Column + j));
       end
     end
-    if (!BASE_PRESENT[0][Weight3Column] || !BASE_PRESENT[6][Weight3Column] ||
-        !BASE_PRESENT[12][Weight3Column] || BASE_SHIFT[0][Weight3Column] == 0 ||
-        BASE_SHIFT[6][Weight3Column] != 0 ||
-        BASE_SHIFT[0][Weight3Column] != BASE_SHIFT[12][Weight3Column]) begin
+    if (!base_present[0][Weight3Column] || !base_present[6][Weight3Column] ||
+        !base_present[12][Weight3Column] || base_shift[0][Weight3Column] == 0 ||
+        base_shift[6][Weight3Column] != 0 ||
+        base_shift[0][Weight3Column] != base_shift[12][Weight3Column]) begin
       harness.fail("weight-3 column is not at layers 0, 6, 12 with shifts a, 0, a");
     end
     $display("column weights and parity structure checked");
   endtask
 
   task automatic check_four_cycles();
-    logic [7:0] sum;
+    int unsigned sum;
     int unsigned pairs;
     pairs = 0;
     for (int unsigned c1 = 0; c1 < CODE_COLUMNS; c1++) begin
       for (int unsigned c2 = c1 + 1; c2 < CODE_COLUMNS; c2++) begin
         for (int unsigned a = 0; a < CODE_LAYERS; a++) begin
-          if (!(BASE_PRESENT[a][c1] && BASE_PRESENT[a][c2])) continue;
+          if (!(base_present[a][c1] && base_present[a][c2])) continue;
           for (int unsigned b = a + 1; b < CODE_LAYERS; b++) begin
-            if (!(BASE_PRESENT[b][c1] && BASE_PRESENT[b][c2])) continue;
+            if (!(base_present[b][c1] && base_present[b][c2])) continue;
             pairs++;
-            sum = BASE_SHIFT[a][c1] - BASE_SHIFT[a][c2] + BASE_SHIFT[b][c2] - BASE_SHIFT[b][c1];
+            sum = (2 * lift + base_shift[a][c1] - base_shift[a][c2] + base_shift[b][c2] -
+                   base_shift[b][c1]) % lift;
             if (sum == 0)
               harness.fail($sformatf("4-cycle: columns %0d, %0d at layers %0d, %0d", c1, c2, a, b));
           end
@@ -167,15 +183,15 @@ module tb_code_table;
     int unsigned column;
     int unsigned previous;
     int unsigned last;
-    logic [7:0] expected_rel;
-    logic [7:0] expected_check;
+    int unsigned expected_rel;
+    int unsigned expected_check;
     for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
       foreach (seen[c]) seen[c] = 1'b0;
-      for (int unsigned i = 0; i < LAYER_WEIGHT[l]; i++) begin
-        index  = LAYER_START[l] + i;
-        entry  = SCHEDULE[index];
+      for (int unsigned i = 0; i < layer_weight[l]; i++) begin
+        index  = layer_start[l] + i;
+        entry  = schedule[index];
         column = int'(entry.column);
-        if (column >= CODE_COLUMNS || !BASE_PRESENT[l][column]) begin
+        if (column >= CODE_COLUMNS || !base_present[l][column]) begin
           harness.fail($sformatf("entry %0d: column %0d not in layer %0d", index, column, l));
           continue;
         end
@@ -186,11 +202,11 @@ module tb_code_table;
         // Recompute shifts and flags from the base matrix
         previous = previous_layer_of(l, column);
         last = highest_layer(column);
-        expected_rel = BASE_SHIFT[l][column] - BASE_SHIFT[previous][column];
-        expected_check = BASE_SHIFT[l][column] - BASE_SHIFT[last][column];
-        if (entry.shift != BASE_SHIFT[l][column])
+        expected_rel = (lift + base_shift[l][column] - base_shift[previous][column]) % lift;
+        expected_check = (lift + base_shift[l][column] - base_shift[last][column]) % lift;
+        if (entry.shift != base_shift[l][column])
           harness.fail($sformatf(
-                       "entry %0d: shift %0d, base %0d", index, entry.shift, BASE_SHIFT[l][column]
+                       "entry %0d: shift %0d, base %0d", index, entry.shift, base_shift[l][column]
                        ));
         if (entry.shift_rel != expected_rel)
           harness.fail(
@@ -205,23 +221,23 @@ module tb_code_table;
           harness.fail($sformatf("entry %0d: first_in_iter %0b", index, entry.first_in_iter));
         if (entry.last_in_iter != (l == last))
           harness.fail($sformatf("entry %0d: last_in_iter %0b", index, entry.last_in_iter));
-        if (entry.layer_last != (i == LAYER_WEIGHT[l] - 1))
+        if (entry.layer_last != (i == layer_weight[l] - 1))
           harness.fail($sformatf("entry %0d: layer_last %0b", index, entry.layer_last));
 
         // Check the order inside the layer
         if (i == 0) begin
           if (column != shared_parity(l, next_layer(l)))
             harness.fail($sformatf("layer %0d starts with column %0d", l, column));
-        end else if (i == LAYER_WEIGHT[l] - 1) begin
+        end else if (i == layer_weight[l] - 1) begin
           if (column != shared_parity(l, prev_layer(l)))
             harness.fail($sformatf("layer %0d ends with column %0d", l, column));
-        end else if (i > 1 && column <= SCHEDULE[index-1].column) begin
+        end else if (i > 1 && column <= schedule[index-1].column) begin
           harness.fail($sformatf("layer %0d entry %0d: column %0d not ascending", l, i, column));
         end
       end
     end
     $display("schedule: %0d entries checked",
-             LAYER_START[CODE_LAYERS-1] + LAYER_WEIGHT[CODE_LAYERS-1]);
+             layer_start[CODE_LAYERS-1] + layer_weight[CODE_LAYERS-1]);
   endtask
 
   // Sum every layer over GF(2): parity columns must cancel except the weight-3 one
@@ -231,7 +247,7 @@ module tb_code_table;
     for (int unsigned c = CODE_INFO_COLUMNS; c < CODE_COLUMNS; c++) begin
       foreach (count[s]) count[s] = 0;
       for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
-        if (BASE_PRESENT[l][c]) count[BASE_SHIFT[l][c]]++;
+        if (base_present[l][c]) count[base_shift[l][c]]++;
       end
       odd = 0;
       foreach (count[s]) odd += count[s] % 2;
@@ -243,8 +259,59 @@ module tb_code_table;
     $display("parity part encodable");
   endtask
 
-  initial begin
-    $display("tb_code_table: checking ndb_code_pkg");
+  // Take the tables of one code
+  task automatic load_code(input bit half);
+    if (half) begin
+      code_name = "2 KiB";
+      lift = CODE_Z_2K;
+      base_shift = BASE_SHIFT_2K;
+      base_present = BASE_PRESENT_2K;
+      schedule = SCHEDULE_2K;
+      layer_weight = LAYER_WEIGHT_2K;
+      layer_start = LAYER_START_2K;
+      max_layer_weight = CODE_MAX_LAYER_WEIGHT_2K;
+    end else begin
+      code_name = "4 KiB";
+      lift = CODE_Z;
+      base_shift = BASE_SHIFT;
+      base_present = BASE_PRESENT;
+      schedule = SCHEDULE;
+      layer_weight = LAYER_WEIGHT;
+      layer_start = LAYER_START;
+      max_layer_weight = CODE_MAX_LAYER_WEIGHT;
+    end
+    $display("tb_code_table: checking the %s code, Z = %0d", code_name, lift);
+  endtask
+
+  // The 2 KiB code keeps the support and schedule order of the first
+  task automatic check_same_support();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      if (LAYER_WEIGHT_2K[l] != LAYER_WEIGHT[l] || LAYER_START_2K[l] != LAYER_START[l])
+        mismatches++;
+      for (int unsigned c = 0; c < CODE_COLUMNS; c++) begin
+        if (BASE_PRESENT_2K[l][c] != BASE_PRESENT[l][c]) mismatches++;
+      end
+    end
+    for (int unsigned i = 0; i < CODE_CIRCULANTS; i++) begin
+      if (SCHEDULE_2K[i].column != SCHEDULE[i].column ||
+          SCHEDULE_2K[i].first_in_iter != SCHEDULE[i].first_in_iter ||
+          SCHEDULE_2K[i].last_in_iter != SCHEDULE[i].last_in_iter ||
+          SCHEDULE_2K[i].layer_last != SCHEDULE[i].layer_last) begin
+        mismatches++;
+      end
+    end
+    if (mismatches != 0)
+      harness.fail($sformatf(
+                   "2 KiB code differs from the first code's support in %0d places", mismatches));
+    if (CODE_Z_2K * 2 != CODE_Z || CODE_MAX_LAYER_WEIGHT_2K != CODE_MAX_LAYER_WEIGHT)
+      harness.fail("2 KiB code dimensions");
+    $display("2 KiB support, layer weights and schedule order match the first code");
+  endtask
+
+  task automatic check_code(input bit half);
+    load_code(half);
     @(posedge clk);
     check_layer_weights();
     @(posedge clk);
@@ -255,6 +322,14 @@ module tb_code_table;
     check_schedule();
     @(posedge clk);
     check_encodable();
+    @(posedge clk);
+  endtask
+
+  initial begin
+    $display("tb_code_table: checking ndb_code_pkg");
+    check_code(1'b0);
+    check_code(1'b1);
+    check_same_support();
     @(posedge clk);
     harness.finish("mismatches in the code table");
   end
