@@ -13,16 +13,21 @@ from statistics import NormalDist
 import numpy as np
 
 Z = 256
-DEFAULT_MATRIX = Path(__file__).resolve().parents[1] / "tests" / "cases" / "base_matrix.txt"
+Z_2K = 128
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
+DEFAULT_MATRIX = CASES / "base_matrix.txt"
+MATRIX_2K = CASES / "base_matrix_2k.txt"
 MAX_ITERATIONS = 32
 FIND_CODEWORDS = 500
 FIND_SEED = 1
+FIND_SEED_2K = 6
 
 # Decode in small batches so that a failing grid point stops early
 BATCH_WORDS = 8
 
-# Reference raw bit error rate, fixed once by --find-ber
+# Reference raw bit error rates, fixed once by --find-ber
 REFERENCE_BER = 0.0156
+REFERENCE_BER_2K = None
 
 # Raw bit error rates tried by --find-ber, 0.0001 to 0.0300
 BER_GRID = [round(k * 1e-4, 4) for k in range(1, 301)]
@@ -44,12 +49,25 @@ BINS_4 = 16
 LLR_UNIT = 0.625
 LLR_LIMIT = 15
 
+# Payload layout of each code, in bytes: user data, protection information,
+# controller metadata and the CRC-32C over everything before it
+PAYLOAD_LAYOUTS = {
+    "4k": {"user": 4096, "protection": 8, "metadata": 116, "crc": 4},
+    "2k": {"user": 2048, "protection": 8, "metadata": 52, "crc": 4},
+}
+
+# Codes by name: lifting size, base matrix, seed of the reference codewords and reference rate
+CODES = {
+    "4k": {"z": Z, "matrix": DEFAULT_MATRIX, "seed": FIND_SEED, "reference_ber": REFERENCE_BER},
+    "2k": {"z": Z_2K, "matrix": MATRIX_2K, "seed": FIND_SEED_2K, "reference_ber": REFERENCE_BER_2K},
+}
+
 # Keep phi finite: inputs below PHI_MIN would give infinity
 PHI_MIN = 1e-12
 PHI_MAX = 60.0
 
 
-def load_base_matrix(path=DEFAULT_MATRIX):
+def load_base_matrix(path=DEFAULT_MATRIX, z=Z):
     rows = []
     with open(path) as handle:
         for line in handle:
@@ -60,24 +78,31 @@ def load_base_matrix(path=DEFAULT_MATRIX):
     base = np.array(rows, dtype=np.int64)
     if base.ndim != 2:
         raise ValueError(f"{path}: rows of unequal length")
-    if ((base < -1) | (base >= Z)).any():
+    if ((base < -1) | (base >= z)).any():
         raise ValueError(f"{path}: shift out of range")
     return base
+
+
+def load_code(name="4k", matrix=None):
+    """Code of the given name, from its own base matrix unless another file is named."""
+    spec = CODES[name]
+    return Code(load_base_matrix(matrix or spec["matrix"], spec["z"]), spec["z"])
 
 
 class Code:
     """Quasi-cyclic code with a dual-diagonal parity part, from its base matrix."""
 
-    def __init__(self, base):
+    def __init__(self, base, z=Z):
         self.base = base
+        self.z = z
         self.layers, self.columns = base.shape
         self.info_columns = self.columns - self.layers
-        self.n = self.columns * Z
-        self.k = self.info_columns * Z
+        self.n = self.columns * z
+        self.k = self.info_columns * z
         self.weight3_column = self.info_columns
 
         # Build the gather index of every layer: row k, lane r reads bit (r + s) of column c
-        lanes = np.arange(Z)
+        lanes = np.arange(z)
         self.layer_columns = []
         self.layer_shifts = []
         self.gather = []
@@ -86,7 +111,7 @@ class Code:
             shifts = base[layer, columns]
             self.layer_columns.append(columns)
             self.layer_shifts.append(shifts)
-            self.gather.append(columns[:, None] * Z + (lanes[None, :] + shifts[:, None]) % Z)
+            self.gather.append(columns[:, None] * z + (lanes[None, :] + shifts[:, None]) % z)
         self.circulants = sum(len(c) for c in self.layer_columns)
         self._check_parity_part()
 
@@ -109,13 +134,14 @@ class Code:
 
     def encode(self, info):
         """Systematic encoding of a (batch, k) array of information bits."""
+        z = self.z
         info = np.asarray(info, dtype=np.uint8)
         batch = info.shape[0]
         word = np.zeros((batch, self.n), dtype=np.uint8)
         word[:, : self.k] = info
 
         # Sum the information part of every layer
-        partial = np.zeros((self.layers, batch, Z), dtype=np.uint8)
+        partial = np.zeros((self.layers, batch, z), dtype=np.uint8)
         for layer in range(self.layers):
             keep = self.layer_columns[layer] < self.info_columns
             gathered = word[:, self.gather[layer][keep]]
@@ -123,24 +149,25 @@ class Code:
 
         # Solve the weight-3 column from the sum of all layers
         weight3 = np.bitwise_xor.reduce(partial, axis=0)
-        word[:, self.weight3_column * Z : (self.weight3_column + 1) * Z] = weight3
+        word[:, self.weight3_column * z : (self.weight3_column + 1) * z] = weight3
 
         # Back-substitute down the dual diagonal
         for layer in range(self.layers - 1):
             rhs = partial[layer].copy()
             for column, shift in zip(self.layer_columns[layer], self.layer_shifts[layer]):
                 if self.weight3_column <= column < self.weight3_column + 1 + layer:
-                    rhs ^= np.roll(word[:, column * Z : (column + 1) * Z], -int(shift), axis=1)
+                    rhs ^= np.roll(word[:, column * z : (column + 1) * z], -int(shift), axis=1)
             column = self.weight3_column + 1 + layer
-            word[:, column * Z : (column + 1) * Z] = rhs
+            word[:, column * z : (column + 1) * z] = rhs
         return word
 
     def syndrome(self, word):
-        """Check sums of a (batch, n) array of bits, in (batch, layers * Z) order."""
+        """Check sums of a (batch, n) array of bits, in (batch, layers * z) order."""
+        z = self.z
         word = np.asarray(word, dtype=np.uint8)
-        out = np.empty((word.shape[0], self.layers * Z), dtype=np.uint8)
+        out = np.empty((word.shape[0], self.layers * z), dtype=np.uint8)
         for layer in range(self.layers):
-            out[:, layer * Z : (layer + 1) * Z] = np.bitwise_xor.reduce(word[:, self.gather[layer]], axis=1)
+            out[:, layer * z : (layer + 1) * z] = np.bitwise_xor.reduce(word[:, self.gather[layer]], axis=1)
         return out
 
     def decode(self, llr, max_iterations=MAX_ITERATIONS):
@@ -159,7 +186,7 @@ class Code:
         active = np.flatnonzero(self.syndrome(decided).any(axis=1))
         converged[np.setdiff1d(np.arange(batch), active)] = True
         posterior = llr[active].copy()
-        messages = [np.zeros((len(active), len(c), Z)) for c in self.layer_columns]
+        messages = [np.zeros((len(active), len(c), self.z)) for c in self.layer_columns]
 
         for iteration in range(1, max_iterations + 1):
             if len(active) == 0:
@@ -337,8 +364,8 @@ def codeword_stream(code, index, seed):
 _worker = {}
 
 
-def _worker_init(matrix, seed, stop):
-    code = Code(load_base_matrix(matrix))
+def _worker_init(name, matrix, seed, stop):
+    code = load_code(name, matrix)
     _worker["code"] = code
     _worker["seed"] = seed
     _worker["words"] = {}
@@ -389,16 +416,16 @@ def find_ber(args):
     started = time.monotonic()
     jobs = args.jobs or min(8, os.cpu_count() or 1)
     indices = list(range(args.codewords))
-    code_length = Code(load_base_matrix(args.matrix)).n
+    code_length = load_code(args.code, args.matrix).n
     batch_count = (args.codewords + BATCH_WORDS - 1) // BATCH_WORDS
     batches = [indices[b::batch_count] for b in range(batch_count) if indices[b::batch_count]]
-    print(f"find-ber: {args.codewords} codewords from seed {args.seed}, {args.iterations} iterations, "
+    print(f"find-ber: code {args.code}, {args.codewords} codewords from seed {args.seed}, {args.iterations} iterations, "
           f"{jobs} processes, grid {BER_GRID[0]} to {BER_GRID[-1]} in steps of {BER_GRID[1] - BER_GRID[0]:.4f}")
     print(f"find-ber: Gaussian channel read with windows {WINDOW_1} and {WINDOW_2}, "
           f"3-level bins given their exact LLRs")
     context = multiprocessing.get_context("fork")
     stop = context.Event()
-    with context.Pool(jobs, initializer=_worker_init, initargs=(str(args.matrix), args.seed, stop)) as pool:
+    with context.Pool(jobs, initializer=_worker_init, initargs=(args.code, args.matrix and str(args.matrix), args.seed, stop)) as pool:
         results = {}
 
         def trial(position):
@@ -426,15 +453,27 @@ def find_ber(args):
             else:
                 high = middle
     elapsed = time.monotonic() - started
-    print(f"find-ber: largest raw BER with all {args.codewords} codewords corrected: {BER_GRID[low]:.4f} "
-          f"(fails at {BER_GRID[high]:.4f})")
-    print(f"find-ber: finished in {elapsed:.0f} s")
+    cpu = time.process_time() + sum(os.times()[2:4])
+    print(f"find-ber: code {args.code}: largest raw BER with all {args.codewords} codewords corrected: "
+          f"{BER_GRID[low]:.4f} (fails at {BER_GRID[high]:.4f})")
+    print(f"find-ber: finished in {elapsed:.0f} s, {cpu:.0f} CPU seconds")
+
+    # Compare with the committed reference rate
+    reference = CODES[args.code]["reference_ber"]
+    if args.matrix or args.seed != CODES[args.code]["seed"] or args.codewords != FIND_CODEWORDS \
+            or args.iterations != MAX_ITERATIONS:
+        print("find-ber: not the reference settings, the committed rate is not compared")
+    elif reference is None or abs(reference - BER_GRID[low]) > 1e-9:
+        print(f"find-ber: FAILED: the model's reference rate for code {args.code} is {reference}")
+        return 1
+    else:
+        print(f"find-ber: PASSED: the model's reference rate for code {args.code} is {reference:.4f}")
     return 0
 
 
 def find_windows(args):
     """Derive the read windows at the noise where the best 3-level read carries the code rate."""
-    code = Code(load_base_matrix(args.matrix))
+    code = load_code(args.code, args.matrix)
     rate = code.k / code.n
     low, high = 1e-3, 1e-1
     for _ in range(40):
@@ -484,15 +523,55 @@ def print_table(args):
     return 0
 
 
+def crc32c(data):
+    """CRC-32C, reflected polynomial 0x82F63B78, initial value and final XOR 0xFFFFFFFF."""
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0x82F63B78 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def crc16_t10dif(data):
+    """CRC-16/T10-DIF, polynomial 0x8BB7 most significant bit first, initial value 0."""
+    crc = 0
+    for byte in data:
+        crc ^= byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x8BB7 if crc & 0x8000 else crc << 1) & 0xFFFF
+    return crc
+
+
+def build_payload(name, user, application_tag, reference_tag, metadata):
+    """Payload bytes of a code: user data, guard and tags, metadata, then the CRC-32C of all before it."""
+    layout = PAYLOAD_LAYOUTS[name]
+    user = bytes(user)
+    metadata = bytes(metadata)
+    if len(user) != layout["user"] or len(metadata) != layout["metadata"]:
+        raise ValueError(f"code {name} takes {layout['user']} user bytes and {layout['metadata']} metadata bytes")
+    protection = crc16_t10dif(user).to_bytes(2, "big") + application_tag.to_bytes(2, "big") \
+        + reference_tag.to_bytes(4, "big")
+    if len(protection) != layout["protection"]:
+        raise ValueError(f"code {name} takes {layout['protection']} bytes of protection information")
+    body = user + protection + metadata
+    return body + crc32c(body).to_bytes(layout["crc"], "little")
+
+
+def payload_bits(payload):
+    """Information bits of a payload: bit 8 k + i is bit i of byte k."""
+    return np.unpackbits(np.frombuffer(bytes(payload), dtype=np.uint8), bitorder="little")
+
+
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 
 def write_word(handle, code, word, cells):
     """Write a codeword's cell values, a hex digit a lane, then its information bits as nibbles."""
-    lanes = cells.reshape(code.columns, Z)[:, ::-1]
+    lanes = cells.reshape(code.columns, code.z)[:, ::-1]
     text = np.concatenate([HEX_DIGITS[lanes], np.full((code.columns, 1), ord("\n"), np.uint8)], axis=1)
     handle.write(text.tobytes())
-    info = word[: code.k].reshape(code.info_columns, Z // 4, 4)[:, ::-1, ::-1]
+    info = word[: code.k].reshape(code.info_columns, code.z // 4, 4)[:, ::-1, ::-1]
     nibbles = info[:, :, 0] * 8 + info[:, :, 1] * 4 + info[:, :, 2] * 2 + info[:, :, 3]
     text = np.concatenate([HEX_DIGITS[nibbles], np.full((code.info_columns, 1), ord("\n"), np.uint8)], axis=1)
     handle.write(text.tobytes())
@@ -501,11 +580,11 @@ def write_word(handle, code, word, cells):
 def write_words(args):
     """Write the sent information bits and bins of each codeword at one raw error rate.
 
-    A codeword is 145 lines of 256 bins (lane 255 first, one hex digit each)
-    followed by 132 lines of sent information bits (lane 255 first, 64 hex
-    digits).
+    A codeword is 145 lines of Z bins (lane Z - 1 first, one hex digit each)
+    followed by 132 lines of sent information bits (lane Z - 1 first, Z / 4
+    hex digits).
     """
-    code = Code(load_base_matrix(args.matrix))
+    code = load_code(args.code, args.matrix)
     sigma = noise_sigma(args.write_words)
     begin = time.monotonic()
     flips = 0
@@ -527,10 +606,10 @@ def write_words(args):
 
 def selftest(args):
     failures = 0
-    code = Code(load_base_matrix(args.matrix))
+    code = load_code(args.code, args.matrix)
     rng = np.random.default_rng(args.seed)
-    print(f"selftest: code of {code.layers} layers, {code.columns} columns, {code.circulants} circulants, "
-          f"n = {code.n}, k = {code.k}")
+    print(f"selftest: code {args.code} of {code.layers} layers, {code.columns} columns, {code.circulants} "
+          f"circulants of {code.z} x {code.z}, n = {code.n}, k = {code.k}")
 
     # Check the encoder against the parity checks
     info = rng.integers(0, 2, size=(20, code.k), dtype=np.uint8)
@@ -547,14 +626,34 @@ def selftest(args):
     bit = int(rng.integers(0, code.n))
     probe[0, bit] ^= 1
     flipped = np.flatnonzero(code.syndrome(probe ^ words[:1])[0]).tolist()
-    column, lane = divmod(bit, Z)
-    expected = sorted(layer * Z + (lane - int(shift)) % Z for layer, shift in enumerate(code.base[:, column]) if shift >= 0)
+    column, lane = divmod(bit, code.z)
+    expected = sorted(layer * code.z + (lane - int(shift)) % code.z for layer, shift in enumerate(code.base[:, column]) if shift >= 0)
     print(f"selftest: bit {bit} (column {column}, lane {lane}) reaches checks {flipped}")
     if flipped != expected:
         print(f"selftest: FAILED: expected checks {expected}")
         failures += 1
 
-    # Correct a word with 20 random errors
+    # Check the CRCs against their check values
+    check_values = (crc32c(b"123456789"), crc16_t10dif(b"123456789"))
+    print(f"selftest: CRC-32C check value {check_values[0]:#010x}, CRC-16/T10-DIF {check_values[1]:#06x}")
+    if check_values != (0xE3069283, 0xD0DB):
+        print("selftest: FAILED: expected 0xe3069283 and 0xd0db")
+        failures += 1
+
+    # Encode a payload of the code's layout
+    layout = PAYLOAD_LAYOUTS[args.code]
+    user = rng.integers(0, 256, size=layout["user"], dtype=np.uint8).tobytes()
+    metadata = rng.integers(0, 256, size=layout["metadata"], dtype=np.uint8).tobytes()
+    payload = build_payload(args.code, user, 0x1234, 0x89ABCDEF, metadata)
+    bits = payload_bits(payload)
+    print(f"selftest: payload of {len(payload)} bytes, {len(bits)} bits for k = {code.k}")
+    if len(bits) != code.k:
+        print("selftest: FAILED: the payload does not fill the information bits")
+        failures += 1
+        bits = np.resize(bits, code.k)
+    words[1] = code.encode(bits[None, :])[0]
+
+    # Correct the payload's word with 20 random errors
     errors = 20
     sent = words[1:2]
     positions = rng.choice(code.n, size=errors, replace=False)
@@ -570,6 +669,18 @@ def selftest(args):
           f"exact {exact}, {time.monotonic() - begin:.2f} s")
     if not (converged[0] and exact):
         print("selftest: FAILED: the decoder did not correct the word")
+        failures += 1
+
+    # Check the decoded payload's CRC-32C and guard
+    decoded = np.packbits(decided[0, : code.k], bitorder="little").tobytes()
+    crc_end = len(decoded) - layout["crc"]
+    crc_ok = crc32c(decoded[:crc_end]) == int.from_bytes(decoded[crc_end:], "little")
+    guard = int.from_bytes(decoded[layout["user"] : layout["user"] + 2], "big")
+    guard_ok = guard == crc16_t10dif(decoded[: layout["user"]])
+    print(f"selftest: decoded payload CRC-32C {'matches' if crc_ok else 'differs'}, guard {guard:#06x} "
+          f"{'matches' if guard_ok else 'differs'}")
+    if not (crc_ok and guard_ok):
+        print("selftest: FAILED: the decoded payload fails its checks")
         failures += 1
 
     if failures:
@@ -588,13 +699,16 @@ def main():
     mode.add_argument("--table", type=float, metavar="P", help="print the LLR tables at raw BER P")
     mode.add_argument("--write-words", type=float, metavar="P", help="write codewords and bins at raw BER P")
     parser.add_argument("--out", type=Path, help="output file of --write-words")
-    parser.add_argument("--matrix", type=Path, default=DEFAULT_MATRIX, help="base matrix text file")
+    parser.add_argument("--code", choices=sorted(CODES), default="4k", help="code: 4k (Z = 256) or 2k (Z = 128)")
+    parser.add_argument("--matrix", type=Path, help="base matrix text file (default: that of the code)")
     parser.add_argument("--codewords", type=int, default=FIND_CODEWORDS)
-    parser.add_argument("--seed", type=int, default=FIND_SEED)
+    parser.add_argument("--seed", type=int, help="seed of the codewords (default: the code's reference seed)")
     parser.add_argument("--levels", type=int, choices=[1, 2, 3, 4], default=3, help="sense count of --write-words")
     parser.add_argument("--iterations", type=int, default=MAX_ITERATIONS)
     parser.add_argument("--jobs", type=int, default=0, help="worker processes (default: up to 8)")
     args = parser.parse_args()
+    if args.seed is None:
+        args.seed = CODES[args.code]["seed"]
     if args.selftest:
         return selftest(args)
     if args.windows:
