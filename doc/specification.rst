@@ -33,6 +33,17 @@ and bits 33,792 to 37,119 the parity. The parity follows from the sum of all
 13 layers, which leaves column 132 alone, and then from the dual diagonal,
 one column after another.
 
+A second code is defined for 2 KiB codewords. It keeps the base matrix above,
+with the same support, layer weights and schedule order, and lifts it by
+Z = 128 with shifts of its own from 0 to 127. Column 132 has shifts *a*, 0
+and *a* with an *a* of its own, the dual diagonal has shift 0, and the
+Tanner graph has no 4-cycle. The rate is again 132/145. A codeword is 18,560
+bits, half the length of the first code's, so a page holds eight of them.
+Bits 0 to 16,895 (columns 0 to 131) are the payload and bits 16,896 to 18,559
+the parity. Every rule of this section holds for it with 128 in place of 256.
+Its shifts are listed under *2 KiB code* in *Code table*, which the same
+script generates with a seed of its own.
+
 Payload layout
 --------------
 
@@ -52,6 +63,23 @@ Bytes         Content
 4220 to 4223  CRC-32C of bytes 0 to 4219, least significant byte first
 ============  =======================================================
 
+The payload of a 2 KiB codeword is 2,112 bytes (16,896 bits), with the same
+bit and byte order. Each 256-bit hard-decision word holds one column in lanes
+0 to 127, 16 bytes a word: word *w* holds bytes 16 *w* to 16 *w* + 15, byte
+*k* in bits 8 (*k* mod 16) + 7 to 8 (*k* mod 16). Bits 255 to 128 of the word
+are not part of the payload.
+
+============  =======================================================
+Bytes         Content
+============  =======================================================
+0 to 2047     user data
+2048, 2049    guard, most significant byte first
+2050, 2051    application tag, most significant byte first
+2052 to 2055  reference tag, most significant byte first
+2056 to 2107  controller metadata
+2108 to 2111  CRC-32C of bytes 0 to 2107, least significant byte first
+============  =======================================================
+
 CRC definitions
 ---------------
 
@@ -64,7 +92,8 @@ bits is treated as *W* / 8 bytes, byte *k* being bits 8 *k* + 7 to 8 *k*.
 
 The guard is CRC-16/T10-DIF of bytes 0 to 4095: polynomial 0x8BB7, most
 significant bit first, initial value 0 and no final XOR. Its check value over
-``123456789`` is 0xD0DB.
+``123456789`` is 0xD0DB. In a 2 KiB payload the guard covers the 2,048 user
+bytes, bytes 0 to 2047.
 
 The checker compares the reference tag with bits 31:0 of the job's LBA, and
 the application tag with the job's expected tag under its mask (bits that are
