@@ -142,9 +142,9 @@ help:
 	@echo "  mutants-eqy  the equivalence proofs of the rows said to be equivalent"
 	@echo "  formal  the proofs of formal/ (PROOFS=\"a b\" runs a subset), each unbounded or to"
 	@echo "          its stated depth; an undecided proof or one past FORMAL_TIMEOUT s fails"
-	@echo "  ber-reference  the read windows of 3-level and 4-level reads, and the raw error"
-	@echo "          rate at which the floating-point decoder corrects all 500 codewords of"
-	@echo "          3-level reads (several minutes)"
+	@echo "  ber-reference  the read windows of 3-level and 4-level reads, and for the 4 KiB"
+	@echo "          and the 2 KiB code the raw error rate at which the floating-point decoder"
+	@echo "          corrects all 500 codewords of 3-level reads (several minutes)"
 	@echo "  accuracy  the decoder core in Verilator on the 500 codewords at the reference"
 	@echo "          rate with 3-level and 4-level input in both check-node modes, against the"
 	@echo "          accuracy targets, in JOBS processes (a codeword that fails takes about"
@@ -418,6 +418,7 @@ formal:
 ber-reference:
 	@python3 dv/models/ldpc_numpy.py --windows
 	@python3 dv/models/ldpc_numpy.py --find-ber --jobs $(JOBS)
+	@python3 dv/models/ldpc_numpy.py --find-ber --code 2k --jobs $(JOBS)
 
 # Decoder core accuracy in Verilator, words and build in $(BUILD_DIR)/acc
 # GAIN_INPUTS limits soft-gain to some inputs, which leaves a ratio or comparison unknown

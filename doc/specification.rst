@@ -324,6 +324,13 @@ by bisection on a grid of 0.0001 from 0.0001 to 0.0300. It replaces the
 earlier reference of 0.0055, found with hard input on a binary symmetric
 channel, which is no longer a target. The 4-level read leaves it unchanged.
 
+The 2 KiB code has a reference raw bit error rate of its own, 0.0141
+(``make ber-reference``). It was found by the same rule, on the same grid and
+with the same decoder, on 500 codewords of random payload drawn from seed 6,
+and at 0.0142 they are no longer all corrected. The read windows are those
+above, because they follow from the channel and the code rate, which the two
+codes share. Seed 6 serves no other measurement.
+
 The decoder core is measured with fixed tables that follow from the channel
 at the reference rate. The exact bin LLRs at that rate are converted to units
 of *u* = 0.625 nat, rounded to the nearest integer with halves away from zero

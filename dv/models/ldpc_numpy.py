@@ -27,7 +27,7 @@ BATCH_WORDS = 8
 
 # Reference raw bit error rates, fixed once by --find-ber
 REFERENCE_BER = 0.0156
-REFERENCE_BER_2K = None
+REFERENCE_BER_2K = 0.0141
 
 # Raw bit error rates tried by --find-ber, 0.0001 to 0.0300
 BER_GRID = [round(k * 1e-4, 4) for k in range(1, 301)]
