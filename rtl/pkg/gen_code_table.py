@@ -159,11 +159,6 @@ class Table:
         self.layer_columns[layer].add(column)
         self.column_layers[column].add(layer)
 
-    def remove(self, layer, column):
-        self.shift[layer][column] = None
-        self.layer_columns[layer].discard(column)
-        self.column_layers[column].discard(layer)
-
 
 def place_parity(rng, table):
     weight3_shift = 1 + rng.below(table.z - 1)
@@ -481,7 +476,7 @@ def generate():
 
 def girth(six_cycles):
     """Girth of a lifted graph without 4-cycles, from its count of closed base-graph 6-cycles."""
-    return 6 if six_cycles else None
+    return "6" if six_cycles else "at least 8"
 
 
 def generate_2k(full, starts, weights):
@@ -521,8 +516,8 @@ def generate_2k(full, starts, weights):
     return table, schedule, info
 
 
-def render_schedule(name, schedule, starts):
-    lines = [f"  localparam sched_entry_t {name}[CODE_CIRCULANTS] = '{{"]
+def render_schedule(table_name, schedule, starts):
+    lines = [f"  localparam sched_entry_t {table_name}[CODE_CIRCULANTS] = '{{"]
     for index, entry in enumerate(schedule):
         if index == starts[entry["layer"]]:
             lines.append(f"      // layer {entry['layer']}")
