@@ -199,10 +199,8 @@ lint-sva:
 	fi
 
 lint-code-table:
-	@if [ -f $(CODE_TABLE_GEN) ]; then \
-		echo "lint: code table against its generator"; \
-		python3 $(CODE_TABLE_GEN) --check; \
-	fi
+	@echo "lint: code table against its generator"
+	python3 $(CODE_TABLE_GEN) --check
 
 lint-regs-header:
 	@echo "lint: register header against the interface specification"
