@@ -26,12 +26,14 @@ module ndb_regs_eqy
     output logic                              tbl_req_valid,
     output logic                              tbl_req_write,
     output logic                              tbl_req_wide,
+    output logic                              tbl_req_nbr,
     output cell_type_e                        tbl_req_cell,
     output logic          [              7:0] tbl_req_table,
-    output logic          [              1:0] tbl_req_word,
+    output logic          [              2:0] tbl_req_word,
     output logic          [   APB_DATA_W-1:0] tbl_req_wdata,
     output logic                              tbl_commit_valid,
     output logic                              tbl_commit_wide,
+    output logic                              tbl_commit_nbr,
     output cell_type_e                        tbl_commit_cell,
     output logic          [              7:0] tbl_commit_table,
     input  logic                              tbl_req_ready,
@@ -64,12 +66,14 @@ module ndb_regs_eqy
   assign tbl_req_valid    = tbl.req_valid;
   assign tbl_req_write    = tbl.req_write;
   assign tbl_req_wide     = tbl.req_wide;
+  assign tbl_req_nbr      = tbl.req_nbr;
   assign tbl_req_cell     = tbl.req_cell;
   assign tbl_req_table    = tbl.req_table;
   assign tbl_req_word     = tbl.req_word;
   assign tbl_req_wdata    = tbl.req_wdata;
   assign tbl_commit_valid = tbl.commit_valid;
   assign tbl_commit_wide  = tbl.commit_wide;
+  assign tbl_commit_nbr   = tbl.commit_nbr;
   assign tbl_commit_cell  = tbl.commit_cell;
   assign tbl_commit_table = tbl.commit_table;
   assign tbl.req_ready    = tbl_req_ready;
