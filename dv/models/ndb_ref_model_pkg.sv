@@ -128,9 +128,6 @@ package ndb_ref_model_pkg;
   localparam int unsigned NBR_WORD_ROUND = 16;
   localparam int unsigned NBR_WORD_ERASED = 17;
 
-  // Fields of a neighbor word that a failed transfer fixes
-  localparam bit [31:0] NBR_WORD_FAILED_MASK = 32'hFFFD_0000;
-
   // Round record layout
   localparam int unsigned REC_SENSE_LSB = 8;
   localparam int unsigned REC_STATUS_LSB = 11;
@@ -924,11 +921,13 @@ package ndb_ref_model_pkg;
     int                 refit_entries   [WIDE_ENTRIES];
 
     // Neighbor refit: none after an erased neighbor row, or one that wrote
-    // nothing because an entry to keep failed its CRC-32C
+    // nothing because an entry to keep failed its CRC-32C. Indexes in
+    // nbr_keep take the entry of the table active when the refit is written.
     bit                 refit_none;
     bit                 refit_nbr;
     bit                 refit_crc;
     int                 nbr_refit       [NBR_ENTRIES];
+    bit [NBR_ENTRIES-1:0] nbr_keep;
   endclass
 
   typedef enum int {
@@ -1112,6 +1111,45 @@ package ndb_ref_model_pkg;
       if (log_table[0] != 0 || log_table[63] != 253) errors++;
       if (log_fixed(1) != 0 || log_fixed(2) != 256 || log_fixed(65535) != 256 * 15 + 253) errors++;
       errors += retry_self_check();
+      errors += keep_self_check();
+      return errors;
+    endfunction
+
+    // Neighbor refit of a page whose row above is all neighbor high, with
+    // every cell reliable: indexes 14 and 15 are refitted, every other one is
+    // kept, and a refit written over another table keeps that table's entries
+    function int keep_self_check();
+      int errors = 0;
+      ndb_round_log log = new();
+      col_t decoded[INFO_COLUMNS];
+      int active[NBR_ENTRIES];
+      int other[NBR_ENTRIES];
+      int written[NBR_ENTRIES];
+      bit crc_fail;
+      ndb_outcome o = new();
+      for (int c = 0; c < COLUMNS; c++) begin
+        log.planes[0][c] = {(Z / 2) {2'b10}};
+        log.planes[1][c] = '1;
+        log.planes[2][c] = '1;
+        log.neighbor_plane[c] = '0;
+        log.parity_plane[c] = '1;
+      end
+      for (int c = 0; c < INFO_COLUMNS; c++) decoded[c] = log.planes[0][c];
+      foreach (active[b]) begin
+        active[b] = b - 16;
+        other[b] = 15 - b;
+      end
+      if (nbr_refit(log, 3, decoded, active, 0, o.nbr_refit, o.nbr_keep, crc_fail)) begin
+        $display("keep self-check: refit skipped");
+        errors++;
+      end
+      errors += expect_int("kept indexes", int'(o.nbr_keep[NBR_SHORT_ENTRIES-1:0]), 32'h3FFF);
+      errors += expect_int("index 14, all zeros", o.nbr_refit[14], 15);
+      errors += expect_int("index 15, all ones", o.nbr_refit[15], -15);
+      errors += expect_int("index 3 kept from the active table", o.nbr_refit[3], -13);
+      refit_over(o, other, written);
+      errors += expect_int("index 3 over another table", written[3], 12);
+      errors += expect_int("index 14 over another table", written[14], 15);
       return errors;
     endfunction
 
@@ -1728,6 +1766,7 @@ package ndb_ref_model_pkg;
       o.refit_none = 0;
       o.refit_nbr = 0;
       o.refit_crc = 0;
+      o.nbr_keep = 0;
       o.decoded = 0;
       o.converged = 0;
       o.miscorrection = 0;
@@ -1748,7 +1787,6 @@ package ndb_ref_model_pkg;
         // Fields after the transfer status are not fixed for a failed transfer
         o.rec = rec_fields(entry, sense, log.status, 0, 0, 0, 0, 0, 0);
         o.rec_mask = REC_FAILED_MASK;
-        o.nbr_mask = NBR_WORD_FAILED_MASK;
         next_step(p, o, sense, word, 1, neighbor);
         return o;
       end
@@ -1795,9 +1833,9 @@ package ndb_ref_model_pkg;
           end else if (neighbor) begin
             o.refit_nbr = 1;
             o.refit_table = regs.nbr_index(p.job.die, p.kind(), sense);
-            o.refit_skip = nbr_refit(log, sense, words, nbr_table,
+            o.refit_skip = nbr_refit(log, sense, words, regs.nbr_active[o.refit_table],
                                      regs.nbr_active_bad[o.refit_table], o.nbr_refit,
-                                     o.refit_crc);
+                                     o.nbr_keep, o.refit_crc);
           end else begin
             o.refit_table = regs.table_index(p.job.die, p.job.page_type, sense, p.qlc);
             o.refit_skip  = refit(log.planes, sense, words, o.refit_entries);
@@ -1850,17 +1888,21 @@ package ndb_ref_model_pkg;
     endfunction
 
     // Refitted neighbor table. An index with fewer than 64 cells keeps the
-    // entry of the active table, and a refit that must keep an entry of a
-    // table failing its CRC-32C writes nothing (crc_fail).
+    // entry of the active table (keep), and a refit that must keep an entry
+    // of a table failing its CRC-32C writes nothing (crc_fail). The entries
+    // kept here are those of the table active now. A commit that lands before
+    // the refit is written changes them, see refit_over.
     function bit nbr_refit(ndb_round_log log, int sense_count, const ref col_t decoded[INFO_COLUMNS],
                            input int active[NBR_ENTRIES], input bit active_bad,
-                           output int entries[NBR_ENTRIES], output bit crc_fail);
+                           output int entries[NBR_ENTRIES], output bit [NBR_ENTRIES-1:0] keep,
+                           output bit crc_fail);
       int unsigned count0[NBR_ENTRIES];
       int unsigned count1[NBR_ENTRIES];
       int unsigned limit = (sense_count == WIDE_SENSE) ? NBR_ENTRIES : NBR_SHORT_ENTRIES;
       int unsigned total0 = 0;
       int unsigned total1 = 0;
       crc_fail = 0;
+      keep = 0;
       foreach (count0[b]) begin
         count0[b]  = 0;
         count1[b]  = 0;
@@ -1884,6 +1926,7 @@ package ndb_ref_model_pkg;
         longint scaled;
         if (count0[b] + count1[b] < NBR_MIN_CELLS) begin
           entries[b] = active[b];
+          keep[b] = 1;
           crc_fail |= active_bad;
           continue;
         end
@@ -1893,6 +1936,13 @@ package ndb_ref_model_pkg;
         entries[b] = (scaled > 15) ? 15 : (scaled < -15) ? -15 : int'(scaled);
       end
       return 0;
+    endfunction
+
+    // A neighbor refit written over an active table: the kept indexes take
+    // that table's entries
+    static function void refit_over(ndb_outcome o, const ref int active[NBR_ENTRIES],
+                                    output int entries[NBR_ENTRIES]);
+      foreach (entries[b]) entries[b] = o.nbr_keep[b] ? active[b] : o.nbr_refit[b];
     endfunction
 
     // Candidate outcomes of a settled round, one for each table that the mapping pass could have
@@ -2023,8 +2073,8 @@ package ndb_ref_model_pkg;
     // of the table since the hold stays in force, since no refit was applied
     // when the outcome has none. With a kept refit, the block can have applied
     // the refit before or after that commit, so the refit stays a candidate.
-    // A kept neighbor refit is the one of the outcome taken, because its
-    // sparse entries come from the table that the pass mapped with.
+    // A neighbor refit written after the commit keeps the committed entries
+    // at its sparse indexes, not those of the table that the pass mapped with.
     function void release_refit(ndb_job_pred p, ndb_outcome o, longint now);
       int unsigned t = p.refit_held_table;
       bit kept = o.kind == O_OUTPUT && o.soft_decode && !o.refit_skip;
@@ -2041,9 +2091,13 @@ package ndb_ref_model_pkg;
         else if (!nbr_committed) begin
           regs.nbr_active[t] = o.nbr_refit;
           regs.nbr_alternate_valid[t] = 0;
-        end else if (regs.nbr_active[t] != o.nbr_refit) begin
-          regs.nbr_alternate[t] = o.nbr_refit;
-          regs.nbr_alternate_valid[t] = 1;
+        end else begin
+          int after_commit[NBR_ENTRIES];
+          refit_over(o, regs.nbr_active[t], after_commit);
+          if (regs.nbr_active[t] != after_commit) begin
+            regs.nbr_alternate[t] = after_commit;
+            regs.nbr_alternate_valid[t] = 1;
+          end
         end
         regs.nbr_commit_time[t] = now;
         return;

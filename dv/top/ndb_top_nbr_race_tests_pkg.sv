@@ -105,8 +105,9 @@ package ndb_top_nbr_race_tests_pkg;
       end
     endtask
 
-    // The race job ended on a neighbor output with a kept refit
-    task expect_refit(ndb_job job, output int refit[NBR_ENTRIES]);
+    // The race job ended on a neighbor output with a kept refit, written over
+    // the table given, whose entries its sparse indexes keep
+    task expect_refit(ndb_job job, int over[NBR_ENTRIES], output int refit[NBR_ENTRIES]);
       ndb_outcome o = final_of(job);
       foreach (refit[b]) refit[b] = 0;
       if (o == null || o.kind != O_OUTPUT || !o.neighbor || !o.refit_nbr || o.refit_skip ||
@@ -115,7 +116,7 @@ package ndb_top_nbr_race_tests_pkg;
                                job.describe(), ladder_of(job)));
         env.finish();
       end
-      refit = o.nbr_refit;
+      ndb_ref_model::refit_over(o, over, refit);
     endtask
 
     static function string winner_name(int winner);
@@ -166,7 +167,7 @@ package ndb_top_nbr_race_tests_pkg;
         end
         landing = seen - log.planes_done;
         wait_job(job, JOB_LIMIT);
-        expect_refit(job, refit);
+        expect_refit(job, reset, refit);
         $display("[%0t] nbr_refit_commit: %s refits %0d cycles after its last plane, %0d iterations",
                  $time, job.describe(), landing, landing_iterations);
       end
@@ -200,7 +201,9 @@ package ndb_top_nbr_race_tests_pkg;
         env.fw.write_at(R_LLR_COMMIT, env.regs.nbr_commit_value(n), aim, committed);
         refit_seen(refits, seen);
         wait_job(job, JOB_LIMIT);
-        expect_refit(job, refit);
+
+        // A refit written after the commit keeps the twisted entries
+        expect_refit(job, twisted, refit);
 
         observer = page_job();
         env.submit(observer);
