@@ -142,7 +142,14 @@ firmware               APB4 master that configures the block, services interrupt
 reference model        Predicts each job's read rounds in order, decodes every settled round
                        with the bit-exact decoder model on the LLRs of the active table, runs
                        the checks and predicts the completion record or the escalation
-                       report with every round record.
+                       report with every round record. A neighbor word is predicted whole
+                       for every neighbor round, a failed one included: the zeros count
+                       and the erased flag come from a neighbor plane that arrived intact
+                       before the round ended, and are 0 otherwise. A neighbor refit keeps,
+                       at each index with fewer than 64 cells, the entry of the table that
+                       is active when the refit is written. When firmware commits the
+                       table between the pass and its refit, those entries are the
+                       committed ones, and the table the pass mapped with does not matter.
 scoreboard             Matches requests, transfers, host writes, records and reports to jobs
                        and checks the invariants below.
 =====================  ======================================================================
@@ -219,7 +226,9 @@ for jobs with branches; QLC codes, reads at
 every sense count and raw bit error rates
 under retention against analytic figures, and
 the estimator's ones count after a round that
-failed after or before its hard plane
+failed after or before its hard plane, and the
+entries that a neighbor refit keeps, over the
+table that it is written into
 Register reset values, read-back, PSLVERR on    ``top_regs``                    built
 unmapped addresses and read-only writes
 ``FEATURES`` value and bits after reset and     ``top_regs``, ``regs``          built
@@ -507,6 +516,20 @@ A neighbor refit and a firmware commit of the   ``top_nbr_refit_commit``        
 same table landing a few cycles apart, moved
 each way until both orders are seen, with the
 next decode showing the table in force
+A firmware commit of a neighbor table between   ``top_nbr_commit_between``      built
+a neighbor pass and its refit: the page's row
+above holds only neighbor-high states, so the
+refit keeps the neighbor-low entries, which
+come from the committed table and not from
+the table the pass mapped with, as a decode of
+another page shows and the shadow table reads
+back. In the same run, a plain 3-level table
+committed between a job's 3-level decode and
+its neighbor round on an erased neighbor row:
+the round maps with the committed table,
+passes, is completed as a soft decode, and
+refits nothing (``REFITS``, ``REFIT_SKIPS``
+and the neighbor table unchanged)
 A neighbor or parity plane with a bad CRC,      ``top_nbr_faults``              built
 cut short, repeated or missing, and an unasked
 neighbor or parity plane on a hard and a soft
