@@ -344,7 +344,7 @@ package ndb_top_random_tests_pkg;
     endfunction
 
     // A die's noise profile, with the die's cell type for the lines written next
-    function void set_die_profile(int die, real sigma, real drift);
+    virtual function void set_die_profile(int die, real sigma, real drift);
       env.flash.profile[die] = new(sigma, drift, 0.0);
       env.flash.profile[die].qlc = qlc_dies[die];
     endfunction
@@ -498,14 +498,23 @@ package ndb_top_random_tests_pkg;
       return 0;
     endfunction
 
+    // Jobs that a derived test places, each at its own point of an epoch.
+    // Returns 1 with a job to submit now, and 0 while none is due or free.
+    virtual function bit extra_placed_job(int epoch, int unsigned fed, output ndb_job job);
+      job = null;
+      return 0;
+    endfunction
+
+    virtual function bit extra_placed_left(int epoch);
+      return 0;
+    endfunction
+
     // Feed an epoch's jobs a few at a time, with the placed jobs and commits
     // of the epoch at their positions
     task feed(int unsigned count, int epoch);
       int unsigned fed = 0;
       longint start_time = env.clock.now;
-      while (fed < count || placed_left(
-          epoch
-      )) begin
+      while (fed < count || placed_left(epoch) || extra_placed_left(epoch)) begin
         int die;
         int page;
         place_e kind = place_due(epoch, fed, 0);
@@ -529,6 +538,10 @@ package ndb_top_random_tests_pkg;
           end else begin
             env.wait_cycles(env.rng.range(20, 200));
           end
+        end else if (env.pending.size() < 3 && extra_placed_job(epoch, fed, job)) begin
+          placed_jobs.push_back(job);
+          env.submit(job);
+          fed++;
         end else if (env.pending.size() < 3 && fed < count && free_page(die, page)) begin
           if (!qlc_dies[die] && !page_busy(die, 3) && env.rng.chance(TLC_TOP_PER_MILLE)) begin
             job = tlc_top_job(die);
@@ -1202,7 +1215,7 @@ package ndb_top_random_tests_pkg;
     endfunction
 
     // The run reached each part of the mix it is meant to have
-    function void check_mix();
+    virtual function void check_mix();
       int unsigned soft_outputs = 0;
       for (int s = 2; s <= 4; s++) soft_outputs += sum_modes(soft_by_sense, s);
       $display(
