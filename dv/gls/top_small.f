@@ -18,4 +18,5 @@ ndb_top.sv
 ../top/ndb_top_qlc_tests_pkg.sv
 ../top/ndb_top_qlc_tables_tests_pkg.sv
 ../top/ndb_top_nbr_tests_pkg.sv
+../top/ndb_top_nbr_random_tests_pkg.sv
 ../top/tb_top.sv

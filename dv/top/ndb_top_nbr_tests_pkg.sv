@@ -11,7 +11,6 @@ package ndb_top_nbr_tests_pkg;
   import ndb_top_tests_pkg::*;
   import ndb_top_rebuild_tests_pkg::ndb_top_rebuild_tests;
   import ndb_top_rebuild_tests_pkg::ndb_stripe;
-  import ndb_top_random_tests_pkg::ndb_top_random_tests;
 
   // CTRL bit 4: neighbor read enabled
   localparam bit [31:0] CTRL_NBR = 32'h10;
@@ -722,38 +721,6 @@ package ndb_top_nbr_tests_pkg;
           env.finish();
         end
       endcase
-    endtask
-
-  endclass
-
-  // The random soft test with the neighbor read drawn on in each epoch
-  class ndb_top_nbr_random_tests extends ndb_top_random_tests;
-
-    function new(ndb_top_env environment);
-      super.new(environment);
-      env.regs.neighbor_read = 1;
-    endfunction
-
-    static function bit handles(string name);
-      return name == "nbr_random";
-    endfunction
-
-    task set_epoch(int epoch, bit corrected, bit four_level, bit rebuild_on, bit soft_on);
-      bit neighbor_on = epoch == 0 || env.rng.chance(700);
-      int unsigned block_rows = env.rng.chance(200) ? env.rng.range(0, 2) : env.rng.range(3, 12);
-      super.set_epoch(epoch, corrected, four_level, rebuild_on, soft_on);
-      if (neighbor_on) epoch_ctrl |= CTRL_NBR;
-      env.fw.write(R_CTRL, epoch_ctrl);
-      env.fw.write(R_BLOCK_ROWS, block_rows);
-      env.fw.check_reg(R_CTRL);
-      env.fw.check_reg(R_BLOCK_ROWS);
-      $display("[%0t] nbr_random: epoch %0d neighbor read %s, BLOCK_ROWS %0d, %0d neighbor completions so far",
-               $time, epoch, neighbor_on ? "on" : "off", block_rows, env.sb.neighbor_outputs);
-    endtask
-
-    task run_test(string name);
-      env.test_name = name;
-      soft_random(job_count(env.num_jobs == 64 ? 48 : 24));
     endtask
 
   endclass

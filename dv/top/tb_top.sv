@@ -21,6 +21,7 @@ module tb_top #(
   import ndb_top_qlc_tables_tests_pkg::*;
   import ndb_top_nbr_tests_pkg::*;
   import ndb_top_nbr_race_tests_pkg::*;
+  import ndb_top_nbr_random_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;

@@ -17,6 +17,7 @@ ndb_top_qlc_tests_pkg.sv
 ndb_top_qlc_tables_tests_pkg.sv
 ndb_top_nbr_tests_pkg.sv
 ndb_top_nbr_race_tests_pkg.sv
+ndb_top_nbr_random_tests_pkg.sv
 tb_rb_fault.sv
 tb_rb_buffer_fault.sv
 tb_top.sv
