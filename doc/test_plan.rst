@@ -103,6 +103,37 @@ the models, and the test fails unless the scoreboard saw a hard and a soft
 completion and a four-level read, and firmware sent short and wide commits,
 which every run places but the block and the model must still produce.
 
+The neighbor read test ``nbr_random`` is ``soft_random`` with the neighbor
+read on coupled dies, and makes every check of it. Each epoch turns
+``CTRL`` bit 4 on, in the first epoch always and seven times in ten after
+it, and draws ``BLOCK_ROWS`` from 0 to 2 one time in five and from 3 to 12
+otherwise. Every die is coupled at 0.05, so a line raises the row below it
+when that row was programmed first. The row above a random job is left
+unwritten, so a random job that reaches its neighbor round reads an erased
+row there and maps it with the plain table.
+
+Each epoch of depth 3 places one neighbor job at a drawn position among its
+jobs, and has the neighbor read and soft steps on and ``BLOCK_ROWS`` of at
+least 3. One TLC die of the epoch is given a retention of 28 steps, whose
+drift at boundary 4 cancels the mean rise of the coupling. The job goes to a
+free lower or middle page of that die, or, when a stripe has taken the die,
+to a TLC die with nothing in flight. Its row, which is not the last of its
+block, and the row above are programmed at a noise that puts the raw bit
+error rate at entry 0 at 0.015 for a lower page and 0.018 for a middle page.
+The page is run through the reference model's ladder with the tables then
+active, its neighbor round sensing the row above, until the ladder ends on
+a neighbor round that decodes and refits the neighbor table. The test fails
+if 24 pages do not give it. Firmware leaves the tables of the job's page
+alone until the job ends, and no channel fault is asked for on it.
+
+At the end the test counts, among the outcomes that the scoreboard matched
+at the ports, the jobs that completed on a neighbor round with a programmed
+neighbor row and the neighbor refits among them, and fails if either count
+is zero. ``dv/tests.list`` runs it with 12 jobs in each build, one epoch of
+each depth, which took 45.2 s of CPU time in the large build and 47.1 s in
+the small one, in Verilator (``make test``). At full length the large build
+places four neighbor jobs and the small one two.
+
 The models sit in ``dv/models``:
 
 =====================  ======================================================================
@@ -518,8 +549,10 @@ The 12-round bound with hard retries, 2-, 3-    ``top_nbr_bound12``             
 and 4-level soft reads and the neighbor read
 all enabled
 The mixed soft-path test with ``CTRL`` bit 4    ``top_nbr_random``              built
-and ``BLOCK_ROWS`` drawn each epoch, so
-neighbor jobs mix with the rest
+and ``BLOCK_ROWS`` drawn each epoch, every
+die coupled at 0.05, and a neighbor job placed
+in each epoch of depth 3 that completes on its
+neighbor round and refits its table
 Neighbor tables against the plain 3-level       ``make neighbor-gain``          built
 table on the coupled channel, on the decoder
 core, after the coupled channel model's
