@@ -18,5 +18,6 @@ ndb_top.sv
 ../top/ndb_top_qlc_tests_pkg.sv
 ../top/ndb_top_qlc_tables_tests_pkg.sv
 ../top/ndb_top_nbr_tests_pkg.sv
+../top/ndb_top_nbr_race_tests_pkg.sv
 ../top/ndb_top_nbr_random_tests_pkg.sv
 ../top/tb_top.sv
