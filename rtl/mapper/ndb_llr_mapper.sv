@@ -112,10 +112,10 @@ module ndb_llr_mapper
     return short_base + (die_page << 1) + die_page + StoreIndexW'(sense) - 1'b1;
   endfunction
 
-  // Neighbor table n = die * 7 + page kind, of either size
+  // Neighbor table n = die * page kinds + page kind, of either size
   function automatic logic [StoreIndexW-1:0] nbr_table_of(
       input cell_type_e cell_type, input logic [DIE_W-1:0] die, input page_type_e page);
-    return (StoreIndexW'(die) << 3) - StoreIndexW'(die) + StoreIndexW'(page_kind(cell_type, page));
+    return StoreIndexW'(die) * StoreIndexW'(PAGE_KINDS) + StoreIndexW'(page_kind(cell_type, page));
   endfunction
 
   ndb_llr_tables #(

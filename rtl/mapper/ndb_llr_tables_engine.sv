@@ -254,7 +254,7 @@ module ndb_llr_tables_engine
   // Name the refitted table: t = (die * pages + page type) * 3 + sense - 1
   // for a short table, w = die * pages + page type for a wide one, with 3
   // pages on a TLC die and 4 on a QLC die, each set behind the TLC tables,
-  // and n = die * 7 + page kind for a neighbor table
+  // and n = die * page kinds + page kind for a neighbor table
   always_comb begin
     logic [StoreIndexW-1:0] die_pages;
     logic [StoreIndexW-1:0] die_page;
@@ -266,7 +266,7 @@ module ndb_llr_tables_engine
     die_page = die_pages + StoreIndexW'(refit.page_type);
     short_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcShortTables) : '0;
     wide_base = (refit.cell_type == CELL_QLC) ? StoreIndexW'(TlcWideTables) : '0;
-    nbr_index = (StoreIndexW'(refit.die) << 3) - StoreIndexW'(refit.die) +
+    nbr_index = StoreIndexW'(refit.die) * StoreIndexW'(PAGE_KINDS) +
         StoreIndexW'(page_kind(refit.cell_type, refit.page_type));
     refit_wide = (refit.sense == SENSE_SOFT4);
     if (refit.nbr) refit_table = nbr_index;
