@@ -78,5 +78,7 @@ bind ndb_llr_tables ndb_llr_tables_checker #(
     .active_nbr_short_addr(u_active_nbr_short.addr),
     .active_nbr_wide_en(u_active_nbr_wide.en),
     .active_nbr_wide_we(u_active_nbr_wide.we),
-    .active_nbr_wide_addr(u_active_nbr_wide.addr)
+    .active_nbr_wide_addr(u_active_nbr_wide.addr),
+    .active_nbr_short_rdata(u_active_nbr_short.rdata),
+    .active_nbr_wide_rdata(u_active_nbr_wide.rdata)
 );

@@ -88,7 +88,11 @@ module ndb_llr_tables_checker
     input logic [NBR_ADDR_W-1:0] active_nbr_short_addr,
     input logic active_nbr_wide_en,
     input logic active_nbr_wide_we,
-    input logic [NBR_ADDR_W-1:0] active_nbr_wide_addr
+    input logic [NBR_ADDR_W-1:0] active_nbr_wide_addr,
+
+    // Active neighbor words read
+    input logic [NBR_SHORT_ENTRIES*LLR_W+CRC_W-1:0] active_nbr_short_rdata,
+    input logic [NBR_TABLE_ENTRIES*LLR_W+CRC_W-1:0] active_nbr_wide_rdata
 );
 
   localparam int unsigned TlcWide = NUM_DIES * PAGE_TYPES;
@@ -312,5 +316,50 @@ module ndb_llr_tables_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_refused |-> refit_ready && op_nbr_q && (refit_keep != '0))
   else $error("ndb_llr_tables: refit refused without a kept entry");
+
+  // Check the active word of a neighbor refit with a CRC of its own
+  localparam int unsigned NbrWideWordW = NBR_TABLE_ENTRIES * LLR_W + CRC_W;
+  localparam logic [1:0] CheckStep = 2'd1;
+  localparam crc_t Crc32cPoly = 32'h82F6_3B78;
+
+  logic nbr_word_failed_q;
+
+  // Compare a stored word's CRC with the CRC-32C of its entries, one byte each
+  function automatic logic word_failed(input logic [NbrWideWordW-1:0] word,
+                                       input int unsigned count);
+    crc_t       state;
+    logic [7:0] value;
+    logic       feedback;
+    state = '1;
+    for (int e = 0; e < NBR_TABLE_ENTRIES; e++) begin
+      value = (e < count) ? 8'(word[LLR_W*e+:LLR_W]) : 8'h00;
+      for (int b = 0; b < 8; b++) begin
+        feedback = state[0] ^ value[b];
+        state    = state >> 1;
+        if (feedback) state = state ^ Crc32cPoly;
+      end
+    end
+    return ~state != word[LLR_W*count+:CRC_W];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (op_refit_nbr && (step == CheckStep)) begin
+      nbr_word_failed_q <= op_wide ? word_failed(active_nbr_wide_rdata, NBR_TABLE_ENTRIES) :
+          word_failed(NbrWideWordW'(active_nbr_short_rdata), NBR_SHORT_ENTRIES);
+    end
+  end
+
+  // A refused neighbor refit read an active word that failed its CRC, and
+  // writes no active RAM
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_refused |-> nbr_word_failed_q && !refit_install
+          && ((ram_en[ActiveNbrWide:ActiveShort] & ram_we[ActiveNbrWide:ActiveShort]) == '0))
+  else $error("ndb_llr_tables: neighbor refit refused without a failed word, or written");
+
+  // A neighbor refit that keeps entries of a word passing its CRC is installed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_ready && op_refit_nbr && op_in_range && (refit_keep != '0) && !nbr_word_failed_q
+          |-> !refit_refused && refit_install)
+  else $error("ndb_llr_tables: neighbor refit of a sound word refused or not installed");
 
 endmodule
