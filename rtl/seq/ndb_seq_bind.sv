@@ -98,5 +98,22 @@ bind ndb_sequencer ndb_sequencer_checker #(
     .start_valid       (rb.start_valid),
     .start_ready       (rb.start_ready),
     .start_job         (rb.start_job),
-    .free_valid        (rb.free_valid)
+    .free_valid        (rb.free_valid),
+    .open_valid        (ctx.open_valid),
+    .open_ctx          (ctx.open_ctx),
+    .open_gen          (ctx.open_gen),
+    .open_job          (ctx.open_job),
+    .open_member       (open_member),
+    .open_nbr          (ctx.open_nbr),
+    .evt_valid         (ctx.evt_valid),
+    .evt_ctx           (ctx.evt_ctx),
+    .evt_gen           (ctx.evt_gen),
+    .evt_level         (ctx.evt_level),
+    .evt_status        (ctx.evt_status),
+    .evt_zeros         (ctx.evt_zeros),
+    .evt_erased        (ctx.evt_erased),
+    .close_valid       (ctx.close_valid),
+    .close_ctx         (ctx.close_ctx),
+    .hist_wr_valid     (hist.wr_valid),
+    .hist_wr_rec       (hist.wr_rec)
 );

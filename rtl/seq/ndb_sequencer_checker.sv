@@ -68,7 +68,24 @@ module ndb_sequencer_checker
     input logic                               start_valid,
     input logic                               start_ready,
     input job_id_t                            start_job,
-    input logic                               free_valid
+    input logic                               free_valid,
+    input logic                               open_valid,
+    input ctx_id_t                            open_ctx,
+    input gen_t                               open_gen,
+    input job_id_t                            open_job,
+    input member_t                            open_member,
+    input logic                               open_nbr,
+    input logic                               evt_valid,
+    input ctx_id_t                            evt_ctx,
+    input gen_t                               evt_gen,
+    input logic          [       LEVEL_W-1:0] evt_level,
+    input xfer_status_e                       evt_status,
+    input logic          [        ONES_W-1:0] evt_zeros,
+    input logic                               evt_erased,
+    input logic                               close_valid,
+    input ctx_id_t                            close_ctx,
+    input logic                               hist_wr_valid,
+    input round_rec_t                         hist_wr_rec
 );
 
   localparam int unsigned NextSettle = 8;
@@ -76,6 +93,7 @@ module ndb_sequencer_checker
   localparam int unsigned JobSlots = 2 ** JOB_ID_W;
   localparam int unsigned BufSlots = 2 ** PBUF_ID_W;
   localparam int unsigned DieSlots = 2 ** DIE_W;
+  localparam int unsigned CtxSlots = 2 ** CTX_ID_W;
   localparam int unsigned Activities = 14;
 
   logic                                event_holds;
@@ -88,6 +106,20 @@ module ndb_sequencer_checker
   logic            [     DieSlots-1:0] member_busy_q;
   job_id_t                             member_job_q     [DieSlots];
   logic                                job_members;
+
+  // Neighbor plane of each open read context, as the ingress reported it
+  gen_t                                ctx_gen_q        [CtxSlots];
+  job_id_t                             ctx_job_q        [CtxSlots];
+  logic                                ctx_own_q        [CtxSlots];
+  logic                                ctx_nbr_q        [CtxSlots];
+  logic                                ctx_live_q       [CtxSlots];
+  logic            [       ONES_W-1:0] ctx_zeros_q      [CtxSlots];
+  logic                                ctx_erased_q     [CtxSlots];
+  logic            [       ONES_W-1:0] round_zeros_q    [JobSlots];
+  logic                                round_erased_q   [JobSlots];
+  logic                                rec_check_q;
+  logic            [       ONES_W-1:0] rec_zeros_q;
+  logic                                rec_erased_q;
 
   // Ladder state of each job, kept from the events and actions alone
   event_kind_e                         awaited_q        [JobSlots];
@@ -218,6 +250,40 @@ module ndb_sequencer_checker
     job_members = 1'b0;
     for (int d = 0; d < int'(NUM_DIES); d++) begin
       if (member_busy_q[d] && (member_job_q[d] == p3_event.job)) job_members = 1'b1;
+    end
+  end
+
+  // Follow each read context from its open to the first plane that fails
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CtxSlots; c++) ctx_live_q[c] <= 1'b0;
+    end else begin
+      if (evt_valid && ctx_live_q[evt_ctx] && (evt_gen == ctx_gen_q[evt_ctx])) begin
+        if (evt_status != XFER_OK) begin
+          ctx_live_q[evt_ctx] <= 1'b0;
+        end else if (ctx_nbr_q[evt_ctx] && (evt_level == LEVEL_W'(PLANE_NEIGHBOR))) begin
+          ctx_zeros_q[evt_ctx]  <= evt_zeros;
+          ctx_erased_q[evt_ctx] <= evt_erased;
+        end
+      end
+      if (open_valid) begin
+        ctx_gen_q[open_ctx]    <= open_gen;
+        ctx_job_q[open_ctx]    <= open_job;
+        ctx_own_q[open_ctx]    <= !open_member.valid;
+        ctx_nbr_q[open_ctx]    <= open_nbr;
+        ctx_live_q[open_ctx]   <= 1'b1;
+        ctx_zeros_q[open_ctx]  <= '0;
+        ctx_erased_q[open_ctx] <= 1'b0;
+      end
+      if (close_valid) ctx_live_q[close_ctx] <= 1'b0;
+    end
+  end
+
+  // Hand the neighbor plane to the job when its own round closes
+  always_ff @(posedge clk) begin
+    if (close_valid && ctx_own_q[close_ctx]) begin
+      round_zeros_q[ctx_job_q[close_ctx]]  <= ctx_zeros_q[close_ctx];
+      round_erased_q[ctx_job_q[close_ctx]] <= ctx_erased_q[close_ctx];
     end
   end
 
@@ -721,6 +787,30 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       own && p3_ctrl_ok && !p3_ctrl.table_err && act.hist_wr |-> (act.hist_rec.nbr_round == read_nbr))
   else $error("ndb_sequencer: job %0d record neighbor flag differs from its round", job);
+
+  // The record's neighbor word holds the zeros count and erased flag of the round's neighbor
+  // plane, and 0 when the round was no neighbor round or its neighbor plane did not arrive
+  // intact. A round that timed out or had a NAND error may have settled before an intact
+  // neighbor plane, so its word may also be 0.
+  always_ff @(posedge clk) begin
+    rec_check_q  <= rst_n && own && p3_ctrl_ok && !p3_ctrl.table_err && act.hist_wr;
+    rec_zeros_q  <= round_zeros_q[job];
+    rec_erased_q <= round_erased_q[job];
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_check_q |-> hist_wr_valid && (hist_wr_rec.nbr_pad == '0)
+      && (((hist_wr_rec.nbr_zeros == rec_zeros_q) && (hist_wr_rec.nbr_erased == rec_erased_q))
+      || ((hist_wr_rec.xfer inside {XFER_TIMEOUT, XFER_NAND_ERR})
+      && (hist_wr_rec.nbr_zeros == '0) && !hist_wr_rec.nbr_erased)))
+  else
+    $error(
+        "ndb_sequencer: record neighbor word zeros %0d erased %0d, the neighbor plane had %0d and %0d",
+        hist_wr_rec.nbr_zeros,
+        hist_wr_rec.nbr_erased,
+        rec_zeros_q,
+        rec_erased_q
+    );
 
   // Only a neighbor round refits a neighbor table
   assert property (@(posedge clk) disable iff (!rst_n)
