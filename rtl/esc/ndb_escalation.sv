@@ -36,6 +36,7 @@ module ndb_escalation
   localparam int FirstOffsetPair = FirstRecordPair + MAX_ROUNDS;
   localparam int FirstNeighborPair = FirstOffsetPair + MAX_ROUNDS / 2;
   localparam int NeighborW = PairW / 2;
+  localparam int NbrFieldsW = ONES_W + 2;
   localparam round_t SummaryRound = ROUND_W'(MAX_ROUNDS);
 
   // Pairs of one round: its record, then for an odd round the offset and
@@ -76,9 +77,9 @@ module ndb_escalation
   round_rec_t                    hold_data_q;
   logic         [  OffsetsW-1:0] even_offsets_q;
   logic         [  OffsetsW-1:0] odd_offsets;
-  logic         [ NeighborW-1:0] even_neighbor_q;
-  logic         [ NeighborW-1:0] odd_neighbor;
-  logic         [ NeighborW-1:0] hold_neighbor;
+  logic         [NbrFieldsW-1:0] even_neighbor_q;
+  logic         [NbrFieldsW-1:0] odd_neighbor;
+  logic         [NbrFieldsW-1:0] hold_neighbor;
   logic                          summary_done_q;
   rebuild_sum_t                  summary_q;
   logic                          hist_error_q;
@@ -224,9 +225,7 @@ module ndb_escalation
   end
 
   // Form the neighbor word: zeros count, neighbor round, neighbor erased
-  assign hold_neighbor = NeighborW'({
-    hold_data_q.nbr_erased, hold_data_q.nbr_round, hold_data_q.nbr_zeros
-  });
+  assign hold_neighbor = {hold_data_q.nbr_erased, hold_data_q.nbr_round, hold_data_q.nbr_zeros};
 
   // Keep the even round's offset and neighbor words, zero for an unused round
   always_ff @(posedge clk) begin
@@ -265,7 +264,7 @@ module ndb_escalation
       if (record_step) pair_ready = hold_valid_q;
     end else if (record_range && (part_q == PART_NEIGHBOR)) begin
       pair      = PairIndexW'(FirstNeighborPair) + PairIndexW'(record_round >> 1);
-      pair_data = {odd_neighbor, even_neighbor_q};
+      pair_data = {NeighborW'(odd_neighbor), NeighborW'(even_neighbor_q)};
       if (record_step) pair_ready = hold_valid_q;
     end else if (record_range) begin
       pair = PairIndexW'(FirstRecordPair) + record_round;
