@@ -46,8 +46,9 @@ module ndb_est_llr
 
   phase_e phase_q;
   logic nbr_q;
-  logic [BinIndexW-1:0] last_bin_q;
-  logic [IndexW-1:0] last_log_q;
+  logic wide_q;
+  logic [BinIndexW-1:0] last_bin;
+  logic [IndexW-1:0] last_log;
 
   // Totals
   logic [ONES_W-1:0] zero_pair_q[Bins/2];
@@ -109,18 +110,21 @@ module ndb_est_llr
                      : (wide_table ? LLR_TABLE_ENTRIES : SHORT_TABLE_ENTRIES);
   endfunction
 
-  // Take the table size at the start
+  // Take the table kind at the start
+  // Only the kind is held, because the low bits of the last indexes are the
+  // same for every table size.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nbr_q      <= 1'b0;
-      last_bin_q <= BinIndexW'(SHORT_TABLE_ENTRIES - 1);
-      last_log_q <= IndexW'(2 * SHORT_TABLE_ENTRIES + 1);
+      nbr_q  <= 1'b0;
+      wide_q <= 1'b0;
     end else if (start) begin
-      nbr_q      <= nbr;
-      last_bin_q <= BinIndexW'(table_size(nbr, wide) - 1);
-      last_log_q <= IndexW'(2 * table_size(nbr, wide) + 1);
+      nbr_q  <= nbr;
+      wide_q <= wide;
     end
   end
+
+  assign last_bin = BinIndexW'(table_size(nbr_q, wide_q) - 1);
+  assign last_log = IndexW'(2 * table_size(nbr_q, wide_q) + 1);
 
   // Step through the phases
   always_ff @(posedge clk) begin
@@ -149,7 +153,7 @@ module ndb_est_llr
             feed_index_q <= feed_next;
           end
           if (log_valid) logs_seen_q <= logs_seen_q + 1'b1;
-          if (log_valid && (logs_seen_q == last_log_q)) begin
+          if (log_valid && (logs_seen_q == last_log)) begin
             phase_q        <= PHASE_BINS;
             bin_q          <= '0;
             bins_running_q <= 1'b1;
@@ -158,7 +162,7 @@ module ndb_est_llr
         PHASE_BINS: begin
           if (bins_running_q) begin
             bin_q <= bin_q + 1'b1;
-            if (bin_q == last_bin_q) bins_running_q <= 1'b0;
+            if (bin_q == last_bin) bins_running_q <= 1'b0;
           end
           if (done) phase_q <= PHASE_IDLE;
         end
@@ -205,8 +209,8 @@ module ndb_est_llr
   // Step over the entries above the table
   always_comb begin
     feed_next = feed_index_q + 1'b1;
-    if (feed_index_q == IndexW'(last_bin_q)) feed_next = IndexW'(Bins);
-    if (feed_index_q == IndexW'(Bins) + IndexW'(last_bin_q)) feed_next = IndexW'(N0Index);
+    if (feed_index_q == IndexW'(last_bin)) feed_next = IndexW'(Bins);
+    if (feed_index_q == IndexW'(Bins) + IndexW'(last_bin)) feed_next = IndexW'(N0Index);
   end
 
   // Feed each count plus one to the log unit
@@ -263,7 +267,7 @@ module ndb_est_llr
       diff_valid_q <= select_valid_q;
       product_valid_q <= diff_valid_q;
       done            <= ((phase_q == PHASE_TOTALS) && skip)
-                         || (product_valid_q && (product_bin_q == last_bin_q));
+                         || (product_valid_q && (product_bin_q == last_bin));
     end
   end
 
