@@ -55,7 +55,8 @@ module ndb_seq_read_ctx
 
   localparam int unsigned CtxIndexW = (NUM_READ_CTX > 1) ? $clog2(NUM_READ_CTX) : 1;
 
-  // A round settles with no status above XFER_TIMEOUT, so its report holds 3 bits
+  // A round settles with no status above XFER_TIMEOUT, so its context and
+  // report hold 3 bits
   localparam int unsigned RoundStatusW = 3;
 
   typedef enum logic [1:0] {
@@ -75,7 +76,7 @@ module ndb_seq_read_ctx
   logic         [  MAX_PLANES-1:0] planes_q            [NUM_READ_CTX];
   logic                            rsp_got_q           [NUM_READ_CTX];
   logic         [   TIMEOUT_W-1:0] timer_q             [NUM_READ_CTX];
-  xfer_status_e                    status_q            [NUM_READ_CTX];
+  logic         [RoundStatusW-1:0] status_q            [NUM_READ_CTX];
   logic         [      ONES_W-1:0] ones_q              [NUM_READ_CTX];
   logic                            erased_q            [NUM_READ_CTX];
   logic         [      ONES_W-1:0] nbr_zeros_q         [NUM_READ_CTX];
@@ -155,7 +156,7 @@ module ndb_seq_read_ctx
         planes_q[c]  <= '0;
         rsp_got_q[c] <= 1'b0;
         timer_q[c]   <= '0;
-        status_q[c]  <= XFER_NONE;
+        status_q[c]  <= RoundStatusW'(XFER_NONE);
       end
     end else begin
       for (int c = 0; c < NUM_READ_CTX; c++) begin
@@ -171,7 +172,7 @@ module ndb_seq_read_ctx
               planes_q[c]  <= '0;
               rsp_got_q[c] <= 1'b0;
               timer_q[c]   <= round_timeout;
-              status_q[c]  <= XFER_NONE;
+              status_q[c]  <= RoundStatusW'(XFER_NONE);
             end
           end
           CTX_OPEN: begin
@@ -180,16 +181,16 @@ module ndb_seq_read_ctx
             if (timer_q[c] != '0) timer_q[c] <= timer_q[c] - 1'b1;
             if (plane_err[c]) begin
               state_q[c]  <= CTX_SETTLED;
-              status_q[c] <= evt_status;
+              status_q[c] <= RoundStatusW'(evt_status);
             end else if (nand_now[c]) begin
               state_q[c]  <= CTX_SETTLED;
-              status_q[c] <= XFER_NAND_ERR;
+              status_q[c] <= RoundStatusW'(XFER_NAND_ERR);
             end else if (done[c]) begin
               state_q[c]  <= CTX_SETTLED;
-              status_q[c] <= XFER_OK;
+              status_q[c] <= RoundStatusW'(XFER_OK);
             end else if (timeout_now[c]) begin
               state_q[c]  <= CTX_SETTLED;
-              status_q[c] <= XFER_TIMEOUT;
+              status_q[c] <= RoundStatusW'(XFER_TIMEOUT);
             end
           end
           default: begin
@@ -273,7 +274,7 @@ module ndb_seq_read_ctx
       else if (report_ready) report_valid_q <= 1'b0;
       close_valid  <= load;
       release_mask <= '0;
-      if (load && (status_q[pick_index] != XFER_OK)) begin
+      if (load && (status_q[pick_index] != RoundStatusW'(XFER_OK))) begin
         for (int l = 0; l < MAX_PLANES; l++) begin
           for (int b = 0; b < NUM_PLANE_BUFS; b++) begin
             if (round_planes(
@@ -294,7 +295,7 @@ module ndb_seq_read_ctx
       close_ctx           <= pick_ctx;
       report_job_q        <= job_q[pick_index];
       report_member_q     <= member_q[pick_index];
-      report_xfer_q       <= RoundStatusW'(status_q[pick_index]);
+      report_xfer_q       <= status_q[pick_index];
       report_ones_q       <= ones_q[pick_index];
       report_hard_ok_q    <= planes_q[pick_index][0];
       report_erased_q     <= erased_q[pick_index];

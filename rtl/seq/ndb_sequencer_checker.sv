@@ -279,6 +279,10 @@ module ndb_sequencer_checker
     end
   end
 
+  // Plane statuses fit the three bits that a read context holds
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> (evt_status <= XFER_TIMEOUT))
+  else $error("ndb_sequencer: plane event with transfer status %0d", evt_status);
+
   // Hand the neighbor plane to the job when its own round closes
   always_ff @(posedge clk) begin
     if (close_valid && ctx_own_q[close_ctx]) begin
