@@ -56,28 +56,28 @@ module ndb_llr_tables_walk
   localparam int unsigned CommitCountW = COMMIT_COUNT_W;
 
   // Reset walk
-  logic                      walking_q;
-  logic                      walk_wide_q;
-  logic   [       WalkW-1:0] walk_ptr_q;
-  logic   [             1:0] walk_phase_q;
-  logic                      walk_write_q;
-  table_t                    walk_entries_q;
+  logic                         walking_q;
+  logic                         walk_wide_q;
+  logic [            WalkW-1:0] walk_ptr_q;
+  logic [                  1:0] walk_phase_q;
+  logic                         walk_write_q;
+  llr_t [LLR_TABLE_ENTRIES-1:0] walk_entries_q;
 
   // Commits queue behind each other
-  logic                      commit_push;
-  logic                      commit_full;
-  logic                      commit_accept;
-  logic                      commit_room_q;
-  logic   [     CommitW-1:0] commit_head;
-  logic   [CommitCountW-1:0] commit_count;
-  logic   [CommitCountW-1:0] commit_count_next;
-  logic   [CommitCountW-1:0] commits_early_q;
+  logic                         commit_push;
+  logic                         commit_full;
+  logic                         commit_accept;
+  logic                         commit_room_q;
+  logic [          CommitW-1:0] commit_head;
+  logic [     CommitCountW-1:0] commit_count;
+  logic [     CommitCountW-1:0] commit_count_next;
+  logic [     CommitCountW-1:0] commits_early_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      commit_almost_full;
+  logic                         commit_almost_full;
   // The reset CRCs are constant
-  logic                      nbr_short_reset_valid;
-  logic                      nbr_wide_reset_valid;
+  logic                         nbr_short_reset_valid;
+  logic                         nbr_wide_reset_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk every short table, then every wide one, one table a cycle
@@ -113,14 +113,15 @@ module ndb_llr_tables_walk
     endcase
   end
 
+  // Hold only the plain tables' entries, since the walk loads no wider table
   always_ff @(posedge clk) begin
-    walk_entries_q <= walk_default;
+    walk_entries_q <= walk_default[LLR_TABLE_ENTRIES-1:0];
   end
 
   assign walking        = walking_q;
   assign walk_wide      = walk_wide_q;
   assign walk_ptr       = walk_ptr_q;
-  assign walk_entries   = walk_entries_q;
+  assign walk_entries   = table_t'(walk_entries_q);
 
   // Load the neighbor tables of both sizes beside the first short tables
   assign nbr_walk_write = walking_q && !walk_wide_q && (int'(walk_ptr_q) < NbrTables);
