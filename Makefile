@@ -392,13 +392,17 @@ endif
 # every verdict unchanged (make mutants on a loaded machine). A fault that
 # leaves a signal unread removes it from its module header, so every object
 # compiles again, and such rows still take most of the time.
-# The model is compiled at -O0, because the builds take far longer than the
-# unit tests run.
+# The model is compiled at the level of make test, -O0 for the benches of
+# VERILATOR_QUICK_TOPS and -O1 for the others. At -O0 the mapper, estimator
+# and decoder core tests ran 7 to 15 times slower than at -O1 (llr_mapper 70
+# CPU seconds), so the 27 rows of those units and their 5 unmutated builds
+# took 847 CPU seconds at -O1 instead of 1,025 at -O0, with every verdict
+# unchanged (make mutants MUTANTS="--unit mapper --unit estimator --unit
+# core", JOBS=3, on a shared machine).
 MUTANTS ?= --ci
 MUTANT_MODEL_CMD = $(subst --top-module,-fno-inline --top-module,$(VERILATOR_MODEL_CMD))
 # Mutant builds leave coverage out, because no figure is taken from them
 mutants: VERILATOR_COVERAGE =
-mutants: VERILATOR_OPT_FAST = -O0
 mutants:
 	@python3 scripts/mutants/run.py $(MUTANTS) --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --model-cmd '$(MUTANT_MODEL_CMD)' --compile-cmd '$(VERILATOR_COMPILE_CMD)' \
