@@ -111,7 +111,7 @@ export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_MAXSIZE ?= 2G
 
-.PHONY: help lint test test-full coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
+.PHONY: help lint test test-release test-full coverage elab synth gls pnr mutants mutants-eqy formal ber-reference \
 	accuracy accuracy-quick accuracy-floor accuracy-crosscheck accuracy-study soft-gain check-pdk
 
 help:
@@ -121,7 +121,10 @@ help:
 	@echo "          simulator too. TESTS=\"a b\" runs a subset, JOBS=n runs n at a time,"
 	@echo "          TEST_TIMEOUT=s limits each run (default $(TEST_TIMEOUT) s) and"
 	@echo "          TEST_BUILD_TIMEOUT=s each build (default $(TEST_BUILD_TIMEOUT) s). After the"
-	@echo "          seed in the list: sim, only=sim, timeout=s, known_issue, and plusargs"
+	@echo "          seed in the list: sim, only=sim, release=sim, timeout=s, known_issue, and"
+	@echo "          plusargs"
+	@echo "  test-release  the simulator runs of the tests marked release=sim (the top-level"
+	@echo "          tests of each feature), outside CI; TESTS and JOBS as for test"
 	@echo "  test-full  the random top-level tests of $(FULL_TEST_LIST) at full length in"
 	@echo "          Verilator, on their listed seeds and three more, outside CI; TESTS and"
 	@echo "          JOBS as for test, FULL_TEST_TIMEOUT=s (default $(FULL_TEST_TIMEOUT) s)"
@@ -215,6 +218,13 @@ RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --tests "$(TESTS)" --default 
 test:
 	@echo "test: $(TEST_LIST), logs in $(BUILD_DIR)/tests"
 	@$(RUN_TESTS) --list $(TEST_LIST) --out $(BUILD_DIR)/tests --timeout $(TEST_TIMEOUT)
+
+# Simulator runs of the top-level tests, outside CI
+# These runs are marked release=sim in the list. They took about 1,100 CPU
+# seconds of a CI run pinned to two CPUs, which did not then fit its time.
+test-release:
+	@echo "test-release: simulator runs marked release in $(TEST_LIST), logs in $(BUILD_DIR)/tests-release"
+	@$(RUN_TESTS) --release --list $(TEST_LIST) --out $(BUILD_DIR)/tests-release --timeout $(TEST_TIMEOUT)
 
 # Full-length runs build without coverage, because make coverage reads make test's runs alone
 test-full: VERILATOR_COVERAGE =

@@ -36,7 +36,7 @@ def parse_list(path, sim_names, default_sims):
         lines[words[0]] = number
         test = {"name": words[0], "list": os.path.abspath(words[1]), "top": words[2],
                 "seed": words[3], "sims": list(default_sims), "known": False, "timeout": None,
-                "plusargs": []}
+                "plusargs": [], "release": []}
         only = None
         for word in words[4:]:
             key, _, value = word.partition("=")
@@ -44,6 +44,8 @@ def parse_list(path, sim_names, default_sims):
                 test["sims"].append(word)
             elif key == "only" and value in sim_names:
                 only = value
+            elif key == "release" and value in sim_names:
+                test["release"].append(value)
             elif key == "timeout" and value.isdigit():
                 test["timeout"] = float(value)
             elif word == "known_issue":
@@ -137,6 +139,8 @@ def main():
                         help="a simulator; an empty BUILD compiles in each run")
     parser.add_argument("--default", action="append", required=True,
                         help="a simulator that runs every test, not only those that name it")
+    parser.add_argument("--release", action="store_true",
+                        help="run only the runs marked release=NAME, in those simulators")
     args = parser.parse_args()
     sims = {name: (build, run, re.compile(reject, re.M) if reject else None)
             for name, build, run, reject in args.sim}
@@ -147,6 +151,8 @@ def main():
     errors += [f"{name} is not in {args.list}" for name in
                sorted(set(wanted) - {test["name"] for test in tests})]
     tests = [test for test in tests if not wanted or test["name"] in wanted]
+    if args.release:
+        tests = [dict(test, sims=test["release"]) for test in tests if test["release"]]
     if errors or not tests:
         for error in errors or ["no test to run"]:
             print(f"ERROR: {args.list}: {error}")
