@@ -1,6 +1,9 @@
 // Decoder test stimulus
 
 package tb_dec_stim_pkg;
+  import ndb_pkg::code_size_e;
+  import ndb_pkg::CODE_SIZE_4K;
+  import ndb_pkg::CODE_SIZE_2K;
   import ndb_code_pkg::*;
   import ndb_encoder_pkg::*;
 
@@ -28,6 +31,55 @@ package tb_dec_stim_pkg;
     CHANNEL_BSC,
     CHANNEL_SOFT
   } channel_e;
+
+  // Put a 2 KiB column into the alignment of a shift, lanes 0 to 127
+  function automatic column_bits_t rotate_2k(column_bits_t value, int unsigned amount);
+    logic [CODE_Z_2K-1:0] half = value[CODE_Z_2K-1:0];
+    logic [CODE_Z_2K-1:0] rotated;
+    int unsigned shift = amount % CODE_Z_2K;
+    if (shift == 0) return column_bits_t'(half);
+
+    // Rotate at 128 bits, since a cast would widen the shifts to 256
+    rotated = (half >> shift) | (half << (CODE_Z_2K - shift));
+    return column_bits_t'(rotated);
+  endfunction
+
+  // Check sums of one layer of the 2 KiB code
+  function automatic column_bits_t layer_checks_2k(const ref codeword_t word,
+                                                   input int unsigned layer);
+    column_bits_t sum = '0;
+    for (int unsigned c = 0; c < CODE_COLUMNS; c++) begin
+      if (BASE_PRESENT_2K[layer][c]) sum ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[layer][c]));
+    end
+    return sum;
+  endfunction
+
+  function automatic int unsigned syndrome_weight_2k(const ref codeword_t word);
+    int unsigned weight = 0;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) weight += $countones(layer_checks_2k(word, l));
+    return weight;
+  endfunction
+
+  // Fill columns 132 to 144 of a 2 KiB codeword, as the encoder does for the first code
+  function automatic void encode_2k(ref codeword_t word);
+    column_bits_t info_sum[CODE_LAYERS];
+    column_bits_t total = '0;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      info_sum[l] = '0;
+      for (int unsigned c = 0; c < CODE_INFO_COLUMNS; c++) begin
+        if (BASE_PRESENT_2K[l][c]) info_sum[l] ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[l][c]));
+      end
+      total ^= info_sum[l];
+    end
+    word[WEIGHT3_COLUMN] = total;
+    for (int unsigned l = 0; l + 1 < CODE_LAYERS; l++) begin
+      column_bits_t rhs = info_sum[l];
+      for (int unsigned c = WEIGHT3_COLUMN; c <= WEIGHT3_COLUMN + l; c++) begin
+        if (BASE_PRESENT_2K[l][c]) rhs ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[l][c]));
+      end
+      word[WEIGHT3_COLUMN+1+l] = rhs;
+    end
+  endfunction
 
   // Simulator-independent generator, so that a seed gives the same word everywhere
   class tb_rng;
@@ -66,20 +118,33 @@ package tb_dec_stim_pkg;
   endclass
 
   // One test word: codeword and the channel LLRs seen for it
+  // A 2 KiB word uses lanes 0 to 127 of every column and leaves the rest zero.
   class tb_word;
+    code_size_e code;
+    int         z;
     codeword_t  sent;
     llr_block_t llr;
     int         errors;
+
+    function new(code_size_e size = CODE_SIZE_4K);
+      set_code(size);
+    endfunction
+
+    function void set_code(code_size_e size);
+      code = size;
+      z = (size == CODE_SIZE_2K) ? CODE_Z_2K : CODE_Z;
+    endfunction
 
     // Draw a random payload, or all zeros, and encode it
     function void make_codeword(tb_rng rng, bit zero);
       for (int c = 0; c < CODE_COLUMNS; c++) sent[c] = '0;
       if (!zero) begin
         for (int c = 0; c < CODE_INFO_COLUMNS; c++) begin
-          for (int w = 0; w < CODE_Z / 64; w++) sent[c][w*64+:64] = rng.next();
+          for (int w = 0; w < z / 64; w++) sent[c][w*64+:64] = rng.next();
         end
       end
-      encode(sent);
+      if (code == CODE_SIZE_2K) encode_2k(sent);
+      else encode(sent);
     endfunction
 
     // Hard LLRs with a given number of distinct flipped bits
@@ -88,16 +153,17 @@ package tb_dec_stim_pkg;
       for (int c = 0; c < CODE_COLUMNS; c++) for (int i = 0; i < CODE_Z; i++) flipped[c][i] = 0;
       errors = 0;
       while (errors < flips) begin
-        int unsigned bit_index = rng.below(CODE_COLUMNS * CODE_Z);
-        int c = int'(bit_index / CODE_Z);
-        int i = int'(bit_index % CODE_Z);
+        int unsigned bit_index = rng.below(CODE_COLUMNS * z);
+        int c = int'(bit_index / z);
+        int i = int'(bit_index % z);
         if (!flipped[c][i]) begin
           flipped[c][i] = 1;
           errors++;
         end
       end
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
+        for (int i = 0; i < z; i++) begin
           llr[c][i] = byte'((sent[c][i] ^ flipped[c][i]) ? -magnitude : magnitude);
         end
       end
@@ -107,7 +173,8 @@ package tb_dec_stim_pkg;
     function void make_soft(tb_rng rng, real mean, real sigma);
       errors = 0;
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
+        for (int i = 0; i < z; i++) begin
           real noise = rng.uniform() + rng.uniform() + rng.uniform() + rng.uniform() - 2.0;
           real value = mean + sigma * noise * 1.7320508;
           int  quantized = int'($floor(value + 0.5));
@@ -124,7 +191,8 @@ package tb_dec_stim_pkg;
     function void make_read(tb_rng rng, real sigma, int levels, soft_table_t magnitudes);
       errors = 0;
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
+        for (int i = 0; i < z; i++) begin
           real received = (sent[c][i] ? -1.0 : 1.0) + sigma * rng.normal();
           real magnitude = received < 0.0 ? -received : received;
           bit  hard = received < 0.0;
