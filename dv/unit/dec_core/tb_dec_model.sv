@@ -343,13 +343,16 @@ module tb_dec_model;
       automatic tb_rng rng = new(longint'(500 + s));
       codeword_t copy;
       word.make_codeword(rng, 0);
-      expect_equal(syndrome_weight_2k(word.sent), 0, "2 KiB syndrome weight of an encoded word");
+      expect_equal(syndrome_weight(word.sent, CODE_Z_2K), 0,
+                   "2 KiB syndrome weight of an encoded word");
       copy = word.sent;
       copy[17][100] ^= 1'b1;
-      expect_equal(syndrome_weight_2k(copy), 4, "2 KiB syndrome weight, one information bit");
+      expect_equal(syndrome_weight(copy, CODE_Z_2K), 4,
+                   "2 KiB syndrome weight, one information bit");
       copy = word.sent;
       copy[140][3] ^= 1'b1;
-      expect_equal(syndrome_weight_2k(copy), 2, "2 KiB syndrome weight, one dual-diagonal bit");
+      expect_equal(syndrome_weight(copy, CODE_Z_2K), 2,
+                   "2 KiB syndrome weight, one dual-diagonal bit");
     end
 
     // Layer 0 has the same support, so the hand-worked checks hold in the 2 KiB alignment

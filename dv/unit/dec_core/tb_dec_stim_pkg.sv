@@ -32,55 +32,6 @@ package tb_dec_stim_pkg;
     CHANNEL_SOFT
   } channel_e;
 
-  // Put a 2 KiB column into the alignment of a shift, lanes 0 to 127
-  function automatic column_bits_t rotate_2k(column_bits_t value, int unsigned amount);
-    logic [CODE_Z_2K-1:0] half = value[CODE_Z_2K-1:0];
-    logic [CODE_Z_2K-1:0] rotated;
-    int unsigned shift = amount % CODE_Z_2K;
-    if (shift == 0) return column_bits_t'(half);
-
-    // Rotate at 128 bits, since a cast would widen the shifts to 256
-    rotated = (half >> shift) | (half << (CODE_Z_2K - shift));
-    return column_bits_t'(rotated);
-  endfunction
-
-  // Check sums of one layer of the 2 KiB code
-  function automatic column_bits_t layer_checks_2k(const ref codeword_t word,
-                                                   input int unsigned layer);
-    column_bits_t sum = '0;
-    for (int unsigned c = 0; c < CODE_COLUMNS; c++) begin
-      if (BASE_PRESENT_2K[layer][c]) sum ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[layer][c]));
-    end
-    return sum;
-  endfunction
-
-  function automatic int unsigned syndrome_weight_2k(const ref codeword_t word);
-    int unsigned weight = 0;
-    for (int unsigned l = 0; l < CODE_LAYERS; l++) weight += $countones(layer_checks_2k(word, l));
-    return weight;
-  endfunction
-
-  // Fill columns 132 to 144 of a 2 KiB codeword, as the encoder does for the first code
-  function automatic void encode_2k(ref codeword_t word);
-    column_bits_t info_sum[CODE_LAYERS];
-    column_bits_t total = '0;
-    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
-      info_sum[l] = '0;
-      for (int unsigned c = 0; c < CODE_INFO_COLUMNS; c++) begin
-        if (BASE_PRESENT_2K[l][c]) info_sum[l] ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[l][c]));
-      end
-      total ^= info_sum[l];
-    end
-    word[WEIGHT3_COLUMN] = total;
-    for (int unsigned l = 0; l + 1 < CODE_LAYERS; l++) begin
-      column_bits_t rhs = info_sum[l];
-      for (int unsigned c = WEIGHT3_COLUMN; c <= WEIGHT3_COLUMN + l; c++) begin
-        if (BASE_PRESENT_2K[l][c]) rhs ^= rotate_2k(word[c], int'(BASE_SHIFT_2K[l][c]));
-      end
-      word[WEIGHT3_COLUMN+1+l] = rhs;
-    end
-  endfunction
-
   // Simulator-independent generator, so that a seed gives the same word everywhere
   class tb_rng;
     longint unsigned state;
@@ -143,8 +94,7 @@ package tb_dec_stim_pkg;
           for (int w = 0; w < z / 64; w++) sent[c][w*64+:64] = rng.next();
         end
       end
-      if (code == CODE_SIZE_2K) encode_2k(sent);
-      else encode(sent);
+      encode(sent, z);
     endfunction
 
     // Hard LLRs with a given number of distinct flipped bits
