@@ -194,6 +194,43 @@ package ndb_top_env_pkg;
       pending.push_back(j);
     endfunction
 
+    // Run the next round of a job's ladder on the model alone, with the
+    // tables now active, and apply its outcome
+    function ndb_outcome dry_round(ndb_job_pred p, inout string order, output bit neighbor);
+      ndb_round_log log = new();
+      ndb_outcome   o;
+      int           offsets[THRESHOLDS];
+      log.req = new();
+      ndb_ref_model::fill_request(p, log.req);
+      ndb_ref_model::offsets_of(p.next_word, offsets);
+      log.status = ST_OK;
+      log.planes_done = clock.now + 64'd1_000_000_000;
+      log.time_settled = log.planes_done;
+      void'(flash.read(
+          p.job.die, p.job.row, p.job.cw_index, p.job.page_type, offsets, p.next_sense, log.planes
+      ));
+      neighbor = log.req.neighbor;
+      if (neighbor) begin
+        void'(flash.read_neighbor(
+            p.job.die,
+            p.job.row,
+            p.job.cw_index,
+            p.job.page_type,
+            log.neighbor_plane,
+            log.parity_plane
+        ));
+        log.neighbor_done = log.planes_done;
+      end
+      order = {
+        order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense), neighbor ? "n" : ""
+      };
+      p.rounds_used++;
+      ref_model.settle(p, log, log.time_settled);
+      o = p.candidates[0];
+      ref_model.apply(p, o);
+      return o;
+    endfunction
+
     // Gather what the models saw this cycle into the scoreboard
     function void collect();
       sb.cycle = clock.now;

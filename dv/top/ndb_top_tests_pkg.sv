@@ -591,22 +591,8 @@ package ndb_top_tests_pkg;
       env.ref_model.start_job(p);
       order = "";
       forever begin
-        ndb_round_log log = new();
-        int offsets[THRESHOLDS];
-        log.req = new();
-        ndb_ref_model::fill_request(p, log.req);
-        ndb_ref_model::offsets_of(p.next_word, offsets);
-        log.status = ST_OK;
-        log.planes_done = env.clock.now + 64'd1_000_000_000;
-        log.time_settled = log.planes_done;
-        void'(env.flash.read(
-            job.die, job.row, job.cw_index, job.page_type, offsets, p.next_sense, log.planes
-        ));
-        order = {order, " ", ndb_ref_model::request_text(p.next_word, p.next_sense)};
-        p.rounds_used++;
-        env.ref_model.settle(p, log, log.time_settled);
-        o = p.candidates[0];
-        env.ref_model.apply(p, o);
+        bit neighbor;
+        o = env.dry_round(p, order, neighbor);
         if (o.kind != O_NEXT) return o;
       end
     endfunction
