@@ -263,18 +263,6 @@ layer's columns, and its weight is the number of lanes that are 1. A layer
 flips a bit when a new hard decision differs from the sign of the posterior
 that the layer read.
 
-A 2 KiB codeword is decoded on the same 256 lanes as a mirrored word. Its LLR
-words hold lanes 0 to 127 of the code in lanes 0 to 127 and again in lanes
-128 to 255. A rotation by *d* below 128 then gives lane *r* the value of lane
-(*r* + *d*) mod 128, so every message, posterior, min-sum and corrected-mode
-step above applies unchanged, with the same fixed-point rules, and the lanes
-*r* and *r* + 128 hold the same values through the decode. The shifts of every
-read, in the alignments of the 2 KiB code, come from its own schedule, which
-the code size sent with the decode selects. A decoder core can therefore load
-a codeword of one size while it decodes one of the other. For a 2 KiB codeword
-a lane pair (*r*, *r* + 128) whose new hard decisions differ also counts as a
-flip of the layer, and the layer syndrome covers all 256 lanes.
-
 Stop rule and the check pass
 ----------------------------
 
@@ -291,20 +279,10 @@ computes the 13 layer syndromes from the stored hard decisions. The decode is
 converged when all 13 are zero. The iteration count is *N* and the syndrome
 weight is the sum of the check pass's 13 layer syndrome weights.
 
-For a 2 KiB codeword the stop rule and the check pass judge all 256 lanes of
-the mirrored word, and a check pass layer that holds a lane pair with differing
-hard decisions is not zero. A mirror split by an upset in a core memory can
-therefore never stop a decode or pass the check pass. The reported syndrome
-weight counts lanes 0 to 127 only, so it is a weight of the 2 KiB code, from 0
-to 13 × 128. A decode that the split alone fails reports converged as 0
-with a syndrome weight that can be 0.
-
 The hard decisions of columns 0 to 131 are written, in natural bit order,
 into the core's hard-decision bank at every layer's write phase. Nothing is
 written after the stopping layer or in the check pass, so the bank holds
-exactly the codeword that satisfied every check. A 2 KiB word is written from
-lanes 0 to 127 of the layer's decisions into bits 0 to 127 of the bank word,
-and bits 128 to 255 are 0.
+exactly the codeword that satisfied every check.
 
 Iteration time
 --------------

@@ -164,7 +164,6 @@ module tb_acc_core;
     bench.dec_if.start_llr_bank[0] = '0;
     bench.dec_if.start_hd_bank[0] = '0;
     bench.dec_if.start_cfg[0] = cfg;
-    bench.dec_if.start_code[0] = CODE_SIZE_4K;
     bench.dec_if.start_job[0] = job_id_t'(index);
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
@@ -263,7 +262,6 @@ module tb_acc_core;
     bench.dec_if.start_valid[0] = 1'b0;
     bench.dec_if.start_llr_bank[0] = '0;
     bench.dec_if.start_hd_bank[0] = '0;
-    bench.dec_if.start_code[0] = CODE_SIZE_4K;
     bench.dec_if.start_cfg[0] = '0;
     bench.dec_if.start_job[0] = '0;
     repeat (5) @(posedge clk);

@@ -7,14 +7,9 @@ package ndb_dec_model_pkg;
   import ndb_pkg::dec_result_t;
   import ndb_pkg::ITER_W;
   import ndb_pkg::SYND_W;
-  import ndb_pkg::code_size_e;
-  import ndb_pkg::CODE_SIZE_4K;
-  import ndb_pkg::CODE_SIZE_2K;
   import ndb_code_pkg::*;
 
-  // Lanes of the widest code, which size every array, and of the 2 KiB code
   localparam int Z = CODE_Z;
-  localparam int Z_2K = CODE_Z_2K;
   localparam int LAYERS = CODE_LAYERS;
   localparam int COLUMNS = CODE_COLUMNS;
   localparam int INFO_COLUMNS = CODE_INFO_COLUMNS;
@@ -49,66 +44,60 @@ package ndb_dec_model_pkg;
   class ndb_dec_model;
 
     // Schedule, built from the base matrix by the documented order
-    int         edge_column     [       EDGES];
-    int         edge_shift      [       EDGES];
-    int         edge_layer      [       EDGES];
-    int         layer_start     [      LAYERS];
-    int         layer_weight    [      LAYERS];
-    int         edge_of         [      LAYERS] [COLUMNS];
-    int         j_table         [   J_ENTRIES];
+    int        edge_column     [       EDGES];
+    int        edge_shift      [       EDGES];
+    int        edge_layer      [       EDGES];
+    int        layer_start     [      LAYERS];
+    int        layer_weight    [      LAYERS];
+    int        edge_of         [      LAYERS] [COLUMNS];
+    int        j_table         [   J_ENTRIES];
 
-    // Code, and its lifting size
-    code_size_e code;
-    int         z;
-
-    // Decode inputs, lanes 0 to z - 1
-    byte        llr             [     COLUMNS] [      Z];
-    int         cap;
-    bit         corrected_mode;
-    int         beta;
-    int         beta_c;
+    // Decode inputs
+    byte       llr             [     COLUMNS] [      Z];
+    int        cap;
+    bit        corrected_mode;
+    int        beta;
+    int        beta_c;
 
     // Decode results
-    bit         converged;
-    int         iterations;
-    int         synd_weight;
-    int         layers_run;
-    bit         check_pass_ran;
-    int         check_weight    [      LAYERS];
-    int         saturations;
-    int         v2c_overflows;
+    bit        converged;
+    int        iterations;
+    int        synd_weight;
+    int        layers_run;
+    bit        check_pass_ran;
+    int        check_weight    [      LAYERS];
+    int        saturations;
+    int        v2c_overflows;
 
     // Largest values reached, for the saturation tests
-    int         v2c_high;
-    int         v2c_low;
-    int         msg_high;
-    int         msg_low;
-    int         post_high;
-    int         post_low;
-    int         total_peak;
-    int         except_peak;
-    int         offset_floors;
+    int        v2c_high;
+    int        v2c_low;
+    int        msg_high;
+    int        msg_low;
+    int        post_high;
+    int        post_low;
+    int        total_peak;
+    int        except_peak;
+    int        offset_floors;
 
     // Keep the message and posterior records, the bank writes and the
     // largest values. A model that reads only the result clears it.
-    bit         keep_records;
+    bit        keep_records;
 
     // Per-layer records, indexed by iteration, then edge or layer, then lane
-    byte        msg_rec         [          ];
-    byte        post_rec        [          ];
-    int         layer_synd      [          ];
-    bit         layer_flip      [          ];
-    hd_write_t  hd_writes       [           $];
-    hd_word_t   hd_final        [INFO_COLUMNS];
-    bit         hd_final_written[INFO_COLUMNS];
+    byte       msg_rec         [          ];
+    byte       post_rec        [          ];
+    int        layer_synd      [          ];
+    bit        layer_flip      [          ];
+    hd_write_t hd_writes       [           $];
+    hd_word_t  hd_final        [INFO_COLUMNS];
+    bit        hd_final_written[INFO_COLUMNS];
 
     // Working state
-    int         posterior       [     COLUMNS] [      Z];
-    byte        c2v             [       EDGES] [      Z];
+    int        posterior       [     COLUMNS] [      Z];
+    byte       c2v             [       EDGES] [      Z];
 
-    function new(code_size_e size = CODE_SIZE_4K);
-      code = size;
-      z = (size == CODE_SIZE_2K) ? Z_2K : Z;
+    function new();
       build_schedule();
       build_j_table();
       cap = 1;
@@ -130,30 +119,20 @@ package ndb_dec_model_pkg;
         for (int c = 0; c < COLUMNS; c++) edge_of[l][c] = -1;
         add_edge(l, first_column, e);
         for (int c = 0; c < COLUMNS; c++) begin
-          if (present(l, c) && c != first_column && c != last_column) add_edge(l, c, e);
+          if (BASE_PRESENT[l][c] && c != first_column && c != last_column) add_edge(l, c, e);
         end
         add_edge(l, last_column, e);
         layer_weight[l] = e - layer_start[l];
       end
     endfunction
 
-    // Circulant of the model's code
-    function bit present(int layer, int column);
-      return (code == CODE_SIZE_2K) ? BASE_PRESENT_2K[layer][column] : BASE_PRESENT[layer][column];
-    endfunction
-
-    function int base_shift(int layer, int column);
-      return (code == CODE_SIZE_2K) ? int'(BASE_SHIFT_2K[layer][column]) :
-          int'(BASE_SHIFT[layer][column]);
-    endfunction
-
     function void add_edge(int layer, int column, inout int e);
-      if (!present(layer, column)) begin
+      if (!BASE_PRESENT[layer][column]) begin
         $display("ndb_dec_model: layer %0d has no circulant in column %0d", layer, column);
         return;
       end
       edge_column[e] = column;
-      edge_shift[e] = base_shift(layer, column);
+      edge_shift[e] = int'(BASE_SHIFT[layer][column]);
       edge_layer[e] = layer;
       edge_of[layer][column] = e;
       e++;
@@ -182,19 +161,16 @@ package ndb_dec_model_pkg;
         errors++;
       end
       for (int l = 0; l < LAYERS; l++) begin
-        int table_start = (code == CODE_SIZE_2K) ? int'(LAYER_START_2K[l]) : int'(LAYER_START[l]);
-        int table_weight = (code == CODE_SIZE_2K) ? int'(LAYER_WEIGHT_2K[l]) : int'(LAYER_WEIGHT[l]);
-        if (layer_start[l] != table_start || layer_weight[l] != table_weight) begin
+        if (layer_start[l] != int'(LAYER_START[l]) || layer_weight[l] != int'(LAYER_WEIGHT[l])) begin
           $display("ndb_dec_model: layer %0d spans %0d+%0d, table %0d+%0d", l, layer_start[l],
-                   layer_weight[l], table_start, table_weight);
+                   layer_weight[l], LAYER_START[l], LAYER_WEIGHT[l]);
           errors++;
         end
       end
       for (int e = 0; e < EDGES; e++) begin
-        sched_entry_t entry = (code == CODE_SIZE_2K) ? SCHEDULE_2K[e] : SCHEDULE[e];
-        if (edge_column[e] != int'(entry.column) || edge_shift[e] != int'(entry.shift)) begin
+        if (edge_column[e] != int'(SCHEDULE[e].column) || edge_shift[e] != int'(SCHEDULE[e].shift)) begin
           $display("ndb_dec_model: edge %0d is %0d:%0d, schedule ROM %0d:%0d", e, edge_column[e],
-                   edge_shift[e], entry.column, entry.shift);
+                   edge_shift[e], SCHEDULE[e].column, SCHEDULE[e].shift);
           errors++;
         end
       end
@@ -217,9 +193,9 @@ package ndb_dec_model_pkg;
       return value;
     endfunction
 
-    // Load one LLR bank word, lane i at bits 5i+4..5i, of which a 2 KiB word uses lanes 0 to 127
+    // Load one LLR bank word, lane i at bits 5i+4..5i
     function void set_llr_word(int column, logic [LLR_WORD_W-1:0] word);
-      for (int i = 0; i < z; i++) llr[column][i] = byte'($signed(word[i*LLR_W+:LLR_W]));
+      for (int i = 0; i < Z; i++) llr[column][i] = byte'($signed(word[i*LLR_W+:LLR_W]));
     endfunction
 
     // Decode with the settings a start carries
@@ -238,7 +214,7 @@ package ndb_dec_model_pkg;
 
     // Record accessors
     function int rec_index(int iteration, int e, int lane);
-      return (iteration * EDGES + e) * z + lane;
+      return (iteration * EDGES + e) * Z + lane;
     endfunction
 
     function int msg(int iteration, int layer, int column, int lane);
@@ -289,15 +265,15 @@ package ndb_dec_model_pkg;
       total_peak = 0;
       except_peak = 0;
       offset_floors = 0;
-      msg_rec = new[keep_records ? cap * EDGES * z : 0];
-      post_rec = new[keep_records ? cap * EDGES * z : 0];
+      msg_rec = new[keep_records ? cap * EDGES * Z : 0];
+      post_rec = new[keep_records ? cap * EDGES * Z : 0];
       layer_synd = new[cap * LAYERS];
       layer_flip = new[cap * LAYERS];
       hd_writes.delete();
       for (int c = 0; c < INFO_COLUMNS; c++) hd_final_written[c] = 0;
       for (int c = 0; c < COLUMNS; c++)
-      for (int i = 0; i < z; i++) posterior[c][i] = int'(llr[c][i]);
-      for (int e = 0; e < EDGES; e++) for (int r = 0; r < z; r++) c2v[e][r] = 0;
+      for (int i = 0; i < Z; i++) posterior[c][i] = int'(llr[c][i]);
+      for (int e = 0; e < EDGES; e++) for (int r = 0; r < Z; r++) c2v[e][r] = 0;
 
       for (int it = 0; it < cap && !stopped; it++) begin
         for (int l = 0; l < LAYERS && !stopped; l++) begin
@@ -334,8 +310,8 @@ package ndb_dec_model_pkg;
         int e = base + k;
         int c = edge_column[e];
         int s = edge_shift[e];
-        for (int r = 0; r < z; r++) begin
-          int p = posterior[c][(r+s)%z];
+        for (int r = 0; r < Z; r++) begin
+          int p = posterior[c][(r+s)%Z];
           v2c[k][r] = p - int'(c2v[e][r]);
           old_hd[k][r] = p < 0;
           if (v2c[k][r] > V2C_LIMIT || v2c[k][r] < -V2C_LIMIT) v2c_overflows++;
@@ -346,7 +322,7 @@ package ndb_dec_model_pkg;
 
       // Update the check nodes lane by lane, the edges in schedule order.
       // The running sums feed only the corrected mode and the peaks.
-      for (int r = 0; r < z; r++) begin
+      for (int r = 0; r < Z; r++) begin
         bit sums = corrected_mode || keep_records;
         int min1 = MSG_LIMIT + 1;
         int min2 = MSG_LIMIT + 1;
@@ -409,7 +385,7 @@ package ndb_dec_model_pkg;
         int c = edge_column[e];
         int s = edge_shift[e];
         hd_word_t word;
-        for (int r = 0; r < z; r++) begin
+        for (int r = 0; r < Z; r++) begin
           int p = sat(v2c[k][r] + new_msg[k][r], POST_LIMIT);
           bit hd = p < 0;
           if (keep_records) begin
@@ -419,13 +395,12 @@ package ndb_dec_model_pkg;
             if (new_msg[k][r] < msg_low) msg_low = new_msg[k][r];
             msg_rec[rec_index(it, e, r)] = byte'(new_msg[k][r]);
           end
-          posterior[c][(r+s)%z] = p;
+          posterior[c][(r+s)%Z] = p;
           c2v[e][r] = byte'(new_msg[k][r]);
           syndrome[r] ^= hd;
           if (hd != old_hd[k][r]) flipped = 1;
         end
-        word = '0;
-        for (int i = 0; i < z; i++) begin
+        for (int i = 0; i < Z; i++) begin
           if (keep_records) post_rec[rec_index(it, e, i)] = byte'(posterior[c][i]);
           word[i] = posterior[c][i] < 0;
         end
@@ -442,7 +417,7 @@ package ndb_dec_model_pkg;
       end
 
       weight = 0;
-      for (int r = 0; r < z; r++) weight += int'(syndrome[r]);
+      for (int r = 0; r < Z; r++) weight += int'(syndrome[r]);
       layer_synd[it*LAYERS+l] = weight;
       layer_flip[it*LAYERS+l] = flipped;
     endfunction
@@ -479,11 +454,11 @@ package ndb_dec_model_pkg;
       check_pass_ran = 1;
       for (int l = 0; l < LAYERS; l++) begin
         int weight = 0;
-        for (int r = 0; r < z; r++) begin
+        for (int r = 0; r < Z; r++) begin
           bit check = 0;
           for (int k = 0; k < layer_weight[l]; k++) begin
             int e = layer_start[l] + k;
-            check ^= posterior[edge_column[e]][(r+edge_shift[e])%z] < 0;
+            check ^= posterior[edge_column[e]][(r+edge_shift[e])%Z] < 0;
           end
           weight += int'(check);
         end
@@ -497,8 +472,8 @@ package ndb_dec_model_pkg;
 
     // Hard decisions of every column, natural order
     function hd_word_t decided(int column);
-      hd_word_t word = '0;
-      for (int i = 0; i < z; i++) word[i] = posterior[column][i] < 0;
+      hd_word_t word;
+      for (int i = 0; i < Z; i++) word[i] = posterior[column][i] < 0;
       return word;
     endfunction
 

@@ -24,190 +24,169 @@ module ndb_dec_core
   localparam int DRAIN_CYCLES = 16;
 
   // Control
-  logic                                            start;
-  logic                                            start_ready;
-  dec_cfg_t                                        cfg;
-  bank_id_t                                        llr_bank;
-  bank_id_t                                        hd_bank;
-  logic                                            done_valid;
-  job_id_t                                         done_job;
-  dec_result_t                                     done_result;
-  logic                                            llr_done;
-  logic                                            halt;
-  logic        [  WR_GO_COPIES-1:0]                wr_halt;
-  logic                                            stop_valid;
-  logic        [         SEQ_W-1:0]                stop_seq;
-  logic                                            abort;
-  code_size_e                                      start_code;
-  code_size_e  [CODE_GO_COPIES-1:0]                code;
-  logic        [         LANES-1:0]                check_lanes;
+  logic                                          start;
+  logic                                          start_ready;
+  dec_cfg_t                                      cfg;
+  bank_id_t                                      llr_bank;
+  bank_id_t                                      hd_bank;
+  logic                                          done_valid;
+  job_id_t                                       done_job;
+  dec_result_t                                   done_result;
+  logic                                          llr_done;
+  logic                                          halt;
+  logic        [WR_GO_COPIES-1:0]                wr_halt;
+  logic                                          stop_valid;
+  logic        [       SEQ_W-1:0]                stop_seq;
+  logic                                          abort;
 
   // Read side
-  logic                                            rd_issue;
-  rd_ctl_t                                         rd_ctl;
-  logic                                            rd_iter_start;
-  logic        [        ITER_W-1:0]                rd_iter;
-  logic                                            rd_layer_end;
-  logic                                            fifo_room;
-  logic                                            held_room;
-  logic        [      FIFO_PTR_W:0]                fifo_committed;
-  logic        [               1:0]                fin_inflight;
-  logic                                            p1_valid;
-  rd_ctl_t                                         p1_ctl;
-  logic                                            p2_valid;
-  rd_ctl_t                                         p2_ctl;
-  logic                                            p3_valid;
-  rd_ctl_t                                         p3_ctl;
-  logic                                            llr_req_valid;
-  word_addr_t                                      llr_req_addr;
-  logic        [   POST_WORD_W-1:0]                post_rdata;
-  logic        [         LANES-1:0]                sign_rdata;
-  cn_stored_t  [         LANES-1:0]                state_rdata;
-  logic                                            llr_expected;
-  logic                                            llr_error;
-  logic                                            check_valid;
-  logic                                            check_first;
-  logic                                            check_last;
-  logic        [         LANES-1:0]                check_hd;
-  logic                                            v2c_valid;
+  logic                                          rd_issue;
+  rd_ctl_t                                       rd_ctl;
+  logic                                          rd_iter_start;
+  logic        [      ITER_W-1:0]                rd_iter;
+  logic                                          rd_layer_end;
+  logic                                          fifo_room;
+  logic                                          held_room;
+  logic        [    FIFO_PTR_W:0]                fifo_committed;
+  logic        [             1:0]                fin_inflight;
+  logic                                          p1_valid;
+  rd_ctl_t                                       p1_ctl;
+  logic                                          p2_valid;
+  rd_ctl_t                                       p2_ctl;
+  logic                                          p3_valid;
+  rd_ctl_t                                       p3_ctl;
+  logic                                          llr_req_valid;
+  word_addr_t                                    llr_req_addr;
+  logic        [ POST_WORD_W-1:0]                post_rdata;
+  logic        [       LANES-1:0]                sign_rdata;
+  cn_stored_t  [       LANES-1:0]                state_rdata;
+  logic                                          llr_expected;
+  logic                                          llr_error;
+  logic                                          check_valid;
+  logic                                          check_first;
+  logic                                          check_last;
+  logic        [       LANES-1:0]                check_hd;
+  logic                                          v2c_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The check-node side uses only the edge fields
-  rd_ctl_t                                         v2c_ctl;
+  rd_ctl_t                                       v2c_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   FIFO_WORD_W-1:0]                v2c_word;
-  logic        [         LANES-1:0][RUNNING_W-1:0] v2c_mag;
-  logic        [         LANES-1:0]                v2c_sign;
-  logic        [   FIFO_GROUPS-1:0]                v2c_push;
-  logic        [  STATE_GROUPS-1:0]                v2c_group_valid;
-  logic        [  STATE_GROUPS-1:0]                v2c_group_first;
-  edge_t       [  STATE_GROUPS-1:0]                v2c_group_edge;
-  logic        [  DRAIN_CYCLES-1:0]                rd_history;
+  logic        [ FIFO_WORD_W-1:0]                v2c_word;
+  logic        [       LANES-1:0][RUNNING_W-1:0] v2c_mag;
+  logic        [       LANES-1:0]                v2c_sign;
+  logic        [ FIFO_GROUPS-1:0]                v2c_push;
+  logic        [STATE_GROUPS-1:0]                v2c_group_valid;
+  logic        [STATE_GROUPS-1:0]                v2c_group_first;
+  edge_t       [STATE_GROUPS-1:0]                v2c_group_edge;
+  logic        [DRAIN_CYCLES-1:0]                rd_history;
 
   // Check-node state
-  logic                                            fin_valid;
-  logic        [  STATE_GROUPS-1:0]                group_fin_valid;
-  logic        [  STATE_GROUPS-1:0]                group_fin_set;
-  cn_stored_t  [         LANES-1:0]                fin_stored;
-  cn_state_t   [         LANES-1:0]                held_state;
-  logic        [  STATE_GROUPS-1:0]                group_held_set;
-  edge_t       [  STATE_GROUPS-1:0]                group_write_edge;
+  logic                                          fin_valid;
+  logic        [STATE_GROUPS-1:0]                group_fin_valid;
+  logic        [STATE_GROUPS-1:0]                group_fin_set;
+  cn_stored_t  [       LANES-1:0]                fin_stored;
+  cn_state_t   [       LANES-1:0]                held_state;
+  logic        [STATE_GROUPS-1:0]                group_held_set;
+  edge_t       [STATE_GROUPS-1:0]                group_write_edge;
 
   // Write side
-  logic                                            wr_count_issue;
-  logic        [   FIFO_GROUPS-1:0]                wr_fifo_issue;
-  wr_ctl_t                                         wr_ctl;
-  logic                                            wr_phase_active;
-  logic        [               1:0]                layers_ready;
-  logic        [   FIFO_WORD_W-1:0]                fifo_rdata;
-  logic                                            w0_valid;
-  wr_ctl_t                                         w0_ctl;
-  logic                                            w1_valid;
+  logic                                          wr_count_issue;
+  logic        [ FIFO_GROUPS-1:0]                wr_fifo_issue;
+  wr_ctl_t                                       wr_ctl;
+  logic                                          wr_phase_active;
+  logic        [             1:0]                layers_ready;
+  logic        [ FIFO_WORD_W-1:0]                fifo_rdata;
+  logic                                          w0_valid;
+  wr_ctl_t                                       w0_ctl;
+  logic                                          w1_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The memories and syndrome take only part of the control
-  wr_ctl_t                                         w1_ctl;
+  wr_ctl_t                                       w1_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   POST_WORD_W-1:0]                w1_post;
-  logic        [         LANES-1:0]                w1_c2v_sign;
-  logic        [         LANES-1:0]                w1_hd;
-  logic        [         LANES-1:0]                w1_flip;
-  msg_t        [         LANES-1:0]                w0_c2v;
-  logic        [  DRAIN_CYCLES-1:0]                wr_history;
-  logic                                            hd_busy;
-  logic                                            hd_valid;
-  word_addr_t                                      hd_addr;
-  logic        [     HD_WORD_W-1:0]                hd_data;
-  crc_t                                            hd_crc;
+  logic        [ POST_WORD_W-1:0]                w1_post;
+  logic        [       LANES-1:0]                w1_c2v_sign;
+  logic        [       LANES-1:0]                w1_hd;
+  logic        [       LANES-1:0]                w1_flip;
+  msg_t        [       LANES-1:0]                w0_c2v;
+  logic        [DRAIN_CYCLES-1:0]                wr_history;
+  logic                                          hd_busy;
+  logic                                          hd_valid;
+  word_addr_t                                    hd_addr;
+  logic        [   HD_WORD_W-1:0]                hd_data;
+  crc_t                                          hd_crc;
 
   // Syndromes
-  logic                                            layer_valid;
-  logic                                            layer_zero;
-  logic                                            layer_flip;
-  layer_tag_t                                      layer_tag;
-  logic                                            check_synd_valid;
-  logic        [         LANES-1:0]                check_synd;
-  logic                                            check_weight_valid;
-  logic        [      WEIGHT_W-1:0]                check_weight;
+  logic                                          layer_valid;
+  logic                                          layer_zero;
+  logic                                          layer_flip;
+  layer_tag_t                                    layer_tag;
+  logic                                          check_synd_valid;
+  logic        [       LANES-1:0]                check_synd;
+  logic                                          check_weight_valid;
+  logic        [    WEIGHT_W-1:0]                check_weight;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker
-  logic                                            fifo_pop;
-  logic                                            fifo_push;
-  logic                                            wr_issue;
-  logic                                            post_overrange;
-  logic                                            fifo_empty;
-  logic                                            fifo_full;
-  logic        [      FIFO_PTR_W:0]                fifo_count;
-  logic                                            wr_phase_start;
-  logic                                            v2c_overrange;
-  logic                                            hazard_stall;
-  logic                                            pending_hit;
+  logic                                          fifo_pop;
+  logic                                          fifo_push;
+  logic                                          wr_issue;
+  logic                                          post_overrange;
+  logic                                          fifo_empty;
+  logic                                          fifo_full;
+  logic        [    FIFO_PTR_W:0]                fifo_count;
+  logic                                          wr_phase_start;
+  logic                                          v2c_overrange;
+  logic                                          hazard_stall;
+  logic                                          pending_hit;
 
   // Syndrome outputs that one side does not need
-  logic                                            layer_synd_valid;
-  logic        [         LANES-1:0]                layer_synd;
-  layer_tag_t                                      layer_synd_tag;
-  logic                                            check_synd_tag;
-  logic                                            check_tag;
+  logic                                          layer_synd_valid;
+  logic        [       LANES-1:0]                layer_synd;
+  layer_tag_t                                    layer_synd_tag;
+  logic                                          check_synd_tag;
+  logic                                          check_zero_valid;
+  logic                                          check_zero;
+  logic                                          check_flip;
+  logic                                          check_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            check_zero_valid;
-  logic                                            check_zero;
-  logic                                            check_flip;
 
   // Start, stop rule and result
   ndb_dec_ctrl u_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start_valid      (dec.start_valid[CORE_INDEX]),
-      .start_llr_bank   (dec.start_llr_bank[CORE_INDEX]),
-      .start_hd_bank    (dec.start_hd_bank[CORE_INDEX]),
-      .start_cfg        (dec.start_cfg[CORE_INDEX]),
-      .start_job        (dec.start_job[CORE_INDEX]),
-      .start_ready      (start_ready),
-      .start            (start),
-      .cfg              (cfg),
-      .llr_bank         (llr_bank),
-      .hd_bank          (hd_bank),
-      .done_valid       (done_valid),
-      .done_job         (done_job),
-      .done_result      (done_result),
-      .llr_done         (llr_done),
-      .iter_start       (rd_iter_start),
-      .read_iter        (rd_iter),
-      .llr_consumed     (llr_expected),
-      .llr_error        (llr_error),
-      .layer_written    (w1_valid && w1_ctl.layer_last),
-      .layer_valid      (layer_valid),
-      .layer_zero       (layer_zero),
-      .layer_flip       (layer_flip),
-      .layer_tag        (layer_tag),
-      .check_valid      (check_weight_valid),
-      .check_weight     (check_weight),
-      .check_layer_valid(check_zero_valid),
-      .check_layer_zero (check_zero),
-      .check_layer_flip (check_flip),
-      .read_busy        (|rd_history),
-      .write_busy       ((|wr_history) || hd_busy),
-      .halt             (halt),
-      .wr_halt          (wr_halt),
-      .stop_valid       (stop_valid),
-      .stop_seq         (stop_seq),
-      .abort            (abort)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (dec.start_valid[CORE_INDEX]),
+      .start_llr_bank(dec.start_llr_bank[CORE_INDEX]),
+      .start_hd_bank (dec.start_hd_bank[CORE_INDEX]),
+      .start_cfg     (dec.start_cfg[CORE_INDEX]),
+      .start_job     (dec.start_job[CORE_INDEX]),
+      .start_ready   (start_ready),
+      .start         (start),
+      .cfg           (cfg),
+      .llr_bank      (llr_bank),
+      .hd_bank       (hd_bank),
+      .done_valid    (done_valid),
+      .done_job      (done_job),
+      .done_result   (done_result),
+      .llr_done      (llr_done),
+      .iter_start    (rd_iter_start),
+      .read_iter     (rd_iter),
+      .llr_consumed  (llr_expected),
+      .llr_error     (llr_error),
+      .layer_written (w1_valid && w1_ctl.layer_last),
+      .layer_valid   (layer_valid),
+      .layer_zero    (layer_zero),
+      .layer_flip    (layer_flip),
+      .layer_tag     (layer_tag),
+      .check_valid   (check_weight_valid),
+      .check_weight  (check_weight),
+      .read_busy     (|rd_history),
+      .write_busy    ((|wr_history) || hd_busy),
+      .halt          (halt),
+      .wr_halt       (wr_halt),
+      .stop_valid    (stop_valid),
+      .stop_seq      (stop_seq),
+      .abort         (abort)
   );
-
-  // Hold the code size of the decode, one copy for each user
-  // The copies carry keep so that synthesis does not merge them back.
-  assign start_code = dec.start_code[CORE_INDEX];
-
-  for (genvar copy = 0; copy < CODE_GO_COPIES; copy++) begin : g_code
-    (* keep *) code_size_e code_copy;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) code_copy <= CODE_SIZE_4K;
-      else if (start) code_copy <= start_code;
-    end
-
-    assign code[copy] = code_copy;
-  end
 
   // Read sequencer
   assign fifo_room = (fifo_committed < (FIFO_PTR_W + 1)'(FIFO_DEPTH));
@@ -217,8 +196,6 @@ module ndb_dec_core
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (start),
-      .start_code      (start_code),
-      .code            (code[CODE_GO_READ]),
       .iter_cap        (cfg.iter_cap),
       .halt            (halt),
       .clear_valid     (w1_valid),
@@ -515,8 +492,6 @@ module ndb_dec_core
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (start),
-      .start_code  (start_code),
-      .code        (code[CODE_GO_WRITE]),
       .halt        (wr_halt),
       .finalized   (fin_valid),
       .issue_valid (wr_issue),
@@ -575,7 +550,6 @@ module ndb_dec_core
       .in_last    (w1_ctl.layer_last),
       .in_hd      (w1_hd),
       .in_flip    (w1_flip),
-      .pair_check (code[CODE_GO_LAYER] == CODE_SIZE_2K),
       .in_tag     ({w1_ctl.seq, w1_ctl.iter, w1_ctl.iter_end}),
       .synd_valid (layer_synd_valid),
       .synd_vector(layer_synd),
@@ -586,11 +560,11 @@ module ndb_dec_core
       .out_tag    (layer_tag)
   );
 
-  // Check pass syndromes and split lane pairs
+  // Check pass syndrome weights
   ndb_dec_syndrome #(
       .LANES(LANES),
       .TAG_W(1),
-      .FLIPS(1'b1),
+      .FLIPS(1'b0),
       .TAGS (1'b0)
   ) u_check_synd (
       .clk        (clk),
@@ -601,7 +575,6 @@ module ndb_dec_core
       .in_last    (check_last),
       .in_hd      (check_hd),
       .in_flip    ('0),
-      .pair_check (code[CODE_GO_CHECK] == CODE_SIZE_2K),
       .in_tag     (1'b0),
       .synd_valid (check_synd_valid),
       .synd_vector(check_synd),
@@ -612,10 +585,6 @@ module ndb_dec_core
       .out_tag    (check_tag)
   );
 
-  // Report the weight of lanes 0 to 127 of a 2 KiB codeword
-  assign check_lanes = (code[CODE_GO_CHECK] == CODE_SIZE_2K) ?
-      {{HALF_LANES{1'b0}}, {HALF_LANES{1'b1}}} : '1;
-
   ndb_dec_popcount #(
       .LANES(LANES),
       .GROUP(16)
@@ -624,7 +593,7 @@ module ndb_dec_core
       .rst_n    (rst_n),
       .flush    (start),
       .in_valid (check_synd_valid),
-      .in_bits  (check_synd & check_lanes),
+      .in_bits  (check_synd),
       .out_valid(check_weight_valid),
       .out_count(check_weight)
   );
@@ -634,7 +603,6 @@ module ndb_dec_core
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (start),
-      .code      (code[CODE_GO_HD]),
       .in_valid  (w1_valid && (w1_ctl.column < COL_W'(CODE_INFO_COLUMNS))),
       .in_column (w1_ctl.column),
       .in_shift  (w1_ctl.shift),
@@ -663,7 +631,6 @@ module ndb_dec_core
       .rst_n           (rst_n),
       .start           (start),
       .iter_cap        (cfg.iter_cap),
-      .code            (code[CODE_GO_CHECK]),
       .msg_in_valid    (w0_valid),
       .msg_in_ctl      (w0_ctl),
       .msg_in_value    (w0_c2v),

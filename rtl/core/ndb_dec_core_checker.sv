@@ -1,53 +1,38 @@
 // Decoder core checker
 
 module ndb_dec_core_checker
-  import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             start_valid,
-    input logic                             start_ready,
-    input logic                             start,
-    input code_size_e                       start_code,
-    input bank_id_t                         start_llr_bank,
-    input bank_id_t                         llr_bank,
-    input code_size_e  [CODE_GO_COPIES-1:0] code,
-    input logic                             done_valid,
-    input dec_result_t                      done_result,
-    input logic                             stop_valid,
-    input logic                             layer_write_valid,
-    input logic                             layer_write_last,
-    input logic        [         LANES-1:0] layer_write_hd,
-    input logic                             layer_valid,
-    input logic                             layer_flip,
-    input logic                             check_valid,
-    input logic        [         LANES-1:0] check_hd,
-    input logic        [     HD_WORD_W-1:0] hd_data,
-    input logic                             fifo_push,
-    input logic                             fifo_pop,
-    input logic        [   FIFO_GROUPS-1:0] fifo_push_copies,
-    input logic        [   FIFO_GROUPS-1:0] fifo_pop_copies,
-    input logic        [  WR_GO_COPIES-1:0] wr_halt_copies,
-    input logic                             wr_issue_count,
-    input logic                             fifo_full,
-    input logic                             fifo_empty,
-    input logic        [      FIFO_PTR_W:0] fifo_count,
-    input logic                             rd_push_issue,
-    input logic        [      FIFO_PTR_W:0] fifo_committed,
-    input logic                             wr_issue,
-    input logic                             wr_phase_start,
-    input logic                             wr_phase_active,
-    input logic                             fin_valid,
-    input logic        [               1:0] layers_ready,
-    input logic                             rd_layer_end,
-    input logic                             pending_hit,
-    input logic                             v2c_overrange,
-    input logic                             post_overrange,
-    input logic                             fine_overrange,
-    input logic                             llr_expected,
-    input logic                             llr_rsp_valid,
-    input logic                             hd_valid
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start_valid,
+    input logic                    start_ready,
+    input logic                    start,
+    input logic                    done_valid,
+    input logic                    fifo_push,
+    input logic                    fifo_pop,
+    input logic [ FIFO_GROUPS-1:0] fifo_push_copies,
+    input logic [ FIFO_GROUPS-1:0] fifo_pop_copies,
+    input logic [WR_GO_COPIES-1:0] wr_halt_copies,
+    input logic                    wr_issue_count,
+    input logic                    fifo_full,
+    input logic                    fifo_empty,
+    input logic [    FIFO_PTR_W:0] fifo_count,
+    input logic                    rd_push_issue,
+    input logic [    FIFO_PTR_W:0] fifo_committed,
+    input logic                    wr_issue,
+    input logic                    wr_phase_start,
+    input logic                    wr_phase_active,
+    input logic                    fin_valid,
+    input logic [             1:0] layers_ready,
+    input logic                    rd_layer_end,
+    input logic                    pending_hit,
+    input logic                    v2c_overrange,
+    input logic                    post_overrange,
+    input logic                    fine_overrange,
+    input logic                    llr_expected,
+    input logic                    llr_rsp_valid,
+    input logic                    hd_valid
 );
 
   // Longest span from a layer's last read to its first write
@@ -56,18 +41,6 @@ module ndb_dec_core_checker
   logic                  gap_running;
   logic [           7:0] gap;
   logic [FIFO_PTR_W+1:0] reads_in_flight;
-  logic                  decoding;
-  logic                  code_2k;
-  logic                  write_split;
-  logic                  layer_split_run;
-  logic                  layer_split;
-  logic                  check_split;
-  logic                  check_split_seen;
-
-  // Mirrored lane pairs r, r + 128 whose hard decisions differ
-  function automatic logic split(logic [LANES-1:0] hd);
-    return hd[HALF_LANES-1:0] != hd[LANES-1:HALF_LANES];
-  endfunction
 
   // v2c FIFO
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
@@ -92,13 +65,8 @@ module ndb_dec_core_checker
 
   assert property (@(posedge clk) disable iff (!rst_n || start)
       (FIFO_PTR_W + 2)'(fifo_committed) == (FIFO_PTR_W + 2)'(fifo_count) + reads_in_flight)
-  else
-    $error(
-        "ndb_dec_core: FIFO reservation %0d is not the %0d entries and %0d reads in flight",
-        fifo_committed,
-        fifo_count,
-        reads_in_flight
-    );
+  else $error("ndb_dec_core: FIFO reservation %0d is not the %0d entries and %0d reads in flight",
+              fifo_committed, fifo_count, reads_in_flight);
 
   // Register copies of one control agree
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,92 +125,6 @@ module ndb_dec_core_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !start_ready)
   else $error("ndb_dec_core: done while accepting a decode");
-
-  // Code size of the decode
-  always_ff @(posedge clk) begin
-    if (!rst_n) decoding <= 1'b0;
-    else if (start) decoding <= 1'b1;
-    else if (done_valid) decoding <= 1'b0;
-  end
-
-  assign code_2k = (code[CODE_GO_LAYER] == CODE_SIZE_2K);
-
-  assert property (@(posedge clk) disable iff (!rst_n) (code == '0) || (code == '1))
-  else $error("ndb_dec_core: code size copies disagree");
-
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> code[CODE_GO_READ] == $past(
-      start_code
-  ))
-  else $error("ndb_dec_core: code size not taken from the start");
-
-  // A 2 KiB word holds lanes 0 to 127 and nothing above them
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hd_valid && code_2k |-> hd_data[HD_WORD_W-1:HALF_LANES] == '0)
-  else $error("ndb_dec_core: upper half of a 2 KiB hard-decision word is not zero");
-
-  // A split lane pair in a layer's writes counts as a flip, so the layer cannot stop the decode
-  assign write_split = layer_write_valid && code_2k && split(layer_write_hd);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      layer_split_run <= 1'b0;
-      layer_split     <= 1'b0;
-    end else if (layer_write_valid && layer_write_last) begin
-      layer_split_run <= 1'b0;
-      layer_split     <= layer_split_run || write_split;
-    end else if (write_split) begin
-      layer_split_run <= 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) layer_valid && layer_split |-> layer_flip)
-  else $error("ndb_dec_core: layer with a split lane pair not counted as flipped");
-
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stop_valid) |-> !layer_split)
-  else $error("ndb_dec_core: decode stopped on a layer with a split lane pair");
-
-  // A split lane pair in the check pass fails it
-  assign check_split = check_valid && code_2k && split(check_hd);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) check_split_seen <= 1'b0;
-    else if (check_split) check_split_seen <= 1'b1;
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && check_split_seen |-> !done_result.converged)
-  else $error("ndb_dec_core: check pass passed a 2 KiB word with a split lane pair");
-
-  // Each LLR bank offered a codeword of each size while the other bank decodes the other size
-  for (genvar bank = 0; bank < BANKS_PER_CORE; bank++) begin : g_bank_cover
-    cov_bank_2k_behind_4k :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        start_valid && decoding && (start_llr_bank == bank_id_t'(bank))
-        && (llr_bank != bank_id_t'(bank)) && (start_code == CODE_SIZE_2K)
-        && (code[CODE_GO_READ] == CODE_SIZE_4K));
-
-    cov_bank_4k_behind_2k :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        start_valid && decoding && (start_llr_bank == bank_id_t'(bank))
-        && (llr_bank != bank_id_t'(bank)) && (start_code == CODE_SIZE_4K)
-        && (code[CODE_GO_READ] == CODE_SIZE_2K));
-  end
-
-  // 2 KiB outcomes and split lane pairs
-  cov_2k_stop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      done_valid && code_2k && done_result.converged && !done_result.dp_error
-      && (done_result.synd_weight == '0) && !check_split_seen);
-
-  cov_2k_check_pass_failed :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      done_valid && code_2k && !done_result.converged && !done_result.dp_error);
-
-  cov_2k_layer_split :
-  cover property (@(posedge clk) disable iff (!rst_n) layer_valid && layer_split);
-
-  cov_2k_check_split :
-  cover property (@(posedge clk) disable iff (!rst_n) check_split);
 
   // Time from a layer's last read to its first write
   always_ff @(posedge clk) begin

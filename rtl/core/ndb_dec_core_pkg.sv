@@ -40,18 +40,6 @@ package ndb_dec_core_pkg;
   localparam int unsigned WR_GO_FIFO = 4;
   localparam int unsigned WR_GO_COPIES = WR_GO_FIFO + FIFO_GROUPS;
 
-  // Copies of the decode's code size: the read walk, the write walk, the layer
-  // syndrome, the check pass and the hard-decision writer
-  localparam int unsigned CODE_GO_READ = 0;
-  localparam int unsigned CODE_GO_WRITE = 1;
-  localparam int unsigned CODE_GO_LAYER = 2;
-  localparam int unsigned CODE_GO_CHECK = 3;
-  localparam int unsigned CODE_GO_HD = 4;
-  localparam int unsigned CODE_GO_COPIES = 5;
-
-  // Lanes of one copy of a 2 KiB word, which the upper lanes mirror
-  localparam int unsigned HALF_LANES = LANES / 2;
-
   // Largest v2c magnitude the code allows, four messages on a channel LLR
   localparam int unsigned V2C_LIMIT = LLR_MAX + 3 * MSG_MAX;
   localparam int unsigned V2C_SAT = (1 << (V2C_W - 1)) - 1;

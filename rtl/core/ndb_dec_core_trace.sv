@@ -10,8 +10,7 @@
 // post_layer    layer, 0 to 12
 // post_column   column, 0 to 144
 // post_value    new posterior P' of every lane in natural order, lane i is
-//               codeword bit 256 * column + i, or for a 2 KiB codeword bit
-//               128 * column + i mod 128
+//               codeword bit 256 * column + i
 //
 // msg_valid     an edge of a write phase, in the same cycle as its post_valid
 // msg_iter      iteration of the layer
@@ -23,8 +22,7 @@
 // synd_valid    a layer processed, or a layer of the check pass
 // synd_iter     iteration of the layer, the iteration cap for the check pass
 // synd_layer    layer, 0 to 12
-// synd_weight   number of unsatisfied checks of the layer, 0 to 256, counted
-//               over lanes 0 to 127 for a 2 KiB codeword
+// synd_weight   number of unsatisfied checks of the layer, 0 to 256
 // synd_flip     a hard decision of the layer changed, always 0 in the check pass
 
 module ndb_dec_core_trace
@@ -35,7 +33,6 @@ module ndb_dec_core_trace
     input logic                         rst_n,
     input logic                         start,
     input logic       [     ITER_W-1:0] iter_cap,
-    input code_size_e                   code,
     // Write phase, edge entering the write path
     /* verilator lint_off UNUSEDSIGNAL */
     // The trace takes only the tags of the control
@@ -132,10 +129,7 @@ module ndb_dec_core_trace
 
   // Count the unsatisfied checks of a layer
   always_ff @(posedge clk) begin
-    if (layer_synd_valid) begin
-      if (code == CODE_SIZE_2K) layer_weight <= WEIGHT_W'($countones(layer_synd[HALF_LANES-1:0]));
-      else layer_weight <= WEIGHT_W'($countones(layer_synd));
-    end
+    if (layer_synd_valid) layer_weight <= WEIGHT_W'($countones(layer_synd));
   end
 
   // Queue the layer and check pass records, which can meet in one cycle

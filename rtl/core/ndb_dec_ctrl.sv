@@ -33,10 +33,6 @@ module ndb_dec_ctrl
     input  layer_tag_t                     layer_tag,
     input  logic                           check_valid,
     input  logic        [    WEIGHT_W-1:0] check_weight,
-    // Check pass layer over every lane, a split lane pair counting as a flip
-    input  logic                           check_layer_valid,
-    input  logic                           check_layer_zero,
-    input  logic                           check_layer_flip,
     input  logic                           read_busy,
     input  logic                           write_busy,
     // Decode end
@@ -71,7 +67,6 @@ module ndb_dec_ctrl
   logic                  writes_complete;
   logic    [LAYER_W-1:0] check_layers;
   logic    [ SYND_W-1:0] check_sum;
-  logic                  check_clean;
   logic                  llr_done_sent;
   logic    [  COL_W-1:0] llr_count;
   logic                  converged;
@@ -169,7 +164,6 @@ module ndb_dec_ctrl
       writes_complete <= 1'b0;
       check_layers    <= '0;
       check_sum       <= '0;
-      check_clean     <= 1'b1;
       halt            <= 1'b0;
       stop_valid      <= 1'b0;
       stop_seq        <= '0;
@@ -203,10 +197,6 @@ module ndb_dec_ctrl
         check_sum    <= check_sum + SYND_W'(check_weight);
       end
 
-      // Judge the check pass on every lane, not on the reported weight
-      if (running && check_layer_valid && !(check_layer_zero && !check_layer_flip))
-        check_clean <= 1'b0;
-
       // Record the outcome once
       if (finish) begin
         halt <= 1'b1;
@@ -222,7 +212,7 @@ module ndb_dec_ctrl
           iterations <= layer_tag.iter + 1'b1;
           if (sat_cycles(final_span) > max_cycles) max_cycles <= sat_cycles(final_span);
         end else begin
-          converged   <= check_clean;
+          converged   <= (check_sum == '0);
           iterations  <= cap;
           synd_weight <= check_sum;
         end

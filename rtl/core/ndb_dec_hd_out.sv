@@ -7,25 +7,23 @@ module ndb_dec_hd_out
     parameter int ROT_STAGES = 2,
     parameter int CRC_STAGES = 2
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       flush,
-    // Code of the decode, fixed from its start to its last write
-    input  code_size_e                 code,
-    input  logic                       in_valid,
-    input  logic       [    COL_W-1:0] in_column,
-    input  logic       [    ROT_W-1:0] in_shift,
-    input  logic       [    SEQ_W-1:0] in_seq,
-    input  logic       [    LANES-1:0] in_hd,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 flush,
+    input  logic                 in_valid,
+    input  logic [    COL_W-1:0] in_column,
+    input  logic [    ROT_W-1:0] in_shift,
+    input  logic [    SEQ_W-1:0] in_seq,
+    input  logic [    LANES-1:0] in_hd,
     // Layers after the stopping layer and anything after an abort are dropped
-    input  logic                       stop_valid,
-    input  logic       [    SEQ_W-1:0] stop_seq,
-    input  logic                       abort,
-    output logic                       busy,
-    output logic                       wr_valid,
-    output logic       [    COL_W-1:0] wr_addr,
-    output logic       [HD_WORD_W-1:0] wr_data,
-    output crc_t                       wr_crc
+    input  logic                 stop_valid,
+    input  logic [    SEQ_W-1:0] stop_seq,
+    input  logic                 abort,
+    output logic                 busy,
+    output logic                 wr_valid,
+    output logic [    COL_W-1:0] wr_addr,
+    output logic [HD_WORD_W-1:0] wr_data,
+    output crc_t                 wr_crc
 );
 
   typedef struct packed {
@@ -34,10 +32,7 @@ module ndb_dec_hd_out
   } side_t;
 
   logic                   rot_valid;
-  logic  [     LANES-1:0] aligned;
-  logic  [     LANES-1:0] rotated;
   logic  [     LANES-1:0] natural;
-  logic  [     LANES-1:0] lane_mask;
   side_t                  rot_side      [ROT_STAGES];
   logic  [     LANES-1:0] crc_data      [CRC_STAGES];
   side_t                  crc_side      [CRC_STAGES];
@@ -46,12 +41,6 @@ module ndb_dec_hd_out
   crc_t                   crc_value;
   logic  [ROT_STAGES-1:0] rot_valid_q;
   logic                   keep;
-
-  // Take the upper half of a 2 KiB word from its lower half
-  // The rotation back by 256 - s reads lanes of both halves, so a mirror split
-  // by an upset must not reach the written word, which holds lanes 0 to 127 only.
-  assign aligned = (code == CODE_SIZE_2K) ? {in_hd[HALF_LANES-1:0], in_hd[HALF_LANES-1:0]} : in_hd;
-  assign lane_mask = (code == CODE_SIZE_2K) ? {{HALF_LANES{1'b0}}, {HALF_LANES{1'b1}}} : '1;
 
   // Rotate from the layer alignment back to natural order
   ndb_dec_rotator #(
@@ -64,13 +53,10 @@ module ndb_dec_hd_out
       .flush    (flush),
       .in_valid (in_valid),
       .in_amount(ROT_W'(0) - in_shift),
-      .in_data  (aligned),
+      .in_data  (in_hd),
       .out_valid(rot_valid),
-      .out_data (rotated)
+      .out_data (natural)
   );
-
-  // Clear the upper half of a 2 KiB word
-  assign natural = rotated & lane_mask;
 
   always_ff @(posedge clk) begin
     rot_side[0] <= '{column: in_column, seq: in_seq};

@@ -4,26 +4,24 @@ module ndb_dec_rd_seq
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    start,
-    input  code_size_e              start_code,
-    input  code_size_e              code,
-    input  logic       [ITER_W-1:0] iter_cap,
-    input  logic                    halt,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 start,
+    input  logic    [ITER_W-1:0] iter_cap,
+    input  logic                 halt,
     // Posterior writes that release a column
-    input  logic                    clear_valid,
-    input  logic       [ COL_W-1:0] clear_column,
+    input  logic                 clear_valid,
+    input  logic    [ COL_W-1:0] clear_column,
     // Room downstream
-    input  logic                    fifo_room,
-    input  logic                    held_room,
-    output logic                    issue_valid,
-    output rd_ctl_t                 issue_ctl,
-    output logic                    issue_iter_start,
-    output logic       [ITER_W-1:0] issue_iter,
-    output logic                    issue_layer_end,
-    output logic                    pending_hit,
-    output logic                    hazard_stall
+    input  logic                 fifo_room,
+    input  logic                 held_room,
+    output logic                 issue_valid,
+    output rd_ctl_t              issue_ctl,
+    output logic                 issue_iter_start,
+    output logic    [ITER_W-1:0] issue_iter,
+    output logic                 issue_layer_end,
+    output logic                 pending_hit,
+    output logic                 hazard_stall
 );
 
   import ndb_code_pkg::*;
@@ -52,8 +50,6 @@ module ndb_dec_rd_seq
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .start_code   (start_code),
-      .code         (code),
       .advance      (go),
       .advance_ahead(go),
       .index        (index),

@@ -1,15 +1,11 @@
 // Schedule walker
 
 module ndb_dec_sched_walk
-  import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     start,
-    // Code of the decode that starts, and the code held since its start
-    input  code_size_e                               start_code,
-    input  code_size_e                               code,
     input  logic                                     advance,
     // Copy of advance for the look-ahead register
     input  logic                                     advance_ahead,
@@ -23,8 +19,6 @@ module ndb_dec_sched_walk
 
   sched_entry_t               entry_following;
   sched_entry_t               entry_after;
-  sched_entry_t               entry_first;
-  sched_entry_t               entry_second;
   logic         [SCHED_W-1:0] index_after_q;
 
   function automatic logic [SCHED_W-1:0] step(logic [SCHED_W-1:0] value);
@@ -36,30 +30,13 @@ module ndb_dec_sched_walk
   // so the table is read straight from a register.
   ndb_dec_sched_rom u_rom (
       .index(index_after_q),
-      .code (code),
       .entry(entry_after)
   );
 
-  // Take the first two entries of the starting code
-  ndb_dec_sched_rom u_rom_first (
-      .index(SCHED_W'(0)),
-      .code (start_code),
-      .entry(entry_first)
-  );
-
-  ndb_dec_sched_rom u_rom_second (
-      .index(SCHED_W'(1)),
-      .code (start_code),
-      .entry(entry_second)
-  );
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || start) begin
       index <= '0;
       entry <= SCHEDULE[0];
-    end else if (start) begin
-      index <= '0;
-      entry <= entry_first;
     end else if (advance) begin
       index <= step(index);
       entry <= entry_following;
@@ -67,12 +44,9 @@ module ndb_dec_sched_walk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || start) begin
       index_after_q   <= SCHED_W'(2);
       entry_following <= SCHEDULE[1];
-    end else if (start) begin
-      index_after_q   <= SCHED_W'(2);
-      entry_following <= entry_second;
     end else if (advance_ahead) begin
       index_after_q   <= step(index_after_q);
       entry_following <= entry_after;

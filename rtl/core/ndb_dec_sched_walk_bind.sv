@@ -3,7 +3,6 @@
 bind ndb_dec_sched_walk ndb_dec_sched_walk_checker u_walk_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .code           (code),
     .index          (index),
     .entry          (entry),
     .index_after    (index_after_q),

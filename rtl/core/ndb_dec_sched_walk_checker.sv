@@ -1,13 +1,11 @@
 // Schedule walker checker
 
 module ndb_dec_sched_walk_checker
-  import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
   import ndb_code_pkg::*;
 (
     input logic                       clk,
     input logic                       rst_n,
-    input code_size_e                 code,
     input logic         [SCHED_W-1:0] index,
     input sched_entry_t               entry,
     input logic         [SCHED_W-1:0] index_after,
@@ -24,18 +22,11 @@ module ndb_dec_sched_walk_checker
   assert property (@(posedge clk) disable iff (!rst_n) int'(index) <= int'(LastIndex))
   else $error("ndb_dec_sched_walk: index %0d past the schedule", index);
 
-  // Schedule entry of the decode's code
-  function automatic sched_entry_t table_entry(code_size_e size, logic [SCHED_W-1:0] value);
-    return (size == CODE_SIZE_2K) ? SCHEDULE_2K[value] : SCHEDULE[value];
-  endfunction
-
   // Entry and look-ahead against the table
-  assert property (@(posedge clk) disable iff (!rst_n) entry == table_entry(code, index))
+  assert property (@(posedge clk) disable iff (!rst_n) entry == SCHEDULE[index])
   else $error("ndb_dec_sched_walk: entry at index %0d is not the schedule's", index);
 
-  assert property (@(posedge clk) disable iff (!rst_n) entry_following == table_entry(
-      code, step(index)
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) entry_following == SCHEDULE[step(index)])
   else $error("ndb_dec_sched_walk: following entry at index %0d is not the schedule's", index);
 
   // Look-ahead two circulants on, which needs both advances to agree

@@ -16,8 +16,6 @@ module ndb_dec_syndrome #(
     /* verilator lint_off UNUSEDSIGNAL */
     // Flips and tags are left unused when FLIPS or TAGS is clear
     input  logic [LANES-1:0] in_flip,
-    // Count a lane pair r, r + LANES / 2 whose decisions differ as a flip
-    input  logic             pair_check,
     input  logic [TAG_W-1:0] in_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             synd_valid,
@@ -59,15 +57,13 @@ module ndb_dec_syndrome #(
     if (synd_valid) out_zero <= ~|synd_vector;
   end
 
-  // Note whether any hard decision of the layer changed, or a mirrored lane pair split
+  // Note whether any hard decision of the layer changed
   if (FLIPS) begin : g_flips
-    logic             flip_q;
-    logic             flip_next;
-    logic             layer_flip_q;
-    logic [LANES-1:0] pair_split;
+    logic flip_q;
+    logic flip_next;
+    logic layer_flip_q;
 
-    assign pair_split = {LANES{pair_check}} & (in_hd ^ {in_hd[LANES/2-1:0], in_hd[LANES-1:LANES/2]});
-    assign flip_next = (in_first ? 1'b0 : flip_q) | (|(in_flip | pair_split));
+    assign flip_next = (in_first ? 1'b0 : flip_q) | (|in_flip);
 
     always_ff @(posedge clk) begin
       if (in_valid) flip_q <= flip_next;

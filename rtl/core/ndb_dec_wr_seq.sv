@@ -4,22 +4,20 @@ module ndb_dec_wr_seq
   import ndb_pkg::*;
   import ndb_dec_core_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          start,
-    input  code_size_e                    start_code,
-    input  code_size_e                    code,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       start,
     // Copies of the halt, one for each copy of the advance
-    input  logic       [WR_GO_COPIES-1:0] halt,
-    input  logic                          finalized,
-    output logic                          issue_valid,
-    output wr_ctl_t                       issue_ctl,
+    input  logic    [WR_GO_COPIES-1:0] halt,
+    input  logic                       finalized,
+    output logic                       issue_valid,
+    output wr_ctl_t                    issue_ctl,
     // Copies of issue_valid for the core's counters and each FIFO group
-    output logic                          issue_count,
-    output logic       [ FIFO_GROUPS-1:0] issue_fifo,
-    output logic                          phase_start,
-    output logic                          phase_active,
-    output logic       [             1:0] layers_ready
+    output logic                       issue_count,
+    output logic    [ FIFO_GROUPS-1:0] issue_fifo,
+    output logic                       phase_start,
+    output logic                       phase_active,
+    output logic    [             1:0] layers_ready
 );
 
   import ndb_code_pkg::*;
@@ -49,8 +47,6 @@ module ndb_dec_wr_seq
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .start_code   (start_code),
-      .code         (code),
       .advance      (go[WR_GO_ENTRY]),
       .advance_ahead(go[WR_GO_AHEAD]),
       .index        (index),

@@ -9,7 +9,6 @@ interface ndb_dec_if #(
   bank_id_t    start_llr_bank[NUM_CORES];
   bank_id_t    start_hd_bank [NUM_CORES];
   dec_cfg_t    start_cfg     [NUM_CORES];
-  code_size_e  start_code    [NUM_CORES];
   job_id_t     start_job     [NUM_CORES];
 
   // Every LLR column has been read
@@ -20,11 +19,11 @@ interface ndb_dec_if #(
   dec_result_t done_result   [NUM_CORES];
 
   modport sched(
-      output start_valid, start_llr_bank, start_hd_bank, start_cfg, start_code, start_job,
+      output start_valid, start_llr_bank, start_hd_bank, start_cfg, start_job,
       input start_ready, llr_done, done_valid, done_job, done_result
   );
   modport core(
-      input start_valid, start_llr_bank, start_hd_bank, start_cfg, start_code, start_job,
+      input start_valid, start_llr_bank, start_hd_bank, start_cfg, start_job,
       output start_ready, llr_done, done_valid, done_job, done_result
   );
 endinterface

@@ -282,12 +282,6 @@ package ndb_pkg;
     CN_CORRECTED      = 1'b1
   } cn_mode_e;
 
-  // Code of a codeword, sent with its decode
-  typedef enum logic {
-    CODE_SIZE_4K = 1'b0,
-    CODE_SIZE_2K = 1'b1
-  } code_size_e;
-
   // Job descriptor as accepted on the job port
   typedef struct packed {
     logic [HOST_TAG_W-1:0]  host_tag;

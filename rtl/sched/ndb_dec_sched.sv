@@ -33,9 +33,6 @@ module ndb_dec_sched
   localparam int unsigned MapCountW = $clog2(MapEventDepth + 1);
   localparam int unsigned BankCountW = $clog2(Banks + 1);
 
-  // Every decode request is of the first code until the requests carry a size
-  localparam code_size_e RequestCode = CODE_SIZE_4K;
-
   typedef enum logic [1:0] {
     LLR_FREE,
     LLR_MAPPING,
@@ -278,7 +275,6 @@ module ndb_dec_sched
         dec.start_llr_bank[c] <= start_llr[c];
         dec.start_hd_bank[c]  <= start_hd[c];
         dec.start_job[c]      <= llr_job_q[c][start_llr[c]];
-        dec.start_code[c]     <= RequestCode;
       end
     end
 

@@ -122,12 +122,11 @@ package tb_dec_check_pkg;
           errors++;
         end
         seen[slot] = 1;
-        // A 2 KiB word must hold its 128 lanes twice, in lanes 0 to 127 and 128 to 255
         for (int i = 0; i < CODE_Z; i++) begin
           int want = is_message ? model.msg(
-              ev.iteration, ev.layer, ev.column, i % model.z
+              ev.iteration, ev.layer, ev.column, i
           ) : model.post(
-              ev.iteration, ev.layer, ev.column, i % model.z
+              ev.iteration, ev.layer, ev.column, i
           );
           if (ev.value[i] != want) begin
             if (reported++ < ReportLimit)

@@ -32,7 +32,6 @@ module tb_dec_core;
   bit   long_run = 0;
   int   soft_levels = 0;
   bit   saturation = 0;
-  bit   code_2k = 0;
 
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -193,11 +192,10 @@ module tb_dec_core;
   end
 
   // Fill an LLR bank from a word, optionally flipping one data bit after the CRC
-  // A 2 KiB word is written twice, in lanes 0 to 127 and 128 to 255, as the mapper does.
   task automatic fill_bank(input int bank, tb_word word, input int corrupt_column = -1);
     for (int c = 0; c < CW_COLUMNS; c++) begin
       logic [LLR_WORD_W-1:0] data;
-      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i%word.z]);
+      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
       bench.write_llr(bank, c, data);
       if (c == corrupt_column) bench.llr_mem[bank][c][LLR_W*37+2] ^= 1'b1;
     end
@@ -208,14 +206,14 @@ module tb_dec_core;
     for (int c = 0; c < CW_COLUMNS; c++) begin
       logic [LLR_WORD_W-1:0] data;
       repeat (3) @(negedge clk);
-      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i%word.z]);
+      for (int i = 0; i < CODE_Z; i++) data[i*LLR_W+:LLR_W] = LLR_W'(word.llr[c][i]);
       bench.write_llr(bank, c, data);
     end
   endtask
 
   function automatic void load_model(ndb_dec_model model, tb_word word);
     for (int c = 0; c < CW_COLUMNS; c++)
-    for (int i = 0; i < model.z; i++) model.set_llr(c, i, int'(word.llr[c][i]));
+    for (int i = 0; i < CODE_Z; i++) model.set_llr(c, i, int'(word.llr[c][i]));
   endfunction
 
   function automatic dec_cfg_t make_cfg(int cap, bit mode, int beta, int beta_c);
@@ -229,7 +227,7 @@ module tb_dec_core;
 
   // Offer a start and wait for its handshake
   task automatic start_decode(input int llr_bank, input int hd_bank, input dec_cfg_t cfg,
-                              input job_id_t job, input code_size_e code = CODE_SIZE_4K);
+                              input job_id_t job);
     int accepted_before = accepted_starts;
     int waited = 0;
     @(negedge clk);
@@ -238,7 +236,6 @@ module tb_dec_core;
     bench.dec_if.start_hd_bank[0]  = bank_id_t'(hd_bank);
     bench.dec_if.start_cfg[0]      = cfg;
     bench.dec_if.start_job[0]      = job;
-    bench.dec_if.start_code[0]     = code;
     while (accepted_starts == accepted_before) begin
       @(negedge clk);
       waited++;
@@ -275,20 +272,19 @@ module tb_dec_core;
     int errors;
     string suffix;
     static int job = 0;
-    model = new(word.code);
+    model = new();
     load_model(model, word);
     model.decode(cap, mode, beta, beta_c);
     fill_bank(bank, word, corrupt);
     for (int c = 0; c < HD_WORDS; c++) hd_mem[bank][c] = 'x;
     suffix = "";
     if (model.check_pass_ran) suffix = ", check pass";
-    if (word.code == CODE_SIZE_2K) suffix = {suffix, ", 2 KiB"};
     $display(
         "%s: %0d channel errors, cap %0d, mode %0d, beta %0d, beta_c %0d; model: converged %0d, %0d iterations, synd_weight %0d%s",
         name, word.errors, cap, mode, beta, beta_c, model.converged, model.iterations,
         model.synd_weight, suffix);
     job++;
-    start_decode(bank, bank, make_cfg(cap, mode, beta, beta_c), job_id_t'(job), word.code);
+    start_decode(bank, bank, make_cfg(cap, mode, beta, beta_c), job_id_t'(job));
     wait_result(cap, record);
     errors = comparator.check_decode(name, model, record, bank, corrupt >= 0, corrupt);
     if (corrupt < 0) errors += check_bank(name, model, bank, word);
@@ -316,12 +312,6 @@ module tb_dec_core;
     failures += errors;
   endtask
 
-  task automatic report_rule(input string name, input int errors);
-    if (errors == 0) $display("  %s: the split mirror neither stopped the decode nor passed", name);
-    else $display("  %s: %0d rule violations", name, errors);
-    failures += errors;
-  endtask
-
   // Require a searched case to still have its property
   task automatic require(input bit condition, input string what);
     if (!condition) begin
@@ -333,11 +323,10 @@ module tb_dec_core;
   // First seed from a given one whose 8-error word converges at cap 2 only by the check pass
   // The arithmetic decides which words do, so the model searches a few seeds
   // rather than the test naming one.
-  function automatic longint check_pass_seed(longint first, bit mode, int beta, int beta_c,
-                                             code_size_e code = CODE_SIZE_4K);
+  function automatic longint check_pass_seed(longint first, bit mode, int beta, int beta_c);
     for (longint candidate = first; candidate < first + CheckPassSearch; candidate++) begin
-      ndb_dec_model probe = new(code);
-      tb_word probe_word = new(code);
+      ndb_dec_model probe = new();
+      tb_word probe_word = new();
       probe_word.build(candidate, CHANNEL_BSC, 8, 0.0, 0.0);
       load_model(probe, probe_word);
       probe.decode(2, mode, beta, beta_c);
@@ -395,385 +384,6 @@ module tb_dec_core;
     report("back to back 2", errors);
   endtask
 
-  // Six words of alternating banks, each offered while the one before decodes
-  // The sizes 4, 2, 4, 4, 2 and 4 KiB give each bank a word of each size behind one of the other.
-  task automatic alternating_sizes(input longint unsigned first_seed);
-    localparam int Words = 6;
-    code_size_e sizes[Words] = '{
-        CODE_SIZE_4K,
-        CODE_SIZE_2K,
-        CODE_SIZE_4K,
-        CODE_SIZE_4K,
-        CODE_SIZE_2K,
-        CODE_SIZE_4K
-    };
-    tb_word words[Words];
-    ndb_dec_model models[Words];
-    capture record;
-    int errors;
-    $display("alternating sizes: six words of 30 errors, banks 0 and 1 in turn");
-    for (int k = 0; k < Words; k++) begin
-      words[k] = new(sizes[k]);
-      words[k].build(first_seed + longint'(k), CHANNEL_BSC, 30, 0.0, 0.0);
-      models[k] = new(sizes[k]);
-      load_model(models[k], words[k]);
-      models[k].decode(16, 1'(k % 2), 1, 1);
-    end
-    fill_bank(0, words[0]);
-    for (int c = 0; c < HD_WORDS; c++) hd_mem[0][c] = 'x;
-    start_decode(0, 0, make_cfg(16, 0, 1, 1), job_id_t'(60), sizes[0]);
-    for (int k = 1; k < Words; k++) begin
-      int bank = k % 2;
-      string name = $sformatf(
-          "alternating %0d (%s, bank %0d)", k, sizes[k] == CODE_SIZE_2K ? "2 KiB" : "4 KiB", bank
-      );
-
-      // Fill the other bank while the previous word decodes, then offer it at once
-      fill_bank_slowly(bank, words[k]);
-      for (int c = 0; c < HD_WORDS; c++) hd_mem[bank][c] = 'x;
-      if (active.size() == 0) begin
-        $display("  FAIL %s: the previous word finished before the bank was filled", name);
-        failures++;
-      end
-      start_decode(bank, bank, make_cfg(16, 1'(k % 2), 1, 1), job_id_t'(60 + k), sizes[k]);
-      wait_result(16, record);
-      errors = comparator.check_decode($sformatf("alternating %0d", k - 1), models[k-1], record,
-                                       1 - bank, 0, -1);
-      errors += check_bank($sformatf("alternating %0d", k - 1), models[k-1], 1 - bank, words[k-1]);
-      report($sformatf("alternating %0d", k - 1), errors);
-    end
-    wait_result(16, record);
-    errors = comparator.check_decode($sformatf("alternating %0d", Words - 1), models[Words-1],
-                                     record, (Words - 1) % 2, 0, -1);
-    errors += check_bank(
-        $sformatf("alternating %0d", Words - 1), models[Words-1], (Words - 1) % 2, words[Words-1]
-    );
-    report($sformatf("alternating %0d", Words - 1), errors);
-  endtask
-
-  // Lanes of one posterior RAM group
-  localparam int GroupLanes = ndb_dec_core_pkg::POST_GROUP_LANES;
-
-  // One forced bit of the posterior RAM's read data
-  typedef struct {
-    int iteration;
-    int layer;
-    int column;
-    int lane;
-    int position;
-    bit in_check;
-  } split_t;
-
-  // Wait for a read of a column, in the check pass or in a layer of an iteration
-  task automatic wait_read(input split_t split);
-    int seen = 0;
-    int waited = 0;
-    while (1) begin
-      @(negedge clk);
-      if (++waited > (MAX_CAP + 2) * IterationBudget) begin
-        $display("TEST FAILED: watchdog, the read of column %0d to force never came", split.column);
-        $fatal(1);
-      end
-      if (bench.dut.p2_valid && int'(bench.dut.p2_ctl.column) == split.column
-          && !bench.dut.p2_ctl.from_llr && bench.dut.p2_ctl.check == split.in_check
-          && (split.in_check || int'(bench.dut.p2_ctl.layer) == split.layer)) begin
-        if (split.in_check || seen == split.iteration) break;
-        seen++;
-      end
-    end
-  endtask
-
-  // Flip one bit of an upper-half lane in the word the posterior RAM returns for that read
-  // The RAM answers at the next edge, and the word is taken at the edge after. The force
-  // is on the RAM's output port, a net, so that the word of the next read is not held.
-  task automatic split_read(input split_t split);
-    int group = split.lane / GroupLanes;
-    int bit_index = (split.lane % GroupLanes) * POST_W + split.position;
-    logic [GroupLanes*POST_W-1:0] broken;
-    wait_read(split);
-    @(negedge clk);
-    if (group == 2) begin
-      broken = bench.dut.g_post[2].u_post_ram.rdata;
-      broken[bit_index] = !broken[bit_index];
-      force bench.dut.g_post[2].u_post_ram.rdata = broken;
-      @(negedge clk);
-      release bench.dut.g_post[2].u_post_ram.rdata;
-    end else begin
-      broken = bench.dut.g_post[3].u_post_ram.rdata;
-      broken[bit_index] = !broken[bit_index];
-      force bench.dut.g_post[3].u_post_ram.rdata = broken;
-      @(negedge clk);
-      release bench.dut.g_post[3].u_post_ram.rdata;
-    end
-    $display("  forced bit %0d of lane %0d of column %0d, %s, at cycle %0d", split.position,
-             split.lane, split.column, split.in_check ? "check pass" : $sformatf
-             ("iteration %0d layer %0d", split.iteration, split.layer), cycle - 1);
-  endtask
-
-  // Lane pairs of the stored hard decisions that differ
-  function automatic int stored_splits();
-    int splits = 0;
-    for (int c = 0; c < CW_COLUMNS; c++) begin
-      logic [LANES-1:0] signs;
-      for (int i = 0; i < GroupLanes; i++) begin
-        signs[i] = bench.dut.g_post[0].u_post_ram.g_flop.mem[c][i*POST_W+POST_W-1];
-        signs[GroupLanes+i] = bench.dut.g_post[1].u_post_ram.g_flop.mem[c][i*POST_W+POST_W-1];
-        signs[2*GroupLanes+i] = bench.dut.g_post[2].u_post_ram.g_flop.mem[c][i*POST_W+POST_W-1];
-        signs[3*GroupLanes+i] = bench.dut.g_post[3].u_post_ram.g_flop.mem[c][i*POST_W+POST_W-1];
-      end
-      splits += $countones(signs[LANES/2-1:0] ^ signs[LANES-1:LANES/2]);
-    end
-    return splits;
-  endfunction
-
-  // Find a layer read whose upper copy, one magnitude bit higher, decides the other way
-  // In offset min-sum mode the new message of an edge does not depend on the edge's own
-  // v2c message, so raising the read value by 2^b raises the new posterior by 2^b. A new
-  // posterior from -2^b to -1 then splits its lane pair, while every value stays inside the
-  // code's range for the layer. A sign bit would take the lane past the v2c range at once.
-  // The split is looked for in the 13 layers that end the model's decode.
-  function automatic bit find_layer_split(ndb_dec_model model, output split_t split);
-    bit found = 0;
-    for (int pass = 0; pass < 2 && !found; pass++) begin
-      for (int n = 0; n < model.layers_run && !found; n++) begin
-        int it = n / CODE_LAYERS;
-        int l = n % CODE_LAYERS;
-
-        // Prefer one of the 13 layers that end the model's decode, and one the model finds
-        // clean, where only the split can count as a flip
-        if (n + CODE_LAYERS < model.layers_run) continue;
-        if (pass == 0 && (model.synd(it, l) != 0 || model.flip(it, l))) continue;
-        for (int k = 0; k < model.layer_weight[l] && !found; k++) begin
-          int e = model.layer_start[l] + k;
-          int c = model.edge_column[e];
-          int previous = -1;
-          int previous_it = it;
-          int previous_shift;
-
-          // Take the column's writer before this layer, none for a read from the LLR bank
-          for (int back = 1; back <= CODE_LAYERS && previous < 0; back++) begin
-            int m = n - back;
-            if (m < 0) break;
-            if (model.edge_of[m%CODE_LAYERS][c] >= 0) begin
-              previous = m % CODE_LAYERS;
-              previous_it = m / CODE_LAYERS;
-            end
-          end
-          if (previous < 0) continue;
-
-          // The RAM holds the column in its writer's alignment, bit p at lane p - s
-          previous_shift = model.edge_shift[model.edge_of[previous][c]];
-          for (int p = 0; p < model.z && !found; p++) begin
-            int read_value = model.post(previous_it, previous, c, p);
-            int new_value = model.post(it, l, c, p);
-            for (int b = 2; b <= 4 && !found; b++) begin
-              int step = 1 << b;
-              int raised = int'(model.llr[c][p]) + step;
-              if (new_value >= -step && new_value < 0 && ((read_value >> b) & 1) == 0
-                  && raised <= LLR_LIMIT && raised >= -LLR_LIMIT) begin
-                split = '{
-                    iteration: it,
-                    layer: l,
-                    column: c,
-                    lane: (p - previous_shift + model.z) % model.z + model.z,
-                    position: b,
-                    in_check: 0
-                };
-                found = 1;
-              end
-            end
-          end
-        end
-      end
-    end
-    return found;
-  endfunction
-
-  // A split mirror in a layer must count as a flip, so no stop comes within the next 12 layers
-  // Once split, the two halves of a lane pair no longer follow one code, because a rotation
-  // taken modulo 128 can swap them, so the split lane leaves the code's range some layers
-  // later and the core's checker stops the run. The case therefore forces the split in the
-  // last 13 layers of a decode and sets the cap to end the decode soon after.
-  task automatic layer_split_case(input string name, input longint unsigned first_seed);
-    localparam int Seeds = 16;
-    ndb_dec_model model = new(CODE_SIZE_2K);
-    tb_word word = new(CODE_SIZE_2K);
-    capture record;
-    split_t split;
-    int errors = 0;
-    int forced_layer;
-    int last_layer = -1;
-    bit forced_flip = 0;
-    bit check_ran = 0;
-    bit found = 0;
-    int splits;
-    int cap;
-    static int job = 100;
-
-    // Take the first word whose decode ends with a read that can be split
-    for (
-        longint unsigned candidate = first_seed;
-        candidate < first_seed + Seeds && !found;
-        candidate++
-    ) begin
-      word.build_read(candidate, SigmaMiddle, 3, REFERENCE_TABLE);
-      load_model(model, word);
-      model.decode(16, 0, 1, 1);
-      found = model.converged && !model.check_pass_ran && find_layer_split(model, split);
-    end
-    if (!found) begin
-      $display("  FAIL %s: no word of %0d seeds ends with a read that can be split in range", name,
-               Seeds);
-      failures++;
-      return;
-    end
-    cap = model.iterations;
-    forced_layer = split.iteration * CODE_LAYERS + split.layer;
-    $display(
-        "%s: %0d channel errors, cap %0d, offset mode; unforced model: converged %0d after %0d layers, layer %0d of iteration %0d synd %0d flip %0d",
-        name, word.errors, cap, model.converged, model.layers_run, split.layer, split.iteration,
-        model.synd(split.iteration, split.layer), model.flip(split.iteration, split.layer));
-    fill_bank(0, word);
-    job++;
-    fork
-      start_decode(0, 0, make_cfg(cap, 0, 1, 1), job_id_t'(job), CODE_SIZE_2K);
-      split_read(split);
-    join
-    wait_result(cap, record);
-    splits = stored_splits();
-
-    // Read the layer flags of the trace, the check pass aside
-    foreach (record.synds[k]) begin
-      synd_event ev = record.synds[k];
-      int n = ev.iteration * CODE_LAYERS + ev.layer;
-      if (ev.iteration >= cap) begin
-        check_ran = 1;
-        continue;
-      end
-      if (n > last_layer) last_layer = n;
-      if (n == forced_layer) forced_flip = ev.flip;
-    end
-    $display(
-        "  %s: converged %0d, %0d iterations, synd_weight %0d, last layer %0d, forced layer flip %0d, %0d split lane pairs stored",
-        name, record.result.converged, record.result.iterations, record.result.synd_weight,
-        last_layer, forced_flip, splits);
-    if (!forced_flip) begin
-      $display("  FAIL %s: the layer with the split lane pair did not count a flip", name);
-      errors++;
-    end
-    if (!check_ran && last_layer < forced_layer + CODE_LAYERS - 1) begin
-      $display("  FAIL %s: stopped at layer %0d, within 12 layers of the split at %0d", name,
-               last_layer, forced_layer);
-      errors++;
-    end
-    if (record.result.converged && splits != 0) begin
-      $display("  FAIL %s: converged with %0d split lane pairs stored", name, splits);
-      errors++;
-    end
-    if (!record.result.converged && int'(record.result.iterations) != cap) begin
-      $display("  FAIL %s: failed after %0d iterations, cap %0d", name, record.result.iterations,
-               cap);
-      errors++;
-    end
-    errors += upper_half_errors(name, record);
-    report_rule(name, errors);
-    require(model.converged && !model.check_pass_ran, "the unforced decode stops");
-  endtask
-
-  // Every hard-decision word of a 2 KiB decode has a zero upper half
-  function automatic int upper_half_errors(string name, capture record);
-    foreach (record.writes[k]) begin
-      if (record.writes[k].data[HD_WORD_W-1:LANES/2] != '0) begin
-        $display("  FAIL %s: upper half of the word of column %0d not zero", name,
-                 record.writes[k].column);
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // A split mirror in the check pass must fail the check pass of a word that passes it
-  task automatic check_split_case(input string name, tb_word word, input int cap, input int column,
-                                  input int lane);
-    ndb_dec_model model = new(word.code);
-    capture record;
-    split_t split = '{
-        iteration: 0,
-        layer: 0,
-        column: column,
-        lane: lane,
-        position: POST_W - 1,
-        in_check: 1
-    };
-    int errors = 0;
-    static int job = 120;
-
-    load_model(model, word);
-    model.decode(cap, 0, 1, 1);
-    $display(
-        "%s: %0d channel errors, cap %0d, offset mode; unforced model: converged %0d, %0d iterations%s",
-        name, word.errors, cap, model.converged, model.iterations,
-        model.check_pass_ran ? ", check pass" : "");
-    fill_bank(0, word);
-    job++;
-    fork
-      start_decode(0, 0, make_cfg(cap, 0, 1, 1), job_id_t'(job), CODE_SIZE_2K);
-      split_read(split);
-    join
-    wait_result(cap, record);
-    $display("  %s: converged %0d, %0d iterations, synd_weight %0d", name, record.result.converged,
-             record.result.iterations, record.result.synd_weight);
-    if (record.result.converged || record.result.dp_error || int'(record.result.iterations) != cap) begin
-      $display("  FAIL %s: converged %0d dp_error %0d iterations %0d, expected a failed check pass",
-               name, record.result.converged, record.result.dp_error, record.result.iterations);
-      errors++;
-    end
-    errors += upper_half_errors(name, record);
-    report_rule(name, errors);
-    require(model.converged && model.check_pass_ran, "the unforced word passes the check pass");
-  endtask
-
-  // The 2 KiB code: every layer against the model in both modes, the check pass,
-  // alternating sizes and forced splits of the mirror
-  task automatic run_2k_cases();
-    ndb_dec_model model;
-    automatic tb_word word = new(CODE_SIZE_2K);
-    longint unsigned base = longint'(seed) * 1000 + 800;
-    longint check_seed;
-
-    word.build(base + 1, CHANNEL_BSC, 0, 0.0, 0.0);
-    run_case("2 KiB clean word", word, 16, 0, 1, 1, 0, model);
-    word.build(base + 2, CHANNEL_BSC, 25, 0.0, 0.0);
-    run_case("2 KiB hard 25 errors offset", word, 16, 0, 1, 0, 1, model);
-    word.build(base + 3, CHANNEL_BSC, 25, 0.0, 0.0);
-    run_case("2 KiB hard 25 errors corrected", word, 16, 1, 0, 1, 0, model);
-    word.build_read(base + 4, SigmaMiddle, 3, REFERENCE_TABLE);
-    run_case("2 KiB 3-level read offset", word, 32, 0, 1, 0, 1, model);
-    word.build_read(base + 5, SigmaReference, 3, REFERENCE_TABLE);
-    run_case("2 KiB 3-level read corrected", word, 32, 1, 1, 0, 0, model);
-    word.build(base + 6, CHANNEL_BSC, 1200, 0.0, 0.0);
-    run_case("2 KiB hopeless at cap 2", word, 2, 1, 1, 1, 1, model);
-    require(model.check_pass_ran && !model.converged, "2 KiB word of 1,200 errors fails at cap 2");
-
-    check_seed = check_pass_seed(longint'(base) + 10, 0, 1, 1, CODE_SIZE_2K);
-    require(check_seed >= 0, "a 2 KiB word of 8 errors converges at cap 2 by the check pass");
-    if (check_seed >= 0) begin
-      word.build(check_seed, CHANNEL_BSC, 8, 0.0, 0.0);
-      run_case($sformatf("2 KiB check pass at cap 2 offset, seed %0d", check_seed), word, 2, 0, 1,
-               1, 0, model);
-    end
-
-    run_saturation_cases(CODE_SIZE_2K);
-    alternating_sizes(base + 20);
-
-    // Split the mirror in a layer shortly before the stop, then in a check pass that would pass
-    layer_split_case("2 KiB split in a layer", base + 30);
-    if (check_seed >= 0) begin
-      word.build(check_seed, CHANNEL_BSC, 8, 0.0, 0.0);
-      check_split_case("2 KiB split in the check pass", word, 2, 17, 170);
-    end
-  endtask
-
   // Reset in the middle of a decode, then a start offered in the first cycle after reset
   task automatic reset_mid_decode(input longint unsigned first_seed);
     tb_word word = new();
@@ -802,7 +412,6 @@ module tb_dec_core;
     bench.dec_if.start_hd_bank[0]  = 1'b1;
     bench.dec_if.start_cfg[0]      = make_cfg(16, 1, 1, 1);
     bench.dec_if.start_job[0]      = job_id_t'(51);
-    bench.dec_if.start_code[0]     = CODE_SIZE_4K;
     rst_n                          = 1'b1;
     release_cycle                  = cycle;
     while (accepted_starts == accepted_before) begin
@@ -867,9 +476,9 @@ module tb_dec_core;
   endtask
 
   // Messages, posteriors and running magnitudes at their limits, in both modes
-  task automatic run_saturation_cases(input code_size_e code = CODE_SIZE_4K);
+  task automatic run_saturation_cases();
     ndb_dec_model model;
-    automatic tb_word word = new(code);
+    automatic tb_word word = new();
     longint unsigned base = longint'(seed) * 1000 + 700;
 
     // Take channel LLRs of +-15 with a few errors, so that a second iteration runs
@@ -918,7 +527,6 @@ module tb_dec_core;
     long_run = $test$plusargs("long");
     if (!$value$plusargs("soft=%d", soft_levels)) soft_levels = 0;
     saturation = $test$plusargs("saturation");
-    code_2k = $test$plusargs("code2k");
     $display("tb_dec_core: seed %0d", seed);
     if (soft_levels != 0) $display("tb_dec_core: %0d-level soft reads only", soft_levels);
     if (soft_levels != 0 && soft_levels != 2 && soft_levels != 3) begin
@@ -926,7 +534,6 @@ module tb_dec_core;
       $fatal(1);
     end
     if (saturation) $display("tb_dec_core: saturation cases only");
-    if (code_2k) $display("tb_dec_core: 2 KiB code cases only");
     if (notrace) $display("tb_dec_core: run without the core trace");
     if (long_run) $display("tb_dec_core: long run");
 
@@ -935,14 +542,8 @@ module tb_dec_core;
     bench.dec_if.start_hd_bank[0] = '0;
     bench.dec_if.start_cfg[0] = '0;
     bench.dec_if.start_job[0] = '0;
-    bench.dec_if.start_code[0] = CODE_SIZE_4K;
 
     // Check the model before trusting it
-    model = new(CODE_SIZE_2K);
-    if (model.self_check() != 0) begin
-      $display("TEST FAILED: the model's 2 KiB tables disagree with the code table");
-      $fatal(1);
-    end
     model = new();
     if (model.self_check() != 0) begin
       $display("TEST FAILED: the model's tables disagree with the code table");
@@ -970,7 +571,6 @@ module tb_dec_core;
     repeat (3) @(posedge clk);
 
     if (soft_levels != 0) run_soft_cases(soft_levels);
-    else if (code_2k) run_2k_cases();
     else if (saturation) run_saturation_cases();
     else begin
       // Clean and correctable words in both modes

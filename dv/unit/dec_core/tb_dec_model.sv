@@ -23,7 +23,7 @@ module tb_dec_model;
   // Load a word into the model
   function automatic void load(ndb_dec_model model, tb_word word);
     for (int c = 0; c < CODE_COLUMNS; c++)
-    for (int i = 0; i < model.z; i++) model.set_llr(c, i, word.llr[c][i]);
+    for (int i = 0; i < CODE_Z; i++) model.set_llr(c, i, word.llr[c][i]);
   endfunction
 
   // Count information columns that differ from the sent word
@@ -160,8 +160,8 @@ module tb_dec_model;
         msg_record.layer = l;
         msg_record.column = c;
         for (int i = 0; i < CODE_Z; i++) begin
-          post_record.value[i] = model.post(it, l, c, i % model.z);
-          msg_record.value[i]  = model.msg(it, l, c, i % model.z);
+          post_record.value[i] = model.post(it, l, c, i);
+          msg_record.value[i]  = model.msg(it, l, c, i);
         end
         record.posts.push_back(post_record);
         record.msgs.push_back(msg_record);
@@ -327,100 +327,6 @@ module tb_dec_model;
     end
   endtask
 
-  // The 2 KiB code: tables, encoder, the hand cases on its layer 0, decodes and the comparator
-  task automatic two_kib_cases();
-    automatic ndb_dec_model model = new(CODE_SIZE_2K);
-    automatic tb_word word = new(CODE_SIZE_2K);
-    dec_checker comparator = new(1);
-    capture record;
-
-    $display("2 KiB: model self-check");
-    expect_equal(model.z, CODE_Z_2K, "2 KiB lanes");
-    failures += model.self_check();
-
-    $display("2 KiB encoder: three random words and single-bit errors");
-    for (int s = 1; s <= 3; s++) begin
-      automatic tb_rng rng = new(longint'(500 + s));
-      codeword_t copy;
-      word.make_codeword(rng, 0);
-      expect_equal(syndrome_weight(word.sent, CODE_Z_2K), 0,
-                   "2 KiB syndrome weight of an encoded word");
-      copy = word.sent;
-      copy[17][100] ^= 1'b1;
-      expect_equal(syndrome_weight(copy, CODE_Z_2K), 4,
-                   "2 KiB syndrome weight, one information bit");
-      copy = word.sent;
-      copy[140][3] ^= 1'b1;
-      expect_equal(syndrome_weight(copy, CODE_Z_2K), 2,
-                   "2 KiB syndrome weight, one dual-diagonal bit");
-    end
-
-    // Layer 0 has the same support, so the hand-worked checks hold in the 2 KiB alignment
-    hand_cases(model);
-
-    $display("2 KiB model: clean word");
-    word.build(64'd7, CHANNEL_BSC, 0, 0.0, 0.0);
-    load(model, word);
-    model.decode(16, 0, 1, 1);
-    expect_equal(model.converged, 1, "2 KiB clean word converged");
-    expect_equal(model.layers_run, 13, "2 KiB clean word layers");
-    expect_equal(wrong_columns(model, word), 0, "2 KiB clean word columns");
-    foreach (model.hd_writes[k]) begin
-      if (model.hd_writes[k].data[CODE_Z-1:CODE_Z_2K] != '0) begin
-        $display("  FAIL: 2 KiB hard decisions above lane 127");
-        failures++;
-        break;
-      end
-    end
-
-    for (int mode = 0; mode < 2; mode++) begin
-      word.build(longint'(510 + mode), CHANNEL_BSC, 25, 0.0, 0.0);
-      load(model, word);
-      model.decode(16, mode, 1, 1);
-      $display("2 KiB model: mode %0d, %0d errors: converged %0d after %0d iterations", mode,
-               word.errors, model.converged, model.iterations);
-      expect_equal(model.converged, 1, "2 KiB correctable word converged");
-      expect_equal(wrong_columns(model, word), 0, "2 KiB correctable word columns");
-      expect_equal(model.v2c_overflows, 0, "2 KiB v2c messages within 60");
-      expect_equal(model.saturations, 0, "2 KiB posteriors never saturate");
-      check_stop_rule(model, "2 KiB correctable word");
-    end
-
-    // Hopeless word: the check pass weight counts the code's 128 lanes
-    word.build(64'd520, CHANNEL_BSC, 1200, 0.0, 0.0);
-    load(model, word);
-    model.decode(2, 0, 1, 1);
-    $display("2 KiB model: %0d errors at cap 2: converged %0d, syndrome weight %0d", word.errors,
-             model.converged, model.synd_weight);
-    expect_equal(model.converged, 0, "2 KiB hopeless word converged");
-    expect_equal(model.check_pass_ran, 1, "2 KiB hopeless word check pass");
-    if (model.synd_weight == 0 || model.synd_weight > CODE_LAYERS * CODE_Z_2K) begin
-      $display("  FAIL: 2 KiB hopeless word reports syndrome weight %0d", model.synd_weight);
-      failures++;
-    end
-
-    // The comparator takes a 2 KiB trace in both halves of the lanes
-    $display("2 KiB comparator: faithful and split captures");
-    word.build(64'd13, CHANNEL_BSC, 8, 0.0, 0.0);
-    load(model, word);
-    model.decode(16, 0, 1, 1);
-    record = faithful_capture(model, 1);
-    expect_equal(comparator.check_decode("2 KiB faithful", model, record, 1, 0, -1), 0,
-                 "2 KiB: mismatches on a faithful capture");
-    record = faithful_capture(model, 1);
-    record.posts[7].value[CODE_Z_2K+5] = -record.posts[7].value[CODE_Z_2K+5] - 1;
-    expect_fault(comparator.check_decode("2 KiB upper posterior", model, record, 1, 0, -1),
-                 "2 KiB: an upper-half posterior off its mirror");
-    record = faithful_capture(model, 1);
-    record.msgs[9].value[CODE_Z_2K+60] = record.msgs[9].value[CODE_Z_2K+60] + 1;
-    expect_fault(comparator.check_decode("2 KiB upper message", model, record, 1, 0, -1),
-                 "2 KiB: an upper-half message off its mirror");
-    record = faithful_capture(model, 1);
-    record.writes[2].data[CODE_Z_2K+1] = 1'b1;
-    expect_fault(comparator.check_decode("2 KiB upper write", model, record, 1, 0, -1),
-                 "2 KiB: a write with a nonzero upper half");
-  endtask
-
   initial begin
     automatic ndb_dec_model model = new();
     automatic tb_word word = new();
@@ -537,8 +443,6 @@ module tb_dec_model;
     checker_cases(model, "cap 2 check pass");
     model.decode(16, 0, 1, 1);
     checker_cases(model, "stop");
-
-    two_kib_cases();
 
     if ($value$plusargs("search=%d", count)) begin
       void'($value$plusargs("first=%d", first));

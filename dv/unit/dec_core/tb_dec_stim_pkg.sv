@@ -1,9 +1,6 @@
 // Decoder test stimulus
 
 package tb_dec_stim_pkg;
-  import ndb_pkg::code_size_e;
-  import ndb_pkg::CODE_SIZE_4K;
-  import ndb_pkg::CODE_SIZE_2K;
   import ndb_code_pkg::*;
   import ndb_encoder_pkg::*;
 
@@ -69,32 +66,20 @@ package tb_dec_stim_pkg;
   endclass
 
   // One test word: codeword and the channel LLRs seen for it
-  // A 2 KiB word uses lanes 0 to 127 of every column and leaves the rest zero.
   class tb_word;
-    code_size_e code;
-    int         z;
     codeword_t  sent;
     llr_block_t llr;
     int         errors;
-
-    function new(code_size_e size = CODE_SIZE_4K);
-      set_code(size);
-    endfunction
-
-    function void set_code(code_size_e size);
-      code = size;
-      z = (size == CODE_SIZE_2K) ? CODE_Z_2K : CODE_Z;
-    endfunction
 
     // Draw a random payload, or all zeros, and encode it
     function void make_codeword(tb_rng rng, bit zero);
       for (int c = 0; c < CODE_COLUMNS; c++) sent[c] = '0;
       if (!zero) begin
         for (int c = 0; c < CODE_INFO_COLUMNS; c++) begin
-          for (int w = 0; w < z / 64; w++) sent[c][w*64+:64] = rng.next();
+          for (int w = 0; w < CODE_Z / 64; w++) sent[c][w*64+:64] = rng.next();
         end
       end
-      encode(sent, z);
+      encode(sent);
     endfunction
 
     // Hard LLRs with a given number of distinct flipped bits
@@ -103,17 +88,16 @@ package tb_dec_stim_pkg;
       for (int c = 0; c < CODE_COLUMNS; c++) for (int i = 0; i < CODE_Z; i++) flipped[c][i] = 0;
       errors = 0;
       while (errors < flips) begin
-        int unsigned bit_index = rng.below(CODE_COLUMNS * z);
-        int c = int'(bit_index / z);
-        int i = int'(bit_index % z);
+        int unsigned bit_index = rng.below(CODE_COLUMNS * CODE_Z);
+        int c = int'(bit_index / CODE_Z);
+        int i = int'(bit_index % CODE_Z);
         if (!flipped[c][i]) begin
           flipped[c][i] = 1;
           errors++;
         end
       end
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
-        for (int i = 0; i < z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) begin
           llr[c][i] = byte'((sent[c][i] ^ flipped[c][i]) ? -magnitude : magnitude);
         end
       end
@@ -123,8 +107,7 @@ package tb_dec_stim_pkg;
     function void make_soft(tb_rng rng, real mean, real sigma);
       errors = 0;
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
-        for (int i = 0; i < z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) begin
           real noise = rng.uniform() + rng.uniform() + rng.uniform() + rng.uniform() - 2.0;
           real value = mean + sigma * noise * 1.7320508;
           int  quantized = int'($floor(value + 0.5));
@@ -141,8 +124,7 @@ package tb_dec_stim_pkg;
     function void make_read(tb_rng rng, real sigma, int levels, soft_table_t magnitudes);
       errors = 0;
       for (int c = 0; c < CODE_COLUMNS; c++) begin
-        for (int i = 0; i < CODE_Z; i++) llr[c][i] = 0;
-        for (int i = 0; i < z; i++) begin
+        for (int i = 0; i < CODE_Z; i++) begin
           real received = (sent[c][i] ? -1.0 : 1.0) + sigma * rng.normal();
           real magnitude = received < 0.0 ? -received : received;
           bit  hard = received < 0.0;

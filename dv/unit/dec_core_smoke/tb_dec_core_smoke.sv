@@ -310,7 +310,6 @@ module tb_dec_core_smoke;
     dec_if.start_hd_bank[0]  <= bank_id_t'(hd_bank);
     dec_if.start_cfg[0]      <= cfg;
     dec_if.start_job[0]      <= job;
-    dec_if.start_code[0]     <= CODE_SIZE_4K;
     @(posedge clk);
     dec_if.start_valid[0] <= 1'b0;
     started = cycle;
