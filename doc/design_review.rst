@@ -218,7 +218,7 @@ not covered yet.
      - An erased neighbor row wipes half of a neighbor table. Every cell falls in one class, so a refit after a converged decode finds no cells of the other class and writes 0 into half of the table, which every later job of that die and page kind then maps with.
      - Serious
      - A neighbor plane with no more zeros than ``ERASED_THRESHOLD`` makes the pass use the plain table and skip the refit, and a neighbor refit keeps the active entry of every index that fewer than 64 cells reached.
-     - ``top_nbr_erased`` in both builds (a job whose neighbor row is erased, mapped with its plain table, with the neighbor table unchanged after it), ``est_nbr_refit`` (the keep rule on skewed pages against a model) and ``seq_nbr_erased``.
+     - ``top_nbr_erased`` in both builds (a job whose neighbor row is erased, mapped with its plain table, with the neighbor table unchanged after it), ``top_nbr_commit_between`` in both builds (such a round that passes after a better plain table is committed, with no table refitted, and a commit between a neighbor pass and its refit, whose kept entries come from the committed table), ``est_nbr_refit`` (the keep rule on skewed pages against a model) and ``seq_nbr_erased``.
    * - R26
      - The neighbor-gain target depended on a channel that the plan left open. With the page's cells over all eight states the gain estimate is 1.10 to 1.16 against the 1.2 target, and with the cells in the two states beside the threshold it is 1.43 to 1.55, so a choice made after the runs would decide the result.
      - Serious
