@@ -173,35 +173,13 @@ def place_parity(rng, table):
 
 def place_info(rng, table, starts):
     """Draw information shifts that close no 4-cycle and as few 6-cycles as possible."""
-    shift = table.shift
     z = table.z
     zero_cost_picks = 0
     for column in range(INFO_COLUMNS):
         layers = info_layers(starts[column])
         done = []
         for a in layers:
-            forbidden = set()
-            cost = [0] * z
-            for b in done:
-                base = shift[b][column]
-                # Exclude values that close a 4-cycle through layers a and b
-                for other in table.layer_columns[a] & table.layer_columns[b]:
-                    forbidden.add((base - shift[b][other] + shift[a][other]) % z)
-
-                # Count values that close a 6-cycle a-b-x-a
-                for other in table.layer_columns[b]:
-                    if other == column:
-                        continue
-                    step = base - shift[b][other]
-                    for x in table.column_layers[other]:
-                        if x == a or x == b:
-                            continue
-                        for third in table.layer_columns[x] & table.layer_columns[a]:
-                            if third == column or third == other:
-                                continue
-                            value = step + shift[x][other] - shift[x][third] + shift[a][third]
-                            cost[value % z] += 1
-
+            forbidden, cost = shift_costs(table, a, column, done)
             allowed = [v for v in range(z) if v not in forbidden]
             if not allowed:
                 raise TableError(f"no 4-cycle-free shift left for layer {a}, column {column}")
@@ -214,13 +192,14 @@ def place_info(rng, table, starts):
     return zero_cost_picks
 
 
-def shift_costs(table, a, column):
-    """Forbidden shifts and 6-cycle counts of every shift of layer a in a column, its other edges fixed."""
+def shift_costs(table, a, column, layers=None):
+    """Forbidden shifts and 6-cycle counts of every shift of layer a in a column, against
+    the column's edges in the given layers (by default every other layer of the column)."""
     shift = table.shift
     z = table.z
     forbidden = set()
     cost = [0] * z
-    for b in table.column_layers[column]:
+    for b in table.column_layers[column] if layers is None else layers:
         if b == a:
             continue
         base = shift[b][column]
