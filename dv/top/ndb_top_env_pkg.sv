@@ -194,6 +194,20 @@ package ndb_top_env_pkg;
       pending.push_back(j);
     endfunction
 
+    // Noise of a die whose page reads at a raw bit error rate at the given offsets
+    function real sigma_for_rate(int die, int page, offsets_t offsets, real rate);
+      real low = 1.0;
+      real high = 40.0;
+      repeat (24) begin
+        real middle = (low + high) / 2.0;
+        flash.profile[die].sigma = middle;
+        if (flash.expected_raw_rate(4'(die), page, offsets, 500) > rate) high = middle;
+        else low = middle;
+      end
+      flash.profile[die].sigma = low;
+      return low;
+    endfunction
+
     // Run the next round of a job's ladder on the model alone, with the
     // tables now active, and apply its outcome
     function ndb_outcome dry_round(ndb_job_pred p, inout string order, output bit neighbor);

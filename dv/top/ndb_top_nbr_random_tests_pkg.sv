@@ -166,17 +166,7 @@ package ndb_top_nbr_random_tests_pkg;
     // Noise of a coupled TLC die whose page reads at a raw rate at entry 0,
     // with the row above programmed after it
     function real nbr_sigma(int die, int page, real rate);
-      offsets_t offsets = env.flash.uniform(0);
-      real low = 1.0;
-      real high = 40.0;
-      repeat (24) begin
-        real middle = (low + high) / 2.0;
-        env.flash.profile[die].sigma = middle;
-        if (env.flash.expected_raw_rate(4'(die), page, offsets, 500) > rate) high = middle;
-        else low = middle;
-      end
-      env.flash.profile[die].sigma = low;
-      return low;
+      return env.sigma_for_rate(die, page, env.flash.uniform(0), rate);
     endfunction
 
     // A fresh row that is not the last of its block. The next row is kept for

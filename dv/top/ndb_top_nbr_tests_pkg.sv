@@ -129,17 +129,9 @@ package ndb_top_nbr_tests_pkg;
     // Noise of a die whose page reads at a raw bit error rate at entry 0,
     // with the row above programmed after it
     function real sigma_for_rate(int die, int page_type, real rate);
-      offsets_t offsets = first_offsets(env.flash.profile[die].qlc, page_type);
-      real low = 1.0;
-      real high = 40.0;
-      repeat (24) begin
-        real middle = (low + high) / 2.0;
-        env.flash.profile[die].sigma = middle;
-        if (env.flash.expected_raw_rate(4'(die), page_type, offsets, 500) > rate) high = middle;
-        else low = middle;
-      end
-      env.flash.profile[die].sigma = low;
-      return low;
+      return env.sigma_for_rate(
+          die, page_type, first_offsets(env.flash.profile[die].qlc, page_type), rate
+      );
     endfunction
 
     // Set one die's cell type and profile for pages of one type at the rate of its kind.
