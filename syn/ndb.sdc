@@ -8,13 +8,16 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Budget the ports against neighbors that register them
 # A fifth of the period is left outside the block on either side (a register's
-# clock-to-output delay plus routing across the die). The minimum input delay
-# is a fast clock-to-output time alone, and the minimum output delay of -20 ps
-# stands for a receiving register's hold time with no wire delay credited.
+# clock-to-output delay plus routing across the die). The minimum output delay
+# of -20 ps stands for a receiving register's hold time with no wire delay
+# credited, so a driving unit is only held to keep its outputs 20 ps past the
+# common clock edge. The minimum input delay is that same 20 ps and no more,
+# because a larger one would let the receiving unit assume hold time that no
+# driving unit is checked to give.
 set input_max [expr {0.2 * $clock_period}]
-set input_min 50
 set output_max [expr {0.2 * $clock_period}]
 set output_min -20
+set input_min [expr {-$output_min}]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $data_inputs
