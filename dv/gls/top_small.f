@@ -20,4 +20,6 @@ ndb_top.sv
 ../top/ndb_top_nbr_tests_pkg.sv
 ../top/ndb_top_nbr_race_tests_pkg.sv
 ../top/ndb_top_nbr_random_tests_pkg.sv
+../top/ndb_top_round_tests_pkg.sv
+../top/ndb_top_bank_tests_pkg.sv
 ../top/tb_top.sv

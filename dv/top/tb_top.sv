@@ -22,6 +22,8 @@ module tb_top #(
   import ndb_top_nbr_tests_pkg::*;
   import ndb_top_nbr_race_tests_pkg::*;
   import ndb_top_nbr_random_tests_pkg::*;
+  import ndb_top_round_tests_pkg::*;
+  import ndb_top_bank_tests_pkg::*;
 
   logic clk = 0;
   always #1ns clk = !clk;
@@ -222,6 +224,8 @@ module tb_top #(
     ndb_top_nbr_tests nbr_tests;
     ndb_top_nbr_random_tests nbr_random_tests;
     ndb_top_nbr_race_tests nbr_race_tests;
+    ndb_top_round_tests round_tests;
+    ndb_top_bank_tests bank_tests;
     int unsigned seed;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -244,7 +248,13 @@ module tb_top #(
     if ($test$plusargs("verbose")) env.sb.verbose = 1;
     env.sb.num_pbufs = NUM_PLANE_BUFS;
     env.sb.num_ctx   = NUM_READ_CTX;
-    if (ndb_top_nbr_tests::handles(test_name)) begin
+    if (ndb_top_round_tests::handles(test_name)) begin
+      round_tests = new(env);
+      round_tests.run_test(test_name);
+    end else if (ndb_top_bank_tests::handles(test_name)) begin
+      bank_tests = new(env);
+      bank_tests.run_test(test_name);
+    end else if (ndb_top_nbr_tests::handles(test_name)) begin
       nbr_tests = new(env);
       nbr_tests.run_test(test_name);
     end else if (ndb_top_nbr_race_tests::handles(test_name)) begin

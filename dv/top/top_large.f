@@ -18,6 +18,8 @@ ndb_top_qlc_tables_tests_pkg.sv
 ndb_top_nbr_tests_pkg.sv
 ndb_top_nbr_race_tests_pkg.sv
 ndb_top_nbr_random_tests_pkg.sv
+ndb_top_round_tests_pkg.sv
+ndb_top_bank_tests_pkg.sv
 tb_rb_fault.sv
 tb_rb_buffer_fault.sv
 tb_top.sv
