@@ -228,9 +228,16 @@ module ndb_out_writer_sva
   ))
   else $error("out_writer: bank read request changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, HD_RD_LATENCY
-  ) |-> rsp_valid == $past(
+  // Count the cycles out of reset, because a reset of one cycle inside the
+  // read latency rightly drops the answer
+  logic [HD_RD_LATENCY-1:0] out_of_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_of_reset_q <= '0;
+    else out_of_reset_q <= {out_of_reset_q[HD_RD_LATENCY-2:0], 1'b1};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (&out_of_reset_q) |-> rsp_valid == $past(
       req_valid && req_ready, HD_RD_LATENCY
   ))
   else $error("out_writer: bank answer out of step with its request");
