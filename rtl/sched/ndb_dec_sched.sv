@@ -31,7 +31,7 @@ module ndb_dec_sched
   localparam int unsigned Banks = BANKS_PER_CORE;
   localparam int unsigned MapEventDepth = 4;
   localparam int unsigned MapCountW = $clog2(MapEventDepth + 1);
-  localparam int unsigned BankCountW = $clog2(Banks + 1);
+  localparam int unsigned HeldCountW = $clog2(2 * Banks + 1);
 
   typedef enum logic [1:0] {
     LLR_FREE,
@@ -121,7 +121,7 @@ module ndb_dec_sched
   logic                                            core_found;
   core_id_t                                        pick_core;
   bank_id_t                                        pick_bank;
-  logic       [        BankCountW-1:0]             core_used           [NUM_CORES];
+  logic       [        HeldCountW-1:0]             core_held           [NUM_CORES];
   logic                                            core_has_free       [NUM_CORES];
   bank_id_t                                        core_free_bank      [NUM_CORES];
   logic       [         MapCountW-1:0]             mapping_count;
@@ -178,31 +178,36 @@ module ndb_dec_sched
 
   assign req.req_ready = !queue_full && rst_n;
 
-  // Count the banks in use of each core
+  // Count the codewords that each core holds
+  // A decode frees its LLR bank once it has read every column but runs on,
+  // so a codeword counts from its mapping pass until its decode ends, by its
+  // LLR bank while mapped and by its hard-decision bank while decoded.
   always_comb begin
     mapping_count = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      core_used[c]      = '0;
+      core_held[c]      = '0;
       core_has_free[c]  = 1'b0;
       core_free_bank[c] = '0;
       for (int b = Banks - 1; b >= 0; b--) begin
         if (llr_state_q[c][b] == LLR_FREE) begin
           core_has_free[c]  = 1'b1;
           core_free_bank[c] = bank_id_t'(b);
-        end else begin
-          core_used[c] = core_used[c] + 1'b1;
         end
+        if ((llr_state_q[c][b] == LLR_MAPPING) || (llr_state_q[c][b] == LLR_FILLED)) begin
+          core_held[c] = core_held[c] + 1'b1;
+        end
+        if (hd_state_q[c][b] == HD_DECODING) core_held[c] = core_held[c] + 1'b1;
         if (llr_state_q[c][b] == LLR_MAPPING) mapping_count = mapping_count + 1'b1;
       end
     end
   end
 
-  // Pick the core with a free bank and the fewest banks in use
+  // Pick the core with a free bank and the fewest codewords held, the lower on a tie
   always_comb begin
     core_found = 1'b0;
     pick_core  = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (core_has_free[c] && (!core_found || (core_used[c] < core_used[pick_core]))) begin
+      if (core_has_free[c] && (!core_found || (core_held[c] < core_held[pick_core]))) begin
         core_found = 1'b1;
         pick_core  = core_id_t'(c);
       end

@@ -54,6 +54,7 @@ module ndb_dec_sched_checker
 
   localparam logic [1:0] LlrFree = 2'd0;
   localparam logic [1:0] LlrMapping = 2'd1;
+  localparam logic [1:0] LlrFilled = 2'd2;
   localparam logic [1:0] LlrDecoding = 2'd3;
   localparam logic [1:0] HdDecoding = 2'd1;
   localparam logic [1:0] HdOwned = 2'd2;
@@ -167,5 +168,40 @@ module ndb_dec_sched_checker
       llr_wr_valid |-> llr_state[llr_wr_core][llr_wr_bank] != LlrFree)
   else $error("ndb_dec_sched: LLR write to a free bank");
 
+  // Map onto the free core that holds the fewest codewords, the lower on a tie
+  function automatic int unsigned held(input logic [BANKS_PER_CORE-1:0][1:0] llr,
+                                       input logic [BANKS_PER_CORE-1:0][1:0] hd);
+    int unsigned count;
+    count = 0;
+    for (int b = 0; b < BANKS_PER_CORE; b++) begin
+      if (llr[b] == LlrMapping || llr[b] == LlrFilled) count++;
+      if (hd[b] == HdDecoding) count++;
+    end
+    return count;
+  endfunction
+
+  int unsigned held_q   [NUM_CORES];
+  logic        free_q   [NUM_CORES];
+  logic        mapping_q[NUM_CORES];
+  logic        map_start[NUM_CORES];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_pick
+    always_ff @(posedge clk) begin
+      held_q[c]    <= held(llr_state[c], hd_state[c]);
+      free_q[c]    <= any_state(llr_state[c], LlrFree);
+      mapping_q[c] <= any_state(llr_state[c], LlrMapping);
+    end
+
+    assign map_start[c] = any_state(llr_state[c], LlrMapping) && !mapping_q[c];
+
+    for (genvar k = 0; k < NUM_CORES; k++) begin : g_other
+      if (k != c) begin : g_check
+        assert property (@(posedge clk) disable iff (!rst_n) $past(
+            rst_n
+        ) && map_start[c] && free_q[k] |-> (k < c) ? held_q[k] > held_q[c] : held_q[k] >= held_q[c])
+        else $error("ndb_dec_sched: codeword mapped onto core %0d while core %0d held fewer", c, k);
+      end
+    end
+  end
 
 endmodule
