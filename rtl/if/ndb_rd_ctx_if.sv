@@ -3,38 +3,45 @@ interface ndb_rd_ctx_if;
   import ndb_pkg::*;
 
   // Open a context when its request is sent
-  logic                          open_valid;
-  ctx_id_t                       open_ctx;
-  gen_t                          open_gen;
-  sense_count_e                  open_sense;
-  logic                          open_nbr;
-  pbuf_id_t     [MAX_PLANES-1:0] open_pbuf;
-  job_id_t                       open_job;
+  logic                            open_valid;
+  ctx_id_t                         open_ctx;
+  gen_t                            open_gen;
+  sense_count_e                    open_sense;
+  logic                            open_nbr;
+  pbuf_id_t     [  MAX_PLANES-1:0] open_pbuf;
+  job_id_t                         open_job;
 
   // Close a context when its round ends
-  logic                          close_valid;
-  ctx_id_t                       close_ctx;
+  logic                            close_valid;
+  ctx_id_t                         close_ctx;
 
   // Plane finished or failed. Level PLANE_NEIGHBOR reports the neighbor
   // plane's zeros count and erased verdict.
-  logic                          evt_valid;
-  ctx_id_t                       evt_ctx;
-  gen_t                          evt_gen;
-  logic         [   LEVEL_W-1:0] evt_level;
-  xfer_status_e                  evt_status;
-  logic         [    ONES_W-1:0] evt_ones;
-  logic         [    ONES_W-1:0] evt_zeros;
-  logic                          evt_erased;
+  logic                            evt_valid;
+  ctx_id_t                         evt_ctx;
+  gen_t                            evt_gen;
+  logic         [     LEVEL_W-1:0] evt_level;
+  xfer_status_e                    evt_status;
+  logic         [      ONES_W-1:0] evt_ones;
+  logic         [      ONES_W-1:0] evt_zeros;
+  logic                            evt_erased;
+
+  // Rounds that still take the items of the port cycle four cycles back,
+  // and the generation of each context
+  logic         [MAX_READ_CTX-1:0] live;
+  gen_t         [MAX_READ_CTX-1:0] live_gen;
 
   modport seq(
       output open_valid, open_ctx, open_gen, open_sense, open_nbr, open_pbuf, open_job,
       output close_valid, close_ctx,
-      input evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased
+      input evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased,
+      output live, live_gen
   );
 
   modport ingress(
       input open_valid, open_ctx, open_gen, open_sense, open_nbr, open_pbuf, open_job,
       input close_valid, close_ctx,
-      output evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased
+      output evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased,
+      input live, live_gen
   );
 endinterface

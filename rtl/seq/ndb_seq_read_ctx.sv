@@ -40,6 +40,9 @@ module ndb_seq_read_ctx
     input read_tag_t                  rsp_tag,
     input rsp_status_e                rsp_status,
 
+    // Rounds that take the items judged in this cycle
+    output logic [NUM_READ_CTX-1:0] live,
+
     // Settled rounds, one at a time
     output logic                            report_valid,
     output seq_event_t                      report_event,
@@ -59,6 +62,11 @@ module ndb_seq_read_ctx
   // report hold 3 bits
   localparam int unsigned RoundStatusW = 3;
 
+  // Judge every item four cycles after its port cycle, so the timer runs
+  // four cycles longer than the time-out and needs one more bit
+  localparam int unsigned JudgeDelay = 4;
+  localparam int unsigned TimerW = TIMEOUT_W + 1;
+
   typedef enum logic [1:0] {
     CTX_FREE     = 2'd0,
     CTX_RESERVED = 2'd1,
@@ -75,7 +83,7 @@ module ndb_seq_read_ctx
   pbuf_id_t     [  MAX_PLANES-1:0] pbuf_q              [NUM_READ_CTX];
   logic         [  MAX_PLANES-1:0] planes_q            [NUM_READ_CTX];
   logic                            rsp_got_q           [NUM_READ_CTX];
-  logic         [   TIMEOUT_W-1:0] timer_q             [NUM_READ_CTX];
+  logic         [      TimerW-1:0] timer_q             [NUM_READ_CTX];
   logic         [RoundStatusW-1:0] status_q            [NUM_READ_CTX];
   logic         [      ONES_W-1:0] ones_q              [NUM_READ_CTX];
   logic                            erased_q            [NUM_READ_CTX];
@@ -101,6 +109,7 @@ module ndb_seq_read_ctx
   pbuf_id_t     [  MAX_PLANES-1:0] report_pbuf_q;
   gen_t                            report_gen_q;
   logic                            rsp_known;
+  logic         [NUM_READ_CTX-1:0] open_live;
   logic         [NUM_READ_CTX-1:0] hit_evt;
   logic         [NUM_READ_CTX-1:0] hit_rsp;
   logic         [  MAX_PLANES-1:0] planes_next         [NUM_READ_CTX];
@@ -136,11 +145,20 @@ module ndb_seq_read_ctx
 
   assign pick_ctx = CTX_ID_W'(pick_index);
 
+  // Take items only for an open round whose time-out has not expired
+  always_comb begin
+    for (int c = 0; c < NUM_READ_CTX; c++) begin
+      open_live[c] = (state_q[c] == CTX_OPEN) && (timer_q[c] != '0);
+    end
+  end
+
+  assign live = open_live;
+
   // Classify the response
   always_comb begin
     rsp_known = 1'b0;
     for (int c = 0; c < NUM_READ_CTX; c++) begin
-      if ((rsp_tag.ctx == CTX_ID_W'(c)) && (state_q[c] == CTX_OPEN) && (gen_q[c] == rsp_tag.gen)
+      if ((rsp_tag.ctx == CTX_ID_W'(c)) && open_live[c] && (gen_q[c] == rsp_tag.gen)
           && !rsp_got_q[c]) begin
         rsp_known = 1'b1;
       end
@@ -171,7 +189,7 @@ module ndb_seq_read_ctx
               state_q[c]   <= CTX_OPEN;
               planes_q[c]  <= '0;
               rsp_got_q[c] <= 1'b0;
-              timer_q[c]   <= round_timeout;
+              timer_q[c]   <= TimerW'(round_timeout) + TimerW'(JudgeDelay);
               status_q[c]  <= RoundStatusW'(XFER_NONE);
             end
           end
@@ -179,7 +197,10 @@ module ndb_seq_read_ctx
             planes_q[c]  <= planes_next[c];
             rsp_got_q[c] <= rsp_next[c];
             if (timer_q[c] != '0) timer_q[c] <= timer_q[c] - 1'b1;
-            if (plane_err[c]) begin
+            if (timeout_now[c]) begin
+              state_q[c]  <= CTX_SETTLED;
+              status_q[c] <= RoundStatusW'(XFER_TIMEOUT);
+            end else if (plane_err[c]) begin
               state_q[c]  <= CTX_SETTLED;
               status_q[c] <= RoundStatusW'(evt_status);
             end else if (nand_now[c]) begin
@@ -188,9 +209,6 @@ module ndb_seq_read_ctx
             end else if (done[c]) begin
               state_q[c]  <= CTX_SETTLED;
               status_q[c] <= RoundStatusW'(XFER_OK);
-            end else if (timeout_now[c]) begin
-              state_q[c]  <= CTX_SETTLED;
-              status_q[c] <= RoundStatusW'(XFER_TIMEOUT);
             end
           end
           default: begin
@@ -218,7 +236,7 @@ module ndb_seq_read_ctx
         erased_q[c]     <= 1'b0;
         nbr_zeros_q[c]  <= '0;
         nbr_erased_q[c] <= 1'b0;
-      end else if ((state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status == XFER_OK)) begin
+      end else if (hit_evt[c] && (evt_status == XFER_OK)) begin
         if (evt_level == '0) begin
           ones_q[c]   <= evt_ones;
           erased_q[c] <= evt_erased;
@@ -231,23 +249,23 @@ module ndb_seq_read_ctx
     end
   end
 
-  // Classify what reaches each open context this cycle
+  // Classify what reaches each open context this cycle. The time-out comes
+  // first, then a plane error, a NAND error and completion.
   always_comb begin
     for (int c = 0; c < NUM_READ_CTX; c++) begin
-      hit_evt[c]     = evt_valid && (evt_ctx == CTX_ID_W'(c)) && (evt_gen == gen_q[c]);
-      hit_rsp[c]     = rsp_valid && rsp_known && (rsp_tag.ctx == CTX_ID_W'(c));
+      hit_evt[c] = evt_valid && (evt_ctx == CTX_ID_W'(c)) && (evt_gen == gen_q[c]) && open_live[c];
+      hit_rsp[c] = rsp_valid && rsp_known && (rsp_tag.ctx == CTX_ID_W'(c));
       planes_next[c] = planes_q[c];
       if (hit_evt[c] && (evt_status == XFER_OK)) begin
         planes_next[c] = planes_q[c] |
             (round_planes(sense_q[c], nbr_q[c]) & (MAX_PLANES'(1) << evt_level));
       end
       rsp_next[c] = rsp_got_q[c] || (hit_rsp[c] && (rsp_status == RSP_OK));
-      done[c] = (planes_next[c] == round_planes(sense_q[c], nbr_q[c])) && rsp_next[c];
-      plane_err[c] = (state_q[c] == CTX_OPEN) && hit_evt[c] && (evt_status != XFER_OK);
-      nand_now[c]    = (state_q[c] == CTX_OPEN) && hit_rsp[c] && (rsp_status != RSP_OK)
-                    && !plane_err[c];
-      timeout_now[c] = (state_q[c] == CTX_OPEN) && (timer_q[c] == '0) && !done[c]
-                    && !plane_err[c] && !nand_now[c];
+      timeout_now[c] = (state_q[c] == CTX_OPEN) && (timer_q[c] == '0);
+      plane_err[c] = hit_evt[c] && (evt_status != XFER_OK);
+      nand_now[c] = hit_rsp[c] && (rsp_status != RSP_OK) && !plane_err[c];
+      done[c] = open_live[c] && (planes_next[c] == round_planes(sense_q[c], nbr_q[c])) &&
+          rsp_next[c] && !plane_err[c] && !nand_now[c];
     end
   end
 

@@ -106,6 +106,14 @@ module ndb_sequencer
   logic                              nand_error_event;
   logic                              stale_response_event;
   member_t                           open_member;
+  logic         [  NUM_READ_CTX-1:0] ctx_live;
+
+  // Responses on their way to the context table
+  localparam int unsigned RspDelay = 4;
+
+  logic        [RspDelay-1:0] rsp_valid_q;
+  read_tag_t   [RspDelay-1:0] rsp_tag_q;
+  rsp_status_e [RspDelay-1:0] rsp_status_q;
 
   // Allocate slots
   ndb_job_tracker #(
@@ -272,6 +280,21 @@ module ndb_sequencer
       .rb        (rb)
   );
 
+  // Delay each response to the cycle in which the table judges the plane
+  // events of its port cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= {rsp_valid_q[RspDelay-2:0], rd_rsp_valid && rd_rsp_ready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_tag_q    <= {rsp_tag_q[RspDelay-2:0], read_tag_t'(rd_rsp_tag)};
+    rsp_status_q <= {rsp_status_q[RspDelay-2:0], rsp_status_e'(rd_rsp_status)};
+  end
+
   // Read contexts
   ndb_seq_read_ctx #(
       .NUM_READ_CTX  (NUM_READ_CTX),
@@ -301,9 +324,10 @@ module ndb_sequencer
       .evt_ones            (ctx.evt_ones),
       .evt_zeros           (ctx.evt_zeros),
       .evt_erased          (ctx.evt_erased),
-      .rsp_valid           (rd_rsp_valid && rd_rsp_ready),
-      .rsp_tag             (read_tag_t'(rd_rsp_tag)),
-      .rsp_status          (rsp_status_e'(rd_rsp_status)),
+      .rsp_valid           (rsp_valid_q[RspDelay-1]),
+      .rsp_tag             (rsp_tag_q[RspDelay-1]),
+      .rsp_status          (rsp_status_q[RspDelay-1]),
+      .live                (ctx_live),
       .report_valid        (report_valid),
       .report_event        (report_event),
       .report_ready        (src_ready[EV_ROUND]),
@@ -316,6 +340,16 @@ module ndb_sequencer
   );
 
   assign rd_rsp_ready = rst_n;
+
+  // Show the ingress the live contexts, with none above the build's count
+  always_comb begin
+    ctx.live     = '0;
+    ctx.live_gen = '0;
+    for (int c = 0; c < NUM_READ_CTX; c++) begin
+      ctx.live[c]     = ctx_live[c];
+      ctx.live_gen[c] = ctx_gen[c];
+    end
+  end
 
   // Grant reads in age order
   ndb_seq_read_grant #(
