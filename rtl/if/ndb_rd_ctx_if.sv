@@ -5,15 +5,21 @@ interface ndb_rd_ctx_if;
   // Open a context when its request is sent
   logic                            open_valid;
   ctx_id_t                         open_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The ingress takes each round's generation from the live contexts, so only
+  // the bound checkers read the generation of an open and the close
   gen_t                            open_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
   sense_count_e                    open_sense;
   logic                            open_nbr;
   pbuf_id_t     [  MAX_PLANES-1:0] open_pbuf;
   job_id_t                         open_job;
 
   // Close a context when its round ends
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            close_valid;
   ctx_id_t                         close_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Plane finished or failed. Level PLANE_NEIGHBOR reports the neighbor
   // plane's zeros count and erased verdict.
@@ -40,7 +46,6 @@ interface ndb_rd_ctx_if;
 
   modport ingress(
       input open_valid, open_ctx, open_gen, open_sense, open_nbr, open_pbuf, open_job,
-      input close_valid, close_ctx,
       output evt_valid, evt_ctx, evt_gen, evt_level, evt_status, evt_ones, evt_zeros, evt_erased,
       input live, live_gen
   );

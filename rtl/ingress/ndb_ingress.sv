@@ -65,6 +65,8 @@ module ndb_ingress
     status_code_t           event_status;
     logic                   check_crc;
     logic                   last;
+    logic                   stale;
+    logic                   quiet;
     logic [AXIS_DATA_W-1:0] payload;
   } beat_rec_t;
 
@@ -76,13 +78,10 @@ module ndb_ingress
   read_tag_t                       in_tag_q;
   logic         [     LEVEL_W-1:0] in_level_q;
 
-  // Context table
-  logic                            ctx_open_q     [NUM_READ_CTX];
-  gen_t                            ctx_gen_q      [NUM_READ_CTX];
+  // Planes of each round
   plane_mask_t                     ctx_planes_q   [NUM_READ_CTX];
   pbuf_id_t     [  MAX_PLANES-1:0] ctx_pbuf_q     [NUM_READ_CTX];
   plane_mask_t                     ctx_seen_q     [NUM_READ_CTX];
-  logic                            ctx_failed_q   [NUM_READ_CTX];
   plane_mask_t                     open_planes;
 
   // Transfer state
@@ -118,6 +117,8 @@ module ndb_ingress
   logic                            rec3_valid_q;
   logic                            rec4_valid_q;
   logic                            rec1_valid;
+  logic                            beat2_valid_q;
+  logic                            beat3_valid_q;
 
   // Ones count and transfer CRC
   logic         [ ChunkCountW-1:0] chunk_count_q  [      Chunks];
@@ -136,15 +137,12 @@ module ndb_ingress
   logic         [PLANE_WORD_W-1:0] word_data;
   logic         [PLANE_WORD_W-1:0] word_data_q    [           2];
   word_addr_t                      word_addr_q    [           2];
-  ctx_id_t                         word_ctx_q     [           2];
-  gen_t                            word_gen_q     [           2];
   pbuf_id_t                        word_pbuf_q    [           2];
   logic                            word_crc_valid;
   crc_t                            word_crc;
   logic                            wr_valid;
 
   // Event stage
-  logic                            evt_live;
   logic                            evt_is_error;
   logic                            evt_counted;
   logic                            evt_few_zeros;
@@ -152,19 +150,27 @@ module ndb_ingress
   xfer_status_e                    evt_status;
   logic         [      ONES_W-1:0] evt_zeros;
   logic                            evt_valid_q;
+  status_code_t                    evt_status_q;
+
+  // Commit stage
+  logic                            commit_valid_q;
+  logic                            commit_stale_q;
+  logic                            commit_quiet_q;
+  logic                            commit_live;
+  logic                            commit_error;
+  logic                            commit_stale;
+  logic                            fail_live_q;
   logic                            stale_q;
   logic                            xfer_error_q;
   logic                            erased_q;
-  status_code_t                    evt_status_q;
 
-  // Look up a context, including a close in this cycle
-  function automatic logic ctx_live(input ctx_id_t id, input gen_t gen);
+  // Look up a tag in the sequencer's live contexts
+  function automatic logic tag_live(input ctx_id_t id, input gen_t gen);
     logic live;
     live = 1'b0;
     for (int c = 0; c < NUM_READ_CTX; c++) begin
-      if (id == ctx_id_t'(c)) live = ctx_open_q[c] && (ctx_gen_q[c] == gen);
+      if (id == ctx_id_t'(c)) live = ctx.live[c] && (ctx.live_gen[c] == gen);
     end
-    if (ctx.close_valid && (ctx.close_ctx == id)) live = 1'b0;
     return live;
   endfunction
 
@@ -202,8 +208,8 @@ module ndb_ingress
     first_pbuf  = '0;
     for (int c = 0; c < NUM_READ_CTX; c++) begin
       if (in_tag_q.ctx == ctx_id_t'(c)) begin
-        first_known = ctx_open_q[c];
-        first_stale = (ctx_gen_q[c] != in_tag_q.gen);
+        first_known = ctx.live[c];
+        first_stale = (ctx.live_gen[c] != in_tag_q.gen);
         // Planes 6 and 7 match no bit and stay level errors
         level_bad   = 1'b1;
         for (int l = 0; l < MAX_PLANES; l++) begin
@@ -217,7 +223,7 @@ module ndb_ingress
     end
   end
 
-  always_comb cur_live = ctx_live(cur_ctx_q, cur_gen_q);
+  always_comb cur_live = tag_live(cur_ctx_q, cur_gen_q);
 
   // Classify the beat
   always_comb begin
@@ -270,7 +276,7 @@ module ndb_ingress
         MODE_ACCEPT: begin
           rec1_valid = 1'b1;
           if (!cur_live) begin
-            // A context closed under a transfer makes its later beats unknown
+            // A round ended under a transfer makes its later beats stale
             stale_beat = 1'b1;
             rec1.last  = 1'b1;
             mode_next  = in_last_q ? MODE_IDLE : MODE_STALE;
@@ -302,9 +308,11 @@ module ndb_ingress
           if (in_last_q) mode_next = MODE_IDLE;
         end
         default: begin
+          rec1.quiet = 1'b1;
           if (in_last_q) mode_next = MODE_IDLE;
         end
       endcase
+      rec1.stale = stale_beat;
     end
   end
 
@@ -333,16 +341,13 @@ module ndb_ingress
     end
   end
 
-  // Update the context table
+  // Note the planes of each round and those it has seen
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_READ_CTX; c++) begin
-        ctx_open_q[c]   <= 1'b0;
-        ctx_gen_q[c]    <= '0;
         ctx_planes_q[c] <= '0;
         ctx_pbuf_q[c]   <= '0;
         ctx_seen_q[c]   <= '0;
-        ctx_failed_q[c] <= 1'b0;
       end
     end else begin
       for (int c = 0; c < NUM_READ_CTX; c++) begin
@@ -351,19 +356,10 @@ module ndb_ingress
             ctx_seen_q[c][l] <= 1'b1;
           end
         end
-        if (evt_report && evt_is_error && (rec3_q.ctx == ctx_id_t'(c))) begin
-          ctx_failed_q[c] <= 1'b1;
-        end
-        if (ctx.close_valid && (ctx.close_ctx == ctx_id_t'(c))) begin
-          ctx_open_q[c] <= 1'b0;
-        end
         if (ctx.open_valid && (ctx.open_ctx == ctx_id_t'(c))) begin
-          ctx_open_q[c]   <= 1'b1;
-          ctx_gen_q[c]    <= ctx.open_gen;
           ctx_planes_q[c] <= open_planes;
           ctx_pbuf_q[c]   <= ctx.open_pbuf;
           ctx_seen_q[c]   <= '0;
-          ctx_failed_q[c] <= 1'b0;
         end
       end
     end
@@ -397,13 +393,17 @@ module ndb_ingress
   // Move the records down
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rec2_valid_q <= 1'b0;
-      rec3_valid_q <= 1'b0;
-      rec4_valid_q <= 1'b0;
+      rec2_valid_q  <= 1'b0;
+      rec3_valid_q  <= 1'b0;
+      rec4_valid_q  <= 1'b0;
+      beat2_valid_q <= 1'b0;
+      beat3_valid_q <= 1'b0;
     end else begin
-      rec2_valid_q <= rec1_valid;
-      rec3_valid_q <= rec2_valid_q;
-      rec4_valid_q <= rec3_valid_q;
+      rec2_valid_q  <= rec1_valid;
+      rec3_valid_q  <= rec2_valid_q;
+      rec4_valid_q  <= rec3_valid_q;
+      beat2_valid_q <= in_valid_q;
+      beat3_valid_q <= beat2_valid_q;
     end
   end
 
@@ -450,17 +450,13 @@ module ndb_ingress
     word_data_q[0] <= word_data;
     word_data_q[1] <= word_data_q[0];
     word_addr_q[0] <= word_addr_t'(rec2_q.beat[BeatW-1:1]);
-    word_ctx_q[0]  <= rec2_q.ctx;
-    word_gen_q[0]  <= rec2_q.gen;
     word_pbuf_q[0] <= rec2_q.pbuf;
     word_addr_q[1] <= word_addr_q[0];
-    word_ctx_q[1]  <= word_ctx_q[0];
-    word_gen_q[1]  <= word_gen_q[0];
     word_pbuf_q[1] <= word_pbuf_q[0];
   end
 
-  // Write only while the round still owns the buffer
-  always_comb wr_valid = word_crc_valid && ctx_live(word_ctx_q[1], word_gen_q[1]);
+  // Write a word only when its last beat commits live
+  assign wr_valid = word_crc_valid && commit_live;
 
   ndb_ingress_pbuf #(
       .NUM_PLANE_BUFS(NUM_PLANE_BUFS)
@@ -482,7 +478,6 @@ module ndb_ingress
     if (rec3_q.check_crc && (xfer_crc != rec3_q.payload[CRC_W-1:0])) evt_status = XFER_CRC_ERR;
   end
 
-  always_comb evt_live = ctx_live(rec3_q.ctx, rec3_q.gen);
   assign evt_is_error = (evt_status != XFER_OK);
   assign evt_zeros = PlaneBits - ones_acc_q;
 
@@ -490,27 +485,14 @@ module ndb_ingress
   assign evt_counted = (rec3_q.level == HardPlane) || (rec3_q.level == NeighborPlane);
   assign evt_few_zeros = !evt_is_error && (evt_zeros <= cfg.erased_threshold);
 
-  always_comb begin
-    evt_report = 1'b0;
-    for (int c = 0; c < NUM_READ_CTX; c++) begin
-      if (rec3_q.ctx == ctx_id_t'(c)) begin
-        evt_report = rec3_valid_q && rec3_q.event_valid && evt_live && !(evt_is_error && ctx_failed_q[c]);
-      end
-    end
-  end
+  assign evt_report = rec3_valid_q && rec3_q.event_valid;
 
   // Send the plane event after its last word is written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt_valid_q  <= 1'b0;
-      stale_q      <= 1'b0;
-      xfer_error_q <= 1'b0;
-      erased_q     <= 1'b0;
+      evt_valid_q <= 1'b0;
     end else begin
       evt_valid_q <= evt_report;
-      stale_q <= stale_beat;
-      xfer_error_q <= evt_report && evt_is_error;
-      erased_q <= evt_report && evt_few_zeros && (rec3_q.level == HardPlane);
     end
   end
 
@@ -526,6 +508,48 @@ module ndb_ingress
 
   assign ctx.evt_valid  = evt_valid_q && rst_n;
   assign ctx.evt_status = xfer_status_e'(evt_status_q);
+
+  // Commit each beat by its tag four cycles after the port. The rest of a
+  // transfer that failed its own round is dropped without a count, and the
+  // rest of one whose error came after its round ended is stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= beat3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_stale_q <= rec3_q.stale;
+    commit_quiet_q <= rec3_q.quiet;
+  end
+
+  always_comb commit_live = tag_live(ctx.evt_ctx, ctx.evt_gen);
+  assign commit_error = evt_valid_q && (evt_status_q != status_code_t'(XFER_OK));
+  assign commit_stale = commit_valid_q && (commit_stale_q || (commit_quiet_q ? !fail_live_q :
+      !commit_live));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_live_q <= 1'b0;
+    end else if (commit_error) begin
+      fail_live_q <= commit_live;
+    end
+  end
+
+  // Count only the plane events of live tags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q      <= 1'b0;
+      xfer_error_q <= 1'b0;
+      erased_q     <= 1'b0;
+    end else begin
+      stale_q      <= commit_stale;
+      xfer_error_q <= commit_error && commit_live;
+      erased_q     <= evt_valid_q && ctx.evt_erased && (ctx.evt_level == HardPlane) && commit_live;
+    end
+  end
 
   // Report counter events
   always_comb begin

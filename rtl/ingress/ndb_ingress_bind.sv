@@ -14,8 +14,6 @@ bind ndb_ingress ndb_ingress_checker #(
     .open_sense      (ctx.open_sense),
     .open_nbr        (ctx.open_nbr),
     .open_pbuf       (ctx.open_pbuf),
-    .close_valid     (ctx.close_valid),
-    .close_ctx       (ctx.close_ctx),
     .evt_valid       (ctx.evt_valid),
     .evt_ctx         (ctx.evt_ctx),
     .evt_gen         (ctx.evt_gen),

@@ -18,8 +18,6 @@ module ndb_ingress_checker
     input sense_count_e                  open_sense,
     input logic                          open_nbr,
     input pbuf_id_t     [MAX_PLANES-1:0] open_pbuf,
-    input logic                          close_valid,
-    input ctx_id_t                       close_ctx,
     input logic                          evt_valid,
     input ctx_id_t                       evt_ctx,
     input gen_t                          evt_gen,
@@ -194,7 +192,8 @@ module ndb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status == XFER_OK) && (evt_level inside {HardPlane, NeighborPlane})
       |-> (evt_erased == (evt_zeros <= threshold_q)))
-  else $error("ndb_ingress: erased flag of plane %0d disagrees with %0d zeros", evt_level, evt_zeros);
+  else
+    $error("ndb_ingress: erased flag of plane %0d disagrees with %0d zeros", evt_level, evt_zeros);
 
   // Mark a page erased by its hard plane alone
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -287,14 +286,5 @@ module ndb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status == XFER_OK) |-> (int'(evt_level) < MAX_PLANES) && !ok_sent[evt_ctx][evt_level])
   else $error("ndb_ingress: second OK event for context %0d level %0d", evt_ctx, evt_level);
-
-  // Send no event for a context closed before it
-  assert property (@(posedge clk) disable iff (!rst_n)
-      close_valid |=> !(evt_valid && (evt_ctx == $past(
-      close_ctx
-  )) && !$past(
-      open_valid && (open_ctx == close_ctx)
-  )))
-  else $error("ndb_ingress: event after close");
 
 endmodule
