@@ -181,16 +181,24 @@ Every request gets exactly one response, taken when ``rd_rsp_valid`` and
 ``rd_rsp_ready`` are both high. ``rd_rsp_ready`` is high except in reset. A
 response may come before, between or after the round's transfers, and
 responses of different requests may come in any order. Status 0 (OK) means
-the read succeeded. Any other status fails the round. A response whose tag
-does not match an open context and its current generation is dropped and
-counted (``STALE_RSP`` counter).
+the read succeeded. Statuses 1, 2 and 3 alike fail the round as a NAND
+error, which is counted in ``NAND_ERRORS`` and gives the round record
+transfer status 6. A response whose tag does not match an open context and
+its current generation, or that is taken after its round has ended, is
+dropped and counted (``STALE_RSP`` counter).
 
-A round is complete when every plane and an OK response are in, that is in
-the cycle in which the later of its last ``TLAST`` beat and its OK response
-is taken. It fails on a transfer error, a non-OK response, or when the
-time-out (``ROUND_TIMEOUT`` register) expires before every plane and the
-response are in. The time-out counts cycles from the cycle in which the
-request is sent.
+Every beat and response is judged by the cycle in which it is taken at the
+port, its port cycle. A round is complete in the port cycle of the later of
+its last ``TLAST`` beat and its OK response. It fails on a transfer error, a
+non-OK response, or when the time-out (``ROUND_TIMEOUT`` register) expires
+before every plane and the response are in. With the request sent in cycle
+*R*, an item taken in cycle *R* + ``ROUND_TIMEOUT`` or earlier is in time.
+The time-out expires in cycle *R* + ``ROUND_TIMEOUT`` + 1, and an item taken
+in that cycle or later is late, so a ``ROUND_TIMEOUT`` of 0 fails every
+round. A round that times out is counted in ``TIMEOUTS``. When several of
+these end a round in one port cycle, the time-out comes first, then a
+transfer error, then a non-OK response, then completion.
+
 When a round ends, for any reason, its context is closed and its generation
 advances, so every later beat or response of that round is dropped.
 
@@ -236,12 +244,31 @@ CRC beat does not match                       round fails, CRC error
 otherwise                                     plane received
 ============================================  =========================================
 
-A failed round is counted once (``XFER_ERRORS`` counter) and the rest of the
-failing transfer is dropped. A hard plane (level 0) with at most
-``ERASED_THRESHOLD`` zero bits among its 37,120 bits marks the page erased
-(``ERASED_PAGES`` counter). An erased page ends its job with an erased
-completion and no data write. Only the hard plane decides whether the page
-is erased.
+``XFER_ERRORS`` counts the rounds that the sense stream fails, once each,
+and the rest of the failing transfer is dropped without a count. A round
+that fails by a response status or a time-out is counted in ``NAND_ERRORS``
+or ``TIMEOUTS`` instead (see *Read responses*). Every other beat taken after
+its round has ended is dropped and counted in ``STALE_BEATS``, including the
+rest of a transfer that was still arriving when its round ended by a
+response, the time-out or completion. A transfer that would fail a round
+that has already ended is such a stale transfer and counts as no transfer
+error.
+
+A hard plane (level 0) with at most ``ERASED_THRESHOLD`` zero bits among its
+37,120 bits is erased. Only the hard plane decides whether the page is
+erased. A plane that arrives intact before its round ends keeps its results
+even if the round then fails:
+
+- a hard plane's ones count goes to the round record;
+- an erased hard plane is counted in ``ERASED_PAGES``;
+- a neighbor plane's zeros count and erased flag go to the round's neighbor
+  word in the escalation report.
+
+A round that completes with an erased hard plane ends its job with an erased
+completion and no data write. A round that fails after an erased hard plane
+arrived intact is retried like any failed round (see *Decoding and recovery
+specification, Recovery ladder*), and its round record keeps the erased bit
+at 0.
 
 The zeros of a neighbor plane received without error are counted too. A
 neighbor plane with at most ``ERASED_THRESHOLD`` zero bits marks the
@@ -654,13 +681,15 @@ Bits     Field
 14:11    transfer status: 1 OK, 2 CRC error, 3 framing error, 4 level error,
          5 duplicate plane, 6 NAND error, 7 time-out, 8 data-path error,
          9 erased
-30:15    ones count of the hard plane
+30:15    ones count of the hard plane, 0 when it did not arrive intact
 36:31    iterations
 48:37    syndrome weight of the last iteration
 49       converged
 52:50    check result: 0 not checked, 1 pass, 2 data-path error, 3 CRC-32C,
-         4 guard, 5 reference tag, 6 application tag
-53       erased
+         4 guard, 5 reference tag, 6 application tag. When several checks
+         fail, the first of CRC-32C, guard, reference tag and application
+         tag is given
+53       erased, set when the round completed with an erased hard plane
 54       valid
 63:55    zero
 =======  ==================================================================

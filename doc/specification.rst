@@ -638,8 +638,10 @@ left for its next read, or a failed transfer finds every round used, the job
 goes on to the next step that is enabled. Member reads of
 a stripe rebuild are not rounds of the job's own die.
 
-An erased hard plane, in any round of the job's own die, ends the job at
-once with an erased completion record.
+A round of the job's own die that completes with an erased hard plane ends
+the job at once with an erased completion record. An erased hard plane that
+arrived intact in a round that then failed is counted in ``ERASED_PAGES``,
+and the round is retried like any failed round.
 
 A soft decode that converged and passed its checks is refitted (see
 *Estimator*) before the job's data is written to the host. The completion
@@ -666,8 +668,9 @@ decode is a soft decode. A decode that converges and passes its checks ends
 the job like a soft success and refits the neighbor table. A decode that does
 not converge, or a miscorrection, moves the job on to step 4. A round that
 fails on the channel or the data path is retried at step 3 with the same
-copy of the entry while a round is left, as in every step. A hard plane
-that is erased ends the job with an erased completion, as in any round.
+copy of the entry while a round is left, as in every step. A round that
+completes with an erased hard plane ends the job with an erased completion,
+as in any round.
 
 When the neighbor plane of a round arrives intact with no more zeros than
 ``ERASED_THRESHOLD``, row *n* + 1 is taken as not programmed, so no
