@@ -340,7 +340,10 @@ The register bus is an APB4 slave with a 16-bit byte address and 32-bit
 registers at word-aligned addresses. ``PSTRB`` and ``PPROT`` are ignored, so
 every write writes a whole register. Every access takes one wait state, in
 which the block decodes the address registered in the setup phase, so a
-register access completes in the second cycle of its access phase.
+register access completes in the second cycle of its access phase. A read
+of any register but the LLR tables and the escalation ring returns the value
+that the register holds in the first cycle of its access phase, the cycle
+after its setup phase.
 Accesses to the LLR tables, TLC, QLC and neighbor, and to the escalation
 ring window hold ``PREADY`` low for a few cycles more.
 
@@ -446,9 +449,30 @@ Offset   Name                  Access  Reset         Fields
                                                      each
 =======  ====================  ======  ============  ===========================================================
 
-Counters are 32 bits wide and saturate at 0xFFFF_FFFF. A read sees an event
-from the second cycle after it on. When ``CNT_CLEAR`` is written in the same
-cycle as an event, the counter is cleared and the event is lost. On the small build, ``DECODES1`` and ``ITERATIONS1`` are not mapped.
+Counters are 32 bits wide and saturate at 0xFFFF_FFFF. On the small build,
+``DECODES1`` and ``ITERATIONS1`` are not mapped. For each counter of an event
+at the ports, the table gives the earliest read that sees the event, as the
+cycles from the event's cycle at the ports to the read's setup phase. The
+other counters count events inside the block.
+
+==================  ================================================  ======
+Counter             Event at the ports                                Cycles
+==================  ================================================  ======
+``ROUNDS``          the read request                                  1
+``JOBS_ACCEPTED``   the job's handshake                               2
+``STALE_BEATS``     the stale beat                                    6
+``ERASED_PAGES``    the ``TLAST`` beat of the erased hard plane       6
+``XFER_ERRORS``     the beat that fails the transfer                  6
+``STALE_RSP``       the stale response                                7
+``NAND_ERRORS``     the response with a non-OK status                 7
+``TIMEOUTS``        cycle *R* + ``ROUND_TIMEOUT`` + 1, in which the   7
+                    time-out expires
+``JOBS_COMPLETED``  the write response of the completion record       8
+==================  ================================================  ======
+
+A write of ``CNT_CLEAR`` clears exactly the events that a read whose setup
+phase is two cycles after the write's ``PREADY`` would see, and every later
+event counts.
 
 ``FEATURES`` tells firmware which later additions to the first release the
 block holds. A bit is 1 when the block has the feature. Bits that the table
@@ -617,8 +641,14 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
-A status bit is set by its event and cleared by writing 1 to it. If the
-event and the clear come in the same cycle, the bit stays set.
+A status bit is set by its event and cleared by writing 1 to it. The bit,
+and ``irq`` with it, rises one cycle before the counter of the same event
+changes, so a read sees the bit one cycle sooner than the counter. For an
+event at the ports whose counter the table under *Register map* gives *L*
+cycles, the bit and ``irq`` are high from cycle *p* + *L* on, *p* being the
+event's cycle at the ports. A write of 1 clears exactly the events that a
+read whose setup phase is in the cycle before the write's ``PREADY`` would
+see, and a later event leaves the bit set.
 
 ===  ================  ========================================================
 Bit  Name              Set when
@@ -800,8 +830,12 @@ it                                             the whole entry as copied when it
                                                rounds already sent and do not change
 Firmware commit and refit of one table         refit first, commit last
 in one cycle
-``CNT_CLEAR`` and a counter event              counter cleared, event lost
-``IRQ_STATUS`` clear and its event             bit stays set
+``CNT_CLEAR`` and a counter event              the events that a read whose setup phase is two cycles
+                                               after the write's ``PREADY`` would see are cleared, and
+                                               every later event counts
+``IRQ_STATUS`` clear and its event             the events that a read whose setup phase is in the cycle
+                                               before the write's ``PREADY`` would see are cleared, and
+                                               a later event leaves the bit set
 ``CPL_HEAD`` write and a record write          free: the ring check uses the value before or after
 =============================================  ===========================================================
 
