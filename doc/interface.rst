@@ -96,7 +96,8 @@ ready output (``job_ready``, ``rd_req_valid``, ``rd_rsp_ready``,
 ``sense_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
 ``pready``) is low and ``irq`` is low, so no port accepts or offers a
 transfer. Reset clears every job, read context, buffer owner, credit,
-counter, ring index and register to its reset value. A job in flight at reset
+counter, ring index and register to its reset value, and every read context
+starts again at generation 0. A job in flight at reset
 produces neither a completion record nor an escalation report. The channel
 controller and the host are reset with the block, so no transfer of a read
 issued before reset arrives afterwards.
@@ -298,7 +299,10 @@ Write data never leaves the block unless the codeword had a zero syndrome and
 passed every check, and every stored word was checked against its CRC-32C
 just before it was put on the bus. If a write response is SLVERR or DECERR,
 no completion record is written for the job and it is escalated
-(reason 2). If a stored word fails its CRC-32C, the block sends nothing more
+(reason 2). If the completion record's own write response is SLVERR or
+DECERR, ``CPL_TAIL`` does not advance, no completion is counted
+(``JOBS_COMPLETED``, ``IRQ_STATUS.CPL``), and the job is escalated with
+reason 2. If a stored word fails its CRC-32C, the block sends nothing more
 of that job, waits for its outstanding responses and escalates it (reason 3).
 
 An erased page gets only a completion record, with status 1 and no data or
@@ -428,7 +432,7 @@ Offset   Name                  Access  Reset         Fields
 0x12C    ``ROUNDS``            RO      0             counter of read requests sent
 0x130    ``REBUILDS``          RO      0             counter of rebuilds that combined every member
 0x134    ``REBUILD_FAILURES``  RO      0             counter of rebuilds that ended before every member was
-                                                     combined
+                                                     combined or found no member
 0x138    ``REFITS``            RO      0             counter of refitted tables applied
 0x13C    ``REFIT_SKIPS``       RO      0             counter of refits skipped for too few cells
 0x140    ``DECODES0``          RO      0             decodes finished by core 0
@@ -537,8 +541,9 @@ With the table at its reset values, a TLC lower page is read at the same
 offsets and in the same order as by a block with one offset per read. TLC
 middle and upper reset entries all have key 0, so those pages take their
 retries in table order until firmware writes entries with per-threshold
-offsets. QLC reset entries have keys that grow with *e*, of the sign
-opposite to *r*.
+offsets. The keys of QLC reset entries grow in size with \|*r*\|. On the
+QLC pages of four thresholds (kinds 3 to 5) they have the sign opposite to
+*r*, and on the top page (kind 6), which has three, the sign of *r*.
 
 LLR tables
 ~~~~~~~~~~
@@ -571,11 +576,12 @@ into the active set, and writing *w* with bit 8 set copies wide shadow table
 *w*, from the TLC tables with bit 9 clear and from the QLC tables with bit 9
 set. Every such write with a table index in range is applied, in the order
 written, and back-to-back writes are paced with wait states as described
-under Register bus. A mapping pass reads its active table once, when it
-starts, so a commit takes effect from the next codeword on and a codeword is
-never mapped with two tables. If a commit from ``LLR_COMMIT`` and a refit of
-the same table land in the same cycle, the refit is applied first and the
-commit last.
+under Register bus. A commit reaches the active table some time after its
+``PREADY``, and the delay is not bounded, so a mapping pass that starts in
+between maps with either the old or the new table. A pass reads its active
+table once, when it starts, so a codeword is never mapped with two tables.
+If a commit from ``LLR_COMMIT`` and a refit of the same table land in the
+same cycle, the refit is applied first and the commit last.
 
 Each table, shadow or active, is stored as one word with a CRC-32C. A
 register read of a shadow table that fails its CRC-32C ends with
@@ -659,7 +665,8 @@ Bit  Name              Set when
 3    ``XFER_ERROR``    a transfer error, NAND error or time-out ended a round
 4    ``MISCORRECT``    a converged codeword failed its checks
 5    ``STALE``         a stale beat or response was dropped
-6    ``REBUILD_FAIL``  a stripe rebuild ended before every member was combined
+6    ``REBUILD_FAIL``  a stripe rebuild ended before every member was combined or
+                       found no member
 ===  ================  ========================================================
 
 Escalation ring
@@ -682,7 +689,8 @@ Word       Content
 0          [15:0] host tag, [21:16] job slot, [27:24] reason, [31:28] rounds
 1          [3:0] die, [5:4] page type, [7:6] codeword index,
            [8] rebuild enable, [9] cell type (0 TLC, 1 QLC), [15:12] parity
-           die, [31:16] stripe mask
+           die, [31:16] stripe mask as the job gave it, bits of absent dies
+           included
 2          [23:0] row address
 3, 4       LBA bits 31:0, 63:32
 5          [15:0] application tag, [31:16] application tag mask
@@ -767,19 +775,27 @@ Where two requests meet on one resource, the outcome is as follows.
 Meeting                                        Outcome
 =============================================  ===========================================================
 Several jobs waiting for a read context,       granted strictly in the order in which the requests
-plane buffers and a credit                     started waiting (a request starts waiting when its job
-                                               is accepted, when the job's previous outcome is decided,
-                                               or when the rebuild engine asks for a member read);
-                                               the oldest waiting request holds back every younger
-                                               request, even one whose context, buffers and credit
-                                               are free, so a request for three or four planes is
-                                               never overtaken while buffers come free one at a time
+plane buffers and a credit                     started waiting. A request starts waiting when the
+                                               sequencer takes the event that asks for it: the job's
+                                               acceptance, the decision on the job's previous outcome,
+                                               or the rebuild engine's member read. The sequencer takes
+                                               one event a cycle from its sources in turn, so the order
+                                               between a job's first request and a request that started
+                                               waiting after the job was accepted, but before the
+                                               sequencer took the acceptance, is free. The oldest
+                                               waiting request holds back every younger request, even
+                                               one whose context, buffers and credit are free, so a
+                                               request for three or four planes is never overtaken
+                                               while buffers come free one at a time
 Two jobs on the same die                       requests are sent in the order above; the order of their
                                                responses and transfers is free
 Response and transfers of one round            any order
 Transfers of different rounds                  any order, never interleaved beat by beat
-Two codewords waiting for a decoder core       oldest request mapped first; each core starts its oldest
-                                               mapped codeword
+Two codewords waiting for a decoder core       oldest request mapped first, to the core with a free LLR
+                                               bank that holds the fewest codewords (mapping, mapped or
+                                               decoding), the lower core on a tie, so a core that holds
+                                               no codeword is taken whenever there is one. Each core
+                                               starts its oldest mapped codeword
 Jobs reaching the output stage                 completion records in that order
 Completion ring full                           the output stage waits; later jobs wait behind it
 Escalation ring full                           the job waits holding its slot; other jobs continue
@@ -821,8 +837,9 @@ are in flight                                  a job in flight keeps its cell ty
                                                that kind, its refits included, and tables of the
                                                other cell type are not touched
 Shadow table write during a pass               no effect until the table is committed
-Commit during a pass, TLC, QLC or neighbor     takes effect from the next pass
-table
+Commit during a pass, TLC, QLC or neighbor     the running pass keeps its table, and a later pass maps
+table                                          with the new table once the commit has reached the active
+                                               table, which has no bound (see *LLR tables*)
 ``RETRY_TABLE`` entry written while jobs use   the entry and its key change together; a round sends
 it                                             the whole entry as copied when it was started, old or
                                                new, and its record and offset word hold what it sent;

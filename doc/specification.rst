@@ -854,7 +854,8 @@ the missing member. Every other die of the mask is a member, and the one
 named as parity die is the parity member. Stripe mask bits of dies that
 the build does not have are ignored. Member reads use the job's row,
 codeword index, page type and cell type, and entry 0 of the job's page
-kind as it is when the member's read request is sent.
+kind as it is when the member's read request is sent. A member read is
+mapped with the LLR tables of the member's die.
 
 A rebuild first takes ownership of the rebuild buffer. Jobs that want the
 buffer are granted it in the order in which they asked, and a waiting job
@@ -894,8 +895,10 @@ application tag) and, if it passes, written to the host with the rebuilt
 flag in its completion record. A stripe with no other member, a member that
 fails both reads, a data-path error in the rebuild buffer or a rebuilt
 codeword that fails its checks ends the rebuild, and the job escalates with
-reason 4. A data-path error found while the rebuilt codeword is checked ends
-the rebuild with end 3 and is not counted as a miscorrection. A rebuilt
+reason 4. A stripe with no other member (end 5) counts in
+``REBUILD_FAILURES`` and sets ``IRQ_STATUS.REBUILD_FAIL``. A data-path error
+found while the rebuilt codeword is checked ends the rebuild with end 3 and
+is not counted as a miscorrection. A rebuilt
 codeword that fails its checks (end 4) is counted in ``MISCORRECTIONS``,
 because the XOR of codewords is itself a codeword with a zero syndrome. A rebuild that ends early keeps the buffer until every member read
 that it issued has returned or timed out, and results that arrive after the
