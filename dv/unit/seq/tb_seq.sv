@@ -14,6 +14,10 @@ module tb_seq;
   localparam int unsigned JobSlots = 2 ** JOB_ID_W;
   localparam int unsigned HalfCells = CW_BITS / 2;
   localparam int unsigned NextSettle = 8;
+  // Counter events follow the table's judgement by two cycles, which puts them one cycle behind
+  // the ingress's stale-beat events for an item of the same port cycle, as the register map's
+  // counter latencies of 7 and 6 cycles require
+  localparam int unsigned EventDelay = 2;
   // A mapping pass reads every plane word of its round, so it never ends sooner
   localparam int unsigned MapPassCycles = PLANE_WORDS;
 
@@ -38,6 +42,15 @@ module tb_seq;
     int unsigned   ones;
     bit            nbr_erased;
     int unsigned   nbr_zeros;
+    // A round placed at port cycles counted from its request, 16'hFFFF for an item not sent,
+    // and whether its hard and neighbor planes arrive intact before it ends
+    bit                                timed;
+    logic [MAX_PLANES-1:0][15:0]       plane_port;
+    logic [MAX_PLANES-1:0][3:0]        plane_status;
+    logic [15:0]                       rsp_port;
+    rsp_status_e                       rsp_status;
+    bit                                hard_kept;
+    bit                                nbr_kept;
   } scen_t;
 
   typedef enum int {
@@ -59,12 +72,14 @@ module tb_seq;
     int unsigned  zeros;
     bit           erased;
     bit           filter;
+    bit           exact;
   } plane_t;
 
   typedef struct {
     longint      due;
     int          tag;
     rsp_status_e status;
+    bit          exact;
   } rsp_t;
 
   typedef struct {
@@ -176,6 +191,7 @@ module tb_seq;
   int unsigned   credit_limit;
   bit            credits_on;
   bit            unfiltered;
+  int unsigned   stale_show_pct;
   bit            depth_toggle;
   bit            cell_toggle;
   bit            map_hold               [       MaxInst];
@@ -237,16 +253,14 @@ module tb_seq;
   item_t         outs                   [             $];
   item_t         escs                   [             $];
   int            bank_owner             [      NumBanks];
-  bit            ctx_open               [        NumCtx];
-  int            ctx_gen                [        NumCtx];
-  int            ctx_inst               [        NumCtx];
   int            credit_balance;
   int            reads_in_channel;
   int unsigned   cycle;
   int unsigned   stale_seen;
   int unsigned   dp_seen;
-  int unsigned   stale_after_close;
-  int unsigned   stale_after_fail;
+  int unsigned   stale_expected;
+  int unsigned   stale_reused;
+  int unsigned   live_errors;
   int unsigned   timeouts_seen;
   int unsigned   timeouts_expected;
   int unsigned   nand_seen;
@@ -270,6 +284,27 @@ module tb_seq;
   int unsigned   qlc_member_reads;
   int unsigned   qlc_refits;
   read_offsets_t member_first           [    PAGE_KINDS];
+
+  // Read-context table, which judges in cycle x the items of port cycle x - 4
+  bit            rc_open                [        NumCtx];
+  bit            rc_ended               [        NumCtx];
+  int            rc_gen                 [        NumCtx];
+  int            rc_inst                [        NumCtx];
+  int            rc_round               [        NumCtx];
+  longint        rc_request             [        NumCtx];
+  longint        rc_timeout             [        NumCtx];
+  plane_mask_t   rc_need                [        NumCtx];
+  plane_mask_t   rc_intact              [        NumCtx];
+  bit            rc_rsp_ok              [        NumCtx];
+  rsp_t          rsps_taken             [             $];
+
+  // Cycles of the counter events, expected from the table model and seen
+  longint        stale_rsp_at           [             $];
+  longint        nand_at                [             $];
+  longint        timeout_at             [             $];
+  longint        seen_stale_rsp_at      [             $];
+  longint        seen_nand_at           [             $];
+  longint        seen_timeout_at        [             $];
 
   // Estimator model, per job slot, written from the estimator rules
   bit            est_tried              [      JobSlots] [RETRY_ENTRIES];
@@ -401,6 +436,27 @@ module tb_seq;
     return -1;
   endfunction
 
+  // The hard and neighbor planes of a round arrive intact before the round ends
+  function automatic bit hard_kept(scen_t s);
+    if (s.timed) return s.hard_kept;
+    return s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP;
+  endfunction
+
+  function automatic bit nbr_kept(scen_t s);
+    if (s.timed) return s.nbr_kept;
+    return s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP;
+  endfunction
+
+  // How the read-context table ends a scripted round
+  function automatic xfer_status_e round_status(scen_t s);
+    case (s.xfer)
+      X_OK, X_ERASED: return XFER_OK;
+      X_CRC:          return XFER_CRC_ERR;
+      X_NAND:         return XFER_NAND_ERR;
+      default:        return XFER_TIMEOUT;
+    endcase
+  endfunction
+
   // Reference ladder, written from the recovery rules
   function automatic void compute_expected(int i);
     int rounds;
@@ -457,7 +513,7 @@ module tb_seq;
       exp_nbr[i][rounds] = in_nbr;
       s = inst_scen[i][rounds];
       rounds++;
-      if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) begin
+      if (hard_kept(s)) begin
         last_ones = int'(s.ones);
         last_key  = key_of(offsets);
       end
@@ -596,10 +652,10 @@ module tb_seq;
     r.entry = RETRY_INDEX_W'(exp_entry[i][k]);
     r.sense = sense_count_e'(exp_sense[i][k]);
     r.xfer = expected_xfer(s);
-    if (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP) r.ones = ONES_W'(s.ones);
+    if (hard_kept(s)) r.ones = ONES_W'(s.ones);
     r.erased = (s.xfer == X_ERASED);
     r.nbr_round = exp_nbr[i][k];
-    if (exp_nbr[i][k] && (s.xfer == X_OK || s.xfer == X_ERASED || s.xfer == X_LOST_RSP)) begin
+    if (exp_nbr[i][k] && nbr_kept(s)) begin
       r.nbr_zeros  = ONES_W'(s.nbr_zeros);
       r.nbr_erased = s.nbr_erased;
     end
@@ -736,9 +792,16 @@ module tb_seq;
     escs.delete();
     for (int b = 0; b < NumBanks; b++) bank_owner[b] = -1;
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_open[c] = 1'b0;
-      ctx_gen[c]  = 0;
+      rc_open[c]   = 1'b0;
+      rc_ended[c]  = 1'b0;
+      rc_gen[c]    = 0;
+      rc_inst[c]   = -1;
+      rc_round[c]  = 0;
+      rc_need[c]   = '0;
+      rc_intact[c] = '0;
+      rc_rsp_ok[c] = 1'b0;
     end
+    rsps_taken.delete();
     for (int s = 0; s < NumJobs; s++) slot_inst[s] = -1;
     for (int i = 0; i < num_inst; i++) if (inst_end[i] == END_NONE) inst_dead[i] = 1'b1;
     rb_wait.delete();
@@ -783,6 +846,36 @@ module tb_seq;
     int     base;
     int     planes_sent[$];
     s = inst_scen[i][k];
+    p.inst = i;
+    p.ctx = tag % (1 << CTX_ID_W);
+    p.gen = tag >> CTX_ID_W;
+    p.exact = 1'b0;
+    r.tag = tag;
+    r.exact = 1'b0;
+
+    // A placed round: each plane event in cycle R + port + 4, the response taken in R + port
+    if (s.timed) begin
+      for (int l = 0; l < MAX_PLANES; l++) begin
+        if (s.plane_port[l] == 16'hFFFF || !((l < sense) || (nbr && l >= PLANE_NEIGHBOR))) continue;
+        p.due = cycle + int'(s.plane_port[l]) + 3;
+        p.level = l;
+        p.status = xfer_status_e'(s.plane_status[l]);
+        p.ones = (l == 0) ? s.ones : $urandom_range(65535);
+        p.zeros = (l == PLANE_NEIGHBOR) ? s.nbr_zeros : $urandom_range(65535);
+        p.erased = 1'b0;
+        p.filter = 1'b0;
+        p.exact = 1'b1;
+        planes.push_back(p);
+      end
+      if (s.rsp_port != 16'hFFFF) begin
+        r.due = cycle + int'(s.rsp_port) - 1;
+        r.status = s.rsp_status;
+        r.exact = 1'b1;
+        rsps.push_back(r);
+      end
+      return;
+    end
+
     base = rand_delay() + 2;
     for (int l = 0; l < sense; l++) planes_sent.push_back(l);
     if (nbr) begin
@@ -800,9 +893,6 @@ module tb_seq;
       int l;
       l = planes_sent[n];
       p.due = cycle + base + n * (rand_delay() + 1);
-      p.inst = i;
-      p.ctx = tag % (1 << CTX_ID_W);
-      p.gen = tag >> CTX_ID_W;
       p.level = l;
       p.status = XFER_OK;
       p.ones = (l == 0) ? s.ones : $urandom_range(65535);
@@ -822,13 +912,151 @@ module tb_seq;
       end
     end
     r.due = cycle + base + planes_sent.size() + rand_delay();
-    r.tag = tag;
     r.status = (s.xfer == X_NAND || s.xfer == X_CRC) ? RSP_NAND_ERR : RSP_OK;
     if (s.xfer == X_CRC) r.due = cycle + base + 100 + $urandom_range(200);
-    if (s.xfer == X_LOST_PLANE || s.xfer == X_LOST_RSP) timeouts_expected++;
-    if (s.xfer == X_NAND) nand_expected++;
     if (s.xfer != X_LOST_RSP) rsps.push_back(r);
+  endfunction
+
+  // Say whether tag (k, gen) is live in cycle x, from the items judged up to cycle x - 1: its
+  // round is open and not ended, and port cycle x - 4 is not past the time-out
+  function automatic bit rc_live(int k, int gen, longint x);
+    return (k < int'(NumCtx)) && rc_open[k] && !rc_ended[k] && (rc_gen[k] == gen)
+        && (x - 4 <= rc_request[k] + rc_timeout[k]);
+  endfunction
+
+  // Open context k for round r of instance i, sent in this cycle
+  function automatic void rc_start(int k, int gen, int i, int r, int sense, bit nbr);
+    if (k >= int'(NumCtx)) begin
+      harness.fail($sformatf("request names context %0d of %0d", k, NumCtx));
+      return;
+    end
+    if (rc_open[k] && !rc_ended[k])
+      harness.fail($sformatf("context %0d opened again while its round is live", k));
+    rc_open[k]    = 1'b1;
+    rc_ended[k]   = 1'b0;
+    rc_gen[k]     = gen;
+    rc_inst[k]    = i;
+    rc_round[k]   = r;
+    rc_request[k] = cycle;
+    rc_timeout[k] = longint'(cfg_dut.round_timeout);
+    rc_need[k]    = '0;
+    for (int l = 0; l < MAX_PLANES; l++)
+      rc_need[k][l] = (l < MAX_LEVELS) ? (l < sense) : nbr;
+    rc_intact[k]  = '0;
+    rc_rsp_ok[k]  = 1'b0;
     reads_in_channel++;
+  endfunction
+
+  // End a round and check the outcome against the script of the round
+  function automatic void rc_end(int k, xfer_status_e status);
+    int i;
+    int r;
+    rc_ended[k] = 1'b1;
+    reads_in_channel--;
+    if (status == XFER_TIMEOUT) begin
+      timeouts_expected++;
+      timeout_at.push_back(cycle + EventDelay);
+    end
+    if (status == XFER_NAND_ERR) begin
+      nand_expected++;
+      nand_at.push_back(cycle + EventDelay);
+    end
+    i = rc_inst[k];
+    r = rc_round[k];
+    if (i >= 0 && r < int'(MAX_ROUNDS)) begin
+      scen_t s;
+      s = inst_scen[i][r];
+      if (status != round_status(s) || rc_intact[k][0] != hard_kept(s)
+          || (rc_need[k][PLANE_NEIGHBOR] && rc_intact[k][PLANE_NEIGHBOR] != nbr_kept(s))) begin
+        harness.fail($sformatf(
+                     "job %0d round %0d judged %s with planes %b intact, script %s kept %0b/%0b",
+                     i,
+                     r,
+                     status.name(),
+                     rc_intact[k],
+                     round_status(s).name(),
+                     hard_kept(s),
+                     nbr_kept(s)
+                     ));
+      end
+    end
+  endfunction
+
+  // Judge the items of port cycle x - 4 in cycle x: the time-out first, then a plane error, then
+  // a non-OK response, then completion
+  function automatic void judge_cycle();
+    longint x;
+    bit     rsp_in_time;
+    int     rsp_ctx;
+    int     rsp_gen;
+    rsp_status_e rsp_status;
+    x = cycle;
+    rsp_in_time = 1'b0;
+    rsp_ctx = 0;
+    rsp_gen = 0;
+    rsp_status = RSP_OK;
+    for (int k = 0; k < NumCtx; k++) begin
+      if (rc_open[k] && !rc_ended[k] && x == rc_request[k] + rc_timeout[k] + 5)
+        rc_end(k, XFER_TIMEOUT);
+    end
+
+    // A response that is late or whose round has ended is stale
+    while (rsps_taken.size() > 0 && rsps_taken[0].due < x - 4) begin
+      harness.fail("bench lost a response before judging it");
+      void'(rsps_taken.pop_front());
+    end
+    if (rsps_taken.size() > 0 && rsps_taken[0].due == x - 4) begin
+      rsp_t r;
+      r = rsps_taken.pop_front();
+      rsp_ctx = r.tag % (1 << CTX_ID_W);
+      rsp_gen = r.tag >> CTX_ID_W;
+      rsp_status = r.status;
+      rsp_in_time = (rsp_ctx < int'(NumCtx)) && rc_open[rsp_ctx] && !rc_ended[rsp_ctx]
+          && (rc_gen[rsp_ctx] == rsp_gen);
+      if (!rsp_in_time) begin
+        stale_expected++;
+        stale_rsp_at.push_back(x + EventDelay);
+        if (rsp_ctx < int'(NumCtx) && rc_open[rsp_ctx] && rc_gen[rsp_ctx] != rsp_gen)
+          stale_reused++;
+      end
+    end
+
+    // Plane event presented in this cycle
+    if (ctx_if.evt_valid) begin
+      int k;
+      k = int'(ctx_if.evt_ctx);
+      if (k < int'(NumCtx) && rc_open[k] && !rc_ended[k] && rc_gen[k] == int'(ctx_if.evt_gen)) begin
+        if (ctx_if.evt_status == XFER_OK) rc_intact[k][ctx_if.evt_level] = 1'b1;
+        else rc_end(k, ctx_if.evt_status);
+      end
+    end
+
+    // The response, behind a plane error of the same port cycle
+    if (rsp_in_time && !rc_ended[rsp_ctx]) begin
+      if (rsp_status != RSP_OK) rc_end(rsp_ctx, XFER_NAND_ERR);
+      else rc_rsp_ok[rsp_ctx] = 1'b1;
+    end
+    for (int k = 0; k < NumCtx; k++) begin
+      if (rc_open[k] && !rc_ended[k] && rc_rsp_ok[k] && rc_intact[k] == rc_need[k])
+        rc_end(k, XFER_OK);
+    end
+  endfunction
+
+  // The live output in this cycle against the table model
+  function automatic void check_live();
+    for (int k = 0; k < MAX_READ_CTX; k++) begin
+      bit want;
+      want = (k < int'(NumCtx)) && rc_live(k, (k < int'(NumCtx)) ? rc_gen[k] : 0, cycle);
+      if (ctx_if.live[k] !== want) begin
+        live_errors++;
+        harness.fail($sformatf("context %0d live %b, expected %b", k, ctx_if.live[k], want));
+      end else if (want && ctx_if.live_gen[k] !== GEN_W'(rc_gen[k])) begin
+        live_errors++;
+        harness.fail($sformatf(
+                     "context %0d live generation %0d, expected %0d", k, ctx_if.live_gen[k], rc_gen[k]
+                     ));
+      end
+    end
   endfunction
 
   function automatic int due_index_plane();
@@ -918,7 +1146,8 @@ module tb_seq;
       if (cell_toggle) cell_drive <= MAX_DIES'($urandom());
     end
 
-    // Credits and requests
+    // Live contexts, then credits and requests
+    check_live();
     if (rd_credit) credit_balance++;
     rd_credit <= 1'b0;
     if (credits_on && (credit_balance + reads_in_channel + 1 <= int'(credit_limit))
@@ -946,11 +1175,12 @@ module tb_seq;
           end
           if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
             harness.fail("request tag and context differ");
-          if (ctx_open[ctx_if.open_ctx]) harness.fail("context opened twice");
-          ctx_open[ctx_if.open_ctx] = 1'b1;
-          ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
-          ctx_inst[ctx_if.open_ctx] = p;
+          rc_start(int'(ctx_if.open_ctx), int'(ctx_if.open_gen), p, 0, int'(rd_req_sense_count),
+                   1'b0);
           channel_request(p, 0, int'(rd_req_tag), int'(rd_req_sense_count), 1'b0);
+        end else begin
+          rc_start(int'(ctx_if.open_ctx), int'(ctx_if.open_gen), -1, 0, int'(rd_req_sense_count),
+                   rd_req_neighbor);
         end
       end else if (i < 0 || i >= num_inst || inst_end[i] != END_NONE || inst_dead[i]) begin
         harness.fail($sformatf("request for unknown row %h", rd_req_row));
@@ -1009,31 +1239,29 @@ module tb_seq;
         if (rd_req_sense_count == SENSE_SOFT4) soft4_rounds_sent++;
         if (int'(rd_req_tag) != {ctx_if.open_gen, ctx_if.open_ctx})
           harness.fail("request tag and context differ");
-        if (ctx_open[ctx_if.open_ctx]) harness.fail("context opened twice");
-        ctx_open[ctx_if.open_ctx] = 1'b1;
-        ctx_gen[ctx_if.open_ctx]  = int'(ctx_if.open_gen);
-        ctx_inst[ctx_if.open_ctx] = i;
+        rc_start(int'(ctx_if.open_ctx), int'(ctx_if.open_gen), i, k, int'(rd_req_sense_count),
+                 rd_req_neighbor);
         if (k < int'(MAX_ROUNDS))
           channel_request(i, k, int'(rd_req_tag), int'(rd_req_sense_count), rd_req_neighbor);
       end
     end
-    if (ctx_if.close_valid) begin
-      if (!ctx_open[ctx_if.close_ctx]) harness.fail("close of a context that is not open");
-      ctx_open[ctx_if.close_ctx] = 1'b0;
-      reads_in_channel--;
-    end
+    // The read-context table in this cycle
+    judge_cycle();
 
     // Keep entry 0 as the ladder saw it in this cycle, for the member reads sent in the next
     for (int k = 0; k < PAGE_KINDS; k++) member_first[k] = retry_entries[k][0];
 
-    // Plane events, as the ingress reports them
+    // Plane events, as the ingress reports them in its commit stage, four cycles after the port
+    // cycle of the beat. The ingress may present the event of a tag that is not live then, and
+    // the table must ignore it.
     ctx_if.evt_valid <= 1'b0;
     n = due_index_plane();
     if (n >= 0) begin
       plane_t p;
       p = planes[n];
       planes.delete(n);
-      if (!p.filter || (ctx_open[p.ctx] && ctx_gen[p.ctx] == p.gen)) begin
+      if (p.exact && p.due != cycle) harness.fail("bench sent a placed plane event late");
+      if (!p.filter || rc_live(p.ctx, p.gen, cycle + 1) || $urandom_range(99) < stale_show_pct) begin
         ctx_if.evt_valid  <= 1'b1;
         ctx_if.evt_ctx    <= CTX_ID_W'(p.ctx);
         ctx_if.evt_gen    <= GEN_W'(p.gen);
@@ -1045,25 +1273,33 @@ module tb_seq;
       end
     end
 
-    // Responses
+    // Responses, each judged four cycles after it is taken
     if (rd_rsp_valid && !rd_rsp_ready) harness.fail("response not taken");
+    if (rd_rsp_valid && rd_rsp_ready)
+      rsps_taken.push_back('{cycle, int'(rd_rsp_tag), rsp_status_e'(rd_rsp_status), 1'b0});
     rd_rsp_valid <= 1'b0;
     n = due_index_rsp();
     if (n >= 0) begin
       rsp_t r;
-      int   c;
       r = rsps[n];
       rsps.delete(n);
-      c = r.tag % (1 << CTX_ID_W);
-      if (!(ctx_open[c] && ctx_gen[c] == (r.tag >> CTX_ID_W))) stale_after_close++;
-      else if (inst_scen[ctx_inst[c]][inst_reqs[ctx_inst[c]]-1].xfer == X_CRC) stale_after_fail++;
+      if (r.exact && r.due != cycle) harness.fail("bench sent a placed response late");
       rd_rsp_valid  <= 1'b1;
       rd_rsp_tag    <= TAG_W'(r.tag);
       rd_rsp_status <= r.status;
     end
-    if (events.stale_response) stale_seen++;
-    if (events.timeout) timeouts_seen++;
-    if (events.nand_error) nand_seen++;
+    if (events.stale_response) begin
+      stale_seen++;
+      seen_stale_rsp_at.push_back(cycle);
+    end
+    if (events.timeout) begin
+      timeouts_seen++;
+      seen_timeout_at.push_back(cycle);
+    end
+    if (events.nand_error) begin
+      nand_seen++;
+      seen_nand_at.push_back(cycle);
+    end
     if (events.dp_error[DP_SRC_SEQUENCER]) dp_seen++;
 
     scheduler_model();
@@ -1868,6 +2104,43 @@ module tb_seq;
     end
     repeat (50) @(negedge clk);
   endtask
+
+  // Wait until the channel has sent and the table has judged every item
+  task automatic drain_channel();
+    int waited;
+    waited = 0;
+    while ((planes.size() > 0 || rsps.size() > 0 || rsps_taken.size() > 0) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (30) @(negedge clk);
+  endtask
+
+  // Counter events of the sequencer against the table model
+  task automatic check_round_counts();
+    drain_channel();
+    $display("tb_seq: %0d stale responses (%0d judged stale), %0d time-outs (%0d), %0d NAND errors (%0d)",
+             stale_seen, stale_expected, timeouts_seen, timeouts_expected, nand_seen, nand_expected);
+    if (stale_seen != stale_expected) harness.fail("stale response count");
+    if (timeouts_seen != timeouts_expected) harness.fail("time-out count");
+    if (nand_seen != nand_expected) harness.fail("NAND error count");
+    compare_event_cycles("stale response", stale_rsp_at, seen_stale_rsp_at);
+    compare_event_cycles("time-out", timeout_at, seen_timeout_at);
+    compare_event_cycles("NAND error", nand_at, seen_nand_at);
+  endtask
+
+  // Compare the cycles of one counter's events, where the counts agree
+  function automatic void compare_event_cycles(string what, longint want[$], longint got[$]);
+    int shown;
+    shown = 0;
+    if (want.size() != got.size()) return;
+    foreach (want[n]) begin
+      if (want[n] != got[n] && shown < 3) begin
+        harness.fail($sformatf("%s event %0d in cycle %0d, expected %0d", what, n, got[n], want[n]));
+        shown++;
+      end
+    end
+  endfunction
 
   // Compare every job's end with the reference
   task automatic check_ends(int first);

@@ -50,7 +50,8 @@ task automatic test_credits();
   wait_all_done(300_000);
 endtask
 
-// Lost plane after an OK response, lost response, NAND error
+// Lost plane after an OK response, lost response, NAND error: three of each, and three jobs with
+// a lost plane and then a lost response, so 12 time-outs and 3 NAND errors
 task automatic test_timeout();
   for (int n = 0; n < 12; n++) begin
     int i;
@@ -67,10 +68,11 @@ task automatic test_timeout();
     finish_job(i);
   end
   wait_all_done(300_000);
-  $display("tb_seq: %0d time-outs (%0d expected), %0d NAND errors (%0d expected)", timeouts_seen,
+  drain_channel();
+  $display("tb_seq: %0d time-outs (%0d judged), %0d NAND errors (%0d judged)", timeouts_seen,
            timeouts_expected, nand_seen, nand_expected);
-  if (timeouts_seen != timeouts_expected) harness.fail("time-out count");
-  if (nand_seen != nand_expected) harness.fail("NAND error count");
+  if (timeouts_seen != 12 || timeouts_expected != 12) harness.fail("time-out count");
+  if (nand_seen != 3 || nand_expected != 3) harness.fail("NAND error count");
 endtask
 
 // Early failure with late planes and response while the context is reused
@@ -83,12 +85,11 @@ task automatic test_r6();
     finish_job(i);
   end
   wait_all_done(300_000);
-  $display("tb_seq: %0d stale responses counted, %0d arrived after close, %0d after a failure",
-           stale_seen, stale_after_close, stale_after_fail);
-  if (stale_after_close == 0) harness.fail("no late response arrived after its context was reused");
-  if (stale_seen < stale_after_close || stale_seen > stale_after_close + stale_after_fail) begin
-    harness.fail("stale response count");
-  end
+  drain_channel();
+  $display("tb_seq: %0d stale responses counted, %0d judged stale, %0d of them after their context was reused",
+           stale_seen, stale_expected, stale_reused);
+  if (stale_reused == 0) harness.fail("no late response arrived after its context was reused");
+  if (stale_seen != stale_expected) harness.fail("stale response count");
 endtask
 
 // A three-plane request waits in age order behind held buffers
@@ -1245,8 +1246,159 @@ task automatic test_random();
   wait_all_done(400_000);
 endtask
 
+// Script round k of job i to be placed by port cycle, nothing sent until a case places it
+function automatic void place_round(int i, int k, xfer_kind_e outcome, bit kept);
+  inst_scen[i][k].timed = 1'b1;
+  inst_scen[i][k].xfer = outcome;
+  inst_scen[i][k].hard_kept = kept;
+  inst_scen[i][k].nbr_kept = 1'b0;
+  inst_scen[i][k].plane_port = '1;
+  inst_scen[i][k].plane_status = '0;
+  inst_scen[i][k].rsp_port = '1;
+  inst_scen[i][k].rsp_status = RSP_OK;
+  for (int l = 0; l < MAX_PLANES; l++) inst_scen[i][k].plane_status[l] = XFER_OK;
+endfunction
+
+// Run one job alone and compare the counter events it adds with the counts worked out by hand
+task automatic run_alone(string label, int i, int stale, int nand_errors, int timeouts);
+  int unsigned stale_from;
+  int unsigned nand_from;
+  int unsigned timeouts_from;
+  int unsigned judged_stale_from;
+  int unsigned judged_nand_from;
+  int unsigned judged_timeouts_from;
+  stale_from = stale_seen;
+  nand_from = nand_seen;
+  timeouts_from = timeouts_seen;
+  judged_stale_from = stale_expected;
+  judged_nand_from = nand_expected;
+  judged_timeouts_from = timeouts_expected;
+  finish_job(i);
+  wait_all_done(100_000);
+  drain_channel();
+  $display("tb_seq: %s: job %0d ended %0d after %0d rounds, %0d stale responses, %0d NAND errors, %0d time-outs",
+           label, i, inst_end[i], inst_reqs[i], stale_seen - stale_from, nand_seen - nand_from,
+           timeouts_seen - timeouts_from);
+  if (stale_seen - stale_from != stale || stale_expected - judged_stale_from != stale)
+    harness.fail($sformatf("%s: %0d stale responses, judged %0d, worked out %0d", label,
+                           stale_seen - stale_from, stale_expected - judged_stale_from, stale));
+  if (nand_seen - nand_from != nand_errors || nand_expected - judged_nand_from != nand_errors)
+    harness.fail($sformatf("%s: %0d NAND errors, judged %0d, worked out %0d", label,
+                           nand_seen - nand_from, nand_expected - judged_nand_from, nand_errors));
+  if (timeouts_seen - timeouts_from != timeouts || timeouts_expected - judged_timeouts_from != timeouts)
+    harness.fail($sformatf("%s: %0d time-outs, judged %0d, worked out %0d", label,
+                           timeouts_seen - timeouts_from, timeouts_expected - judged_timeouts_from,
+                           timeouts));
+  if (inst_end[i] != exp_end[i]) harness.fail($sformatf("%s: job %0d did not end as expected", label, i));
+endtask
+
+// A hard round with its plane event and response at the given port cycles from the request
+task automatic judge_case(string label, int plane_at, xfer_status_e plane_status, int rsp_at,
+                          rsp_status_e rsp_status, xfer_kind_e outcome, bit kept, int stale,
+                          int nand_errors, int timeouts);
+  int i;
+  i = new_job(1'b0);
+  place_round(i, 0, outcome, kept);
+  inst_scen[i][0].plane_port[0] = 16'(plane_at);
+  inst_scen[i][0].plane_status[0] = plane_status;
+  inst_scen[i][0].rsp_port = 16'(rsp_at);
+  inst_scen[i][0].rsp_status = rsp_status;
+  run_alone(label, i, stale, nand_errors, timeouts);
+endtask
+
+// Items at the edges of round judgement, with ROUND_TIMEOUT at 40: the request in cycle R, an
+// item in time up to port cycle R + 40, the time-out in R + 41
+task automatic test_judge();
+  int t;
+  int i;
+  t = 40;
+  cfg.round_timeout = t;
+  delay_max = 4;
+
+  // Last plane and OK response in one judged port cycle, and one or two cycles apart
+  judge_case("plane and response together", 20, XFER_OK, 20, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("response a cycle after the plane", 20, XFER_OK, 21, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("response two cycles after the plane", 20, XFER_OK, 22, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("plane a cycle after the response", 21, XFER_OK, 20, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("plane two cycles after the response", 22, XFER_OK, 20, RSP_OK, X_OK, 1, 0, 0, 0);
+
+  // The last in-time port cycle and the first late one
+  judge_case("plane in the last cycle in time", t, XFER_OK, 10, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("plane in the first late cycle", t + 1, XFER_OK, 10, RSP_OK, X_LOST_PLANE, 0, 0, 0, 1);
+  judge_case("response in the last cycle in time", 10, XFER_OK, t, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("response in the first late cycle", 10, XFER_OK, t + 1, RSP_OK, X_LOST_RSP, 1, 1, 0,
+             1);
+  judge_case("both in the last cycle in time", t, XFER_OK, t, RSP_OK, X_OK, 1, 0, 0, 0);
+  judge_case("both in the first late cycle", t + 1, XFER_OK, t + 1, RSP_OK, X_LOST_PLANE, 0, 1, 0,
+             1);
+  judge_case("NAND response in the last cycle in time", 10, XFER_OK, t, RSP_NAND_ERR, X_NAND, 1, 0,
+             1, 0);
+  judge_case("NAND response in the first late cycle", 10, XFER_OK, t + 1, RSP_NAND_ERR, X_LOST_RSP,
+             1, 1, 0, 1);
+  judge_case("plane error in the last cycle in time", t, XFER_CRC_ERR, 10, RSP_OK, X_CRC, 0, 0, 0,
+             0);
+  judge_case("plane error in the first late cycle", t + 1, XFER_CRC_ERR, 10, RSP_OK, X_LOST_PLANE,
+             0, 0, 0, 1);
+
+  // A plane error and a non-OK response in one judged port cycle, and a cycle apart
+  judge_case("plane error and NAND response together", 20, XFER_CRC_ERR, 20, RSP_NAND_ERR, X_CRC,
+             0, 0, 0, 0);
+  judge_case("NAND response a cycle before the plane error", 21, XFER_CRC_ERR, 20, RSP_NAND_ERR,
+             X_NAND, 0, 0, 1, 0);
+  judge_case("intact plane and NAND response together", 20, XFER_OK, 20, RSP_NAND_ERR, X_NAND, 1, 0,
+             1, 0);
+
+  // Statuses 2 and 3 fail the round like status 1
+  judge_case("aborted response", 10, XFER_OK, 20, RSP_ABORTED, X_NAND, 1, 0, 1, 0);
+  judge_case("reserved response status", 10, XFER_OK, 20, RSP_RESERVED, X_NAND, 1, 0, 1, 0);
+
+  // Responses for a round that has just ended, across the four cycles of the response delay
+  for (int d = 1; d <= 5; d++)
+    judge_case($sformatf("NAND response %0d cycles after the plane error", d), 20, XFER_CRC_ERR,
+               20 + d, RSP_NAND_ERR, X_CRC, 0, 1, 0, 0);
+  judge_case("OK response a cycle after the plane error", 20, XFER_CRC_ERR, 21, RSP_OK, X_CRC, 0, 1,
+             0, 0);
+
+  // A two-level round whose hard plane is its last plane, against the response
+  cfg.retry_count = 0;
+  i = new_job(1'b0);
+  set_round(i, 0, X_OK, 1'b0, CHK_NONE);
+  place_round(i, 1, X_OK, 1'b1);
+  inst_scen[i][1].plane_port[0] = 16'd25;
+  inst_scen[i][1].plane_port[1] = 16'd10;
+  inst_scen[i][1].rsp_port = 16'd25;
+  run_alone("two-level round, hard plane last with the response", i, 0, 0, 0);
+  i = new_job(1'b0);
+  set_round(i, 0, X_OK, 1'b0, CHK_NONE);
+  place_round(i, 1, X_LOST_PLANE, 1'b0);
+  inst_scen[i][1].plane_port[0] = 16'(t + 1);
+  inst_scen[i][1].plane_port[1] = 16'd10;
+  inst_scen[i][1].rsp_port = 16'd12;
+  run_alone("two-level round, hard plane late", i, 0, 0, 1);
+  if (live_errors != 0) harness.fail($sformatf("%0d cycles with live wrong", live_errors));
+endtask
+
+// ROUND_TIMEOUT at 0 fails every round, so each job runs twelve rounds and escalates, and every
+// plane and response of those rounds is late
+task automatic test_timeout0();
+  cfg.round_timeout = 0;
+  delay_max = 4;
+  for (int n = 0; n < 3; n++) begin
+    int i;
+    i = new_job(1'b0);
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      place_round(i, k, X_LOST_PLANE, 1'b0);
+      inst_scen[i][k].plane_port[0] = 16'(1 + k % 3);
+      inst_scen[i][k].rsp_port = 16'(1 + (k + n) % 4);
+    end
+    run_alone($sformatf("time-out 0, job %0d", n), i, MAX_ROUNDS, 0, MAX_ROUNDS);
+    if (inst_reqs[i] != int'(MAX_ROUNDS) || exp_end[i] != END_ESCALATE)
+      harness.fail($sformatf("job %0d sent %0d rounds with time-out 0", i, inst_reqs[i]));
+  end
+endtask
+
 // Test names, each run by its own process
-localparam string TestNames[39] = '{
+localparam string TestNames[41] = '{
   "full",
   "b2b",
   "credits",
@@ -1285,7 +1437,9 @@ localparam string TestNames[39] = '{
   "nbr_retry",
   "nbr_bound12",
   "nbr_grant",
-  "nbr_mixed"
+  "nbr_mixed",
+  "judge",
+  "timeout0"
 };
 
 bit setup_done = 1'b0;
@@ -1738,6 +1892,8 @@ endtask
 `NDB_SEQ_TEST("nbr_bound12", test_nbr_bound12)
 `NDB_SEQ_TEST("nbr_grant", test_nbr_grant)
 `NDB_SEQ_TEST("nbr_mixed", test_nbr_mixed)
+`NDB_SEQ_TEST("judge", test_judge)
+`NDB_SEQ_TEST("timeout0", test_timeout0)
 
 `undef NDB_SEQ_TEST
 
@@ -1752,6 +1908,7 @@ initial begin
   credit_limit      = 32;
   credits_on        = 1'b1;
   unfiltered        = 1'b0;
+  stale_show_pct    = 25;
   depth_toggle      = 1'b0;
   cell_toggle       = 1'b0;
   soft4_drive       = 1'b0;
@@ -1780,7 +1937,11 @@ initial begin
   setup_done = 1'b1;
   wait (test_done);
 
-  if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") check_ends(0);
+  if (test_name != "reset" && test_name != "soft_reset" && test_name != "rb_reset") begin
+    check_ends(0);
+    check_round_counts();
+  end
+  $display("tb_seq: %0d cycles with live wrong", live_errors);
   if (test_name != "desc_err" && dp_seen != 0) begin
     harness.fail($sformatf("%0d data-path error events with no corrupted job table word", dp_seen));
   end
