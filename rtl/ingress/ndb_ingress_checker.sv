@@ -9,8 +9,13 @@ module ndb_ingress_checker
     input logic clk,
     input logic rst_n,
 
-    input logic sense_tvalid,
-    input logic sense_tready,
+    input logic             sense_tvalid,
+    input logic             sense_tready,
+    input logic             sense_tlast,
+    input logic [TAG_W-1:0] sense_tid,
+
+    input logic [MAX_READ_CTX-1:0] live,
+    input gen_t [MAX_READ_CTX-1:0] live_gen,
 
     input logic                          open_valid,
     input ctx_id_t                       open_ctx,
@@ -28,6 +33,8 @@ module ndb_ingress_checker
     input logic                          evt_erased,
     input logic         [    ONES_W-1:0] erased_threshold,
     input logic                          erased_page,
+    input logic                          stale_beat,
+    input logic                          xfer_error,
 
     input logic                      map_req_valid,
     input logic     [MAX_PLANES-1:0] map_req_level_en,
@@ -49,6 +56,63 @@ module ndb_ingress_checker
 
   localparam logic [LEVEL_W-1:0] HardPlane = '0;
   localparam logic [LEVEL_W-1:0] NeighborPlane = LEVEL_W'(PLANE_NEIGHBOR);
+  localparam int unsigned CommitDelay = 4;
+
+  // Say whether a tag is live in this cycle
+  function automatic logic tag_live(input logic [MAX_READ_CTX-1:0] live_bits,
+                                    input gen_t [MAX_READ_CTX-1:0] gens, input ctx_id_t id,
+                                    input gen_t gen);
+    return (int'(id) < NUM_READ_CTX) && live_bits[id] && (gens[id] == gen);
+  endfunction
+
+  // Follow the tag of every beat from the port to its commit cycle
+  logic                        in_xfer_q;
+  read_tag_t                   xfer_tag_q;
+  read_tag_t                   beat_tag;
+  logic      [CommitDelay-1:0] beat_valid_q;
+  logic      [CommitDelay-1:0] beat_last_q;
+  read_tag_t [CommitDelay-1:0] beat_tag_q;
+  logic                        commit_valid;
+  logic                        commit_last;
+  read_tag_t                   commit_tag;
+  logic                        commit_live;
+  logic                        evt_live;
+  logic                        evt_error;
+  logic                        failed_live_q;
+
+  assign beat_tag = in_xfer_q ? xfer_tag_q : read_tag_t'(sense_tid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_xfer_q    <= 1'b0;
+      beat_valid_q <= '0;
+    end else begin
+      if (sense_tvalid && sense_tready) in_xfer_q <= !sense_tlast;
+      beat_valid_q <= {beat_valid_q[CommitDelay-2:0], sense_tvalid && sense_tready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sense_tvalid && sense_tready && !in_xfer_q) xfer_tag_q <= read_tag_t'(sense_tid);
+    beat_last_q <= {beat_last_q[CommitDelay-2:0], sense_tlast};
+    beat_tag_q  <= {beat_tag_q[CommitDelay-2:0], beat_tag};
+  end
+
+  assign commit_valid = beat_valid_q[CommitDelay-1];
+  assign commit_last = beat_last_q[CommitDelay-1];
+  assign commit_tag = beat_tag_q[CommitDelay-1];
+  assign commit_live = tag_live(live, live_gen, commit_tag.ctx, commit_tag.gen);
+  assign evt_live = tag_live(live, live_gen, evt_ctx, evt_gen);
+  assign evt_error = evt_valid && (evt_status != XFER_OK);
+
+  // Mark the rest of a transfer whose error failed its round while live
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_live_q <= 1'b0;
+    end else if (commit_valid) begin
+      failed_live_q <= (failed_live_q || (evt_error && evt_live)) && !commit_last;
+    end
+  end
 
   // Threshold of the event's settling cycle
   logic [ONES_W-1:0] threshold_q;
@@ -195,20 +259,50 @@ module ndb_ingress_checker
   else
     $error("ndb_ingress: erased flag of plane %0d disagrees with %0d zeros", evt_level, evt_zeros);
 
-  // Mark a page erased by its hard plane alone
-  assert property (@(posedge clk) disable iff (!rst_n)
-      erased_page |-> evt_valid && evt_erased && (evt_level == HardPlane))
-  else $error("ndb_ingress: erased page counted without an erased hard plane");
+  // Mark a page erased by its hard plane alone, and only while its tag is live
+  assert property (@(posedge clk) disable iff (!rst_n) erased_page |-> $past(
+      evt_valid && evt_erased && (evt_level == HardPlane) && evt_live
+  ))
+  else $error("ndb_ingress: erased page counted without an erased hard plane of a live tag");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && evt_erased && (evt_level == HardPlane) |-> erased_page)
+      evt_valid && evt_erased && (evt_level == HardPlane) && evt_live |=> erased_page)
   else $error("ndb_ingress: erased hard plane not counted");
+
+  // Count a transfer error only for a live tag
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_error |-> $past(evt_error && evt_live))
+  else $error("ndb_ingress: transfer error counted for a stale or missing event");
+
+  assert property (@(posedge clk) disable iff (!rst_n) evt_error && evt_live |=> xfer_error)
+  else $error("ndb_ingress: transfer error of a live tag not counted");
+
+  // Write a plane buffer only for a beat whose tag is live at its commit
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> commit_valid && commit_live)
+  else
+    $error(
+        "ndb_ingress: plane buffer %0d written for tag %0d.%0d, which is not live",
+        wr_pbuf,
+        commit_tag.gen,
+        commit_tag.ctx
+    );
+
+  // Count a beat stale when its tag is not live at its commit, unless it is the rest of a
+  // transfer whose error failed its round, and never count that rest
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_live && !failed_live_q |=> stale_beat)
+  else $error("ndb_ingress: beat of tag %0d.%0d not counted stale", commit_tag.gen, commit_tag.ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && failed_live_q |=> !stale_beat)
+  else $error("ndb_ingress: rest of a failed transfer counted stale");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale_beat |-> $past(commit_valid))
+  else $error("ndb_ingress: stale beat counted without a beat");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_status == XFER_OK) |-> (int'(evt_ones) <= CW_BITS))
   else $error("ndb_ingress: ones count past the plane size");
 
-  // One error event and one OK event a plane for each opened round
+  // One error event and one OK event a plane for each opened round, among the live events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < 2 ** CTX_ID_W; c++) begin
@@ -216,7 +310,7 @@ module ndb_ingress_checker
         ok_sent[c]    <= '0;
       end
     end else begin
-      if (evt_valid && (int'(evt_ctx) < NUM_READ_CTX)) begin
+      if (evt_valid && evt_live) begin
         if (evt_status != XFER_OK) error_sent[evt_ctx] <= 1'b1;
         else if (int'(evt_level) < MAX_PLANES) ok_sent[evt_ctx][evt_level] <= 1'b1;
       end
@@ -279,12 +373,15 @@ module ndb_ingress_checker
       && (evt_level == NeighborPlane) |-> open_nbr_q[evt_ctx])
   else $error("ndb_ingress: neighbor plane event for context %0d of a plain round", evt_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && (evt_status != XFER_OK) |-> !error_sent[evt_ctx])
-  else $error("ndb_ingress: second error event for context %0d", evt_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n) evt_error && evt_live |-> !error_sent[evt_ctx])
+  else $error("ndb_ingress: second live error event for context %0d", evt_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && (evt_status == XFER_OK) |-> (int'(evt_level) < MAX_PLANES) && !ok_sent[evt_ctx][evt_level])
+      evt_valid && (evt_status == XFER_OK) |-> (int'(evt_level) < MAX_PLANES))
+  else $error("ndb_ingress: OK event of plane %0d", evt_level);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt_live && (evt_status == XFER_OK) |-> !ok_sent[evt_ctx][evt_level])
   else $error("ndb_ingress: second OK event for context %0d level %0d", evt_ctx, evt_level);
 
 endmodule

@@ -4,7 +4,8 @@ module ndb_sequencer_checker
   import ndb_seq_pkg::*;
 #(
     parameter int unsigned NUM_PLANE_BUFS = 16,
-    parameter int unsigned NUM_DIES       = 16
+    parameter int unsigned NUM_DIES       = 16,
+    parameter int unsigned NUM_READ_CTX   = 16
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -20,7 +21,9 @@ module ndb_sequencer_checker
     input logic          [     OFFSETS_W-1:0] rd_req_offsets,
     input logic          [       SENSE_W-1:0] rd_req_sense_count,
     input logic                               rd_req_neighbor,
+    input logic                               rd_rsp_valid,
     input logic                               rd_rsp_ready,
+    input logic          [         TAG_W-1:0] rd_rsp_tag,
     input logic          [ EVENT_SOURCES-1:0] src_valid,
     input logic          [ EVENT_SOURCES-1:0] src_ready,
     input logic                               fire,
@@ -57,7 +60,7 @@ module ndb_sequencer_checker
     input logic                               refit_nbr,
     input pbuf_id_t      [    MAX_PLANES-1:0] refit_pbuf,
     input logic          [NUM_PLANE_BUFS-1:0] pbuf_busy,
-    input owner_t                             pbuf_owner        [NUM_PLANE_BUFS],
+    input owner_t                             pbuf_owner          [NUM_PLANE_BUFS],
     input logic                               mrd_valid,
     input logic                               mrd_ready,
     input job_id_t                            mrd_job,
@@ -84,6 +87,12 @@ module ndb_sequencer_checker
     input logic                               evt_erased,
     input logic                               close_valid,
     input ctx_id_t                            close_ctx,
+    input logic          [  MAX_READ_CTX-1:0] live,
+    input gen_t          [  MAX_READ_CTX-1:0] live_gen,
+    input logic          [  NUM_READ_CTX-1:0] ctx_free,
+    input logic          [  NUM_READ_CTX-1:0] ctx_settled,
+    input seq_event_t                         report_event,
+    input logic                               stale_response_event,
     input logic                               hist_wr_valid,
     input round_rec_t                         hist_wr_rec
 );
@@ -112,7 +121,6 @@ module ndb_sequencer_checker
   job_id_t                             ctx_job_q        [CtxSlots];
   logic                                ctx_own_q        [CtxSlots];
   logic                                ctx_nbr_q        [CtxSlots];
-  logic                                ctx_live_q       [CtxSlots];
   logic            [       ONES_W-1:0] ctx_zeros_q      [CtxSlots];
   logic                                ctx_erased_q     [CtxSlots];
   logic            [       ONES_W-1:0] round_zeros_q    [JobSlots];
@@ -253,31 +261,101 @@ module ndb_sequencer_checker
     end
   end
 
-  // Follow each read context from its open to the first plane that fails
+  // Follow each read context from its open, keeping the neighbor plane that
+  // arrived while its tag was live
+  always_ff @(posedge clk) begin
+    if (evt_valid && live[evt_ctx] && (live_gen[evt_ctx] == evt_gen) && (evt_status == XFER_OK)
+        && ctx_nbr_q[evt_ctx] && (evt_level == LEVEL_W'(PLANE_NEIGHBOR))) begin
+      ctx_zeros_q[evt_ctx]  <= evt_zeros;
+      ctx_erased_q[evt_ctx] <= evt_erased;
+    end
+    if (open_valid) begin
+      ctx_gen_q[open_ctx]    <= open_gen;
+      ctx_job_q[open_ctx]    <= open_job;
+      ctx_own_q[open_ctx]    <= !open_member.valid;
+      ctx_nbr_q[open_ctx]    <= open_nbr;
+      ctx_zeros_q[open_ctx]  <= '0;
+      ctx_erased_q[open_ctx] <= 1'b0;
+    end
+  end
+
+  // Time each open round from its request, its age being 1 in the cycle after the request
+  localparam int unsigned RoundAgeW = TIMEOUT_W + 2;
+  localparam int unsigned JudgeDelay = 4;
+
+  logic      [ CtxSlots-1:0] opened_q;
+  logic      [RoundAgeW-1:0] age_q            [CtxSlots];
+  logic      [RoundAgeW-1:0] limit_q          [CtxSlots];
+  logic      [ CtxSlots-1:0] expect_timeout_q;
+  logic      [ CtxSlots-1:0] free_all;
+  logic      [ CtxSlots-1:0] settled_all;
+  read_tag_t                 port_tag;
+  logic                      rsp_late;
+
+  assign free_all = CtxSlots'(ctx_free);
+  assign settled_all = CtxSlots'(ctx_settled);
+  assign port_tag = read_tag_t'(rd_rsp_tag);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < CtxSlots; c++) ctx_live_q[c] <= 1'b0;
+      opened_q         <= '0;
+      expect_timeout_q <= '0;
+      for (int c = 0; c < CtxSlots; c++) begin
+        age_q[c]   <= '0;
+        limit_q[c] <= '0;
+      end
     end else begin
-      if (evt_valid && ctx_live_q[evt_ctx] && (evt_gen == ctx_gen_q[evt_ctx])) begin
-        if (evt_status != XFER_OK) begin
-          ctx_live_q[evt_ctx] <= 1'b0;
-        end else if (ctx_nbr_q[evt_ctx] && (evt_level == LEVEL_W'(PLANE_NEIGHBOR))) begin
-          ctx_zeros_q[evt_ctx]  <= evt_zeros;
-          ctx_erased_q[evt_ctx] <= evt_erased;
+      for (int c = 0; c < CtxSlots; c++) begin
+        if (age_q[c] != '1) age_q[c] <= age_q[c] + 1'b1;
+
+        // A round still open when the table judges its first late port cycle must time out
+        if (opened_q[c] && !free_all[c] && !settled_all[c]
+            && (age_q[c] == limit_q[c] + RoundAgeW'(JudgeDelay + 1))) begin
+          expect_timeout_q[c] <= 1'b1;
         end
       end
       if (open_valid) begin
-        ctx_gen_q[open_ctx]    <= open_gen;
-        ctx_job_q[open_ctx]    <= open_job;
-        ctx_own_q[open_ctx]    <= !open_member.valid;
-        ctx_nbr_q[open_ctx]    <= open_nbr;
-        ctx_live_q[open_ctx]   <= 1'b1;
-        ctx_zeros_q[open_ctx]  <= '0;
-        ctx_erased_q[open_ctx] <= 1'b0;
+        opened_q[open_ctx]         <= 1'b1;
+        expect_timeout_q[open_ctx] <= 1'b0;
+        age_q[open_ctx]            <= RoundAgeW'(1);
+        limit_q[open_ctx]          <= RoundAgeW'(cfg.round_timeout);
       end
-      if (close_valid) ctx_live_q[close_ctx] <= 1'b0;
+      if (close_valid) opened_q[close_ctx] <= 1'b0;
     end
   end
+
+  // A response taken after its round's time-out
+  assign rsp_late = rd_rsp_valid && rd_rsp_ready && opened_q[port_tag.ctx]
+      && (ctx_gen_q[port_tag.ctx] == port_tag.gen) && (age_q[port_tag.ctx] > limit_q[port_tag.ctx]);
+
+  // Show a context live only while its round is open, before its time-out, and only in the build
+  for (genvar c = 0; c < MAX_READ_CTX; c++) begin : g_live
+    if (c < NUM_READ_CTX) begin : g_ctx
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[c] |-> opened_q[c] && (live_gen[c] == ctx_gen_q[c]))
+      else $error("ndb_sequencer: context %0d live while its round is not open", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[c] |-> (age_q[c] <= limit_q[c] + RoundAgeW'(JudgeDelay)))
+      else $error("ndb_sequencer: context %0d live after its time-out", c);
+    end else begin : g_none
+      assert property (@(posedge clk) disable iff (!rst_n) !live[c] && (live_gen[c] == '0))
+      else $error("ndb_sequencer: context %0d live beyond the build", c);
+    end
+  end
+
+  // An item taken after the time-out never changes the round's outcome
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> ((report_event.xfer == XFER_TIMEOUT) == expect_timeout_q[close_ctx]))
+  else
+    $error(
+        "ndb_sequencer: context %0d settled with status %0d against its time-out",
+        close_ctx,
+        report_event.xfer
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_late |-> ##(JudgeDelay + 1) stale_response_event)
+  else $error("ndb_sequencer: response taken after its time-out not dropped");
 
   // Plane statuses fit the three bits that a read context holds
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> (evt_status <= XFER_TIMEOUT))
@@ -705,8 +783,10 @@ module ndb_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_req_valid |-> (dec_req_nbr == (!dec_req_member.valid && round_nbr_q[dec_req_job]
           && !nbr_erased_q[dec_req_job])))
-  else $error("ndb_sequencer: decode request of job %0d with neighbor flag %0d", dec_req_job,
-              dec_req_nbr);
+  else
+    $error(
+        "ndb_sequencer: decode request of job %0d with neighbor flag %0d", dec_req_job, dec_req_nbr
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       refit_valid |-> (refit_cell == cell_q[refit_job]))
@@ -794,8 +874,7 @@ module ndb_sequencer_checker
 
   // The record's neighbor word holds the zeros count and erased flag of the round's neighbor
   // plane, and 0 when the round was no neighbor round or its neighbor plane did not arrive
-  // intact. A round that timed out or had a NAND error may have settled before an intact
-  // neighbor plane, so its word may also be 0.
+  // intact before the round ended
   always_ff @(posedge clk) begin
     rec_check_q  <= rst_n && own && p3_ctrl_ok && !p3_ctrl.table_err && act.hist_wr;
     rec_zeros_q  <= round_zeros_q[job];
@@ -804,9 +883,7 @@ module ndb_sequencer_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_check_q |-> hist_wr_valid && (hist_wr_rec.nbr_pad == '0)
-      && (((hist_wr_rec.nbr_zeros == rec_zeros_q) && (hist_wr_rec.nbr_erased == rec_erased_q))
-      || ((hist_wr_rec.xfer inside {XFER_TIMEOUT, XFER_NAND_ERR})
-      && (hist_wr_rec.nbr_zeros == '0) && !hist_wr_rec.nbr_erased)))
+      && (hist_wr_rec.nbr_zeros == rec_zeros_q) && (hist_wr_rec.nbr_erased == rec_erased_q))
   else
     $error(
         "ndb_sequencer: record neighbor word zeros %0d erased %0d, the neighbor plane had %0d and %0d",
