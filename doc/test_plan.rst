@@ -371,8 +371,8 @@ Interrupt status, enable and ``irq``            every test                      
 Every counter after traffic, saturation from a  ``top_counters``                built
 preset near the top, ``CNT_CLEAR`` one and two
 cycles either side of a counted event
-``CNT_CLEAR`` in the cycle of a counted event:  ``top_counters_clear``          built
-counter cleared, event lost
+``CNT_CLEAR`` completing in the cycle of a job  ``top_counters_clear``          built
+handshake: that job cleared from the counter
 Escalation ring full, job waits holding its     ``top_esc_full``                built
 slot
 Settings written during traffic at exact        ``top_cfg_traffic``             built

@@ -124,7 +124,10 @@ module ndb_seq_read_ctx
     for (int c = 0; c < NUM_READ_CTX; c++) settled[c] = (state_q[c] == CTX_SETTLED);
   end
 
-  assign load = (!report_valid_q || report_ready) && (settled != '0);
+  // Load a settled round only into an empty report register, so that the
+  // event arbiter's grant, which comes late in the cycle, never reaches the
+  // contexts. Reports then leave at most one every second cycle.
+  assign load = !report_valid_q && (settled != '0);
 
   ndb_arb_rr #(
       .N(NUM_READ_CTX)
