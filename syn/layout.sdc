@@ -17,8 +17,8 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 # built, so the difference is timed on every port path. The top-level tree
 # can delay a shallow unit's clock but cannot advance a deep one's, so the
 # figures are the middle of the deepest unit tree as routed, that of the
-# decode scheduler (406 to 479 ps at WC and 249 to 289 ps at BC on its 422 um
-# die). The clock tree step delays shallower trees to about the WC figure. At
+# decoder core laid out whole (414 to 472 ps at WC and 252 to 292 ps at BC).
+# The clock tree step delays shallower trees to about the WC figure. At
 # BC these end earlier than the figure, because a chain of buffers speeds up
 # more than the scheduler's long wires, and their outputs need hold buffers
 # for it.
