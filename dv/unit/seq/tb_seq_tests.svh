@@ -1253,7 +1253,6 @@ function automatic void place_round(int i, int k, xfer_kind_e outcome, bit kept)
   inst_scen[i][k].hard_kept = kept;
   inst_scen[i][k].nbr_kept = 1'b0;
   inst_scen[i][k].plane_port = '1;
-  inst_scen[i][k].plane_status = '0;
   inst_scen[i][k].rsp_port = '1;
   inst_scen[i][k].rsp_status = RSP_OK;
   for (int l = 0; l < MAX_PLANES; l++) inst_scen[i][k].plane_status[l] = XFER_OK;
