@@ -56,20 +56,102 @@ package ndb_channel_model_pkg;
     int            neighbor = -1;  // only neighbor rounds (1), only other rounds (0), or any (-1)
   endclass
 
+  // Anchor of a placed item that counts from the cycle of the request
+  localparam int FROM_REQUEST = -1;
+
+  // One item of a timed round, placed by the cycle in which the block takes
+  // it: the TLAST beat or the first beat of a transfer, or the response.
+  // Cycles are the edges that sample the port, the request's included.
+  class ndb_place;
+    bit     is_response;
+    int     plane;
+    bit     replay;  // the plane sent once more, after the round has taken it
+    int     anchor;  // earlier place that the offset counts from, or FROM_REQUEST
+    longint offset;
+    bit     first_beat;  // the offset places the first beat, not the TLAST beat
+    int     status;  // status of the response
+    fault_e fault;  // F_CORRUPT_CRC or F_CORRUPT_BEAT on a transfer, F_NONE otherwise
+    longint at;  // cycle planned for the TLAST beat or the response
+    longint first_at;  // cycle planned for the first beat of a transfer
+    longint taken;  // cycle in which the TLAST beat or the response was taken, -1 before
+  endclass
+
+  // The items of the next round that matches, each placed at an exact cycle.
+  // A timed round draws no fault and its items never stall.
+  class ndb_timed_round;
+    bit       [ 3:0] die;
+    bit       [23:0] row;
+    bit       [ 1:0] cw_index;
+    bit       [ 1:0] page_type;
+    int              sense_count;  // only requests of this sense count, 0 for any
+    int              neighbor;  // only neighbor rounds (1), only other rounds (0), or any (-1)
+    bit              ones         [PLANES_ALL];  // planes sent as all ones, whatever the cells hold
+    ndb_place        places       [$];
+    ndb_round_log    log;  // the round that took the command, null until a request does
+    longint          request_at;  // cycle of that request
+
+    function new();
+      foreach (ones[k]) ones[k] = 0;
+      log = null;
+      request_at = -1;
+    endfunction
+
+    function int add(bit is_response, int plane, int anchor, longint offset, bit first_beat,
+                     int status, fault_e fault, bit replay);
+      ndb_place p = new();
+      p.is_response = is_response;
+      p.plane = plane;
+      p.replay = replay;
+      p.anchor = anchor;
+      p.offset = offset;
+      p.first_beat = first_beat;
+      p.status = status;
+      p.fault = fault;
+      p.at = -1;
+      p.first_at = -1;
+      p.taken = -1;
+      places.push_back(p);
+      return places.size() - 1;
+    endfunction
+
+    // A plane whose TLAST beat is taken offset cycles after the anchor
+    function int plane_at(int plane, int anchor, longint offset, fault_e fault = F_NONE);
+      return add(0, plane, anchor, offset, 0, 0, fault, 0);
+    endfunction
+
+    // The response, taken offset cycles after the anchor
+    function int response_at(int anchor, longint offset, int status = 0);
+      return add(1, 0, anchor, offset, 0, status, F_NONE, 0);
+    endfunction
+
+    // A plane sent again, its first beat taken offset cycles after the anchor
+    function int replay_at(int plane, int anchor, longint offset);
+      return add(0, plane, anchor, offset, 1, 0, F_NONE, 1);
+    endfunction
+
+    // Cycles from the request to the cycle in which a place was taken
+    function longint taken_after(int index);
+      return places[index].taken - request_at;
+    endfunction
+  endclass
+
   // One transfer or the response of a round
   // Ready time of an item that waits for its round to fail
   localparam longint AFTER_FAILURE = 64'sh3FFF_FFFF_FFFF_FFFF;
 
   class ndb_chan_item;
-    bit     is_response;
-    int     level;
-    int     tuser;
-    fault_e fault;
-    int     status;
-    longint ready_time;
-    bit     failing;  // the block must fail the round on this item
-    bit     sent;
-    bit     dropped;
+    bit       is_response;
+    int       level;
+    int       tuser;
+    fault_e   fault;
+    int       status;
+    longint   ready_time;
+    bit       failing;  // the block must fail the round on this item
+    bit       sent;
+    bit       dropped;
+    ndb_place place;  // where a timed round places it, null otherwise
+    bit       started;  // a placed item offered at its cycle
+    longint   first_taken;  // cycle of the first beat of a transfer
   endclass
 
   class ndb_chan_round;
@@ -88,6 +170,7 @@ package ndb_channel_model_pkg;
     bit           response_ok_in;
     longint       late_delay;
     ndb_chan_item fail_item;
+    bit           exact;  // a timed round, whose items keep their cycles
   endclass
 
   class ndb_channel_model;
@@ -115,6 +198,7 @@ package ndb_channel_model_pkg;
     longint gather_limit;  // cycles from a held request to its release at the latest
     bit first_cycle_credit;
     ndb_fault_cmd commands[$];
+    ndb_timed_round timed[$];
 
     // ROUND_TIMEOUT writes not yet taken by a request, with the edges that sampled their PREADY
     longint timeout_values[$];
@@ -223,6 +307,106 @@ package ndb_channel_model_pkg;
       cmd.wrong_tuser = wrong_tuser;
       cmd.neighbor = neighbor;
       commands.push_back(cmd);
+    endfunction
+
+    // Place the items of the next matching round at exact cycles; the test
+    // adds the places to the command returned
+    function ndb_timed_round add_timed(bit [3:0] die, bit [23:0] row, bit [1:0] cw_index,
+                                       bit [1:0] page_type, int sense_count = 0,
+                                       int neighbor = -1);
+      ndb_timed_round t = new();
+      t.die = die;
+      t.row = row;
+      t.cw_index = cw_index;
+      t.page_type = page_type;
+      t.sense_count = sense_count;
+      t.neighbor = neighbor;
+      timed.push_back(t);
+      return t;
+    endfunction
+
+    // Timed command that a new request takes, or null
+    function ndb_timed_round take_timed(ndb_read_req req);
+      foreach (timed[i]) begin
+        ndb_timed_round t = timed[i];
+        if (t.sense_count != 0 && t.sense_count != req.sense_count) continue;
+        if (t.neighbor >= 0 && t.neighbor != int'(req.neighbor)) continue;
+        if (t.die != req.die || t.row != req.row || t.cw_index != req.cw_index ||
+            t.page_type != req.page_type)
+          continue;
+        timed.delete(i);
+        return t;
+      end
+      return null;
+    endfunction
+
+    // Overwrite a plane of a round with ones
+    function void set_ones(ndb_round_log log, int plane);
+      for (int w = 0; w < COLUMNS; w++) begin
+        case (plane)
+          ndb_pkg::PLANE_NEIGHBOR: log.neighbor_plane[w] = '1;
+          ndb_pkg::PLANE_PARITY: log.parity_plane[w] = '1;
+          default: log.planes[plane][w] = '1;
+        endcase
+      end
+    endfunction
+
+    // Items of a timed round at the cycles that its command gives, counted
+    // from the request taken now
+    function void place_round(ndb_chan_round round, ndb_timed_round t, longint now);
+      int responses = 0;
+      round.exact = 1;
+      round.fault = F_NONE;
+      round.late_delay = 0;
+      round.log.fault = "TIMED";
+      t.log = round.log;
+      t.request_at = now;
+      for (int plane = 0; plane < PLANES_ALL; plane++) if (t.ones[plane]) set_ones(round.log, plane);
+      foreach (t.places[i]) begin
+        ndb_place p = t.places[i];
+        longint base = now;
+        ndb_chan_item item;
+        if (p.anchor >= int'(i)) error($sformatf("timed place %0d counts from a later place", i));
+        else if (p.anchor != FROM_REQUEST) base = t.places[p.anchor].at;
+        p.taken = -1;
+        if (p.is_response) begin
+          p.at = base + p.offset;
+          p.first_at = p.at;
+          item = new_item(1, 0, p.at - 1);
+          item.status = p.status;
+          item.failing = (p.status != 0);
+          responses++;
+        end else begin
+          p.first_at = p.first_beat ? base + p.offset : base + p.offset - (XFER_BEATS - 1);
+          p.at = p.first_at + XFER_BEATS - 1;
+          item = new_item(0, p.plane, p.first_at - 1);
+          item.fault = p.fault;
+          // A plane sent again while its round is still open is a duplicate
+          item.failing = (p.fault != F_NONE) || p.replay;
+          if (!has_plane(round.req, p.plane))
+            error($sformatf("timed round tag %02h places plane %0d, which it lacks", round.req.tag,
+                            p.plane));
+        end
+        if (item.ready_time < now)
+          error($sformatf(
+                "timed round tag %02h: place %0d at cycle %0d comes too early for its request at %0d",
+                round.req.tag,
+                i,
+                p.at,
+                now
+                ));
+        item.place = p;
+        round.items.push_back(item);
+      end
+      if (responses != 1)
+        error($sformatf("timed round tag %02h places %0d responses", round.req.tag, responses));
+      for (int plane = 0; plane < PLANES_ALL; plane++) begin
+        bit placed = 0;
+        foreach (t.places[i]) placed |= !t.places[i].is_response && !t.places[i].replay &&
+            t.places[i].plane == plane;
+        if (has_plane(round.req, plane) && !placed)
+          error($sformatf("timed round tag %02h leaves plane %0d unplaced", round.req.tag, plane));
+      end
     endfunction
 
     // A ROUND_TIMEOUT write whose PREADY was sampled at ready_edge applies to
@@ -402,6 +586,9 @@ package ndb_channel_model_pkg;
       item.failing = 0;
       item.sent = 0;
       item.dropped = 0;
+      item.place = null;
+      item.started = 0;
+      item.first_taken = -1;
       return item;
     endfunction
 
@@ -427,6 +614,7 @@ package ndb_channel_model_pkg;
       round.settled = 0;
       round.planes_in = 0;
       round.response_ok_in = 0;
+      round.exact = 0;
       round.timeout_time = req.time_sent + timeout_of(req.time_sent);
       foreach (offsets[k]) offsets[k] = int'(req.offsets[k]);
 
@@ -460,6 +648,16 @@ package ndb_channel_model_pkg;
                 req.row,
                 req.cw_index
                 ));
+      end
+
+      // A timed round takes its items from its command, and no fault
+      begin
+        ndb_timed_round t = take_timed(req);
+        if (t != null) begin
+          place_round(round, t, now);
+          rounds.push_back(round);
+          return;
+        end
       end
       round.fault = choose_fault(req, late_delay, level, wrong_tuser);
       round.late_delay = late_delay;
@@ -567,6 +765,7 @@ package ndb_channel_model_pkg;
       round.fail_time = when;
       round.log.status = status;
       round.log.time_settled = when;
+      if (round.exact) return;
       foreach (round.items[i]) begin
         ndb_chan_item item = round.items[i];
         if (item.sent || item.dropped) continue;
@@ -586,42 +785,116 @@ package ndb_channel_model_pkg;
       endcase
     endfunction
 
-    // An item is delivered at time now
-    function void delivered(ndb_chan_round round, ndb_chan_item item, longint now, int beats);
-      item.sent = 1;
-      // The rest of a transfer that already failed the round is dropped, not stale
-      if (round.failed && round.fail_item == item) return;
-      if (round.failed || round.complete) begin
-        // The round has ended, so the block must drop this item as stale
-        if (now < round.fail_time + settle_gap && round.failed)
+    // Whether a round ended before an item taken now: in an earlier cycle, or
+    // by the time-out of this cycle, which comes before every item taken in it
+    function bit ended_before(ndb_chan_round round, longint now);
+      if (round.complete) return round.log.time_settled < now;
+      if (round.failed) return round.fail_time < now || round.log.status == ST_TIMEOUT;
+      return 0;
+    endfunction
+
+    // Whether a beat fails its round: a wrong or repeated plane on its first
+    // beat, a missing TLAST on the 291st, a bad CRC or length on its last
+    function bit fails_on(ndb_chan_item item, int beat, bit last);
+      if (!item.failing || item.is_response) return 0;
+      case (item.fault)
+        F_WRONG_LEVEL, F_EXTRA_PLANE, F_NONE: return beat == 1;
+        F_NO_TLAST: return beat == XFER_BEATS;
+        default: return last;
+      endcase
+    endfunction
+
+    // A placed item must be taken in the cycle that its command gives
+    function void check_place(ndb_chan_round round, ndb_chan_item item, longint planned,
+                              longint now, string what);
+      if (now != planned)
+        error($sformatf(
+              "timed round tag %02h: %s taken in cycle %0d, placed at %0d",
+              round.req.tag,
+              what,
+              now,
+              planned
+              ));
+    endfunction
+
+    // Time-out of a round, which expires in the cycle after the last one it allows
+    function void expire(ndb_chan_round round, longint now);
+      if (!round.complete && !round.failed && now > round.timeout_time + 1)
+        fail_round(round, ST_TIMEOUT, now);
+    endfunction
+
+    // One beat of the transfer on the stream, taken now. Every beat taken
+    // after its round ended is stale, except the rest of the transfer that
+    // failed the round.
+    function void take_beat(ndb_chan_round round, ndb_chan_item item, longint now);
+      bit last = (stream_beat == stream_length);
+      if (stream_beat == 1) item.first_taken = now;
+      if (item.place != null && stream_beat == 1)
+        check_place(round, item, item.place.first_at, now, $sformatf("plane %0d first beat",
+                                                                     item.level));
+      if (item.place != null && last) begin
+        item.place.taken = now;
+        check_place(round, item, item.place.at, now, $sformatf("plane %0d TLAST", item.level));
+      end
+      if (last) item.sent = 1;
+      if (ended_before(round, now)) begin
+        if (round.fail_item == item) return;
+        round.log.stale_beats++;
+        if (last && !round.exact && round.failed && item.first_taken > round.fail_time &&
+            now < round.fail_time + settle_gap)
           error($sformatf("round %0d item delivered inside the settle gap", round.id));
-        if (item.is_response) round.log.stale_responses++;
-        else round.log.stale_beats += beats;
         return;
       end
+      if (fails_on(item, stream_beat, last)) begin
+        fail_round(round, failure_status(item), now);
+        round.fail_item = item;
+        return;
+      end
+      if (!last) return;
+      round.planes_in++;
+      round.log.planes_ok++;
+      round.log.planes_done = now;
+      if (item.level == 0) round.log.hard_done = now;
+      if (item.level == ndb_pkg::PLANE_NEIGHBOR) round.log.neighbor_done = now;
+    endfunction
+
+    // The response of a round, taken now after the beat of the same cycle
+    function void take_response(ndb_chan_round round, ndb_chan_item item, longint now);
+      item.sent = 1;
+      if (item.place != null) begin
+        item.place.taken = now;
+        check_place(round, item, item.place.at, now, "response");
+      end
+      if (ended_before(round, now)) begin
+        if (!round.exact && round.failed && now < round.fail_time + settle_gap)
+          error($sformatf("round %0d item delivered inside the settle gap", round.id));
+        round.log.stale_responses++;
+        return;
+      end
+
+      // A transfer error in this cycle outranks the response, which is judged with it
+      if (round.failed) return;
       if (item.failing) begin
         fail_round(round, failure_status(item), now);
         return;
       end
-      if (item.is_response) round.response_ok_in = 1;
-      else begin
-        round.planes_in++;
-        round.log.planes_ok++;
-        round.log.planes_done = now;
-        if (item.level == 0) round.log.hard_done = now;
-        if (item.level == ndb_pkg::PLANE_NEIGHBOR) round.log.neighbor_done = now;
-      end
-      if (round.response_ok_in && round.planes_in == planes_of(round.req)) begin
-        round.complete = 1;
-        round.log.status = ST_OK;
-        round.log.time_settled = now;
-        if (now > round.timeout_time - timeout_margin)
-          error($sformatf(
-                "round %0d finished %0d cycles after its request, too close to the time-out",
-                round.id,
-                now - round.req.time_sent
-                ));
-      end
+      round.response_ok_in = 1;
+    endfunction
+
+    // A round is complete in the cycle that brings its last plane or its OK response
+    function void check_complete(ndb_chan_round round, longint now);
+      if (round.complete || round.failed || !round.response_ok_in ||
+          round.planes_in != planes_of(round.req))
+        return;
+      round.complete = 1;
+      round.log.status = ST_OK;
+      round.log.time_settled = now;
+      if (!round.exact && now > round.timeout_time - timeout_margin)
+        error($sformatf(
+              "round %0d finished %0d cycles after its request, too close to the time-out",
+              round.id,
+              now - round.req.time_sent
+              ));
     endfunction
 
     // Items ready to go, oldest round first most of the time
@@ -630,10 +903,24 @@ package ndb_channel_model_pkg;
       ndb_chan_round found_round[$];
       int choice;
       owner = null;
+
+      // A placed item goes in its cycle, ahead of every other
+      foreach (rounds[r]) begin
+        foreach (rounds[r].items[i]) begin
+          ndb_chan_item item = rounds[r].items[i];
+          if (item.place == null || item.is_response != want_response || item.started ||
+              item.dropped || item.ready_time != now)
+            continue;
+          item.started = 1;
+          owner = rounds[r];
+          return item;
+        end
+      end
       foreach (rounds[r]) begin
         ndb_chan_round round = rounds[r];
         foreach (round.items[i]) begin
           ndb_chan_item item = round.items[i];
+          if (item.place != null) continue;
           if (item.is_response != want_response || item.sent || item.dropped || item.ready_time > now)
             continue;
           // A failing response never lands while a plane of its round is on the stream
@@ -660,10 +947,6 @@ package ndb_channel_model_pkg;
       for (int r = 0; r < rounds.size(); r++) begin
         ndb_chan_round round = rounds[r];
         bit pending = 0;
-        // Settle a few cycles early, since nothing of the round lands near its time-out
-        if (!round.complete && !round.failed && now >= round.timeout_time - 4) begin
-          fail_round(round, ST_TIMEOUT, now);
-        end
         if ((round.complete || round.failed) && !round.settled) begin
           round.settled = 1;
           settled.push_back(round.log);
@@ -743,37 +1026,15 @@ package ndb_channel_model_pkg;
       end
       if (vif.credit) unused_credits++;
 
-      // Response handshake
-      if (vif.rsp_valid && vif.rsp_ready) begin
-        if (responding != null) delivered(responding, rsp_item, now, 0);
-        else if (first_cycle_response) begin
-          stale_responses_sent++;
-          if (now != first_offer_time + 1)
-            error($sformatf(
-                  "the response offered in the first cycle after reset was taken %0d cycles late",
-                  now - first_offer_time - 1
-                  ));
-        end
-        responding = null;
-        rsp_item = null;
-        first_cycle_response = 0;
-      end
+      // Time-outs of this cycle come before every item taken in it
+      foreach (rounds[r]) expire(rounds[r], now);
 
-      // Stream handshake
+      // Stream handshake, judged ahead of the response because a transfer error outranks it
       if (vif.tvalid && vif.tready) begin
         if (streaming != null) begin
           stream_beat++;
-
-          // A wrong level or a duplicate fails on the first beat, a missing TLAST on the 291st
-          if (stream_item.failing && !streaming.failed && !streaming.complete &&
-              (((stream_item.fault == F_WRONG_LEVEL || stream_item.fault == F_EXTRA_PLANE ||
-                 stream_item.fault == F_NONE) && stream_beat == 1) ||
-               (stream_item.fault == F_NO_TLAST && stream_beat == XFER_BEATS))) begin
-            fail_round(streaming, failure_status(stream_item), now);
-            streaming.fail_item = stream_item;
-          end
+          take_beat(streaming, stream_item, now);
           if (stream_beat == stream_length) begin
-            delivered(streaming, stream_item, now, stream_length);
             streaming   = null;
             stream_item = null;
           end
@@ -788,6 +1049,25 @@ package ndb_channel_model_pkg;
           if (vif.tlast) first_cycle_beat = 0;
         end
       end
+
+      // Response handshake
+      if (vif.rsp_valid && vif.rsp_ready) begin
+        if (responding != null) take_response(responding, rsp_item, now);
+        else if (first_cycle_response) begin
+          stale_responses_sent++;
+          if (now != first_offer_time + 1)
+            error($sformatf(
+                  "the response offered in the first cycle after reset was taken %0d cycles late",
+                  now - first_offer_time - 1
+                  ));
+        end
+        responding = null;
+        rsp_item = null;
+        first_cycle_response = 0;
+      end
+
+      // Completion, once every item of the cycle is in
+      foreach (rounds[r]) check_complete(rounds[r], now);
 
       housekeeping(now);
     endtask
@@ -822,7 +1102,7 @@ package ndb_channel_model_pkg;
       end else begin
         ndb_chan_round owner;
         ndb_chan_item  item = pick(1, now, owner);
-        if (item != null && !rng.chance(rsp_stall_per_mille)) begin
+        if (item != null && (item.place != null || !rng.chance(rsp_stall_per_mille))) begin
           responding = owner;
           rsp_item   = item;
           vif.rsp_valid <= 1;
@@ -865,11 +1145,11 @@ package ndb_channel_model_pkg;
             junk_beat = {rng.u32(), rng.u32(), rng.u32(), rng.u32()};
           end
         end
-        if (streaming != null && !rng.chance(
+        if (streaming != null && (stream_item.place != null || (!rng.chance(
                 stall_per_mille
             ) && !(level_stall_per_mille[stream_item.level] != 0 && rng.chance(
                 level_stall_per_mille[stream_item.level]
-            ))) begin
+            ))))) begin
           bit [127:0] data;
           bit last;
           beat_of(data, last);
@@ -883,7 +1163,25 @@ package ndb_channel_model_pkg;
           vif.tvalid <= 0;
         end
       end
+      missed_places(now);
     endtask
+
+    // A placed item that could not be offered in its cycle is an error, and is dropped
+    function void missed_places(longint now);
+      foreach (rounds[r]) begin
+        foreach (rounds[r].items[i]) begin
+          ndb_chan_item item = rounds[r].items[i];
+          if (item.place == null || item.started || item.dropped || item.ready_time > now) continue;
+          error($sformatf(
+                "timed round tag %02h: %s placed at cycle %0d could not be offered",
+                rounds[r].req.tag,
+                item.is_response ? "response" : $sformatf("plane %0d", item.level),
+                item.place.at
+                ));
+          item.dropped = 1;
+        end
+      end
+    endfunction
 
   endclass
 

@@ -139,9 +139,13 @@ package ndb_ref_model_pkg;
   localparam int unsigned REC_ERASED = 53;
   localparam int unsigned REC_VALID = 54;
 
-  // Fields of a round record that a failed transfer fixes: entry, sense,
-  // status, and the erased, valid and zero bits
+  // Fields of a round record that a data-path error in mapping fixes: entry,
+  // sense, status, and the erased, valid and zero bits
   localparam bit [63:0] REC_FAILED_MASK = 64'hFFE0_0000_0000_7FFF;
+
+  // Fields of a round record that a failure on the channel fixes: those, and
+  // the ones count of a hard plane that arrived intact before the round ended
+  localparam bit [63:0] REC_CHANNEL_MASK = 64'hFFE0_0000_7FFF_FFFF;
 
   // Register values that the recovery depends on, as firmware wrote them
   // Store one firmware word of four entries in a shadow table. A table that
@@ -893,7 +897,7 @@ package ndb_ref_model_pkg;
     bit                 decoded;
     bit                 converged;
     bit                 miscorrection;
-    bit                 erased;
+    bit                 erased;  // an intact erased hard plane, counted in ERASED_PAGES
     bit                 dp_error;
     int unsigned        iterations;
     int unsigned        synd_weight;
@@ -1784,9 +1788,13 @@ package ndb_ref_model_pkg;
       o.soft_decode = 0;
       o.refit_skip = 0;
       if (log.status != ST_OK) begin
-        // Fields after the transfer status are not fixed for a failed transfer
-        o.rec = rec_fields(entry, sense, log.status, 0, 0, 0, 0, 0, 0);
-        o.rec_mask = REC_FAILED_MASK;
+        // A hard plane that arrived intact before the round failed keeps its
+        // ones count, and counts in ERASED_PAGES when erased, but the record's
+        // erased bit stays 0 and the round is retried all the same
+        bit intact = log.hard_done >= 0;
+        o.erased = intact && zeros <= threshold;
+        o.rec = rec_fields(entry, sense, log.status, intact ? ones : 0, 0, 0, 0, 0, 0);
+        o.rec_mask = REC_CHANNEL_MASK;
         next_step(p, o, sense, word, 1, neighbor);
         return o;
       end

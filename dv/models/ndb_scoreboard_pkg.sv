@@ -135,6 +135,9 @@ package ndb_scoreboard_pkg;
     int          sense_count;
   } sent_request_t;
 
+  // Words 0 to 59 of one escalation report as firmware read them
+  typedef bit [31:0] report_t[REPORT_WORDS];
+
   // What the block showed of a round's outcome
   typedef enum int {
     SHOWN_REQUEST,
@@ -201,6 +204,10 @@ package ndb_scoreboard_pkg;
     bit                    keep_requests;
     sent_request_t         sent_log                   [        $];
 
+    // Escalation reports by host tag, the last one of each, kept only when a test asks
+    bit                    keep_reports;
+    report_t               reports[bit [15:0]];
+
     int unsigned           error_count;
     string                 first_error;
     bit                    verbose;
@@ -220,6 +227,7 @@ package ndb_scoreboard_pkg;
       soft_hold_requests = 0;
       full_requests = 0;
       keep_requests = 0;
+      keep_reports = 0;
       soft_outputs = 0;
       refits_applied = 0;
       refits_skipped = 0;
@@ -877,6 +885,12 @@ package ndb_scoreboard_pkg;
           ST_TIMEOUT: expected[CNT_TIMEOUTS]++;
           default: ;
         endcase
+
+        // The rebuild model counts the erased hard planes of clean member reads only, and one
+        // that arrived intact before its read failed counts as well
+        if (log.status != ST_OK && log.hard_done >= 0 &&
+            CW_BITS - plane_ones(log.planes[0]) <= regs.erased_threshold_for(log.hard_done))
+          expected[CNT_ERASED_PAGES]++;
         release_bounds(log, null);
         rebuild.on_settle(log, now, member_decodes, member_iterations, member_miscorrections,
                           member_erased);
@@ -1303,6 +1317,7 @@ package ndb_scoreboard_pkg;
       ndb_job_pred p = null;
       bit [31:0] want[REPORT_WORDS];
       bit [31:0] mask[REPORT_WORDS];
+      if (keep_reports) reports[tag] = words;
       foreach (jobs[i]) begin
         if (jobs[i].job.host_tag == tag && jobs[i].state != J_DONE) p = jobs[i];
       end
