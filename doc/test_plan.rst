@@ -348,6 +348,27 @@ Lost plane, lost response and late plane end    ``top_lost_plane``              
 the round by time-out (review R7)
 Late response and late plane of a failed round  ``top_late_items``              built
 are dropped and counted (review R6)
+A plane sent again 1 to 8 cycles after the      ``top_round_replay``            built
+``TLAST`` that completed or failed its round:
+every beat stale, no transfer error
+``TLAST`` and response at and past request +    ``top_round_timeout``,          built
+``ROUND_TIMEOUT``, 0 failing every round        ``seq_judge``,
+                                                ``seq_timeout0``
+Intact neighbor plane, then a NAND response 1   ``top_round_nbr_erased``,       built
+to 5 cycles later: zeros count and erased flag  ``top_round_nbr_programmed``
+in the report's neighbor word
+Intact hard plane, erased or not, then a NAND   ``top_round_hard_plane``        built
+response 1 to 5 cycles later: ones count,
+``ERASED_PAGES``, retry
+Every beat committed against the live tags      ``ingress``, ``seq_judge``      built
+four cycles after its port cycle, in the
+priority order of *Read responses*
+One-cycle reset at 22 points across the         ``top_bank_reset``              built
+checker's and output writer's bank reads,
+with the bound checkers on, then a fresh job
+A codeword mapped to a core that holds no       ``top_core_choice``             built
+other codeword: rounds 3,000 and 60 cycles
+apart, and a third that waits
 Failed transfers retried with the same copy,    ``top_ladder_end``              built
 up to round 12, then escalation
 Escalation after the hard steps, report words   ``top_ladder_end``,             built
