@@ -164,7 +164,11 @@ channel controller     Grants credits (never more than 32 outstanding), reads th
                        duplicate plane (each on any plane of the round, a level-3 plane in a
                        round of fewer than four planes included), drops or delays a plane or the response, or returns a
                        NAND error or abort. It keeps late items of a failed round at least
-                       128 cycles behind the failure, so the stale counts are exact.
+                       128 cycles behind the failure, so the stale counts are exact. A test
+                       can place every item of one round at an exact port cycle, counted
+                       from the request or from another item, send a plane again or as all
+                       ones, and set the response status. It judges every item by its port
+                       cycle, as *Read responses* specifies.
 host memory            AXI4 write-only slave with random AW, W and B backpressure and error
                        responses on chosen addresses. It checks every burst against the
                        write rules and records every byte.
@@ -349,17 +353,22 @@ the round by time-out (review R7)
 Late response and late plane of a failed round  ``top_late_items``              built
 are dropped and counted (review R6)
 A plane sent again 1 to 8 cycles after the      ``top_round_replay``            built
-``TLAST`` that completed or failed its round:
-every beat stale, no transfer error
+``TLAST`` that completed its round, or that
+failed it by a bad CRC: every beat stale, and
+only the bad CRC a transfer error
 ``TLAST`` and response at and past request +    ``top_round_timeout``,          built
 ``ROUND_TIMEOUT``, 0 failing every round        ``seq_judge``,
                                                 ``seq_timeout0``
-Intact neighbor plane, then a NAND response 1   ``top_round_nbr_erased``,       built
-to 5 cycles later: zeros count and erased flag  ``top_round_nbr_programmed``
-in the report's neighbor word
-Intact hard plane, erased or not, then a NAND   ``top_round_hard_plane``        built
-response 1 to 5 cycles later: ones count,
-``ERASED_PAGES``, retry
+Intact neighbor plane of an erased or a         ``top_round_nbr_erased``,       built
+programmed row, then a NAND response from one   ``top_round_nbr_programmed``
+cycle before to four after its ``TLAST``: from
+the ``TLAST``'s cycle on, the zeros count and
+erased flag in the report's neighbor word
+Intact all-ones or noisy hard plane, then a     ``top_round_hard_plane``        built
+NAND response from one cycle before to three
+or four after its ``TLAST``: from the
+``TLAST``'s cycle on, ``ERASED_PAGES`` and the
+ones count in the record, erased bit 0, retry
 Every beat committed against the live tags      ``ingress``, ``seq_judge``      built
 four cycles after its port cycle, in the
 priority order of *Read responses*
